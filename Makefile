@@ -1,0 +1,78 @@
+# raspberry-sf build and check targets
+
+SHELL      := /bin/bash
+BUILD      ?= build
+JOBS       ?= $(shell nproc)
+VERILATOR  ?= verilator
+SLANG      ?= slang
+YOSYS      ?= yosys
+export TMPDIR := /tmp
+
+VFLAGS := --binary --timing --assert -Wall -Wno-fatal --x-assign unique --x-initial unique \
+          -O2 --output-split 20000 -CFLAGS "-O1 -std=c11" -LDFLAGS -lz -j $(JOBS)
+
+UNITS := $(sort $(notdir $(wildcard dv/unit/*)))
+TOPS  := rsf_fabric rsf_fabric_layout
+
+.PHONY: all lint test elab model mutants clean $(addprefix unit-,$(UNITS)) top
+
+all: lint test elab
+
+# ---------------------------------------------------------------- unit tests
+# Each dv/unit/NAME folder holds tb_NAME.sv, files.f and optionally runs
+# (one line of plusargs per run; a missing runs file means one plain run).
+define unit_rule
+$(BUILD)/unit/$(1)/Vtb_$(1): $$(shell cat dv/unit/$(1)/files.f 2>/dev/null | grep -v '^[-+/]' ) dv/unit/$(1)/files.f rtl/rsf_pkg.sv
+	@mkdir -p $(BUILD)/unit/$(1)
+	$(VERILATOR) $(VFLAGS) -Mdir $(BUILD)/unit/$(1) --top-module tb_$(1) -f dv/unit/$(1)/files.f \
+	  > $(BUILD)/unit/$(1)/build.log 2>&1 || (tail -40 $(BUILD)/unit/$(1)/build.log; exit 1)
+
+unit-$(1): $(BUILD)/unit/$(1)/Vtb_$(1)
+	@scripts/run_sims $(BUILD)/unit/$(1)/Vtb_$(1) dv/unit/$(1)/runs $(BUILD)/unit/$(1)
+endef
+$(foreach u,$(UNITS),$(eval $(call unit_rule,$(u))))
+
+# ---------------------------------------------------------------- top tests
+$(BUILD)/top/Vtb_rsf_fabric: $(wildcard rtl/*.sv rtl/*/*.sv dv/top/*.sv dv/top/*.svh dv/model/*.c dv/model/*.h) dv/top/files.f
+	@mkdir -p $(BUILD)/top
+	$(VERILATOR) $(VFLAGS) -Mdir $(BUILD)/top --top-module tb_rsf_fabric -f dv/top/files.f \
+	  > $(BUILD)/top/build.log 2>&1 || (tail -40 $(BUILD)/top/build.log; exit 1)
+
+top: $(BUILD)/top/Vtb_rsf_fabric
+	@scripts/run_sims $< dv/top/runs $(BUILD)/top
+
+test:
+	@rm -f $(BUILD)/results.txt
+	@fail=0; for u in $(UNITS); do $(MAKE) --no-print-directory unit-$$u || fail=1; done; \
+	  if [ -f dv/top/files.f ]; then $(MAKE) --no-print-directory top || fail=1; fi; \
+	  scripts/summary $(BUILD)/results.txt; exit $$fail
+
+# ---------------------------------------------------------------- lint
+lint:
+	@mkdir -p $(BUILD)/lint
+	@fail=0; for t in $(TOPS); do \
+	  echo "lint $$t: verilator"; \
+	  $(VERILATOR) --lint-only -Wall -f rtl/$$t.f --top-module $$t lint/verilator.vlt \
+	    > $(BUILD)/lint/$$t.verilator.log 2>&1 || { cat $(BUILD)/lint/$$t.verilator.log; fail=1; }; \
+	  echo "lint $$t: slang"; \
+	  $(SLANG) -q --top $$t -f rtl/$$t.f > $(BUILD)/lint/$$t.slang.log 2>&1 || { cat $(BUILD)/lint/$$t.slang.log; fail=1; }; \
+	done; exit $$fail
+
+# ---------------------------------------------------------------- elab
+elab:
+	@mkdir -p $(BUILD)/elab
+	@fail=0; for t in $(TOPS); do \
+	  echo "elab $$t"; \
+	  scripts/elab $$t $(BUILD)/elab || fail=1; \
+	done; exit $$fail
+
+# ---------------------------------------------------------------- protocol models
+model:
+	@scripts/model $(BUILD)/model
+
+# ---------------------------------------------------------------- mutants
+mutants:
+	@scripts/mutants run $(BUILD)/mutants
+
+clean:
+	rm -rf $(BUILD)
