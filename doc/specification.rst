@@ -1,0 +1,366 @@
+raspberry-sf specification
+==========================
+
+raspberry-sf is a 64-port memory-space-memory cell fabric on one clock. Eight
+input modules (IM) of eight ports buffer cells in virtual queues per output
+module (OM) and class. Eight OMs buffer cells per output port. Every IM has a
+direct link to every OM, and up to seven bufferless central modules (CM) carry
+bulk unloads, in which one IM sends up to seven extra cells to one OM in a slot.
+We follow the modified MSM Clos structure and its distributed arbiters as given
+in "Packet Dispatching Scheme Employing Distributed Arbiters for Modified MSM
+Clos Switching Fabric" (Kleban), sections on the modified MSM architecture and
+the dispatching scheme. Its notation is kept: k modules, n ports per module,
+m - 1 CMs, and y CMs in service.
+
+This document gives the system rules and the boundaries between units. Each
+unit has its own section file (``doc/unit_*.rst``) for its inside. What is seen
+at the ports and registers is in ``doc/interface.rst``.
+
+Sizes
+-----
+
+Every size comes from ``rsf_pkg::rsf_cfg_t``. Struct fields in ``rsf_pkg`` are
+sized for the full build and a smaller build leaves their top bits zero.
+
+.. list-table::
+   :header-rows: 1
+
+   * - build
+     - modules (k)
+     - ports per module (n)
+     - CMs
+     - IM and OM buffer cells
+     - groups
+     - rows per bank
+   * - full (``RSF_CFG_FULL``)
+     - 8
+     - 8
+     - 7
+     - 2,048
+     - 8
+     - 256
+   * - layout (``RSF_CFG_LAYOUT``)
+     - 4
+     - 4
+     - 3
+     - 256
+     - 4
+     - 64
+
+Port p belongs to module p / n and is local port p mod n there. IM i holds
+ports i*n to i*n + n - 1, and so does OM i on the output side.
+
+Slot and phase
+--------------
+
+A cell is four 256-bit beats, so a slot is four cycles. ``rsf_slot_timer``
+gives every unit the phase (0 to 3) and a 16-bit slot number that advances at
+phase 0. All settings that act "at a slot boundary" change in the cycle of
+phase 0 and hold for the whole slot. Links carry beat b of a slot's cell in
+phase b.
+
+Slot pipeline
+-------------
+
+A cell sent on the links in slot T goes through these steps.
+
+.. list-table::
+   :header-rows: 1
+
+   * - slot
+     - phase
+     - step
+   * - before T-5
+     - any
+     - Ingress receives the cell, the IM writes it to a bank group and links
+       it to its queue, and reports the enqueue to the input arbiter
+   * - T-5
+     - 0
+     - Direct-link fill for slot T from the per-queue counters (PV), then
+       requests on lane 1
+   * - T-5
+     - 1, 2, 3
+     - Grant, accept (PV reserved), confirm of iteration 1
+   * - T-4
+     - 0
+     - Lane 1 confirm reaches the IM. Lane 2 requests of iteration 2 for slot
+       T, when enabled
+   * - T-4
+     - 1, 2, 3
+     - Grant, accept, confirm of iteration 2
+   * - T-3
+     - 0
+     - Lane 2 confirm reaches the IM
+   * - T-3
+     - 1
+     - The input arbiter hands the slot plan for T to the input buffer
+   * - T-3
+     - 1 to 3
+     - Read plan: the input buffer binds cells to the links in service and
+       assigns bank-group starts. Cut cells are credited back to PV
+   * - T-2
+     - 0 to 3
+     - Bank reads start
+   * - T-1
+     - 0 to 3
+     - Last bank reads, SECDED correction, stamps, CRC. Every transmit buffer
+       holds its whole cell with its ECC verdict before T. In phase 3 each CM
+       link carries the setup message for T
+   * - T
+     - 0 to 3
+     - Links carry the cell. The CM crossbar follows the setup messages
+   * - T
+     - 2 to 3, T+1 0 to 1
+     - OM input sees the 15 arrivals of slot T, two cycles late on every path
+   * - T+1, T+2
+     -
+     - OM CRC check, write plan and writes, enqueue to port queues
+   * - T+2 on
+     -
+     - OM read into the two-cell port FIFO, egress checks, AXI4-Stream out
+
+The zero-load latency from ingress last beat to egress first beat is about
+twelve slots against the limit of 16. A unit can add a stage where timing
+needs it, provided the order of the steps holds and the xoff headroom below is
+recomputed.
+
+Mode and iteration changes (``CTRL``) apply to matches whose iteration 1
+starts at or after the slot boundary where the change takes effect. A match in
+flight finishes with the settings it started with.
+
+Counter pipeline
+----------------
+
+Decisions are counts, and cells are bound to links only at the read plan, in
+slot order. The input arbiter keeps PV per queue, the cells queued and not
+committed.
+
+All PV updates of one IM follow a fixed order inside the slot.
+
+.. list-table::
+   :header-rows: 1
+
+   * - phase
+     - step
+   * - 0
+     - The fill for slot S+5 reads PV and takes one cell per OM. Lane 1
+       requests for S+5 are made on PV less the fill. Lane 2 requests for S+4
+       are made on the same counts by IMs that lane 1 of S+4 left unmatched.
+       Confirms due in this phase commit their reservations. Reservations with
+       no valid confirm are returned at the end of the phase, after the fill
+       and the requests have read PV
+   * - 1
+     - OMs grant
+   * - 2
+     - The IM accepts, lane 2 (slot S+4) first and then lane 1 (slot S+5)
+       against what remains, and reserves the accepted cells by decrementing PV
+       in this cycle. Cells are reserved from the class 0 queue first
+   * - 3
+     - OMs confirm. The input buffer reports the cells it linked into each
+       queue during the slot (``enq_counts``) and the cells the read plan of
+       this slot cut (``credit``), and both are added to PV at the end of the
+       phase
+
+So a cell is never committed twice and PV never goes below zero. Because every
+update falls on a known phase, the arbitration model in the testbench can
+follow the RTL slot by slot and compare the matchings exactly. The protocol
+models (``doc/protocol_models.rst``) check these rules at two IMs and two OMs.
+
+Arbitration
+-----------
+
+Each slot the fill takes one cell per OM for the direct link without
+arbitration, class 0 before class 1. Unicast and multicast of one class
+alternate on a link when both wait. Requests are made on the counts left after
+the fill, over the classes whose OM is not in xoff.
+
+- Threshold mode: IM i requests OM j when PV(i,j) >= y, and the match carries
+  y cells on the CMs.
+- Eager mode: IM i requests with any backlog and sends min(PV, y) in the
+  3-bit count. The OM grants a request with count y first, round-robin, else
+  the largest count with round-robin tie-break.
+- Direct link (i,j) out of service: the pair requests with any backlog in
+  both modes, and the match carries min(PV, y).
+- With y = 0 nobody requests.
+- An OM with every class in xoff grants nothing.
+
+The OM grants one request per iteration from its grant pointer, the IM accepts
+one grant from its accept pointer, and the OM confirms the accepted grant. The
+IM transfers only on a valid confirm. Both pointers move one beyond the partner
+on a confirmed iteration-1 match only.
+
+Control network
+---------------
+
+``rsf_control_network`` carries request, grant, accept and confirm between
+every IM and OM pair, on two lanes, with one register per hop. Every message
+has a valid bit and even parity over all its fields (``rsf_req_msg_t``,
+``rsf_ack_msg_t``). A message whose parity fails is discarded and counted, and
+its receiver treats it as absent.
+
+- A lost request or grant leaves both sides unmatched.
+- A lost accept means no confirm, and both sides stay unmatched.
+- A lost confirm leaves the OM reserved and idle for the slot, and the IM
+  returns its reservation and sends nothing.
+
+xoff from each OM to every IM, per class, rides the same network with parity
+(``rsf_xoff_msg_t``), and a message whose parity fails reads as xoff on every
+class.
+
+Unit boundaries
+---------------
+
+Signal names below are the port names of the units. Arrays of ports are
+indexed by local port (0 to n-1), by OM (0 to k-1), or by link.
+
+Ingress port to input buffer
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Each ingress port presents one whole cell (``rsf_ib_cell_t``) on
+``cell_valid``/``cell_ready``. The cell is held until the input buffer takes it.
+The input buffer takes at most one cell per port per slot and takes a valid
+cell within one slot. The ingress port admits a cell (drives tready for its
+beat 0) only when the admission rule holds, and pulses ``admit`` in that
+cycle. The input buffer counts an admitted cell against the port from that
+cycle (``rsf_ib_occupancy_t``), so the counts that admission reads include
+cells still arriving. Admission allows for all n ports admitting in one cycle,
+so a taken cell always finds a free row.
+
+Input buffer and input arbiter
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+- ``enq_counts`` (``rsf_queue_counts_t``): cells linked into each queue
+  during the slot, valid in phase 3 only. Queue q is OM * 2 + class for
+  unicast and 16 + class for multicast.
+- ``plan_valid``, ``plan`` (``rsf_plan_t``): one cycle at phase 1 of slot T-3,
+  the plan for slot T. ``direct_valid[j]`` with ``direct_cls[j]`` says the
+  direct link to OM j carries one cell of that class. ``bulk_valid`` with
+  ``bulk_om`` and ``bulk_count`` says how many cells of each class go on the
+  CMs.
+- ``credit_valid``, ``credit`` (``rsf_queue_counts_t``): one cycle at phase 3
+  of slot T-3, the cells of the slot T plan that the read plan cut.
+
+The read plan binds, for each OM, the run of the class 0 queue first and then
+class 1. A run is the direct cell (when the fill took that class), then the CM
+cells, on the CMs in service at the read plan in index order. The run is cut at
+its first cell that cannot be read (bank group without a free start, or no link
+left in service). A cut cell stays at the head and is credited back.
+
+Input buffer to transfer
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+Both are one designer's; the bank read stream and the transmit buffers are
+internal to that pair.
+
+Transfer to links
+~~~~~~~~~~~~~~~~~
+
+Each IM drives k direct links (``rsf_link_beat_t``, by OM) and one link to each
+CM. Beat 0 carries the tag (``rsf_tag_t``) in ``side``, beat 3 carries the
+CRC-32 in ``side[31:0]``, and beats 1 and 2 carry zero side. An idle beat has
+``kind`` = ``LINK_IDLE``, ``data`` = ``IDLE_DATA`` and ``side`` = ``IDLE_SIDE``.
+Any other combination is a link error. In phase 3 of slot T-1 each CM link also
+carries a setup message (``rsf_cm_setup_t``) naming the OM of the cell it will
+carry in slot T. The setup is sent only when a cell is bound to that link.
+
+The CRC is zlib's crc32 over the 8 tag bytes (low byte first) followed by the
+128 cell bytes (beat 0 to beat 3, each low byte first). It is made once, at the
+transfer stage.
+
+Central module
+~~~~~~~~~~~~~~
+
+A CM registers its inputs and its outputs, so a beat leaves two cycles after it
+arrives. The direct links are delayed by two registers in the top level, so
+the OM sees beat b of slot T's arrivals in phase (b + 2) mod 4 on every link.
+The CM sets its crossbar for slot T from the setup messages. A setup with bad
+parity drops that input's cell. Two setups for one output drop both cells.
+Either drop is counted and the output carries idles. The CM checks the CRC and
+the tag's ``dest_om`` against the setup, and a cell that fails either leaves
+with its CRC inverted, so the OM drops it as a CRC error.
+
+Links into an output buffer
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Each OM has k + CMs input links: index 0 to k-1 are the direct links from IM
+0 to k-1, and index k + c is CM c. The OM takes a slot's arrivals per source
+IM (from the tag's ``src_port``), in link order: direct first, then CMs by
+index.
+
+Output buffer to egress port
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Each OM feeds its n egress ports with beats on ``beat_valid``/``beat_ready``:
+256 data bits, 64 side bits (tag on beat 0, CRC on beat 3) and ``beat_last``
+on beat 3. The output buffer keeps a two-cell FIFO per port and reads ahead.
+
+Output buffer to arbiters
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``xoff[class]`` from each output buffer goes to its output arbiter and, through
+the control network, to every input arbiter.
+
+Settings and masks
+~~~~~~~~~~~~~~~~~~
+
+``rsf_regs`` drives ``rsf_ctrl_t`` and the fault manager drives ``rsf_mask_t``.
+Both change only at phase 0. Units sample them where their step runs. The fill
+and requests use the mask of slot T-5, the read plan the mask of slot T-3.
+
+Register bus
+~~~~~~~~~~~~
+
+Each unit with registers has a slave port of type parameters ``reg_req_t``
+and ``reg_rsp_t`` (default ``rsf_reg_req_t`` and ``rsf_reg_rsp_t``).
+``rsf_regs`` raises ``valid`` for one cycle and the unit answers with
+``ready`` exactly one cycle later. A counter is 32 bits, saturates at all
+ones, and is cleared by a write of any value. A read returns the value before
+any increment in the same cycle. A clear and an increment in the same cycle
+leave the counter at one.
+
+Buffers
+-------
+
+Both buffers use one organization. A cell address is a group and a row. Each
+group is four single-port banks (``rsf_ram_sp``), one per beat. An access in a
+group starts on any cycle and walks banks 0 to 3 on four consecutive cycles, so
+a group takes one start per cycle. A bank row holds the beat, a 64-bit
+sideband and SECDED over both (``ROW_W`` bits). The IM sideband is the cell
+meta in bank 0 and the multicast port map in bank 1. The OM sideband is the tag
+in bank 0 and the CRC in bank 3.
+
+Reads are planned first and writes take the remaining starts. A write goes to
+the group with the most free rows among those with a free start. Queues are
+linked lists of pages of eight cell addresses, with the head page, the tail
+page and a prefetched next page of every queue in registers. Pointers carry
+parity, and a pointer parity error freezes the buffer and raises a fatal error.
+In every buffer free rows plus queued cells equal the capacity, at every slot
+boundary.
+
+Integrity and order
+-------------------
+
+Stamps are applied at the transfer stage, 16 bits per source port, output port
+and class for unicast, and per source port, OM and class for multicast copies.
+The tag carries one epoch bit per IM that flips when the IM restarts. The
+egress port checks unicast per source and class (2 x 64 contexts): a stamp
+ahead of the expected one counts the gap as lost, a stamp behind it counts one
+reordered cell, and a change of epoch resynchronizes the context without a
+count. The first cell of a context after reset sets it.
+
+Every cell leaves exactly once on the right ports, or is counted as dropped
+with its reason. Order holds per source port, output port and class. No link
+carries two cells in a slot.
+
+OM xoff and headroom
+--------------------
+
+xoff per class asserts when class occupancy reaches ``OB_XOFF_ON`` or any
+port's occupancy reaches ``OB_PORT_XOFF_ON``, and clears when class occupancy
+falls to ``OB_XOFF_OFF``. Its reset values leave headroom for every cell that
+can still arrive after it asserts. With the pipeline above, a decision made in
+phase 0 of slot S sees an xoff that the output buffer raised by phase 2 of slot
+S-1 (one network hop plus the sample at phase 0). Decisions made before that
+lead to slots up to S + 4, whose cells are written by slot S + 6. So up to
+eight slots of arrivals, at 15 cells a slot, can follow an xoff: 120 cells. The
+output buffer keeps at least four free rows per group for each of those slots.
