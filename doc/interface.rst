@@ -1,0 +1,304 @@
+raspberry-sf interface
+======================
+
+This is what a line card and software see of the fabric: the cell ports, the
+APB4 register port, the interrupt, clock and reset. The cell variant top is
+``rsf_fabric``. The packet variant (``rsf_fabric_pkt``) is described in its own
+section once it is built.
+
+Clock and reset
+---------------
+
+There is one clock, ``clk_i``, near 450 MHz, and one asynchronous active-low
+reset, ``rst_ni``, released inside through a two-flop synchronizer. While the
+internal reset is asserted and for the two cycles of its release, every
+``s_axis_tready_o`` is low, every ``m_axis_tvalid_o`` is low and ``pready_o``
+is low, so no port accepts a transfer while the logic behind it is in reset.
+The first cycle in which they can be high is the third rising edge after
+``rst_ni`` rises. A reset clears every queue, counter, pointer and register to
+the reset values below, and the multicast table to empty.
+
+Cell ports
+----------
+
+.. list-table::
+   :header-rows: 1
+
+   * - port
+     - width
+     - direction
+     - meaning
+   * - ``s_axis_tdata_i[p]``
+     - 256
+     - in
+     - cell beat from the line card of port p
+   * - ``s_axis_tvalid_i[p]``
+     - 1
+     - in
+     - beat valid
+   * - ``s_axis_tlast_i[p]``
+     - 1
+     - in
+     - last beat of a cell, on beat 3
+   * - ``s_axis_tready_o[p]``
+     - 1
+     - out
+     - beat taken when high with ``tvalid``
+   * - ``m_axis_tdata_o[p]``
+     - 256
+     - out
+     - cell beat to the line card of port p
+   * - ``m_axis_tvalid_o[p]``
+     - 1
+     - out
+     - beat valid
+   * - ``m_axis_tlast_o[p]``
+     - 1
+     - out
+     - last beat, on beat 3
+   * - ``m_axis_tuser_o[p]``
+     - 8
+     - out
+     - ``{mcast, class, source port[5:0]}``, the same on every beat of a cell
+   * - ``m_axis_tready_i[p]``
+     - 1
+     - in
+     - line card takes the beat
+
+All port signals are packed arrays indexed by port, for example
+``s_axis_tdata_i[63:0][255:0]``. The ports follow AXI4-Stream: tdata, tlast
+and tuser hold while tvalid is high and tready low. A cell is four beats, and
+beat 0 carries the 16-byte header in bits 127:0 followed by the first 16 bytes
+of payload. Cells leave with the same 128 bytes they entered with.
+
+The fabric lowers ``s_axis_tready_o`` only between cells, never inside one.
+It takes at most one cell a slot (four cycles) per port, which is line rate.
+
+Cell header
+~~~~~~~~~~~
+
+Byte 0 is bits 7:0 of beat 0.
+
+.. list-table::
+   :header-rows: 1
+
+   * - bits
+     - field
+     - rule
+   * - 3:0
+     - version
+     - must be 1
+   * - 4
+     - mcast
+     - 1 for a multicast cell
+   * - 7:5
+     - tc
+     - traffic class, mapped to class 0 or 1 by ``CLASS_MAP``. Class 0 has
+       strict priority
+   * - 17:8
+     - dest
+     - output port for unicast (below the port count), multicast group
+       otherwise
+   * - 31:18
+     - reserved
+     - must be zero
+   * - 111:32
+     - user
+     - carried unchanged. The packet variant uses bits 63:32 for its segment
+       fields
+   * - 119:112
+     - reserved
+     - must be zero
+   * - 127:120
+     - check
+     - XOR of bytes 0 to 14
+
+A cell is dropped at ingress and counted, per port, for these reasons.
+
+.. list-table::
+   :header-rows: 1
+
+   * - reason
+     - condition
+   * - header
+     - wrong version, reserved bits set, or wrong check byte
+   * - destination
+     - unicast dest not below the port count
+   * - framing
+     - tlast on a beat other than 3, or missing on beat 3. With tlast
+       missing, beats are discarded up to and including the next tlast
+   * - no path
+     - unicast to an OM out of service, or to an OM whose direct link from
+       this IM is out of service while no CM is in service. Multicast whose
+       port map is empty after the OMs and direct links out of service are
+       removed
+
+Ingress never drops for congestion. It holds ``s_axis_tready_o`` low instead.
+
+Ordering
+~~~~~~~~
+
+Cells from one source port to one output port in one class leave in the order
+they entered, unicast and multicast together. Between different source ports,
+or between classes, the order is free. A multicast cell leaves on every port of
+its group's map that is in service when the cell is looked up at ingress.
+
+APB4 register port
+------------------
+
+``psel_i``, ``penable_i``, ``pwrite_i``, ``paddr_i[23:0]``, ``pwdata_i[31:0]``,
+``pstrb_i[3:0]``, ``pprot_i[2:0]``, ``prdata_o[31:0]``, ``pready_o`` and
+``pslverr_o`` on ``clk_i``. Registers are 32 bits and word aligned. Writes
+ignore ``pstrb_i`` and ``pprot_i``. An access to an unmapped address, to a
+module beyond the build, or to a unit that does not answer, ends with
+``pslverr_o``. ``irq_o`` is high while any enabled bit of ``IRQ_STATUS`` is
+set.
+
+The address is split as follows.
+
+.. list-table::
+   :header-rows: 1
+
+   * - bits
+     - meaning
+   * - 23:20
+     - area: 0 global, 1 fault manager, 2 control network, 3 IM, 4 OM, 5 CM,
+       6 multicast table
+   * - 19:16
+     - module index inside the area
+   * - 15:0
+     - offset inside the module
+
+Inside an IM, offset bits 15:12 select the unit (0 input buffer, 1 input
+arbiter, 2 transfer, 3 ingress ports), and for the ports bits 10:8 select the
+local port. Inside an OM, bits 15:12 select 0 output buffer, 1 output arbiter,
+3 egress ports, and bits 10:8 the local port. The multicast table uses offset
+bits 12:3 for the group and bit 2 for the word (0 for ports 31:0, 1 for ports
+63:32). A write goes to every IM's copy, and a read returns IM 0's copy.
+``include/rsf_regs.h`` gives every address as a macro.
+
+Counters are 32 bits, saturate at all ones, and are cleared by a write of any
+value. A read returns the value before an increment in the same cycle. A clear
+and an increment in the same cycle leave the counter at one.
+
+Global registers (area 0)
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - offset
+     - name
+     - access
+     - reset
+     - meaning
+   * - 0x000
+     - ID
+     - RO
+     - 0x5253_4601
+     - block identifier
+   * - 0x004
+     - BUILD
+     - RO
+     - build
+     - [3:0] modules, [7:4] ports per module, [11:8] CMs, [27:16] buffer
+       cells / 16
+   * - 0x010
+     - CTRL
+     - RW
+     - 0
+     - [0] eager request mode, [1] two iterations
+   * - 0x014
+     - CLASS_MAP
+     - RW
+     - 0
+     - bit t gives the class of traffic class t
+   * - 0x018
+     - IB_RESERVE
+     - RW
+     - 16
+     - [11:0] cells reserved per ingress port
+   * - 0x01C
+     - IB_SHIFT
+     - RW
+     - 1
+     - [3:0] a port may hold shared cells up to the free shared pool shifted
+       right by this amount
+   * - 0x020
+     - OB_XOFF_ON
+     - RW
+     - see output buffer
+     - [11:0] class occupancy that asserts xoff
+   * - 0x024
+     - OB_XOFF_OFF
+     - RW
+     - see output buffer
+     - [11:0] class occupancy at or below which xoff clears
+   * - 0x028
+     - OB_PORT_XOFF_ON
+     - RW
+     - see output buffer
+     - [11:0] port occupancy that asserts xoff
+   * - 0x02C
+     - STALL_SLOTS
+     - RW
+     - 4096
+     - [15:0] slots an egress port may wait on tready before it is declared
+       stalled, 0 never
+   * - 0x030
+     - SLOT
+     - RO
+     - 0
+     - [15:0] current slot number
+   * - 0x040
+     - IRQ_STATUS
+     - W1C
+     - 0
+     - interrupt causes, listed with the fault manager
+   * - 0x044
+     - IRQ_ENABLE
+     - RW
+     - 0
+     - one enable per cause
+
+Writes to CTRL, CLASS_MAP and the thresholds take effect at the next slot
+boundary. A change of CTRL applies to matches whose first iteration starts
+after that boundary, and a match in flight finishes under the settings it
+started with.
+
+Fault manager, service masks and unit registers
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The service masks, the error-rate thresholds, first-error capture and the
+error log are in the fault manager section (``doc/unit_top.rst``). A mask
+write takes effect at the next slot boundary, for matches started and read
+plans made from that slot. A cell already bound to a link that leaves service
+is still sent, so a CM removed while it works loses nothing. The counters of
+each unit are in its section: ``doc/unit_ports.rst``,
+``doc/unit_input_buffer.rst``, ``doc/unit_transfer.rst``,
+``doc/unit_arbiters.rst``, ``doc/unit_central_module.rst`` and
+``doc/unit_output_buffer.rst``.
+
+Where two requests meet
+-----------------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - case
+     - outcome
+   * - APB write to a multicast group and a lookup of that group in one cycle
+     - the lookup returns the old map
+   * - mask write and a match in flight
+     - the match finishes. Read plans from the next slot boundary bind only
+       to links in service, and cut cells stay queued
+   * - CTRL write and an iteration in flight
+     - the iteration finishes under the old settings
+   * - counter read and increment in one cycle
+     - the read returns the old value and the increment is kept
+   * - counter clear and increment in one cycle
+     - the counter reads one
+   * - two sources to one output port
+     - the order between them is free
+   * - unicast and multicast of one source, output port and class
+     - they leave in ingress order
