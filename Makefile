@@ -14,9 +14,16 @@ VFLAGS := --binary --timing --assert -Wall -Wno-fatal --x-assign unique --x-init
 UNITS := $(sort $(notdir $(wildcard dv/unit/*)))
 TOPS  := rsf_fabric rsf_fabric_layout
 
-.PHONY: all lint test elab model mutants clean $(addprefix unit-,$(UNITS)) top
+.PHONY: all ci lint test elab model mutants clean $(addprefix unit-,$(UNITS)) top
 
 all: lint test elab
+
+# The command CI runs.
+ci:
+	$(MAKE) lint
+	$(MAKE) test
+	$(MAKE) elab
+	$(MAKE) mutants
 
 # ---------------------------------------------------------------- unit tests
 # Each dv/unit/NAME folder holds tb_NAME.sv, files.f and optionally runs

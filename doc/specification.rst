@@ -364,3 +364,55 @@ S-1 (one network hop plus the sample at phase 0). Decisions made before that
 lead to slots up to S + 4, whose cells are written by slot S + 6. So up to
 eight slots of arrivals, at 15 cells a slot, can follow an xoff: 120 cells. The
 output buffer keeps at least four free rows per group for each of those slots.
+
+Multicast
+---------
+
+The ingress port looks up the group's 64-bit port map once, removes the OMs
+and direct links out of service, and stores the map with the cell in bank 1's
+sideband. Each copy's tag carries the local ports of its OM in ``dest_ports``,
+so the OM needs no table of its own and a group rewritten while a cell waits
+changes nothing for that cell. Multicast copies travel only on direct links.
+
+Order per source port, output port and class holds for unicast and multicast
+together. Each multicast cell leaves a marker in the unicast queue of every OM
+in its set, in arrival order. A copy goes on the direct link only when its
+marker reaches the head of that queue, and the marker ends a unicast run. A
+multicast cell is read once per slot for all its copies, and its bank start is
+reserved at the fill before unicast reads are planned. When a direct link
+leaves service, its OM is removed from every queued multicast set of that IM,
+and each removed copy is counted as a no-path drop.
+
+The OM checks multicast stamps per source port and class at its input and
+stores a multicast cell once, with a reference count, appending its address to
+every destination port queue.
+
+These rules are not built yet. The multicast queues and the lookup exist, and
+multicast cells are not sent.
+
+Loss accounting
+---------------
+
+Cells dropped before the stamp (header, destination, framing, no path,
+uncorrectable ECC in the IM) are counted only by their reason counters. A cell
+lost after the stamp shows as a gap at its checker, and the gap count is the
+single count of such losses. The per-hop counters (CM CRC, OM CRC, link
+errors) say where a loss happened and are not added to it.
+
+A gap is seen only when a later stamp of the flow arrives. To count a trailing
+loss, the transfer stage sends a sync marker with a flow's next stamp on an
+idle direct link after the flow's last cell went through a CM, and the stamp
+counters are kept through an IM restart. This is not built yet.
+
+Packet variant
+--------------
+
+The segmenter puts a packet number, the cell index, a last flag and the
+payload bytes of the last cell into the header user bits
+(``rsf_seg_info_t``). Reassembly checks them for every unicast and multicast
+context and discards and counts a packet with a break, so a missing cell never
+yields a short packet. An IM sends a packet's cells toward an OM only once the
+whole packet is in the IM, with one open packet per IM and class, so packets
+toward one OM do not interleave. The partial-packet bound and the xoff
+thresholds of the packet build sit above 16 x 83 cells. The packet variant is
+not built yet.

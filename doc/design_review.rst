@@ -1,0 +1,184 @@
+Design review
+=============
+
+The plan was reviewed twice by reviewers who had no part in it and had only
+the requirements and the plan. They worked concrete cases through it and
+reported faults that they could show. The table keeps each finding, the fix
+now in the specification, and the test or run that covers it. A finding whose
+part is not built yet says so in the last column.
+
+First review
+------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 30 8 30 28
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - R1
+     - With two iterations, lane 2 for slot T and lane 1 for slot T+1 both
+       grant IM 0 while PV(0,5) = 7. Both accepts read 7 and confirm, and PV
+       ends at -7
+     - serious
+     - An accept reserves its cells by decrementing PV in the same cycle and
+       the reservation returns without a confirm. The IM takes lane 2 first,
+       then lane 1 against what remains
+     - Murphi counter model (``make model``), ``unit-arbiters`` forced trace,
+       SVA that PV never underflows in ``rsf_input_arbiter``
+   * - R2
+     - Direct link (2,3) masked, multicast head with OM set {1,3,6} keeps {3}
+       forever, and IM 2 stalls
+     - serious
+     - A masked direct link removes its OM from every queued multicast set
+       and from new lookups, each removed copy counted as a no-path drop
+     - not built yet (multicast sending)
+   * - R3
+     - OM 5 with groups 0 to 4 full and free rows only in 5 to 7. Reads take
+       their starts and 9 of 15 arrivals have no group
+     - serious
+     - Writes go to the group with the most free rows among those with a free
+       start, admission and xoff watch the emptiest group, and a write that
+       still cannot be placed is a counted drop
+     - ``unit-input_buffer`` and ``unit-output_buffer`` bunched-rows cases,
+       conservation SVA
+   * - R4
+     - Head a of queue (0,7) sits in a full group, b to h go on CMs in slot 14
+       and a follows in slot 15, so OM 7 enqueues a after h
+     - serious
+     - A queue's cells of one slot form one run, direct first then CMs by
+       index, planned first and cut at the first unreadable cell
+     - ``unit-input_buffer`` forced group conflicts, top-level order check
+   * - R5
+     - A multicast read refused at the read plan after the head has moved on
+     - serious
+     - A multicast cell is read once per slot for all its copies, and its bank
+       start is reserved at the fill, before unicast reads are planned
+     - not built yet (multicast sending)
+   * - R6
+     - The OM buffer stored four 256-bit words and lost the tag and CRC
+     - serious
+     - Each bank row holds its beat's sideband (tag in bank 0, CRC in bank 3)
+       under SECDED
+     - egress CRC and sequence checks on every cell of every top-level test
+   * - R7
+     - Eight multicast copies a slot with fan-out 8 need eight page writes
+       against four, and pages run out before cells
+     - serious
+     - A page RAM and free list per OM port, each sized for the whole buffer.
+       The IM page pool holds at least 2,048/8 + 2 x 18 pages
+     - unicast page accounting in ``unit-output_buffer``. Multicast overload
+       not built yet
+   * - R8
+     - A multicast sequence checked at the egress is not wrap-safe for a port
+       that misses 2^15 stamps
+     - serious
+     - Multicast order and loss are checked at the OM input, where every stamp
+       of the sequence arrives
+     - not built yet (multicast)
+   * - R9
+     - A read starting in cycle 2 of T-1 finishes bank 3 too late for beat 3
+       to leave in slot T
+     - serious
+     - Reads start in T-2 and the transmit buffer holds the whole cell before
+       T
+     - top-level zero-load latency test
+   * - R10
+     - One wire set per IM and OM pair cannot carry two overlapped iterations
+     - minor
+     - Two lanes of control wires and a selector per lane in each arbiter
+     - ``unit-arbiters`` with both lanes active
+   * - R11
+     - A cell corrupted in a CM is counted as an OM CRC drop and again as an
+       egress gap
+     - minor
+     - End-to-end gap counts are the single loss count, and per-hop counters
+       only locate the loss
+     - top-level CM failure test
+   * - R12
+     - Eight multicast lookups a slot against four on one single-port table
+     - minor
+     - Two copies of the table per IM, written together
+     - ``unit-ingress_port`` lookup timing. Top-level multicast not built yet
+   * - R13
+     - Sequence counters at the transfer stage need up to 15 stamps a slot,
+       eight of them on one counter
+     - minor
+     - A flop array banked by OM with a prefix count, 16-bit stamps, and an
+       IM epoch bit
+     - ``unit-input_buffer`` stamps. Restart not built yet
+   * - R14
+     - The eager grant (a 3-bit maximum of eight with round-robin tie-break)
+       is deep for one cycle
+     - minor
+     - The output arbiter is synthesized and timed early, and a stage is
+       added if it misses
+     - not run yet (synthesis)
+
+Second review
+-------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 30 8 30 28
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - S1
+     - In the packet variant an uncorrectable cell in the middle of a packet is
+       dropped before its stamp, so the egress sees no gap and reassembly
+       delivers a packet with 112 bytes missing
+     - serious
+     - Every segmented cell carries a packet number, cell index, last flag and
+       last-cell length in its header (``rsf_seg_info_t``). Reassembly checks
+       them for unicast and multicast and discards and counts a packet with a
+       break
+     - not built yet (packet variant)
+   * - S2
+     - A multicast cell overtakes earlier unicast cells of the same source,
+       output and class, because the two have separate queues and stamps
+     - serious
+     - Order per source port, output port and class holds for unicast and
+       multicast together. Each multicast copy gets a marker in its OM's class
+       queue in arrival order, and the copy goes on the direct link only when
+       the marker reaches the head, which also ends a unicast run
+     - not built yet (multicast)
+   * - S3
+     - A group rewritten while its cell waits in the IM leaves the OM with an
+       empty local set, and the row is never freed
+     - serious
+     - The full 64-bit port map is looked up once at ingress and stored with
+       the cell, and each copy's link tag carries that OM's local ports. The
+       OM has no table
+     - structure in ``rsf_pkg``. Multicast not built yet
+   * - S4
+     - In the packet variant, 64 interleaved packets toward one OM fill it
+       before any packet completes, and xoff never clears
+     - serious
+     - An IM sends a packet toward an OM only once the packet is complete in
+       the IM, one open packet per IM and class, and the partial-packet bound
+       and xoff thresholds sit above 16 x 83 cells
+     - not built yet (packet variant)
+   * - S5
+     - A cell lost in a failed CM is never counted if its flow sends nothing
+       afterwards, because only a later stamp reveals the gap
+     - serious
+     - The transfer stage sends a sync marker with a flow's next stamp on an
+       idle direct link after the flow's last cell went through a CM, so the
+       egress counts a trailing gap. Stamp counters stay outside the IM
+       restart
+     - not built yet (listed as a known issue)
+   * - S6
+     - A flipped destination bit in a CM link tag makes two inputs ask for one
+       output, and the good cell of another flow is destroyed
+     - serious
+     - The CM sets its crossbar from a protected setup message sent by the IM
+       for each bound cell, one slot ahead. The tag's destination is only
+       checked, and a mismatch marks the cell bad
+     - ``unit-central_module`` tag and setup cases

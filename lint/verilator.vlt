@@ -1,0 +1,2 @@
+`verilator_config
+// Every waiver names the rule, the file and the reason.
