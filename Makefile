@@ -7,6 +7,7 @@ VERILATOR  ?= verilator
 SLANG      ?= slang
 YOSYS      ?= yosys
 export TMPDIR := /tmp
+export RESULTS := $(BUILD)/results.txt
 
 VFLAGS := --binary --timing --assert -Wall -Wno-fatal --x-assign unique --x-initial unique \
           -O2 --output-split 20000 -CFLAGS "-O1 -std=c11" -LDFLAGS -lz -j $(JOBS)
@@ -31,7 +32,7 @@ ci:
 define unit_rule
 $(BUILD)/unit/$(1)/Vtb_$(1): $$(shell cat dv/unit/$(1)/files.f 2>/dev/null | grep -v '^[-+/]' ) dv/unit/$(1)/files.f rtl/rsf_pkg.sv
 	@mkdir -p $(BUILD)/unit/$(1)
-	$(VERILATOR) $(VFLAGS) -Mdir $(BUILD)/unit/$(1) --top-module tb_$(1) -f dv/unit/$(1)/files.f \
+	@$(VERILATOR) $(VFLAGS) -Mdir $(BUILD)/unit/$(1) --top-module tb_$(1) -f dv/unit/$(1)/files.f \
 	  > $(BUILD)/unit/$(1)/build.log 2>&1 || (tail -40 $(BUILD)/unit/$(1)/build.log; exit 1)
 
 unit-$(1): $(BUILD)/unit/$(1)/Vtb_$(1)
@@ -42,7 +43,7 @@ $(foreach u,$(UNITS),$(eval $(call unit_rule,$(u))))
 # ---------------------------------------------------------------- top tests
 $(BUILD)/top/Vtb_rsf_fabric: $(wildcard rtl/*.sv rtl/*/*.sv dv/top/*.sv dv/top/*.svh dv/model/*.c dv/model/*.h) dv/top/files.f
 	@mkdir -p $(BUILD)/top
-	$(VERILATOR) $(VFLAGS) -Mdir $(BUILD)/top --top-module tb_rsf_fabric -f dv/top/files.f \
+	@$(VERILATOR) $(VFLAGS) -Mdir $(BUILD)/top --top-module tb_rsf_fabric -f dv/top/files.f \
 	  > $(BUILD)/top/build.log 2>&1 || (tail -40 $(BUILD)/top/build.log; exit 1)
 
 top: $(BUILD)/top/Vtb_rsf_fabric

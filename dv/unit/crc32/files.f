@@ -1,0 +1,3 @@
+rtl/common/rsf_crc32.sv
+dv/unit/crc32/tb_crc32.sv
+dv/unit/crc32/crc32_ref.c

@@ -1,0 +1,2 @@
+rtl/common/rsf_fifo.sv
+dv/unit/fifo/tb_fifo.sv

@@ -1,0 +1,33 @@
+// Reset synchronizer that asserts at once and releases on the clock after two flops.
+module rsf_reset_sync (
+    input  logic clk_i,
+    input  logic rst_ni,
+    output logic rst_no
+);
+
+  localparam int unsigned STAGES = 2;
+
+  logic [STAGES-1:0] sync_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      sync_q <= '0;
+    end else begin
+      sync_q <= {sync_q[STAGES-2:0], 1'b1};
+    end
+  end
+
+  assign rst_no = sync_q[STAGES-1];
+
+  // ASSERTIONS
+`ifndef SYNTHESIS
+  // The assertions sample rst_ni on the clock, which is what Verilator reports as a mixed use.
+  // verilator lint_off SYNCASYNCNET
+  a_assert_at_once :
+  assert property (@(posedge clk_i) !rst_ni |-> !rst_no);
+  a_release_after_stages :
+  assert property (@(posedge clk_i) $rose(rst_no) |-> $past(rst_ni, STAGES));
+  // verilator lint_on SYNCASYNCNET
+`endif
+
+endmodule

@@ -1,0 +1,76 @@
+// Extended Hamming decoder that corrects one flipped bit and flags two.
+module rsf_secded_dec #(
+    parameter  int unsigned DATA_W  = 320,
+    localparam int unsigned CHECK_W = hamming_bits(DATA_W) + 1
+) (
+    input  logic [ DATA_W-1:0] data_i,
+    input  logic [CHECK_W-1:0] check_i,
+    output logic [ DATA_W-1:0] data_o,
+    output logic               single_o,
+    output logic               double_o
+);
+
+  localparam int unsigned HAMMING_W = CHECK_W - 1;
+  localparam int unsigned CODE_W = DATA_W + HAMMING_W;  // highest used codeword position
+
+  // CODE CONSTRUCTION
+  function automatic int unsigned hamming_bits(int unsigned width);
+    int unsigned bits = 0;
+    while ((1 << bits) < width + bits + 1) bits++;
+    return bits;
+  endfunction
+
+  function automatic logic [DATA_W-1:0][HAMMING_W-1:0] data_positions();
+    logic [DATA_W-1:0][HAMMING_W-1:0] positions;
+    int unsigned position = 2;
+    for (int unsigned index = 0; index < DATA_W; index++) begin
+      position++;
+      while ((position & (position - 1)) == 0) position++;
+      positions[index] = HAMMING_W'(position);
+    end
+    return positions;
+  endfunction
+
+  localparam logic [DATA_W-1:0][HAMMING_W-1:0] POSITION = data_positions();
+
+  // SYNDROME
+  logic [CHECK_W-1:0] expected_check;
+  logic [HAMMING_W-1:0] syndrome;
+  logic parity_error;
+  logic syndrome_zero;
+  logic syndrome_in_code;
+  logic unused_expected_parity;
+
+  rsf_secded_enc #(
+      .DATA_W(DATA_W)
+  ) u_encoder (
+      .data_i (data_i),
+      .check_o(expected_check)
+  );
+
+  assign syndrome = expected_check[HAMMING_W-1:0] ^ check_i[HAMMING_W-1:0];
+  // The flat parity over the received word is shallower than one built from the syndrome.
+  assign parity_error = ^{data_i, check_i};
+  assign unused_expected_parity = expected_check[HAMMING_W];
+  assign syndrome_zero = syndrome == '0;
+  assign syndrome_in_code = 32'(syndrome) <= CODE_W;
+
+  // VERDICT
+  // An odd parity error whose syndrome points past the codeword cannot be one flip, so it is
+  // reported as uncorrectable.
+  assign single_o = parity_error && syndrome_in_code;
+  assign double_o = syndrome_zero ? 1'b0 : (!parity_error || !syndrome_in_code);
+
+  // CORRECTION
+  for (genvar index = 0; index < DATA_W; index++) begin : g_correct
+    assign data_o[index] = data_i[index] ^ (parity_error && syndrome == POSITION[index]);
+  end
+
+  // ASSERTIONS
+`ifndef SYNTHESIS
+  always_comb begin
+    assert final (!(single_o && double_o));
+  end
+`endif
+
+endmodule
