@@ -219,12 +219,12 @@ Ingress port to input buffer
 Each ingress port presents one whole cell (``rsf_ib_cell_t``) on
 ``cell_valid``/``cell_ready``. The cell is held until the input buffer takes it.
 The input buffer takes at most one cell per port per slot and takes a valid
-cell within one slot. The ingress port admits a cell (drives tready for its
-beat 0) only when the admission rule holds, and pulses ``admit`` in that
-cycle. The input buffer counts an admitted cell against the port from that
-cycle (``rsf_ib_occupancy_t``), so the counts that admission reads include
-cells still arriving. Admission allows for all n ports admitting in one cycle,
-so a taken cell always finds a free row.
+cell within one slot. The ingress port decides on a cell once it is complete
+and checked, and pulses ``admit`` when it admits a cell that it will hand on.
+The input buffer counts the cell against the port from that cycle
+(``rsf_ib_occupancy_t``). Admission allows for all n ports admitting in one
+cycle and for occupancy that lags by two cycles, so a taken cell always finds a
+free row. The admission rule is in ``doc/unit_ports.rst``.
 
 Input buffer and input arbiter
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

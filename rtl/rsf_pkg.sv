@@ -134,7 +134,7 @@ package rsf_pkg;
   typedef struct packed {
     logic [MAX_PORTS_PER_MODULE-1:0][CELL_ADDR_W:0] port_cells;  // admitted, per port
     logic [CELL_ADDR_W:0] used;             // admitted in total
-    logic [CELL_ADDR_W:0] min_group_free;   // free rows of the emptiest group
+    logic [CELL_ADDR_W:0] min_group_free;   // free rows of the fullest group
   } rsf_ib_occupancy_t;
 
   // ---------------------------------------------------------------- LINK FORMAT

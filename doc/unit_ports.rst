@@ -1,0 +1,428 @@
+Ingress ports, multicast table and egress ports
+===============================================
+
+Every fabric port has one ``rsf_ingress_port`` in its IM and one
+``rsf_egress_port`` in its OM. Each IM also holds one ``rsf_mcast_table`` that
+its n ingress ports share. In this section l is the local port (p mod n), IM
+and OM are the module of the port (p / n), and C is ``CFG.ib_cells``.
+
+Ingress port
+------------
+
+The port holds two cell buffers that are used in ring order. A buffer holds
+four beats and the cell meta (``rsf_cell_meta_t``) and moves through four
+states: free, filling, waiting for its decision, and admitted. The write
+pointer names the buffer that the next cell fills and the read pointer names
+the oldest cell. Cells leave in arrival order.
+
+Intake
+~~~~~~
+
+``s_axis_tready_o`` is high inside a cell, while the port discards beats after
+a missing ``tlast``, and before a beat 0 when the next buffer in ring order is
+free or is handed to the input buffer in that same cycle. So tready can only
+go low before a beat 0, never inside a cell. It is low in reset and in the
+first cycle after reset. A dropped cell still takes all its beats.
+
+We check beat 0 in the cycle it is taken and keep the result with the buffer.
+The checks and the outcome of each error are below. A cell is counted once,
+under the first reason in the table that applies.
+
+.. list-table::
+   :header-rows: 1
+
+   * - order
+     - check
+     - outcome
+   * - 1
+     - ``tlast`` on beat 0, 1 or 2 (early), or no ``tlast`` on beat 3 (missing)
+     - framing drop. After a missing ``tlast`` every following beat is
+       discarded up to and including the next beat with ``tlast``
+   * - 2
+     - ``version`` is not 1, ``reserved`` or ``reserved_high`` is not zero, or
+       ``check`` differs from the XOR of bytes 0 to 14 of beat 0
+     - header drop
+   * - 3
+     - unicast with ``dest`` >= k * n
+     - destination drop
+   * - 4
+     - unicast: ``mask.om[dest_om]`` is 0, or ``mask.direct[IM][dest_om]`` is
+       0 while no built CM has its ``mask.cm`` bit set. Multicast: the masked
+       port map is empty
+     - no-path drop
+   * - none
+     - all checks pass
+     - the cell waits for admission
+
+The class is ``ctrl.class_map[tc]``, sampled at beat 0. A unicast cell gets
+``dest_om`` = ``dest`` >> log2(n) and ``dest_lport`` = ``dest`` & (n - 1), with
+``group`` and ``port_map`` zero. A multicast cell gets ``group`` = ``dest``,
+the masked port map, and zero ``dest_om`` and ``dest_lport``. ``src_port`` is
+the global port number. The no-path check of a unicast cell uses the mask of
+the cycle in which the cell is decided.
+
+Multicast lookup
+~~~~~~~~~~~~~~~~
+
+A multicast cell with a good header asks the table for its group once. Port l
+raises ``lookup_valid_o`` only in slot phase (l / 2) mod 4, and it is served by
+table copy l mod 2, so each copy sees at most one lookup a cycle and n ports
+need n / 2 phases. The map arrives one cycle later. It is masked at once with
+the OMs whose ``mask.om`` and ``mask.direct[IM][om]`` bits are both set, and the
+masked map is stored as ``meta.port_map``. Ports of an OM without a path are
+removed from the map without a count, and only an empty result is a no-path
+drop. A cell whose lookup is still out is not decided.
+
+Admission
+~~~~~~~~~
+
+A cell is decided after its last beat, when its header, framing and (for
+multicast) its map are known. Drops are decided only for the oldest cell. A
+good cell is admitted when it is the oldest cell, or when the oldest cell is
+already admitted and waits for the input buffer. ``admit_o`` pulses in the
+admission cycle and the buffer becomes admitted, so the input buffer never
+counts a cell that is later dropped and no un-admit is needed. A cell that
+cannot be admitted stays in its buffer, both buffers fill, and the port
+backpressures the line card before its next beat 0. The port never drops a
+cell for congestion.
+
+The rule uses these values. own is ``occupancy.port_cells[l]``, used is
+``occupancy.used``, rows is ``occupancy.min_group_free`` (free rows of the
+fullest group), R is ``ctrl.ib_reserve`` and s is ``ctrl.ib_shift``.
+
+- Reservation path: when own < R, the cell is admitted if rows > 2n.
+- Shared path: when own >= R, let free = C - n * R - n - used. The cell is
+  admitted if free > 0, own - R < (free >> s) and rows > 2n + R.
+
+Timing of the rule:
+
+- An admission in cycle t uses ``occupancy_i`` of cycle t - 1. The settings
+  ``ib_reserve`` and ``ib_shift`` are sampled one cycle earlier still.
+- A port admits at most once every four cycles. So, if the input buffer shows
+  an admit in ``occupancy_i`` at most two cycles after the pulse, every port
+  sees all its own admits, and at most n - 1 admits of other ports are missing
+  from any value it uses.
+
+The rule keeps every reservation. Let shared cells be those a port holds above
+R. A shared admission needs used + n <= C - n * R - 1 on a value that misses at
+most n - 1 admits, so shared cells never exceed C - n * R. A port holds at most
+R cells that are not shared. So used never exceeds C, and a port below R always
+finds room for its next cell. The shared path also keeps R more rows in the
+fullest group than the reservation path, so a reserved cell is not held back by
+shared traffic filling the groups. Software must keep n * R + n below C.
+Otherwise the shared path is closed and the guarantee needs n * R <= C.
+
+Hand-off and latency
+~~~~~~~~~~~~~~~~~~~~
+
+``cell_valid_o`` is high while the oldest buffer is admitted, and ``cell_o`` is
+held until ``cell_ready_i``. When that cell is taken, the next admitted cell is
+presented in the next cycle. A port holds at most two admitted cells that the
+input buffer has not taken. ``s_axis_tready_o`` depends on ``cell_ready_i``
+through the same-cycle buffer reuse above.
+
+For a unicast cell with its admission rule holding, ``admit_o`` pulses in the
+cycle after beat 3 and ``cell_valid_o`` rises one cycle later. A multicast cell
+can wait up to four more cycles for its lookup phase and map. With
+``tvalid`` held high, a port sustains one unicast cell every four cycles while
+the input buffer takes each cell within one slot of ``cell_valid_o``. For
+multicast, line rate was measured with the input buffer taking each cell in the
+cycle it is offered. A later take can cost one cycle until the arrivals line
+up with the port's lookup phase.
+
+Ingress registers
+~~~~~~~~~~~~~~~~~
+
+The window is addr[7:0] of the port (IM window, unit 3, addr[10:8] = l). Every
+register is a counter as defined in the specification (32 bit, saturating,
+cleared by a write of any value). Other offsets answer with ``error``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - offset
+     - name
+     - access
+     - reset
+     - counts
+   * - 0x00
+     - ``CELLS``
+     - RO, write clears
+     - 0
+     - admitted cells (``admit_o`` pulses)
+   * - 0x04
+     - ``HEADER_ERRORS``
+     - RO, write clears
+     - 0
+     - header drops
+   * - 0x08
+     - ``DEST_ERRORS``
+     - RO, write clears
+     - 0
+     - destination drops
+   * - 0x0C
+     - ``FRAMING_ERRORS``
+     - RO, write clears
+     - 0
+     - framing drops
+   * - 0x10
+     - ``NO_PATH``
+     - RO, write clears
+     - 0
+     - no-path drops
+   * - 0x14
+     - ``STALL_CYCLES``
+     - RO, write clears
+     - 0
+     - cycles with ``s_axis_tvalid_i`` high and ``s_axis_tready_o`` low,
+       including the first cycle after reset
+
+Drop counters count when the drop is decided at the head, which can be some
+cycles after the last beat.
+
+Multicast table
+---------------
+
+The table holds 1,024 port maps of 64 bits. Each of its two copies is two
+``rsf_ram_1r1w`` of 1,024 x 32 bits (ports 31..0 and ports 63..32), and a
+write goes to the same word of both copies. Each copy has one read port, which
+serves the lookup of its ports in that cycle, so the two copies serve n lookups
+a slot in the full build. ``lookup_map_o[l]`` is the output of copy l mod 2 and
+is valid in the cycle after ``lookup_valid_i[l]``.
+
+Register writes are posted for one cycle. A lookup in the cycle of the write
+returns the old map, and a lookup from the next cycle on returns the new one.
+In the cycle of the RAM write the new word is forwarded from the write
+register, because the RAM macro does not define a read of the address being
+written.
+
+A register read takes copy 0 when copy 0 has no lookup in that cycle, and
+otherwise copy 1. When both copies serve a lookup in that cycle, the read
+answers with ``error`` and zero data, and software reads again. This can only
+happen while ports of both copies receive multicast cells in the same phase.
+
+After reset the table clears itself. For the first 1,024 cycles after reset it
+writes zero to one group a cycle. In that time every lookup returns an empty
+map and every register access answers with ``error`` (a write is dropped).
+
+.. list-table::
+   :header-rows: 1
+
+   * - offset (area 6)
+     - name
+     - access
+     - reset
+     - meaning
+   * - group * 8
+     - ``MAP_LOW[group]``
+     - RW
+     - 0
+     - ports 31..0 of the group
+   * - group * 8 + 4
+     - ``MAP_HIGH[group]``
+     - RW
+     - 0
+     - ports 63..32 of the group
+
+Offsets with addr[15:13] or addr[1:0] not zero answer with ``error``.
+
+Egress port
+-----------
+
+Beats from the output buffer are taken into one of two cell slots, checked,
+and sent on AXI4-Stream only once the whole cell has passed its checks. So a
+bad cell never shows on the line. The slots are used in turn, one per cell.
+
+Receive and checks
+~~~~~~~~~~~~~~~~~~
+
+The CRC is accumulated as the beats arrive (``rsf_crc32`` over 40 bytes for
+beat 0 with its tag, then 32 bytes for each further beat). The cycle after beat
+3 is the verdict cycle. The checks and outcomes are below, and a cell is
+counted once, under the first that applies.
+
+.. list-table::
+   :header-rows: 1
+
+   * - order
+     - check
+     - outcome
+   * - 1
+     - the inverted CRC state differs from ``side[31:0]`` of beat 3
+     - CRC drop, no sequence update
+   * - 2
+     - tag ``dest_om`` is not this OM, or ``dest_ports`` lacks bit l
+     - misroute drop, no sequence update
+   * - 3
+     - the port was stalled when any beat of the cell was taken
+     - sequence update (unicast), stall drop
+   * - none
+     - all checks pass
+     - sequence update (unicast), cell queued for sending
+
+A stall drop updates its sequence context, so stall drops are not counted
+again as lost cells. A CRC or misroute drop does, so the next good cell of the
+flow counts it as lost.
+
+The output buffer must put ``beat_last`` on beat 3 and only there (asserted).
+``beat_ready_o`` is evaluated per beat. Beat b of a new cell can enter its slot
+once beat b of the cell still being sent from that slot has left, so
+``beat_ready_o`` can go low inside a cell when the line card is slow. It is
+high for every beat while the port is stalled, and low in reset and in the
+first cycle after reset.
+
+Sequence check
+~~~~~~~~~~~~~~
+
+Unicast cells are checked per source port and class (128 contexts). A context
+holds the expected stamp and the epoch in a 128 x 17 ``rsf_ram_1r1w`` and a
+valid bit in a register, and all valid bits clear in reset. The context is read
+at beat 0 and written in the verdict cycle, and a back-to-back cell of the same
+flow gets the written value forwarded. With d = (stamp - expected) mod 2^16:
+
+.. list-table::
+   :header-rows: 1
+
+   * - case
+     - count
+     - context after
+   * - context not valid, or tag epoch differs from the context
+     - none
+     - stamp + 1, tag epoch, valid
+   * - d = 0
+     - none
+     - stamp + 1
+   * - 1 <= d < 2^15 (ahead)
+     - ``LOST`` += d
+     - stamp + 1
+   * - d >= 2^15 (behind)
+     - ``REORDERED`` += 1
+     - unchanged
+
+Multicast cells are not checked here, and they do not touch any context.
+
+Transmit and stall
+~~~~~~~~~~~~~~~~~~
+
+The older of the cells that passed is sent first, one beat a cycle while
+``m_axis_tready_i`` is high, with ``m_axis_tuser_o`` = {mcast, class,
+src_port}. ``tdata``, ``tlast`` and ``tuser`` hold while ``tvalid`` is high and
+``tready`` low. The first beat leaves two cycles after beat 3 arrives, so with
+back-to-back beats the port adds five cycles from beat 0 in to beat 0 out.
+Output and input both sustain one beat a cycle.
+
+The stall timer counts the phase-0 cycles of one unbroken wait
+(``m_axis_tvalid_o`` high and ``m_axis_tready_i`` low). With S =
+``ctrl.stall_slots`` not zero, the port is declared stalled in the (S + 1)th
+such cycle, and ``stalled_o`` is high from the next cycle. Every declaration is
+counted. The timer clears in every cycle without a wait. ``stalled_o`` clears in
+the cycle after ``m_axis_tready_i`` is seen high. While stalled, the port takes
+every beat from the output buffer and drops the cells, and a cell that was
+being received when the stall began is dropped too. The cells already in the
+slots are kept and sent when the line card takes beats again.
+
+Egress registers
+~~~~~~~~~~~~~~~~
+
+The window is addr[7:0] of the port (OM window, unit 3, addr[10:8] = l).
+Offsets 0x00 to 0x18 are counters as in the specification. Other offsets answer
+with ``error``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - offset
+     - name
+     - access
+     - reset
+     - meaning
+   * - 0x00
+     - ``CELLS``
+     - RO, write clears
+     - 0
+     - cells sent (last beat taken)
+   * - 0x04
+     - ``CRC_DROPS``
+     - RO, write clears
+     - 0
+     - CRC drops
+   * - 0x08
+     - ``MISROUTE_DROPS``
+     - RO, write clears
+     - 0
+     - misroute drops
+   * - 0x0C
+     - ``LOST``
+     - RO, write clears
+     - 0
+     - sum of sequence gaps, added one cycle after the verdict
+   * - 0x10
+     - ``REORDERED``
+     - RO, write clears
+     - 0
+     - late cells
+   * - 0x14
+     - ``STALL_DROPS``
+     - RO, write clears
+     - 0
+     - cells dropped while stalled
+   * - 0x18
+     - ``STALLS``
+     - RO, write clears
+     - 0
+     - stall declarations
+   * - 0x1C
+     - ``STATUS``
+     - RO
+     - 0
+     - bit 0 is ``stalled_o``. A write is ignored
+
+Verification
+------------
+
+Each unit test has its own reference in the testbench, written from this
+section. The ingress test runs all n ports of IM 2 with the real multicast
+table, an input buffer model that counts ``admit_o`` and drains, and a beat
+parser that classifies every cell the line cards send. The egress test checks
+every CRC against zlib's crc32 over DPI-C and runs a sequence and stall
+reference. The ingress and egress tops hold one bench per build and ``+build``
+picks the full or the layout build. Every run starts from random initial state
+with assertions on.
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - what it covers
+     - runs
+     - result
+   * - ``unit-ingress_port``
+     - header errors of every kind, destination on both sides of the last
+       port, early and missing ``tlast``, class map, unicast decode, no path
+       with the OM, direct-link and CM masks, multicast maps and masking,
+       admission limits of one port against the rule, group gates of both
+       paths, a late port getting its reservation after the pool is taken,
+       occupancy lag of one and two cycles, line rate with late takes, reset
+       in mid-cell with the line cards carrying on, counters and clear
+     - 7 full, 3 layout
+     - pass
+   * - ``unit-egress_port``
+     - CRC errors in data, tag and CRC word, misroute by OM and by port bit,
+       gaps, late cells and wrap of the stamp, epoch change, multicast not
+       checked, random ``m_axis_tready``, short holds and stalls with drops,
+       line rate both sides, reset in mid-traffic, counters and clear
+     - 7 full, 2 layout
+     - pass
+   * - ``unit-mcast_table``
+     - clearing sweep and its length, lookup during a write and after it,
+       reads refused on two busy copies, random lookups, reads and writes
+     - 2 full
+     - pass
+
+The RTL carries these assertions: tready never low inside a cell, line card
+stability, cells held until taken, admits four cycles apart, lookups in their
+phase, at most one lookup per copy a cycle, the sweep covering the whole table,
+AXI4-Stream stability on the egress, no transfer in reset, no beat written over
+one not yet sent, and ``beat_last`` only on beat 3.
+
+Counter saturation is not simulated, because it needs 2^32 events.

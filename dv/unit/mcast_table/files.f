@@ -1,0 +1,4 @@
+rtl/rsf_pkg.sv
+rtl/common/rsf_ram_1r1w.sv
+rtl/port/rsf_mcast_table.sv
+dv/unit/mcast_table/tb_mcast_table.sv

@@ -1,0 +1,421 @@
+// Egress cell port: store-and-forward cell FIFO, CRC, route and sequence checks, AXI4-Stream out.
+module rsf_egress_port
+  import rsf_pkg::*;
+#(
+    parameter rsf_cfg_t CFG = RSF_CFG_FULL,
+    parameter int unsigned PORT = 0,
+    parameter type reg_req_t = rsf_reg_req_t,
+    parameter type reg_rsp_t = rsf_reg_rsp_t
+) (
+    input  logic                   clk_i,
+    input  logic                   rst_ni,
+    input  logic      [       1:0] phase_i,
+    // Only the stall limit is used, and a register write clears whatever its data.
+    // verilator lint_off UNUSEDSIGNAL
+    input  rsf_ctrl_t              ctrl_i,
+    input  logic                   beat_valid_i,
+    output logic                   beat_ready_o,
+    input  logic      [BEAT_W-1:0] beat_data_i,
+    input  logic      [SIDE_W-1:0] beat_side_i,
+    input  logic                   beat_last_i,
+    output logic      [BEAT_W-1:0] m_axis_tdata_o,
+    output logic                   m_axis_tvalid_o,
+    output logic                   m_axis_tlast_o,
+    output logic      [       7:0] m_axis_tuser_o,
+    input  logic                   m_axis_tready_i,
+    output logic                   stalled_o,
+    input  reg_req_t               reg_req_i,
+    // verilator lint_on UNUSEDSIGNAL
+    output reg_rsp_t               reg_rsp_o
+);
+
+  localparam int unsigned N = CFG.ports_per_module;
+  localparam int unsigned OM = PORT / N;
+  localparam int unsigned LPORT = PORT % N;
+  localparam int unsigned SLOTS = 2;
+  localparam int unsigned CONTEXTS = MAX_PORTS * NUM_CLASSES;
+  localparam int unsigned CONTEXT_W = $clog2(CONTEXTS);
+  localparam int unsigned ENTRY_W = SEQ_W + 1;  // expected stamp and epoch
+  localparam int unsigned CRC_W = 32;
+  localparam int unsigned TUSER_W = 8;
+  localparam int unsigned TIMER_W = 17;
+  localparam int unsigned COUNTER_W = 32;
+  localparam int unsigned COUNTERS = 7;
+  localparam logic [CRC_W-1:0] CRC_INIT = 32'hFFFF_FFFF;
+
+  typedef enum int unsigned {
+    CNT_SENT,
+    CNT_CRC,
+    CNT_MISROUTE,
+    CNT_LOST,
+    CNT_REORDERED,
+    CNT_STALL_DROP,
+    CNT_STALL_EVENT
+  } counter_e;
+
+  typedef struct packed {
+    logic             epoch;
+    logic [SEQ_W-1:0] expected;
+  } context_t;
+
+  // ---------------------------------------------------------------- STATE
+  logic enable_q;
+
+  // Receive
+  logic receive_active_q;  // inside a cell, beats 1 to 3 expected
+  logic [1:0] receive_beat_q;
+  logic receive_slot_q;  // slot of the cell being received
+  logic next_slot_q;  // slot of the next cell, alternates per cell
+  logic receive_drop_q;  // cell dropped because the port is stalled
+  rsf_tag_t receive_tag_q;
+  logic [CRC_W-1:0] receive_crc_q;
+  logic misroute_q;
+  context_t context_q;
+  logic context_load_q;
+  logic context_forward_q;
+  context_t context_forward_data_q;
+
+  // Verdict, one cycle after beat 3
+  logic verdict_q;
+  logic verdict_slot_q;
+  logic verdict_drop_q;
+  logic verdict_misroute_q;
+  // verilator lint_off UNUSEDSIGNAL
+  rsf_tag_t verdict_tag_q;  // routing fields were checked at beat 0
+  // verilator lint_on UNUSEDSIGNAL
+  logic [CRC_W-1:0] verdict_crc_q;
+  logic [CRC_W-1:0] verdict_expected_q;
+  context_t verdict_context_q;
+
+  // Slots
+  logic [BEATS-1:0][BEAT_W-1:0] slot_beats_q[SLOTS];
+  logic [TUSER_W-1:0] slot_user_q[SLOTS];
+  logic slot_ready_q[SLOTS];
+  logic [1:0] slot_sent_q[SLOTS];
+  logic older_q;  // slot sent first when both are ready
+
+  // Sequence contexts, epoch and stamp in RAM, valid bits in flops
+  logic [CONTEXTS-1:0] context_valid_q;
+
+  // Stall
+  logic [TIMER_W-1:0] stall_timer_q;
+  logic stalled_q;
+  logic [SEQ_W-1:0] lost_gap_q;
+  logic lost_gap_valid_q;
+
+  // ---------------------------------------------------------------- RECEIVE
+  rsf_tag_t beat_tag;
+  logic beat_take;
+  logic cell_start;
+  logic write_slot;
+  logic [1:0] write_beat;
+  logic write_allowed;
+  logic dropping;
+  logic [CRC_W-1:0] crc_first;
+  logic [CRC_W-1:0] crc_next;
+  logic [CRC_W-1:0] crc_step;
+
+  assign beat_tag = rsf_tag_t'(beat_side_i);
+  assign write_slot = receive_active_q ? receive_slot_q : next_slot_q;
+  assign write_beat = receive_active_q ? receive_beat_q : 2'd0;
+  assign dropping = stalled_q || (receive_active_q && receive_drop_q);
+
+  // A slot still sending its previous cell takes beat b of the next cell once beat b has left.
+  assign write_allowed = !slot_ready_q[write_slot] || (slot_sent_q[write_slot] > write_beat);
+
+  assign beat_ready_o = enable_q && (dropping || write_allowed);
+  assign beat_take = beat_valid_i && beat_ready_o;
+  assign cell_start = beat_take && !receive_active_q;
+
+  rsf_crc32 #(
+      .BYTES((BEAT_W + SIDE_W) / 8)
+  ) u_crc_first (
+      .crc_i (CRC_INIT),
+      .data_i({beat_data_i, beat_side_i}),
+      .crc_o (crc_first)
+  );
+
+  rsf_crc32 #(
+      .BYTES(BEAT_W / 8)
+  ) u_crc_next (
+      .crc_i (receive_crc_q),
+      .data_i(beat_data_i),
+      .crc_o (crc_next)
+  );
+
+  assign crc_step = receive_active_q ? crc_next : crc_first;
+
+  // ---------------------------------------------------------------- SEQUENCE CONTEXTS
+  logic [CONTEXT_W-1:0] read_index;
+  logic [CONTEXT_W-1:0] verdict_index;
+  context_t context_rdata;
+  context_t context_wdata;
+  logic context_write;
+  logic [SEQ_W-1:0] stamp_distance;
+  logic context_known;
+  logic in_order;
+  logic stamp_ahead;
+  logic stamp_behind;
+  logic crc_good;
+  logic cell_good;
+  logic sequence_checked;
+
+  assign read_index = {beat_tag.cls, beat_tag.src_port};
+  assign verdict_index = {verdict_tag_q.cls, verdict_tag_q.src_port};
+
+  assign crc_good = ~verdict_crc_q == verdict_expected_q;
+  assign cell_good = verdict_q && crc_good && !verdict_misroute_q;
+  assign sequence_checked = cell_good && !verdict_tag_q.mcast;
+  assign context_known = context_valid_q[verdict_index]
+      && (verdict_context_q.epoch == verdict_tag_q.epoch);
+  assign stamp_distance = verdict_tag_q.seq - verdict_context_q.expected;
+  assign in_order = stamp_distance == '0;
+  assign stamp_ahead = !in_order && !stamp_distance[SEQ_W-1];
+  assign stamp_behind = stamp_distance[SEQ_W-1];
+
+  // A late stamp leaves the context where it is
+  assign context_write = sequence_checked && !(context_known && stamp_behind);
+  assign context_wdata.epoch = verdict_tag_q.epoch;
+  assign context_wdata.expected = verdict_tag_q.seq + 1'b1;
+
+  rsf_ram_1r1w #(
+      .WIDTH(ENTRY_W),
+      .DEPTH(CONTEXTS)
+  ) u_contexts (
+      .clk_i  (clk_i),
+      .we_i   (context_write),
+      .waddr_i(verdict_index),
+      .wdata_i(context_wdata),
+      .re_i   (cell_start),
+      .raddr_i(read_index),
+      .rdata_o(context_rdata)
+  );
+
+  // ---------------------------------------------------------------- TRANSMIT
+  logic send_slot;
+  logic send;
+  logic send_last;
+
+  always_comb begin
+    send_slot = slot_ready_q[1] && !slot_ready_q[0];
+    if (slot_ready_q[0] && slot_ready_q[1]) begin
+      send_slot = older_q;
+    end
+  end
+
+  assign m_axis_tvalid_o = slot_ready_q[send_slot];
+  assign m_axis_tdata_o = slot_beats_q[send_slot][slot_sent_q[send_slot]];
+  assign m_axis_tlast_o = slot_sent_q[send_slot] == 2'd3;
+  assign m_axis_tuser_o = slot_user_q[send_slot];
+  assign send = m_axis_tvalid_o && m_axis_tready_i;
+  assign send_last = send && m_axis_tlast_o;
+
+  // ---------------------------------------------------------------- CONTROL
+  logic commit;
+  logic stall_declare;
+  logic [TUSER_W-1:0] verdict_user;
+
+  assign commit = cell_good && !verdict_drop_q;
+  assign verdict_user = {verdict_tag_q.mcast, verdict_tag_q.cls, verdict_tag_q.src_port};
+  assign stall_declare = m_axis_tvalid_o && !m_axis_tready_i && (phase_i == '0)
+      && (ctrl_i.stall_slots != '0) && (stall_timer_q == TIMER_W'(ctrl_i.stall_slots)) && !stalled_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      enable_q <= 1'b0;
+      receive_active_q <= 1'b0;
+      receive_beat_q <= '0;
+      receive_slot_q <= 1'b0;
+      next_slot_q <= 1'b0;
+      receive_drop_q <= 1'b0;
+      context_load_q <= 1'b0;
+      context_forward_q <= 1'b0;
+      verdict_q <= 1'b0;
+      older_q <= 1'b0;
+      for (int s = 0; s < SLOTS; s++) begin
+        slot_ready_q[s] <= 1'b0;
+        slot_sent_q[s]  <= '0;
+      end
+      context_valid_q <= '0;
+      stall_timer_q <= '0;
+      stalled_q <= 1'b0;
+      lost_gap_valid_q <= 1'b0;
+      lost_gap_q <= '0;
+    end else begin
+      enable_q <= 1'b1;
+
+      // Receive
+      context_load_q <= cell_start;
+      context_forward_q <= cell_start && context_write && (verdict_index == read_index);
+      verdict_q <= 1'b0;
+      if (beat_take) begin
+        receive_beat_q   <= receive_beat_q + 1'b1;
+        receive_active_q <= 1'b1;
+        if (cell_start) begin
+          receive_slot_q <= next_slot_q;
+          next_slot_q <= !next_slot_q;
+          receive_drop_q <= stalled_q;
+        end else if (stalled_q) begin
+          receive_drop_q <= 1'b1;
+        end
+        if (receive_beat_q == 2'd3) begin
+          receive_active_q <= 1'b0;
+          verdict_q <= 1'b1;
+        end
+      end
+
+      // Transmit
+      if (send) begin
+        slot_sent_q[send_slot] <= slot_sent_q[send_slot] + 1'b1;
+        if (send_last) begin
+          slot_ready_q[send_slot] <= 1'b0;
+        end
+      end
+      if (commit) begin
+        slot_ready_q[verdict_slot_q] <= 1'b1;
+        slot_sent_q[verdict_slot_q] <= '0;
+        older_q <= slot_ready_q[!verdict_slot_q] && !(send_last && (send_slot != verdict_slot_q))
+            ? !verdict_slot_q : verdict_slot_q;
+      end
+
+      // Sequence
+      if (context_write) begin
+        context_valid_q[verdict_index] <= 1'b1;
+      end
+      lost_gap_valid_q <= sequence_checked && context_known && stamp_ahead;
+      lost_gap_q <= stamp_distance;
+
+      // Stall
+      if (m_axis_tready_i) begin
+        stalled_q <= 1'b0;
+      end else if (stall_declare) begin
+        stalled_q <= 1'b1;
+      end
+      if (!m_axis_tvalid_o || m_axis_tready_i) begin
+        stall_timer_q <= '0;
+      end else if ((phase_i == '0) && (stall_timer_q != '1)) begin
+        stall_timer_q <= stall_timer_q + 1'b1;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------- DATAPATH
+  always_ff @(posedge clk_i) begin
+    if (beat_take) begin
+      receive_crc_q <= crc_step;
+      if (cell_start) begin
+        receive_tag_q <= beat_tag;
+        misroute_q <= (32'(beat_tag.dest_om) != OM) || !beat_tag.dest_ports[LPORT];
+      end
+      if (!dropping) begin
+        slot_beats_q[write_slot][write_beat] <= beat_data_i;
+      end
+    end
+    context_forward_data_q <= context_wdata;
+    if (context_load_q) begin
+      context_q <= context_forward_q ? context_forward_data_q : context_rdata;
+    end
+    if (beat_take && (receive_beat_q == 2'd3)) begin
+      verdict_slot_q <= receive_slot_q;
+      verdict_drop_q <= dropping;
+      verdict_misroute_q <= misroute_q;
+      verdict_tag_q <= receive_tag_q;
+      verdict_crc_q <= crc_step;
+      verdict_expected_q <= beat_side_i[CRC_W-1:0];
+      verdict_context_q <= context_load_q ? (context_forward_q ? context_forward_data_q :
+                                              context_rdata) : context_q;
+    end
+    if (commit) begin
+      slot_user_q[verdict_slot_q] <= verdict_user;
+    end
+  end
+
+  assign stalled_o = stalled_q;
+
+  // ---------------------------------------------------------------- COUNTERS
+  logic [COUNTERS-1:0] counter_inc;
+  logic [COUNTER_W-1:0] counter_step[COUNTERS];
+  logic [COUNTER_W-1:0] counter_q[COUNTERS];
+  logic [5:0] reg_index;
+  logic reg_hit;
+  logic reg_counter;
+  logic reg_clear;
+
+  always_comb begin
+    counter_inc = '0;
+    counter_inc[CNT_SENT] = send_last;
+    counter_inc[CNT_CRC] = verdict_q && !crc_good;
+    counter_inc[CNT_MISROUTE] = verdict_q && crc_good && verdict_misroute_q;
+    counter_inc[CNT_LOST] = lost_gap_valid_q;
+    counter_inc[CNT_REORDERED] = sequence_checked && context_known && stamp_behind;
+    counter_inc[CNT_STALL_DROP] = cell_good && verdict_drop_q;
+    counter_inc[CNT_STALL_EVENT] = stall_declare;
+    for (int c = 0; c < COUNTERS; c++) begin
+      counter_step[c] = COUNTER_W'(counter_inc[c]);
+    end
+    counter_step[CNT_LOST] = COUNTER_W'(lost_gap_q);
+  end
+
+  // Offsets 0x00 to 0x18 are counters, 0x1C is the status word
+  assign reg_index = reg_req_i.addr[7:2];
+  assign reg_counter = 32'(reg_index) < COUNTERS;
+  assign reg_hit = (reg_req_i.addr[15:8] == '0) && (reg_req_i.addr[1:0] == '0)
+      && (32'(reg_index) <= COUNTERS);
+  assign reg_clear = reg_req_i.valid && reg_req_i.write && reg_hit && reg_counter;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int c = 0; c < COUNTERS; c++) begin
+        counter_q[c] <= '0;
+      end
+    end else begin
+      for (int c = 0; c < COUNTERS; c++) begin
+        if (reg_clear && (32'(reg_index) == c)) begin
+          counter_q[c] <= counter_inc[c] ? counter_step[c] : '0;
+        end else if (counter_inc[c]) begin
+          counter_q[c] <= ({1'b0, counter_q[c]} + {1'b0, counter_step[c]} > {1'b0, {COUNTER_W{1'b1}}})
+              ? '1 : counter_q[c] + counter_step[c];
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      reg_rsp_o <= '0;
+    end else begin
+      reg_rsp_o.ready <= reg_req_i.valid;
+      reg_rsp_o.error <= reg_req_i.valid && !reg_hit;
+      reg_rsp_o.rdata <= '0;
+      if (reg_req_i.valid && !reg_req_i.write && reg_hit) begin
+        reg_rsp_o.rdata <= reg_counter ? counter_q[reg_index[2:0]] : 32'(stalled_q);
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------- ASSERTIONS
+`ifndef SYNTHESIS
+  // verilator lint_off SYNCASYNCNET
+  default clocking cb @(posedge clk_i);
+  endclocking
+  default disable iff (!rst_ni); a_axis_valid_held :
+  assert property (m_axis_tvalid_o && !m_axis_tready_i |=> m_axis_tvalid_o);
+  a_axis_beat_held :
+  assert property (m_axis_tvalid_o && !m_axis_tready_i |=> $stable(
+      {m_axis_tdata_o, m_axis_tlast_o, m_axis_tuser_o}
+  ));
+  a_no_transfer_in_reset :
+  assert property (!enable_q |-> !beat_ready_o && !m_axis_tvalid_o);
+  a_beat_last_on_beat_three :
+  assert property (beat_take |-> beat_last_i == (write_beat == 2'd3));
+  a_commit_slot_idle :
+  assert property (commit |-> !slot_ready_q[verdict_slot_q]);
+  a_no_overwrite_unsent :
+  assert property (beat_take && !dropping && slot_ready_q[write_slot] |->
+                                           slot_sent_q[write_slot] > write_beat);
+  a_stalled_drops :
+  assert property (stalled_q |-> beat_ready_o || !enable_q);
+  // verilator lint_on SYNCASYNCNET
+`endif
+
+endmodule

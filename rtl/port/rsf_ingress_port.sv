@@ -1,0 +1,434 @@
+// Ingress cell port: AXI4-Stream intake, header checks, multicast lookup and admission.
+module rsf_ingress_port
+  import rsf_pkg::*;
+#(
+    parameter rsf_cfg_t CFG = RSF_CFG_FULL,
+    parameter int unsigned PORT = 0,
+    parameter type reg_req_t = rsf_reg_req_t,
+    parameter type reg_rsp_t = rsf_reg_rsp_t
+) (
+    input  logic                              clk_i,
+    input  logic                              rst_ni,
+    input  logic              [          1:0] phase_i,
+    // Only parts of the settings, masks and occupancy are read, and a register write clears
+    // whatever its data.
+    // verilator lint_off UNUSEDSIGNAL
+    input  rsf_ctrl_t                         ctrl_i,
+    input  rsf_mask_t                         mask_i,
+    input  logic              [   BEAT_W-1:0] s_axis_tdata_i,
+    input  logic                              s_axis_tvalid_i,
+    input  logic                              s_axis_tlast_i,
+    output logic                              s_axis_tready_o,
+    input  rsf_ib_occupancy_t                 occupancy_i,
+    output logic                              admit_o,
+    output logic                              lookup_valid_o,
+    output logic              [  GROUP_W-1:0] lookup_group_o,
+    input  logic              [MAX_PORTS-1:0] lookup_map_i,
+    output logic                              cell_valid_o,
+    input  logic                              cell_ready_i,
+    output rsf_ib_cell_t                      cell_o,
+    input  reg_req_t                          reg_req_i,
+    // verilator lint_on UNUSEDSIGNAL
+    output reg_rsp_t                          reg_rsp_o
+);
+
+  localparam int unsigned N = CFG.ports_per_module;
+  localparam int unsigned K = CFG.modules;
+  localparam int unsigned P = K * N;
+  localparam int unsigned LPORT_BITS = $clog2(N);
+  localparam int unsigned IM = PORT / N;
+  localparam int unsigned LPORT = PORT % N;
+  localparam logic [1:0] LOOKUP_PHASE = 2'((LPORT >> 1) % SLOT_CYCLES);
+  localparam int unsigned BUFFERS = 2;
+  localparam int unsigned OCC_W = CELL_ADDR_W + 1;
+  localparam int unsigned POOL_W = OCC_W + LPORT_BITS + 2;  // signed pool arithmetic
+  localparam logic [MAX_CMS-1:0] CM_BUILT = MAX_CMS'((1 << CFG.cms) - 1);
+  localparam int unsigned COUNTER_W = 32;
+  localparam int unsigned COUNTERS = 6;
+
+  typedef enum logic [1:0] {
+    BUF_FREE,
+    BUF_FILL,
+    BUF_WAIT,
+    BUF_READY
+  } buffer_state_e;
+
+  typedef enum logic [1:0] {
+    DROP_NONE,
+    DROP_FRAMING,
+    DROP_HEADER,
+    DROP_DEST
+  } drop_reason_e;
+
+  typedef enum int unsigned {
+    CNT_ACCEPTED,
+    CNT_HEADER,
+    CNT_DEST,
+    CNT_FRAMING,
+    CNT_NO_PATH,
+    CNT_STALL
+  } counter_e;
+
+  // ---------------------------------------------------------------- STATE
+  logic enable_q;  // low through reset and its first cycle after
+  logic intake_active_q;  // inside a cell, beats 1 to 3 expected
+  logic [1:0] beat_q;
+  logic discard_q;  // dropping beats up to the next tlast
+  logic write_ptr_q;
+  logic read_ptr_q;
+
+  buffer_state_e state_q[BUFFERS];
+  drop_reason_e drop_q[BUFFERS];
+  logic lookup_pending_q[BUFFERS];
+  logic map_valid_q[BUFFERS];
+  rsf_cell_meta_t meta_q[BUFFERS];
+  logic [BEATS-1:0][BEAT_W-1:0] beats_q[BUFFERS];
+
+  logic lookup_wait_q;
+  logic lookup_buffer_q;
+
+  logic [1:0] guard_q;  // cycles left before this port may admit again
+  logic admit_ok_q;
+  logic signed [POOL_W-1:0] pool_limit_q;
+  logic [OCC_W-1:0] reserve_q;
+  logic [3:0] shift_q;
+
+  // ---------------------------------------------------------------- HEADER CHECK
+  // The user field travels in the beats unchecked
+  // verilator lint_off UNUSEDSIGNAL
+  rsf_cell_hdr_t header;
+  // verilator lint_on UNUSEDSIGNAL
+  logic [7:0] header_sum;
+  logic header_bad;
+  logic dest_bad;
+  rsf_cell_meta_t header_meta;
+
+  assign header = rsf_cell_hdr_t'(s_axis_tdata_i[$bits(rsf_cell_hdr_t)-1:0]);
+  assign header_sum = header_check(s_axis_tdata_i);
+  assign header_bad = (header.version != HDR_VERSION) || (header.reserved != '0)
+      || (header.reserved_high != '0) || (header.check != header_sum);
+  assign dest_bad = !header.mcast && (32'(header.dest) >= P);
+
+  always_comb begin
+    header_meta = '0;
+    header_meta.src_port = PORT_W'(PORT);
+    header_meta.cls = ctrl_i.class_map[header.tc];
+    header_meta.mcast = header.mcast;
+    if (header.mcast) begin
+      header_meta.group = header.dest;
+    end else begin
+      header_meta.dest_om = MOD_W'(header.dest >> LPORT_BITS);
+      header_meta.dest_lport = LPORT_W'(header.dest & GROUP_W'(N - 1));
+    end
+  end
+
+  // ---------------------------------------------------------------- INTAKE
+  logic write_buffer_free;
+  logic take;
+  logic beat_take;
+  logic cell_start;
+  logic cell_end;
+  logic framing_bad;
+
+  assign take = (state_q[read_ptr_q] == BUF_READY) && cell_ready_i;
+  // The buffer handed to the input buffer in this cycle can take the next beat 0 at once,
+  // which keeps line rate when the input buffer takes a cell late in its slot.
+  assign write_buffer_free = (state_q[write_ptr_q] == BUF_FREE)
+      || (take && (read_ptr_q == write_ptr_q));
+
+  assign s_axis_tready_o = enable_q && (discard_q || intake_active_q || write_buffer_free);
+  assign beat_take = s_axis_tvalid_i && s_axis_tready_o;
+  assign cell_start = beat_take && !discard_q && !intake_active_q;
+  assign cell_end = beat_take && !discard_q && (s_axis_tlast_i || (beat_q == 2'd3));
+  assign framing_bad = (beat_q == 2'd3) ? !s_axis_tlast_i : s_axis_tlast_i;
+
+  // ---------------------------------------------------------------- MULTICAST LOOKUP
+  logic lookup_select;
+  logic lookup_issue;
+  logic [MAX_MODULES-1:0] om_usable;
+  logic [MAX_PORTS-1:0] port_usable;
+
+  always_comb begin
+    lookup_select = read_ptr_q;
+    if (!lookup_pending_q[read_ptr_q]) begin
+      lookup_select = !read_ptr_q;
+    end
+  end
+
+  assign lookup_issue   = enable_q && (phase_i == LOOKUP_PHASE) && lookup_pending_q[lookup_select];
+  assign lookup_valid_o = lookup_issue;
+  assign lookup_group_o = meta_q[lookup_select].group;
+
+  always_comb begin
+    port_usable = '0;
+    for (int om = 0; om < MAX_MODULES; om++) begin
+      om_usable[om] = mask_i.om[om] && mask_i.direct[IM][om] && (om < K);
+      for (int lport = 0; lport < N; lport++) begin
+        port_usable[om*N+lport] = om_usable[om];
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------- HEAD AND ADMISSION
+  // Drops are taken at the head only, so the buffers stay in arrival order. The cell behind an
+  // admitted head may be admitted too, which keeps line rate when the head is taken late.
+  logic head;
+  logic head_wait;
+  logic head_inflight;
+  logic head_no_path;
+  logic head_drop;
+  logic head_reason_drop;
+  logic candidate;
+  logic candidate_wait;
+  logic candidate_resolved;
+  logic candidate_no_path;
+  logic cell_admit;
+  rsf_cell_meta_t head_meta;
+
+  function automatic logic no_path(logic mcast, logic [MAX_PORTS-1:0] port_map,
+                                   logic [MOD_W-1:0] om, rsf_mask_t mask);
+    if (mcast) begin
+      return port_map == '0;
+    end
+    return !mask.om[om] || (!mask.direct[IM][om] && ((mask.cm & CM_BUILT) == '0));
+  endfunction
+
+  assign head = read_ptr_q;
+  assign head_meta = meta_q[head];
+  assign head_wait = state_q[head] == BUF_WAIT;
+  assign head_inflight = lookup_wait_q && (lookup_buffer_q == head);
+  assign head_no_path = no_path(head_meta.mcast, head_meta.port_map, head_meta.dest_om, mask_i);
+  assign head_reason_drop = head_wait && (drop_q[head] != DROP_NONE) && !head_inflight;
+  assign head_drop = head_reason_drop || (head_wait && (drop_q[head] == DROP_NONE)
+      && (!head_meta.mcast || map_valid_q[head]) && head_no_path);
+
+  assign candidate = (state_q[head] == BUF_READY) ? !head : head;
+  assign candidate_wait = state_q[candidate] == BUF_WAIT;
+  assign candidate_resolved = candidate_wait && (drop_q[candidate] == DROP_NONE)
+      && (!meta_q[candidate].mcast || map_valid_q[candidate]);
+  assign candidate_no_path = no_path(
+      meta_q[candidate].mcast, meta_q[candidate].port_map, meta_q[candidate].dest_om, mask_i
+  );
+  assign cell_admit = candidate_resolved && !candidate_no_path && admit_ok_q && (guard_q == '0);
+  assign admit_o = cell_admit;
+
+  // Rule terms from the occupancy of the previous cycle
+  logic [OCC_W-1:0] own_cells;
+  logic below_reserve;
+  logic [OCC_W-1:0] own_shared;
+  logic signed [POOL_W-1:0] shared_free;
+  logic signed [POOL_W-1:0] shared_limit;
+  logic shared_ok;
+  logic reserve_group_ok;
+  logic shared_group_ok;
+  logic [POOL_W-1:0] reserved_total;
+  logic signed [POOL_W-1:0] pool_limit;
+
+  assign reserved_total = POOL_W'(ctrl_i.ib_reserve) << LPORT_BITS;
+  assign pool_limit = $signed(POOL_W'(CFG.ib_cells) - reserved_total - POOL_W'(N));
+
+  assign own_cells = occupancy_i.port_cells[LPORT];
+  assign below_reserve = own_cells < reserve_q;
+  assign own_shared = own_cells - reserve_q;
+  assign shared_free = pool_limit_q - $signed(POOL_W'(occupancy_i.used));
+  assign shared_limit = shared_free >>> shift_q;
+  assign shared_ok = (shared_free > 0) && ($signed(POOL_W'(own_shared)) < shared_limit);
+  assign reserve_group_ok = 32'(occupancy_i.min_group_free) > 2 * N;
+  assign shared_group_ok = 32'(occupancy_i.min_group_free) > 2 * N + 32'(reserve_q);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      reserve_q <= '0;
+      shift_q <= '0;
+      pool_limit_q <= '0;
+      admit_ok_q <= 1'b0;
+      guard_q <= '0;
+    end else begin
+      reserve_q <= ctrl_i.ib_reserve;
+      shift_q <= ctrl_i.ib_shift;
+      pool_limit_q <= pool_limit;
+      admit_ok_q <= below_reserve ? reserve_group_ok : (shared_ok && shared_group_ok);
+      if (cell_admit) begin
+        guard_q <= 2'd3;
+      end else if (guard_q != '0) begin
+        guard_q <= guard_q - 1'b1;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------- BUFFER CONTROL
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      enable_q <= 1'b0;
+      intake_active_q <= 1'b0;
+      beat_q <= '0;
+      discard_q <= 1'b0;
+      write_ptr_q <= 1'b0;
+      read_ptr_q <= 1'b0;
+      lookup_wait_q <= 1'b0;
+      lookup_buffer_q <= 1'b0;
+      for (int b = 0; b < BUFFERS; b++) begin
+        state_q[b] <= BUF_FREE;
+        drop_q[b] <= DROP_NONE;
+        lookup_pending_q[b] <= 1'b0;
+        map_valid_q[b] <= 1'b0;
+      end
+    end else begin
+      enable_q <= 1'b1;
+
+      // Head leaves
+      if (take || head_drop) begin
+        state_q[head] <= BUF_FREE;
+        lookup_pending_q[head] <= 1'b0;
+        read_ptr_q <= !read_ptr_q;
+      end
+      if (cell_admit) begin
+        state_q[candidate] <= BUF_READY;
+      end
+
+      // Lookup
+      lookup_wait_q <= lookup_issue;
+      if (lookup_issue) begin
+        lookup_buffer_q <= lookup_select;
+        lookup_pending_q[lookup_select] <= 1'b0;
+      end
+      if (lookup_wait_q) begin
+        map_valid_q[lookup_buffer_q] <= 1'b1;
+      end
+
+      // Beats
+      if (beat_take && discard_q) begin
+        discard_q <= !s_axis_tlast_i;
+      end
+      if (cell_start) begin
+        state_q[write_ptr_q] <= BUF_FILL;
+        drop_q[write_ptr_q] <= header_bad ? DROP_HEADER : dest_bad ? DROP_DEST : DROP_NONE;
+        lookup_pending_q[write_ptr_q] <= header.mcast && !header_bad;
+        map_valid_q[write_ptr_q] <= 1'b0;
+      end
+      if (beat_take && !discard_q) begin
+        beat_q <= beat_q + 1'b1;
+        intake_active_q <= 1'b1;
+      end
+      if (cell_end) begin
+        state_q[write_ptr_q] <= BUF_WAIT;
+        beat_q <= '0;
+        intake_active_q <= 1'b0;
+        write_ptr_q <= !write_ptr_q;
+        if (framing_bad) begin
+          drop_q[write_ptr_q] <= DROP_FRAMING;
+          lookup_pending_q[write_ptr_q] <= 1'b0;
+          discard_q <= !s_axis_tlast_i;
+        end
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------- BUFFER DATA
+  always_ff @(posedge clk_i) begin
+    if (beat_take && !discard_q) begin
+      beats_q[write_ptr_q][beat_q] <= s_axis_tdata_i;
+    end
+    if (cell_start) begin
+      meta_q[write_ptr_q] <= header_meta;
+    end
+    if (lookup_wait_q) begin
+      meta_q[lookup_buffer_q].port_map <= lookup_map_i & port_usable;
+    end
+  end
+
+  assign cell_valid_o = state_q[head] == BUF_READY;
+  assign cell_o.meta  = head_meta;
+  assign cell_o.beats = beats_q[head];
+
+  // ---------------------------------------------------------------- COUNTERS
+  logic [COUNTERS-1:0] counter_inc;
+  logic [COUNTER_W-1:0] counter_q[COUNTERS];
+  logic [5:0] reg_index;
+  logic reg_hit;
+  logic reg_clear;
+
+  always_comb begin
+    counter_inc = '0;
+    counter_inc[CNT_ACCEPTED] = cell_admit;
+    counter_inc[CNT_HEADER] = head_reason_drop && (drop_q[head] == DROP_HEADER);
+    counter_inc[CNT_DEST] = head_reason_drop && (drop_q[head] == DROP_DEST);
+    counter_inc[CNT_FRAMING] = head_reason_drop && (drop_q[head] == DROP_FRAMING);
+    counter_inc[CNT_NO_PATH] = head_drop && !head_reason_drop;
+    counter_inc[CNT_STALL] = s_axis_tvalid_i && !s_axis_tready_o;
+  end
+
+  assign reg_index = reg_req_i.addr[7:2];
+  assign reg_hit = (reg_req_i.addr[15:8] == '0) && (reg_req_i.addr[1:0] == '0)
+      && (32'(reg_index) < COUNTERS);
+  assign reg_clear = reg_req_i.valid && reg_req_i.write && reg_hit;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int c = 0; c < COUNTERS; c++) begin
+        counter_q[c] <= '0;
+      end
+    end else begin
+      for (int c = 0; c < COUNTERS; c++) begin
+        if (reg_clear && (32'(reg_index) == c)) begin
+          counter_q[c] <= COUNTER_W'(counter_inc[c]);
+        end else if (counter_inc[c] && (counter_q[c] != '1)) begin
+          counter_q[c] <= counter_q[c] + 1'b1;
+        end
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------- REGISTER RESPONSE
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      reg_rsp_o <= '0;
+    end else begin
+      reg_rsp_o.ready <= reg_req_i.valid;
+      reg_rsp_o.error <= reg_req_i.valid && !reg_hit;
+      reg_rsp_o.rdata <= '0;
+      if (reg_req_i.valid && !reg_req_i.write && reg_hit) begin
+        reg_rsp_o.rdata <= counter_q[reg_index[2:0]];
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------- ASSERTIONS
+`ifndef SYNTHESIS
+  // verilator lint_off SYNCASYNCNET
+  default clocking cb @(posedge clk_i);
+  endclocking
+  default disable iff (!rst_ni);
+
+  if ((1 << LPORT_BITS) != N) begin : g_power_of_two
+    $error("rsf_ingress_port needs a power-of-two ports_per_module");
+  end
+
+  a_ready_inside_cell :
+  assert property (enable_q && (intake_active_q || discard_q) |-> s_axis_tready_o);
+  a_ready_low_in_reset :
+  assert property (!enable_q |-> !s_axis_tready_o);
+  a_cell_held :
+  assert property (cell_valid_o && !cell_ready_i |=> cell_valid_o && $stable(cell_o));
+  a_admit_spacing :
+  assert property (admit_o |=> !admit_o [* 3]);
+  a_lookup_phase :
+  assert property (lookup_valid_o |-> phase_i == LOOKUP_PHASE);
+  a_ready_in_order :
+  assert property ((state_q[!read_ptr_q] == BUF_READY) |-> (state_q[read_ptr_q] == BUF_READY));
+  a_admit_not_head_drop :
+  assert property (!(cell_admit && head_drop && (candidate == head)));
+  a_map_for_live_buffer :
+  assert property (lookup_wait_q |-> state_q[lookup_buffer_q] != BUF_FREE);
+  a_line_card_valid_held :
+  assert property (s_axis_tvalid_i && !s_axis_tready_o && enable_q |=> s_axis_tvalid_i);
+  a_line_card_beat_held :
+  assert property (s_axis_tvalid_i && !s_axis_tready_o && enable_q |=> $stable(
+      {s_axis_tdata_i, s_axis_tlast_i}
+  ));
+  a_admitted_unicast_dest :
+  assert property (cell_admit && !meta_q[candidate].mcast |-> 32'(meta_q[candidate].dest_om) < K);
+  // verilator lint_on SYNCASYNCNET
+`endif
+
+endmodule
