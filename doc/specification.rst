@@ -143,12 +143,11 @@ All PV updates of one IM follow a fixed order inside the slot.
    * - phase
      - step
    * - 0
-     - The fill for slot S+5 reads PV and takes one cell per OM. Lane 1
-       requests for S+5 are made on PV less the fill. Lane 2 requests for S+4
-       are made on the same counts by IMs that lane 1 of S+4 left unmatched.
-       Confirms due in this phase commit their reservations. Reservations with
-       no valid confirm are returned at the end of the phase, after the fill
-       and the requests have read PV
+     - Confirms due in this phase commit their reservations, and
+       reservations with no valid confirm are returned. The fill for slot S+5
+       reads PV with those returns and takes one cell per OM. Lane 1 requests
+       for S+5 are made on PV less the fill. Lane 2 requests for S+4 are made
+       on the same counts by IMs that accepted nothing on lane 1 for S+4
    * - 1
      - OMs grant
    * - 2
@@ -160,6 +159,16 @@ All PV updates of one IM follow a fixed order inside the slot.
        queue during the slot (``enq_counts``) and the cells the read plan of
        this slot cut (``credit``), and both are added to PV at the end of the
        phase
+
+Iteration 2 for slot T runs under the y, mode and iteration settings of slot
+T-5, so both arbiters keep those settings for one more slot. An OM takes part
+in iteration 2 for T only if it sent no iteration-1 confirm for T. With y = 0
+nobody requests in either mode. In eager mode an accept reserves min(PV, y)
+from the PV left at that moment, and in threshold mode it reserves y or
+declines. Only a lane-1 grant can be declined, because lane 2 reserves first.
+The read plan runs in phase 1 or later, after both lanes' commits, and cuts a
+run at its first unreadable cell, crediting back that cell and every cell
+after it.
 
 So a cell is never committed twice and PV never goes below zero. Because every
 update falls on a known phase, the arbitration model in the testbench can
