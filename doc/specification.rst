@@ -301,7 +301,9 @@ Output buffer to egress port
 
 Each OM feeds its n egress ports with beats on ``beat_valid``/``beat_ready``:
 256 data bits, 64 side bits (tag on beat 0, CRC on beat 3) and ``beat_last``
-on beat 3. The output buffer keeps a two-cell FIFO per port and reads ahead.
+on beat 3. The output buffer keeps a four-cell transmit FIFO per port and reads
+ahead. Four cells are needed because a read takes 9 to 12 cycles from its plan
+to its first beat and a FIFO entry frees only when its last beat leaves.
 
 Output buffer to arbiters
 ~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -341,7 +343,10 @@ in bank 0 and the CRC in bank 3.
 Reads are planned first and writes take the remaining starts. A write goes to
 the group with the most free rows among those with a free start. Queues are
 linked lists of pages of eight cell addresses, with the head page, the tail
-page and a prefetched next page of every queue in registers. Pointers carry
+page and a prefetched next page of every queue in registers. The IM has one
+page RAM for its 18 queues. The OM has one page RAM and free list per port and
+class, each sized for the whole buffer, because both classes of a port can
+complete a page in the same cycle. Pointers carry
 parity, and a pointer parity error freezes the buffer and raises a fatal error.
 In every buffer free rows plus queued cells equal the capacity, at every slot
 boundary.
@@ -367,12 +372,16 @@ OM xoff and headroom
 xoff per class asserts when class occupancy reaches ``OB_XOFF_ON`` or any
 port's occupancy reaches ``OB_PORT_XOFF_ON``, and clears when class occupancy
 falls to ``OB_XOFF_OFF``. Its reset values leave headroom for every cell that
-can still arrive after it asserts. With the pipeline above, a decision made in
-phase 0 of slot S sees an xoff that the output buffer raised by phase 2 of slot
-S-1 (one network hop plus the sample at phase 0). Decisions made before that
-lead to slots up to S + 4, whose cells are written by slot S + 6. So up to
-eight slots of arrivals, at 15 cells a slot, can follow an xoff: 120 cells. The
-output buffer keeps at least four free rows per group for each of those slots.
+can still arrive after it asserts. A cell is counted in the occupancy once it
+is linked to its port queue, two slots after its link slot. When the count
+reaches a threshold in phase 1 of slot S-2, xoff rises in phase 3, and
+decisions made in phase 0 of S-1 still miss it. Counting from the decision
+that missed it to the last linked arrival gives a window of nine slots, so 135
+cells in the full build (15 a slot) and 63 in the layout build (7 a slot). The
+output buffer also forces xoff on both classes when its free rows fall to the
+window's cells or any group has four free rows or fewer per slot of the window
+(36 rows), so no threshold setting can overflow it. The unit section gives the
+reset values of the thresholds.
 
 Multicast
 ---------

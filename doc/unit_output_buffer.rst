@@ -1,0 +1,428 @@
+Output buffer and output module
+===============================
+
+Each OM holds one ``rsf_output_buffer``. It takes the k + CMs input links,
+checks every arriving cell, writes the good ones into n bank groups, links
+them into a queue per local port and class, and reads each port's cells ahead
+into a transmit FIFO that feeds the port's ``rsf_egress_port``. It raises xoff
+per class toward its own output arbiter and, through the control network,
+toward every input arbiter.
+
+``rsf_output_module`` wraps the buffer, ``rsf_output_arbiter`` and the n
+egress ports and decodes the OM register window.
+
+The RTL is split by job:
+
+.. list-table::
+   :header-rows: 1
+
+   * - module
+     - job
+   * - ``rsf_output_buffer``
+     - read plan, group starts and banks, enqueue, occupancy, xoff, freeze,
+       counters and registers
+   * - ``rsf_output_buffer_link``
+     - one input link: capture, SECDED encode, CRC, link monitor, verdict
+   * - ``rsf_output_buffer_place``
+     - write placement of one slot's arrivals
+   * - ``rsf_output_buffer_free_list``
+     - free-row list of a group, also used for the page lists
+   * - ``rsf_output_buffer_queue``
+     - one queue of pages, with its page RAM and page free list
+   * - ``rsf_output_buffer_tx``
+     - transmit FIFO of one port, SECDED decode, egress handshake
+   * - ``rsf_output_module``
+     - OM wrapper and register decode
+
+Storage
+-------
+
+A cell address is ``{group, row}`` in ``log2(CFG.ob_cells)`` bits. A group is
+four ``rsf_ram_sp`` banks of ``CFG.ob_cells / n`` rows, one per beat. A row is
+``ROW_W`` bits: the beat in bits 255:0, the link sideband in bits 319:256 and
+the SECDED check bits above. Bank 0 therefore holds the tag and bank 3 the CRC
+in its low sideband word, as they came on the link. An access started in cycle
+t uses bank b in cycle t + b, so a group takes one start per cycle, read or
+write.
+
+Slot timing
+-----------
+
+All steps are tied to the slot phase. Arrivals of link slot T are written in
+the window of slot T + 2, which is the four cycles of that slot. Reads for the
+window of slot U are planned in slot U - 1.
+
+.. list-table::
+   :header-rows: 1
+
+   * - slot
+     - phase
+     - step
+   * - T
+     - 2, 3
+     - beats 0 and 1 of the arrivals on ``link_i``, beat 0 registered and
+       captured in phase 3, ``present`` known
+   * - T+1
+     - 0 to 2
+     - beats 2 and 3, CRC steps, beat 3 captured in phase 2
+   * - T+1
+     - 1
+     - placement stage 1, order of all group starts by free rows
+   * - T+1
+     - 2
+     - placement stage 2, write count per group against the free starts
+   * - T+1
+     - 3
+     - verdict per link, placement stage 3 (starts in time order, link per
+       start)
+   * - T+2
+     - 0 to 3
+     - write starts, each cell is linked into its queue in its start cycle
+   * - U-1
+     - 0
+     - read plan stage 1: per port the head of class 0, else class 1, when its
+       transmit FIFO has room
+   * - U-1
+     - 1
+     - read plan stage 2: at most four reads per group, phase by port order
+       from a start that rotates every slot, dequeue, transmit slot reserved
+   * - U
+     - 0 to 3
+     - read starts, the row is returned to the free list at its start
+   * - U
+     - start + 1 to + 4
+     - beats decoded into the transmit FIFO, the cell can leave from start +
+       5
+
+At zero load a cell is offered to its egress port 19 cycles after its beat 0
+was on the link: written in phase 0 of T + 2, planned in slot T + 3, read from
+phase 0 of T + 4.
+
+Input links
+-----------
+
+Each link is registered once. The link module keeps two slots of rows, each
+encoded with SECDED as it is captured, so a cell stays readable through its
+write window while the next slot arrives. The CRC runs over the tag and the
+four beats (zlib ``crc32`` order, 40 bytes in the first step and 32 in each
+later one) and is compared in phase 3 of T + 1 with ``side[31:0]`` of beat 3.
+
+A cell starts with a beat 0 of kind ``LINK_CELL``. Its verdict is one of:
+
+- good, when beats 1 to 3 are cell beats, the CRC matches, the tag's
+  ``dest_om`` is this OM, ``dest_ports`` is one-hot within the n local ports
+  and ``mcast`` is 0
+- CRC drop, when the CRC fails or a later beat is not a cell beat, counted
+  per link
+- wrong-OM drop, when the CRC holds but the tag check fails, counted once for
+  the buffer
+
+A beat is a link error when its kind is neither ``LINK_IDLE`` nor
+``LINK_CELL``, when an idle beat does not carry ``IDLE_DATA`` and
+``IDLE_SIDE``, when beat 1, 2 or 3 is an idle inside a cell, or when beat 1, 2
+or 3 is a cell beat after an idle beat 0. Link errors are counted per link and
+pulsed on ``err_o``. They do not change the verdict rule above.
+
+Write placement
+---------------
+
+Reads are planned first. A write takes a start in a group that has no read at
+that phase, and each write goes to the group with the most free rows among
+those that still have a free start. We implement this exactly and not as a
+sequence of picks. The j-th write into group g is worth ``free(g) - j``, the
+candidates are ranked by that value (ties to the lower group), and the m best
+candidates are taken for m arrivals. Taking the best candidate one at a time
+gives the same set, so this is the greedy rule in three pipelined stages.
+
+``free(g)`` is the group's free-row count in phase 1 less the writes of the
+window in progress that have not yet started. A group is never given more
+writes than it has free rows.
+
+Within a group the writes take its free phases in order. The arrivals are then
+handed out in link order to the chosen starts in time order (phase, then
+group), and a cell is linked into its queue in its start cycle. Two cells of
+one queue in one slot are therefore linked in link order, direct link first
+and CMs by index, which keeps a bulk run in order. Arrivals of one slot toward
+one OM come from at most one bulk IM, so link order is the per-source order
+that the specification asks for.
+
+A present cell that finds no start is dropped and counted as a placement drop
+if its verdict is good (a bad cell is counted under its verdict). Placement
+counts present cells, so a start given to a bad cell stays unused and its row
+stays free.
+
+Queues
+------
+
+There are 2n queues, one per local port and class. A queue is a linked list of
+pages of eight cell addresses, each address with even parity. The tail page,
+the head page and the next page after the head sit in registers. A tail page
+that fills is written to the page RAM in the same cycle, together with the
+number of its successor page, which was taken from the free list in advance.
+The head reads the tail page directly while the queue fits in one page. The
+next page is read ahead from the page RAM, so a head page switches without a
+wait. Up to n cells can join one queue in a cycle.
+
+Each queue has its own page RAM and page free list of ``ob_cells / 8 + 4``
+pages, so one queue can hold the whole buffer. This is one RAM per port and
+class, not one per port. With one RAM per port, both classes of a port can
+complete a page in one cycle, which would need two write ports.
+
+Transmit FIFOs and egress
+-------------------------
+
+Every port has a transmit FIFO of four cells (16 beats of 320 bits in flops).
+A read is planned only when the FIFO has a free cell slot, and the slot is
+reserved at the plan. The reserved read always gets its start. Beats are
+SECDED-corrected as they arrive. A cell is offered to the egress port only
+after its beat 3 has been decoded, and a cell with an uncorrectable row is
+dropped there and counted. Corrected rows are counted. Beats go to the egress
+port on ``beat_valid``/``beat_ready`` with the tag in ``side`` of beat 0, the
+CRC in ``side[31:0]`` of beat 3 and ``beat_last`` on beat 3.
+
+The specification asks for two cells. From plan to the first beat a read
+takes 9 to 12 cycles here, and a slot frees only when its last beat leaves,
+so two cells sustain about half a cell a slot. Four cells give 7.99 cells a slot
+over all eight ports in the unit test. The FIFO is made of flops because two
+reads of one port can overlap by up to three cycles and then two beats arrive
+in one cycle.
+
+Strict priority holds at the read plan. Class 1 is read only when the class 0
+head is not ready. Cells already in the FIFO leave in FIFO order.
+
+xoff and headroom
+-----------------
+
+Occupancy counts cells linked into the queues. ``xoff[c]`` asserts when:
+
+- the class c occupancy reaches ``ob_xoff_on``, or
+- the total occupancy of any port (both classes) reaches ``ob_port_xoff_on``,
+  or
+- the reserve is reached: free rows at most ``HEADROOM_CELLS``, or any group
+  with at most ``GROUP_RESERVE`` free rows.
+
+It clears when the class occupancy is at most ``ob_xoff_off``, every port is
+below ``ob_port_xoff_on`` and the reserve is not reached. The reserve applies
+to both classes and does not depend on the registers, so no setting of the
+thresholds can make the buffer overflow.
+
+The specification's derivation counts eight slots. This pipeline adds one. A
+cell is counted when it is linked, in the window two slots after it was on the
+link, and xoff is a register after the counts. If the count reaches the
+threshold in phase 1 of slot S - 2, xoff rises in phase 3, too late for the
+decisions of slot S - 1. Those decisions lead to link slots up to S + 4, and
+the arrivals of slot S - 4 that are linked in phases 2 and 3 are not yet
+counted. That is nine slots of arrivals.
+
+.. list-table::
+   :header-rows: 1
+
+   * - build
+     - ``HEADROOM_SLOTS``
+     - ``HEADROOM_CELLS``
+     - ``GROUP_RESERVE`` (rows per group)
+     - suggested ``ob_xoff_on`` reset value
+   * - full
+     - 9
+     - 135
+     - 36
+     - 1913
+   * - layout
+     - 9
+     - 63
+     - 36
+     - 193
+
+``GROUP_RESERVE`` is four rows per group per slot of the window. In the layout
+build it is more than half of a 64-row group, so the reserve there raises xoff
+from about 112 cells on. We suggest ``ob_xoff_off`` = ``ob_xoff_on`` - 128
+and ``ob_port_xoff_on`` = ``ob_xoff_on`` as reset values.
+
+Conservation
+------------
+
+A row is in exactly one of three places: a group's free list, a queue, or a
+read that has been dequeued and has not started yet. Free rows plus queued
+cells plus pending reads equal ``CFG.ob_cells`` in every cycle. An assertion
+checks it every cycle and ``ROWS_ACCOUNTED`` shows the sum. Cells in the
+transmit FIFOs have left the banks and hold no row.
+
+Pointer parity
+--------------
+
+Parity is checked on a queue head address when it is dequeued, on the next
+page number read from a page RAM, and on every entry read from a free list. A
+mismatch sets the frozen state until reset, pulses the fatal error bit and
+counts one parity error. A frozen buffer plans no reads and places no writes.
+Arrivals are then counted as placement drops. Cells already in the transmit
+FIFOs still leave.
+
+Registers
+---------
+
+Offsets are inside the buffer's part of the OM window (OM window offset
+0x0000 to 0x0FFF). Counters are 32 bits, saturate, and are cleared by a write
+of any value. Writes to status registers are ignored. Any other offset answers
+with ``error``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - offset
+     - name
+     - access
+     - reset
+     - meaning
+   * - 0x00
+     - ``CELLS_WRITTEN``
+     - counter
+     - 0
+     - cells written and linked into a queue
+   * - 0x04
+     - ``WRONG_OM_DROPS``
+     - counter
+     - 0
+     - cells with a good CRC whose tag is not for this OM, or not one-hot
+       unicast
+   * - 0x08
+     - ``PLACEMENT_DROPS``
+     - counter
+     - 0
+     - good cells that found no start, also every arrival while frozen
+   * - 0x0C
+     - ``ECC_CORRECTED``
+     - counter
+     - 0
+     - rows corrected on read
+   * - 0x10
+     - ``ECC_DROPS``
+     - counter
+     - 0
+     - cells dropped for an uncorrectable row
+   * - 0x14
+     - ``PARITY_ERRORS``
+     - counter
+     - 0
+     - pointer parity errors
+   * - 0x18
+     - ``FREE_ROWS``
+     - status
+     - capacity
+     - free rows in all groups
+   * - 0x1C
+     - ``QUEUED_CELLS``
+     - status
+     - 0
+     - cells in the queues
+   * - 0x20
+     - ``XOFF``
+     - status
+     - 0
+     - bits 1:0 xoff per class, bit 8 frozen, bit 9 reserve reached
+   * - 0x24
+     - ``ROWS_ACCOUNTED``
+     - status
+     - capacity
+     - free rows + queued cells + pending reads, always the capacity
+   * - 0x28
+     - ``TX_CELLS``
+     - status
+     - 0
+     - cells reserved or held in the transmit FIFOs
+   * - 0x40 + 4 l
+     - ``CRC_DROPS[l]``
+     - counter
+     - 0
+     - CRC drops on input link l
+   * - 0x80 + 4 l
+     - ``LINK_ERRORS[l]``
+     - counter
+     - 0
+     - link errors on input link l
+
+Error outputs
+-------------
+
+``err_o`` has ``MAX_LINKS`` + 4 bits, each a one-cycle pulse.
+
+.. list-table::
+   :header-rows: 1
+
+   * - bit
+     - meaning
+   * - l < k + CMs
+     - link error or CRC drop on input link l (one pulse when both fall in one
+       cycle)
+   * - 15
+     - at least one row corrected in the cycle
+   * - 16
+     - at least one cell dropped for an uncorrectable row
+   * - 17
+     - pointer parity error that froze the buffer
+   * - 18
+     - 0, the buffer sends no control messages
+
+Output module
+-------------
+
+``rsf_output_module`` connects the buffer's transmit FIFOs to the egress
+ports by local port, gives the output arbiter the buffer's xoff directly and
+drives ``xoff_o`` toward the control network from the same register. Its
+``err_o`` is the buffer's. ``slot_i`` is not used.
+
+The OM window is decoded on ``addr[15:12]``: 0 is the buffer, 1 the output
+arbiter and 3 the egress ports with ``addr[10:8]`` the local port. Each unit
+sees its own offset with the unit and port bits cleared. Any other unit code,
+a port number of n or more, or ``addr[11]`` set for the ports answers with
+``error`` one cycle later.
+
+Not built
+---------
+
+- Multicast. A tag with ``mcast`` set is dropped as wrong-OM. Appending one
+  address to several queues is supported by the queues, which take n appends
+  a cycle each. Missing are a reference count per row, freeing a row on its
+  last read, the multicast order check at the input and the multicast copy
+  fields of the tag.
+- Partial packets of the packet variant.
+- Error injection on pointers and bank rows from the register block.
+
+Verification
+------------
+
+``make BUILD=build/om unit-output_buffer`` runs ``dv/unit/output_buffer`` on
+the full build. The testbench drives the 15 links with cells whose CRC comes
+from zlib, acts as the eight egress ports and checks every delivered cell
+against its own queue per source port, local port and class (data, tag, CRC
+and order). Its sources obey xoff with the worst-case delay of the
+specification: a cell on the links in slot T is sent only if xoff was low in
+phase 2 of slot T - 6. Runs start from random state. ``ROWS_ACCOUNTED`` is
+read every 37 slots.
+
+.. list-table::
+   :header-rows: 1
+
+   * - run
+     - what it drives
+     - result
+   * - ``full1``, ``full2``
+     - 15 cells a slot, all ports draining, xoff cycles, reset in mid-traffic
+     - pass, 7.99 cells a slot delivered while every port is backlogged, no
+       loss
+   * - ``headroom``
+     - all ports stopped, class and port thresholds out of reach
+     - pass, 120 cells taken after xoff rose (headroom 135), no loss
+   * - ``slow``
+     - port 3 ready 25% of cycles and 20% of traffic toward it, port limit 600
+     - pass, no loss
+   * - ``errors``
+     - CRC-bad, wrong-OM and two-port cells, damaged idles, single and double
+       bit flips in bank rows
+     - pass, per-link counters exact, lost cells equal ``ECC_DROPS``
+   * - ``overflow``
+     - sources ignore xoff and all ports stop for half the run
+     - pass, lost cells equal ``PLACEMENT_DROPS``, ``CELLS_WRITTEN`` exact
+
+The unit test does not build the layout configuration, which is only linted.
+Free rows bunched in a few groups arise in the overflow run, where groups fill
+to zero at different slots, but no run forces a chosen bunching.

@@ -1,0 +1,14 @@
+rtl/rsf_pkg.sv
+rtl/common/rsf_crc32.sv
+rtl/common/rsf_ram_sp.sv
+rtl/common/rsf_ram_1r1w.sv
+rtl/common/rsf_secded_enc.sv
+rtl/common/rsf_secded_dec.sv
+rtl/om/rsf_output_buffer_link.sv
+rtl/om/rsf_output_buffer_free_list.sv
+rtl/om/rsf_output_buffer_queue.sv
+rtl/om/rsf_output_buffer_place.sv
+rtl/om/rsf_output_buffer_tx.sv
+rtl/om/rsf_output_buffer.sv
+dv/unit/output_buffer/tb_output_buffer.sv
+dv/unit/output_buffer/cell_crc.c

@@ -1,0 +1,708 @@
+// Output-module shared cell buffer with per-port queues, read-ahead and xoff.
+module rsf_output_buffer
+  import rsf_pkg::*;
+#(
+    parameter  rsf_cfg_t    CFG       = RSF_CFG_FULL,
+    parameter  int unsigned OM        = 0,
+    parameter  type         reg_req_t = rsf_reg_req_t,
+    parameter  type         reg_rsp_t = rsf_reg_rsp_t,
+    localparam int unsigned L         = CFG.modules + CFG.cms,
+    localparam int unsigned N         = CFG.ports_per_module,
+    localparam int unsigned ERR_W     = MAX_LINKS + 4
+) (
+    input  logic                             clk_i,
+    input  logic                             rst_ni,
+    input  logic           [            1:0] phase_i,
+    input  rsf_ctrl_t                        ctrl_i,
+    input  rsf_link_beat_t                   link_i      [L],
+    output logic           [NUM_CLASSES-1:0] xoff_o,
+    output logic                             beat_valid_o[N],
+    input  logic                             beat_ready_i[N],
+    output logic           [     BEAT_W-1:0] beat_data_o [N],
+    output logic           [     SIDE_W-1:0] beat_side_o [N],
+    output logic                             beat_last_o [N],
+    input  reg_req_t                         reg_req_i,
+    output reg_rsp_t                         reg_rsp_o,
+    output logic           [      ERR_W-1:0] err_o
+);
+
+  // ---------------------------------------------------------------- SIZES
+  localparam int unsigned G = N;  // bank groups
+  localparam int unsigned CAPACITY = CFG.ob_cells;
+  localparam int unsigned ROWS = CAPACITY / G;
+  localparam int unsigned ROW_ADDR_W = $clog2(ROWS);
+  localparam int unsigned GROUP_IW = $clog2(G);
+  localparam int unsigned ADDR_W = $clog2(CAPACITY);
+  localparam int unsigned CELL_COUNT_W = ADDR_W + 1;
+  localparam int unsigned FREE_W = $clog2(ROWS + 1);
+  localparam int unsigned PORT_IW = $clog2(N);
+  localparam int unsigned TX_CELLS = 4;
+  localparam int unsigned TX_W = $clog2(TX_CELLS);
+  localparam int unsigned BANKS = G * BANKS_PER_GROUP;
+  localparam int unsigned READS_PER_GROUP = SLOT_CYCLES;
+  localparam int unsigned LINK_SLOTS = 2 ** LINK_W;  // link numbers as the schedule carries them
+  localparam int unsigned THRESHOLD_W = CELL_ADDR_W + 1;
+
+  // Up to nine slots of arrivals can still be linked after xoff rises, since the decisions that
+  // miss it reach five slots ahead and a cell is counted two slots after its link slot. The
+  // reserve holds one slot of arrivals and four rows per group for each of those slots.
+  localparam int unsigned HEADROOM_SLOTS = 9;
+  localparam int unsigned HEADROOM_CELLS = HEADROOM_SLOTS * L;
+  localparam int unsigned GROUP_RESERVE = HEADROOM_SLOTS * BANKS_PER_GROUP;
+
+  if (CAPACITY % (G * PAGE_CELLS) != 0 || N > MAX_PORTS_PER_MODULE) begin : g_size_check
+    $error("rsf_output_buffer needs ob_cells a multiple of 8 * ports_per_module");
+  end
+
+  typedef struct packed {
+    logic                  valid;
+    logic                  write;
+    logic [ROW_ADDR_W-1:0] row;
+    logic [LINK_W-1:0]     link;
+    logic                  buffer;
+    logic [PORT_IW-1:0]    port;
+    logic [TX_W-1:0]       slot;
+  } start_t;
+
+  // ---------------------------------------------------------------- SLOT PARITY
+  logic slot_parity_q;
+  logic frozen_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      slot_parity_q <= 1'b0;
+    end else if (phase_i == 2'd3) begin
+      slot_parity_q <= !slot_parity_q;
+    end
+  end
+
+  // ---------------------------------------------------------------- INPUT LINKS
+  logic [L-1:0][2*BEATS-1:0][ROW_W-1:0] link_rows;
+  logic [L-1:0] present;
+  logic [L-1:0] good;
+  logic [L-1:0] crc_drop;
+  logic [L-1:0] wrong_om;
+  logic [L-1:0] link_error;
+  rsf_tag_t link_tag[L];
+  logic [L-1:0][PORT_IW-1:0] link_port;
+  logic [L-1:0] link_cls;
+  logic [LINK_SLOTS-1:0] good_by_number;
+  logic [LINK_SLOTS-1:0] cls_by_number;
+  logic [LINK_SLOTS-1:0][PORT_IW-1:0] port_by_number;
+
+  assign good_by_number = LINK_SLOTS'(good);
+  assign cls_by_number  = LINK_SLOTS'(link_cls);
+  assign port_by_number = (LINK_SLOTS * PORT_IW)'(link_port);
+
+  for (genvar l = 0; l < L; l++) begin : g_link
+    rsf_output_buffer_link #(
+        .CFG(CFG),
+        .OM (OM)
+    ) u_link (
+        .clk_i        (clk_i),
+        .rst_ni       (rst_ni),
+        .phase_i      (phase_i),
+        .slot_parity_i(slot_parity_q),
+        .link_i       (link_i[l]),
+        .rows_o       (link_rows[l]),
+        .present_o    (present[l]),
+        .good_o       (good[l]),
+        .crc_drop_o   (crc_drop[l]),
+        .wrong_om_o   (wrong_om[l]),
+        .link_error_o (link_error[l])
+    );
+
+    // Beat 0 of the cell in its write window sits in the buffer of the current slot parity.
+    assign link_tag[l] = link_rows[l][{slot_parity_q, 2'd0}][BEAT_W+:SIDE_W];
+    assign link_cls[l] = link_tag[l].cls;
+
+    always_comb begin
+      link_port[l] = '0;
+      for (int p = 0; p < N; p++) begin
+        if (link_tag[l].dest_ports[p]) link_port[l] = PORT_IW'(p);
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------- QUEUES
+  logic [N-1:0][NUM_CLASSES-1:0][G-1:0] append;
+  logic [G-1:0][ADDR_W-1:0] append_addr;
+  logic [N-1:0][NUM_CLASSES-1:0] dequeue;
+  logic [N-1:0][NUM_CLASSES-1:0] head_ready;
+  logic [N-1:0][NUM_CLASSES-1:0][ADDR_W-1:0] head_addr;
+  logic [N-1:0][NUM_CLASSES-1:0] head_parity_ok;
+  logic [N-1:0][NUM_CLASSES-1:0][CELL_COUNT_W-1:0] queue_count;
+  logic [N-1:0][NUM_CLASSES-1:0] queue_parity_error;
+
+  for (genvar p = 0; p < N; p++) begin : g_port_queues
+    for (genvar c = 0; c < NUM_CLASSES; c++) begin : g_class
+      rsf_output_buffer_queue #(
+          .CFG(CFG)
+      ) u_queue (
+          .clk_i           (clk_i),
+          .rst_ni          (rst_ni),
+          .append_i        (append[p][c]),
+          .append_addr_i   (append_addr),
+          .dequeue_i       (dequeue[p][c]),
+          .head_ready_o    (head_ready[p][c]),
+          .head_addr_o     (head_addr[p][c]),
+          .head_parity_ok_o(head_parity_ok[p][c]),
+          .count_o         (queue_count[p][c]),
+          .parity_error_o  (queue_parity_error[p][c])
+      );
+    end
+  end
+
+  // ---------------------------------------------------------------- TRANSMIT FIFOS
+  logic [N-1:0] reserve;
+  logic [N-1:0] tx_room;
+  logic [N-1:0][TX_W-1:0] tx_slot;
+  logic [N-1:0] tx_drop;
+  logic [N-1:0][TX_W:0] tx_cells;
+  logic [BANKS-1:0] back_valid;
+  logic [BANKS-1:0][PORT_IW-1:0] back_port;
+  logic [BANKS-1:0][TX_W-1:0] back_slot;
+  logic [BANKS-1:0][ROW_W-1:0] back_word;
+  logic [N-1:0][1:0] tx_corrected;
+
+  for (genvar p = 0; p < N; p++) begin : g_tx
+    rsf_output_buffer_tx #(
+        .CFG     (CFG),
+        .PORT    (p),
+        .TX_CELLS(TX_CELLS)
+    ) u_tx (
+        .clk_i         (clk_i),
+        .rst_ni        (rst_ni),
+        .reserve_i     (reserve[p]),
+        .room_o        (tx_room[p]),
+        .reserve_slot_o(tx_slot[p]),
+        .bank_valid_i  (back_valid),
+        .bank_port_i   (back_port),
+        .bank_slot_i   (back_slot),
+        .bank_word_i   (back_word),
+        .corrected_o   (tx_corrected[p]),
+        .beat_valid_o  (beat_valid_o[p]),
+        .beat_ready_i  (beat_ready_i[p]),
+        .beat_data_o   (beat_data_o[p]),
+        .beat_side_o   (beat_side_o[p]),
+        .beat_last_o   (beat_last_o[p]),
+        .drop_o        (tx_drop[p]),
+        .cells_o       (tx_cells[p])
+    );
+  end
+
+  // ---------------------------------------------------------------- READ PLAN
+  // Phase 0 picks each port's head, class 0 first, when its transmit FIFO has room. Phase 1
+  // gives every group at most four reads, in port order from a rotating start, and dequeues.
+  logic [N-1:0] request_q;
+  logic [N-1:0] request_cls_q;
+  logic [N-1:0][ADDR_W-1:0] request_addr_q;
+  logic [PORT_IW-1:0] rotate_q;
+  logic head_parity_error;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      request_q      <= '0;
+      request_cls_q  <= '0;
+      request_addr_q <= '0;
+    end else if (phase_i == 2'd0) begin
+      for (int p = 0; p < N; p++) begin
+        request_q[p]      <= tx_room[p] && !frozen_q && (head_ready[p][0] || head_ready[p][1]);
+        request_cls_q[p]  <= !head_ready[p][0];
+        request_addr_q[p] <= head_ready[p][0] ? head_addr[p][0] : head_addr[p][1];
+      end
+    end
+  end
+
+  always_comb begin
+    head_parity_error = 1'b0;
+    for (int p = 0; p < N; p++) begin
+      for (int c = 0; c < NUM_CLASSES; c++) begin
+        if (dequeue[p][c] && !head_parity_ok[p][c]) head_parity_error = 1'b1;
+      end
+    end
+  end
+
+  logic [N-1:0] accept;
+  logic [N-1:0][1:0] read_phase;
+  logic [N-1:0][GROUP_IW-1:0] request_group;
+
+  always_comb begin
+    for (int p = 0; p < N; p++) begin
+      request_group[p] = request_addr_q[p][ADDR_W-1-:GROUP_IW];
+    end
+    for (int p = 0; p < N; p++) begin
+      int unsigned ahead;
+      logic [PORT_IW-1:0] my_turn;
+      ahead   = 0;
+      my_turn = PORT_IW'(p) - rotate_q;
+      for (int o = 0; o < N; o++) begin
+        if (request_q[o] && request_group[o] == request_group[p]
+            && PORT_IW'(o) - rotate_q < my_turn) begin
+          ahead++;
+        end
+      end
+      accept[p]     = phase_i == 2'd1 && request_q[p] && ahead < READS_PER_GROUP;
+      read_phase[p] = 2'(ahead);
+    end
+    for (int p = 0; p < N; p++) begin
+      dequeue[p][0] = accept[p] && !request_cls_q[p];
+      dequeue[p][1] = accept[p] && request_cls_q[p];
+    end
+  end
+
+  assign reserve = accept;
+
+  // Plan for the next window, then the one in use
+  logic [G-1:0][SLOT_CYCLES-1:0] plan_busy_q;
+  start_t [G-1:0][SLOT_CYCLES-1:0] plan_read_q;
+  logic [G-1:0][SLOT_CYCLES-1:0] active_busy_q;
+  start_t [G-1:0][SLOT_CYCLES-1:0] active_read_q;
+  logic [CELL_COUNT_W-1:0] reads_pending_q;
+  logic [G-1:0] read_start;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      plan_busy_q     <= '0;
+      plan_read_q     <= '0;
+      active_busy_q   <= '0;
+      active_read_q   <= '0;
+      rotate_q        <= '0;
+      reads_pending_q <= '0;
+    end else begin
+      if (phase_i == 2'd1) begin
+        plan_busy_q <= '0;
+        plan_read_q <= '0;
+        for (int p = 0; p < N; p++) begin
+          if (accept[p]) begin
+            plan_busy_q[request_group[p]][read_phase[p]] <= 1'b1;
+            plan_read_q[request_group[p]][read_phase[p]] <= '{
+                valid: 1'b1,
+                write: 1'b0,
+                row: request_addr_q[p][ROW_ADDR_W-1:0],
+                link: '0,
+                buffer: 1'b0,
+                port: PORT_IW'(p),
+                slot: tx_slot[p]
+            };
+          end
+        end
+        rotate_q <= rotate_q + 1'b1;
+      end
+      if (phase_i == 2'd3) begin
+        active_busy_q <= plan_busy_q;
+        active_read_q <= plan_read_q;
+      end
+      reads_pending_q <= reads_pending_q + CELL_COUNT_W'($countones(
+          accept
+      )) - CELL_COUNT_W'($countones(
+          read_start
+      ));
+    end
+  end
+
+  // ---------------------------------------------------------------- FREE ROWS
+  logic [G-1:0] row_pop;
+  logic [G-1:0] row_available;
+  logic [G-1:0][ROW_ADDR_W-1:0] row_head;
+  logic [G-1:0][FREE_W-1:0] row_count;
+  logic [G-1:0] row_parity_error;
+  logic [G-1:0][ROW_ADDR_W-1:0] freed_row;
+
+  for (genvar g = 0; g < G; g++) begin : g_free_rows
+    rsf_output_buffer_free_list #(
+        .ITEMS(ROWS),
+        .FIRST(0)
+    ) u_free_rows (
+        .clk_i         (clk_i),
+        .rst_ni        (rst_ni),
+        .push_i        (read_start[g]),
+        .push_item_i   (freed_row[g]),
+        .pop_i         (row_pop[g]),
+        .available_o   (row_available[g]),
+        .head_o        (row_head[g]),
+        .count_o       (row_count[g]),
+        .parity_error_o(row_parity_error[g])
+    );
+  end
+
+  // ---------------------------------------------------------------- WRITE PLACEMENT
+  logic [SLOT_CYCLES-1:0][G-1:0] place_write;
+  logic [SLOT_CYCLES-1:0][G-1:0][LINK_W-1:0] place_link;
+  logic [L-1:0] placed;
+  logic [G-1:0][FREE_W-1:0] free_estimate;
+
+  // Rows still owed to writes of the window in progress are taken off the free count.
+  always_comb begin
+    for (int g = 0; g < G; g++) begin
+      int unsigned owed;
+      owed = 0;
+      for (int p = 1; p < SLOT_CYCLES; p++) owed += 32'(place_write[p][g]);
+      free_estimate[g] = (32'(row_count[g]) > owed) ? row_count[g] - FREE_W'(owed) : '0;
+    end
+  end
+
+  rsf_output_buffer_place #(
+      .CFG(CFG)
+  ) u_place (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .phase_i     (phase_i),
+      .enable_i    (!frozen_q),
+      .present_i   (present),
+      .read_busy_i (plan_busy_q),
+      .free_i      (free_estimate),
+      .write_o     (place_write),
+      .write_link_o(place_link),
+      .placed_o    (placed)
+  );
+
+  // ---------------------------------------------------------------- GROUP STARTS AND BANKS
+  // A start in cycle t uses bank b of its group in cycle t + b.
+  start_t [G-1:0] start;
+  start_t [G-1:0][BANKS_PER_GROUP-1:1] history_q;
+  start_t [G-1:0][BANKS_PER_GROUP-1:0] back_q;
+  logic [G-1:0] write_start;
+
+  always_comb begin
+    for (int g = 0; g < G; g++) begin
+      logic [LINK_W-1:0] link;
+      link = place_link[phase_i][g];
+      read_start[g] = active_busy_q[g][phase_i];
+      freed_row[g] = active_read_q[g][phase_i].row;
+      write_start[g] = place_write[phase_i][g] && good_by_number[link] && !frozen_q;
+      row_pop[g] = write_start[g];
+      if (read_start[g]) begin
+        start[g] = active_read_q[g][phase_i];
+      end else begin
+        start[g] = '{
+            valid: write_start[g],
+            write: 1'b1,
+            row: row_head[g],
+            link: link,
+            buffer: slot_parity_q,
+            port: port_by_number[link],
+            slot: '0
+        };
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      history_q <= '0;
+      back_q    <= '0;
+    end else begin
+      for (int g = 0; g < G; g++) begin
+        history_q[g][1] <= start[g];
+        for (int b = 2; b < BANKS_PER_GROUP; b++) history_q[g][b] <= history_q[g][b-1];
+        back_q[g][0] <= start[g];
+        for (int b = 1; b < BANKS_PER_GROUP; b++) back_q[g][b] <= history_q[g][b];
+      end
+    end
+  end
+
+  for (genvar g = 0; g < G; g++) begin : g_group
+    for (genvar b = 0; b < BANKS_PER_GROUP; b++) begin : g_bank
+      start_t access;
+      logic   unused_access;
+
+      if (b == 0) begin : g_first
+        assign access = start[g];
+      end else begin : g_later
+        assign access = history_q[g][b];
+      end
+
+      assign unused_access = ^{access.port, access.slot};
+
+      rsf_ram_sp #(
+          .WIDTH(ROW_W),
+          .DEPTH(ROWS)
+      ) u_bank (
+          .clk_i  (clk_i),
+          .req_i  (access.valid),
+          .we_i   (access.write),
+          .addr_i (access.row),
+          .wdata_i(link_rows[access.link][{access.buffer, 2'(b)}]),
+          .rdata_o(back_word[g*BANKS_PER_GROUP+b])
+      );
+
+      assign back_valid[g*BANKS_PER_GROUP+b] = back_q[g][b].valid && !back_q[g][b].write;
+      assign back_port[g*BANKS_PER_GROUP+b]  = back_q[g][b].port;
+      assign back_slot[g*BANKS_PER_GROUP+b]  = back_q[g][b].slot;
+    end
+  end
+
+  // ---------------------------------------------------------------- ENQUEUE
+  // A cell joins its queue in the cycle its write starts, so the queue order is the start
+  // order, which follows link order.
+  always_comb begin
+    append = '0;
+    for (int g = 0; g < G; g++) begin
+      logic [LINK_W-1:0] link;
+      link = place_link[phase_i][g];
+      append_addr[g] = {GROUP_IW'(g), row_head[g]};
+      if (write_start[g]) begin
+        append[port_by_number[link]][cls_by_number[link]][g] = 1'b1;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------- OCCUPANCY AND XOFF
+  logic [NUM_CLASSES-1:0][CELL_COUNT_W-1:0] class_cells;
+  logic [CELL_COUNT_W-1:0] queued_cells;
+  logic [CELL_COUNT_W-1:0] free_rows;
+  logic [FREE_W-1:0] min_group_free;
+  logic [N-1:0] port_over;
+  logic guard;
+  logic [NUM_CLASSES-1:0] xoff_q;
+  logic guard_q;
+
+  always_comb begin
+    class_cells = '0;
+    port_over   = '0;
+    for (int p = 0; p < N; p++) begin
+      for (int c = 0; c < NUM_CLASSES; c++) class_cells[c] += queue_count[p][c];
+      port_over[p] = THRESHOLD_W'(queue_count[p][0]) + THRESHOLD_W'(queue_count[p][1])
+          >= ctrl_i.ob_port_xoff_on;
+    end
+    queued_cells = '0;
+    for (int c = 0; c < NUM_CLASSES; c++) queued_cells += class_cells[c];
+    free_rows = '0;
+    min_group_free = row_count[0];
+    for (int g = 0; g < G; g++) begin
+      free_rows += CELL_COUNT_W'(row_count[g]);
+      if (row_count[g] < min_group_free) min_group_free = row_count[g];
+    end
+    guard = 32'(free_rows) <= HEADROOM_CELLS || 32'(min_group_free) <= GROUP_RESERVE;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      xoff_q  <= '0;
+      guard_q <= 1'b0;
+    end else begin
+      guard_q <= guard;
+      for (int c = 0; c < NUM_CLASSES; c++) begin
+        if (THRESHOLD_W'(class_cells[c]) >= ctrl_i.ob_xoff_on || port_over != '0 || guard) begin
+          xoff_q[c] <= 1'b1;
+        end else if (THRESHOLD_W'(class_cells[c]) <= ctrl_i.ob_xoff_off) begin
+          xoff_q[c] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  assign xoff_o = xoff_q;
+
+  // ---------------------------------------------------------------- FATAL ERRORS
+  logic parity_error;
+
+  assign parity_error = head_parity_error || queue_parity_error != '0 || row_parity_error != '0;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      frozen_q <= 1'b0;
+    end else if (parity_error) begin
+      frozen_q <= 1'b1;
+    end
+  end
+
+  // ---------------------------------------------------------------- EVENTS
+  localparam int unsigned INC_W = $clog2(BANKS + 1);
+
+  typedef enum int unsigned {
+    CNT_WRITTEN   = 0,
+    CNT_WRONG_OM  = 1,
+    CNT_PLACEMENT = 2,
+    CNT_CORRECTED = 3,
+    CNT_ECC_DROP  = 4,
+    CNT_PARITY    = 5
+  } counter_e;
+
+  localparam int unsigned GLOBAL_COUNTERS = 6;
+  localparam int unsigned CRC_BASE = GLOBAL_COUNTERS;
+  localparam int unsigned LINK_BASE = GLOBAL_COUNTERS + L;
+  localparam int unsigned COUNTERS = GLOBAL_COUNTERS + 2 * L;
+
+  logic [COUNTERS-1:0][INC_W-1:0] increment;
+  logic window_start;
+  logic [L-1:0] crc_event;
+
+  assign window_start = phase_i == 2'd0;
+  assign crc_event = window_start ? crc_drop : '0;
+
+  always_comb begin
+    increment = '0;
+    increment[CNT_WRITTEN] = INC_W'($countones(write_start));
+    increment[CNT_WRONG_OM] = window_start ? INC_W'($countones(wrong_om)) : '0;
+    increment[CNT_PLACEMENT] = window_start ? INC_W'($countones(good & ~placed)) : '0;
+    for (int p = 0; p < N; p++) increment[CNT_CORRECTED] += INC_W'(tx_corrected[p]);
+    increment[CNT_ECC_DROP] = INC_W'($countones(tx_drop));
+    increment[CNT_PARITY]   = INC_W'(parity_error);
+    for (int l = 0; l < L; l++) begin
+      increment[CRC_BASE+l]  = INC_W'(crc_event[l]);
+      increment[LINK_BASE+l] = INC_W'(link_error[l]);
+    end
+  end
+
+  // Error pulses: link bits, then ECC corrected, ECC uncorrectable, fatal and a message bit that
+  // the buffer leaves zero.
+  localparam int unsigned ERR_CORRECTED = MAX_LINKS;
+  localparam int unsigned ERR_UNCORRECTABLE = MAX_LINKS + 1;
+  localparam int unsigned ERR_FATAL = MAX_LINKS + 2;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      err_o <= '0;
+    end else begin
+      err_o                    <= '0;
+      err_o[L-1:0]             <= crc_event | link_error;
+      err_o[ERR_CORRECTED]     <= increment[CNT_CORRECTED] != '0;
+      err_o[ERR_UNCORRECTABLE] <= tx_drop != '0;
+      err_o[ERR_FATAL]         <= parity_error && !frozen_q;
+    end
+  end
+
+  // ---------------------------------------------------------------- REGISTERS
+  localparam logic [7:0] FREE_OFFSET = 8'h18;
+  localparam logic [7:0] QUEUED_OFFSET = 8'h1C;
+  localparam logic [7:0] XOFF_OFFSET = 8'h20;
+  localparam logic [7:0] ACCOUNTED_OFFSET = 8'h24;
+  localparam logic [7:0] TX_OFFSET = 8'h28;
+  localparam logic [7:0] CRC_OFFSET = 8'h40;
+  localparam logic [7:0] LINK_OFFSET = 8'h80;
+
+  logic [COUNTERS-1:0][31:0] counter_q;
+  logic [COUNTERS-1:0] counter_clear;
+  logic [7:0] offset;
+  logic in_window;
+  logic counter_hit;
+  int unsigned counter_index;
+  logic read_error;
+  logic [31:0] read_data;
+  logic [CELL_COUNT_W:0] rows_accounted;
+  logic [CELL_COUNT_W-1:0] transmit_cells;
+  logic unused_write_data;
+
+  assign offset = reg_req_i.addr[7:0];
+
+  always_comb begin
+    transmit_cells = '0;
+    for (int p = 0; p < N; p++) transmit_cells += CELL_COUNT_W'(tx_cells[p]);
+  end
+
+  assign in_window = reg_req_i.addr[15:8] == '0 && offset[1:0] == '0;
+  assign rows_accounted = (CELL_COUNT_W + 1)'(free_rows) + (CELL_COUNT_W + 1)'(queued_cells)
+      + (CELL_COUNT_W + 1)'(reads_pending_q);
+  // Any write clears a counter, so the write data is not used.
+  assign unused_write_data = ^{reg_req_i.wdata, ctrl_i.eager, ctrl_i.two_iter, ctrl_i.class_map,
+                               ctrl_i.ib_reserve, ctrl_i.ib_shift, ctrl_i.stall_slots};
+
+  always_comb begin
+    counter_hit   = 1'b0;
+    counter_index = 0;
+    if (in_window) begin
+      if (offset < FREE_OFFSET) begin
+        counter_hit   = 1'b1;
+        counter_index = 32'(offset[7:2]);
+      end else if (offset >= CRC_OFFSET && 32'(offset - CRC_OFFSET) < 4 * L) begin
+        counter_hit   = 1'b1;
+        counter_index = CRC_BASE + 32'(offset[7:2] - CRC_OFFSET[7:2]);
+      end else if (offset >= LINK_OFFSET && 32'(offset - LINK_OFFSET) < 4 * L) begin
+        counter_hit   = 1'b1;
+        counter_index = LINK_BASE + 32'(offset[7:2] - LINK_OFFSET[7:2]);
+      end
+    end
+    counter_clear = '0;
+    if (reg_req_i.valid && reg_req_i.write && counter_hit) begin
+      counter_clear[counter_index] = 1'b1;
+    end
+    read_error = 1'b0;
+    read_data  = '0;
+    if (counter_hit) begin
+      read_data = counter_q[counter_index];
+    end else if (in_window && offset == FREE_OFFSET) begin
+      read_data = 32'(free_rows);
+    end else if (in_window && offset == QUEUED_OFFSET) begin
+      read_data = 32'(queued_cells);
+    end else if (in_window && offset == XOFF_OFFSET) begin
+      read_data = {22'b0, guard_q, frozen_q, 6'b0, xoff_q};
+    end else if (in_window && offset == ACCOUNTED_OFFSET) begin
+      read_data = 32'(rows_accounted);
+    end else if (in_window && offset == TX_OFFSET) begin
+      read_data = 32'(transmit_cells);
+    end else begin
+      read_error = 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      counter_q <= '0;
+    end else begin
+      for (int c = 0; c < COUNTERS; c++) begin
+        if (counter_clear[c]) begin
+          counter_q[c] <= 32'(increment[c]);
+        end else if (increment[c] != '0) begin
+          counter_q[c] <= (counter_q[c] > ~32'(increment[c])) ? '1 : counter_q[c] + 32'(increment[c]);
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      reg_rsp_o <= '0;
+    end else begin
+      reg_rsp_o.ready <= reg_req_i.valid;
+      reg_rsp_o.error <= reg_req_i.valid && read_error;
+      reg_rsp_o.rdata <= (reg_req_i.valid && !reg_req_i.write) ? read_data : '0;
+    end
+  end
+
+  // ---------------------------------------------------------------- ASSERTIONS
+`ifndef SYNTHESIS
+  // verilator lint_off SYNCASYNCNET
+  default clocking cb @(posedge clk_i);
+  endclocking
+  default disable iff (!rst_ni);
+
+  // Every row is free, queued or on its way from a queue to its read.
+  a_conservation :
+  assert property (32'(rows_accounted) == CAPACITY);
+
+  // A planned read always gets its start, and a write never takes a read's start.
+  for (genvar g = 0; g < G; g++) begin : g_start_checks
+    a_reserved_read_kept :
+    assert property (read_start[g] |-> start[g].valid && !start[g].write);
+    a_write_not_on_read :
+    assert property (read_start[g] |-> !place_write[phase_i][g]);
+    a_row_for_write :
+    assert property (write_start[g] |-> row_available[g]);
+  end
+
+  // No link brings two cells in one slot, so no link is written twice in a window.
+  always_comb begin
+    for (int l = 0; l < L; l++) begin
+      int unsigned uses;
+      uses = 0;
+      for (int p = 0; p < SLOT_CYCLES; p++) begin
+        for (int g = 0; g < G; g++) begin
+          if (place_write[p][g] && 32'(place_link[p][g]) == l) uses++;
+        end
+      end
+      assert final (!rst_ni || uses <= 1);
+    end
+  end
+
+  a_pending_bound :
+  assert property (32'(reads_pending_q) <= 2 * N);
+  a_xoff_with_guard :
+  assert property (guard_q |-> xoff_q == '1);
+  a_response_timing :
+  assert property (reg_req_i.valid |=> reg_rsp_o.ready);
+  // verilator lint_on SYNCASYNCNET
+`endif
+
+endmodule

@@ -1,0 +1,169 @@
+// Output-buffer input link: beat capture, SECDED encode, CRC and link checks.
+module rsf_output_buffer_link
+  import rsf_pkg::*;
+#(
+    parameter rsf_cfg_t    CFG = RSF_CFG_FULL,
+    parameter int unsigned OM  = 0
+) (
+    input logic clk_i,
+    input logic rst_ni,
+    input logic [1:0] phase_i,
+    input logic slot_parity_i,  // parity of the current slot
+    input rsf_link_beat_t link_i,
+    output logic [2*BEATS-1:0][ROW_W-1:0] rows_o,  // [buffer*BEATS + beat]
+    output logic present_o,  // beat 0 of the latest slot was a cell
+    output logic good_o,  // verdicts, held for the write window
+    output logic crc_drop_o,
+    output logic wrong_om_o,
+    output logic link_error_o
+);
+
+  // Kept as its own model class so the simulator builds it once for all instances.
+  /* verilator no_inline_module */
+
+  localparam int unsigned TAG_BYTES = SIDE_W / 8;
+  localparam int unsigned BEAT_BYTES = BEAT_W / 8;
+  localparam logic [31:0] CRC_START = 32'hFFFFFFFF;
+  localparam logic [31:0] CRC_INVERT = 32'hFFFFFFFF;
+  localparam rsf_link_beat_t IDLE_BEAT = '{kind: LINK_IDLE, data: IDLE_DATA, side: IDLE_SIDE};
+
+  // ---------------------------------------------------------------- CAPTURE
+  // link_q holds beat b of a slot in phase (b + 3) mod 4. Beat 0 lands in the buffer of the slot
+  // it arrived in and beats 1 to 3 in the same buffer one slot later.
+  rsf_link_beat_t link_q;
+  logic [1:0] beat;
+  logic buffer_index;
+  logic [ROW_CHECK_W-1:0] check;
+  logic [2*BEATS-1:0][ROW_W-1:0] rows_q;
+
+  assign beat = phase_i + 2'd1;
+  assign buffer_index = (beat == '0) ? slot_parity_i : !slot_parity_i;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      link_q <= IDLE_BEAT;
+    end else begin
+      link_q <= link_i;
+    end
+  end
+
+  rsf_secded_enc #(
+      .DATA_W(ROW_DATA_W)
+  ) u_encode (
+      .data_i ({link_q.side, link_q.data}),
+      .check_o(check)
+  );
+
+  // Row storage only, read under the write schedule.
+  always_ff @(posedge clk_i) begin
+    rows_q[{buffer_index, beat}] <= {check, link_q.side, link_q.data};
+  end
+
+  assign rows_o = rows_q;
+
+  // ---------------------------------------------------------------- CRC
+  logic [31:0] crc_q;
+  logic [31:0] crc_first;
+  logic [31:0] crc_next;
+
+  rsf_crc32 #(
+      .BYTES(TAG_BYTES + BEAT_BYTES)
+  ) u_crc_first (
+      .crc_i (CRC_START),
+      .data_i({link_q.data, link_q.side}),
+      .crc_o (crc_first)
+  );
+
+  rsf_crc32 #(
+      .BYTES(BEAT_BYTES)
+  ) u_crc_step (
+      .crc_i (crc_q),
+      .data_i(link_q.data),
+      .crc_o (crc_next)
+  );
+
+  // ---------------------------------------------------------------- LINK MONITOR
+  logic cell_q;  // the cell in assembly started with a cell beat 0
+  logic broken_q;  // a later beat of that cell was not a cell beat
+  logic tag_ok_q;
+  logic [31:0] crc_sent_q;
+  logic link_error;
+  rsf_tag_t tag;
+  logic unused_tag;
+
+  assign tag = link_q.side;
+  assign unused_tag = ^{tag.reserved, tag.group, tag.seq, tag.epoch, tag.cls, tag.src_port};
+
+  always_comb begin
+    unique case (link_q.kind)
+      LINK_CELL: link_error = beat != '0 && !cell_q;
+      LINK_IDLE: begin
+        link_error = link_q.data != IDLE_DATA || link_q.side != IDLE_SIDE || (beat != '0 && cell_q);
+      end
+      default:   link_error = 1'b1;
+    endcase
+  end
+
+  // ---------------------------------------------------------------- VERDICT
+  // In the beat-0 cycle crc_q still holds the finished CRC of the previous cell, so the verdict
+  // is taken there and held through the next slot, the write window of that cell.
+  logic crc_ok;
+  logic good_q;
+  logic crc_drop_q;
+  logic wrong_om_q;
+  logic link_error_q;
+
+  assign crc_ok = (crc_q ^ CRC_INVERT) == crc_sent_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cell_q       <= 1'b0;
+      broken_q     <= 1'b0;
+      tag_ok_q     <= 1'b0;
+      crc_sent_q   <= '0;
+      crc_q        <= '0;
+      good_q       <= 1'b0;
+      crc_drop_q   <= 1'b0;
+      wrong_om_q   <= 1'b0;
+      link_error_q <= 1'b0;
+    end else begin
+      link_error_q <= link_error;
+      if (beat == '0) begin
+        good_q <= cell_q && !broken_q && crc_ok && tag_ok_q;
+        crc_drop_q <= cell_q && (broken_q || !crc_ok);
+        wrong_om_q <= cell_q && !broken_q && crc_ok && !tag_ok_q;
+        cell_q <= link_q.kind == LINK_CELL;
+        broken_q <= 1'b0;
+        tag_ok_q <= 32'(tag.dest_om) == OM && $onehot(
+            tag.dest_ports
+        ) && 32'(tag.dest_ports) < (1 << CFG.ports_per_module) && !tag.mcast;
+        crc_q <= crc_first;
+      end else begin
+        crc_q <= crc_next;
+        if (link_q.kind != LINK_CELL) begin
+          broken_q <= 1'b1;
+        end
+        if (beat == 2'(BEATS - 1)) begin
+          crc_sent_q <= link_q.side[31:0];
+        end
+      end
+    end
+  end
+
+  assign present_o    = cell_q;
+  assign good_o       = good_q;
+  assign crc_drop_o   = crc_drop_q;
+  assign wrong_om_o   = wrong_om_q;
+  assign link_error_o = link_error_q;
+
+  // ---------------------------------------------------------------- ASSERTIONS
+`ifndef SYNTHESIS
+  // verilator lint_off SYNCASYNCNET
+  a_one_verdict :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(
+      {good_q, crc_drop_q, wrong_om_q}
+  ));
+  // verilator lint_on SYNCASYNCNET
+`endif
+
+endmodule

@@ -1,0 +1,189 @@
+// Per-port transmit FIFO that the buffer reads ahead into, feeding one egress port.
+module rsf_output_buffer_tx
+  import rsf_pkg::*;
+#(
+    parameter  rsf_cfg_t    CFG      = RSF_CFG_FULL,
+    parameter  int unsigned PORT     = 0,                                       // local port
+    parameter  int unsigned TX_CELLS = 4,
+    localparam int unsigned BANKS    = CFG.ports_per_module * BANKS_PER_GROUP,
+    localparam int unsigned TX_W     = $clog2(TX_CELLS),
+    localparam int unsigned LPORT_IW = $clog2(CFG.ports_per_module)
+) (
+    input  logic                            clk_i,
+    input  logic                            rst_ni,
+    input  logic                            reserve_i,
+    output logic                            room_o,
+    output logic [  TX_W-1:0]               reserve_slot_o,
+    input  logic [ BANKS-1:0]               bank_valid_i,    // bank b of group g at g*4 + b
+    input  logic [ BANKS-1:0][LPORT_IW-1:0] bank_port_i,
+    input  logic [ BANKS-1:0][    TX_W-1:0] bank_slot_i,
+    input  logic [ BANKS-1:0][   ROW_W-1:0] bank_word_i,     // as read, before correction
+    output logic [       1:0]               corrected_o,
+    output logic                            beat_valid_o,
+    input  logic                            beat_ready_i,
+    output logic [BEAT_W-1:0]               beat_data_o,
+    output logic [SIDE_W-1:0]               beat_side_o,
+    output logic                            beat_last_o,
+    output logic                            drop_o,
+    output logic [    TX_W:0]               cells_o
+);
+
+  // Kept as its own model class so the simulator builds it once for all instances.
+  /* verilator no_inline_module */
+
+  typedef enum logic [1:0] {
+    SLOT_FREE,
+    SLOT_RESERVED,
+    SLOT_READY,
+    SLOT_DROP
+  } slot_state_e;
+
+  localparam logic [1:0] LAST_BEAT = 2'(BEATS - 1);
+
+  // ---------------------------------------------------------------- STATE
+  slot_state_e [TX_CELLS-1:0] state_q;
+  logic [TX_CELLS-1:0] bad_q;  // an uncorrectable row seen in this cell
+  logic [TX_CELLS-1:0][BEATS-1:0][ROW_DATA_W-1:0] store_q;
+  logic [TX_W-1:0] reserve_q;
+  logic [TX_W-1:0] send_q;
+  logic [1:0] beat_q;
+  logic [TX_W:0] cells_q;
+
+  logic [BANKS-1:0] mine;
+  logic sending;
+  logic drop_head;
+  logic release_head;
+
+  for (genvar b = 0; b < BANKS; b++) begin : g_mine
+    assign mine[b] = bank_valid_i[b] && 32'(bank_port_i[b]) == PORT;
+  end
+
+  // A cell whose last beat leaves in this cycle already makes room.
+  assign room_o = state_q[reserve_q] == SLOT_FREE || (release_head && send_q == reserve_q);
+  assign reserve_slot_o = reserve_q;
+  assign beat_valid_o = state_q[send_q] == SLOT_READY;
+  assign sending = beat_valid_o && beat_ready_i;
+  assign drop_head = state_q[send_q] == SLOT_DROP;
+  assign release_head = drop_head || (sending && beat_q == LAST_BEAT);
+  assign beat_data_o = store_q[send_q][beat_q][BEAT_W-1:0];
+  assign beat_side_o = store_q[send_q][beat_q][BEAT_W+:SIDE_W];
+  assign beat_last_o = beat_q == LAST_BEAT;
+  assign drop_o = drop_head;
+  assign cells_o = cells_q;
+
+  // ---------------------------------------------------------------- DECODE
+  // Two reads of one port can overlap by up to three cycles, so a cycle can bring two beats,
+  // which are picked out of all banks and corrected here.
+  localparam int unsigned BANK_IW = $clog2(BANKS);
+  localparam int unsigned BEAT_LANES = 2;
+
+  logic [BEAT_LANES-1:0] lane_valid;
+  logic [BEAT_LANES-1:0][BANK_IW-1:0] lane_bank;
+  logic [BEAT_LANES-1:0][ROW_DATA_W-1:0] lane_row;
+  logic [BEAT_LANES-1:0] lane_single;
+  logic [BEAT_LANES-1:0] lane_double;
+
+  always_comb begin
+    logic [BANKS-1:0] left;
+    left = mine;
+    for (int lane = 0; lane < BEAT_LANES; lane++) begin
+      lane_valid[lane] = left != '0;
+      lane_bank[lane]  = '0;
+      for (int b = BANKS - 1; b >= 0; b--) begin
+        if (left[b]) lane_bank[lane] = BANK_IW'(b);
+      end
+      left[lane_bank[lane]] = 1'b0;
+    end
+  end
+
+  for (genvar lane = 0; lane < BEAT_LANES; lane++) begin : g_lane
+    logic [ROW_W-1:0] word;
+
+    assign word = bank_word_i[lane_bank[lane]];
+
+    rsf_secded_dec #(
+        .DATA_W(ROW_DATA_W)
+    ) u_decode (
+        .data_i  (word[ROW_DATA_W-1:0]),
+        .check_i (word[ROW_W-1:ROW_DATA_W]),
+        .data_o  (lane_row[lane]),
+        .single_o(lane_single[lane]),
+        .double_o(lane_double[lane])
+    );
+  end
+
+  assign corrected_o = 2'(lane_valid[0] && lane_single[0]) + 2'(lane_valid[1] && lane_single[1]);
+
+  // ---------------------------------------------------------------- STORE
+  always_ff @(posedge clk_i) begin
+    for (int lane = 0; lane < BEAT_LANES; lane++) begin
+      if (lane_valid[lane]) begin
+        store_q[bank_slot_i[lane_bank[lane]]][lane_bank[lane][1:0]] <= lane_row[lane];
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------- CONTROL
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      state_q   <= {TX_CELLS{SLOT_FREE}};
+      bad_q     <= '0;
+      reserve_q <= '0;
+      send_q    <= '0;
+      beat_q    <= '0;
+      cells_q   <= '0;
+    end else begin
+      for (int lane = 0; lane < BEAT_LANES; lane++) begin
+        if (lane_valid[lane]) begin
+          logic [TX_W-1:0] slot;
+          slot = bank_slot_i[lane_bank[lane]];
+          if (lane_double[lane]) begin
+            bad_q[slot] <= 1'b1;
+          end
+          // Beat 3 is the last of a read, so it settles the cell.
+          if (lane_bank[lane][1:0] == LAST_BEAT) begin
+            state_q[slot] <= (bad_q[slot] || lane_double[lane]) ? SLOT_DROP : SLOT_READY;
+          end
+        end
+      end
+      if (sending) begin
+        beat_q <= beat_q + 1'b1;
+      end
+      if (release_head) begin
+        state_q[send_q] <= SLOT_FREE;
+        send_q          <= send_q + 1'b1;
+      end
+      if (reserve_i) begin
+        state_q[reserve_q] <= SLOT_RESERVED;
+        bad_q[reserve_q]   <= 1'b0;
+        reserve_q          <= reserve_q + 1'b1;
+      end
+      cells_q <= cells_q + (TX_W + 1)'(reserve_i) - (TX_W + 1)'(release_head);
+    end
+  end
+
+  // ---------------------------------------------------------------- ASSERTIONS
+`ifndef SYNTHESIS
+  // verilator lint_off SYNCASYNCNET
+  default clocking cb @(posedge clk_i);
+  endclocking
+  default disable iff (!rst_ni); a_reserve_with_room :
+  assert property (reserve_i |-> room_o);
+  a_cells_bound :
+  assert property (32'(cells_q) <= TX_CELLS);
+  for (genvar b = 0; b < BANKS; b++) begin : g_bank_checks
+    a_beat_to_reserved :
+    assert property (mine[b] |-> state_q[bank_slot_i[b]] == SLOT_RESERVED);
+  end
+  a_two_beats_at_most :
+  assert property ($countones(mine) <= 2);
+  a_beat_held :
+  assert property (beat_valid_o && !beat_ready_i |=> beat_valid_o && $stable(
+      beat_data_o
+  ) && $stable(
+      beat_last_o
+  ));
+  // verilator lint_on SYNCASYNCNET
+`endif
+
+endmodule

@@ -1,0 +1,234 @@
+// Output module: output buffer, output arbiter and the egress ports of one OM.
+module rsf_output_module
+  import rsf_pkg::*;
+#(
+    parameter  rsf_cfg_t    CFG       = RSF_CFG_FULL,
+    parameter  int unsigned OM        = 0,
+    parameter  type         reg_req_t = rsf_reg_req_t,
+    parameter  type         reg_rsp_t = rsf_reg_rsp_t,
+    localparam int unsigned K         = CFG.modules,
+    localparam int unsigned L         = CFG.modules + CFG.cms,
+    localparam int unsigned N         = CFG.ports_per_module,
+    localparam int unsigned ERR_W     = MAX_LINKS + 4
+) (
+    input  logic                             clk_i,
+    input  logic                             rst_ni,
+    input  logic           [            1:0] phase_i,
+    input  logic           [     SLOT_W-1:0] slot_i,
+    input  rsf_ctrl_t                        ctrl_i,
+    input  rsf_mask_t                        mask_i,
+    input  rsf_link_beat_t                   link_i         [    L],
+    input  rsf_req_msg_t                     req_i          [LANES][K],
+    output rsf_ack_msg_t                     gnt_o          [LANES][K],
+    input  rsf_ack_msg_t                     acc_i          [LANES][K],
+    output rsf_ack_msg_t                     cnf_o          [LANES][K],
+    output logic           [NUM_CLASSES-1:0] xoff_o,
+    output logic           [     BEAT_W-1:0] m_axis_tdata_o [    N],
+    output logic                             m_axis_tvalid_o[    N],
+    output logic                             m_axis_tlast_o [    N],
+    output logic           [            7:0] m_axis_tuser_o [    N],
+    input  logic                             m_axis_tready_i[    N],
+    input  reg_req_t                         reg_req_i,
+    output reg_rsp_t                         reg_rsp_o,
+    output logic           [      ERR_W-1:0] err_o
+);
+
+  localparam int unsigned PORT_IW = $clog2(N);
+  localparam logic [3:0] UNIT_BUFFER = 4'd0;
+  localparam logic [3:0] UNIT_ARBITER = 4'd1;
+  localparam logic [3:0] UNIT_EGRESS = 4'd3;
+
+  typedef enum logic [1:0] {
+    TARGET_NONE,
+    TARGET_BUFFER,
+    TARGET_ARBITER,
+    TARGET_EGRESS
+  } target_e;
+
+  // ---------------------------------------------------------------- REGISTER DECODE
+  // Every unit sees its own offsets with the unit and port bits cleared.
+  target_e target;
+  target_e target_q;
+  logic [PORT_IW-1:0] port_q;
+  reg_req_t buffer_req;
+  reg_req_t arbiter_req;
+  reg_req_t egress_req[N];
+  reg_rsp_t buffer_rsp;
+  reg_rsp_t arbiter_rsp;
+  reg_rsp_t egress_rsp[N];
+  logic unused_slot;
+
+  assign unused_slot = ^slot_i;
+
+  always_comb begin
+    target = TARGET_NONE;
+    unique case (reg_req_i.addr[15:12])
+      UNIT_BUFFER: target = TARGET_BUFFER;
+      UNIT_ARBITER: target = TARGET_ARBITER;
+      UNIT_EGRESS: begin
+        if (reg_req_i.addr[11] == 1'b0 && 32'(reg_req_i.addr[10:8]) < N) begin
+          target = TARGET_EGRESS;
+        end
+      end
+      default: target = TARGET_NONE;
+    endcase
+
+    buffer_req = reg_req_i;
+    buffer_req.valid = reg_req_i.valid && target == TARGET_BUFFER;
+    buffer_req.addr = {4'b0, reg_req_i.addr[11:0]};
+    arbiter_req = reg_req_i;
+    arbiter_req.valid = reg_req_i.valid && target == TARGET_ARBITER;
+    arbiter_req.addr = {4'b0, reg_req_i.addr[11:0]};
+    for (int p = 0; p < N; p++) begin
+      egress_req[p] = reg_req_i;
+      egress_req[p].valid = reg_req_i.valid && target == TARGET_EGRESS
+          && 32'(reg_req_i.addr[10:8]) == p;
+      egress_req[p].addr = {8'b0, reg_req_i.addr[7:0]};
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      target_q <= TARGET_NONE;
+      port_q   <= '0;
+    end else begin
+      target_q <= target;
+      port_q   <= reg_req_i.addr[8+:PORT_IW];
+    end
+  end
+
+  // ---------------------------------------------------------------- RESPONSE
+  logic unmapped_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      unmapped_q <= 1'b0;
+    end else begin
+      unmapped_q <= reg_req_i.valid && target == TARGET_NONE;
+    end
+  end
+
+  always_comb begin
+    reg_rsp_o = buffer_rsp;
+    unique case (target_q)
+      TARGET_ARBITER: reg_rsp_o = arbiter_rsp;
+      TARGET_EGRESS: reg_rsp_o = egress_rsp[port_q];
+      TARGET_NONE: begin
+        reg_rsp_o.ready = unmapped_q;
+        reg_rsp_o.error = unmapped_q;
+        reg_rsp_o.rdata = '0;
+      end
+      default: reg_rsp_o = buffer_rsp;
+    endcase
+  end
+
+  // ---------------------------------------------------------------- OUTPUT BUFFER
+  logic beat_valid[N];
+  logic beat_ready[N];
+  logic [BEAT_W-1:0] beat_data[N];
+  logic [SIDE_W-1:0] beat_side[N];
+  logic beat_last[N];
+  logic [NUM_CLASSES-1:0] xoff;
+  logic arbiter_xoff[NUM_CLASSES];
+
+  rsf_output_buffer #(
+      .CFG      (CFG),
+      .OM       (OM),
+      .reg_req_t(reg_req_t),
+      .reg_rsp_t(reg_rsp_t)
+  ) u_buffer (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .phase_i     (phase_i),
+      .ctrl_i      (ctrl_i),
+      .link_i      (link_i),
+      .xoff_o      (xoff),
+      .beat_valid_o(beat_valid),
+      .beat_ready_i(beat_ready),
+      .beat_data_o (beat_data),
+      .beat_side_o (beat_side),
+      .beat_last_o (beat_last),
+      .reg_req_i   (buffer_req),
+      .reg_rsp_o   (buffer_rsp),
+      .err_o       (err_o)
+  );
+
+  assign xoff_o = xoff;
+
+  for (genvar c = 0; c < NUM_CLASSES; c++) begin : g_xoff
+    assign arbiter_xoff[c] = xoff[c];
+  end
+
+  // ---------------------------------------------------------------- OUTPUT ARBITER
+  rsf_output_arbiter #(
+      .CFG      (CFG),
+      .OM       (OM),
+      .reg_req_t(reg_req_t),
+      .reg_rsp_t(reg_rsp_t)
+  ) u_arbiter (
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .phase_i  (phase_i),
+      .ctrl_i   (ctrl_i),
+      .mask_i   (mask_i),
+      .req_i    (req_i),
+      .gnt_o    (gnt_o),
+      .acc_i    (acc_i),
+      .cnf_o    (cnf_o),
+      .xoff_i   (arbiter_xoff),
+      .reg_req_i(arbiter_req),
+      .reg_rsp_o(arbiter_rsp)
+  );
+
+  // ---------------------------------------------------------------- EGRESS PORTS
+  for (genvar p = 0; p < N; p++) begin : g_egress
+    logic unused_stalled;
+
+    rsf_egress_port #(
+        .CFG      (CFG),
+        .PORT     (OM * N + p),
+        .reg_req_t(reg_req_t),
+        .reg_rsp_t(reg_rsp_t)
+    ) u_egress (
+        .clk_i          (clk_i),
+        .rst_ni         (rst_ni),
+        .phase_i        (phase_i),
+        .ctrl_i         (ctrl_i),
+        .beat_valid_i   (beat_valid[p]),
+        .beat_ready_o   (beat_ready[p]),
+        .beat_data_i    (beat_data[p]),
+        .beat_side_i    (beat_side[p]),
+        .beat_last_i    (beat_last[p]),
+        .m_axis_tdata_o (m_axis_tdata_o[p]),
+        .m_axis_tvalid_o(m_axis_tvalid_o[p]),
+        .m_axis_tlast_o (m_axis_tlast_o[p]),
+        .m_axis_tuser_o (m_axis_tuser_o[p]),
+        .m_axis_tready_i(m_axis_tready_i[p]),
+        .stalled_o      (unused_stalled),
+        .reg_req_i      (egress_req[p]),
+        .reg_rsp_o      (egress_rsp[p])
+    );
+  end
+
+  // ---------------------------------------------------------------- ASSERTIONS
+`ifndef SYNTHESIS
+  // verilator lint_off SYNCASYNCNET
+  default clocking cb @(posedge clk_i);
+  endclocking
+  default disable iff (!rst_ni);
+
+  logic [N+1:0] unit_valid;
+
+  always_comb begin
+    unit_valid = {buffer_req.valid, arbiter_req.valid, N'(0)};
+    for (int p = 0; p < N; p++) unit_valid[p] = egress_req[p].valid;
+  end
+
+  a_one_target :
+  assert property ($onehot0(unit_valid));
+  a_response_timing :
+  assert property (reg_req_i.valid |=> reg_rsp_o.ready);
+  // verilator lint_on SYNCASYNCNET
+`endif
+
+endmodule
