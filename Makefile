@@ -10,7 +10,7 @@ export TMPDIR := /tmp
 export RESULTS := $(BUILD)/results.txt
 
 VFLAGS := --binary --timing --assert -Wall -Wno-fatal --x-assign unique --x-initial unique \
-          -O2 --output-split 20000 -CFLAGS "-O1 -std=c11" -LDFLAGS -lz -j $(JOBS)
+          -O2 --output-split 20000 -CFLAGS -O1 -LDFLAGS -lz -j $(JOBS)
 
 UNITS := $(sort $(notdir $(wildcard dv/unit/*)))
 TOPS  := rsf_fabric rsf_fabric_layout
@@ -30,7 +30,7 @@ ci:
 # Each dv/unit/NAME folder holds tb_NAME.sv, files.f and optionally runs
 # (one line of plusargs per run; a missing runs file means one plain run).
 define unit_rule
-$(BUILD)/unit/$(1)/Vtb_$(1): $$(shell cat dv/unit/$(1)/files.f 2>/dev/null | grep -v '^[-+/]' ) dv/unit/$(1)/files.f rtl/rsf_pkg.sv
+$(BUILD)/unit/$(1)/Vtb_$(1): $$(shell grep -v "^[-+/]" dv/unit/$(1)/files.f 2>/dev/null) $$(wildcard dv/unit/$(1)/*) rtl/rsf_pkg.sv
 	@mkdir -p $(BUILD)/unit/$(1)
 	@$(VERILATOR) $(VFLAGS) -Mdir $(BUILD)/unit/$(1) --top-module tb_$(1) -f dv/unit/$(1)/files.f \
 	  > $(BUILD)/unit/$(1)/build.log 2>&1 || (tail -40 $(BUILD)/unit/$(1)/build.log; exit 1)
