@@ -15,7 +15,7 @@ VFLAGS := --binary --timing --assert -Wall -Wno-fatal --x-assign unique --x-init
 UNITS := $(sort $(notdir $(wildcard dv/unit/*)))
 TOPS  := rsf_fabric rsf_fabric_layout
 
-.PHONY: all ci lint test elab model mutants clean $(addprefix unit-,$(UNITS)) top
+.PHONY: all ci lint test elab model mutants synth clean $(addprefix unit-,$(UNITS)) top
 
 all: lint test elab
 
@@ -77,6 +77,11 @@ elab:
 # ---------------------------------------------------------------- protocol models
 model:
 	@scripts/model $(BUILD)/model
+
+# ---------------------------------------------------------------- synthesis
+# Needs FLOW_HOME (OpenROAD flow scripts). Per-module limits: SYNTH_TIMEOUT, SYNTH_CORES.
+synth:
+	@scripts/synth $(BUILD)/syn
 
 # ---------------------------------------------------------------- mutants
 mutants:

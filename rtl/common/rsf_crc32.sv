@@ -7,6 +7,9 @@ module rsf_crc32 #(
     output logic [       31:0] crc_o
 );
 
+  // Kept as its own simulation class so every instance shares one copy of the XOR network.
+  /* verilator no_inline_module */
+
   localparam int unsigned STATE_W = 32;
   localparam int unsigned DATA_W = 8 * BYTES;
   localparam int unsigned INPUT_W = DATA_W + STATE_W;

@@ -10,6 +10,9 @@ module rsf_secded_dec #(
     output logic               double_o
 );
 
+  // Kept as its own simulation class so every instance shares one copy of the XOR network.
+  /* verilator no_inline_module */
+
   localparam int unsigned HAMMING_W = CHECK_W - 1;
   localparam int unsigned CODE_W = DATA_W + HAMMING_W;  // highest used codeword position
 

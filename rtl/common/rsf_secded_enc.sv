@@ -7,6 +7,9 @@ module rsf_secded_enc #(
     output logic [CHECK_W-1:0] check_o
 );
 
+  // Kept as its own simulation class so every instance shares one copy of the XOR network.
+  /* verilator no_inline_module */
+
   // Check bit j (j < CHECK_W - 1) sits at codeword position 2**j and covers every data bit whose
   // position has bit j set. Data bits fill the other positions from 3 upwards in index order.
   // check_o[CHECK_W-1] is the parity over the whole codeword.

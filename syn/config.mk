@@ -1,0 +1,39 @@
+export PLATFORM = asap7
+
+# Top and file list are chosen by the caller (scripts/synth sets one module per run).
+export DESIGN_NAME     ?= rsf_fabric_layout
+export DESIGN_NICKNAME ?= $(DESIGN_NAME)
+RSF_FILE_LIST          ?= rtl/rsf_fabric_layout.f
+
+RSF_HOME := $(abspath $(dir $(DESIGN_CONFIG))/..)
+
+# SOURCES
+export VERILOG_FILES = $(addprefix $(RSF_HOME)/,$(shell grep -v '^[[:space:]]*$$' $(RSF_HOME)/$(RSF_FILE_LIST))) \
+                       $(RSF_HOME)/rtl/common/rsf_ram_sp_asap7.sv \
+                       $(RSF_HOME)/rtl/common/rsf_ram_1r1w_asap7.sv
+export VERILOG_DEFINES    = -DRSF_ASAP7_MACROS
+export SDC_FILE           = $(RSF_HOME)/syn/constraint.sdc
+
+# SYNTHESIS
+export SYNTH_HDL_FRONTEND = slang
+export SYNTH_ARGS         = -noabc
+export ADDER_MAP_FILE     =
+
+# MACROS
+RSF_MACROS = fakeram7_256x256 fakeram7_256x32 fakeram7_256x34 fakeram7_64x256 \
+             fakeram7_128x64 fakeram7_2048x39 fakeregfile_128x64
+
+export ADDITIONAL_LEFS = $(foreach macro,$(RSF_MACROS),$(PLATFORM_DIR)/lef/$(macro).lef)
+export ADDITIONAL_LIBS = $(foreach macro,$(RSF_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
+export GDS_ALLOW_EMPTY = fake.*
+
+# CORNERS
+export CORNER       = WC
+export CORNERS      = WC BC
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+# FLOORPLAN AND PLACEMENT
+export CORE_UTILIZATION ?= 40
+export PLACE_DENSITY    ?= 0.60
+export MACRO_PLACE_HALO  = 2 2

@@ -1,0 +1,22 @@
+# ASAP7 libraries are in picoseconds and femtofarads. The flow reads the clk_period line to
+# give ABC its delay target, so keep that name and a plain number.
+set clk_period 2200
+set input_delay_max 440
+set input_delay_min 50
+set output_delay_max 440
+set output_delay_min 50
+set port_load 4
+
+# CLOCK
+create_clock -name clk -period $clk_period [get_ports clk_i]
+
+# PORTS
+set data_inputs [all_inputs -no_clocks]
+
+set_input_delay -max $input_delay_max -clock clk $data_inputs
+set_input_delay -min $input_delay_min -clock clk $data_inputs
+set_output_delay -max $output_delay_max -clock clk [all_outputs]
+set_output_delay -min $output_delay_min -clock clk [all_outputs]
+
+set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y $data_inputs
+set_load $port_load [all_outputs]
