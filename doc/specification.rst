@@ -98,9 +98,10 @@ A cell sent on the links in slot T goes through these steps.
      - 1 to 3
      - Read plan: the input buffer binds cells to the links in service and
        assigns bank-group starts. Cut cells are credited back to PV
-   * - T-2
-     - 0 to 3
-     - Bank reads start
+   * - T-3, T-2
+     - 3 to 2
+     - Bank reads start, from phase 3 of T-3 to phase 2 of T-2, so that the
+       last beat is decoded in time for the CM setup in phase 3 of T-1
    * - T-1
      - 0 to 3
      - Last bank reads, SECDED correction, stamps, CRC. Every transmit buffer

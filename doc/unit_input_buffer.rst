@@ -1,0 +1,392 @@
+Input buffer
+============
+
+Each IM holds one ``rsf_input_buffer``. It stores the cells of its n ingress
+ports in n bank groups, links them into 18 queues, reports what it linked to
+the input arbiter, and turns each slot plan into bank reads for the transfer
+stage (``doc/unit_transfer.rst``). The buffer and the transfer stage are one
+pair, and their interface is internal to the IM.
+
+The RTL is split by job:
+
+.. list-table::
+   :header-rows: 1
+
+   * - module
+     - job
+   * - ``rsf_input_buffer``
+     - top of the buffer, occupancy, freeze, registers
+   * - ``rsf_input_buffer_write``
+     - intake, write placement, free-row lists
+   * - ``rsf_input_buffer_queues``
+     - the 18 queues, page RAM, page free list, enqueue counts
+   * - ``rsf_input_buffer_queue``
+     - one queue
+   * - ``rsf_input_buffer_plan``
+     - read plan, credits, read-start table
+   * - ``rsf_input_buffer_banks``
+     - bank groups, write data stages, SECDED encoders
+
+Storage
+-------
+
+A cell address is a group and a row (``{group, row}`` in
+``CELL_ADDR_W`` bits). A group is four ``rsf_ram_sp`` banks of
+``CFG.ib_cells / n`` rows, one per beat, each row ``ROW_W`` bits: the beat in
+bits 255:0, a 64-bit sideband in bits 319:256 and the SECDED check bits above.
+The sideband of bank 0 holds the cell meta without the port map (bits 23:0 of
+the sideband, ``{src_port, cls, mcast, dest_om, dest_lport, group}``), bank 1
+holds the 64-bit port map and banks 2 and 3 hold zero.
+
+An access started in cycle t uses bank b in cycle t + b, so a group takes one
+start every cycle, read or write, in any mix.
+
+Slot timing
+-----------
+
+The buffer runs on the phase from the slot timer. Its read window for slot T
+is the four cycles from phase 3 of T-3 to phase 2 of T-2, so window cycle k
+falls in phase k - 1. The same four-cycle frame is used for intake.
+
+.. list-table::
+   :header-rows: 1
+
+   * - slot
+     - phase
+     - step
+   * - T-3
+     - 1
+     - the plan for T arrives, stage 1 of the read plan (runs of the bulk OM)
+   * - T-3
+     - 2
+     - stage 2 (direct cells of the other OMs), dequeue, start table written
+   * - T-3
+     - 3
+     - ``credit`` out, link plan to the transfer, first read starts
+   * - T-2
+     - 0 to 2
+     - remaining read starts
+   * - T-1
+     - 2
+     - last bank read returns to the transfer
+
+The read plan takes phases 1 and 2 only. We start the reads one phase earlier
+than the specification's pipeline table shows, because the transfer needs the
+last beat decoded by phase 2 of T-1 to send or withhold the CM setup in phase
+3.
+
+Write placement
+---------------
+
+Intake
+~~~~~~
+
+The buffer takes at most one cell per port per frame (phase 3 to phase 2).
+Placement decisions are made in phases 3, 0 and 1, each for a start in the
+next cycle. ``cell_ready`` is the registered decision, so a port sees ready in
+phase 0, 1 or 2, one cycle after its cell was placed. No write starts in phase
+3, because the read starts of that cycle are written to the start table only
+at the end of phase 2.
+
+In a decision cycle up to four pending cells move. Cells that have already
+waited a decision cycle go first, then new ones, each group in port order.
+
+Group choice
+~~~~~~~~~~~~
+
+A group is available when it has no read start in the target cycle and has a
+free row. Movers are placed in order:
+
+1. A mover takes the group after the one used by the previous cell of its
+   queue, if that group is available, not taken by an earlier mover of the
+   cycle, and has at most 8 rows fewer than the emptiest available group.
+2. The remaining movers take the remaining available groups in order of free
+   rows, most first, lower index first on a tie. The i-th such mover gets the
+   i-th group.
+
+A mover that finds no group waits. A cell that still finds no group in its
+fifth decision cycle is taken and dropped (``cell_ready`` with no write). The
+drop is counted, it releases the port's occupancy, and it happens only when
+every available group was used in that cycle or all four movers were placed
+(``a_drop_last_resort``). Admission keeps the buffer from running out of rows,
+so a drop needs free rows bunched in groups that are busy with reads. Note
+that with every group free of reads, any four consecutive decision cycles
+offer at least eight starts.
+
+Free rows
+~~~~~~~~~
+
+Each group hands out rows 0 to ``rows - 1`` from a counter after reset and
+then rows from a FIFO of freed rows (``rsf_fifo``, each entry with even
+parity). A row is freed in the cycle its read starts. A write in the next
+cycle may reuse it, because the write reaches every bank one cycle after the
+read.
+
+Queues
+------
+
+Queue q is OM * 2 + class for unicast and 16 + class for multicast. An entry
+is ``rsf_queue_entry_t``: cell address, source local port, multicast OM set
+(zero for unicast) and even parity. A queue holds:
+
+- the front, 16 entries in registers (the head page and the prefetched next
+  page), from which the read plan takes up to eight entries,
+- the tail, up to 24 entries in registers,
+- full pages in the page RAM between them, as a linked list.
+
+The page RAM (``rsf_ram_1r1w``) has ``CFG.ib_cells / 8 + 36`` rows of eight
+entries plus a next-page pointer with parity. Every queue owns one spare page
+(pages 0 to 17 after reset). A full tail page is written into the spare with
+the next pointer set to a freshly allocated page, which becomes the new spare.
+So a page is written once and never patched.
+
+Entries move as follows, all from registered counts:
+
+- With no page in the RAM and no refill in flight, tail entries move straight
+  into the front as far as it has room.
+- A tail with eight or more entries is written to the RAM when the RAM already
+  holds pages of the queue or the front is full. One page is written per cycle,
+  tails of 16 or more first, then round-robin.
+- A front of eight or fewer entries with pages in the RAM reads one page (one
+  read per cycle, round-robin) and appends it in the next cycle. The page goes
+  back to the page free list.
+
+Every update of a queue appends at the end of the front and tail, so the
+entries that the read plan reads in phase 1 stay in place until the dequeue
+at the end of phase 2.
+
+Enqueue counts
+~~~~~~~~~~~~~~
+
+A cell is linked in its decision cycle. ``enq_counts`` in phase 3 of slot S
+holds the cells linked from phase 3 of S-1 to phase 1 of S, which are the cells
+taken in phases 0 to 2 of S. It is zero in other phases.
+
+Read plan
+---------
+
+The plan for slot T arrives in phase 1 of T-3 and the read plan uses
+``mask_i`` of that cycle.
+
+Bulk OM
+~~~~~~~
+
+When ``bulk_valid`` is set, the bulk OM b has two runs: class 0, then class 1.
+The run of class c is the direct cell, when ``direct_valid[b]`` is set with
+``direct_cls[b]`` = c and ``direct_mcast[b]`` clear, followed by
+``bulk_count[c]`` cells. The cells of both runs, class 0 first, are bound in
+order to the link sequence of b: direct link b when
+``mask.direct[IM][b]`` is set (and no multicast copy was planned on it), then
+the CMs with ``mask.cm`` set, by index. A cell with no link left is cut.
+
+Other OMs
+~~~~~~~~~
+
+Each OM j other than b with ``direct_valid[j]`` and ``direct_mcast[j]`` clear
+has a run of one cell of class ``direct_cls[j]`` on direct link j. It is cut
+when ``mask.direct[IM][j]`` is clear.
+
+Starts
+~~~~~~
+
+A cell is readable when its entry is in the front of its queue with good
+parity and its group has a free start left in the window (four per group). The
+bulk runs are placed first, then the other OMs in index order. A run is cut at
+its first cell that has no link or is not readable, and every later cell of
+that run is cut too. The cells read by a group take its window cycles in the
+order they were placed.
+
+The cells of a queue that were not read are credited back in ``credit`` in
+phase 3 of T-3, with ``credit_valid`` set in every phase 3. A multicast direct
+cell is always credited, because multicast copies are not sent yet.
+
+Dequeued cells leave the front at the end of phase 2 and stay counted as
+queued until their read starts. Each read start frees its row and releases one
+cell of the occupancy of its source port.
+
+Occupancy
+---------
+
+``occupancy_o`` is registered. ``port_cells[p]`` adds ``admit_i[p]`` and drops
+a cell when its read starts or when the cell is dropped at intake, ``used`` is
+their sum, and ``min_group_free`` is the fewest free rows of any group. Ports
+beyond n read zero.
+
+Conservation
+------------
+
+Free rows plus queued cells equal ``CFG.ib_cells`` in every cycle after reset,
+where free rows are the sum over groups of the counter rows not yet handed out
+and the free FIFO entries, and queued cells are the entries of all queues
+(front, tail, RAM pages and refills in flight) plus dequeued cells whose read
+has not started. ``a_conservation`` checks this, and ``FREE_ROWS`` and
+``QUEUED_CELLS`` report the two sides. A dropped cell never takes a row.
+
+Pointer parity and freeze
+-------------------------
+
+Parity is checked where a pointer is used: a free-row entry when it is popped,
+a spare page when it is written, a RAM head page when it is read, a next-page
+pointer when it returns, a page free-list entry when it is popped, and a queue
+entry when the read plan looks at it for a planned cell. A mismatch pulses
+``parity_error_o`` (``err_o`` bit 17 of the IM) and counts in
+``PARITY_ERRORS``, and the buffer freezes until reset.
+
+A frozen buffer makes no placement decisions (ports see no ready and hold
+their cells), plans no reads and credits every planned cell, and moves no
+entries between queue parts. Reads and writes already started finish, so the
+conservation rule still holds. Recovery is a reset of the IM.
+
+Multicast
+---------
+
+Multicast cells are stored and queued like unicast cells, in queue 16 +
+class. ``mc_head_valid_o`` and ``mc_head_oms_o`` give whether each multicast
+queue has a head in its front and that head's OM set. Multicast copies are
+not sent, so multicast cells stay in their queues. Remaining-set tracking,
+the multicast read reservation and the multicast stamps are not built.
+
+Test input
+----------
+
+``write_hold_i[g]`` keeps group g from taking write starts. The input module
+ties it to zero. The unit testbench uses it to bunch writes into a few groups
+and to force the drop case.
+
+Registers
+---------
+
+The buffer is unit 0 of the IM window and decodes ``addr[11:0]``. Counters
+are 32 bits and saturate, a write of any value clears them, a read returns the
+value before a same-cycle increment, and a clear with an increment leaves the
+increment. Writes to status registers are ignored. Any other offset answers
+``error``. ``ready`` follows one cycle after ``valid``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - offset
+     - name
+     - access
+     - reset
+     - meaning
+   * - 0x000
+     - CELLS_WRITTEN
+     - counter
+     - 0
+     - cells placed into a group
+   * - 0x004
+     - WRITE_DROPS
+     - counter
+     - 0
+     - cells taken and dropped for lack of a group
+   * - 0x008
+     - PARITY_ERRORS
+     - counter
+     - 0
+     - cycles with a pointer or entry parity mismatch
+   * - 0x00C
+     - FREE_ROWS
+     - status
+     - capacity
+     - free rows over all groups
+   * - 0x010
+     - QUEUED_CELLS
+     - status
+     - 0
+     - queued cells as defined under Conservation
+   * - 0x014
+     - STATUS
+     - status
+     - 0
+     - bit 0: frozen
+
+Error cases
+-----------
+
+.. list-table::
+   :header-rows: 1
+
+   * - case
+     - outcome
+   * - no group for a cell within five decision cycles
+     - cell taken and dropped, ``WRITE_DROPS`` + 1, occupancy released
+   * - planned cell not in the front, or its group full
+     - run cut there, the rest credited, cells stay at the head in order
+   * - planned cell bound to a link out of service
+     - same as above
+   * - pointer or entry parity mismatch
+     - ``PARITY_ERRORS`` + 1, ``err_o`` fatal pulse, buffer frozen
+   * - multicast cell planned on a direct link
+     - credited back, not read
+
+Unit test
+---------
+
+``make unit-input_buffer`` builds ``dv/unit/input_buffer`` with the buffer and
+the transfer stage. The testbench has its own ingress model (admission with
+room for n cells, one cell per port per slot), an arbiter model that keeps its
+own per-queue counts from ``enq_counts`` and ``credit`` and plans with the
+mask of two slots before the read plan, and a scoreboard on the links. It
+checks the data, tag, stamp and zlib CRC of every cell, order per queue and
+source port, that no cell leaves ahead of an older one of its queue, the link
+binding of bulk runs, the CM setups, exact idles, credits against links out of
+service, conservation against its own count at every slot, and the registers
+after a drain. SECDED errors are injected into the bank models after the
+write.
+
+.. list-table::
+   :header-rows: 1
+
+   * - run
+     - what it adds
+     - cells delivered
+     - cells credited
+     - result
+   * - sustained
+     - 4,000 slots, 450-slot fill and 250-slot drain periods
+     - 30,600
+     - 421 of 31,021 planned
+     - pass
+   * - ecc
+     - single-bit errors in 13 % and double-bit errors in 7 % of cells
+     - 11,197 (803 dropped for ECC)
+     - 112
+     - pass
+   * - masks
+     - a CM or direct link changes service every 7 slots
+     - 16,000
+     - 348 (207 for links out of service)
+     - pass
+   * - slow_queue
+     - one queue served once in 40 slots, admission limit reached
+     - 6,896
+     - 33
+     - pass
+   * - conflicts
+     - writes held to groups 0 and 1 for 200 slots (355 cells dropped)
+     - 11,095
+     - 339
+     - pass
+   * - drops
+     - all groups held for 4 slots (16 cells dropped)
+     - 4,768
+     - 37
+     - pass
+   * - reset
+     - reset in mid-traffic, errors and mask changes
+     - 10,961
+     - 158
+     - pass
+   * - parity
+     - parity of a queue head flipped, freeze, counter, status, reset
+     - 6,178
+     - 65
+     - pass
+
+In the sustained run 1,651 of the 1,941 plans that asked for 15 cells were
+read in full. Without mask changes a plan loses cells when more than four of
+its reads fall in one group, which placement across different queues cannot
+prevent, or when a queue's front has not been refilled in time. The cut cells are credited and read in a later slot, and they were 1.4 %
+of the planned cells. Each run takes under 2 seconds. The build takes several
+minutes because every bank has its own SECDED decoder.

@@ -1,0 +1,183 @@
+Transfer stage
+==============
+
+Each IM holds one ``rsf_transfer``. It decodes the bank rows that the input
+buffer reads for a slot, assembles each cell in the transmit buffer of its
+link, stamps and tags it, adds the CRC and drives the k direct links and the C
+CM links. Link l is direct link l for l < k and CM l - k above.
+
+Transmit buffers
+----------------
+
+Every link has two transmit buffers, chosen by the parity of the slot the cell
+is sent in, so slot T is sent while the cells of T+1 and T+2 arrive. A buffer
+holds four decoded beats with their sidebands, a bound flag, a bad flag and
+the beats seen.
+
+The buffer sends the link plan of slot T in phase 3 of T-3 (the links with a
+cell, the bulk OM and the slot parity), which clears the buffer. Each bank
+read returns a row one cycle after the bank access with a tag (link, slot
+parity). Every row passes its own SECDED decoder (one per group and bank) and
+is written into the buffer of its link. A corrected beat is stored corrected.
+A double error marks the cell bad.
+
+.. list-table::
+   :header-rows: 1
+
+   * - slot
+     - phase
+     - step
+   * - T-3
+     - 3
+     - link plan, buffers of slot T cleared
+   * - T-2
+     - 0 to 3
+     - rows return and are decoded into the buffers
+   * - T-1
+     - 0 to 2
+     - last rows return, every cell is complete by the end of phase 2
+   * - T-1
+     - 3
+     - CM setups on the wire, stamps and tags, beat 0 loaded
+   * - T
+     - 0
+     - beat 0 on the links, CRC computed
+   * - T
+     - 1 to 3
+     - beats 1 to 3 on the links
+
+Links
+-----
+
+The link outputs are registered. A cell that is bound and not bad is sent.
+Beat 0 carries the tag in ``side``, beats 1 and 2 carry zero side, and beat 3
+carries the CRC in ``side[31:0]`` with zero above. A link with no cell, or with
+a bad cell, carries ``LINK_IDLE`` with ``IDLE_DATA`` and ``IDLE_SIDE`` on all
+four beats.
+
+The CM setup for slot T is on ``cm_setup_o[c]`` in phase 3 of T-1 and is zero
+in other phases. It is valid with ``dest_om`` = bulk OM and even parity
+exactly when CM link c carries a cell in T. The verdict of a beat decoded in
+phase 2 of T-1 goes straight into the setup, so an uncorrectable cell never
+has its setup sent.
+
+Tag and CRC
+-----------
+
+The tag is ``rsf_tag_t`` with ``src_port``, ``dest_om``, ``cls`` and
+``group`` from the cell meta, ``dest_ports`` one-hot on the destination local
+port, ``mcast`` zero, ``epoch`` from the IM epoch register and ``reserved``
+zero.
+
+The CRC is computed in phase 0 of T over the 8 tag bytes (low byte first) and
+then the 128 data bytes, beat 0 to beat 3, low byte first, with zlib's
+polynomial, start value and final inversion (``rsf_crc32`` over 136 bytes).
+
+Stamps
+------
+
+``seq`` comes from 16-bit counters per source local port, destination OM,
+destination local port and class, held in flops and banked by OM. In phase 3
+of T-1 every cell that is sent takes the counter of its key plus the number of
+cells with the same key on lower-numbered links in this slot, and the counter
+moves on by that number. Link order is the order in which the OM enqueues the
+cells, so stamps follow queue order. A bad cell takes no stamp. The counters
+reset to zero and wrap.
+
+The epoch register resets to 0. It flips on a module restart, which is not
+built yet, so it stays 0. Multicast stamps are not built because multicast
+copies are not sent.
+
+Registers
+---------
+
+The transfer is unit 2 of the IM window and decodes ``addr[11:0]``. The
+counter rules are those of the input buffer. Other offsets answer ``error``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - offset
+     - name
+     - access
+     - reset
+     - meaning
+   * - 0x000
+     - DIRECT_CELLS
+     - counter
+     - 0
+     - cells sent on direct links
+   * - 0x004
+     - CM_CELLS
+     - counter
+     - 0
+     - cells sent on CM links
+   * - 0x008
+     - ECC_CORRECTED
+     - counter
+     - 0
+     - bank rows with a corrected single-bit error
+   * - 0x00C
+     - ECC_DROPS
+     - counter
+     - 0
+     - cells dropped for an uncorrectable error
+
+Error cases
+-----------
+
+.. list-table::
+   :header-rows: 1
+
+   * - case
+     - outcome
+   * - single-bit error in a row
+     - corrected, ``ECC_CORRECTED`` + 1, ``err_o`` bit 15 pulse of the IM
+   * - double-bit error in any row of a cell
+     - cell dropped before the stamp, link idle for the slot, no CM setup,
+       ``ECC_DROPS`` + 1, ``err_o`` bit 16 pulse
+   * - bank read for a link with no plan
+     - cannot happen; ``a_cell_complete`` checks every bound cell is complete
+
+Input module
+============
+
+``rsf_input_module`` wires n ``rsf_ingress_port`` (``PORT`` = IM * n + p), one
+``rsf_mcast_table``, the input buffer, ``rsf_input_arbiter`` and the transfer
+stage. The ports and the buffer meet on ``cell_valid``/``cell_ready``,
+``admit`` and ``occupancy``. The buffer's multicast head outputs go to the
+arbiter. ``write_hold_i`` of the buffer is tied to zero.
+
+Register decode
+---------------
+
+``addr[15:12]`` selects the unit: 0 input buffer, 1 input arbiter, 2 transfer,
+3 ingress ports with ``addr[10:8]`` the local port and ``addr[7:0]`` the
+register. A unit answers one cycle after its request and the module passes
+the answer on. Unit 4 and above, unit 3 with ``addr[11]`` set and unit 3 with
+a port of n or more answer ``ready`` with ``error`` one cycle later. The
+multicast table has its own request port (``mc_reg_req_i``).
+
+Error vector
+------------
+
+``err_o`` has ``MAX_LINKS`` + 4 bits, each a one-cycle pulse.
+
+.. list-table::
+   :header-rows: 1
+
+   * - bit
+     - meaning
+   * - 14:0
+     - zero (an IM has no input links)
+   * - 15
+     - a row with a corrected single-bit error was read
+   * - 16
+     - a cell was dropped for an uncorrectable error
+   * - 17
+     - a pointer or entry parity error, the input buffer is frozen
+   * - 18
+     - zero (control message parity errors are counted in the input arbiter)
+
+Write drops and the frozen state are visible only in the input buffer
+registers.

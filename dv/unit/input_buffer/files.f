@@ -1,0 +1,20 @@
+dv/unit/input_buffer/tb_input_buffer.vlt
+rtl/rsf_pkg.sv
+rtl/im/rsf_im_pkg.sv
+rtl/common/rsf_fifo.sv
+rtl/common/rsf_rr_pick.sv
+rtl/common/rsf_ram_sp.sv
+rtl/common/rsf_ram_1r1w.sv
+rtl/common/rsf_secded_enc.sv
+rtl/common/rsf_secded_dec.sv
+rtl/common/rsf_crc32.sv
+rtl/im/rsf_im_counter.sv
+rtl/im/rsf_input_buffer_queue.sv
+rtl/im/rsf_input_buffer_queues.sv
+rtl/im/rsf_input_buffer_write.sv
+rtl/im/rsf_input_buffer_plan.sv
+rtl/im/rsf_input_buffer_banks.sv
+rtl/im/rsf_input_buffer.sv
+rtl/im/rsf_transfer.sv
+dv/unit/input_buffer/crc_dpi.c
+dv/unit/input_buffer/tb_input_buffer.sv

@@ -1,0 +1,906 @@
+// Input buffer and transfer testbench with an arbiter model, ingress models and a link scoreboard.
+module tb_input_buffer;
+
+  import rsf_pkg::*;
+  import rsf_im_pkg::*;
+
+  localparam rsf_cfg_t CFG = RSF_CFG_FULL;
+  localparam int N = CFG.ports_per_module;
+  localparam int K = CFG.modules;
+  localparam int C = CFG.cms;
+  localparam int L = K + C;
+  localparam int CELLS = CFG.ib_cells;
+  localparam int ROWS = CELLS / N;
+  localparam int IM = 0;
+  localparam int TAG_BYTES = $bits(rsf_tag_t) / 8;
+  localparam int CRC_BYTES = TAG_BYTES + BEATS * BEAT_W / 8;
+
+  import "DPI-C" function int unsigned tb_crc32(
+    input bit [8*CRC_BYTES-1:0] data,
+    input int bytes
+  );
+
+  // ---------------------------------------------------------------- CLOCK AND RESET
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+  logic [1:0] phase = '0;
+  longint cycle = 0;
+
+  always #1 clk = !clk;
+
+  // ---------------------------------------------------------------- DUT
+  rsf_mask_t mask;
+  logic [N-1:0] cell_valid;
+  logic [N-1:0] cell_ready;
+  rsf_ib_cell_t [N-1:0] cells_in;
+  logic [N-1:0] admit;
+  logic [N-1:0] write_hold = '0;
+  rsf_ib_occupancy_t occupancy;
+  rsf_queue_counts_t enq_counts;
+  logic plan_valid;
+  rsf_plan_t plan;
+  logic credit_valid;
+  rsf_queue_counts_t credit;
+  logic [NUM_CLASSES-1:0] mc_head_valid;
+  logic [NUM_CLASSES-1:0][MAX_MODULES-1:0] mc_head_oms;
+  rsf_read_tag_t [N-1:0][BANKS_PER_GROUP-1:0] return_tag;
+  logic [N-1:0][BANKS_PER_GROUP-1:0][ROW_W-1:0] return_row;
+  rsf_link_plan_t link_plan;
+  rsf_reg_req_t buffer_req;
+  rsf_reg_rsp_t buffer_rsp;
+  rsf_reg_req_t transfer_req;
+  rsf_reg_rsp_t transfer_rsp;
+  logic frozen;
+  logic parity_error;
+  logic write_drop;
+  rsf_link_beat_t [K-1:0] direct;
+  rsf_link_beat_t [C-1:0] cm;
+  rsf_cm_setup_t [C-1:0] cm_setup;
+  logic ecc_corrected;
+  logic ecc_drop;
+
+  rsf_input_buffer #(
+      .CFG(CFG),
+      .IM (IM)
+  ) dut (
+      .clk_i          (clk),
+      .rst_ni         (rst_n),
+      .phase_i        (phase),
+      .mask_i         (mask),
+      .cell_valid_i   (cell_valid),
+      .cell_ready_o   (cell_ready),
+      .cell_i         (cells_in),
+      .admit_i        (admit),
+      .occupancy_o    (occupancy),
+      .write_hold_i   (write_hold),
+      .enq_counts_o   (enq_counts),
+      .plan_valid_i   (plan_valid),
+      .plan_i         (plan),
+      .credit_valid_o (credit_valid),
+      .credit_o       (credit),
+      .mc_head_valid_o(mc_head_valid),
+      .mc_head_oms_o  (mc_head_oms),
+      .return_tag_o   (return_tag),
+      .return_row_o   (return_row),
+      .link_plan_o    (link_plan),
+      .reg_req_i      (buffer_req),
+      .reg_rsp_o      (buffer_rsp),
+      .frozen_o       (frozen),
+      .parity_error_o (parity_error),
+      .write_drop_o   (write_drop)
+  );
+
+  rsf_transfer #(
+      .CFG(CFG)
+  ) xfer (
+      .clk_i          (clk),
+      .rst_ni         (rst_n),
+      .phase_i        (phase),
+      .return_tag_i   (return_tag),
+      .return_row_i   (return_row),
+      .link_plan_i    (link_plan),
+      .direct_o       (direct),
+      .cm_o           (cm),
+      .cm_setup_o     (cm_setup),
+      .reg_req_i      (transfer_req),
+      .reg_rsp_o      (transfer_rsp),
+      .ecc_corrected_o(ecc_corrected),
+      .ecc_drop_o     (ecc_drop)
+  );
+
+  // ---------------------------------------------------------------- SETTINGS
+  int slots = 3000;
+  int load_percent = 100;
+  int fill_slots = 300;
+  int drain_slots = 300;
+  int ecc_percent = 0;
+  int mask_every = 0;
+  int slow_queue = -1;
+  int slow_every = 40;
+  int conflict_at = -1;
+  int drop_at = -1;
+  int reset_at = -1;
+  int parity_at = -1;
+  int mcast_percent = 0;
+  int min_full = 0;
+
+  // ---------------------------------------------------------------- CHECK BOOKKEEPING
+  int errors = 0;
+
+  task automatic fail(string text);
+    errors++;
+    if (errors <= 20) $display("ERROR at cycle %0d: %s", cycle, text);
+  endtask
+
+  typedef struct {
+    rsf_ib_cell_t content;
+    longint taken;
+    bit single;
+    bit double;
+  } record_t;
+
+  record_t records[int unsigned];
+  int unsigned expected[IM_QUEUES][N][$];  // cell ids per queue and source port
+  longint last_taken[IM_QUEUES];
+  int unsigned next_id = 1;
+  int unsigned stamp_next[N][MAX_PORTS][NUM_CLASSES];
+
+  // per port ingress model
+  typedef struct {
+    int unsigned id;
+    longint ready;
+  } admitted_t;
+  admitted_t port_queue[N][$];
+  longint last_admit[N];
+
+  // arbiter model
+  int pv[IM_QUEUES];
+  rsf_plan_t plan_of[int];  // by slot T
+  rsf_mask_t plan_mask_of[int];  // mask seen by the read plan
+  int requested_of[int][IM_QUEUES];
+  int accepted_of[int][IM_QUEUES];
+  rsf_mask_t mask_history[4];
+  int slot_index = 0;
+  bit draining = 1'b0;
+
+  // statistics and event counts
+  longint cells_taken = 0;
+  longint cells_written = 0;
+  longint cells_dropped = 0;
+  longint cells_delivered = 0;
+  longint cells_ecc_dropped = 0;
+  longint cells_credited = 0;
+  longint cells_planned = 0;
+  longint cells_accepted_total = 0;
+  longint singles_injected = 0;
+  longint doubles_injected = 0;
+  longint admission_blocked = 0;
+  longint full_read_slots = 0;
+  longint full_plans = 0;
+  longint full_write_slots = 0;
+  int writes_this_slot = 0;
+  int reads_this_slot = 0;
+  longint conflict_cuts = 0;
+  longint mask_cuts = 0;
+  longint direct_sent = 0;
+  longint cm_sent = 0;
+  bit epoch_seen = 1'b0;
+  bit forcing_busy = 1'b0;
+  int resets_done = 0;
+  bit parity_fired = 1'b0;
+
+  // link monitor
+  rsf_link_beat_t link_beats[L][BEATS];
+  rsf_cm_setup_t setup_seen[C];  // setup for the slot being checked
+  rsf_cm_setup_t setup_next[C];
+
+  // ---------------------------------------------------------------- ECC INJECTION
+  logic [N-1:0] bank0_write;
+  logic [N-1:0][$clog2(ROWS)-1:0] bank0_row;
+  logic [N-1:0][31:0] bank0_id;
+  int inject_seq[N][BANKS_PER_GROUP];
+  int inject_done[N][BANKS_PER_GROUP];
+  longint inject_due[N][BANKS_PER_GROUP];
+  int inject_row[N][BANKS_PER_GROUP];
+  logic [ROW_W-1:0] inject_mask[N][BANKS_PER_GROUP];
+
+  for (genvar group = 0; group < N; group++) begin : g_peek
+    assign bank0_write[group] = dut.u_banks.g_group[group].access[0].valid
+                             && dut.u_banks.g_group[group].access[0].write;
+    assign bank0_row[group] = dut.u_banks.g_group[group].access[0].row;
+    assign bank0_id[group] = dut.u_banks.g_group[group].write_data[0][31:0];
+    for (genvar bank = 0; bank < BANKS_PER_GROUP; bank++) begin : g_inject
+      initial inject_done[group][bank] = 0;
+      always @(negedge clk) begin
+        if (inject_done[group][bank] != inject_seq[group][bank]
+            && cycle >= inject_due[group][bank]) begin
+          dut.u_banks.g_group[group].g_bank[bank].u_ram.g_flops.memory_q[inject_row[group][bank]] ^=
+              inject_mask[group][bank];
+          inject_done[group][bank] = inject_seq[group][bank];
+        end
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------- PARITY INJECTION
+  int parity_queue = -1;
+  for (genvar queue_index = 0; queue_index < IM_QUEUES; queue_index++) begin : g_parity
+    always @(negedge clk) begin
+      if (parity_queue == queue_index) begin
+        dut.u_queues.g_queue[queue_index].u_queue.front_q[0].parity ^= 1'b1;
+        parity_queue = -1;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------- HELPERS
+  function automatic int queue_of(rsf_cell_meta_t meta);
+    return meta.mcast ? int'(mq_index(int'(meta.cls))) :
+        int'(uq_index(int'(meta.dest_om), int'(meta.cls)));
+  endfunction
+
+  function automatic int popcount_cm(rsf_mask_t value);
+    int total = 0;
+    for (int cm_index = 0; cm_index < C; cm_index++) total += int'(value.cm[cm_index]);
+    return total;
+  endfunction
+
+  function automatic rsf_ib_cell_t new_cell(int port, int unsigned id);
+    rsf_ib_cell_t value;
+    for (int beat = 0; beat < BEATS; beat++) begin
+      for (int word = 0; word < BEAT_W / 32; word++) value.beats[beat][32*word+:32] = $urandom();
+    end
+    value.beats[0][31:0] = id;
+    value.meta = '0;
+    value.meta.src_port = PORT_W'(IM * N + port);
+    value.meta.cls = $urandom_range(0, 1);
+    value.meta.group = GROUP_W'($urandom());
+    value.meta.port_map = {$urandom(), $urandom()};
+    if ($urandom_range(0, 99) < mcast_percent) begin
+      value.meta.mcast = 1'b1;
+    end else begin
+      value.meta.dest_om = MOD_W'($urandom_range(0, K - 1));
+      if (slow_queue >= 0 && $urandom_range(0, 3) == 0) begin
+        value.meta.dest_om = MOD_W'(slow_queue / 2);
+        value.meta.cls = slow_queue[0];
+      end
+      value.meta.dest_lport = LPORT_W'($urandom_range(0, N - 1));
+    end
+    return value;
+  endfunction
+
+  task automatic reset_models();
+    records.delete();
+    for (int queue_index = 0; queue_index < IM_QUEUES; queue_index++) begin
+      pv[queue_index] = 0;
+      last_taken[queue_index] = 0;
+      for (int port = 0; port < N; port++) expected[queue_index][port].delete();
+    end
+    for (int port = 0; port < N; port++) begin
+      port_queue[port].delete();
+      last_admit[port] = -100;
+    end
+    for (int source = 0; source < N; source++)
+      for (int dest = 0; dest < MAX_PORTS; dest++)
+        for (int cls = 0; cls < NUM_CLASSES; cls++) stamp_next[source][dest][cls] = 0;
+    plan_of.delete();
+    plan_mask_of.delete();
+    requested_of.delete();
+    accepted_of.delete();
+  endtask
+
+  // ---------------------------------------------------------------- REGISTER ACCESS
+  task automatic reg_read(bit transfer_unit, logic [11:0] address, output logic [31:0] value,
+                          output logic error);
+    rsf_reg_req_t request;
+    request = '{
+        valid: 1'b1,
+        write: 1'b0,
+        addr: {4'(transfer_unit ? 2 : 0), address},
+        wdata: '0
+    };
+    @(posedge clk);
+    if (transfer_unit) transfer_req <= request;
+    else buffer_req <= request;
+    @(posedge clk);
+    buffer_req   <= '0;
+    transfer_req <= '0;
+    @(posedge clk);
+    value = transfer_unit ? transfer_rsp.rdata : buffer_rsp.rdata;
+    error = transfer_unit ? transfer_rsp.error : buffer_rsp.error;
+    if (!(transfer_unit ? transfer_rsp.ready : buffer_rsp.ready)) fail("register answer missing");
+  endtask
+
+  task automatic expect_reg(bit transfer_unit, logic [11:0] address, longint value, string name);
+    logic [31:0] data;
+    logic error;
+    reg_read(transfer_unit, address, data, error);
+    if (error) fail($sformatf("register %s answered error", name));
+    if (longint'(data) != value)
+      fail($sformatf("register %s = %0d, expected %0d", name, data, value));
+    else $display("register %s = %0d", name, data);
+  endtask
+
+  // ---------------------------------------------------------------- INGRESS MODEL
+  task automatic ingress_step();
+    for (int port = 0; port < N; port++) begin
+      // take
+      if (cell_valid[port] && cell_ready[port]) begin
+        int unsigned id = port_queue[port][0].id;
+        void'(port_queue[port].pop_front());
+        cells_taken++;
+        if (dut.u_write.drop_o[port]) begin
+          cells_dropped++;
+          records.delete(id);
+        end else begin
+          int queue_index = queue_of(records[id].content.meta);
+          records[id].taken = cycle;
+          expected[queue_index][port].push_back(id);
+          cells_written++;
+          writes_this_slot++;
+        end
+      end
+      if (!cell_valid[port] && cell_ready[port]) fail("cell_ready without cell_valid");
+    end
+
+    for (int port = 0; port < N; port++) begin
+      bit room = 32'(occupancy.used) + N <= CELLS;
+      if (!room) admission_blocked++;
+      admit[port] <= 1'b0;
+      if (!frozen && cycle - last_admit[port] >= 4 && port_queue[port].size() < 2 && room
+          && $urandom_range(
+              0, 99
+          ) < load_percent) begin
+        int unsigned id = next_id++;
+        record_t entry;
+        entry.content = new_cell(port, id);
+        entry.taken   = 0;
+        entry.single  = 0;
+        entry.double  = 0;
+        records[id]   = entry;
+        port_queue[port].push_back('{id: id, ready: cycle + 4});
+        last_admit[port] = cycle;
+        admit[port] <= 1'b1;
+      end
+    end
+
+    // present the head cell, held until taken
+    for (int port = 0; port < N; port++) begin
+      bit taken_now = cell_valid[port] && cell_ready[port];
+      int head = taken_now ? 1 : 0;
+      if (port_queue[port].size() > head && port_queue[port][head].ready <= cycle + 1) begin
+        cell_valid[port] <= 1'b1;
+        cells_in[port]   <= records[port_queue[port][head].id].content;
+      end else begin
+        cell_valid[port] <= 1'b0;
+      end
+    end
+  endtask
+
+  // ---------------------------------------------------------------- ECC INJECTION SCHEDULE
+  task automatic injection_step();
+    for (int group = 0; group < N; group++) begin
+      if (bank0_write[group] && ecc_percent > 0 && $urandom_range(0, 99) < ecc_percent) begin
+        int bank = $urandom_range(0, BANKS_PER_GROUP - 1);
+        int unsigned id = bank0_id[group];
+        if (inject_done[group][bank] == inject_seq[group][bank] && records.exists(id)) begin
+          int first = $urandom_range(0, ROW_W - 1);
+          int second = (first + $urandom_range(1, ROW_W - 1)) % ROW_W;
+          bit two = $urandom_range(0, 2) == 0;
+          logic [ROW_W-1:0] flips = '0;
+          flips[first] = 1'b1;
+          if (two) flips[second] = 1'b1;
+          inject_mask[group][bank] = flips;
+          inject_row[group][bank]  = int'(bank0_row[group]);
+          inject_due[group][bank]  = cycle + 4;
+          inject_seq[group][bank]++;
+          if (two) begin
+            records[id].double = 1'b1;
+            doubles_injected++;
+          end else begin
+            records[id].single = 1'b1;
+            singles_injected++;
+          end
+        end
+      end
+    end
+  endtask
+
+  // ---------------------------------------------------------------- ARBITER MODEL
+  // Plans use the mask of two slots back, so the read plan can find links gone since.
+  function automatic bit serve(int queue_index);
+    if (queue_index == slow_queue) return $urandom_range(0, slow_every - 1) == 0;
+    return 1'b1;
+  endfunction
+
+  task automatic plan_step(int target);
+    rsf_plan_t value = '0;
+    rsf_mask_t decided = mask_history[2];
+    int y = popcount_cm(decided);
+    int bulk = -1;
+    bit issue = draining || $urandom_range(0, 99) < 25;
+    for (int queue_index = 0; queue_index < IM_QUEUES; queue_index++) begin
+      requested_of[target][queue_index] = 0;
+    end
+    if (issue && !frozen) begin
+      for (int om = 0; om < K; om++) begin
+        if (!decided.direct[IM][om]) continue;
+        for (int cls = 0; cls < NUM_CLASSES; cls++) begin
+          int queue_index = int'(uq_index(om, cls));
+          if (pv[queue_index] > 0 && serve(queue_index)) begin
+            value.direct_valid[om] = 1'b1;
+            value.direct_cls[om]   = cls[0];
+            pv[queue_index]--;
+            requested_of[target][queue_index]++;
+            break;
+          end
+        end
+      end
+      begin
+        int start = $urandom_range(0, K - 1);
+        for (int step = 0; step < K && bulk < 0; step++) begin
+          int om = (start + step) % K;
+          if ((pv[uq_index(
+                  om, 0
+              )] > 0 && serve(
+                  uq_index(om, 0)
+              )) || (pv[uq_index(
+                  om, 1
+              )] > 0 && serve(
+                  uq_index(om, 1)
+              )))
+            bulk = om;
+        end
+      end
+      if (bulk >= 0 && y > 0) begin
+        int left = y;
+        value.bulk_valid = 1'b1;
+        value.bulk_om = MOD_W'(bulk);
+        for (int cls = 0; cls < NUM_CLASSES; cls++) begin
+          int queue_index = int'(uq_index(bulk, cls));
+          int take = (queue_index == slow_queue && !serve(
+              queue_index
+          )) ? 0 : (pv[queue_index] < left ? pv[queue_index] : left);
+          value.bulk_count[cls] = COUNT_W'(take);
+          pv[queue_index] -= take;
+          left -= take;
+          requested_of[target][queue_index] += take;
+        end
+      end
+    end
+    plan_valid <= 1'b1;
+    plan <= value;
+    plan_of[target] = value;
+    begin
+      int total = 0;
+      for (int queue_index = 0; queue_index < IM_QUEUES; queue_index++)
+      total += requested_of[target][queue_index];
+      cells_planned += total;
+      if (total == L) full_plans++;
+    end
+  endtask
+
+  // ---------------------------------------------------------------- LINK CHECKS
+  function automatic bit is_idle(rsf_link_beat_t beat);
+    return beat.kind == LINK_IDLE && beat.data == IDLE_DATA && beat.side == IDLE_SIDE;
+  endfunction
+
+  task automatic check_slot(int target);
+    rsf_plan_t value;
+    rsf_mask_t seen_mask;
+    int delivered[IM_QUEUES];
+    int link_sequence[$];
+    int bulk_position = 0;
+    int last_class = 0;
+    int reads = 0;
+    if (!plan_of.exists(target)) return;
+    value = plan_of[target];
+    seen_mask = plan_mask_of[target];
+    foreach (delivered[queue_index]) delivered[queue_index] = 0;
+
+    if (value.bulk_valid) begin
+      if (seen_mask.direct[IM][value.bulk_om]
+          && !(value.direct_valid[value.bulk_om] && value.direct_mcast[value.bulk_om]))
+        link_sequence.push_back(int'(value.bulk_om));
+      for (int cm_index = 0; cm_index < C; cm_index++)
+      if (seen_mask.cm[cm_index]) link_sequence.push_back(K + cm_index);
+    end
+
+    for (int link = 0; link < L; link++) begin
+      bit cell_present = link_beats[link][0].kind == LINK_CELL;
+      if (link >= K && setup_seen[link-K].valid != cell_present)
+        fail($sformatf("setup of CM %0d does not match its cell", link - K));
+      if (link >= K && ^setup_seen[link-K] != 1'b0) fail("setup parity");
+      if (!cell_present) begin
+        for (int beat = 0; beat < BEATS; beat++)
+        if (!is_idle(link_beats[link][beat])) fail($sformatf("link %0d bad idle beat", link));
+        continue;
+      end
+      begin
+        rsf_tag_t tag = rsf_tag_t'(link_beats[link][0].side);
+        bit [8*CRC_BYTES-1:0] crc_data;
+        int source = int'(tag.src_port) - IM * N;
+        int lport = 0;
+        int queue_index;
+        int unsigned id;
+        for (int beat = 0; beat < BEATS; beat++) begin
+          if (link_beats[link][beat].kind != LINK_CELL) fail("partial cell on a link");
+          crc_data[64+256*beat+:256] = link_beats[link][beat].data;
+        end
+        crc_data[63:0] = link_beats[link][0].side;
+        if (link_beats[link][1].side != '0 || link_beats[link][2].side != '0
+            || link_beats[link][3].side[63:32] != '0)
+          fail("nonzero side on beats 1 to 3");
+        if (tb_crc32(crc_data, CRC_BYTES) != link_beats[link][3].side[31:0])
+          fail($sformatf("CRC mismatch on link %0d", link));
+        for (int bit_index = 0; bit_index < MAX_PORTS_PER_MODULE; bit_index++)
+        if (tag.dest_ports[bit_index]) lport = bit_index;
+        if (!$onehot(tag.dest_ports)) fail("dest_ports not one-hot");
+        if (tag.mcast || tag.reserved != '0 || tag.epoch != 1'b0) fail("tag flags");
+        queue_index = int'(uq_index(int'(tag.dest_om), int'(tag.cls)));
+        delivered[queue_index]++;
+        reads++;
+        if (link < K && int'(tag.dest_om) != link) fail("direct link carries another OM");
+        if (link >= K && (!value.bulk_valid || tag.dest_om != value.bulk_om))
+          fail("CM link carries a cell not of the bulk OM");
+        if (link >= K && setup_seen[link-K].dest_om != tag.dest_om) fail("setup OM differs");
+        if (value.bulk_valid && tag.dest_om == value.bulk_om) begin
+          while (bulk_position < link_sequence.size() && link_sequence[bulk_position] != link)
+          bulk_position++;
+          if (bulk_position == link_sequence.size()) fail("bulk cell off its link sequence");
+          if (int'(tag.cls) < last_class) fail("class 1 run before class 0 run");
+          last_class = int'(tag.cls);
+        end
+        if (source < 0 || source >= N || expected[queue_index][source].size() == 0) begin
+          fail($sformatf(
+               "unexpected cell on link %0d (queue %0d source %0d)", link, queue_index, source));
+          continue;
+        end
+        id = link_beats[link][0].data[31:0];
+        while (expected[queue_index][source].size() > 0 && expected[queue_index][source][0] != id)
+        begin
+          int unsigned skipped = expected[queue_index][source].pop_front();
+          if (!records[skipped].double) fail($sformatf("cell %0d overtaken by %0d", skipped, id));
+          else cells_ecc_dropped++;
+          records.delete(skipped);
+        end
+        if (expected[queue_index][source].size() == 0) begin
+          fail($sformatf("cell %0d out of order or duplicated", id));
+          continue;
+        end
+        void'(expected[queue_index][source].pop_front());
+        if (records[id].double) fail("uncorrectable cell delivered");
+        for (int beat = 0; beat < BEATS; beat++)
+        if (link_beats[link][beat].data != records[id].content.beats[beat])
+          fail($sformatf("cell %0d beat %0d data mismatch", id, beat));
+        if (tag.src_port != records[id].content.meta.src_port || tag.cls != records[id].content.meta.cls
+            || tag.dest_om != records[id].content.meta.dest_om
+            || 32'(lport) != 32'(records[id].content.meta.dest_lport)
+            || tag.group != records[id].content.meta.group)
+          fail($sformatf("cell %0d tag does not match its meta", id));
+        if (records[id].taken < last_taken[queue_index])
+          fail($sformatf("cell %0d left its queue ahead of an older cell", id));
+        last_taken[queue_index] = records[id].taken;
+        begin
+          int dest = int'(tag.dest_om) * N + lport;
+          if (int'(tag.seq) != (stamp_next[source][dest][tag.cls] & 16'hffff))
+            fail($sformatf("stamp %0d, expected %0d", tag.seq, stamp_next[source][dest][tag.cls]));
+          stamp_next[source][dest][tag.cls] = int'(tag.seq) + 1;
+        end
+        if (link < K) direct_sent++;
+        else cm_sent++;
+        records.delete(id);
+        cells_delivered++;
+      end
+    end
+
+    for (int queue_index = 0; queue_index < IM_QUEUES; queue_index++) begin
+      int accepted = accepted_of[target][queue_index];
+      if (delivered[queue_index] > accepted)
+        fail($sformatf(
+             "slot %0d queue %0d delivered %0d of %0d accepted",
+             target,
+             queue_index,
+             delivered[queue_index],
+             accepted
+             ));
+    end
+    if (reads == L) full_read_slots++;
+    plan_of.delete(target);
+    plan_mask_of.delete(target);
+    requested_of.delete(target);
+    accepted_of.delete(target);
+  endtask
+
+  // ---------------------------------------------------------------- LINK CUTS
+  // Cells bound to links that left service between the decision and the read plan must be
+  // credited back. Group conflicts may cut more, never fewer.
+  task automatic check_link_cuts(int target);
+    rsf_plan_t value;
+    rsf_mask_t seen_mask;
+    if (!plan_of.exists(target) || !plan_mask_of.exists(target)) return;
+    value = plan_of[target];
+    seen_mask = plan_mask_of[target];
+    for (int om = 0; om < K; om++) begin
+      int queue_index = int'(uq_index(om, int'(value.direct_cls[om])));
+      if (value.direct_valid[om] && !value.direct_mcast[om]
+          && !(value.bulk_valid && int'(value.bulk_om) == om) && !seen_mask.direct[IM][om]) begin
+        mask_cuts++;
+        if (accepted_of[target][queue_index] != 0)
+          fail($sformatf("cell read for direct link %0d out of service", om));
+      end
+    end
+    if (value.bulk_valid) begin
+      int links = 0;
+      int wanted = 0;
+      int got = 0;
+      if (seen_mask.direct[IM][value.bulk_om]) links++;
+      links += popcount_cm(seen_mask);
+      for (int cls = 0; cls < NUM_CLASSES; cls++) begin
+        wanted += requested_of[target][uq_index(value.bulk_om, cls)];
+        got += accepted_of[target][uq_index(value.bulk_om, cls)];
+      end
+      if (wanted > links) mask_cuts += wanted - links;
+      if (got > links) fail("bulk run longer than its links in service");
+    end
+  endtask
+
+  // ---------------------------------------------------------------- CONSERVATION
+  // At phase 3 the reads of every slot up to two ahead have started and none of the next.
+  longint accepted_started = 0;
+  int accepted_pending[int];
+
+  task automatic check_conservation(int slot);
+    longint queued = cells_written - accepted_started;
+    if (32'(dut.free_total) + 32'(dut.queued_total) != CELLS)
+      fail($sformatf("free %0d + queued %0d != %0d", dut.free_total, dut.queued_total, CELLS));
+    if (longint'(dut.queued_total) != queued)
+      fail($sformatf("queued %0d, model %0d", dut.queued_total, queued));
+    if (32'(occupancy.used) > CELLS) fail("occupancy above capacity");
+    if (accepted_pending.exists(slot + 3)) begin
+      accepted_started += accepted_pending[slot+3];
+      accepted_pending.delete(slot + 3);
+    end
+  endtask
+
+  // ---------------------------------------------------------------- MAIN LOOP
+  task automatic step();
+    // phase of the cycle that just ended
+    if (!rst_n) return;
+
+    ingress_step();
+    injection_step();
+
+    // link monitor
+    for (int link = 0; link < L; link++)
+      link_beats[link][phase] = (link < K) ? direct[link] : cm[link-K];
+
+    plan_valid <= 1'b0;
+    unique case (phase)
+      2'd0: begin
+        plan_step(slot_index + 3);
+      end
+      2'd1: begin
+        plan_mask_of[slot_index+3] = mask;
+      end
+      2'd3: begin
+        int accepted_sum = 0;
+        if (dut.u_queues.enq_counts_o != enq_counts) fail("enq_counts view");
+        for (int queue_index = 0; queue_index < IM_QUEUES; queue_index++) begin
+          int accepted;
+          pv[queue_index] += int'(enq_counts.count[queue_index]);
+          if (!credit_valid) fail("credit missing at phase 3");
+          pv[queue_index] += int'(credit.count[queue_index]);
+          cells_credited += int'(credit.count[queue_index]);
+          accepted = requested_of.exists(slot_index + 3) ?
+              requested_of[slot_index+3][queue_index] - int'(credit.count[queue_index]) : 0;
+          if (accepted < 0) fail("credit above the plan");
+          accepted_of[slot_index+3][queue_index] = accepted;
+          accepted_sum += accepted;
+        end
+        cells_accepted_total += accepted_sum;
+        check_link_cuts(slot_index + 3);
+        accepted_pending[slot_index+3] = accepted_sum;
+        check_conservation(slot_index);
+        setup_seen = setup_next;
+        check_slot(slot_index);
+        for (int cm_index = 0; cm_index < C; cm_index++) setup_next[cm_index] = cm_setup[cm_index];
+        if (writes_this_slot >= N) full_write_slots++;
+        writes_this_slot = 0;
+        slot_index++;
+        // settings for the next slot
+        mask_history[3] = mask_history[2];
+        mask_history[2] = mask_history[1];
+        mask_history[1] = mask;
+        if (mask_every > 0 && slot_index % mask_every == 0) begin
+          rsf_mask_t next = mask;
+          if ($urandom_range(0, 1)) next.cm[$urandom_range(0, C-1)] ^= 1'b1;
+          else next.direct[IM][$urandom_range(0, K-1)] ^= 1'b1;
+          if (slot_index % (4 * mask_every) == 0) begin
+            next.cm = '1;
+            next.direct = '1;
+          end
+          mask <= next;
+        end
+        if (slot_index % (fill_slots + drain_slots) == 0) draining = 1'b0;
+        if (slot_index % (fill_slots + drain_slots) == fill_slots) draining = 1'b1;
+      end
+      default: ;
+    endcase
+  endtask
+
+  // After the drain only cells dropped for an uncorrectable error may remain expected.
+  task automatic check_leftovers();
+    int unsigned id;
+    for (int queue_index = 0; queue_index < IM_QUEUES; queue_index++) begin
+      for (int port = 0; port < N; port++) begin
+        while (expected[queue_index][port].size() > 0) begin
+          id = expected[queue_index][port].pop_front();
+          if (records[id].double) cells_ecc_dropped++;
+          else fail($sformatf("cell %0d never delivered (queue %0d)", id, queue_index));
+        end
+      end
+    end
+  endtask
+
+  task automatic do_reset(int hold);
+    rst_n <= 1'b0;
+    repeat (hold) @(posedge clk);
+    reset_models();
+    cell_valid <= '0;
+    admit <= '0;
+    plan_valid <= 1'b0;
+    phase <= '0;
+    slot_index += 8;
+    accepted_started = 0;
+    accepted_pending.delete();
+    cells_written = 0;
+    @(posedge clk);
+    rst_n <= 1'b1;
+  endtask
+
+  // phase counter
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (!rst_n) phase <= '0;
+    else phase <= phase + 1'b1;
+  end
+
+  initial begin
+    void'($value$plusargs("slots=%d", slots));
+    void'($value$plusargs("load=%d", load_percent));
+    void'($value$plusargs("fill=%d", fill_slots));
+    void'($value$plusargs("drain=%d", drain_slots));
+    void'($value$plusargs("ecc=%d", ecc_percent));
+    void'($value$plusargs("mask_every=%d", mask_every));
+    void'($value$plusargs("slow_queue=%d", slow_queue));
+    void'($value$plusargs("slow_every=%d", slow_every));
+    void'($value$plusargs("conflict_at=%d", conflict_at));
+    void'($value$plusargs("drop_at=%d", drop_at));
+    void'($value$plusargs("reset_at=%d", reset_at));
+    void'($value$plusargs("parity_at=%d", parity_at));
+    void'($value$plusargs("mcast=%d", mcast_percent));
+    void'($value$plusargs("min_full=%d", min_full));
+
+    mask = '0;
+    mask.cm[C-1:0] = '1;
+    mask.direct = '1;
+    mask.om = '1;
+    for (int index = 0; index < 4; index++) mask_history[index] = mask;
+    cell_valid = '0;
+    cells_in = '0;
+    admit = '0;
+    plan_valid = 1'b0;
+    plan = '0;
+    buffer_req = '0;
+    transfer_req = '0;
+    for (int group = 0; group < N; group++)
+    for (int bank = 0; bank < BANKS_PER_GROUP; bank++) begin
+      inject_seq[group][bank] = 0;
+      inject_due[group][bank] = 0;
+    end
+    reset_models();
+    repeat (5) @(posedge clk);
+    rst_n <= 1'b1;
+    @(posedge clk);
+
+    fork
+      forever begin
+        @(posedge clk);
+        step();
+      end
+      begin
+        for (int slot = 0; slot < slots; slot++) begin
+          repeat (4) @(posedge clk);
+          if (slot == conflict_at) begin
+            $display("forcing writes into groups 0 and 1 for 200 slots");
+            write_hold <= N'(~3);
+          end
+          if (slot == conflict_at + 200) write_hold <= '0;
+          if (slot == drop_at) begin
+            $display("forcing every group busy for 4 slots");
+            write_hold <= '1;
+          end
+          if (slot == drop_at + 4) write_hold <= '0;
+          if (slot == parity_at) begin
+            for (int queue_index = 0; queue_index < IM_QUEUES; queue_index++)
+            if (dut.u_queues.front_count_o[queue_index] > 1 && parity_queue < 0)
+              parity_queue = queue_index;
+            $display("flipping the parity of the head entry of queue %0d", parity_queue);
+          end
+          if (parity_at >= 0 && slot == parity_at + 20) begin
+            if (!frozen) fail("buffer not frozen after a parity error");
+            expect_reg(0, 12'h008, 1, "parity errors");
+            expect_reg(0, 12'h014, 1, "status");
+            parity_fired = 1'b1;
+            do_reset(3);
+          end
+          if (slot == reset_at) begin
+            $display("reset in mid-traffic at slot %0d", slot);
+            do_reset(7);
+            resets_done++;
+          end
+        end
+        // drain: stop intake and let the plans empty the queues
+        load_percent = 0;
+        draining = 1'b1;
+        slow_every = 1;
+        repeat (4 * 400) @(posedge clk);
+        check_leftovers();
+        expect_reg(0, 12'h00c, CELLS, "free rows");
+        expect_reg(0, 12'h010, 0, "queued cells");
+        if (occupancy.used != 0) fail($sformatf("occupancy %0d after drain", occupancy.used));
+        if (reset_at < 0 && parity_at < 0) begin
+          expect_reg(0, 12'h000, cells_written, "cells written");
+          expect_reg(0, 12'h004, cells_dropped, "write drops");
+          expect_reg(1, 12'h000, direct_sent, "direct cells");
+          expect_reg(1, 12'h004, cm_sent, "CM cells");
+          expect_reg(1, 12'h008, singles_injected, "ECC corrected");
+          expect_reg(1, 12'h00c, doubles_injected, "ECC drops");
+          if (cells_ecc_dropped != doubles_injected) fail("ECC drops seen by the scoreboard");
+        end
+        begin
+          logic [31:0] data;
+          logic error;
+          reg_read(0, 12'h040, data, error);
+          if (!error) fail("unmapped buffer register answered without error");
+          reg_read(1, 12'h040, data, error);
+          if (!error) fail("unmapped transfer register answered without error");
+        end
+        $display("taken %0d written %0d dropped %0d delivered %0d ecc-dropped %0d", cells_taken,
+                 cells_written, cells_dropped, cells_delivered, cells_ecc_dropped);
+        $display("planned %0d credited %0d, full plans %0d, slots with 15 reads %0d",
+                 cells_planned, cells_credited, full_plans, full_read_slots);
+        $display("slots with 8 writes %0d", full_write_slots);
+        $display("admission blocked %0d port-cycles, injected %0d single %0d double",
+                 admission_blocked, singles_injected, doubles_injected);
+        $display("cells cut by links out of service %0d", mask_cuts);
+        if (cells_delivered == 0) fail("no cell delivered");
+        if (conflict_at >= 0 && cells_credited == 0) fail("no run was cut by group conflicts");
+        if (drop_at >= 0 && cells_dropped == 0) fail("no write was dropped");
+        // Holding writes to two groups in the conflict run leaves fewer than eight starts a slot,
+        // so drops are expected there.
+        if (drop_at < 0 && conflict_at < 0 && cells_dropped != 0)
+          fail("writes dropped with every group open");
+        if (slow_queue >= 0 && admission_blocked == 0) fail("admission limit never reached");
+        if (mask_every > 0 && mask_cuts == 0) fail("no cell was cut by a link leaving service");
+        // With nothing forcing a cut, runs are still cut by groups with more than four reads.
+        // That hits about one full plan in six and costs under 2 % of the planned cells.
+        if (min_full > 0 && (full_read_slots < min_full || full_read_slots * 100 < full_plans * 80
+                             || cells_credited * 100 > cells_planned * 2))
+          fail($sformatf(
+               "%0d slots read 15 cells of %0d full plans, %0d of %0d cells credited",
+               full_read_slots,
+               full_plans,
+               cells_credited,
+               cells_planned
+               ));
+        if (parity_at >= 0 && !parity_fired) fail("parity case did not run");
+        if (errors == 0) $display("TEST PASSED");
+        else $display("TEST FAILED with %0d errors", errors);
+        $finish;
+      end
+    join
+  end
+
+endmodule

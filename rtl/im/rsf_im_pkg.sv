@@ -1,0 +1,60 @@
+// Types shared by the input buffer, the transfer stage and the input module.
+package rsf_im_pkg;
+
+  import rsf_pkg::*;
+
+  // ---------------------------------------------------------------- QUEUE ENTRY
+  typedef struct packed {
+    logic                   parity;  // even parity over the other fields
+    logic [MAX_MODULES-1:0] oms;     // multicast OM set, zero for unicast
+    logic [LPORT_W-1:0]     lport;   // source local port
+    logic [CELL_ADDR_W-1:0] addr;    // group and row
+  } rsf_queue_entry_t;
+
+  localparam int unsigned ENTRY_W = $bits(rsf_queue_entry_t);
+  localparam int unsigned FRONT_CELLS = 2 * PAGE_CELLS;  // head page and prefetched page
+  localparam int unsigned TAIL_CELLS = 3 * PAGE_CELLS;
+  localparam int unsigned WRITES_PER_CYCLE = 4;
+  localparam int unsigned WINDOW_W = 2;  // start cycle inside the read window
+
+  function automatic rsf_queue_entry_t seal_entry(rsf_queue_entry_t entry);
+    rsf_queue_entry_t sealed = entry;
+    sealed.parity = 1'b0;
+    sealed.parity = ^sealed;
+    return sealed;
+  endfunction
+
+  function automatic logic entry_ok(rsf_queue_entry_t entry);
+    return ^entry == 1'b0;
+  endfunction
+
+  // ---------------------------------------------------------------- READ STREAM
+  // Tag of one bank read, returned with its row one cycle after the bank access.
+  typedef struct packed {
+    logic              valid;
+    logic              slot;   // parity of the slot the cell is sent in
+    logic [LINK_W-1:0] link;
+  } rsf_read_tag_t;
+
+  // Links bound by the read plan of one slot, handed to the transfer at phase 3.
+  typedef struct packed {
+    logic                 valid;
+    logic                 slot;
+    logic [MAX_LINKS-1:0] bound;
+    logic [MOD_W-1:0]     bulk_om;
+  } rsf_link_plan_t;
+
+  // One read start in the window of a group.
+  typedef struct packed {
+    logic                   valid;
+    logic [CELL_ADDR_W-1:0] addr;
+    logic [LINK_W-1:0]      link;
+    logic [LPORT_W-1:0]     lport;
+  } rsf_read_start_t;
+
+  // ---------------------------------------------------------------- BANK ROW
+  function automatic logic [SIDE_W-1:0] meta_side(rsf_cell_meta_t meta);
+    return SIDE_W'(meta >> MAX_PORTS);
+  endfunction
+
+endpackage

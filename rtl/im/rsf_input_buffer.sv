@@ -1,0 +1,401 @@
+// Input buffer of one input module: cell storage, queues, occupancy and the read plan.
+module rsf_input_buffer
+  import rsf_pkg::*;
+  import rsf_im_pkg::*;
+#(
+    parameter  rsf_cfg_t    CFG       = RSF_CFG_FULL,
+    parameter  int unsigned IM        = 0,
+    parameter  type         reg_req_t = rsf_reg_req_t,
+    parameter  type         reg_rsp_t = rsf_reg_rsp_t,
+    localparam int unsigned N         = CFG.ports_per_module
+) (
+    input  logic                                                                clk_i,
+    input  logic                                                                rst_ni,
+    input  logic              [            1:0]                                 phase_i,
+    input  rsf_mask_t                                                           mask_i,
+    // ingress ports
+    input  logic              [          N-1:0]                                 cell_valid_i,
+    output logic              [          N-1:0]                                 cell_ready_o,
+    input  rsf_ib_cell_t      [          N-1:0]                                 cell_i,
+    input  logic              [          N-1:0]                                 admit_i,
+    output rsf_ib_occupancy_t                                                   occupancy_o,
+    input  logic              [          N-1:0]                                 write_hold_i,
+    // input arbiter
+    output rsf_queue_counts_t                                                   enq_counts_o,
+    input  logic                                                                plan_valid_i,
+    input  rsf_plan_t                                                           plan_i,
+    output logic                                                                credit_valid_o,
+    output rsf_queue_counts_t                                                   credit_o,
+    output logic              [NUM_CLASSES-1:0]                                 mc_head_valid_o,
+    output logic              [NUM_CLASSES-1:0][    MAX_MODULES-1:0]            mc_head_oms_o,
+    // transfer
+    output rsf_read_tag_t     [          N-1:0][BANKS_PER_GROUP-1:0]            return_tag_o,
+    output logic              [          N-1:0][BANKS_PER_GROUP-1:0][ROW_W-1:0] return_row_o,
+    output rsf_link_plan_t                                                      link_plan_o,
+    // registers and errors
+    input  reg_req_t                                                            reg_req_i,
+    output reg_rsp_t                                                            reg_rsp_o,
+    output logic                                                                frozen_o,
+    output logic                                                                parity_error_o,
+    output logic                                                                write_drop_o
+);
+
+  localparam int unsigned CELLS = CFG.ib_cells;
+  localparam int unsigned ROWS = CELLS / N;
+  localparam int unsigned ROW_AW = $clog2(ROWS);
+  localparam int unsigned FREE_W = $clog2(ROWS + 1);
+  localparam int unsigned CELLS_W = CELL_ADDR_W + 2;
+  localparam int unsigned OCC_W = CELL_ADDR_W + 1;
+  localparam int unsigned FRONT_W = $clog2(FRONT_CELLS + 1);
+  localparam int unsigned DEQ_W = $clog2(PAGE_CELLS + 1);
+  localparam int unsigned WRITES_W = $clog2(WRITES_PER_CYCLE + 1);
+  localparam int unsigned READS_W = $clog2(N * BANKS_PER_GROUP + 1);
+  localparam int unsigned LEAVE_W = $clog2(N + 2);
+
+  // WINDOW
+  // Read starts of a slot run from phase 3 to phase 2, so window cycle k falls in phase k - 1.
+  logic [WINDOW_W-1:0] window_now;
+  logic [WINDOW_W-1:0] window_next;
+
+  assign window_now  = WINDOW_W'(phase_i + 2'd1);
+  assign window_next = WINDOW_W'(phase_i + 2'd2);
+
+  // FREEZE
+  logic frozen_q;
+  logic parity_error;
+  logic write_parity_error;
+  logic queue_parity_error;
+  logic plan_parity_error;
+
+  assign parity_error = write_parity_error || queue_parity_error || plan_parity_error;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      frozen_q <= 1'b0;
+    end else if (parity_error) begin
+      frozen_q <= 1'b1;
+    end
+  end
+
+  // READ PLAN
+  rsf_queue_entry_t [IM_QUEUES-1:0][PAGE_CELLS-1:0] front;
+  logic [IM_QUEUES-1:0][FRONT_W-1:0] front_count;
+  logic [IM_QUEUES-1:0][DEQ_W-1:0] deq_count;
+  rsf_read_start_t [N-1:0][BANKS_PER_GROUP-1:0] starts;
+  logic starts_slot;
+
+  rsf_input_buffer_plan #(
+      .CFG(CFG),
+      .IM (IM)
+  ) u_plan (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .phase_i       (phase_i),
+      .enable_i      (!frozen_q),
+      .mask_i        (mask_i),
+      .plan_valid_i  (plan_valid_i),
+      .plan_i        (plan_i),
+      .front_i       (front),
+      .front_count_i (front_count),
+      .deq_count_o   (deq_count),
+      .credit_valid_o(credit_valid_o),
+      .credit_o      (credit_o),
+      .starts_o      (starts),
+      .starts_slot_o (starts_slot),
+      .link_plan_o   (link_plan_o),
+      .parity_error_o(plan_parity_error)
+  );
+
+  // READ STARTS
+  logic [N-1:0] read_valid;
+  logic [N-1:0][ROW_AW-1:0] read_row;
+  logic [N-1:0][LINK_W-1:0] read_link;
+  logic [N-1:0][LPORT_W-1:0] read_lport;
+  logic [N-1:0] write_blocked;
+
+  for (genvar group = 0; group < N; group++) begin : g_read
+    assign read_valid[group] = starts[group][window_now].valid;
+    assign read_row[group] = starts[group][window_now].addr[ROW_AW-1:0];
+    assign read_link[group] = starts[group][window_now].link;
+    assign read_lport[group] = starts[group][window_now].lport;
+    assign write_blocked[group] = starts[group][window_next].valid || write_hold_i[group];
+  end
+
+  // WRITE PLACEMENT
+  rsf_cell_meta_t [N-1:0] cell_meta;
+  logic [N-1:0] write_valid;
+  logic [N-1:0][LPORT_W-1:0] write_port;
+  logic [N-1:0][ROW_AW-1:0] write_row;
+  logic [N-1:0][FREE_W-1:0] free_rows;
+  logic [WRITES_PER_CYCLE-1:0] enq_valid;
+  logic [WRITES_PER_CYCLE-1:0][QUEUE_W-1:0] enq_queue;
+  rsf_queue_entry_t [WRITES_PER_CYCLE-1:0] enq_entry;
+  logic [WRITES_W-1:0] written;
+  logic [N-1:0] drop;
+
+  for (genvar port = 0; port < N; port++) begin : g_meta
+    assign cell_meta[port] = cell_i[port].meta;
+  end
+
+  rsf_input_buffer_write #(
+      .CFG(CFG)
+  ) u_write (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .phase_i       (phase_i),
+      .enable_i      (!frozen_q),
+      .cell_valid_i  (cell_valid_i),
+      .cell_meta_i   (cell_meta),
+      .cell_ready_o  (cell_ready_o),
+      .read_busy_i   (write_blocked),
+      .free_push_i   (read_valid),
+      .free_row_i    (read_row),
+      .start_valid_o (write_valid),
+      .start_port_o  (write_port),
+      .start_row_o   (write_row),
+      .free_rows_o   (free_rows),
+      .enq_valid_o   (enq_valid),
+      .enq_queue_o   (enq_queue),
+      .enq_entry_o   (enq_entry),
+      .written_o     (written),
+      .drop_o        (drop),
+      .parity_error_o(write_parity_error)
+  );
+
+  // QUEUES
+  logic [CELLS_W-1:0] queue_cells;
+
+  rsf_input_buffer_queues #(
+      .CFG(CFG)
+  ) u_queues (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .phase_i        (phase_i),
+      .enable_i       (!frozen_q),
+      .enq_valid_i    (enq_valid),
+      .enq_queue_i    (enq_queue),
+      .enq_entry_i    (enq_entry),
+      .deq_count_i    (deq_count),
+      .front_o        (front),
+      .front_count_o  (front_count),
+      .enq_counts_o   (enq_counts_o),
+      .mc_head_valid_o(mc_head_valid_o),
+      .mc_head_oms_o  (mc_head_oms_o),
+      .cells_o        (queue_cells),
+      .parity_error_o (queue_parity_error)
+  );
+
+  // BANKS
+  rsf_input_buffer_banks #(
+      .CFG(CFG)
+  ) u_banks (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .cell_i       (cell_i),
+      .write_valid_i(write_valid),
+      .write_port_i (write_port),
+      .write_row_i  (write_row),
+      .read_valid_i (read_valid),
+      .read_row_i   (read_row),
+      .read_link_i  (read_link),
+      .read_slot_i  (starts_slot),
+      .return_tag_o (return_tag_o),
+      .return_row_o (return_row_o)
+  );
+
+  // OCCUPANCY
+  // A cell counts against its port from the admit pulse until its read starts or it is dropped.
+  logic [N-1:0][LEAVE_W-1:0] port_leaving;
+  logic [MAX_PORTS_PER_MODULE-1:0][OCC_W-1:0] port_cells_q;
+  logic [OCC_W-1:0] used_q;
+  logic [OCC_W-1:0] min_free_q;
+  logic [OCC_W-1:0] admitted;
+  logic [OCC_W-1:0] leaving;
+  logic [READS_W-1:0] reads_now;
+  logic [OCC_W-1:0] lowest_free;
+
+  always_comb begin
+    lowest_free = OCC_W'(free_rows[0]);
+    for (int unsigned group = 1; group < N; group++) begin
+      if (OCC_W'(free_rows[group]) < lowest_free) begin
+        lowest_free = OCC_W'(free_rows[group]);
+      end
+    end
+  end
+
+  always_comb begin
+    port_leaving = '0;
+    leaving = '0;
+    admitted = '0;
+    reads_now = '0;
+    for (int unsigned port = 0; port < N; port++) begin
+      port_leaving[port] = LEAVE_W'(drop[port]);
+      for (int unsigned group = 0; group < N; group++) begin
+        if (read_valid[group] && 32'(read_lport[group]) == port) begin
+          port_leaving[port] = port_leaving[port] + 1'b1;
+        end
+      end
+      leaving  = leaving + OCC_W'(port_leaving[port]);
+      admitted = admitted + OCC_W'(admit_i[port]);
+    end
+    for (int unsigned group = 0; group < N; group++) begin
+      reads_now = reads_now + READS_W'(read_valid[group]);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      port_cells_q <= '0;
+      used_q       <= '0;
+      min_free_q   <= OCC_W'(ROWS);
+    end else begin
+      for (int unsigned port = 0; port < N; port++) begin
+        port_cells_q[port] <= port_cells_q[port] + OCC_W'(admit_i[port])
+                            - OCC_W'(port_leaving[port]);
+      end
+      used_q <= used_q + admitted - leaving;
+      min_free_q <= lowest_free;
+    end
+  end
+
+  assign occupancy_o = '{port_cells: port_cells_q, used: used_q, min_group_free: min_free_q};
+
+  // CONSERVATION
+  logic [READS_W-1:0] reads_pending_q;
+  logic [READS_W-1:0] reads_planned;
+  logic [CELLS_W-1:0] free_total;
+  logic [CELLS_W-1:0] queued_total;
+  logic [READS_W-1:0] reads_dequeued;
+
+  always_comb begin
+    reads_dequeued = '0;
+    for (int unsigned queue = 0; queue < IM_QUEUES; queue++) begin
+      reads_dequeued = reads_dequeued + READS_W'(deq_count[queue]);
+    end
+  end
+
+  always_comb begin
+    reads_planned = '0;
+    free_total = '0;
+    for (int unsigned group = 0; group < N; group++) begin
+      free_total = free_total + CELLS_W'(free_rows[group]);
+      for (int unsigned slot = 0; slot < BANKS_PER_GROUP; slot++) begin
+        reads_planned = reads_planned + READS_W'(starts[group][slot].valid);
+      end
+    end
+  end
+
+  // Cells dequeued by the read plan stay counted as queued until their read starts.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      reads_pending_q <= '0;
+    end else begin
+      reads_pending_q <= reads_pending_q + reads_dequeued - reads_now;
+    end
+  end
+
+  assign queued_total = queue_cells + CELLS_W'(reads_pending_q);
+
+  // REGISTERS
+  localparam logic [11:0] REG_WRITTEN = 12'h000;
+  localparam logic [11:0] REG_DROPS = 12'h004;
+  localparam logic [11:0] REG_PARITY = 12'h008;
+  localparam logic [11:0] REG_FREE = 12'h00c;
+  localparam logic [11:0] REG_QUEUED = 12'h010;
+  localparam logic [11:0] REG_STATUS = 12'h014;
+
+  logic [31:0] written_count;
+  logic [31:0] drop_count;
+  logic [31:0] parity_count;
+  logic reg_write;
+  logic [LEAVE_W-1:0] drops_now;
+  reg_rsp_t reg_rsp_q;
+
+  assign reg_write = reg_req_i.valid && reg_req_i.write;
+
+  // The unit select and the write data of the window are not needed here.
+  logic unused_reg_bits;
+  assign unused_reg_bits = ^{reg_req_i.addr[15:12], reg_req_i.wdata};
+
+  always_comb begin
+    drops_now = '0;
+    for (int unsigned port = 0; port < N; port++) begin
+      drops_now = drops_now + LEAVE_W'(drop[port]);
+    end
+  end
+
+  rsf_im_counter #(
+      .STEP_W(WRITES_W)
+  ) u_written_count (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .clear_i(reg_write && reg_req_i.addr[11:0] == REG_WRITTEN),
+      .step_i (written),
+      .value_o(written_count)
+  );
+
+  rsf_im_counter #(
+      .STEP_W(LEAVE_W)
+  ) u_drop_count (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .clear_i(reg_write && reg_req_i.addr[11:0] == REG_DROPS),
+      .step_i (drops_now),
+      .value_o(drop_count)
+  );
+
+  rsf_im_counter #(
+      .STEP_W(1)
+  ) u_parity_count (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .clear_i(reg_write && reg_req_i.addr[11:0] == REG_PARITY),
+      .step_i (parity_error),
+      .value_o(parity_count)
+  );
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      reg_rsp_q <= '0;
+    end else begin
+      reg_rsp_q.ready <= reg_req_i.valid;
+      reg_rsp_q.error <= 1'b0;
+      reg_rsp_q.rdata <= '0;
+      if (reg_req_i.valid) begin
+        unique case (reg_req_i.addr[11:0])
+          REG_WRITTEN: reg_rsp_q.rdata <= written_count;
+          REG_DROPS:   reg_rsp_q.rdata <= drop_count;
+          REG_PARITY:  reg_rsp_q.rdata <= parity_count;
+          REG_FREE:    reg_rsp_q.rdata <= 32'(free_total);
+          REG_QUEUED:  reg_rsp_q.rdata <= 32'(queued_total);
+          REG_STATUS:  reg_rsp_q.rdata <= 32'(frozen_q);
+          default:     reg_rsp_q.error <= 1'b1;
+        endcase
+      end
+    end
+  end
+
+  assign reg_rsp_o = reg_rsp_q;
+  assign frozen_o = frozen_q;
+  assign parity_error_o = parity_error;
+  assign write_drop_o = drops_now != '0;
+
+  // ASSERTIONS
+`ifndef SYNTHESIS
+  // verilator lint_off SYNCASYNCNET
+  default clocking cb @(posedge clk_i);
+  endclocking
+  default disable iff (!rst_ni); a_conservation :
+  assert property (32'(free_total) + 32'(queued_total) == CELLS);
+  a_used_bound :
+  assert property (32'(used_q) <= CELLS);
+  a_pending_drained :
+  assert property (phase_i == 2'd3 |-> 32'(reads_pending_q) == 32'(reads_planned));
+  a_frozen_sticky :
+  assert property (frozen_q |=> frozen_q);
+  a_register_answer :
+  assert property (reg_req_i.valid |=> reg_rsp_o.ready);
+  // verilator lint_on SYNCASYNCNET
+`endif
+
+endmodule

@@ -1,0 +1,120 @@
+// Bank groups of an input buffer: each access walks banks 0 to 3 on consecutive cycles.
+module rsf_input_buffer_banks
+  import rsf_pkg::*;
+  import rsf_im_pkg::*;
+#(
+    parameter  rsf_cfg_t    CFG    = RSF_CFG_FULL,
+    localparam int unsigned N      = CFG.ports_per_module,
+    localparam int unsigned ROWS   = CFG.ib_cells / CFG.ports_per_module,
+    localparam int unsigned ROW_AW = $clog2(ROWS)
+) (
+    input  logic                                                  clk_i,
+    input  logic                                                  rst_ni,
+    input  rsf_ib_cell_t  [N-1:0]                                 cell_i,
+    input  logic          [N-1:0]                                 write_valid_i,
+    input  logic          [N-1:0][        LPORT_W-1:0]            write_port_i,
+    input  logic          [N-1:0][         ROW_AW-1:0]            write_row_i,
+    input  logic          [N-1:0]                                 read_valid_i,
+    input  logic          [N-1:0][         ROW_AW-1:0]            read_row_i,
+    input  logic          [N-1:0][         LINK_W-1:0]            read_link_i,
+    input  logic                                                  read_slot_i,
+    output rsf_read_tag_t [N-1:0][BANKS_PER_GROUP-1:0]            return_tag_o,
+    output logic          [N-1:0][BANKS_PER_GROUP-1:0][ROW_W-1:0] return_row_o
+);
+
+  typedef struct packed {
+    logic              valid;
+    logic              write;
+    logic [ROW_AW-1:0] row;
+    logic              slot;
+    logic [LINK_W-1:0] link;
+  } access_t;
+
+  typedef logic [ROW_DATA_W-1:0] row_data_t;
+
+  for (genvar group = 0; group < N; group++) begin : g_group
+    // ACCESS PIPELINE
+    access_t [BANKS_PER_GROUP-1:0] access;
+    access_t [BANKS_PER_GROUP-1:1] access_q;
+    row_data_t [BANKS_PER_GROUP-1:0] write_data;
+    row_data_t [BANKS_PER_GROUP-1:1] stage1_q;
+    row_data_t [BANKS_PER_GROUP-1:2] stage2_q;
+    row_data_t stage3_q;
+    rsf_ib_cell_t write_cell;
+    rsf_read_tag_t [BANKS_PER_GROUP-1:0] tag_q;
+
+    assign write_cell = cell_i[write_port_i[group]];
+    assign access[0] = '{
+            valid: read_valid_i[group] || write_valid_i[group],
+            write: write_valid_i[group],
+            row: write_valid_i[group] ? write_row_i[group] : read_row_i[group],
+            slot: read_slot_i,
+            link: read_link_i[group]
+        };
+
+    for (genvar bank = 1; bank < BANKS_PER_GROUP; bank++) begin : g_access
+      assign access[bank] = access_q[bank];
+    end
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        access_q <= '0;
+        tag_q    <= '0;
+      end else begin
+        for (int unsigned bank = 1; bank < BANKS_PER_GROUP; bank++) begin
+          access_q[bank] <= access[bank-1];
+        end
+        for (int unsigned bank = 0; bank < BANKS_PER_GROUP; bank++) begin
+          tag_q[bank] <= '{
+              valid: access[bank].valid && !access[bank].write,
+              slot: access[bank].slot,
+              link: access[bank].link
+          };
+        end
+      end
+    end
+
+    // WRITE DATA
+    // The write_cell is taken whole at its start, so beats 1 to 3 wait in stages for their banks.
+    assign write_data[0] = {meta_side(write_cell.meta), write_cell.beats[0]};
+    assign write_data[1] = stage1_q[1];
+    assign write_data[2] = stage2_q[2];
+    assign write_data[3] = stage3_q;
+
+    always_ff @(posedge clk_i) begin
+      stage1_q[1] <= {write_cell.meta.port_map, write_cell.beats[1]};
+      stage1_q[2] <= {SIDE_W'(0), write_cell.beats[2]};
+      stage1_q[3] <= {SIDE_W'(0), write_cell.beats[3]};
+      stage2_q[2] <= stage1_q[2];
+      stage2_q[3] <= stage1_q[3];
+      stage3_q    <= stage2_q[3];
+    end
+
+    // BANKS
+    for (genvar bank = 0; bank < BANKS_PER_GROUP; bank++) begin : g_bank
+      logic [ROW_CHECK_W-1:0] check;
+
+      rsf_secded_enc #(
+          .DATA_W(ROW_DATA_W)
+      ) u_encoder (
+          .data_i (write_data[bank]),
+          .check_o(check)
+      );
+
+      rsf_ram_sp #(
+          .WIDTH(ROW_W),
+          .DEPTH(ROWS)
+      ) u_ram (
+          .clk_i  (clk_i),
+          .req_i  (access[bank].valid),
+          .we_i   (access[bank].write),
+          .addr_i (access[bank].row),
+          .wdata_i({check, write_data[bank]}),
+          .rdata_o(return_row_o[group][bank])
+      );
+
+      assign return_tag_o[group][bank] = tag_q[bank];
+    end
+  end
+
+endmodule

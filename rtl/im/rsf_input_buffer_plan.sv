@@ -1,0 +1,360 @@
+// Read plan of an input buffer: binds planned cells to links and to bank-group starts.
+module rsf_input_buffer_plan
+  import rsf_pkg::*;
+  import rsf_im_pkg::*;
+#(
+    parameter  rsf_cfg_t    CFG     = RSF_CFG_FULL,
+    parameter  int unsigned IM      = 0,
+    localparam int unsigned N       = CFG.ports_per_module,
+    localparam int unsigned FRONT_W = $clog2(FRONT_CELLS + 1),
+    localparam int unsigned DEQ_W   = $clog2(PAGE_CELLS + 1)
+) (
+    input  logic                                                   clk_i,
+    input  logic                                                   rst_ni,
+    input  logic              [          1:0]                      phase_i,
+    input  logic                                                   enable_i,
+    input  rsf_mask_t                                              mask_i,
+    input  logic                                                   plan_valid_i,
+    input  rsf_plan_t                                              plan_i,
+    input  rsf_queue_entry_t  [IM_QUEUES-1:0][     PAGE_CELLS-1:0] front_i,
+    input  logic              [IM_QUEUES-1:0][        FRONT_W-1:0] front_count_i,
+    output logic              [IM_QUEUES-1:0][          DEQ_W-1:0] deq_count_o,
+    output logic                                                   credit_valid_o,
+    output rsf_queue_counts_t                                      credit_o,
+    output rsf_read_start_t   [        N-1:0][BANKS_PER_GROUP-1:0] starts_o,
+    output logic                                                   starts_slot_o,
+    output rsf_link_plan_t                                         link_plan_o,
+    output logic                                                   parity_error_o
+);
+
+  localparam int unsigned K = CFG.modules;
+  localparam int unsigned C = CFG.cms;
+  localparam int unsigned ROWS = CFG.ib_cells / CFG.ports_per_module;
+  localparam int unsigned ROW_AW = $clog2(ROWS);
+  localparam int unsigned GROUP_AW = (N > 1) ? $clog2(N) : 1;
+  localparam int unsigned BULK_ITEMS = PAGE_CELLS;
+  localparam int unsigned USE_W = $clog2(BANKS_PER_GROUP + 1);
+  localparam int unsigned QCOUNT_W = 4;
+  localparam int unsigned RUN_W = QCOUNT_W + 1;
+
+  typedef struct packed {
+    logic                   ok;
+    logic [QUEUE_W-1:0]     queue_index;
+    logic [CELL_ADDR_W-1:0] addr;
+    logic [LINK_W-1:0]      link;
+    logic [LPORT_W-1:0]     lport;
+  } item_t;
+
+  function automatic logic [GROUP_AW-1:0] group_of(logic [CELL_ADDR_W-1:0] addr);
+    return GROUP_AW'(addr >> ROW_AW);
+  endfunction
+
+  // SLOT PARITY
+  logic slot_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      slot_q <= 1'b0;
+    end else if (phase_i == 2'd3) begin
+      slot_q <= !slot_q;
+    end
+  end
+
+  // STAGE 1: ITEMS AND BULK RUNS
+  logic [MOD_W-1:0] bulk_om;
+  logic bulk_direct;
+  logic [NUM_CLASSES-1:0][RUN_W-1:0] run_length;
+  logic [MAX_CMS-1:0] cm_in_service;
+  logic [MAX_CMS-1:0][CM_W-1:0] cm_rank;
+  item_t [BULK_ITEMS-1:0] bulk_item;
+  logic [BULK_ITEMS-1:0] bulk_class;
+  item_t [MAX_MODULES-1:0] single_item;
+  logic [MAX_MODULES-1:0] single_request;
+  logic [IM_QUEUES-1:0][QCOUNT_W-1:0] requested;
+  logic [BULK_ITEMS-1:0] bulk_accept;
+  logic [BULK_ITEMS-1:0][USE_W-1:0] bulk_slot;
+  logic [N-1:0][USE_W-1:0] bulk_used;
+  logic [BULK_ITEMS-1:0] bulk_parity_error;
+  logic [MAX_MODULES-1:0] single_parity_error;
+
+  assign bulk_om = plan_i.bulk_om;
+  assign bulk_direct = plan_i.direct_valid[bulk_om] && !plan_i.direct_mcast[bulk_om];
+
+  for (genvar cls = 0; cls < NUM_CLASSES; cls++) begin : g_run
+    assign run_length[cls] = plan_i.bulk_valid
+        ? RUN_W'(plan_i.bulk_count[cls]) + RUN_W'(bulk_direct && plan_i.direct_cls[bulk_om] == cls)
+        : '0;
+  end
+
+  always_comb begin
+    cm_in_service = '0;
+    cm_in_service[C-1:0] = mask_i.cm[C-1:0];
+    for (int unsigned cm = 0; cm < MAX_CMS; cm++) begin
+      cm_rank[cm] = '0;
+      for (int unsigned lower = 0; lower < cm; lower++) begin
+        cm_rank[cm] = cm_rank[cm] + CM_W'(cm_in_service[lower]);
+      end
+    end
+  end
+
+  // Links of the bulk OM in order: its direct link when in service, then the CMs in service.
+  always_comb begin
+    logic direct_link;
+    logic [RUN_W-1:0] position;
+    logic [QUEUE_W-1:0] queue_index;
+    logic [DEQ_W-1:0] index;
+    rsf_queue_entry_t entry;
+    logic present;
+    logic link_ok;
+    logic [LINK_W-1:0] link;
+    direct_link = mask_i.direct[IM][bulk_om]
+               && !(plan_i.direct_valid[bulk_om] && plan_i.direct_mcast[bulk_om]);
+    bulk_parity_error = '0;
+    for (int unsigned item = 0; item < BULK_ITEMS; item++) begin
+      bulk_class[item] = RUN_W'(item) >= run_length[0];
+      position = bulk_class[item] ? RUN_W'(item) - run_length[0] : RUN_W'(item);
+      queue_index = QUEUE_W'(uq_index(32'(bulk_om), 32'(bulk_class[item])));
+      index = DEQ_W'(position);
+      entry = front_i[queue_index][32'(index)%PAGE_CELLS];
+      present = FRONT_W'(position) < front_count_i[queue_index];
+      link_ok = 1'b0;
+      link = '0;
+      if (direct_link && item == 0) begin
+        link_ok = 1'b1;
+        link = LINK_W'(bulk_om);
+      end else begin
+        for (int unsigned cm = 0; cm < C; cm++) begin
+          if (cm_in_service[cm] && 32'(cm_rank[cm]) + 32'(direct_link) == item) begin
+            link_ok = 1'b1;
+            link = LINK_W'(K + cm);
+          end
+        end
+      end
+      bulk_item[item].ok = enable_i && plan_valid_i
+                        && RUN_W'(item) < run_length[0] + run_length[1]
+                        && link_ok && present && entry_ok(entry);
+      bulk_item[item].queue_index = queue_index;
+      bulk_item[item].addr = entry.addr;
+      bulk_item[item].link = link;
+      bulk_item[item].lport = entry.lport;
+      bulk_parity_error[item] = plan_valid_i && present && !entry_ok(entry) &&
+          RUN_W'(item) < run_length[0] + run_length[1];
+    end
+  end
+
+  // A run stops at its first cell that has no link, is not in the front or finds its group
+  // full. The cells after it in the same run are cut too.
+  always_comb begin
+    logic [NUM_CLASSES-1:0] alive;
+    logic [GROUP_AW-1:0] group;
+    bulk_accept = '0;
+    bulk_slot = '0;
+    bulk_used = '0;
+    alive = '1;
+    for (int unsigned item = 0; item < BULK_ITEMS; item++) begin
+      group = group_of(bulk_item[item].addr);
+      if (alive[bulk_class[item]] && bulk_item[item].ok
+          && 32'(bulk_used[group]) < BANKS_PER_GROUP) begin
+        bulk_accept[item] = 1'b1;
+        bulk_slot[item]   = bulk_used[group];
+        bulk_used[group]  = bulk_used[group] + 1'b1;
+      end else begin
+        alive[bulk_class[item]] = 1'b0;
+      end
+    end
+  end
+
+  always_comb begin
+    rsf_queue_entry_t entry;
+    logic [QUEUE_W-1:0] queue_index;
+    single_parity_error = '0;
+    for (int unsigned om = 0; om < MAX_MODULES; om++) begin
+      queue_index = QUEUE_W'(uq_index(om, 32'(plan_i.direct_cls[om])));
+      entry = front_i[queue_index][0];
+      single_request[om] = plan_valid_i && om < K && plan_i.direct_valid[om]
+                        && !plan_i.direct_mcast[om] && !(plan_i.bulk_valid && 32'(bulk_om) == om);
+      single_item[om].ok = enable_i && single_request[om] && mask_i.direct[IM][om]
+                        && front_count_i[queue_index] != '0 && entry_ok(entry);
+      single_item[om].queue_index = queue_index;
+      single_item[om].addr = entry.addr;
+      single_item[om].link = LINK_W'(om);
+      single_item[om].lport = entry.lport;
+      single_parity_error[om] = single_request[om] && front_count_i[queue_index] != '0 &&
+          !entry_ok(entry);
+    end
+  end
+
+  always_comb begin
+    requested = '0;
+    if (plan_valid_i) begin
+      for (int unsigned cls = 0; cls < NUM_CLASSES; cls++) begin
+        requested[uq_index(32'(bulk_om), cls)] = QCOUNT_W'(run_length[cls]);
+      end
+      for (int unsigned om = 0; om < MAX_MODULES; om++) begin
+        if (single_request[om]) begin
+          requested[single_item[om].queue_index] = requested[single_item[om].queue_index] + 1'b1;
+        end
+        if (om < K && plan_i.direct_valid[om] && plan_i.direct_mcast[om]) begin
+          requested[mq_index(32'(plan_i.direct_cls[om]))] =
+              requested[mq_index(32'(plan_i.direct_cls[om]))] + 1'b1;
+        end
+      end
+    end
+  end
+
+  // STAGE 1 REGISTERS
+  item_t [BULK_ITEMS-1:0] bulk_item_q;
+  logic [BULK_ITEMS-1:0] bulk_accept_q;
+  logic [BULK_ITEMS-1:0][USE_W-1:0] bulk_slot_q;
+  logic [N-1:0][USE_W-1:0] bulk_used_q;
+  item_t [MAX_MODULES-1:0] single_item_q;
+  logic [IM_QUEUES-1:0][QCOUNT_W-1:0] requested_q;
+  logic [MOD_W-1:0] bulk_om_q;
+  logic stage_valid_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      bulk_accept_q <= '0;
+      single_item_q <= '0;
+      requested_q   <= '0;
+      stage_valid_q <= 1'b0;
+      bulk_item_q   <= '0;
+      bulk_slot_q   <= '0;
+      bulk_used_q   <= '0;
+      bulk_om_q     <= '0;
+    end else begin
+      stage_valid_q <= phase_i == 2'd1;
+      if (phase_i == 2'd1) begin
+        bulk_item_q   <= bulk_item;
+        bulk_accept_q <= bulk_accept;
+        bulk_slot_q   <= bulk_slot;
+        bulk_used_q   <= bulk_used;
+        single_item_q <= single_item;
+        requested_q   <= requested;
+        bulk_om_q     <= plan_i.bulk_valid ? bulk_om : '0;
+      end
+    end
+  end
+
+  // STAGE 2: DIRECT LINKS OF THE OTHER OMS
+  // Each of these is a run of one cell, so it is cut only by its own group being full.
+  logic [MAX_MODULES-1:0] single_accept;
+  logic [MAX_MODULES-1:0][USE_W-1:0] single_slot;
+  rsf_read_start_t [N-1:0][BANKS_PER_GROUP-1:0] starts;
+  logic [IM_QUEUES-1:0][QCOUNT_W-1:0] accepted;
+  logic [MAX_LINKS-1:0] bound;
+
+  always_comb begin
+    logic [N-1:0][USE_W-1:0] used;
+    logic [GROUP_AW-1:0] group;
+    group = '0;
+    used = bulk_used_q;
+    single_accept = '0;
+    single_slot = '0;
+    for (int unsigned om = 0; om < MAX_MODULES; om++) begin
+      group = group_of(single_item_q[om].addr);
+      if (single_item_q[om].ok && 32'(used[group]) < BANKS_PER_GROUP) begin
+        single_accept[om] = 1'b1;
+        single_slot[om] = used[group];
+        used[group] = used[group] + 1'b1;
+      end
+    end
+  end
+
+  always_comb begin
+    logic [GROUP_AW-1:0] group;
+    group = '0;
+    starts = '0;
+    accepted = '0;
+    bound = '0;
+    for (int unsigned item = 0; item < BULK_ITEMS; item++) begin
+      if (bulk_accept_q[item]) begin
+        group = group_of(bulk_item_q[item].addr);
+        starts[group][32'(bulk_slot_q[item])%BANKS_PER_GROUP] = '{
+            valid: 1'b1,
+            addr: bulk_item_q[item].addr,
+            link: bulk_item_q[item].link,
+            lport: bulk_item_q[item].lport
+        };
+        accepted[bulk_item_q[item].queue_index] = accepted[bulk_item_q[item].queue_index] + 1'b1;
+        bound[bulk_item_q[item].link] = 1'b1;
+      end
+    end
+    for (int unsigned om = 0; om < MAX_MODULES; om++) begin
+      if (single_accept[om]) begin
+        group = group_of(single_item_q[om].addr);
+        starts[group][32'(single_slot[om])%BANKS_PER_GROUP] = '{
+            valid: 1'b1,
+            addr: single_item_q[om].addr,
+            link: single_item_q[om].link,
+            lport: single_item_q[om].lport
+        };
+        accepted[single_item_q[om].queue_index] = accepted[single_item_q[om].queue_index] + 1'b1;
+        bound[single_item_q[om].link] = 1'b1;
+      end
+    end
+  end
+
+  for (genvar queue_index = 0; queue_index < IM_QUEUES; queue_index++) begin : g_deq
+    assign deq_count_o[queue_index] = (stage_valid_q && phase_i == 2'd2) ? DEQ_W'(accepted[queue_index]) : '0;
+  end
+
+  // OUTPUT REGISTERS
+  rsf_read_start_t [N-1:0][BANKS_PER_GROUP-1:0] starts_q;
+  logic starts_slot_q;
+  rsf_queue_counts_t credit_q;
+  logic credit_valid_q;
+  rsf_link_plan_t link_plan_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      starts_q       <= '0;
+      starts_slot_q  <= 1'b0;
+      credit_q       <= '0;
+      credit_valid_q <= 1'b0;
+      link_plan_q    <= '0;
+    end else begin
+      credit_valid_q    <= 1'b0;
+      link_plan_q.valid <= 1'b0;
+      if (phase_i == 2'd2) begin
+        starts_q            <= stage_valid_q ? starts : '0;
+        starts_slot_q       <= !slot_q;
+        credit_valid_q      <= stage_valid_q;
+        link_plan_q.valid   <= 1'b1;
+        link_plan_q.slot    <= !slot_q;
+        link_plan_q.bound   <= stage_valid_q ? bound : '0;
+        link_plan_q.bulk_om <= bulk_om_q;
+        for (int unsigned queue_index = 0; queue_index < IM_QUEUES; queue_index++) begin
+          credit_q.count[queue_index] <= stage_valid_q ? requested_q[queue_index] - accepted[queue_index] : '0;
+        end
+      end
+    end
+  end
+
+  assign starts_o = starts_q;
+  assign starts_slot_o = starts_slot_q;
+  assign credit_valid_o = credit_valid_q;
+  assign credit_o = credit_q;
+  assign link_plan_o = link_plan_q;
+  assign parity_error_o = |bulk_parity_error || |single_parity_error;
+
+  // The OM service bits are applied by the arbiters, not by the read plan.
+  logic unused_mask_bits;
+  assign unused_mask_bits = ^mask_i.om;
+
+  // ASSERTIONS
+`ifndef SYNTHESIS
+  // verilator lint_off SYNCASYNCNET
+  default clocking cb @(posedge clk_i);
+  endclocking
+  default disable iff (!rst_ni); a_plan_phase :
+  assert property (plan_valid_i |-> phase_i == 2'd1);
+  for (genvar queue_index = 0; queue_index < IM_QUEUES; queue_index++) begin : g_checks
+    a_accept_le_request :
+    assert property (phase_i == 2'd2 && stage_valid_q
+                                           |-> accepted[queue_index] <= requested_q[queue_index]);
+  end
+  // verilator lint_on SYNCASYNCNET
+`endif
+
+endmodule

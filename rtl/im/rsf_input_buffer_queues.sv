@@ -1,0 +1,308 @@
+// Queues of an input buffer with their shared page RAM and page free list.
+module rsf_input_buffer_queues
+  import rsf_pkg::*;
+  import rsf_im_pkg::*;
+#(
+    parameter  rsf_cfg_t    CFG     = RSF_CFG_FULL,
+    localparam int unsigned FRONT_W = $clog2(FRONT_CELLS + 1),
+    localparam int unsigned ENQ_W   = $clog2(WRITES_PER_CYCLE + 1),
+    localparam int unsigned DEQ_W   = $clog2(PAGE_CELLS + 1),
+    localparam int unsigned CELLS_W = CELL_ADDR_W + 2
+) (
+    input  logic                                                      clk_i,
+    input  logic                                                      rst_ni,
+    input  logic              [                 1:0]                  phase_i,
+    input  logic                                                      enable_i,
+    // enqueue, in order
+    input  logic              [WRITES_PER_CYCLE-1:0]                  enq_valid_i,
+    input  logic              [WRITES_PER_CYCLE-1:0][    QUEUE_W-1:0] enq_queue_i,
+    input  rsf_queue_entry_t  [WRITES_PER_CYCLE-1:0]                  enq_entry_i,
+    // dequeue
+    input  logic              [       IM_QUEUES-1:0][      DEQ_W-1:0] deq_count_i,
+    output rsf_queue_entry_t  [       IM_QUEUES-1:0][ PAGE_CELLS-1:0] front_o,
+    output logic              [       IM_QUEUES-1:0][    FRONT_W-1:0] front_count_o,
+    // arbiter view
+    output rsf_queue_counts_t                                         enq_counts_o,
+    output logic              [     NUM_CLASSES-1:0]                  mc_head_valid_o,
+    output logic              [     NUM_CLASSES-1:0][MAX_MODULES-1:0] mc_head_oms_o,
+    // status
+    output logic              [         CELLS_W-1:0]                  cells_o,
+    output logic                                                      parity_error_o
+);
+
+  localparam int unsigned PAGES = CFG.ib_cells / PAGE_CELLS + 2 * IM_QUEUES;
+  localparam int unsigned PAGE_W = $clog2(PAGES);
+  localparam int unsigned PTR_W = PAGE_W + 1;
+  localparam int unsigned PAGE_ROW_W = PAGE_CELLS * ENTRY_W + PTR_W;
+  localparam int unsigned QUEUE_INDEX_W = $clog2(IM_QUEUES);
+  localparam int unsigned PAGE_INIT_W = PAGE_W + 1;
+  localparam logic [PAGE_INIT_W-1:0] PAGE_LIMIT = PAGE_INIT_W'(PAGES);
+  localparam int unsigned ENQ_COUNT_W = 4;
+
+  typedef logic [PTR_W-1:0] page_ptr_t;
+
+  typedef struct packed {
+    page_ptr_t next;
+    rsf_queue_entry_t [PAGE_CELLS-1:0] entries;
+  } page_row_t;
+
+  // ENQUEUE SORT
+  logic [IM_QUEUES-1:0][ENQ_W-1:0] enq_count;
+  rsf_queue_entry_t [IM_QUEUES-1:0][WRITES_PER_CYCLE-1:0] enq_entries;
+
+  always_comb begin
+    enq_count   = '0;
+    enq_entries = '0;
+    for (int unsigned queue_index = 0; queue_index < IM_QUEUES; queue_index++) begin
+      for (int unsigned slot = 0; slot < WRITES_PER_CYCLE; slot++) begin
+        if (enq_valid_i[slot] && 32'(enq_queue_i[slot]) == queue_index) begin
+          enq_entries[queue_index][32'(enq_count[queue_index])%WRITES_PER_CYCLE] = enq_entry_i[slot];
+          enq_count[queue_index] = enq_count[queue_index] + 1'b1;
+        end
+      end
+    end
+  end
+
+  // QUEUES
+  logic [IM_QUEUES-1:0] flush_req;
+  logic [IM_QUEUES-1:0] flush_urgent;
+  logic [IM_QUEUES-1:0] flush_grant;
+  page_ptr_t [IM_QUEUES-1:0] flush_page;
+  rsf_queue_entry_t [IM_QUEUES-1:0][PAGE_CELLS-1:0] flush_entries;
+  logic [IM_QUEUES-1:0] refill_req;
+  logic [IM_QUEUES-1:0] refill_grant;
+  page_ptr_t [IM_QUEUES-1:0] refill_page;
+  logic [IM_QUEUES-1:0] refill_valid;
+  logic [IM_QUEUES-1:0][CELLS_W-1:0] queue_cells;
+  logic [IM_QUEUES-1:0] queue_parity_error;
+  page_ptr_t new_spare;
+  page_row_t read_row;
+
+  for (genvar queue_index = 0; queue_index < IM_QUEUES; queue_index++) begin : g_queue
+    rsf_input_buffer_queue #(
+        .PAGE_W     (PAGE_W),
+        .FIRST_SPARE(queue_index)
+    ) u_queue (
+        .clk_i           (clk_i),
+        .rst_ni          (rst_ni),
+        .enable_i        (enable_i),
+        .enq_count_i     (enq_count[queue_index]),
+        .enq_entry_i     (enq_entries[queue_index]),
+        .deq_count_i     (deq_count_i[queue_index]),
+        .front_o         (front_o[queue_index]),
+        .front_count_o   (front_count_o[queue_index]),
+        .flush_req_o     (flush_req[queue_index]),
+        .flush_urgent_o  (flush_urgent[queue_index]),
+        .flush_grant_i   (flush_grant[queue_index]),
+        .flush_page_o    (flush_page[queue_index]),
+        .flush_entries_o (flush_entries[queue_index]),
+        .new_spare_i     (new_spare),
+        .refill_req_o    (refill_req[queue_index]),
+        .refill_grant_i  (refill_grant[queue_index]),
+        .refill_page_o   (refill_page[queue_index]),
+        .refill_valid_i  (refill_valid[queue_index]),
+        .refill_entries_i(read_row.entries),
+        .refill_next_i   (read_row.next),
+        .cells_o         (queue_cells[queue_index]),
+        .parity_error_o  (queue_parity_error[queue_index])
+    );
+  end
+
+  // PAGE FREE LIST
+  // Pages 0 to IM_QUEUES - 1 start as the spares of the queues. The rest are handed out by a
+  // counter until it runs out, then from the FIFO of freed pages.
+  logic [PAGE_INIT_W-1:0] page_init_q;
+  logic page_from_init;
+  logic page_available;
+  logic free_push;
+  logic free_pop;
+  logic free_pop_valid;
+  page_ptr_t free_head;
+  page_ptr_t freed_page_q;
+  logic freed_valid_q;
+  logic unused_free_ready;
+  logic [$clog2(PAGES+1)-1:0] unused_free_count;
+
+  assign page_from_init = page_init_q < PAGE_LIMIT;
+  assign page_available = page_from_init || free_pop_valid;
+  assign new_spare = page_from_init ? {^page_init_q[PAGE_W-1:0], page_init_q[PAGE_W-1:0]}
+                                    : free_head;
+  assign free_pop = |flush_grant && !page_from_init;
+  assign free_push = freed_valid_q;
+
+  rsf_fifo #(
+      .T    (page_ptr_t),
+      .DEPTH(PAGES)
+  ) u_page_free (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .push_valid_i(free_push),
+      .push_ready_o(unused_free_ready),
+      .push_data_i (freed_page_q),
+      .pop_valid_o (free_pop_valid),
+      .pop_ready_i (free_pop),
+      .pop_data_o  (free_head),
+      .count_o     (unused_free_count)
+  );
+
+  // FLUSH AND REFILL PICKS
+  logic [QUEUE_INDEX_W-1:0] flush_ptr_q;
+  logic [QUEUE_INDEX_W-1:0] refill_ptr_q;
+  logic urgent_valid;
+  logic [QUEUE_INDEX_W-1:0] urgent_index;
+  logic [IM_QUEUES-1:0] urgent_onehot;
+  logic flush_valid;
+  logic [QUEUE_INDEX_W-1:0] flush_any_index;
+  logic [IM_QUEUES-1:0] flush_any_onehot;
+  logic [QUEUE_INDEX_W-1:0] flush_index;
+  logic refill_valid_pick;
+  logic [QUEUE_INDEX_W-1:0] refill_index;
+  logic [IM_QUEUES-1:0] refill_onehot;
+
+  rsf_rr_pick #(
+      .N(IM_QUEUES)
+  ) u_urgent_pick (
+      .req_i   (flush_urgent),
+      .ptr_i   (flush_ptr_q),
+      .valid_o (urgent_valid),
+      .index_o (urgent_index),
+      .onehot_o(urgent_onehot)
+  );
+
+  rsf_rr_pick #(
+      .N(IM_QUEUES)
+  ) u_flush_pick (
+      .req_i   (flush_req),
+      .ptr_i   (flush_ptr_q),
+      .valid_o (flush_valid),
+      .index_o (flush_any_index),
+      .onehot_o(flush_any_onehot)
+  );
+
+  rsf_rr_pick #(
+      .N(IM_QUEUES)
+  ) u_refill_pick (
+      .req_i   (refill_req),
+      .ptr_i   (refill_ptr_q),
+      .valid_o (refill_valid_pick),
+      .index_o (refill_index),
+      .onehot_o(refill_onehot)
+  );
+
+  assign flush_index = urgent_valid ? urgent_index : flush_any_index;
+  assign flush_grant = (page_available && flush_valid)
+                     ? (urgent_valid ? urgent_onehot : flush_any_onehot) : '0;
+  assign refill_grant = refill_onehot;
+
+  function automatic logic [QUEUE_INDEX_W-1:0] next_queue(logic [QUEUE_INDEX_W-1:0] index);
+    return (32'(index) == IM_QUEUES - 1) ? '0 : index + 1'b1;
+  endfunction
+
+  // PAGE RAM
+  page_row_t write_row;
+  logic [QUEUE_INDEX_W-1:0] refill_queue_q;
+  logic refill_return_q;
+  logic [PAGE_ROW_W-1:0] read_data;
+
+  assign write_row.next = new_spare;
+  assign write_row.entries = flush_entries[flush_index];
+  assign read_row = page_row_t'(read_data);
+
+  rsf_ram_1r1w #(
+      .WIDTH(PAGE_ROW_W),
+      .DEPTH(PAGES)
+  ) u_page_ram (
+      .clk_i  (clk_i),
+      .we_i   (|flush_grant),
+      .waddr_i(flush_page[flush_index][PAGE_W-1:0]),
+      .wdata_i(write_row),
+      .re_i   (refill_valid_pick),
+      .raddr_i(refill_page[refill_index][PAGE_W-1:0]),
+      .rdata_o(read_data)
+  );
+
+  always_comb begin
+    refill_valid = '0;
+    refill_valid[refill_queue_q] = refill_return_q;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      page_init_q     <= PAGE_INIT_W'(IM_QUEUES);
+      flush_ptr_q     <= '0;
+      refill_ptr_q    <= '0;
+      refill_queue_q  <= '0;
+      refill_return_q <= 1'b0;
+      freed_page_q    <= '0;
+      freed_valid_q   <= 1'b0;
+    end else begin
+      if (|flush_grant && page_from_init) begin
+        page_init_q <= page_init_q + 1'b1;
+      end
+      if (|flush_grant) begin
+        flush_ptr_q <= next_queue(flush_index);
+      end
+      if (refill_valid_pick) begin
+        refill_ptr_q   <= next_queue(refill_index);
+        refill_queue_q <= refill_index;
+        freed_page_q   <= refill_page[refill_index];
+      end
+      refill_return_q <= refill_valid_pick;
+      freed_valid_q   <= refill_valid_pick;
+    end
+  end
+
+  // ENQUEUE COUNTS
+  logic [IM_QUEUES-1:0][ENQ_COUNT_W-1:0] enq_acc_q;
+  rsf_queue_counts_t enq_counts_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      enq_acc_q    <= '0;
+      enq_counts_q <= '0;
+    end else begin
+      for (int unsigned queue_index = 0; queue_index < IM_QUEUES; queue_index++) begin
+        if (phase_i == 2'd2) begin
+          enq_acc_q[queue_index] <= '0;
+          enq_counts_q.count[queue_index] <= enq_acc_q[queue_index] + ENQ_COUNT_W'(enq_count[queue_index]);
+        end else begin
+          enq_acc_q[queue_index] <= enq_acc_q[queue_index] + ENQ_COUNT_W'(enq_count[queue_index]);
+        end
+      end
+    end
+  end
+
+  assign enq_counts_o = (phase_i == 2'd3) ? enq_counts_q : '0;
+
+  // STATUS
+  for (genvar cls = 0; cls < NUM_CLASSES; cls++) begin : g_mc_head
+    assign mc_head_valid_o[cls] = front_count_o[mq_index(cls)] != '0;
+    assign mc_head_oms_o[cls]   = front_o[mq_index(cls)][0].oms;
+  end
+
+  always_comb begin
+    cells_o = '0;
+    for (int unsigned queue_index = 0; queue_index < IM_QUEUES; queue_index++) begin
+      cells_o = cells_o + queue_cells[queue_index];
+    end
+  end
+
+  assign parity_error_o = |queue_parity_error || (free_pop && !(^free_head == 1'b0));
+
+  // ASSERTIONS
+`ifndef SYNTHESIS
+  // verilator lint_off SYNCASYNCNET
+  default clocking cb @(posedge clk_i);
+  endclocking
+  default disable iff (!rst_ni); a_pages_last :
+  assert property (|flush_req |-> page_available);
+  a_free_push_room :
+  assert property (free_push |-> unused_free_ready);
+  a_one_flush :
+  assert property ($onehot0(flush_grant));
+  a_enq_frame :
+  assert property (phase_i == 2'd3 |-> enq_acc_q == '0);
+  // verilator lint_on SYNCASYNCNET
+`endif
+
+endmodule

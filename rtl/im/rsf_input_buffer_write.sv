@@ -1,0 +1,367 @@
+// Write placement of an input buffer: cell intake, group choice and the free-row lists.
+module rsf_input_buffer_write
+  import rsf_pkg::*;
+  import rsf_im_pkg::*;
+#(
+    parameter  rsf_cfg_t    CFG      = RSF_CFG_FULL,
+    localparam int unsigned N        = CFG.ports_per_module,
+    localparam int unsigned ROWS     = CFG.ib_cells / CFG.ports_per_module,
+    localparam int unsigned ROW_AW   = $clog2(ROWS),
+    localparam int unsigned FREE_W   = $clog2(ROWS + 1),
+    localparam int unsigned WRITES_W = $clog2(WRITES_PER_CYCLE + 1)
+) (
+    input  logic                                                 clk_i,
+    input  logic                                                 rst_ni,
+    input  logic             [                 1:0]              phase_i,
+    input  logic                                                 enable_i,
+    // ingress ports
+    input  logic             [               N-1:0]              cell_valid_i,
+    input  rsf_cell_meta_t   [               N-1:0]              cell_meta_i,
+    output logic             [               N-1:0]              cell_ready_o,
+    // groups
+    input  logic             [               N-1:0]              read_busy_i,
+    input  logic             [               N-1:0]              free_push_i,
+    input  logic             [               N-1:0][ ROW_AW-1:0] free_row_i,
+    output logic             [               N-1:0]              start_valid_o,
+    output logic             [               N-1:0][LPORT_W-1:0] start_port_o,
+    output logic             [               N-1:0][ ROW_AW-1:0] start_row_o,
+    output logic             [               N-1:0][ FREE_W-1:0] free_rows_o,
+    // queues
+    output logic             [WRITES_PER_CYCLE-1:0]              enq_valid_o,
+    output logic             [WRITES_PER_CYCLE-1:0][QUEUE_W-1:0] enq_queue_o,
+    output rsf_queue_entry_t [WRITES_PER_CYCLE-1:0]              enq_entry_o,
+    // events
+    output logic             [        WRITES_W-1:0]              written_o,
+    output logic             [               N-1:0]              drop_o,
+    output logic                                                 parity_error_o
+);
+
+  localparam int unsigned GROUP_AW = (N > 1) ? $clog2(N) : 1;
+  localparam int unsigned WAIT_W = 3;
+  localparam int unsigned RANK_W = $clog2(2 * N + 1);
+  // A cell that still finds no group after this many decision cycles is dropped.
+  localparam logic [WAIT_W-1:0] DROP_WAIT = WAIT_W'(4);
+  // The preferred group may have this many rows fewer than the emptiest one.
+  localparam int unsigned PREFER_SLACK = 8;
+  localparam logic [FREE_W-1:0] ROW_LIMIT = FREE_W'(ROWS);
+
+  typedef logic [ROW_AW:0] free_entry_t;
+
+  // DECISION CYCLES
+  // Decisions in phases 3, 0 and 1 start writes in phases 0, 1 and 2. Window cycle 0 (phase 3)
+  // is left to reads because its read starts are only known at the end of phase 2.
+  logic decide;
+
+  assign decide = enable_i && phase_i != 2'd2;
+
+  // PENDING CELLS
+  logic [N-1:0] taken_q;
+  logic [N-1:0][WAIT_W-1:0] wait_q;
+  logic [N-1:0] pending;
+  logic [N-1:0] drop_now;
+  logic [N-1:0] old_request;
+  logic [N-1:0] young_request;
+  logic [N-1:0] port_moved;
+
+  for (genvar port = 0; port < N; port++) begin : g_pending
+    assign pending[port] = cell_valid_i[port] && !taken_q[port];
+    assign drop_now[port] = decide && pending[port] && wait_q[port] >= DROP_WAIT
+                         && !port_moved[port];
+    assign old_request[port] = decide && pending[port] && wait_q[port] != '0;
+    assign young_request[port] = decide && pending[port] && wait_q[port] == '0;
+  end
+
+  function automatic logic [QUEUE_W-1:0] cell_queue(logic mcast, logic cls,
+                                                    logic [MOD_W-1:0] dest_om);
+    if (mcast) begin
+      return QUEUE_W'(mq_index(32'(cls)));
+    end
+    return QUEUE_W'(uq_index(32'(dest_om), 32'(cls)));
+  endfunction
+
+  // MOVERS
+  // Cells that waited go first, then new ones, each in port order. The first WRITES_PER_CYCLE
+  // of them move in this cycle if groups allow.
+  logic [N-1:0][RANK_W-1:0] port_rank;
+  logic [WRITES_PER_CYCLE-1:0] mover_valid;
+  logic [WRITES_PER_CYCLE-1:0][LPORT_W-1:0] mover_port;
+  logic [WRITES_PER_CYCLE-1:0][QUEUE_W-1:0] mover_queue;
+
+  always_comb begin
+    for (int unsigned port = 0; port < N; port++) begin
+      port_rank[port] = '0;
+      for (int unsigned other = 0; other < N; other++) begin
+        if (old_request[other] && (young_request[port] || other < port)) begin
+          port_rank[port] = port_rank[port] + 1'b1;
+        end
+        if (young_request[other] && young_request[port] && other < port) begin
+          port_rank[port] = port_rank[port] + 1'b1;
+        end
+      end
+    end
+    mover_valid = '0;
+    mover_port  = '0;
+    mover_queue = '0;
+    for (int unsigned port = 0; port < N; port++) begin
+      if ((old_request[port] || young_request[port]) && 32'(port_rank[port]) < WRITES_PER_CYCLE)
+      begin
+        mover_valid[32'(port_rank[port])%WRITES_PER_CYCLE] = 1'b1;
+        mover_port[32'(port_rank[port])%WRITES_PER_CYCLE] = LPORT_W'(port);
+        mover_queue[32'(port_rank[port])%WRITES_PER_CYCLE] =
+            cell_queue(cell_meta_i[port].mcast, cell_meta_i[port].cls, cell_meta_i[port].dest_om);
+      end
+    end
+  end
+
+  // GROUP RANKING
+  logic [N-1:0][FREE_W-1:0] free_rows_q;
+  logic [N-1:0] available;
+  logic [N-1:0][N-1:0] better;
+  logic [N-1:0] within_slack;
+
+  for (genvar group = 0; group < N; group++) begin : g_rank
+    assign available[group] = decide && !read_busy_i[group] && free_rows_q[group] != '0;
+    for (genvar other = 0; other < N; other++) begin : g_pair
+      assign better[group][other] = (free_rows_q[other] > free_rows_q[group])
+          || (free_rows_q[other] == free_rows_q[group] && other < group);
+    end
+  end
+
+  always_comb begin
+    for (int unsigned group = 0; group < N; group++) begin
+      within_slack[group] = 1'b1;
+      for (int unsigned other = 0; other < N; other++) begin
+        if (available[other]
+            && 32'(free_rows_q[other]) > 32'(free_rows_q[group]) + PREFER_SLACK) begin
+          within_slack[group] = 1'b0;
+        end
+      end
+    end
+  end
+
+  // PLACEMENT
+  // First the group after the one used by the previous cell of the same queue, when it is close
+  // to the emptiest. The other movers take the remaining groups in order of free rows.
+  logic [IM_QUEUES-1:0][GROUP_AW-1:0] last_group_q;
+  logic [WRITES_PER_CYCLE-1:0] mover_granted;
+  logic [WRITES_PER_CYCLE-1:0][GROUP_AW-1:0] mover_group;
+  logic [N-1:0] group_taken;
+
+  function automatic logic [GROUP_AW-1:0] next_group(logic [GROUP_AW-1:0] group);
+    return (32'(group) == N - 1) ? '0 : group + 1'b1;
+  endfunction
+
+  always_comb begin
+    logic [GROUP_AW-1:0] preferred;
+    logic [  RANK_W-1:0] wanted;
+    logic [  RANK_W-1:0] rank;
+    rank = '0;
+    mover_granted = '0;
+    mover_group = '0;
+    group_taken = '0;
+    for (int unsigned slot = 0; slot < WRITES_PER_CYCLE; slot++) begin
+      preferred = next_group(last_group_q[mover_queue[slot]]);
+      if (mover_valid[slot] && available[preferred] && within_slack[preferred]
+          && !group_taken[preferred]) begin
+        mover_granted[slot] = 1'b1;
+        mover_group[slot] = preferred;
+        group_taken[preferred] = 1'b1;
+      end
+    end
+    wanted = '0;
+    for (int unsigned slot = 0; slot < WRITES_PER_CYCLE; slot++) begin
+      if (mover_valid[slot] && !mover_granted[slot]) begin
+        for (int unsigned group = 0; group < N; group++) begin
+          rank = '0;
+          for (int unsigned other = 0; other < N; other++) begin
+            if (better[group][other] && available[other] && !group_taken[other]) begin
+              rank = rank + 1'b1;
+            end
+          end
+          if (available[group] && !group_taken[group] && rank == wanted
+              && !mover_granted[slot]) begin
+            mover_granted[slot] = 1'b1;
+            mover_group[slot]   = GROUP_AW'(group);
+          end
+        end
+        wanted = wanted + 1'b1;
+      end
+    end
+  end
+
+  // FREE ROWS
+  // Rows are handed out by a counter after reset, then from the FIFO of freed rows.
+  logic [N-1:0][FREE_W-1:0] init_row_q;
+  logic [N-1:0] group_write;
+  logic [N-1:0][LPORT_W-1:0] group_port;
+  logic [N-1:0] from_init;
+  logic [N-1:0] fifo_pop;
+  logic [N-1:0] fifo_valid;
+  free_entry_t [N-1:0] fifo_head;
+  logic [N-1:0][ROW_AW-1:0] group_row;
+  logic [N-1:0] fifo_parity_error;
+  logic [N-1:0][FREE_W-1:0] fifo_count;
+  logic [N-1:0] unused_push_ready;
+
+  always_comb begin
+    group_write = '0;
+    group_port  = '0;
+    for (int unsigned slot = 0; slot < WRITES_PER_CYCLE; slot++) begin
+      if (mover_granted[slot]) begin
+        group_write[mover_group[slot]] = 1'b1;
+        group_port[mover_group[slot]]  = mover_port[slot];
+      end
+    end
+  end
+
+  for (genvar group = 0; group < N; group++) begin : g_free
+    free_entry_t push_entry;
+
+    assign from_init[group] = init_row_q[group] < ROW_LIMIT;
+    assign fifo_pop[group] = group_write[group] && !from_init[group];
+    assign group_row[group] = from_init[group] ? init_row_q[group][ROW_AW-1:0]
+                                               : fifo_head[group][ROW_AW-1:0];
+    assign fifo_parity_error[group] = fifo_pop[group] && ^fifo_head[group] != 1'b0;
+    assign push_entry = {^free_row_i[group], free_row_i[group]};
+
+    rsf_fifo #(
+        .T    (free_entry_t),
+        .DEPTH(ROWS)
+    ) u_free_rows (
+        .clk_i       (clk_i),
+        .rst_ni      (rst_ni),
+        .push_valid_i(free_push_i[group]),
+        .push_ready_o(unused_push_ready[group]),
+        .push_data_i (push_entry),
+        .pop_valid_o (fifo_valid[group]),
+        .pop_ready_i (fifo_pop[group]),
+        .pop_data_o  (fifo_head[group]),
+        .count_o     (fifo_count[group])
+    );
+  end
+
+  // ENQUEUE
+  always_comb begin
+    rsf_queue_entry_t entry;
+    logic mcast;
+    logic [MAX_PORTS-1:0] port_map;
+    enq_valid_o = mover_granted;
+    enq_queue_o = mover_queue;
+    for (int unsigned slot = 0; slot < WRITES_PER_CYCLE; slot++) begin
+      mcast = cell_meta_i[mover_port[slot]].mcast;
+      port_map = cell_meta_i[mover_port[slot]].port_map;
+      entry = '0;
+      for (int unsigned om = 0; om < MAX_MODULES; om++) begin
+        entry.oms[om] = mcast && |port_map[om*MAX_PORTS_PER_MODULE+:MAX_PORTS_PER_MODULE];
+      end
+      entry.lport = mover_port[slot];
+      entry.addr = CELL_ADDR_W'({mover_group[slot], group_row[mover_group[slot]]});
+      enq_entry_o[slot] = seal_entry(entry);
+    end
+  end
+
+  // STATE
+  logic [N-1:0] start_valid_q;
+  logic [N-1:0][LPORT_W-1:0] start_port_q;
+  logic [N-1:0][ROW_AW-1:0] start_row_q;
+  logic [N-1:0] take_q;
+  logic [N-1:0] drop_q;
+
+  always_comb begin
+    port_moved = '0;
+    for (int unsigned slot = 0; slot < WRITES_PER_CYCLE; slot++) begin
+      if (mover_granted[slot]) begin
+        port_moved[32'(mover_port[slot])%N] = 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      taken_q       <= '0;
+      wait_q        <= '0;
+      take_q        <= '0;
+      drop_q        <= '0;
+      start_valid_q <= '0;
+      start_port_q  <= '0;
+      start_row_q   <= '0;
+      last_group_q  <= '0;
+      init_row_q    <= '0;
+      free_rows_q   <= {N{ROW_LIMIT}};
+    end else begin
+      take_q        <= port_moved | drop_now;
+      drop_q        <= drop_now;
+      start_valid_q <= group_write;
+      start_port_q  <= group_port;
+      start_row_q   <= group_row;
+      for (int unsigned port = 0; port < N; port++) begin
+        if (phase_i == 2'd2) begin
+          taken_q[port] <= 1'b0;
+        end else if (port_moved[port] || drop_now[port]) begin
+          taken_q[port] <= 1'b1;
+        end
+        if (!pending[port] || port_moved[port] || drop_now[port]) begin
+          wait_q[port] <= '0;
+        end else if (decide) begin
+          wait_q[port] <= wait_q[port] + 1'b1;
+        end
+      end
+      for (int unsigned slot = 0; slot < WRITES_PER_CYCLE; slot++) begin
+        if (mover_granted[slot]) begin
+          last_group_q[mover_queue[slot]] <= mover_group[slot];
+        end
+      end
+      for (int unsigned group = 0; group < N; group++) begin
+        if (group_write[group] && from_init[group]) begin
+          init_row_q[group] <= init_row_q[group] + 1'b1;
+        end
+        free_rows_q[group] <= free_rows_q[group] - FREE_W'(group_write[group])
+                            + FREE_W'(free_push_i[group]);
+      end
+    end
+  end
+
+  // OUTPUTS
+  assign cell_ready_o = take_q;
+  assign start_valid_o = start_valid_q;
+  assign start_port_o = start_port_q;
+  assign start_row_o = start_row_q;
+  assign free_rows_o = free_rows_q;
+  assign drop_o = drop_q;
+  assign parity_error_o = |fifo_parity_error;
+
+  always_comb begin
+    written_o = '0;
+    for (int unsigned slot = 0; slot < WRITES_PER_CYCLE; slot++) begin
+      written_o = written_o + WRITES_W'(mover_granted[slot]);
+    end
+  end
+
+  // ASSERTIONS
+`ifndef SYNTHESIS
+  // verilator lint_off SYNCASYNCNET
+  default clocking cb @(posedge clk_i);
+  endclocking
+  default disable iff (!rst_ni);
+
+  for (genvar group = 0; group < N; group++) begin : g_checks
+    a_free_list_count :
+    assert property (free_rows_q[group] == ROW_LIMIT - init_row_q[group] + fifo_count[group]);
+    a_pop_has_row :
+    assert property (fifo_pop[group] |-> fifo_valid[group]);
+    a_no_write_over_read :
+    assert property (group_write[group] |-> !read_busy_i[group]);
+  end
+
+  a_one_take_per_frame :
+  assert property ((take_q & taken_q) == take_q);
+  // A drop is the last resort: every group that could start a write this cycle was used, or
+  // the movers of the cycle were all placed.
+  a_drop_last_resort :
+  assert property (drop_now != '0 |-> (available & ~group_write) == '0 || mover_granted == '1);
+  a_ready_on_valid :
+  assert property (cell_ready_o == (cell_ready_o & cell_valid_i));
+  // verilator lint_on SYNCASYNCNET
+`endif
+
+endmodule

@@ -1,0 +1,428 @@
+// Transfer stage of an input module: bank rows into link transmit buffers, stamps, CRC and links.
+module rsf_transfer
+  import rsf_pkg::*;
+  import rsf_im_pkg::*;
+#(
+    parameter  rsf_cfg_t    CFG       = RSF_CFG_FULL,
+    parameter  type         reg_req_t = rsf_reg_req_t,
+    parameter  type         reg_rsp_t = rsf_reg_rsp_t,
+    localparam int unsigned N         = CFG.ports_per_module,
+    localparam int unsigned K         = CFG.modules,
+    localparam int unsigned C         = CFG.cms
+) (
+    input  logic                                                   clk_i,
+    input  logic                                                   rst_ni,
+    input  logic           [  1:0]                                 phase_i,
+    // input buffer
+    input  rsf_read_tag_t  [N-1:0][BANKS_PER_GROUP-1:0]            return_tag_i,
+    input  logic           [N-1:0][BANKS_PER_GROUP-1:0][ROW_W-1:0] return_row_i,
+    input  rsf_link_plan_t                                         link_plan_i,
+    // links
+    output rsf_link_beat_t [K-1:0]                                 direct_o,
+    output rsf_link_beat_t [C-1:0]                                 cm_o,
+    output rsf_cm_setup_t  [C-1:0]                                 cm_setup_o,
+    // registers and errors
+    input  reg_req_t                                               reg_req_i,
+    output reg_rsp_t                                               reg_rsp_o,
+    output logic                                                   ecc_corrected_o,
+    output logic                                                   ecc_drop_o
+);
+
+  localparam int unsigned L = K + C;
+  localparam int unsigned SLOTS = 2;
+  localparam int unsigned LPORT_BITS = (N > 1) ? $clog2(N) : 1;
+  localparam int unsigned TAG_BYTES = $bits(rsf_tag_t) / 8;
+  localparam int unsigned CRC_BYTES = TAG_BYTES + BEATS * BEAT_W / 8;
+  localparam int unsigned CORRECTED_W = $clog2(N * BANKS_PER_GROUP + 1);
+  localparam int unsigned LINKS_W = $clog2(MAX_LINKS + 1);
+  localparam int unsigned META_W = $bits(rsf_cell_meta_t) - MAX_PORTS;
+
+  typedef logic [ROW_DATA_W-1:0] row_data_t;
+  typedef logic [META_W-1:0] meta_bits_t;
+
+  // SLOT PARITY
+  // slot_q is the parity of the slot on the links, so the cell being assembled for the next
+  // slot uses the other buffer.
+  logic slot_q;
+  logic next_slot;
+
+  assign next_slot = !slot_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      slot_q <= 1'b0;
+    end else if (phase_i == 2'd3) begin
+      slot_q <= !slot_q;
+    end
+  end
+
+  // SECDED
+  row_data_t [N-1:0][BANKS_PER_GROUP-1:0] decoded;
+  logic [N-1:0][BANKS_PER_GROUP-1:0] single_error;
+  logic [N-1:0][BANKS_PER_GROUP-1:0] double_error;
+
+  for (genvar group = 0; group < N; group++) begin : g_group
+    for (genvar bank = 0; bank < BANKS_PER_GROUP; bank++) begin : g_bank
+      rsf_secded_dec #(
+          .DATA_W(ROW_DATA_W)
+      ) u_decoder (
+          .data_i  (return_row_i[group][bank][ROW_DATA_W-1:0]),
+          .check_i (return_row_i[group][bank][ROW_W-1:ROW_DATA_W]),
+          .data_o  (decoded[group][bank]),
+          .single_o(single_error[group][bank]),
+          .double_o(double_error[group][bank])
+      );
+    end
+  end
+
+  // TRANSMIT BUFFERS
+  row_data_t beat_q[SLOTS][L][BEATS];
+  logic [SLOTS-1:0][L-1:0] bound_q;
+  logic [SLOTS-1:0][L-1:0] bad_q;
+  logic [SLOTS-1:0][L-1:0][BEATS-1:0] seen_q;
+  logic [SLOTS-1:0][MOD_W-1:0] bulk_om_q;
+  logic [L-1:0] double_now;
+  logic [CORRECTED_W-1:0] corrected_now;
+
+  always_comb begin
+    double_now = '0;
+    corrected_now = '0;
+    for (int unsigned group = 0; group < N; group++) begin
+      for (int unsigned bank = 0; bank < BANKS_PER_GROUP; bank++) begin
+        if (return_tag_i[group][bank].valid) begin
+          corrected_now = corrected_now + CORRECTED_W'(single_error[group][bank]);
+          if (return_tag_i[group][bank].slot == next_slot && double_error[group][bank]
+              && 32'(return_tag_i[group][bank].link) < L) begin
+            double_now[32'(return_tag_i[group][bank].link)%L] = 1'b1;
+          end
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    for (int unsigned group = 0; group < N; group++) begin
+      for (int unsigned bank = 0; bank < BANKS_PER_GROUP; bank++) begin
+        if (return_tag_i[group][bank].valid) begin
+          beat_q[return_tag_i[group][bank].slot][32'(return_tag_i[group][bank].link)%L][bank] <=
+              decoded[group][bank];
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      bound_q   <= '0;
+      bad_q     <= '0;
+      seen_q    <= '0;
+      bulk_om_q <= '0;
+    end else begin
+      if (link_plan_i.valid) begin
+        bound_q[link_plan_i.slot]   <= link_plan_i.bound[L-1:0];
+        bad_q[link_plan_i.slot]     <= '0;
+        seen_q[link_plan_i.slot]    <= '0;
+        bulk_om_q[link_plan_i.slot] <= link_plan_i.bulk_om;
+      end
+      for (int unsigned group = 0; group < N; group++) begin
+        for (int unsigned bank = 0; bank < BANKS_PER_GROUP; bank++) begin
+          if (return_tag_i[group][bank].valid && 32'(return_tag_i[group][bank].link) < L) begin
+            seen_q[return_tag_i[group][bank].slot][32'(return_tag_i[group][bank].link)%L][bank] <= 1'b1;
+            if (double_error[group][bank]) begin
+              bad_q[return_tag_i[group][bank].slot][32'(return_tag_i[group][bank].link)%L] <= 1'b1;
+            end
+          end
+        end
+      end
+    end
+  end
+
+  // CM SETUP
+  // The last beat of the next slot is decoded in phase 2, so its verdict enters the setup
+  // directly rather than through bad_q.
+  rsf_cm_setup_t [C-1:0] setup_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      setup_q <= '0;
+    end else begin
+      for (int unsigned cm = 0; cm < C; cm++) begin
+        setup_q[cm] <= '0;
+        if (phase_i == 2'd2 && bound_q[next_slot][K+cm] && !bad_q[next_slot][K+cm]
+            && !double_now[K+cm]) begin
+          setup_q[cm].valid   <= 1'b1;
+          setup_q[cm].dest_om <= bulk_om_q[next_slot];
+          setup_q[cm].parity  <= ^{1'b1, bulk_om_q[next_slot]};
+        end
+      end
+    end
+  end
+
+  assign cm_setup_o = setup_q;
+
+  // STAMPS
+  // Up to eight cells on one OM bank take stamps in one cycle. Each takes the counter plus
+  // the number of earlier links in this slot with the same key, and the counter moves on by
+  // the total.
+  logic epoch_q;
+  logic [SEQ_W-1:0] stamp_q[K][N][N][NUM_CLASSES];
+  logic [L-1:0] send;
+  rsf_cell_meta_t [L-1:0] meta;
+  logic [L-1:0][LPORT_BITS-1:0] key_source;
+  logic [L-1:0][LPORT_BITS-1:0] key_dest;
+  logic [L-1:0][MOD_W-1:0] key_om;
+  logic [L-1:0][SEQ_W-1:0] seq;
+  rsf_tag_t [L-1:0] tag;
+
+  always_comb begin
+    for (int unsigned link = 0; link < L; link++) begin
+      send[link] = bound_q[next_slot][link] && !bad_q[next_slot][link];
+      meta[link] = {
+        meta_bits_t'(beat_q[next_slot][link][0][ROW_DATA_W-1:BEAT_W]),
+        beat_q[next_slot][link][1][ROW_DATA_W-1:BEAT_W]
+      };
+      key_source[link] = LPORT_BITS'(meta[link].src_port);
+      key_dest[link] = LPORT_BITS'(meta[link].dest_lport);
+      key_om[link] = meta[link].dest_om;
+    end
+    for (int unsigned link = 0; link < L; link++) begin
+      seq[link] = stamp_q[32'(key_om[link])%K][key_source[link]][key_dest[link]][meta[link].cls];
+      for (int unsigned earlier = 0; earlier < link; earlier++) begin
+        if (send[earlier] && key_om[earlier] == key_om[link]
+            && key_source[earlier] == key_source[link] && key_dest[earlier] == key_dest[link]
+            && meta[earlier].cls == meta[link].cls) begin
+          seq[link] = seq[link] + 1'b1;
+        end
+      end
+      tag[link] = '0;
+      tag[link].src_port = meta[link].src_port;
+      tag[link].dest_om = meta[link].dest_om;
+      tag[link].dest_ports = MAX_PORTS_PER_MODULE'(1) << meta[link].dest_lport;
+      tag[link].cls = meta[link].cls;
+      tag[link].mcast = 1'b0;
+      tag[link].group = meta[link].group;
+      tag[link].seq = seq[link];
+      tag[link].epoch = epoch_q;
+    end
+  end
+
+  // The epoch flips on a module restart, which is not built yet.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      epoch_q <= 1'b0;
+      for (int unsigned om = 0; om < K; om++) begin
+        for (int unsigned source = 0; source < N; source++) begin
+          for (int unsigned dest = 0; dest < N; dest++) begin
+            for (int unsigned cls = 0; cls < NUM_CLASSES; cls++) begin
+              stamp_q[om][source][dest][cls] <= '0;
+            end
+          end
+        end
+      end
+    end else if (phase_i == 2'd3) begin
+      for (int unsigned link = 0; link < L; link++) begin
+        if (send[link]) begin
+          stamp_q[32'(key_om[link])%K][key_source[link]][key_dest[link]][meta[link].cls] <=
+              seq[link] + 1'b1;
+        end
+      end
+    end
+  end
+
+  // CRC
+  logic [L-1:0] tx_send_q;
+  rsf_tag_t [L-1:0] tx_tag_q;
+  logic [L-1:0][31:0] crc_q;
+  logic [L-1:0][31:0] crc_raw;
+
+  for (genvar link = 0; link < L; link++) begin : g_crc
+    rsf_crc32 #(
+        .BYTES(CRC_BYTES)
+    ) u_crc (
+        .crc_i(32'hffff_ffff),
+        .data_i({
+          beat_q[slot_q][link][3][BEAT_W-1:0],
+          beat_q[slot_q][link][2][BEAT_W-1:0],
+          beat_q[slot_q][link][1][BEAT_W-1:0],
+          beat_q[slot_q][link][0][BEAT_W-1:0],
+          tx_tag_q[link]
+        }),
+        .crc_o(crc_raw[link])
+    );
+  end
+
+  // LINK OUTPUTS
+  localparam rsf_link_beat_t IDLE_BEAT = '{kind: LINK_IDLE, data: IDLE_DATA, side: IDLE_SIDE};
+
+  rsf_link_beat_t [L-1:0] out_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      out_q     <= {L{IDLE_BEAT}};
+      tx_send_q <= '0;
+      tx_tag_q  <= '0;
+      crc_q     <= '0;
+    end else begin
+      for (int unsigned link = 0; link < L; link++) begin
+        unique case (phase_i)
+          2'd3: begin
+            tx_send_q[link] <= send[link];
+            tx_tag_q[link] <= tag[link];
+            out_q[link] <= send[link] ?
+            '{kind: LINK_CELL, data: beat_q[next_slot][link][0][BEAT_W-1:0], side: tag[link]}
+            : IDLE_BEAT;
+          end
+          2'd0: begin
+            crc_q[link] <= ~crc_raw[link];
+            out_q[link] <= tx_send_q[link] ?
+            '{kind: LINK_CELL, data: beat_q[slot_q][link][1][BEAT_W-1:0], side: '0}
+            : IDLE_BEAT;
+          end
+          2'd1: begin
+            out_q[link] <= tx_send_q[link] ?
+            '{kind: LINK_CELL, data: beat_q[slot_q][link][2][BEAT_W-1:0], side: '0}
+            : IDLE_BEAT;
+          end
+          default: begin
+            out_q[link] <= tx_send_q[link] ?
+            '{
+                kind: LINK_CELL,
+                data: beat_q[slot_q][link][3][BEAT_W-1:0],
+                side: SIDE_W'(crc_q[link])
+            }
+            : IDLE_BEAT;
+          end
+        endcase
+      end
+    end
+  end
+
+  for (genvar om = 0; om < K; om++) begin : g_direct
+    assign direct_o[om] = out_q[om];
+  end
+
+  for (genvar cm = 0; cm < C; cm++) begin : g_cm
+    assign cm_o[cm] = out_q[K+cm];
+  end
+
+  // REGISTERS
+  localparam logic [11:0] REG_DIRECT = 12'h000;
+  localparam logic [11:0] REG_CM = 12'h004;
+  localparam logic [11:0] REG_CORRECTED = 12'h008;
+  localparam logic [11:0] REG_ECC_DROPS = 12'h00c;
+
+  logic [LINKS_W-1:0] direct_sent;
+  logic [LINKS_W-1:0] cm_sent;
+  logic [LINKS_W-1:0] ecc_drops;
+  logic [31:0] direct_count;
+  logic [31:0] cm_count;
+  logic [31:0] corrected_count;
+  logic [31:0] drop_count;
+  logic reg_write;
+  reg_rsp_t reg_rsp_q;
+  logic unused_reg_bits;
+
+  assign reg_write = reg_req_i.valid && reg_req_i.write;
+  assign unused_reg_bits = ^{reg_req_i.addr[15:12], reg_req_i.wdata};
+
+  always_comb begin
+    direct_sent = '0;
+    cm_sent = '0;
+    ecc_drops = '0;
+    if (phase_i == 2'd3) begin
+      for (int unsigned link = 0; link < L; link++) begin
+        if (link < K) begin
+          direct_sent = direct_sent + LINKS_W'(send[link]);
+        end else begin
+          cm_sent = cm_sent + LINKS_W'(send[link]);
+        end
+        ecc_drops = ecc_drops + LINKS_W'(bound_q[next_slot][link] && bad_q[next_slot][link]);
+      end
+    end
+  end
+
+  rsf_im_counter #(
+      .STEP_W(LINKS_W)
+  ) u_direct_count (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .clear_i(reg_write && reg_req_i.addr[11:0] == REG_DIRECT),
+      .step_i (direct_sent),
+      .value_o(direct_count)
+  );
+
+  rsf_im_counter #(
+      .STEP_W(LINKS_W)
+  ) u_cm_count (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .clear_i(reg_write && reg_req_i.addr[11:0] == REG_CM),
+      .step_i (cm_sent),
+      .value_o(cm_count)
+  );
+
+  rsf_im_counter #(
+      .STEP_W(CORRECTED_W)
+  ) u_corrected_count (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .clear_i(reg_write && reg_req_i.addr[11:0] == REG_CORRECTED),
+      .step_i (corrected_now),
+      .value_o(corrected_count)
+  );
+
+  rsf_im_counter #(
+      .STEP_W(LINKS_W)
+  ) u_drop_count (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .clear_i(reg_write && reg_req_i.addr[11:0] == REG_ECC_DROPS),
+      .step_i (ecc_drops),
+      .value_o(drop_count)
+  );
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      reg_rsp_q <= '0;
+    end else begin
+      reg_rsp_q.ready <= reg_req_i.valid;
+      reg_rsp_q.error <= 1'b0;
+      reg_rsp_q.rdata <= '0;
+      if (reg_req_i.valid) begin
+        unique case (reg_req_i.addr[11:0])
+          REG_DIRECT:    reg_rsp_q.rdata <= direct_count;
+          REG_CM:        reg_rsp_q.rdata <= cm_count;
+          REG_CORRECTED: reg_rsp_q.rdata <= corrected_count;
+          REG_ECC_DROPS: reg_rsp_q.rdata <= drop_count;
+          default:       reg_rsp_q.error <= 1'b1;
+        endcase
+      end
+    end
+  end
+
+  assign reg_rsp_o = reg_rsp_q;
+  assign ecc_corrected_o = corrected_now != '0;
+  assign ecc_drop_o = ecc_drops != '0;
+
+  // ASSERTIONS
+`ifndef SYNTHESIS
+  // verilator lint_off SYNCASYNCNET
+  default clocking cb @(posedge clk_i);
+  endclocking
+  default disable iff (!rst_ni);
+
+  for (genvar link = 0; link < L; link++) begin : g_checks
+    a_cell_complete :
+    assert property (phase_i == 2'd3 && bound_q[next_slot][link] |-> seen_q[next_slot][link] == '1);
+    a_unicast_only :
+    assert property (phase_i == 2'd3 && send[link] |-> !meta[link].mcast);
+  end
+
+  a_plan_phase :
+  assert property (link_plan_i.valid |-> phase_i == 2'd3 && link_plan_i.slot == next_slot);
+  a_register_answer :
+  assert property (reg_req_i.valid |=> reg_rsp_o.ready);
+  // verilator lint_on SYNCASYNCNET
+`endif
+
+endmodule
