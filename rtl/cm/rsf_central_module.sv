@@ -100,14 +100,14 @@ module rsf_central_module
     end
     input_collided = '0;
     for (int j = 0; j < K; j++) begin
-      route_valid_d[j] = $onehot(claim[j]);
+      route_valid_d[j] = (claim[j] != '0) && ((claim[j] & (claim[j] - 1'b1)) == '0);
       route_input_d[j] = '0;
       for (int i = 0; i < K; i++) begin
         if (claim[j][i]) begin
           route_input_d[j] = INPUT_W'(i);
         end
       end
-      if (!$onehot0(claim[j])) begin
+      if ((claim[j] & (claim[j] - 1'b1)) != '0) begin
         input_collided |= claim[j];
       end
     end

@@ -134,9 +134,8 @@ module rsf_output_buffer_link
         wrong_om_q <= cell_q && !broken_q && crc_ok && !tag_ok_q;
         cell_q <= link_q.kind == LINK_CELL;
         broken_q <= 1'b0;
-        tag_ok_q <= 32'(tag.dest_om) == OM && $onehot(
-            tag.dest_ports
-        ) && 32'(tag.dest_ports) < (1 << CFG.ports_per_module) && !tag.mcast;
+        tag_ok_q <= 32'(tag.dest_om) == OM && (tag.dest_ports != '0)
+            && ((tag.dest_ports & (tag.dest_ports - 1'b1)) == '0) && 32'(tag.dest_ports) < (1 << CFG.ports_per_module) && !tag.mcast;
         crc_q <= crc_first;
       end else begin
         crc_q <= crc_next;

@@ -1,0 +1,453 @@
+Top level, registers and fault manager
+======================================
+
+``rsf_fabric`` holds one ``rsf_reset_sync`` on ``rst_ni``, the slot timer, the
+APB register block, the fault manager, the control network, k input modules, the
+CMs of the build and k output modules. Every unit runs on the synchronized
+reset. ``rsf_fabric_layout`` instantiates ``rsf_fabric`` with
+``RSF_CFG_LAYOUT`` and exists only so that lint, elaboration and the layout flow
+have a top for that build.
+
+Link wiring
+-----------
+
+The links between the stages are kept in arrays with fixed names, because the
+top-level testbench binds its link monitors to them.
+
+.. list-table::
+   :header-rows: 1
+
+   * - array
+     - index
+     - driven by
+     - read by
+   * - ``direct_tx[i][j]``
+     - IM, OM
+     - IM i ``direct_o[j]``
+     - ``rsf_link_delay``
+   * - ``direct_rx[j][i]``
+     - OM, IM
+     - ``rsf_link_delay``
+     - OM j ``link_i[i]``
+   * - ``cm_in[c][i]``
+     - CM, IM
+     - IM i ``cm_o[c]``
+     - CM c ``in_i[i]``
+   * - ``cm_setup[c][i]``
+     - CM, IM
+     - IM i ``cm_setup_o[c]``
+     - CM c ``setup_i[i]``
+   * - ``cm_out[c][j]``
+     - CM, OM
+     - CM c ``out_o[j]``
+     - OM j ``link_i[k + c]``
+
+``rsf_link_delay`` is ``CM_LATENCY`` (two) register stages of
+``rsf_link_beat_t``, so a direct link has the same delay as a path through a
+CM. Its stages reset to the idle beat, so an OM sees clean idles after reset.
+
+Slot timer
+----------
+
+``rsf_slot_timer`` is one counter whose low two bits are ``phase_o`` and whose
+upper 16 bits are ``slot_o``. In the first cycle after reset the phase is 0 and
+the slot is 0. The slot number advances in the cycle where the phase returns to
+0 and wraps at 65,535.
+
+APB slave
+---------
+
+``rsf_regs`` starts an access when ``psel_i`` is high and it is idle. It
+normally sees the setup phase, and it also starts an access whose setup phase it
+missed because it was in reset. ``pready_o`` is high for exactly one cycle per
+access, always in the access phase, and ``prdata_o`` changes only in that cycle.
+``pslverr_o`` is high only together with ``pready_o``, and a read that ends
+with ``pslverr_o`` returns zero.
+
+.. list-table::
+   :header-rows: 1
+
+   * - target
+     - ``pready_o``
+   * - global register (area 0) or an address that is not decoded
+     - first cycle of the access phase (no wait state)
+   * - a unit on the register bus
+     - one cycle after the unit's ``ready``, so normally the third cycle of
+       the access phase
+   * - a unit that has not answered four cycles after ``valid``
+     - the cycle after the fourth, with ``pslverr_o``
+
+These addresses end with ``pslverr_o``:
+
+- an area from 7 to 15,
+- a module index other than 0 in areas 0, 1, 2 and 6, at or above k in areas 3
+  and 4, or at or above the CM count in area 5,
+- an address with bits 1:0 not zero,
+- an offset in area 0 or area 1 that is not in the tables below,
+- an access that a unit answers with ``error``, or does not answer in time.
+
+Writes to the read-only registers of area 0 and area 1 (``ID``, ``BUILD``,
+``SLOT``, the ``*_ACTIVE`` masks, ``LOG``) are accepted and change nothing.
+
+Register bus
+~~~~~~~~~~~~
+
+For areas 1 to 6 the offset (``paddr_i[15:0]``), ``pwrite_i`` and ``pwdata_i``
+are registered and sent with ``valid`` high for one cycle to the one unit the
+area and module select. The unit must answer with ``ready`` one cycle later. An
+answer that arrives two to four cycles after ``valid`` is still taken. After
+that the access ends with ``pslverr_o`` and a late ``ready`` is ignored, so a
+missing or stuck unit is never a silent pass.
+
+A multicast table access (area 6) goes to every IM at once. A write ends when
+every IM has answered, with ``pslverr_o`` if any of them answered ``error``. A
+read ends with the answer of IM 0 and returns its data, and the other IMs'
+answers are ignored.
+
+Settings and the slot boundary
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``ctrl_o`` and ``mask_o`` change only in cycles where the phase is 0. A
+software setting is held in its register and copied to the units on the clock
+edge that ends phase 3.
+
+- A write to ``CTRL``, ``CLASS_MAP``, the admission and xoff thresholds or
+  ``STALL_SLOTS`` is in force from the first phase 0 after the cycle in which
+  ``pready_o`` ends the write.
+- A write to a service mask (area 1) is in force from the first phase 0 at or
+  after the cycle in which ``pready_o`` ends the write, because the fault
+  manager takes the write two cycles before ``pready_o``.
+
+Global register reset values
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The global registers are listed in the interface document. The values it
+leaves to the build are these.
+
+.. list-table::
+   :header-rows: 1
+
+   * - register
+     - reset
+     - full build
+     - layout build
+   * - ``BUILD``
+     - build
+     - 0x0080_0788
+     - 0x0010_0344
+   * - ``OB_XOFF_ON``
+     - buffer cells - 9 x (k + CMs)
+     - 1,913
+     - 193
+   * - ``OB_XOFF_OFF``
+     - ``OB_XOFF_ON`` - 128
+     - 1,785
+     - 65
+   * - ``OB_PORT_XOFF_ON``
+     - ``OB_XOFF_ON``
+     - 1,913
+     - 193
+
+These follow the headroom of the output buffer section (nine slots of
+arrivals on every link).
+
+``SLOT`` reads the slot number of the cycle in which the access started.
+
+Interrupts
+~~~~~~~~~~
+
+``IRQ_STATUS`` holds the causes below, set by a pulse from the fault manager
+and cleared by writing 1. A cause that fires in the cycle of its clearing write
+stays set. ``irq_o`` is high while any bit of ``IRQ_STATUS`` and
+``IRQ_ENABLE`` is set in both.
+
+.. list-table::
+   :header-rows: 1
+
+   * - bit
+     - cause
+     - set when
+   * - 0
+     - ``LINK_TRIP``
+     - a link crossed its error threshold and its CM or direct link left
+       service
+   * - 1
+     - ``FATAL``
+     - a unit reported a fatal error
+   * - 2
+     - ``CAPTURE``
+     - ``FIRST_ERROR`` captured an event
+
+Fault manager
+-------------
+
+``rsf_fault_manager`` keeps the three service masks, counts link errors per
+slot against a threshold, and records errors in ``FIRST_ERROR`` and an
+eight-entry log. Its inputs are registered once, so every decision sees the
+phase and slot of the cycle in which the unit raised the event.
+
+Error events
+~~~~~~~~~~~~
+
+Each IM, OM and CM gives one error vector of ``MAX_LINKS`` + 4 = 19 bits. A bit
+is a one-cycle pulse per event and any number of bits can be high in one
+cycle.
+
+.. list-table::
+   :header-rows: 1
+
+   * - bits
+     - name
+     - meaning
+   * - 14:0
+     - link
+     - error on the unit's input link with that index. An OM numbers its links
+       as ``link_i`` (direct link from IM i at i, CM c at k + c). A CM uses the
+       IM index of its input. IMs leave these bits zero
+   * - 15
+     - ECC corrected
+     - SECDED corrected a single-bit error
+   * - 16
+     - ECC uncorrectable
+     - SECDED found a double-bit error
+   * - 17
+     - fatal
+     - pointer parity error, the buffer is frozen
+   * - 18
+     - message
+     - a control message or CM setup failed its parity check
+
+A link error is any beat that is neither a valid cell beat nor the idle code, a
+cell whose CRC fails, or a CM cell whose tag does not match its setup. The CM's
+own ``err_o`` has a link-error bit and a check-failed bit per input. The top
+ORs them into the link bits of the CM's vector.
+
+Service masks
+~~~~~~~~~~~~~
+
+``CM_MASK``, ``DIRECT_MASK_*`` and ``OM_MASK`` hold the masks as software and
+the thresholds leave them. A 1 is in service. Bits of CMs, IMs or OMs that are
+not built read 0 and cannot be set, so a CM that is not built is never in
+service. The ``*_ACTIVE`` registers read ``mask_o``, the masks that the units
+use in the current slot. All masks reset to every built link in service.
+
+Link error rate
+~~~~~~~~~~~~~~~
+
+Every link that reports errors has an 8-bit counter of errored slots. A slot in
+which a link raised its error bit at least once counts one, however many beats
+were bad. The counters of an OM cover its k direct links and its CM links, and
+those of a CM cover its k inputs, which is k x (k + 2C) counters in all (176
+in the full build).
+
+- The window is ``ERR_WINDOW`` slots long. At its end every counter is cleared.
+  A window of 0 never ends, so counters then saturate at 255.
+- A write to ``ERR_WINDOW`` or ``ERR_THRESHOLD`` starts a new window with every
+  counter at zero. The rest of the slot of the write counts as the first slot
+  of the new window.
+- A counter that reaches ``ERR_THRESHOLD`` in slot s trips its link at the end
+  of slot s. An ``ERR_THRESHOLD`` of 0 never trips.
+- A trip of OM j link i (i < k) clears bit (i, j) of ``DIRECT_MASK`` and sets
+  the same bit of ``DIRECT_TRIPPED``. A trip of OM link k + c, or of any input
+  of CM c, clears bit c of ``CM_MASK`` and sets bit c of ``CM_TRIPPED``.
+- The cleared mask bit is copied to ``mask_o`` at the next slot boundary, so
+  the link is out of service from slot s + 2. ``LINK_TRIP`` is set in
+  ``IRQ_STATUS`` during slot s + 1.
+- A trip and a software write to the same mask register in one cycle leave the
+  tripped bit cleared. Software puts a link back by writing its mask bit to 1.
+  A link that keeps failing trips again when its counter next reaches the
+  threshold, which is in the next window at the earliest.
+
+First-error capture and log
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Each cycle the fault manager takes at most one event for capture and the log:
+the one from the lowest source (IMs, then OMs, then CMs, each by index) and,
+inside it, the lowest bit of the vector above. A link bit is taken only in the
+first cycle of a slot in which that link is high. Other events of the same
+cycle still count in the link counters and in the units' own counters, but they
+are not logged.
+
+``FIRST_ERROR`` and every log entry have this format.
+
+.. list-table::
+   :header-rows: 1
+
+   * - bits
+     - field
+   * - 3:0
+     - kind: 0 link, 1 ECC corrected, 2 ECC uncorrectable, 3 fatal, 4 message
+   * - 7:4
+     - link index, for kind 0
+   * - 10:8
+     - module index
+   * - 12:11
+     - unit: 0 IM, 1 OM, 2 CM
+   * - 15
+     - valid
+   * - 31:16
+     - slot of the event
+
+``FIRST_ERROR`` takes the first event after reset or after a write to it, and
+keeps it until the next write. A write and an event in one cycle capture the
+event. Each capture sets ``CAPTURE`` in ``IRQ_STATUS``.
+
+The log is a ring of eight entries. Event number e since the last clear (from
+0) is written to ``LOG`` entry e mod 8, and ``LOG_COUNT`` counts the events
+written, saturating at all ones. A write to ``LOG_COUNT`` clears it and every
+entry. A clear and an event in one cycle leave the event in entry 0 and
+``LOG_COUNT`` at 1.
+
+Registers (area 1)
+~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - offset
+     - name
+     - access
+     - reset
+     - meaning
+   * - 0x000
+     - ``CM_MASK``
+     - RW
+     - built CMs
+     - [6:0] CM c in service
+   * - 0x004
+     - ``DIRECT_MASK_LO``
+     - RW
+     - built links
+     - bit i x 8 + j: direct link from IM i (0 to 3) to OM j in service
+   * - 0x008
+     - ``DIRECT_MASK_HI``
+     - RW
+     - built links
+     - bit (i - 4) x 8 + j: the same for IM 4 to 7
+   * - 0x00C
+     - ``OM_MASK``
+     - RW
+     - built OMs
+     - [7:0] OM j in service
+   * - 0x010
+     - ``CM_ACTIVE``
+     - RO
+     - built CMs
+     - ``mask_o.cm``
+   * - 0x014
+     - ``DIRECT_ACTIVE_LO``
+     - RO
+     - built links
+     - ``mask_o.direct`` of IM 0 to 3
+   * - 0x018
+     - ``DIRECT_ACTIVE_HI``
+     - RO
+     - built links
+     - ``mask_o.direct`` of IM 4 to 7
+   * - 0x01C
+     - ``OM_ACTIVE``
+     - RO
+     - built OMs
+     - ``mask_o.om``
+   * - 0x020
+     - ``ERR_WINDOW``
+     - RW
+     - 256
+     - [15:0] window length in slots, 0 never ends
+   * - 0x024
+     - ``ERR_THRESHOLD``
+     - RW
+     - 4
+     - [7:0] errored slots in one window that trip a link, 0 never
+   * - 0x028
+     - ``CM_TRIPPED``
+     - W1C
+     - 0
+     - [6:0] CM c was taken out of service by a trip
+   * - 0x02C
+     - ``DIRECT_TRIPPED_LO``
+     - W1C
+     - 0
+     - direct links of IM 0 to 3 taken out by a trip, bits as the mask
+   * - 0x030
+     - ``DIRECT_TRIPPED_HI``
+     - W1C
+     - 0
+     - the same for IM 4 to 7
+   * - 0x034
+     - ``FIRST_ERROR``
+     - RO, write clears
+     - 0
+     - first event after a clear
+   * - 0x038
+     - ``LOG_COUNT``
+     - RO, write clears
+     - 0
+     - events written to the log
+   * - 0x040 to 0x05C
+     - ``LOG[0..7]``
+     - RO
+     - 0
+     - log entries
+
+A trip sets a ``*_TRIPPED`` bit in the same cycle as a clearing write leaves it
+set.
+
+Not built yet
+~~~~~~~~~~~~~
+
+- Module quiesce and restart. There are no per-module resets yet, and every
+  unit runs on the one synchronized reset.
+- Error injection registers. The control network's injection input is tied
+  off at the top.
+
+Verification
+------------
+
+``make BUILD=build/top-rtl unit-regs`` runs ``dv/unit/regs``. It puts
+``rsf_regs``, ``rsf_fault_manager`` and ``rsf_slot_timer`` of the full build
+and of the layout build side by side, with register-bus stand-ins for every
+other unit whose answer delay the test sets. Expected values are written in the
+testbench from this section and the interface document. Each run starts from
+random initial state with assertions on.
+
+.. list-table::
+   :header-rows: 1
+
+   * - case
+     - checks
+   * - reset values
+     - every global and fault-manager register, ``ctrl_o`` and ``mask_o``
+   * - access in the first cycle after reset
+     - read of ``ID`` whose setup phase is the first clock edge after
+       ``rst_ni`` rises, at the start and after a later reset
+   * - reset during an access
+     - ``pready_o`` low in reset, registers back to reset values
+   * - global settings
+     - 48 random writes at random phases, ``ctrl_o`` unchanged until the first
+       phase 0 after ``pready_o`` and equal to the write from then on
+   * - unmapped addresses
+     - gaps, unaligned offsets, module indices beyond the build, areas 7 to 15
+   * - routing
+     - write and read back through every IM, OM, CM, the control network and
+       the multicast broadcast (read from IM 0)
+   * - late and missing units
+     - answers after 2 to 4 cycles are taken, after 5 or 9 cycles or never give
+       ``pslverr_o``, unit errors give ``pslverr_o``, the next access is normal.
+       A multicast write needs every IM, a read only IM 0
+   * - service masks
+     - random mask writes in force from the first phase 0 at or after
+       ``pready_o``, bits beyond the build never in service
+   * - error rate
+     - errored slots below the threshold and across windows do not trip, the
+       third errored slot trips a direct link from slot s + 2 with the
+       interrupt, OM CM links and CM inputs trip their CM, threshold 0 never
+       trips
+   * - capture and log
+     - first error kept until cleared, lowest source wins in one cycle, ring
+       of eight and ``LOG_COUNT``, clear
+
+Both seeds pass (seed 1 and seed 7, about 21,000 checks per build in 2,400
+cycles). We also checked that the test catches five one-line faults: masks
+copied at phase 2, settings copied every cycle, a CM beyond the build left in
+service, a response limit of six cycles, and link errors counted per beat.

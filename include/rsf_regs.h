@@ -1,0 +1,214 @@
+#ifndef RSF_REGS_H
+#define RSF_REGS_H
+
+/* ---------------------------------------------------------------- ADDRESS COMPOSITION */
+#define RSF_AREA_GLOBAL 0x0u
+#define RSF_AREA_FM 0x1u
+#define RSF_AREA_CN 0x2u
+#define RSF_AREA_IM 0x3u
+#define RSF_AREA_OM 0x4u
+#define RSF_AREA_CM 0x5u
+#define RSF_AREA_MC 0x6u
+
+#define RSF_ADDR(area, module, offset) \
+  ((((area) & 0xFu) << 20) | (((module) & 0xFu) << 16) | ((offset) & 0xFFFFu))
+
+/* Units inside an IM window */
+#define RSF_IM_UNIT_IB 0x0u
+#define RSF_IM_UNIT_IA 0x1u
+#define RSF_IM_UNIT_TX 0x2u
+#define RSF_IM_UNIT_PORT 0x3u
+
+/* Units inside an OM window */
+#define RSF_OM_UNIT_OB 0x0u
+#define RSF_OM_UNIT_OA 0x1u
+#define RSF_OM_UNIT_PORT 0x3u
+
+#define RSF_UNIT_OFFSET(unit, offset) ((((unit) & 0xFu) << 12) | ((offset) & 0xFFFu))
+#define RSF_PORT_OFFSET(lport, offset) \
+  ((0x3u << 12) | (((lport) & 0x7u) << 8) | ((offset) & 0xFFu))
+
+#define RSF_ADDR_GLOBAL(offset) RSF_ADDR(RSF_AREA_GLOBAL, 0u, (offset))
+#define RSF_ADDR_FM(offset) RSF_ADDR(RSF_AREA_FM, 0u, (offset))
+#define RSF_ADDR_CN(offset) RSF_ADDR(RSF_AREA_CN, 0u, (offset))
+#define RSF_ADDR_IM(im, unit, offset) RSF_ADDR(RSF_AREA_IM, (im), RSF_UNIT_OFFSET((unit), (offset)))
+#define RSF_ADDR_OM(om, unit, offset) RSF_ADDR(RSF_AREA_OM, (om), RSF_UNIT_OFFSET((unit), (offset)))
+#define RSF_ADDR_INGRESS(im, lport, offset) \
+  RSF_ADDR(RSF_AREA_IM, (im), RSF_PORT_OFFSET((lport), (offset)))
+#define RSF_ADDR_EGRESS(om, lport, offset) \
+  RSF_ADDR(RSF_AREA_OM, (om), RSF_PORT_OFFSET((lport), (offset)))
+#define RSF_ADDR_CM(cm, offset) RSF_ADDR(RSF_AREA_CM, (cm), (offset))
+
+/* Multicast table: one 64-bit port map per group, written to every IM copy */
+#define RSF_MC_WORD_LOW 0u  /* ports 31..0 */
+#define RSF_MC_WORD_HIGH 1u /* ports 63..32 */
+#define RSF_ADDR_MC(group, word) \
+  RSF_ADDR(RSF_AREA_MC, 0u, ((((group) & 0x3FFu) << 3) | (((word) & 0x1u) << 2)))
+
+/* ---------------------------------------------------------------- GLOBAL (AREA 0) */
+#define RSF_ID 0x000u
+#define RSF_BUILD 0x004u
+#define RSF_CTRL 0x010u
+#define RSF_CLASS_MAP 0x014u
+#define RSF_IB_RESERVE 0x018u
+#define RSF_IB_SHIFT 0x01Cu
+#define RSF_OB_XOFF_ON 0x020u
+#define RSF_OB_XOFF_OFF 0x024u
+#define RSF_OB_PORT_XOFF_ON 0x028u
+#define RSF_STALL_SLOTS 0x02Cu
+#define RSF_SLOT 0x030u
+#define RSF_IRQ_STATUS 0x040u
+#define RSF_IRQ_ENABLE 0x044u
+
+#define RSF_ID_VALUE 0x52534601u
+
+#define RSF_BUILD_MODULES(value) ((value) & 0xFu)
+#define RSF_BUILD_PORTS_PER_MODULE(value) (((value) >> 4) & 0xFu)
+#define RSF_BUILD_CMS(value) (((value) >> 8) & 0xFu)
+#define RSF_BUILD_CELLS(value) ((((value) >> 16) & 0xFFFu) * 16u)
+
+#define RSF_CTRL_EAGER (1u << 0)
+#define RSF_CTRL_TWO_ITER (1u << 1)
+
+#define RSF_THRESHOLD_MASK 0xFFFu
+#define RSF_IB_SHIFT_MASK 0xFu
+#define RSF_STALL_SLOTS_MASK 0xFFFFu
+#define RSF_SLOT_MASK 0xFFFFu
+
+/* Interrupt causes, in IRQ_STATUS and IRQ_ENABLE */
+#define RSF_IRQ_LINK_TRIP (1u << 0)
+#define RSF_IRQ_FATAL (1u << 1)
+#define RSF_IRQ_CAPTURE (1u << 2)
+#define RSF_IRQ_ALL 0x7u
+
+/* ---------------------------------------------------------------- FAULT MANAGER (AREA 1) */
+#define RSF_FM_CM_MASK 0x000u
+#define RSF_FM_DIRECT_MASK_LO 0x004u /* direct links of IM 0..3, bit im*8+om */
+#define RSF_FM_DIRECT_MASK_HI 0x008u /* direct links of IM 4..7, bit (im-4)*8+om */
+#define RSF_FM_OM_MASK 0x00Cu
+#define RSF_FM_CM_ACTIVE 0x010u
+#define RSF_FM_DIRECT_ACTIVE_LO 0x014u
+#define RSF_FM_DIRECT_ACTIVE_HI 0x018u
+#define RSF_FM_OM_ACTIVE 0x01Cu
+#define RSF_FM_ERR_WINDOW 0x020u
+#define RSF_FM_ERR_THRESHOLD 0x024u
+#define RSF_FM_CM_TRIPPED 0x028u
+#define RSF_FM_DIRECT_TRIPPED_LO 0x02Cu
+#define RSF_FM_DIRECT_TRIPPED_HI 0x030u
+#define RSF_FM_FIRST_ERROR 0x034u
+#define RSF_FM_LOG_COUNT 0x038u
+#define RSF_FM_LOG(entry) (0x040u + 4u * ((entry) & 0x7u))
+#define RSF_FM_LOG_ENTRIES 8u
+
+#define RSF_FM_DIRECT_OFFSET(im) ((im) < 4u ? RSF_FM_DIRECT_MASK_LO : RSF_FM_DIRECT_MASK_HI)
+#define RSF_FM_DIRECT_BIT(im, om) (1u << ((((im) & 0x3u) << 3) | ((om) & 0x7u)))
+
+/* FIRST_ERROR and LOG entries */
+#define RSF_ERR_KIND(value) ((value) & 0xFu)
+#define RSF_ERR_LINK(value) (((value) >> 4) & 0xFu)
+#define RSF_ERR_MODULE(value) (((value) >> 8) & 0x7u)
+#define RSF_ERR_UNIT(value) (((value) >> 11) & 0x3u)
+#define RSF_ERR_VALID (1u << 15)
+#define RSF_ERR_SLOT(value) (((value) >> 16) & 0xFFFFu)
+
+#define RSF_ERR_UNIT_IM 0u
+#define RSF_ERR_UNIT_OM 1u
+#define RSF_ERR_UNIT_CM 2u
+
+#define RSF_ERR_KIND_LINK 0u
+#define RSF_ERR_KIND_ECC_CORRECTED 1u
+#define RSF_ERR_KIND_ECC_UNCORRECTABLE 2u
+#define RSF_ERR_KIND_FATAL 3u
+#define RSF_ERR_KIND_MESSAGE 4u
+
+/* ---------------------------------------------------------------- INPUT BUFFER (IM UNIT 0) */
+#define RSF_IB_CELLS_WRITTEN 0x000u
+#define RSF_IB_WRITE_DROPS 0x004u
+#define RSF_IB_PARITY_ERRORS 0x008u
+#define RSF_IB_FREE_ROWS 0x00Cu
+#define RSF_IB_QUEUED_CELLS 0x010u
+#define RSF_IB_STATUS 0x014u
+#define RSF_IB_STATUS_FROZEN (1u << 0)
+
+/* ---------------------------------------------------------------- TRANSFER (IM UNIT 2) */
+#define RSF_TX_DIRECT_CELLS 0x000u
+#define RSF_TX_CM_CELLS 0x004u
+#define RSF_TX_ECC_CORRECTED 0x008u
+#define RSF_TX_ECC_DROPS 0x00Cu
+
+/* ---------------------------------------------------------------- INPUT ARBITER (IM UNIT 1) */
+#define RSF_IA_LANE0_MATCHES 0x000u
+#define RSF_IA_LANE1_MATCHES 0x004u
+#define RSF_IA_DECLINED_GRANTS 0x008u
+#define RSF_IA_MSG_PARITY_ERRORS 0x00Cu
+#define RSF_IA_ACCEPT_PTR 0x010u
+#define RSF_IA_PV(queue) (0x100u + 4u * (queue)) /* queue 0..17 */
+
+/* ---------------------------------------------------------------- INGRESS PORT (IM UNIT 3) */
+/* Counters: 32 bit, saturating, cleared by a write of any value */
+#define RSF_IN_CELLS 0x00u
+#define RSF_IN_HEADER_ERRORS 0x04u
+#define RSF_IN_DEST_ERRORS 0x08u
+#define RSF_IN_FRAMING_ERRORS 0x0Cu
+#define RSF_IN_NO_PATH 0x10u
+#define RSF_IN_STALL_CYCLES 0x14u
+
+/* ---------------------------------------------------------------- OUTPUT BUFFER (OM UNIT 0) */
+#define RSF_OB_CELLS_WRITTEN 0x00u
+#define RSF_OB_WRONG_OM_DROPS 0x04u
+#define RSF_OB_PLACEMENT_DROPS 0x08u
+#define RSF_OB_ECC_CORRECTED 0x0Cu
+#define RSF_OB_ECC_DROPS 0x10u
+#define RSF_OB_PARITY_ERRORS 0x14u
+#define RSF_OB_FREE_ROWS 0x18u
+#define RSF_OB_QUEUED_CELLS 0x1Cu
+#define RSF_OB_XOFF 0x20u
+#define RSF_OB_ROWS_ACCOUNTED 0x24u
+#define RSF_OB_TX_CELLS 0x28u
+#define RSF_OB_CRC_DROPS(link) (0x40u + 4u * (link))
+#define RSF_OB_LINK_ERRORS(link) (0x80u + 4u * (link))
+#define RSF_OB_XOFF_CLASS(value) ((value) & 0x3u)
+#define RSF_OB_XOFF_FROZEN (1u << 8)
+#define RSF_OB_XOFF_RESERVE (1u << 9)
+
+/* ---------------------------------------------------------------- OUTPUT ARBITER (OM UNIT 1) */
+#define RSF_OA_GRANTS 0x000u
+#define RSF_OA_CONFIRMS 0x004u
+#define RSF_OA_MSG_PARITY_ERRORS 0x008u
+#define RSF_OA_GRANT_PTR 0x00Cu
+
+/* ---------------------------------------------------------------- EGRESS PORT (OM UNIT 3) */
+#define RSF_EG_CELLS 0x00u
+#define RSF_EG_CRC_DROPS 0x04u
+#define RSF_EG_MISROUTE_DROPS 0x08u
+#define RSF_EG_LOST 0x0Cu
+#define RSF_EG_REORDERED 0x10u
+#define RSF_EG_STALL_DROPS 0x14u
+#define RSF_EG_STALLS 0x18u
+#define RSF_EG_STATUS 0x1Cu
+#define RSF_EG_STATUS_STALLED (1u << 0)
+
+/* ---------------------------------------------------------------- CONTROL NETWORK (AREA 2) */
+#define RSF_CN_INJECTED_REQ 0x000u
+#define RSF_CN_INJECTED_GNT 0x004u
+#define RSF_CN_INJECTED_ACC 0x008u
+#define RSF_CN_INJECTED_CNF 0x00Cu
+#define RSF_CN_INJECTED_XOFF 0x010u
+#define RSF_CN_INJECT_REMAINING 0x014u
+
+/* ---------------------------------------------------------------- CENTRAL MODULE (AREA 5) */
+#define RSF_CM_CELLS_FORWARDED 0x00u
+#define RSF_CM_SETUP_PARITY_DROPS 0x04u
+#define RSF_CM_COLLISION_DROPS 0x08u
+#define RSF_CM_NO_SETUP_DROPS 0x0Cu
+#define RSF_CM_CHECK_FAILS 0x10u
+#define RSF_CM_FORWARDED_MASKED 0x14u
+#define RSF_CM_STATUS 0x18u
+#define RSF_CM_STATUS_IN_SERVICE (1u << 0)
+#define RSF_CM_LINK_ERRORS(im) (0x20u + 4u * (im))
+
+/* ---------------------------------------------------------------- MULTICAST TABLE (AREA 6) */
+#define RSF_MC_GROUPS 1024u
+#define RSF_MC_CLEAR_CYCLES 1024u /* accesses answer with an error while the table clears */
+
+#endif

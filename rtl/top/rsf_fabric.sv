@@ -1,0 +1,346 @@
+// Cell-variant fabric top: modules, central stage, links, control network and registers.
+module rsf_fabric
+  import rsf_pkg::*;
+#(
+    parameter rsf_cfg_t CFG = RSF_CFG_FULL,
+    parameter type reg_req_t = rsf_reg_req_t,
+    parameter type reg_rsp_t = rsf_reg_rsp_t,
+    localparam int unsigned K = CFG.modules,
+    localparam int unsigned N = CFG.ports_per_module,
+    localparam int unsigned C = CFG.cms,
+    localparam int unsigned P = K * N
+) (
+    input  logic                     clk_i,
+    input  logic                     rst_ni,
+    // Cell ports in
+    input  logic [P-1:0][BEAT_W-1:0] s_axis_tdata_i,
+    input  logic [P-1:0]             s_axis_tvalid_i,
+    input  logic [P-1:0]             s_axis_tlast_i,
+    output logic [P-1:0]             s_axis_tready_o,
+    // Cell ports out
+    output logic [P-1:0][BEAT_W-1:0] m_axis_tdata_o,
+    output logic [P-1:0]             m_axis_tvalid_o,
+    output logic [P-1:0]             m_axis_tlast_o,
+    output logic [P-1:0][       7:0] m_axis_tuser_o,
+    input  logic [P-1:0]             m_axis_tready_i,
+    // APB4
+    input  logic                     psel_i,
+    input  logic                     penable_i,
+    input  logic                     pwrite_i,
+    input  logic [ 23:0]             paddr_i,
+    input  logic [ 31:0]             pwdata_i,
+    input  logic [  3:0]             pstrb_i,
+    input  logic [  2:0]             pprot_i,
+    output logic [ 31:0]             prdata_o,
+    output logic                     pready_o,
+    output logic                     pslverr_o,
+    output logic                     irq_o
+);
+
+  localparam int unsigned ERR_W = MAX_LINKS + 4;  // fault manager event vector
+  localparam int unsigned IRQ_W = 3;
+  localparam int unsigned CM_ERR_W = 2 * K;
+
+  // ---------------------------------------------------------------- RESET AND SLOT
+  logic rst_n;
+  logic [1:0] phase;
+  logic [SLOT_W-1:0] slot;
+
+  rsf_reset_sync u_reset_sync (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .rst_no(rst_n)
+  );
+
+  rsf_slot_timer #(
+      .CFG(CFG)
+  ) u_slot_timer (
+      .clk_i  (clk_i),
+      .rst_ni (rst_n),
+      .phase_o(phase),
+      .slot_o (slot)
+  );
+
+  // ---------------------------------------------------------------- REGISTERS AND FAULTS
+  rsf_ctrl_t ctrl;
+  rsf_mask_t mask;
+  logic [IRQ_W-1:0] irq_cause;
+
+  reg_req_t fm_req;
+  reg_rsp_t fm_rsp;
+  reg_req_t cn_req;
+  reg_rsp_t cn_rsp;
+  reg_req_t im_req[K];
+  reg_rsp_t im_rsp[K];
+  reg_req_t om_req[K];
+  reg_rsp_t om_rsp[K];
+  reg_req_t cm_req[C];
+  reg_rsp_t cm_rsp[C];
+  reg_req_t mc_req;
+  reg_rsp_t mc_rsp[K];
+
+  logic [ERR_W-1:0] im_err[K];
+  logic [ERR_W-1:0] om_err[K];
+  logic [ERR_W-1:0] cm_err[C];
+
+  rsf_regs #(
+      .CFG      (CFG),
+      .reg_req_t(reg_req_t),
+      .reg_rsp_t(reg_rsp_t),
+      .IRQ_W    (IRQ_W)
+  ) u_regs (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_n),
+      .phase_i    (phase),
+      .slot_i     (slot),
+      .psel_i     (psel_i),
+      .penable_i  (penable_i),
+      .pwrite_i   (pwrite_i),
+      .paddr_i    (paddr_i),
+      .pwdata_i   (pwdata_i),
+      .pstrb_i    (pstrb_i),
+      .pprot_i    (pprot_i),
+      .prdata_o   (prdata_o),
+      .pready_o   (pready_o),
+      .pslverr_o  (pslverr_o),
+      .ctrl_o     (ctrl),
+      .irq_cause_i(irq_cause),
+      .irq_o      (irq_o),
+      .fm_req_o   (fm_req),
+      .fm_rsp_i   (fm_rsp),
+      .cn_req_o   (cn_req),
+      .cn_rsp_i   (cn_rsp),
+      .im_req_o   (im_req),
+      .im_rsp_i   (im_rsp),
+      .om_req_o   (om_req),
+      .om_rsp_i   (om_rsp),
+      .cm_req_o   (cm_req),
+      .cm_rsp_i   (cm_rsp),
+      .mc_req_o   (mc_req),
+      .mc_rsp_i   (mc_rsp)
+  );
+
+  rsf_fault_manager #(
+      .CFG      (CFG),
+      .reg_req_t(reg_req_t),
+      .reg_rsp_t(reg_rsp_t)
+  ) u_fault_manager (
+      .clk_i    (clk_i),
+      .rst_ni   (rst_n),
+      .phase_i  (phase),
+      .slot_i   (slot),
+      .im_err_i (im_err),
+      .om_err_i (om_err),
+      .cm_err_i (cm_err),
+      .mask_o   (mask),
+      .irq_o    (irq_cause),
+      .reg_req_i(fm_req),
+      .reg_rsp_o(fm_rsp)
+  );
+
+  // ---------------------------------------------------------------- CONTROL NETWORK
+  rsf_req_msg_t im_req_msg[K][LANES][K];  // [im][lane][om]
+  rsf_req_msg_t om_req_msg[K][LANES][K];  // [om][lane][im]
+  rsf_ack_msg_t om_gnt_msg[K][LANES][K];
+  rsf_ack_msg_t im_gnt_msg[K][LANES][K];
+  rsf_ack_msg_t im_acc_msg[K][LANES][K];
+  rsf_ack_msg_t om_acc_msg[K][LANES][K];
+  rsf_ack_msg_t om_cnf_msg[K][LANES][K];
+  rsf_ack_msg_t im_cnf_msg[K][LANES][K];
+  logic [NUM_CLASSES-1:0] om_xoff[K];
+  rsf_xoff_msg_t im_xoff[K][K];  // [im][om]
+
+  rsf_control_network #(
+      .CFG      (CFG),
+      .reg_req_t(reg_req_t),
+      .reg_rsp_t(reg_rsp_t)
+  ) u_control_network (
+      .clk_i    (clk_i),
+      .rst_ni   (rst_n),
+      .im_req_i (im_req_msg),
+      .om_req_o (om_req_msg),
+      .om_gnt_i (om_gnt_msg),
+      .im_gnt_o (im_gnt_msg),
+      .im_acc_i (im_acc_msg),
+      .om_acc_o (om_acc_msg),
+      .om_cnf_i (om_cnf_msg),
+      .im_cnf_o (im_cnf_msg),
+      .om_xoff_i(om_xoff),
+      .im_xoff_o(im_xoff),
+      .inject_i ('0),
+      .reg_req_i(cn_req),
+      .reg_rsp_o(cn_rsp)
+  );
+
+  // ---------------------------------------------------------------- LINKS
+  rsf_link_beat_t direct_tx[K][K];  // [im][om], leaving the IM
+  rsf_link_beat_t direct_rx[K][K];  // [om][im], after the CM-latency delay
+  rsf_link_beat_t cm_in[C][K];  // [cm][im]
+  rsf_cm_setup_t cm_setup[C][K];  // [cm][im]
+  rsf_link_beat_t cm_out[C][K];  // [cm][om]
+
+  rsf_link_beat_t im_cm_tx[K][C];  // [im][cm], as the IM drives them
+  rsf_cm_setup_t im_cm_setup[K][C];
+  rsf_link_beat_t om_link[K][K+C];  // [om][link]
+
+  for (genvar im = 0; im < K; im++) begin : g_direct
+    for (genvar om = 0; om < K; om++) begin : g_link
+      rsf_link_delay u_delay (
+          .clk_i (clk_i),
+          .rst_ni(rst_n),
+          .beat_i(direct_tx[im][om]),
+          .beat_o(direct_rx[om][im])
+      );
+    end
+  end
+
+  for (genvar cm = 0; cm < C; cm++) begin : g_cm_links
+    for (genvar im = 0; im < K; im++) begin : g_in
+      assign cm_in[cm][im] = im_cm_tx[im][cm];
+      assign cm_setup[cm][im] = im_cm_setup[im][cm];
+    end
+  end
+
+  for (genvar om = 0; om < K; om++) begin : g_om_links
+    for (genvar im = 0; im < K; im++) begin : g_direct_in
+      assign om_link[om][im] = direct_rx[om][im];
+    end
+    for (genvar cm = 0; cm < C; cm++) begin : g_cm_in
+      assign om_link[om][K+cm] = cm_out[cm][om];
+    end
+  end
+
+  // ---------------------------------------------------------------- INPUT MODULES
+  for (genvar im = 0; im < K; im++) begin : g_im
+    logic [BEAT_W-1:0] tdata[N];
+    logic tvalid[N];
+    logic tlast[N];
+    logic tready[N];
+
+    for (genvar port = 0; port < N; port++) begin : g_port
+      assign tdata[port] = s_axis_tdata_i[im*N+port];
+      assign tvalid[port] = s_axis_tvalid_i[im*N+port];
+      assign tlast[port] = s_axis_tlast_i[im*N+port];
+      assign s_axis_tready_o[im*N+port] = tready[port];
+    end
+
+    rsf_input_module #(
+        .CFG      (CFG),
+        .IM       (im),
+        .reg_req_t(reg_req_t),
+        .reg_rsp_t(reg_rsp_t)
+    ) u_input_module (
+        .clk_i          (clk_i),
+        .rst_ni         (rst_n),
+        .phase_i        (phase),
+        .slot_i         (slot),
+        .ctrl_i         (ctrl),
+        .mask_i         (mask),
+        .s_axis_tdata_i (tdata),
+        .s_axis_tvalid_i(tvalid),
+        .s_axis_tlast_i (tlast),
+        .s_axis_tready_o(tready),
+        .req_o          (im_req_msg[im]),
+        .gnt_i          (im_gnt_msg[im]),
+        .acc_o          (im_acc_msg[im]),
+        .cnf_i          (im_cnf_msg[im]),
+        .xoff_i         (im_xoff[im]),
+        .direct_o       (direct_tx[im]),
+        .cm_o           (im_cm_tx[im]),
+        .cm_setup_o     (im_cm_setup[im]),
+        .reg_req_i      (im_req[im]),
+        .reg_rsp_o      (im_rsp[im]),
+        .mc_reg_req_i   (mc_req),
+        .mc_reg_rsp_o   (mc_rsp[im]),
+        .err_o          (im_err[im])
+    );
+  end
+
+  // ---------------------------------------------------------------- CENTRAL MODULES
+  for (genvar cm = 0; cm < C; cm++) begin : g_cm
+    logic [CM_ERR_W-1:0] err;
+
+    rsf_central_module #(
+        .CFG      (CFG),
+        .CM       (cm),
+        .reg_req_t(reg_req_t),
+        .reg_rsp_t(reg_rsp_t)
+    ) u_central_module (
+        .clk_i    (clk_i),
+        .rst_ni   (rst_n),
+        .phase_i  (phase),
+        .mask_i   (mask),
+        .in_i     (cm_in[cm]),
+        .setup_i  (cm_setup[cm]),
+        .out_o    (cm_out[cm]),
+        .reg_req_i(cm_req[cm]),
+        .reg_rsp_o(cm_rsp[cm]),
+        .err_o    (err)
+    );
+
+    // The CM reports a link error and a failed cell check per input; both count against the link.
+    assign cm_err[cm] = ERR_W'(err[K-1:0] | err[2*K-1:K]);
+  end
+
+  // ---------------------------------------------------------------- OUTPUT MODULES
+  for (genvar om = 0; om < K; om++) begin : g_om
+    logic [BEAT_W-1:0] tdata[N];
+    logic tvalid[N];
+    logic tlast[N];
+    logic [7:0] tuser[N];
+    logic tready[N];
+
+    for (genvar port = 0; port < N; port++) begin : g_port
+      assign m_axis_tdata_o[om*N+port] = tdata[port];
+      assign m_axis_tvalid_o[om*N+port] = tvalid[port];
+      assign m_axis_tlast_o[om*N+port] = tlast[port];
+      assign m_axis_tuser_o[om*N+port] = tuser[port];
+      assign tready[port] = m_axis_tready_i[om*N+port];
+    end
+
+    rsf_output_module #(
+        .CFG      (CFG),
+        .OM       (om),
+        .reg_req_t(reg_req_t),
+        .reg_rsp_t(reg_rsp_t)
+    ) u_output_module (
+        .clk_i          (clk_i),
+        .rst_ni         (rst_n),
+        .phase_i        (phase),
+        .slot_i         (slot),
+        .ctrl_i         (ctrl),
+        .mask_i         (mask),
+        .link_i         (om_link[om]),
+        .req_i          (om_req_msg[om]),
+        .gnt_o          (om_gnt_msg[om]),
+        .acc_i          (om_acc_msg[om]),
+        .cnf_o          (om_cnf_msg[om]),
+        .xoff_o         (om_xoff[om]),
+        .m_axis_tdata_o (tdata),
+        .m_axis_tvalid_o(tvalid),
+        .m_axis_tlast_o (tlast),
+        .m_axis_tuser_o (tuser),
+        .m_axis_tready_i(tready),
+        .reg_req_i      (om_req[om]),
+        .reg_rsp_o      (om_rsp[om]),
+        .err_o          (om_err[om])
+    );
+  end
+
+  // ---------------------------------------------------------------- ASSERTIONS
+`ifndef SYNTHESIS
+  initial begin
+    assert (K <= MAX_MODULES && N <= MAX_PORTS_PER_MODULE && C <= MAX_CMS);
+    assert (K + C <= MAX_LINKS);
+  end
+
+  // A port takes nothing and offers nothing while the logic behind it is held in reset. The
+  // check samples the internal reset on the clock, which Verilator reports as mixed use.
+  // verilator lint_off SYNCASYNCNET
+  a_quiet_in_reset :
+  assert property (@(posedge clk_i)
+      !rst_n |-> s_axis_tready_o == '0 && m_axis_tvalid_o == '0 && !pready_o);
+  // verilator lint_on SYNCASYNCNET
+`endif
+
+endmodule

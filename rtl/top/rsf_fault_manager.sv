@@ -1,0 +1,526 @@
+// Service masks, link error-rate thresholds, first-error capture and the error log.
+module rsf_fault_manager
+  import rsf_pkg::*;
+#(
+    parameter rsf_cfg_t CFG = RSF_CFG_FULL,
+    parameter type reg_req_t = rsf_reg_req_t,
+    parameter type reg_rsp_t = rsf_reg_rsp_t,
+    localparam int unsigned K = CFG.modules,
+    localparam int unsigned C = CFG.cms,
+    localparam int unsigned ERR_KINDS = 4,
+    localparam int unsigned ERR_W = MAX_LINKS + ERR_KINDS,
+    localparam int unsigned IRQ_W = 3
+) (
+    input  logic                   clk_i,
+    input  logic                   rst_ni,
+    input  logic      [       1:0] phase_i,
+    input  logic      [SLOT_W-1:0] slot_i,
+    input  logic      [ ERR_W-1:0] im_err_i [K],
+    input  logic      [ ERR_W-1:0] om_err_i [K],
+    input  logic      [ ERR_W-1:0] cm_err_i [C],
+    output rsf_mask_t              mask_o,
+    output logic      [ IRQ_W-1:0] irq_o,
+    input  reg_req_t               reg_req_i,
+    output reg_rsp_t               reg_rsp_o
+);
+
+  // ---------------------------------------------------------------- EVENT FORMAT
+  // Bits of one unit's error vector above its link bits.
+  localparam int unsigned ERR_ECC_CORRECTED = MAX_LINKS;
+  localparam int unsigned ERR_ECC_UNCORRECTABLE = MAX_LINKS + 1;
+  localparam int unsigned ERR_FATAL = MAX_LINKS + 2;
+  localparam int unsigned ERR_MESSAGE = MAX_LINKS + 3;
+
+  localparam logic [3:0] KIND_LINK = 4'd0;
+  localparam logic [3:0] KIND_ECC_CORRECTED = 4'd1;
+  localparam logic [3:0] KIND_ECC_UNCORRECTABLE = 4'd2;
+  localparam logic [3:0] KIND_FATAL = 4'd3;
+  localparam logic [3:0] KIND_MESSAGE = 4'd4;
+
+  localparam logic [1:0] UNIT_IM = 2'd0;
+  localparam logic [1:0] UNIT_OM = 2'd1;
+  localparam logic [1:0] UNIT_CM = 2'd2;
+
+  localparam int unsigned IRQ_LINK_TRIP = 0;
+  localparam int unsigned IRQ_FATAL = 1;
+  localparam int unsigned IRQ_CAPTURE = 2;
+
+  // ---------------------------------------------------------------- SIZES
+  localparam int unsigned OM_LINKS = K + C;
+  localparam int unsigned SOURCES = 2 * K + C;  // IMs, then OMs, then CMs
+  localparam int unsigned SOURCE_W = $clog2(SOURCES);
+  localparam int unsigned ERR_INDEX_W = $clog2(ERR_W);
+  localparam int unsigned LINK_COUNT_W = 8;
+  localparam int unsigned LOG_ENTRIES = 8;
+  localparam int unsigned LOG_INDEX_W = $clog2(LOG_ENTRIES);
+  localparam int unsigned COUNTER_W = 32;
+
+  // Links with an error counter at each source, by link index at that unit.
+  localparam logic [MAX_LINKS-1:0] OM_LINK_BITS = MAX_LINKS'((1 << OM_LINKS) - 1);
+  localparam logic [MAX_LINKS-1:0] CM_LINK_BITS = MAX_LINKS'((1 << K) - 1);
+
+  localparam logic [MAX_CMS-1:0] CM_BUILT = MAX_CMS'((1 << C) - 1);
+  localparam logic [ERR_KINDS-1:0] ALL_KINDS = '1;
+  localparam logic [ERR_W-1:0] IM_ERR_BITS = {ALL_KINDS, MAX_LINKS'(0)};
+  localparam logic [ERR_W-1:0] OM_ERR_BITS = {ALL_KINDS, OM_LINK_BITS};
+  localparam logic [ERR_W-1:0] CM_ERR_BITS = {ALL_KINDS, CM_LINK_BITS};
+
+  localparam logic [MAX_MODULES-1:0] MODULE_BUILT = MAX_MODULES'((1 << K) - 1);
+
+  function automatic logic [MAX_MODULES-1:0][MAX_MODULES-1:0] direct_built();
+    logic [MAX_MODULES-1:0][MAX_MODULES-1:0] built = '0;
+    for (int unsigned im = 0; im < K; im++) built[im] = MODULE_BUILT;
+    return built;
+  endfunction
+
+  localparam logic [MAX_MODULES-1:0][MAX_MODULES-1:0] DIRECT_BUILT = direct_built();
+
+  // ---------------------------------------------------------------- REGISTER OFFSETS
+  localparam logic [15:0] REG_CM_MASK = 16'h000;
+  localparam logic [15:0] REG_DIRECT_MASK_LO = 16'h004;
+  localparam logic [15:0] REG_DIRECT_MASK_HI = 16'h008;
+  localparam logic [15:0] REG_OM_MASK = 16'h00C;
+  localparam logic [15:0] REG_CM_ACTIVE = 16'h010;
+  localparam logic [15:0] REG_DIRECT_ACTIVE_LO = 16'h014;
+  localparam logic [15:0] REG_DIRECT_ACTIVE_HI = 16'h018;
+  localparam logic [15:0] REG_OM_ACTIVE = 16'h01C;
+  localparam logic [15:0] REG_ERR_WINDOW = 16'h020;
+  localparam logic [15:0] REG_ERR_THRESHOLD = 16'h024;
+  localparam logic [15:0] REG_CM_TRIPPED = 16'h028;
+  localparam logic [15:0] REG_DIRECT_TRIPPED_LO = 16'h02C;
+  localparam logic [15:0] REG_DIRECT_TRIPPED_HI = 16'h030;
+  localparam logic [15:0] REG_FIRST_ERROR = 16'h034;
+  localparam logic [15:0] REG_LOG_COUNT = 16'h038;
+  localparam logic [15:0] REG_LOG_BASE = 16'h040;
+
+  localparam logic [15:0] WINDOW_RESET = 16'd256;
+  localparam logic [LINK_COUNT_W-1:0] THRESHOLD_RESET = LINK_COUNT_W'(4);
+
+  // Log and capture word: [31:16] slot, [15] valid, [12:11] unit, [10:8] module, [7:4] link,
+  // [3:0] kind.
+  typedef struct packed {
+    logic [SLOT_W-1:0] slot;
+    logic              valid;
+    logic [1:0]        reserved;
+    logic [1:0]        unit;
+    logic [2:0]        module_index;
+    logic [3:0]        link;
+    logic [3:0]        kind;
+  } entry_t;
+
+  // ---------------------------------------------------------------- INPUT STAGE
+  // Inputs are registered once, so every use below sees the phase and slot of the event.
+  logic [ERR_W-1:0] source_err_q[SOURCES];
+  logic [1:0] phase_q;
+  logic [SLOT_W-1:0] slot_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int unsigned source = 0; source < SOURCES; source++) begin
+        source_err_q[source] <= '0;
+      end
+      phase_q <= '0;
+      slot_q  <= '0;
+    end else begin
+      for (int unsigned im = 0; im < K; im++) begin
+        source_err_q[im] <= im_err_i[im] & IM_ERR_BITS;
+      end
+      for (int unsigned om = 0; om < K; om++) begin
+        source_err_q[K+om] <= om_err_i[om] & OM_ERR_BITS;
+      end
+      for (int unsigned cm = 0; cm < C; cm++) begin
+        source_err_q[2*K+cm] <= cm_err_i[cm] & CM_ERR_BITS;
+      end
+      phase_q <= phase_i;
+      slot_q  <= slot_i;
+    end
+  end
+
+  logic slot_end;
+  assign slot_end = phase_q == 2'd3;
+
+  // ---------------------------------------------------------------- REGISTER DECODE
+  logic reg_write;
+  logic reg_read;
+  logic [15:0] reg_addr;
+  logic [31:0] reg_wdata;
+
+  assign reg_write = reg_req_i.valid && reg_req_i.write;
+  assign reg_read  = reg_req_i.valid && !reg_req_i.write;
+  assign reg_addr  = reg_req_i.addr;
+  assign reg_wdata = reg_req_i.wdata;
+
+  function automatic logic write_to(logic [15:0] offset);
+    return reg_write && reg_addr == offset;
+  endfunction
+
+  // ---------------------------------------------------------------- WINDOW
+  logic [15:0] window_q;
+  logic [LINK_COUNT_W-1:0] threshold_q;
+  logic [15:0] window_slots_q;
+  logic window_restart;
+  logic window_end;
+
+  // Writing the window or the threshold starts a new window with every count at zero.
+  assign window_restart = write_to(REG_ERR_WINDOW) || write_to(REG_ERR_THRESHOLD);
+  assign window_end = slot_end && window_q != '0 && (window_slots_q + 1'b1) >= window_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      window_q <= WINDOW_RESET;
+      threshold_q <= THRESHOLD_RESET;
+      window_slots_q <= '0;
+    end else begin
+      if (write_to(REG_ERR_WINDOW)) begin
+        window_q <= reg_wdata[15:0];
+      end
+      if (write_to(REG_ERR_THRESHOLD)) begin
+        threshold_q <= reg_wdata[LINK_COUNT_W-1:0];
+      end
+      if (window_restart || window_end) begin
+        window_slots_q <= '0;
+      end else if (slot_end) begin
+        window_slots_q <= window_slots_q + 1'b1;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------- LINK COUNTERS
+  // A link counts errored slots, so a unit that flags every beat of a slot counts once.
+  logic [MAX_LINKS-1:0] link_seen_q[SOURCES];
+  logic [MAX_LINKS-1:0] link_new[SOURCES];
+  logic [MAX_LINKS-1:0] link_trip[SOURCES];
+  logic [LINK_COUNT_W-1:0] link_count_q[SOURCES][MAX_LINKS];
+
+  for (genvar source = 0; source < SOURCES; source++) begin : g_source
+    logic [MAX_LINKS-1:0] link_err;
+    logic [MAX_LINKS-1:0] errored;
+
+    assign link_err = source_err_q[source][MAX_LINKS-1:0];
+    assign errored = link_err | link_seen_q[source];
+    assign link_new[source] = link_err & ~link_seen_q[source];
+
+    for (genvar link = 0; link < MAX_LINKS; link++) begin : g_link
+      logic [LINK_COUNT_W:0] sum;
+
+      assign sum = {1'b0, link_count_q[source][link]} + (LINK_COUNT_W + 1)'(errored[link]);
+      assign link_trip[source][link] = slot_end && !window_restart && errored[link] &&
+          threshold_q != '0 && sum == {1'b0, threshold_q};
+
+      always_ff @(posedge clk_i or negedge rst_ni) begin
+        if (!rst_ni) begin
+          link_count_q[source][link] <= '0;
+        end else if (window_restart || window_end) begin
+          link_count_q[source][link] <= '0;
+        end else if (slot_end && errored[link] && !sum[LINK_COUNT_W]) begin
+          link_count_q[source][link] <= sum[LINK_COUNT_W-1:0];
+        end
+      end
+    end
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        link_seen_q[source] <= '0;
+      end else if (slot_end || window_restart) begin
+        link_seen_q[source] <= '0;
+      end else begin
+        link_seen_q[source] <= errored;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------- TRIP TARGETS
+  // OM links below K are direct links from IM link. OM link K + c and every input of CM c trip
+  // CM c.
+  logic [MAX_MODULES-1:0][MAX_MODULES-1:0] trip_direct;  // [im][om]
+  logic [MAX_CMS-1:0] trip_cm;
+
+  always_comb begin
+    trip_direct = '0;
+    trip_cm = '0;
+    for (int unsigned om = 0; om < K; om++) begin
+      for (int unsigned im = 0; im < K; im++) begin
+        trip_direct[im][om] = link_trip[K+om][im];
+      end
+      for (int unsigned cm = 0; cm < C; cm++) begin
+        trip_cm[cm] |= link_trip[K+om][K+cm];
+      end
+    end
+    for (int unsigned cm = 0; cm < C; cm++) begin
+      trip_cm[cm] |= |link_trip[2*K+cm];
+    end
+  end
+
+  // ---------------------------------------------------------------- SERVICE MASKS
+  logic [MAX_CMS-1:0] cm_mask_q;
+  logic [MAX_MODULES-1:0][MAX_MODULES-1:0] direct_mask_q;
+  logic [MAX_MODULES-1:0] om_mask_q;
+  logic [MAX_CMS-1:0] cm_tripped_q;
+  logic [MAX_MODULES-1:0][MAX_MODULES-1:0] direct_tripped_q;
+  rsf_mask_t mask_q;
+
+  logic [MAX_CMS-1:0] cm_mask_write;
+  logic [MAX_MODULES-1:0][MAX_MODULES-1:0] direct_mask_write;
+  logic [MAX_MODULES-1:0] om_mask_write;
+  logic [MAX_MODULES-1:0][MAX_MODULES-1:0] direct_tripped_clear;
+
+  always_comb begin
+    cm_mask_write = cm_mask_q;
+    direct_mask_write = direct_mask_q;
+    om_mask_write = om_mask_q;
+    direct_tripped_clear = '0;
+    if (write_to(REG_CM_MASK)) begin
+      cm_mask_write = reg_wdata[MAX_CMS-1:0];
+    end
+    if (write_to(REG_DIRECT_MASK_LO)) begin
+      direct_mask_write[3:0] = reg_wdata;
+    end
+    if (write_to(REG_DIRECT_MASK_HI)) begin
+      direct_mask_write[7:4] = reg_wdata;
+    end
+    if (write_to(REG_OM_MASK)) begin
+      om_mask_write = reg_wdata[MAX_MODULES-1:0];
+    end
+    if (write_to(REG_DIRECT_TRIPPED_LO)) begin
+      direct_tripped_clear[3:0] = reg_wdata;
+    end
+    if (write_to(REG_DIRECT_TRIPPED_HI)) begin
+      direct_tripped_clear[7:4] = reg_wdata;
+    end
+  end
+
+  // A trip clears the mask bit in the same cycle as a software write, and the trip wins.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cm_mask_q <= CM_BUILT;
+      direct_mask_q <= DIRECT_BUILT;
+      om_mask_q <= MODULE_BUILT;
+      cm_tripped_q <= '0;
+      direct_tripped_q <= '0;
+    end else begin
+      cm_mask_q <= cm_mask_write & ~trip_cm & CM_BUILT;
+      direct_mask_q <= direct_mask_write & ~trip_direct & DIRECT_BUILT;
+      om_mask_q <= om_mask_write & MODULE_BUILT;
+      cm_tripped_q <= (cm_tripped_q & ~(write_to(
+          REG_CM_TRIPPED
+      ) ? reg_wdata[MAX_CMS-1:0] : '0)) | trip_cm;
+      direct_tripped_q <= (direct_tripped_q & ~direct_tripped_clear) | trip_direct;
+    end
+  end
+
+  // Masks move to the units on the edge into phase 0, so they hold for a whole slot.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      mask_q.cm <= CM_BUILT;
+      mask_q.direct <= DIRECT_BUILT;
+      mask_q.om <= MODULE_BUILT;
+    end else if (phase_i == 2'd3) begin
+      mask_q.cm <= cm_mask_q;
+      mask_q.direct <= direct_mask_q;
+      mask_q.om <= om_mask_q;
+    end
+  end
+
+  assign mask_o = mask_q;
+
+  // ---------------------------------------------------------------- EVENT SELECT
+  // One event a cycle goes to capture and log: lowest source, then lowest bit. Link bits are
+  // taken once per slot.
+  logic [ERR_W-1:0] source_event[SOURCES];
+  logic [SOURCES-1:0] source_any;
+  logic [ERR_INDEX_W-1:0] source_bit[SOURCES];
+
+  function automatic logic [ERR_INDEX_W-1:0] lowest_bit(logic [ERR_W-1:0] vector);
+    logic [ERR_INDEX_W-1:0] index = '0;
+    for (int bit_index = ERR_W - 1; bit_index >= 0; bit_index--) begin
+      if (vector[bit_index]) index = ERR_INDEX_W'(bit_index);
+    end
+    return index;
+  endfunction
+
+  for (genvar source = 0; source < SOURCES; source++) begin : g_event
+    assign source_event[source] = {source_err_q[source][ERR_W-1:MAX_LINKS], link_new[source]};
+    assign source_any[source]   = source_event[source] != '0;
+    assign source_bit[source]   = lowest_bit(source_event[source]);
+  end
+
+  logic event_valid;
+  logic [SOURCE_W-1:0] event_source;
+  entry_t event_entry;
+
+  always_comb begin
+    event_source = '0;
+    for (int source = SOURCES - 1; source >= 0; source--) begin
+      if (source_any[source]) event_source = SOURCE_W'(source);
+    end
+  end
+
+  assign event_valid = source_any != '0;
+
+  always_comb begin
+    logic [ERR_INDEX_W-1:0] bit_index;
+    int unsigned source;
+    source = 32'(event_source);
+    bit_index = source_bit[event_source];
+    event_entry = '0;
+    event_entry.slot = slot_q;
+    event_entry.valid = 1'b1;
+    if (source < K) begin
+      event_entry.unit = UNIT_IM;
+      event_entry.module_index = 3'(source);
+    end else if (source < 2 * K) begin
+      event_entry.unit = UNIT_OM;
+      event_entry.module_index = 3'(source - K);
+    end else begin
+      event_entry.unit = UNIT_CM;
+      event_entry.module_index = 3'(source - 2 * K);
+    end
+    if (32'(bit_index) < MAX_LINKS) begin
+      event_entry.kind = KIND_LINK;
+      event_entry.link = 4'(bit_index);
+    end else begin
+      unique case (32'(bit_index))
+        ERR_ECC_CORRECTED: event_entry.kind = KIND_ECC_CORRECTED;
+        ERR_ECC_UNCORRECTABLE: event_entry.kind = KIND_ECC_UNCORRECTABLE;
+        ERR_FATAL: event_entry.kind = KIND_FATAL;
+        ERR_MESSAGE: event_entry.kind = KIND_MESSAGE;
+        default: event_entry.kind = KIND_LINK;
+      endcase
+    end
+  end
+
+  // ---------------------------------------------------------------- CAPTURE AND LOG
+  entry_t first_q;
+  entry_t log_q[LOG_ENTRIES];
+  logic [LOG_INDEX_W-1:0] log_pointer_q;
+  logic [COUNTER_W-1:0] log_count_q;
+  logic first_clear;
+  logic log_clear;
+  logic capture;
+
+  assign first_clear = write_to(REG_FIRST_ERROR);
+  assign log_clear = write_to(REG_LOG_COUNT);
+  assign capture = event_valid && (first_clear || !first_q.valid);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      first_q <= '0;
+    end else if (capture) begin
+      first_q <= event_entry;
+    end else if (first_clear) begin
+      first_q <= '0;
+    end
+  end
+
+  // A clear and an event in one cycle leave the event as the only entry.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int unsigned entry = 0; entry < LOG_ENTRIES; entry++) begin
+        log_q[entry] <= '0;
+      end
+      log_pointer_q <= '0;
+      log_count_q   <= '0;
+    end else if (log_clear) begin
+      for (int unsigned entry = 0; entry < LOG_ENTRIES; entry++) begin
+        log_q[entry] <= '0;
+      end
+      log_q[0]      <= event_valid ? event_entry : '0;
+      log_pointer_q <= LOG_INDEX_W'(event_valid);
+      log_count_q   <= COUNTER_W'(event_valid);
+    end else if (event_valid) begin
+      log_q[log_pointer_q] <= event_entry;
+      log_pointer_q <= log_pointer_q + 1'b1;
+      if (log_count_q != '1) begin
+        log_count_q <= log_count_q + 1'b1;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------- INTERRUPT CAUSES
+  logic fatal_event;
+
+  always_comb begin
+    fatal_event = 1'b0;
+    for (int unsigned source = 0; source < SOURCES; source++) begin
+      fatal_event |= source_err_q[source][ERR_FATAL];
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      irq_o <= '0;
+    end else begin
+      irq_o[IRQ_LINK_TRIP] <= (trip_cm != '0) || (trip_direct != '0);
+      irq_o[IRQ_FATAL] <= fatal_event;
+      irq_o[IRQ_CAPTURE] <= capture;
+    end
+  end
+
+  // ---------------------------------------------------------------- READ
+  logic [31:0] read_data;
+  logic read_error;
+
+  always_comb begin
+    read_data  = '0;
+    read_error = 1'b0;
+    if (reg_addr[15:LOG_INDEX_W+2] == REG_LOG_BASE[15:LOG_INDEX_W+2] && reg_addr[1:0] == '0) begin
+      read_data = log_q[reg_addr[2+:LOG_INDEX_W]];
+    end else begin
+      unique case (reg_addr)
+        REG_CM_MASK: read_data = 32'(cm_mask_q);
+        REG_DIRECT_MASK_LO: read_data = direct_mask_q[3:0];
+        REG_DIRECT_MASK_HI: read_data = direct_mask_q[7:4];
+        REG_OM_MASK: read_data = 32'(om_mask_q);
+        REG_CM_ACTIVE: read_data = 32'(mask_q.cm);
+        REG_DIRECT_ACTIVE_LO: read_data = mask_q.direct[3:0];
+        REG_DIRECT_ACTIVE_HI: read_data = mask_q.direct[7:4];
+        REG_OM_ACTIVE: read_data = 32'(mask_q.om);
+        REG_ERR_WINDOW: read_data = 32'(window_q);
+        REG_ERR_THRESHOLD: read_data = 32'(threshold_q);
+        REG_CM_TRIPPED: read_data = 32'(cm_tripped_q);
+        REG_DIRECT_TRIPPED_LO: read_data = direct_tripped_q[3:0];
+        REG_DIRECT_TRIPPED_HI: read_data = direct_tripped_q[7:4];
+        REG_FIRST_ERROR: read_data = first_q;
+        REG_LOG_COUNT: read_data = log_count_q;
+        default: read_error = 1'b1;
+      endcase
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      reg_rsp_o <= '0;
+    end else begin
+      reg_rsp_o.ready <= reg_req_i.valid;
+      reg_rsp_o.error <= reg_req_i.valid && read_error;
+      reg_rsp_o.rdata <= reg_read ? read_data : '0;
+    end
+  end
+
+  // ---------------------------------------------------------------- ASSERTIONS
+`ifndef SYNTHESIS
+  // Assertions sample rst_ni on the clock for disable iff, which Verilator reports as mixed use.
+  // verilator lint_off SYNCASYNCNET
+  a_mask_at_phase0 :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $past(
+      rst_ni
+  ) && $changed(
+      mask_o
+  ) |-> phase_i == 2'd0);
+  a_cm_built_only :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (mask_o.cm & ~CM_BUILT) == '0);
+  a_direct_built_only :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (mask_o.direct & ~DIRECT_BUILT) == '0);
+  a_om_built_only :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (mask_o.om & ~MODULE_BUILT) == '0);
+  a_response_next_cycle :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) reg_rsp_o.ready == $past(
+      reg_req_i.valid
+  ));
+  a_trip_only_at_slot_end :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (trip_cm != '0 || trip_direct != '0) |-> slot_end);
+  // verilator lint_on SYNCASYNCNET
+`endif
+
+endmodule
