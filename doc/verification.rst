@@ -1,0 +1,314 @@
+Verification
+============
+
+The fabric is verified at the top level against a C reference model that is
+written from the specification alone. The testbench (``dv/top``) drives all
+64 cell ports, reads and writes registers over APB, and watches every internal
+link. The model (``dv/model``) holds a slot-accurate arbitration model, a
+shadow output-queued switch and the end-to-end scoreboard, and is called over
+DPI. Random numbers come from the C side (splitmix64) or from ``$urandom``,
+both on fixed seeds, so every run repeats exactly.
+
+Testbench
+---------
+
+.. list-table::
+   :header-rows: 1
+
+   * - part
+     - file
+     - job
+   * - ingress drivers
+     - ``tb_rsf_fabric.sv``
+     - one per port, take cells from a line-card queue in C and present them
+       beat by beat, holding each beat until ``s_axis_tready_o``
+   * - traffic generator
+     - ``rsf_tb_model.c``
+     - Bernoulli or on-off arrivals per slot and port, destination by pattern
+   * - egress monitors
+     - ``tb_rsf_fabric.sv``
+     - collect cells on the 64 ``m_axis`` ports, with ``tready`` always high,
+       random, or held low per port, and check the AXI4-Stream hold rule
+   * - link monitors
+     - ``tb_rsf_fabric.sv``
+     - bound by name to ``direct_tx``, ``direct_rx``, ``cm_in`` and ``cm_out``
+       in ``rsf_fabric``
+   * - APB driver
+     - ``tb_rsf_fabric.sv``
+     - tasks for read and write, addresses from ``include/rsf_regs.h`` through
+       ``rsf_tb_regs.c``
+   * - scoreboard and shadow switch
+     - ``rsf_tb_model.c``
+     - every cell from ingress to egress
+   * - arbitration model
+     - ``rsf_arb_model.c``
+     - matchings, plans, PV and pointers slot by slot, for the arbiter unit
+       test
+
+Test cells
+~~~~~~~~~~
+
+Every cell has a valid header (version 1, ``tc``, ``dest``, reserved bits zero,
+check byte the XOR of bytes 0 to 14) unless a test asks for a fault. Payload
+bytes 16 to 23 carry the cell number, source port, destination, traffic class
+and fault kind, and the other bytes, including the user field of the header,
+are pseudo-random from the seed and the cell number. The model rebuilds the
+whole cell from the cell number, so only a short record is kept per cell in
+flight.
+
+Traffic patterns
+~~~~~~~~~~~~~~~~
+
+The four destination patterns are those of "Packet Dispatching Scheme
+Employing Distributed Arbiters for Modified MSM Clos Switching Fabric"
+(Kleban), section IV, applied to the 64 fabric ports. Input port i at load p
+sends to output port j with these probabilities.
+
+.. list-table::
+   :header-rows: 1
+
+   * - pattern
+     - rule
+   * - uniform
+     - every output, own port included, with p/64
+   * - trans-diagonal
+     - its own port number with p/2, each of the other 63 with p/126
+   * - bi-diagonal
+     - its own port number with 2p/3, the next port (i + 1 mod 64) with p/3
+   * - spread
+     - each of the other 63 outputs with p/63, never its own port number
+
+In Bernoulli arrivals a cell arrives at each port in each slot with
+probability p, and each cell draws its own destination. In bursty arrivals a
+port alternates between bursts and idle gaps. A burst sends one cell a slot to
+one destination drawn from the pattern, and its length is geometric with a
+mean of 16 cells. An idle gap is geometric with mean 16(1 - p)/p slots, so
+that the load is p.
+
+Offered load is counted when a cell is generated at the line card, before
+any backpressure, and delivered load when a cell leaves an egress port.
+
+Scoreboard
+~~~~~~~~~~
+
+A cell is accepted when ``s_axis_tready_o`` takes its last beat. From then on
+it must leave exactly once or be counted as dropped. For every cell that
+leaves, the scoreboard checks:
+
+- the port is the cell's destination,
+- all 128 bytes are the bytes that entered, and zlib's ``crc32`` over them
+  equals the value taken at ingress,
+- ``m_axis_tuser_o`` is ``{0, class, source port}`` on every beat,
+- ``tlast`` is on beat 3 and no other,
+- the cell is the oldest one still expected for its source port, output port
+  and class. Older cells of that flow are marked lost, and a lost cell that
+  leaves later is reported as out of order.
+
+At the end of a test the testbench stops new arrivals and waits until every
+accepted cell has left or nothing has moved for 400 slots (2,000 slots under
+egress backpressure). Cells still missing are lost. The drop and loss
+counters are then read over APB and summed per reason (header, destination,
+framing, no path, other). Each sum must equal what the scoreboard expects: the
+faulty cells the test sent, and its lost cells under "other". A test without
+faults expects every sum to be zero.
+
+Link monitors
+~~~~~~~~~~~~~
+
+Every beat on a monitored link is either an exact idle (``LINK_IDLE`` with
+``IDLE_DATA`` and ``IDLE_SIDE``) or part of a cell. A cell is four
+``LINK_CELL`` beats in one slot, starting in phase 0 on ``direct_tx`` and
+``cm_in`` and ``CM_LATENCY`` cycles later on ``direct_rx`` and ``cm_out``. The
+slot phase is taken from the first cell seen on a transmit link. Beats 1 and
+2 carry a zero side, and beat 3 carries zlib's ``crc32`` over the 8 tag bytes
+and the 128 cell bytes. So no link can carry two cells in one slot unnoticed.
+The monitors count cells per link, and at the end of a test every direct link
+must have delivered what it sent and every CM must have sent what it took.
+
+Shadow switch
+~~~~~~~~~~~~~
+
+The yardstick is an FCFS output-queued (OQ) switch fed the same cells, as
+the paper on the Central-stage Buffered Clos-network (CBC) defines OQ switch
+emulation (section II.A, "Some definitions"). It takes the accepted cells at
+their arrival slot (the slot of the ingress last beat) and sends at most one
+cell per output port per slot, in arrival order, with cells of one slot taken
+in port order. A cell that finds its output idle
+leaves in its arrival slot. Its departure slot less its arrival slot is the
+ideal delay.
+
+The fabric delay of a cell is measured from its ingress last beat to its
+egress first beat. The fixed pipeline latency is the mean fabric delay of 16
+lone cells sent at the start of the same run.
+
+Arbitration model
+-----------------
+
+``rsf_arb_model.c`` implements ``rsf_arb_model.h`` from the sections "Counter
+pipeline", "Arbitration" and "Control network" of the specification. The
+testbench calls the setters with what the arbiters see for a slot, then
+``arb_model_slot()``, then reads the plan, PV and the pointers. Inside one
+call the model runs these steps in order.
+
+- Phase 0. Lane 1 and lane 2 accepts of the last slot are committed by their
+  confirms. The fill for slot S+5 takes one cell per OM, class 0 first. Lane 1
+  requests for S+5 and lane 2 requests for S+4 are made on the counts after
+  the fill.
+- Phase 1. Every OM grants on each lane from its grant pointer. The plan for
+  slot S+3 is handed out.
+- Phase 2. Every IM accepts lane 2, then lane 1 against what remains, and
+  reserves the cells from PV.
+- Phase 3. Every OM confirms the accepted grant. A confirmed lane 1 match
+  moves the grant pointer.
+
+``arb_model_check()`` runs directed traces whose expected values were worked
+out by hand from the specification: a single bulk, the threshold wait, both
+lanes granting one IM in one cycle (with the lane 1 accept declined or
+supported), round-robin grants and accepts, the three eager grant cases, y
+moving with the CM mask and y = 0, a direct link out of service, xoff of one
+and of both classes, class 0 first in a reservation, credit, and one
+iteration only. It runs as the ``arb_model`` test.
+
+Readings of the specification
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Where the specification leaves a choice, the model takes the reading below.
+A difference from the arbiters on one of these points is a question for the
+specification before it is a design bug.
+
+- A match keeps the settings of the slot of its iteration 1 (T-5): request
+  mode, iteration count, y, and the CM, direct-link and OM masks. Lane 2 in
+  slot T-4 therefore uses the settings of slot T-5. Counts and xoff are those
+  of the current slot.
+- An IM takes part in lane 2 for slot S+4 when it made no lane 1 accept for
+  S+4. An OM grants on lane 2 for S+4 when it sent no lane 1 confirm for S+4.
+- At accept, a grant is supported when the counts left after any lane 2
+  reservation still meet the request rule (at least y in threshold mode with
+  the direct link in service, at least one otherwise). Grants that are not
+  supported are removed before the round-robin pick, so the IM accepts the
+  next supported grant from its pointer.
+- An accept reserves min(count, y) cells, counted over the classes not in
+  xoff, which is exactly y in threshold mode with the direct link in service.
+  Class 0 is taken first. The count is read at the accept, so it may be
+  larger than the one sent with the request.
+- In eager mode the count sent is min(PV, y), so "a full count first, else
+  the largest" is the same as "the largest count, round-robin tie-break".
+- An OM out of service gets no requests and grants nothing. The fill follows
+  the direct-link mask only.
+- One xoff value per OM and class holds for the whole slot and is seen by
+  both the input and the output arbiters.
+- A plan is handed out only when it carries a direct cell or a bulk.
+  ``arb_model_plan()`` returns -1 otherwise.
+- The accept pointer moves in phase 0 of the next slot, when the confirm
+  reaches the IM. The grant pointer moves in phase 3 of the same slot.
+- Enqueue and credit reports are added to PV when they are given, which is
+  the end of phase 3.
+- The model has no message loss, so every accept is confirmed and no
+  reservation is returned. Multicast queues are counted in PV but never
+  filled, and ``direct_mcast`` is always zero.
+
+Readings in the testbench
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+- A cell whose ``tlast`` is missing on beat 3 is one framing drop. The good
+  cell after it, eaten up to its ``tlast``, is counted under no reason.
+- A CM taken out of service by a mask write loses nothing, because every cell
+  already bound to it is still sent. The test expects no loss at all.
+- Throughput is measured over whole slots of the testbench clock. Offered
+  cells are those generated in the window, delivered cells those whose first
+  egress beat falls in it.
+
+Tests
+-----
+
+Each test is one line of ``dv/top/runs`` and runs with ``make BUILD=build/verif
+top``. Every run also gets ``+verilator+rand+reset+2``, so flops without reset
+start random. ``+quick`` divides the measured lengths by ten for a fast check.
+The target runs use the full lengths.
+
+The testbench builds the full configuration. Defining ``RSF_TB_LAYOUT`` builds
+it around the layout configuration instead (k = 4, n = 4, three CMs), which
+compiles much faster and is meant for bring-up only. The targets hold for the
+full build. ``dv/top/tb_rsf_fabric.vlt`` keeps the RAM, SECDED and CRC leaf
+blocks as shared classes in the generated model, which changes nothing in
+behaviour.
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - traffic
+     - checks
+   * - ``arb_model``
+     - none
+     - the arbitration model against its hand-worked traces
+   * - ``smoke``
+     - one cell from every port
+     - every cell on its port, scoreboard, links, counters
+   * - ``zero_load``
+     - 64 lone cells, 8 to the own port number
+     - latency from ingress last beat to egress first beat at most 16 slots
+   * - ``throughput_uniform``
+     - Bernoulli 0.9 uniform, threshold mode, one iteration
+     - delivered equals offered within 0.5% over 20,000 slots after 2,000
+       slots of warm-up, no drop
+   * - ``throughput_trans_diagonal``
+     - as above, trans-diagonal
+     - as above
+   * - ``throughput_bi_diagonal``
+     - as above, bi-diagonal
+     - as above
+   * - ``delay_shadow``
+     - Bernoulli 0.8 uniform
+     - mean delay less the pipeline latency within 3 slots of the shadow
+       switch's mean delay
+   * - ``backpressure``
+     - Bernoulli 0.6 uniform, random ``tready`` at 75%
+     - nothing lost, order, AXI hold rule at egress
+   * - ``bursty_spread``
+     - bursty 0.6, spread pattern
+     - nothing lost, order
+   * - ``reset_traffic``
+     - Bernoulli 0.6, reset in mid-traffic, then traffic again
+     - no ``tready``, ``m_axis_tvalid`` or ``pready`` while in reset, a fresh
+       scoreboard after reset, one cell per port waiting through reset
+   * - ``reset_first_cycle``
+     - one cell
+     - APB read of ``ID`` with its setup phase in the first cycle after reset,
+       and a cell presented through reset and taken in the first cycle
+   * - ``header_errors``
+     - Bernoulli 0.3 and 48 faulty cells
+     - each header fault, a bad destination and both framing faults are
+       dropped and counted per reason
+   * - ``direct_mask``
+     - Bernoulli 0.6 uniform, direct link from IM 2 to OM 5 masked
+     - the masked link carries nothing, its pair crosses the CMs, nothing lost
+   * - ``cm_out``
+     - Bernoulli 0.9 uniform, CM 3 masked
+     - the CM takes no cell after removal, nothing lost, delivered within 2%
+       of offered from 64 slots after removal
+
+Cover points
+~~~~~~~~~~~~
+
+- every port sends and receives (``smoke``)
+- a queue filled to a bulk at y = 7, and a direct cell alone (``zero_load``,
+  throughput runs)
+- all seven CMs and every direct link carry cells (link counts)
+- y moves from 7 to 6 under load (``cm_out``)
+- a direct link out of service with its pair served by the CMs
+  (``direct_mask``)
+- egress backpressure reaching ingress (``backpressure``)
+- reset with cells on every path, and access in the first cycle after reset
+
+Not covered yet
+~~~~~~~~~~~~~~~
+
+- Multicast, two classes with a class map, eager mode and two iterations at
+  the top level. The arbitration model covers eager mode, two iterations and
+  xoff for the arbiter unit test.
+- Error injection on links, messages and SRAM, CM failure with loss,
+  quiesce and restart, the error log and interrupts.
+- Egress stall detection and OM xoff thresholds set from software.
+- The packet variant.
+- Coverage collection from the Verilator coverage file.

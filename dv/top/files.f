@@ -1,0 +1,9 @@
+--timescale 1ns/1ps
+dv/top/tb_rsf_fabric.vlt
+-f rtl/rsf_fabric.f
+dv/top/rsf_tb_pkg.sv
+dv/top/tb_rsf_fabric.sv
+dv/model/rsf_arb_model.c
+dv/model/rsf_arb_model_check.c
+dv/model/rsf_tb_model.c
+dv/model/rsf_tb_regs.c
