@@ -312,3 +312,38 @@ Not covered yet
 - Egress stall detection and OM xoff thresholds set from software.
 - The packet variant.
 - Coverage collection from the Verilator coverage file.
+
+Planned tests for design-review cases
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+These cases from ``doc/design_review.rst`` concern parts that are not built
+yet. Each gets the test below when its part lands.
+
+.. list-table::
+   :header-rows: 1
+
+   * - case
+     - planned test
+   * - S1, missing cell in a packet
+     - packet variant: an uncorrectable ECC error forced on cell 40 of a
+       9,216-byte packet, and on the last cell of another. Both packets are
+       discarded and counted by reassembly, and the next packet leaves intact
+   * - S2, multicast overtaking unicast
+     - source port 0 sends unicast A to port 8 behind 50 queued cells, then
+       multicast B of the same class whose group includes port 8. Port 8 must
+       deliver A before B
+   * - S3, group rewritten under traffic
+     - rewrite a group while its cells wait in the IM, then check every cell
+       leaves on the ports of the map it was looked up with and OM free rows
+       return to capacity after the drain
+   * - S4, xoff against partial packets
+     - packet variant: all 64 sources send one 9,216-byte packet to ports of
+       OM 0. All 64 packets are delivered without a timeout
+   * - S5, trailing loss
+     - a flow sends ten cells and stops, the last one inside a CM that is
+       failed by error injection. The egress loss counter reads one
+   * - R2, R5, R7, R8, R12, multicast
+     - direct link masked under multicast load, multicast with full bank
+       groups, multicast overload toward one OM, a long sparse-group run
+       expecting zero reorder counts, and all eight ports of one IM sending
+       multicast in one slot
