@@ -43,15 +43,17 @@ First review
      - Writes go to the group with the most free rows among those with a free
        start, admission and xoff watch the emptiest group, and a write that
        still cannot be placed is a counted drop
-     - ``unit-input_buffer`` and ``unit-output_buffer`` bunched-rows cases,
-       conservation SVA
+     - ``unit-input_buffer`` conflicts and drops runs, conservation SVA in
+       both buffers. The output buffer reaches bunched rows only in its
+       overflow run, with no forced case yet
    * - R4
      - Head a of queue (0,7) sits in a full group, b to h go on CMs in slot 14
        and a follows in slot 15, so OM 7 enqueues a after h
      - serious
      - A queue's cells of one slot form one run, direct first then CMs by
        index, planned first and cut at the first unreadable cell
-     - ``unit-input_buffer`` forced group conflicts, top-level order check
+     - ``unit-input_buffer`` conflicts run. The top-level order check is
+       written but not run at full size yet
    * - R5
      - A multicast read refused at the read plan after the head has moved on
      - serious
@@ -63,7 +65,8 @@ First review
      - serious
      - Each bank row holds its beat's sideband (tag in bank 0, CRC in bank 3)
        under SECDED
-     - egress CRC and sequence checks on every cell of every top-level test
+     - ``unit-output_buffer`` and ``unit-egress_port`` CRC and sequence
+       checks. Top-level runs not at full size yet
    * - R7
      - Eight multicast copies a slot with fan-out 8 need eight page writes
        against four, and pages run out before cells
@@ -85,7 +88,8 @@ First review
      - serious
      - Reads start in T-2 and the transmit buffer holds the whole cell before
        T
-     - top-level zero-load latency test
+     - ``unit-input_buffer`` (cells complete before their slot). The
+       top-level zero-load test is written but not run at full size yet
    * - R10
      - One wire set per IM and OM pair cannot carry two overlapped iterations
      - minor
@@ -97,26 +101,28 @@ First review
      - minor
      - End-to-end gap counts are the single loss count, and per-hop counters
        only locate the loss
-     - top-level CM failure test
+     - top-level ``cm_out`` test, written but not run yet
    * - R12
      - Eight multicast lookups a slot against four on one single-port table
      - minor
      - Two copies of the table per IM, written together
-     - ``unit-ingress_port`` lookup timing. Top-level multicast not built yet
+     - ``unit-ingress_port`` and ``unit-mcast_table``. Top-level multicast
+       not built yet
    * - R13
      - Sequence counters at the transfer stage need up to 15 stamps a slot,
        eight of them on one counter
      - minor
      - A flop array banked by OM with a prefix count, 16-bit stamps, and an
        IM epoch bit
-     - ``unit-input_buffer`` stamps. Restart not built yet
+     - ``unit-input_buffer`` stamp checks. Restart not built yet
    * - R14
      - The eager grant (a 3-bit maximum of eight with round-robin tie-break)
        is deep for one cycle
      - minor
      - The output arbiter is synthesized and timed early, and a stage is
        added if it misses
-     - not run yet (synthesis)
+     - ``make synth``: +450 ps of slack at 2.2 ns before placement, so no
+       stage was added
 
 Second review
 -------------
@@ -181,4 +187,5 @@ Second review
      - The CM sets its crossbar from a protected setup message sent by the IM
        for each bound cell, one slot ahead. The tag's destination is only
        checked, and a mismatch marks the cell bad
-     - ``unit-central_module`` tag and setup cases
+     - ``unit-central_module`` setup parity, collision, missing setup and tag
+       mismatch cases

@@ -52,7 +52,78 @@ A cell is 128 bytes (16-byte header, 112 bytes of payload) moved as four
 Tools: Verilator 5, slang, Yosys with read_slang, gcc and zlib (Debian package
 zlib1g-dev).
 
-## Status
+## Features
 
-Work in progress. Results and releases are listed here only once a make
-target has measured them.
+- Cell variant top `rsf_fabric`: 64 AXI4-Stream 256-bit cell ports each way,
+  APB4 registers and one interrupt. The layout build (4 modules of 4 ports,
+  3 central modules, 256-cell buffers) is `rsf_fabric_layout`.
+- Ingress header check, class map, multicast group lookup, admission with a
+  per-port reservation and a shared dynamic threshold, backpressure only
+  between cells.
+- Input buffer of 2,048 cells in bank groups with SECDED rows and parity on
+  pointers, page queues per output module and class, a read plan that binds
+  runs to links in queue order.
+- Input and output arbiters with threshold and eager modes, one or two
+  iterations on two control lanes, grant withholding under xoff.
+- Transfer stage with sequence stamps, CRC-32 and central-module setup
+  messages, bufferless central modules with CRC, tag and link checks.
+- Output buffer with 15 writes and 8 reads a slot, page queues per port and
+  class, and xoff with the headroom derived in the specification.
+- Egress end-to-end CRC, sequence check with loss and reorder counts, stall
+  detection.
+- Fault manager with service masks applied at slot boundaries, per-link error
+  thresholds, first-error capture and an error log.
+
+## Measured results
+
+| what | figure | make target |
+|---|---|---|
+| unit tests | every unit bench passes; the count is printed as `test: N passed, N failed` | `make test` |
+| input arbiter, slow corner, before placement | +28.8 ps slack at 2.2 ns | `make synth` |
+| output arbiter, slow corner, before placement | +450.2 ps slack at 2.2 ns | `make synth` |
+| Murphi exchange model | 55,240 states, about 30 s | `make model` |
+| Murphi counter-pipeline model | 430,411 states, about 72 s | `make model` |
+
+The fabric targets (throughput, zero-load latency, delay against the shadow
+switch, central-module failover) have not been measured yet. See the known
+issues.
+
+## Releases
+
+None yet.
+
+## Known issues
+
+- The full-size top-level testbench does not fit the build budget: Verilator
+  generates about 1.1 GB of C++ for it. The top-level suite (`make top`) is
+  therefore not part of `make test`, and no fabric target has been measured.
+- On the layout build the top-level smoke test delivers every cell but fails
+  its register checks: ingress counter reads end with `pslverr`.
+- Multicast cells are queued but never sent. The input buffer credits a
+  planned multicast cell back, and the output buffer drops a multicast tag as
+  a wrong-OM cell. The ordering, replication and reference-count rules are in
+  the specification only.
+- While an OM is out of service the input arbiter stops filling toward it, so
+  its queued cells wait instead of being discarded and counted at the
+  direct-link rate. The arbitration model keeps filling there, so the two
+  differ when an OM is masked (the arbiter tests keep every OM in service in
+  their model runs).
+- Module quiesce and restart, the IM epoch flip, the trailing-loss sync
+  marker and error injection on links, SRAM and pointers are not built. The
+  control-network injection input is tied off in the top.
+- The packet variant is not built.
+- The input arbiter's request path has 28.8 ps of slack before placement and
+  will likely fail after it. The fix is to register the per-OM sums at phase 3.
+- `make synth` did not finish rsf_input_buffer, rsf_egress_port and
+  rsf_transfer within its time limit on a loaded machine.
+- A read of the multicast table answers `pslverr` when lookups occupy both
+  table copies in that cycle, and during the 1,024-cycle clear after reset.
+- The one-bit IM epoch can alias after two restarts when no cell of the middle
+  epoch reaches a port.
+- In the layout build the output buffer's group reserve (36 of 64 rows) makes
+  xoff start near 112 cells.
+- Coverage and formal checks are not set up yet.
+- Mutants 8 and 19 are waived with the reasons in `dv/mutants_waived.txt`.
+  Mutant 12 is proved equivalent on every run by `scripts/mutant_equiv`.
+- `make ci` takes longer than the ten minutes aimed at, mostly in building the
+  unit benches and the mutant copies.
