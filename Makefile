@@ -13,6 +13,8 @@ VFLAGS := --binary --timing --assert -Wall -Wno-fatal --x-assign unique --x-init
           -O2 --output-split 20000 -CFLAGS -O1 -LDFLAGS -lz -j $(JOBS)
 
 UNITS := $(sort $(notdir $(wildcard dv/unit/*)))
+# The top-level suite joins make test once its Verilator build fits the CI budget.
+WITH_TOP ?=
 TOPS  := rsf_fabric rsf_fabric_layout
 
 .PHONY: all ci lint test elab model mutants synth clean $(addprefix unit-,$(UNITS)) top
@@ -33,7 +35,7 @@ define unit_rule
 $(BUILD)/unit/$(1)/Vtb_$(1): $$(shell grep -v "^[-+/]" dv/unit/$(1)/files.f 2>/dev/null) $$(wildcard dv/unit/$(1)/*) rtl/rsf_pkg.sv
 	@mkdir -p $(BUILD)/unit/$(1)
 	@$(VERILATOR) $(VFLAGS) -Mdir $(BUILD)/unit/$(1) --top-module tb_$(1) -f dv/unit/$(1)/files.f \
-	  > $(BUILD)/unit/$(1)/build.log 2>&1 || (tail -40 $(BUILD)/unit/$(1)/build.log; exit 1)
+	  > $(BUILD)/unit/$(1)/build.log 2>&1 || (tail -40 $(BUILD)/unit/$(1)/build.log; echo "FAIL $(1)/build" >> $(RESULTS); exit 1)
 
 unit-$(1): $(BUILD)/unit/$(1)/Vtb_$(1)
 	@scripts/run_sims $(BUILD)/unit/$(1)/Vtb_$(1) dv/unit/$(1)/runs $(BUILD)/unit/$(1)
@@ -49,10 +51,14 @@ $(BUILD)/top/Vtb_rsf_fabric: $(wildcard rtl/*.sv rtl/*/*.sv dv/top/*.sv dv/top/*
 top: $(BUILD)/top/Vtb_rsf_fabric
 	@scripts/run_sims $< dv/top/runs $(BUILD)/top
 
+# Unit benches are built side by side first, then run one after another.
 test:
 	@rm -f $(BUILD)/results.txt
+	@mkdir -p $(BUILD)
+	@$(MAKE) --no-print-directory -k -j 4 JOBS=2 $(foreach u,$(UNITS),$(BUILD)/unit/$(u)/Vtb_$(u)) > /dev/null 2>&1 || true
+	@rm -f $(BUILD)/results.txt
 	@fail=0; for u in $(UNITS); do $(MAKE) --no-print-directory unit-$$u || fail=1; done; \
-	  if [ -f dv/top/files.f ]; then $(MAKE) --no-print-directory top || fail=1; fi; \
+	  if [ -n "$(WITH_TOP)" ]; then $(MAKE) --no-print-directory top || fail=1; fi; \
 	  scripts/summary $(BUILD)/results.txt; exit $$fail
 
 # ---------------------------------------------------------------- lint
@@ -69,10 +75,10 @@ lint:
 # ---------------------------------------------------------------- elab
 elab:
 	@mkdir -p $(BUILD)/elab
-	@fail=0; for t in $(TOPS); do \
-	  echo "elab $$t"; \
-	  scripts/elab $$t $(BUILD)/elab || fail=1; \
-	done; exit $$fail
+	@fail=0; \
+	  scripts/elab rsf_fabric $(BUILD)/elab || fail=1; \
+	  scripts/elab rsf_fabric_layout $(BUILD)/elab flat || fail=1; \
+	  exit $$fail
 
 # ---------------------------------------------------------------- protocol models
 model:

@@ -683,6 +683,8 @@ module rsf_output_buffer
   end
 
   // No link brings two cells in one slot, so no link is written twice in a window.
+  logic [L-1:0] link_written_once;
+
   always_comb begin
     for (int l = 0; l < L; l++) begin
       int unsigned uses;
@@ -692,9 +694,12 @@ module rsf_output_buffer
           if (place_write[p][g] && 32'(place_link[p][g]) == l) uses++;
         end
       end
-      assert final (!rst_ni || uses <= 1);
+      link_written_once[l] = uses <= 1;
     end
   end
+
+  a_link_written_once :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) &link_written_once);
 
   a_pending_bound :
   assert property (32'(reads_pending_q) <= 2 * N);

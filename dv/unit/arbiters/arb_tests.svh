@@ -318,6 +318,8 @@ task automatic case_lost_accept();
     begin : registers
       reg_read(1, om, 16'h1008, value);
       expect_int(int'(value), 1, "OA parity error register");
+      reg_read(1, om, 16'h1008, value);
+      expect_int(int'(value), 1, "OA parity error register kept by a read");
       reg_read(2, 0, 16'h0008, value);
       expect_int(int'(value), 1, "injected accept register");
       reg_write(1, om, 16'h1008);
