@@ -3,8 +3,11 @@ raspberry-sf interface
 
 This is what a line card and software see of the fabric: the cell ports, the
 APB4 register port, the interrupt, clock and reset. The cell variant top is
-``rsf_fabric``. The packet variant (``rsf_fabric_pkt``) is described in its own
-section once it is built.
+``rsf_fabric``. The packet variant (``rsf_fabric_pkt``) has the same APB4 port,
+interrupt, clock and reset, and 64 AXI4-Stream packet ports of 128 bits each
+way (``tdata``, ``tkeep``, ``tvalid``, ``tready``, ``tlast``, with ``tdest`` and
+``tuser`` giving the destination and traffic class on the first beat). It is not
+built yet, and its section will give the full port table.
 
 Clock and reset
 ---------------
@@ -278,6 +281,16 @@ each unit are in its section: ``doc/unit_ports.rst``,
 ``doc/unit_input_buffer.rst``, ``doc/unit_transfer.rst``,
 ``doc/unit_arbiters.rst``, ``doc/unit_central_module.rst`` and
 ``doc/unit_output_buffer.rst``.
+
+Error injection and module restart
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Error injection on internal links, control messages, SRAM words and pointers,
+and the quiesce and restart of one module, are not built yet. Their registers
+do not exist, and an access to them ends with ``pslverr``. A restart will
+reset one module through its own reset, flush and count what it held, rebuild
+its free lists and flip the IM epoch, and its ports will not accept a transfer
+while it is in reset.
 
 Where two requests meet
 -----------------------

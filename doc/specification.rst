@@ -435,3 +435,57 @@ whole packet is in the IM, with one open packet per IM and class, so packets
 toward one OM do not interleave. The partial-packet bound and the xoff
 thresholds of the packet build sit above 16 x 83 cells. The packet variant is
 not built yet.
+
+Error outcomes
+--------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - error
+     - outcome
+   * - malformed header, bad destination, framing
+     - dropped at ingress and counted per reason, before any buffer space is
+       taken
+   * - no path in service
+     - dropped at ingress and counted
+   * - single-bit error in a bank row (IM or OM)
+     - corrected on read and counted
+   * - uncorrectable bank row in the IM
+     - the cell is dropped at the transfer stage before its stamp and
+       counted, its link carries idles and its CM setup is not sent. When it
+       heads a bulk run, the rest of the run still goes on its links, because
+       the run was bound at the read plan
+   * - uncorrectable bank row in the OM
+     - the cell is dropped at the read and counted. Its stamp gap is counted
+       as a loss at the egress
+   * - pointer parity error in either buffer
+     - the buffer freezes, raises a fatal error and counts it. Recovery is a
+       restart of that module, which is not built yet
+   * - control message with bad parity
+     - discarded and counted by the receiving arbiter. A bad xoff reads as
+       xoff on every class
+   * - CM setup with bad parity, or two setups for one output
+     - the CM drops the cells concerned and counts them
+   * - CRC or tag failure at a CM input
+     - the cell leaves with its CRC inverted and is dropped by the OM as a
+       CRC error, counted at both hops
+   * - CRC failure at the OM or egress
+     - dropped and counted per hop. The stamp gap is the loss count
+   * - link beat that is neither a cell beat nor an exact idle
+     - counted per link and reported to the fault manager, whose error-rate
+       threshold can take the CM or direct link out of service
+   * - CM removed by software
+     - it keeps forwarding the slots already read for it, so nothing is lost
+   * - CM failing under load
+     - the cells inside it are lost and counted as gaps at their checkers.
+       A trailing loss needs the sync marker, which is not built yet
+   * - direct link taken out of service while its OM still gets bulk unloads
+     - the pair requests with any backlog and its cells go over the CMs.
+       Cells already bound to the link are sent
+   * - multicast cell whose outputs include one in xoff
+     - not built yet. The rule is that a copy toward an OM in xoff waits at
+       the head of that OM's class queue, like unicast
+   * - egress port stalled by its line card
+     - declared stalled after ``STALL_SLOTS``, and its cells are dropped and
+       counted until tready is seen high
