@@ -153,8 +153,9 @@ Register decode
 
 ``addr[15:12]`` selects the unit: 0 input buffer, 1 input arbiter, 2 transfer,
 3 ingress ports with ``addr[10:8]`` the local port and ``addr[7:0]`` the
-register. A unit answers one cycle after its request and the module passes
-the answer on. Unit 4 and above, unit 3 with ``addr[11]`` set and unit 3 with
+register. Each unit sees its own offset with the unit and port bits cleared.
+A unit answers one cycle after its request and the module passes the answer
+on. Unit 4 and above, unit 3 with ``addr[11]`` set and unit 3 with
 a port of n or more answer ``ready`` with ``error`` one cycle later. The
 multicast table has its own request port (``mc_reg_req_i``).
 

@@ -71,6 +71,8 @@ module rsf_input_module
   assign port_select = reg_req_i.addr[10:8];
   assign port_mapped = !reg_req_i.addr[11] && 32'(port_select) < N;
 
+  // Every unit sees its own offset with the unit and port bits cleared. The ingress ports
+  // decode addr[15:8] as part of their window and answer error when it is not zero.
   always_comb begin
     buffer_req = reg_req_i;
     arbiter_req = reg_req_i;
@@ -78,10 +80,14 @@ module rsf_input_module
     buffer_req.valid = reg_req_i.valid && unit == UNIT_BUFFER;
     arbiter_req.valid = reg_req_i.valid && unit == UNIT_ARBITER;
     transfer_req.valid = reg_req_i.valid && unit == UNIT_TRANSFER;
+    buffer_req.addr = {4'b0, reg_req_i.addr[11:0]};
+    arbiter_req.addr = {4'b0, reg_req_i.addr[11:0]};
+    transfer_req.addr = {4'b0, reg_req_i.addr[11:0]};
     for (int unsigned port = 0; port < N; port++) begin
       port_req[port] = reg_req_i;
       port_req[port].valid = reg_req_i.valid && unit == UNIT_PORTS && port_mapped
                           && 32'(port_select) == port;
+      port_req[port].addr = {8'b0, reg_req_i.addr[7:0]};
     end
   end
 
