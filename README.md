@@ -97,8 +97,13 @@ None yet.
 - The full-size top-level testbench does not fit the build budget: Verilator
   generates about 1.1 GB of C++ for it. The top-level suite (`make top`) is
   therefore not part of `make test`, and no fabric target has been measured.
-- On the layout build the top-level smoke test delivers every cell but fails
-  its register checks: ingress counter reads end with `pslverr`.
+- The top-level suite has been run only by hand on the layout build (the
+  testbench built with `RSF_TB_LAYOUT`), with flops starting at zero and the
+  shortened `+quick` lengths: 13 of its 14 tests pass. `reset_traffic` fails
+  with a direct-link cell starting off its slot after the mid-traffic reset,
+  and with random initial state every run stops on the page-RAM read-range
+  assertion of the input buffer. Neither has been debugged yet, so no
+  top-level figure is quoted here.
 - Multicast cells are queued but never sent. The input buffer credits a
   planned multicast cell back, and the output buffer drops a multicast tag as
   a wrong-OM cell. The ordering, replication and reference-count rules are in
