@@ -177,7 +177,7 @@ a directed test case under ``dv/tests/cases``.
      - ``protocol_lane2_after_accept.txt``
      - R1
    * - Both lanes test the PV read at the start of the cycle
-       (``LANES_IN_ORDER``), the failing case of DR1 in the design review
+       (``LANES_IN_ORDER``), the failing case of R1 in the design review
      - PV goes negative. With one cell queued and the direct link out, both
        lanes reserved it.
      - ``protocol_two_lane_accept.txt``
@@ -194,7 +194,7 @@ a directed test case under ``dv/tests/cases``.
      - ``protocol_read_plan_phase.txt``
      - R4
    * - Skip an unreadable cell and send the rest of the run
-       (``CUT_AT_FIRST``), the failing case of DR4 in the design review
+       (``CUT_AT_FIRST``), the failing case of R4 in the design review
      - Cells leave out of queue order. Cell 1 went on the direct link while
        cell 0 stayed at the head.
      - ``protocol_cut_order.txt``
