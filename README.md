@@ -44,7 +44,7 @@ A cell is 128 bytes (16-byte header, 112 bytes of payload) moved as four
 |---|---|
 | `make lint` | Verilator -Wall and slang on each shipped build |
 | `make test` | every unit test and the top-level tests |
-| `make elab` | Yosys reads each build and fails on latches, loops, undriven or multiply driven nets |
+| `make elab` | Yosys reads the whole design, flattened at the layout sizes, and fails on latches, loops, undriven or multiply driven nets |
 | `make mutants` | runs every row of `dv/mutants.tsv` against its test |
 | `make model` | the Murphi protocol models (needs the rumur package, outside CI) |
 | `make ci` | lint, test, elab and mutants; this is the test command that `.ci/run` calls |
@@ -127,6 +127,10 @@ None yet.
   epoch reaches a port.
 - In the layout build the output buffer's group reserve (36 of 64 rows) makes
   xoff start near 112 cells.
+- `make elab` reads the design at the layout sizes only. Flattening the full
+  build in Yosys ran out of the machine's 24 GB, and a run that kept the
+  hierarchy was still in its first clean-up pass after 27 minutes, so it was
+  stopped.
 - Coverage and formal checks are not set up yet.
 - Mutants 8 and 19 are waived with the reasons in `dv/mutants_waived.txt`.
   Mutant 12 is proved equivalent on every run by `scripts/mutant_equiv`.
