@@ -13,11 +13,11 @@ VFLAGS := --binary --timing --assert -Wall -Wno-fatal --x-assign unique --x-init
           -O2 --output-split 20000 -CFLAGS -O1 -LDFLAGS -lz -j $(JOBS)
 
 UNITS := $(sort $(notdir $(wildcard dv/unit/*)))
-# The top-level suite joins make test once its Verilator build fits the CI budget.
+# The full-size top-level suite joins make test once its Verilator build fits the CI budget.
 WITH_TOP ?=
 TOPS  := rsf_fabric rsf_fabric_layout
 
-.PHONY: all ci lint test elab model mutants synth clean $(addprefix unit-,$(UNITS)) top
+.PHONY: all ci lint test elab model mutants synth clean $(addprefix unit-,$(UNITS)) top top-layout
 
 all: lint test elab
 
@@ -51,6 +51,16 @@ $(BUILD)/top/Vtb_rsf_fabric: $(wildcard rtl/*.sv rtl/*/*.sv dv/top/*.sv dv/top/*
 top: $(BUILD)/top/Vtb_rsf_fabric
 	@scripts/run_sims $< dv/top/runs $(BUILD)/top
 
+# The same suite on the layout build with shortened lengths. It is a bring-up check: the
+# fabric targets are defined on the full build.
+$(BUILD)/top_layout/Vtb_rsf_fabric: $(wildcard rtl/*.sv rtl/*/*.sv dv/top/*.sv dv/top/*.svh dv/model/*.c dv/model/*.h) dv/top/files.f
+	@mkdir -p $(BUILD)/top_layout
+	@$(VERILATOR) $(VFLAGS) +define+RSF_TB_LAYOUT -Mdir $(BUILD)/top_layout --top-module tb_rsf_fabric -f dv/top/files.f \
+	  > $(BUILD)/top_layout/build.log 2>&1 || (tail -40 $(BUILD)/top_layout/build.log; echo "FAIL top_layout/build" >> $(RESULTS); exit 1)
+
+top-layout: $(BUILD)/top_layout/Vtb_rsf_fabric
+	@SIM_ARGS=+quick scripts/run_sims $< dv/top/runs $(BUILD)/top_layout
+
 # Unit benches are built side by side first, then run one after another.
 test:
 	@rm -f $(BUILD)/results.txt
@@ -58,6 +68,7 @@ test:
 	@$(MAKE) --no-print-directory -k -j 4 JOBS=2 $(foreach u,$(UNITS),$(BUILD)/unit/$(u)/Vtb_$(u)) > /dev/null 2>&1 || true
 	@rm -f $(BUILD)/results.txt
 	@fail=0; for u in $(UNITS); do $(MAKE) --no-print-directory unit-$$u || fail=1; done; \
+	  $(MAKE) --no-print-directory top-layout || fail=1; \
 	  if [ -n "$(WITH_TOP)" ]; then $(MAKE) --no-print-directory top || fail=1; fi; \
 	  scripts/summary $(BUILD)/results.txt; exit $$fail
 

@@ -52,8 +52,8 @@ First review
      - serious
      - A queue's cells of one slot form one run, direct first then CMs by
        index, planned first and cut at the first unreadable cell
-     - ``unit-input_buffer`` conflicts run. The top-level order check is
-       written but not run at full size yet
+     - ``unit-input_buffer`` conflicts run, and the scoreboard order check of
+       every top-level test on the layout build (``make top-layout``)
    * - R5
      - A multicast read refused at the read plan after the head has moved on
      - serious
@@ -65,8 +65,8 @@ First review
      - serious
      - Each bank row holds its beat's sideband (tag in bank 0, CRC in bank 3)
        under SECDED
-     - ``unit-output_buffer`` and ``unit-egress_port`` CRC and sequence
-       checks. Top-level runs not at full size yet
+     - ``unit-output_buffer`` and ``unit-egress_port``, and every top-level
+       test on the layout build (``make top-layout``)
    * - R7
      - Eight multicast copies a slot with fan-out 8 need eight page writes
        against four, and pages run out before cells
@@ -88,8 +88,8 @@ First review
      - serious
      - Reads start in T-2 and the transmit buffer holds the whole cell before
        T
-     - ``unit-input_buffer`` (cells complete before their slot). The
-       top-level zero-load test is written but not run at full size yet
+     - ``unit-input_buffer`` (cells complete before their slot) and the
+       ``zero_load`` test on the layout build. Not run on the full build yet
    * - R10
      - One wire set per IM and OM pair cannot carry two overlapped iterations
      - minor
@@ -101,7 +101,9 @@ First review
      - minor
      - End-to-end gap counts are the single loss count, and per-hop counters
        only locate the loss
-     - top-level ``cm_out`` test, written but not run yet
+     - ``cm_out`` on the layout build reconciles the counters with the
+       scoreboard for a CM removed by software. A failing CM needs error
+       injection, not built yet
    * - R12
      - Eight multicast lookups a slot against four on one single-port table
      - minor

@@ -221,8 +221,10 @@ Readings in the testbench
 Tests
 -----
 
-Each test is one line of ``dv/top/runs`` and runs with ``make BUILD=build/verif
-top``. Every run also gets ``+verilator+rand+reset+2``, so flops without reset
+Each test is one line of ``dv/top/runs`` and runs with ``make top`` on the
+full build or ``make top-layout`` on the layout build with ``+quick``. Only the
+second is part of ``make test``, because the full build does not compile within
+the build budget yet. Every run also gets ``+verilator+rand+reset+2``, so flops without reset
 start random. ``+quick`` divides the measured lengths by ten for a fast check.
 The target runs use the full lengths.
 

@@ -23,7 +23,9 @@ module tb_rsf_fabric;
   logic rst_n;
   initial begin
     clk   = 1'b0;
-    rst_n = 1'b0;
+    // A real falling edge resets every flop before the first clock edge.
+    rst_n = 1'b1;
+    #0.1 rst_n = 1'b0;
     forever #1 clk = ~clk;
   end
 
@@ -357,6 +359,8 @@ module tb_rsf_fabric;
   task automatic assert_reset();
     #0.3 rst_n = 1'b0;
     in_reset = 1'b1;
+    // The slot timer restarts with the reset, so the link phase is learned again.
+    link_phase = -1;
     psel = 1'b0;
     penable = 1'b0;
     for (int p = 0; p < P; p++) snk_beat[p] = 0;

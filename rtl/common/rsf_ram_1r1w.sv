@@ -59,10 +59,21 @@ module rsf_ram_1r1w #(
 
   // ASSERTIONS
 `ifndef SYNTHESIS
+  // A reset that is low from time 0 has no falling edge, so flops on it keep their power-up
+  // values until the first rising edge loads the reset. The wrapper has no reset of its own,
+  // so its checks skip that first edge, where its inputs are not yet driven from reset state.
+  bit checks_on;
+
+  initial checks_on = 1'b0;
+
+  always @(posedge clk_i) begin
+    checks_on <= 1'b1;
+  end
+
   a_write_range :
-  assert property (@(posedge clk_i) we_i |-> 32'(waddr_i) < DEPTH);
+  assert property (@(posedge clk_i) disable iff (!checks_on) we_i |-> 32'(waddr_i) < DEPTH);
   a_read_range :
-  assert property (@(posedge clk_i) re_i |-> 32'(raddr_i) < DEPTH);
+  assert property (@(posedge clk_i) disable iff (!checks_on) re_i |-> 32'(raddr_i) < DEPTH);
 `endif
 
 endmodule

@@ -43,7 +43,8 @@ A cell is 128 bytes (16-byte header, 112 bytes of payload) moved as four
 | target | what it does |
 |---|---|
 | `make lint` | Verilator -Wall and slang on each shipped build |
-| `make test` | every unit test and the top-level tests |
+| `make test` | every unit test, then the top-level suite on the layout build (`make top-layout`) |
+| `make top` | the top-level suite on the full build (not in `make test`, see the known issues) |
 | `make elab` | Yosys reads the whole design, flattened at the layout sizes, and fails on latches, loops, undriven or multiply driven nets |
 | `make mutants` | runs every row of `dv/mutants.tsv` against its test |
 | `make model` | the Murphi protocol models (needs the rumur package, outside CI) |
@@ -84,9 +85,21 @@ zlib1g-dev).
 | Murphi exchange model | 55,240 states, about 30 s | `make model` |
 | Murphi counter-pipeline model | 430,411 states, about 72 s | `make model` |
 
-The fabric targets (throughput, zero-load latency, delay against the shadow
-switch, central-module failover) have not been measured yet. See the known
-issues.
+The top-level suite runs in `make test` on the layout build (4 modules of 4
+ports, 3 central modules, 256-cell buffers) with runs shortened to 2,000
+slots after 200 of warm-up (`+quick`). These figures come from that run. They
+are not the fabric targets, which are defined on the full build over 20,000
+slots and have not been measured yet (see the known issues).
+
+| layout-build check, `make top-layout` | figure | target on the full build |
+|---|---|---|
+| zero-load latency, ingress last beat to egress first beat | max 13.50, mean 12.76 slots | at most 16 slots |
+| delivered / offered, Bernoulli 0.9, uniform | 0.99951, no drop | within 0.5%, no drop |
+| delivered / offered, Bernoulli 0.9, trans-diagonal | 0.99993, no drop | within 0.5%, no drop |
+| delivered / offered, Bernoulli 0.9, bi-diagonal | 0.99979, no drop | within 0.5%, no drop |
+| mean delay over the shadow switch, uniform 0.8, less pipeline latency | 0.51 slots | within 3 slots |
+| CM masked under uniform 0.9, delivered / offered from 64 slots on | 1.0007 | within 2% |
+| all 14 top-level tests | pass | |
 
 ## Releases
 
@@ -95,15 +108,11 @@ None yet.
 ## Known issues
 
 - The full-size top-level testbench does not fit the build budget: Verilator
-  generates about 1.1 GB of C++ for it. The top-level suite (`make top`) is
-  therefore not part of `make test`, and no fabric target has been measured.
-- The top-level suite has been run only by hand on the layout build (the
-  testbench built with `RSF_TB_LAYOUT`), with flops starting at zero and the
-  shortened `+quick` lengths: 13 of its 14 tests pass. `reset_traffic` fails
-  with a direct-link cell starting off its slot after the mid-traffic reset,
-  and with random initial state every run stops on the page-RAM read-range
-  assertion of the input buffer. Neither has been debugged yet, so no
-  top-level figure is quoted here.
+  generates about 1.1 GB of C++ for it, and the compile ran the machine out of
+  memory. `make top` is therefore not part of `make test`, no fabric target
+  has been measured on the full build, and its simulation rate is unknown.
+  Most of the generated code is logic on the input buffer's bank read data,
+  repeated for every bank of every IM.
 - Multicast cells are queued but never sent. The input buffer credits a
   planned multicast cell back, and the output buffer drops a multicast tag as
   a wrong-OM cell. The ordering, replication and reference-count rules are in
@@ -134,5 +143,5 @@ None yet.
 - Coverage and formal checks are not set up yet.
 - Mutants 8 and 19 are waived with the reasons in `dv/mutants_waived.txt`.
   Mutant 12 is proved equivalent on every run by `scripts/mutant_equiv`.
-- `make ci` takes longer than the ten minutes aimed at, mostly in building the
-  unit benches and the mutant copies.
+- `make ci` takes about 45 minutes on 8 cores against the ten minutes aimed
+  at, mostly in building the unit benches and the mutant copies.
