@@ -129,7 +129,12 @@ None yet.
 - The input arbiter's request path has 28.8 ps of slack before placement and
   will likely fail after it. The fix is to register the per-OM sums at phase 3.
 - `make synth` did not finish rsf_input_buffer, rsf_egress_port and
-  rsf_transfer within its time limit on a loaded machine.
+  rsf_transfer within its time limit on a loaded machine, and
+  rsf_central_module and rsf_output_buffer have not been synthesized since
+  their one-hot checks were rewritten for the Yosys front end.
+- The Murphi counterexample traces in `dv/tests/cases/protocol_*.txt` are not
+  replayed by a bench. The arbiter and input-buffer benches have directed
+  cases for the same failures.
 - A read of the multicast table answers `pslverr` when lookups occupy both
   table copies in that cycle, and during the 1,024-cycle clear after reset.
 - The one-bit IM epoch can alias after two restarts when no cell of the middle
