@@ -148,5 +148,5 @@ None yet.
 - Coverage and formal checks are not set up yet.
 - Mutants 8 and 19 are waived with the reasons in `dv/mutants_waived.txt`.
   Mutant 12 is proved equivalent on every run by `scripts/mutant_equiv`.
-- `make ci` takes about 45 minutes on 8 cores against the ten minutes aimed
+- `make ci` took 26 minutes on 8 cores in a clean clone, against the ten minutes aimed
   at, mostly in building the unit benches and the mutant copies.
