@@ -1,5 +1,6 @@
 --timescale 1ns/1ps
 dv/top/tb_rsf_fabric.vlt
++incdir+dv/top
 -f rtl/rsf_fabric.f
 dv/top/rsf_tb_pkg.sv
 dv/top/tb_rsf_fabric.sv

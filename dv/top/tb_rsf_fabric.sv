@@ -749,6 +749,11 @@ module tb_rsf_fabric;
     else $display("TEST FAILED: %s", result.name);
   endtask
 
+  // ---------------------------------------------------------------- TEST GROUPS
+`include "tests_arb.svh"
+`include "tests_mcast.svh"
+`include "tests_fault.svh"
+
   // ---------------------------------------------------------------- MAIN
   initial begin
     string name;
@@ -796,7 +801,14 @@ module tb_rsf_fabric;
       "header_errors": test_header_errors(result);
       "direct_mask": test_direct_mask(result);
       "cm_out": test_cm_out(result);
-      default: $display("TEST FAILED: unknown test %s", name);
+      default: begin
+        bit found;
+        found = 1'b0;
+        run_arb_tests(name, result, found);
+        if (!found) run_mcast_tests(name, result, found);
+        if (!found) run_fault_tests(name, result, found);
+        if (!found) $display("TEST FAILED: unknown test %s", name);
+      end
     endcase
     $display("simulated %0d cycles", cycle);
     $finish;
