@@ -11,7 +11,7 @@ rtl/common/rsf_secded_enc.sv
 rtl/port/rsf_egress_port.sv
 rtl/port/rsf_ingress_port.sv
 rtl/port/rsf_mcast_table.sv
-rtl/im/rsf_im_counter.sv
+rtl/common/rsf_counter.sv
 rtl/im/rsf_input_buffer.sv
 rtl/im/rsf_input_buffer_banks.sv
 rtl/im/rsf_input_buffer_plan.sv
@@ -20,7 +20,6 @@ rtl/im/rsf_input_buffer_queues.sv
 rtl/im/rsf_input_buffer_write.sv
 rtl/im/rsf_transfer.sv
 rtl/im/rsf_input_module.sv
-rtl/arb/rsf_arb_counter.sv
 rtl/arb/rsf_control_network.sv
 rtl/arb/rsf_input_arbiter.sv
 rtl/arb/rsf_output_arbiter.sv

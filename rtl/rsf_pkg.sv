@@ -114,6 +114,14 @@ package rsf_pkg;
     logic [15:0] packet;       // packet number per source port and class
   } rsf_seg_info_t;
 
+  // ---------------------------------------------------------------- RAM ERROR INJECTION
+  // One-cycle requests from the registers; each corrupts the next write of its kind in the module.
+  typedef struct packed {
+    logic row_single;  // flip one bit of the next bank row written
+    logic row_double;  // flip two bits of the next bank row written
+    logic pointer;     // flip the parity of the next pointer or page entry written
+  } rsf_ram_inject_t;
+
   // ---------------------------------------------------------------- INGRESS TO INPUT BUFFER
   typedef struct packed {
     logic [PORT_W-1:0]  src_port;

@@ -169,13 +169,13 @@ module rsf_control_network
   end
 
   for (genvar n = 0; n < KINDS; n++) begin : g_injected
-    rsf_arb_counter #(
-        .INC_W(1)
+    rsf_counter #(
+        .STEP_W(1)
     ) u_injected (
         .clk_i  (clk_i),
         .rst_ni (rst_ni),
         .clear_i(reg_write && reg_offset == REG_INJECTED_BASE + 12'(4 * n)),
-        .inc_i  (kind_hit_q[n]),
+        .step_i (kind_hit_q[n]),
         .value_o(injected[n])
     );
   end

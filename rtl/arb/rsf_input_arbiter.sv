@@ -3,12 +3,12 @@ module rsf_input_arbiter
   import rsf_pkg::*;
 #(
     parameter rsf_cfg_t CFG = RSF_CFG_FULL,
-    parameter int unsigned IM = 0,
     parameter type reg_req_t = rsf_reg_req_t,
     parameter type reg_rsp_t = rsf_reg_rsp_t
 ) (
     input logic clk_i,
     input logic rst_ni,
+    input logic [MOD_W-1:0] im_index_i,
     input logic [1:0] phase_i,
     // verilator lint_off UNUSEDSIGNAL
     // Only the mode bits of the settings and this IM's row of the masks are read.
@@ -92,7 +92,7 @@ module rsf_input_arbiter
   assign now_settings.eager = ctrl_i.eager;
   assign now_settings.two_iter = ctrl_i.two_iter;
   assign now_settings.y = COUNT_W'(popcount8({1'b0, mask_i.cm} & 8'((1 << CFG.cms) - 1)));
-  assign now_settings.direct = mask_i.direct[IM];
+  assign now_settings.direct = mask_i.direct[im_index_i];
   assign now_settings.om = mask_i.om;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -551,43 +551,43 @@ module rsf_input_arbiter
     assign counter_clear[n] = reg_write && reg_offset == 12'(n * 4);
   end
 
-  rsf_arb_counter #(
-      .INC_W(1)
+  rsf_counter #(
+      .STEP_W(1)
   ) u_lane0_matches (
       .clk_i  (clk_i),
       .rst_ni (rst_ni),
       .clear_i(counter_clear[0]),
-      .inc_i  (match_q[LANE0]),
+      .step_i (match_q[LANE0]),
       .value_o(counter_value[0])
   );
 
-  rsf_arb_counter #(
-      .INC_W(1)
+  rsf_counter #(
+      .STEP_W(1)
   ) u_lane1_matches (
       .clk_i  (clk_i),
       .rst_ni (rst_ni),
       .clear_i(counter_clear[1]),
-      .inc_i  (match_q[LANE1]),
+      .step_i (match_q[LANE1]),
       .value_o(counter_value[1])
   );
 
-  rsf_arb_counter #(
-      .INC_W(1)
+  rsf_counter #(
+      .STEP_W(1)
   ) u_declined_grants (
       .clk_i  (clk_i),
       .rst_ni (rst_ni),
       .clear_i(counter_clear[2]),
-      .inc_i  (declined_q),
+      .step_i (declined_q),
       .value_o(counter_value[2])
   );
 
-  rsf_arb_counter #(
-      .INC_W(ERR_W)
+  rsf_counter #(
+      .STEP_W(ERR_W)
   ) u_msg_parity_errors (
       .clk_i  (clk_i),
       .rst_ni (rst_ni),
       .clear_i(counter_clear[3]),
-      .inc_i  (parity_errors_q),
+      .step_i (parity_errors_q),
       .value_o(counter_value[3])
   );
 
@@ -657,7 +657,7 @@ module rsf_input_arbiter
 
   a_one_bulk_per_slot :
   assert property (commit[LANE1] |-> !bulk_s4.valid)
-  else $error("IM %0d commits two bulks for one slot", IM);
+  else $error("IM %0d commits two bulks for one slot", im_index_i);
 
   a_lane1_needs_iteration2 :
   assert property (commit[LANE1] |-> prev_settings.two_iter);

@@ -3,12 +3,12 @@ module rsf_output_arbiter
   import rsf_pkg::*;
 #(
     parameter rsf_cfg_t CFG = RSF_CFG_FULL,
-    parameter int unsigned OM = 0,
     parameter type reg_req_t = rsf_reg_req_t,
     parameter type reg_rsp_t = rsf_reg_rsp_t
 ) (
     input logic clk_i,
     input logic rst_ni,
+    input logic [MOD_W-1:0] om_index_i,
     input logic [1:0] phase_i,
     // verilator lint_off UNUSEDSIGNAL
     // Only the mode bits, the CM mask and this OM's service bit are read.
@@ -69,7 +69,7 @@ module rsf_output_arbiter
   assign now_settings.eager = ctrl_i.eager;
   assign now_settings.two_iter = ctrl_i.two_iter;
   assign now_settings.y = COUNT_W'(popcount8({1'b0, mask_i.cm} & 8'((1 << CFG.cms) - 1)));
-  assign now_settings.in_service = mask_i.om[OM];
+  assign now_settings.in_service = mask_i.om[om_index_i];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -281,33 +281,33 @@ module rsf_output_arbiter
   assign reg_offset = reg_req_i.addr[11:0];
   assign reg_write  = reg_req_i.valid && reg_req_i.write;
 
-  rsf_arb_counter #(
-      .INC_W(EVENT_W)
+  rsf_counter #(
+      .STEP_W(EVENT_W)
   ) u_grants (
       .clk_i  (clk_i),
       .rst_ni (rst_ni),
       .clear_i(reg_write && reg_offset == REG_GRANTS),
-      .inc_i  (grants_q),
+      .step_i (grants_q),
       .value_o(grants_value)
   );
 
-  rsf_arb_counter #(
-      .INC_W(EVENT_W)
+  rsf_counter #(
+      .STEP_W(EVENT_W)
   ) u_confirms (
       .clk_i  (clk_i),
       .rst_ni (rst_ni),
       .clear_i(reg_write && reg_offset == REG_CONFIRMS),
-      .inc_i  (confirms_q),
+      .step_i (confirms_q),
       .value_o(confirms_value)
   );
 
-  rsf_arb_counter #(
-      .INC_W(ERR_W)
+  rsf_counter #(
+      .STEP_W(ERR_W)
   ) u_msg_parity_errors (
       .clk_i  (clk_i),
       .rst_ni (rst_ni),
       .clear_i(reg_write && reg_offset == REG_MSG_PARITY_ERRORS),
-      .inc_i  (parity_errors_q),
+      .step_i (parity_errors_q),
       .value_o(parity_errors_value)
   );
 
@@ -363,7 +363,7 @@ module rsf_output_arbiter
   // Lane 0 confirms slot T at phase 3 of T-5 and lane 1 at phase 3 of T-4.
   a_one_confirm_per_slot :
   assert property (confirm[LANE1] |-> !matched0)
-  else $error("OM %0d confirms two IMs for one slot", OM);
+  else $error("OM %0d confirms two IMs for one slot", om_index_i);
 
   // Eager grants go to a count, capped at y, that no other request exceeds
   function automatic logic [COUNT_W-1:0] capped(logic [COUNT_W-1:0] count, logic [COUNT_W-1:0] y);
@@ -390,7 +390,7 @@ module rsf_output_arbiter
   for (genvar l = 0; l < LANES; l++) begin : g_eager_checks
     a_eager_largest :
     assert property (grant_now[l].valid && lane_settings[l].eager |-> largest_ok[l])
-    else $error("OM %0d eager grant on lane %0d is not the largest count", OM, l);
+    else $error("OM %0d eager grant on lane %0d is not the largest count", om_index_i, l);
   end
   // verilator lint_on SYNCASYNCNET
 `endif

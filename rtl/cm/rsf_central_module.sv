@@ -3,7 +3,6 @@ module rsf_central_module
   import rsf_pkg::*;
 #(
     parameter  rsf_cfg_t    CFG       = RSF_CFG_FULL,
-    parameter  int unsigned CM        = 0,
     parameter  type         reg_req_t = rsf_reg_req_t,
     parameter  type         reg_rsp_t = rsf_reg_rsp_t,
     localparam int unsigned K         = CFG.modules,
@@ -11,11 +10,12 @@ module rsf_central_module
 ) (
     input  logic                       clk_i,
     input  logic                       rst_ni,
+    input  logic           [ CM_W-1:0] cm_index_i,
     input  logic           [      1:0] phase_i,
     input  rsf_mask_t                  mask_i,
-    input  rsf_link_beat_t             in_i     [K],
-    input  rsf_cm_setup_t              setup_i  [K],
-    output rsf_link_beat_t             out_o    [K],
+    input  rsf_link_beat_t             in_i      [K],
+    input  rsf_cm_setup_t              setup_i   [K],
+    output rsf_link_beat_t             out_o     [K],
     input  reg_req_t                   reg_req_i,
     output reg_rsp_t                   reg_rsp_o,
     output logic           [ERR_W-1:0] err_o
@@ -44,10 +44,6 @@ module rsf_central_module
   localparam logic [7:0] STATUS_OFFSET = 8'h18;
   localparam logic [7:0] LINK_OFFSET = 8'h20;
   localparam int unsigned INC_W = $clog2(K + 1);
-
-  if (CM >= MAX_CMS) begin : g_cm_check
-    $error("rsf_central_module index out of range");
-  end
 
   // ---------------------------------------------------------------- INPUT STAGE
   rsf_link_beat_t in_q[K];
@@ -237,7 +233,7 @@ module rsf_central_module
   logic [K-1:0] failed;
   logic in_service;
 
-  assign in_service = mask_i.cm[CM];
+  assign in_service = mask_i.cm[cm_index_i];
 
   always_comb begin
     for (int i = 0; i < K; i++) begin
@@ -309,18 +305,16 @@ module rsf_central_module
     end
   end
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      counter_q <= '0;
-    end else begin
-      for (int c = 0; c < COUNTERS; c++) begin
-        if (counter_clear[c]) begin
-          counter_q[c] <= 32'(increment[c]);
-        end else if (increment[c] != '0) begin
-          counter_q[c] <= (counter_q[c] > ~32'(increment[c])) ? '1 : counter_q[c] + 32'(increment[c]);
-        end
-      end
-    end
+  for (genvar c = 0; c < COUNTERS; c++) begin : g_counter
+    rsf_counter #(
+        .STEP_W(INC_W)
+    ) u_counter (
+        .clk_i  (clk_i),
+        .rst_ni (rst_ni),
+        .clear_i(counter_clear[c]),
+        .step_i (increment[c]),
+        .value_o(counter_q[c])
+    );
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin

@@ -4,13 +4,13 @@ module rsf_input_buffer
   import rsf_im_pkg::*;
 #(
     parameter  rsf_cfg_t    CFG       = RSF_CFG_FULL,
-    parameter  int unsigned IM        = 0,
     parameter  type         reg_req_t = rsf_reg_req_t,
     parameter  type         reg_rsp_t = rsf_reg_rsp_t,
     localparam int unsigned N         = CFG.ports_per_module
 ) (
     input  logic                                                                clk_i,
     input  logic                                                                rst_ni,
+    input  logic              [      MOD_W-1:0]                                 im_index_i,
     input  logic              [            1:0]                                 phase_i,
     input  rsf_mask_t                                                           mask_i,
     // ingress ports
@@ -85,11 +85,11 @@ module rsf_input_buffer
   logic starts_slot;
 
   rsf_input_buffer_plan #(
-      .CFG(CFG),
-      .IM (IM)
+      .CFG(CFG)
   ) u_plan (
       .clk_i         (clk_i),
       .rst_ni        (rst_ni),
+      .im_index_i    (im_index_i),
       .phase_i       (phase_i),
       .enable_i      (!frozen_q),
       .mask_i        (mask_i),
@@ -324,7 +324,7 @@ module rsf_input_buffer
     end
   end
 
-  rsf_im_counter #(
+  rsf_counter #(
       .STEP_W(WRITES_W)
   ) u_written_count (
       .clk_i  (clk_i),
@@ -334,7 +334,7 @@ module rsf_input_buffer
       .value_o(written_count)
   );
 
-  rsf_im_counter #(
+  rsf_counter #(
       .STEP_W(LEAVE_W)
   ) u_drop_count (
       .clk_i  (clk_i),
@@ -344,7 +344,7 @@ module rsf_input_buffer
       .value_o(drop_count)
   );
 
-  rsf_im_counter #(
+  rsf_counter #(
       .STEP_W(1)
   ) u_parity_count (
       .clk_i  (clk_i),

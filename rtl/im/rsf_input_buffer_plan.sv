@@ -4,13 +4,13 @@ module rsf_input_buffer_plan
   import rsf_im_pkg::*;
 #(
     parameter  rsf_cfg_t    CFG     = RSF_CFG_FULL,
-    parameter  int unsigned IM      = 0,
     localparam int unsigned N       = CFG.ports_per_module,
     localparam int unsigned FRONT_W = $clog2(FRONT_CELLS + 1),
     localparam int unsigned DEQ_W   = $clog2(PAGE_CELLS + 1)
 ) (
     input  logic                                                   clk_i,
     input  logic                                                   rst_ni,
+    input  logic              [    MOD_W-1:0]                      im_index_i,
     input  logic              [          1:0]                      phase_i,
     input  logic                                                   enable_i,
     input  rsf_mask_t                                              mask_i,
@@ -107,7 +107,7 @@ module rsf_input_buffer_plan
     logic present;
     logic link_ok;
     logic [LINK_W-1:0] link;
-    direct_link = mask_i.direct[IM][bulk_om]
+    direct_link = mask_i.direct[im_index_i][bulk_om]
                && !(plan_i.direct_valid[bulk_om] && plan_i.direct_mcast[bulk_om]);
     bulk_parity_error = '0;
     for (int unsigned item = 0; item < BULK_ITEMS; item++) begin
@@ -173,7 +173,7 @@ module rsf_input_buffer_plan
       entry = front_i[queue_index][0];
       single_request[om] = plan_valid_i && om < K && plan_i.direct_valid[om]
                         && !plan_i.direct_mcast[om] && !(plan_i.bulk_valid && 32'(bulk_om) == om);
-      single_item[om].ok = enable_i && single_request[om] && mask_i.direct[IM][om]
+      single_item[om].ok = enable_i && single_request[om] && mask_i.direct[im_index_i][om]
                         && front_count_i[queue_index] != '0 && entry_ok(entry);
       single_item[om].queue_index = queue_index;
       single_item[om].addr = entry.addr;

@@ -4,7 +4,6 @@ module rsf_input_module
   import rsf_im_pkg::*;
 #(
     parameter  rsf_cfg_t    CFG       = RSF_CFG_FULL,
-    parameter  int unsigned IM        = 0,
     parameter  type         reg_req_t = rsf_reg_req_t,
     parameter  type         reg_rsp_t = rsf_reg_rsp_t,
     localparam int unsigned N         = CFG.ports_per_module,
@@ -12,37 +11,41 @@ module rsf_input_module
     localparam int unsigned C         = CFG.cms,
     localparam int unsigned ERR_W     = MAX_LINKS + 4
 ) (
-    input  logic                        clk_i,
-    input  logic                        rst_ni,
-    input  logic           [       1:0] phase_i,
+    input  logic                         clk_i,
+    input  logic                         rst_ni,
+    input  logic            [ MOD_W-1:0] im_index_i,
+    // verilator lint_off UNUSEDSIGNAL
+    input  rsf_ram_inject_t              ram_inject_i,
+    // verilator lint_on UNUSEDSIGNAL
+    input  logic            [       1:0] phase_i,
     // verilator lint_off UNUSEDSIGNAL
     // The slot number is not needed inside the module.
-    input  logic           [SLOT_W-1:0] slot_i,
+    input  logic            [SLOT_W-1:0] slot_i,
     // verilator lint_on UNUSEDSIGNAL
-    input  rsf_ctrl_t                   ctrl_i,
-    input  rsf_mask_t                   mask_i,
+    input  rsf_ctrl_t                    ctrl_i,
+    input  rsf_mask_t                    mask_i,
     // ingress
-    input  logic           [BEAT_W-1:0] s_axis_tdata_i [    N],
-    input  logic                        s_axis_tvalid_i[    N],
-    input  logic                        s_axis_tlast_i [    N],
-    output logic                        s_axis_tready_o[    N],
+    input  logic            [BEAT_W-1:0] s_axis_tdata_i [    N],
+    input  logic                         s_axis_tvalid_i[    N],
+    input  logic                         s_axis_tlast_i [    N],
+    output logic                         s_axis_tready_o[    N],
     // control network
-    output rsf_req_msg_t                req_o          [LANES][K],
-    input  rsf_ack_msg_t                gnt_i          [LANES][K],
-    output rsf_ack_msg_t                acc_o          [LANES][K],
-    input  rsf_ack_msg_t                cnf_i          [LANES][K],
-    input  rsf_xoff_msg_t               xoff_i         [    K],
+    output rsf_req_msg_t                 req_o          [LANES][K],
+    input  rsf_ack_msg_t                 gnt_i          [LANES][K],
+    output rsf_ack_msg_t                 acc_o          [LANES][K],
+    input  rsf_ack_msg_t                 cnf_i          [LANES][K],
+    input  rsf_xoff_msg_t                xoff_i         [    K],
     // links
-    output rsf_link_beat_t              direct_o       [    K],
-    output rsf_link_beat_t              cm_o           [    C],
-    output rsf_cm_setup_t               cm_setup_o     [    C],
+    output rsf_link_beat_t               direct_o       [    K],
+    output rsf_link_beat_t               cm_o           [    C],
+    output rsf_cm_setup_t                cm_setup_o     [    C],
     // registers
-    input  reg_req_t                    reg_req_i,
-    output reg_rsp_t                    reg_rsp_o,
-    input  reg_req_t                    mc_reg_req_i,
-    output reg_rsp_t                    mc_reg_rsp_o,
+    input  reg_req_t                     reg_req_i,
+    output reg_rsp_t                     reg_rsp_o,
+    input  reg_req_t                     mc_reg_req_i,
+    output reg_rsp_t                     mc_reg_rsp_o,
     // errors
-    output logic           [ ERR_W-1:0] err_o
+    output logic            [ ERR_W-1:0] err_o
 );
 
   localparam int unsigned ERR_CORRECTED = MAX_LINKS;
@@ -138,12 +141,12 @@ module rsf_input_module
   for (genvar port = 0; port < N; port++) begin : g_port
     rsf_ingress_port #(
         .CFG      (CFG),
-        .PORT     (IM * N + port),
         .reg_req_t(reg_req_t),
         .reg_rsp_t(reg_rsp_t)
     ) u_ingress (
         .clk_i          (clk_i),
         .rst_ni         (rst_ni),
+        .port_index_i   (PORT_W'(im_index_i) * PORT_W'(N) + PORT_W'(port)),
         .phase_i        (phase_i),
         .ctrl_i         (ctrl_i),
         .mask_i         (mask_i),
@@ -195,12 +198,12 @@ module rsf_input_module
 
   rsf_input_buffer #(
       .CFG      (CFG),
-      .IM       (IM),
       .reg_req_t(reg_req_t),
       .reg_rsp_t(reg_rsp_t)
   ) u_buffer (
       .clk_i          (clk_i),
       .rst_ni         (rst_ni),
+      .im_index_i     (im_index_i),
       .phase_i        (phase_i),
       .mask_i         (mask_i),
       .cell_valid_i   (cell_valid),
@@ -237,12 +240,12 @@ module rsf_input_module
 
   rsf_input_arbiter #(
       .CFG      (CFG),
-      .IM       (IM),
       .reg_req_t(reg_req_t),
       .reg_rsp_t(reg_rsp_t)
   ) u_arbiter (
       .clk_i          (clk_i),
       .rst_ni         (rst_ni),
+      .im_index_i     (im_index_i),
       .phase_i        (phase_i),
       .ctrl_i         (ctrl_i),
       .mask_i         (mask_i),

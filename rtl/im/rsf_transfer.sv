@@ -341,7 +341,7 @@ module rsf_transfer
     end
   end
 
-  rsf_im_counter #(
+  rsf_counter #(
       .STEP_W(LINKS_W)
   ) u_direct_count (
       .clk_i  (clk_i),
@@ -351,7 +351,7 @@ module rsf_transfer
       .value_o(direct_count)
   );
 
-  rsf_im_counter #(
+  rsf_counter #(
       .STEP_W(LINKS_W)
   ) u_cm_count (
       .clk_i  (clk_i),
@@ -361,7 +361,7 @@ module rsf_transfer
       .value_o(cm_count)
   );
 
-  rsf_im_counter #(
+  rsf_counter #(
       .STEP_W(CORRECTED_W)
   ) u_corrected_count (
       .clk_i  (clk_i),
@@ -371,7 +371,7 @@ module rsf_transfer
       .value_o(corrected_count)
   );
 
-  rsf_im_counter #(
+  rsf_counter #(
       .STEP_W(LINKS_W)
   ) u_drop_count (
       .clk_i  (clk_i),

@@ -3,7 +3,6 @@ module rsf_output_buffer
   import rsf_pkg::*;
 #(
     parameter  rsf_cfg_t    CFG       = RSF_CFG_FULL,
-    parameter  int unsigned OM        = 0,
     parameter  type         reg_req_t = rsf_reg_req_t,
     parameter  type         reg_rsp_t = rsf_reg_rsp_t,
     localparam int unsigned L         = CFG.modules + CFG.cms,
@@ -12,6 +11,7 @@ module rsf_output_buffer
 ) (
     input  logic                             clk_i,
     input  logic                             rst_ni,
+    input  logic           [      MOD_W-1:0] om_index_i,
     input  logic           [            1:0] phase_i,
     input  rsf_ctrl_t                        ctrl_i,
     input  rsf_link_beat_t                   link_i      [L],
@@ -96,11 +96,11 @@ module rsf_output_buffer
 
   for (genvar l = 0; l < L; l++) begin : g_link
     rsf_output_buffer_link #(
-        .CFG(CFG),
-        .OM (OM)
+        .CFG(CFG)
     ) u_link (
         .clk_i        (clk_i),
         .rst_ni       (rst_ni),
+        .om_index_i   (om_index_i),
         .phase_i      (phase_i),
         .slot_parity_i(slot_parity_q),
         .link_i       (link_i[l]),
@@ -637,18 +637,16 @@ module rsf_output_buffer
     end
   end
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      counter_q <= '0;
-    end else begin
-      for (int c = 0; c < COUNTERS; c++) begin
-        if (counter_clear[c]) begin
-          counter_q[c] <= 32'(increment[c]);
-        end else if (increment[c] != '0) begin
-          counter_q[c] <= (counter_q[c] > ~32'(increment[c])) ? '1 : counter_q[c] + 32'(increment[c]);
-        end
-      end
-    end
+  for (genvar c = 0; c < COUNTERS; c++) begin : g_counter
+    rsf_counter #(
+        .STEP_W(INC_W)
+    ) u_counter (
+        .clk_i  (clk_i),
+        .rst_ni (rst_ni),
+        .clear_i(counter_clear[c]),
+        .step_i (increment[c]),
+        .value_o(counter_q[c])
+    );
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin

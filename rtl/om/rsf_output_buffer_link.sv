@@ -2,11 +2,11 @@
 module rsf_output_buffer_link
   import rsf_pkg::*;
 #(
-    parameter rsf_cfg_t    CFG = RSF_CFG_FULL,
-    parameter int unsigned OM  = 0
+    parameter rsf_cfg_t CFG = RSF_CFG_FULL
 ) (
     input logic clk_i,
     input logic rst_ni,
+    input logic [MOD_W-1:0] om_index_i,
     input logic [1:0] phase_i,
     input logic slot_parity_i,  // parity of the current slot
     input rsf_link_beat_t link_i,
@@ -134,7 +134,7 @@ module rsf_output_buffer_link
         wrong_om_q <= cell_q && !broken_q && crc_ok && !tag_ok_q;
         cell_q <= link_q.kind == LINK_CELL;
         broken_q <= 1'b0;
-        tag_ok_q <= 32'(tag.dest_om) == OM && (tag.dest_ports != '0)
+        tag_ok_q <= tag.dest_om == om_index_i && (tag.dest_ports != '0)
             && ((tag.dest_ports & (tag.dest_ports - 1'b1)) == '0) && 32'(tag.dest_ports) < (1 << CFG.ports_per_module) && !tag.mcast;
         crc_q <= crc_first;
       end else begin

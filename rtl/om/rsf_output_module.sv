@@ -3,7 +3,6 @@ module rsf_output_module
   import rsf_pkg::*;
 #(
     parameter  rsf_cfg_t    CFG       = RSF_CFG_FULL,
-    parameter  int unsigned OM        = 0,
     parameter  type         reg_req_t = rsf_reg_req_t,
     parameter  type         reg_rsp_t = rsf_reg_rsp_t,
     localparam int unsigned K         = CFG.modules,
@@ -11,26 +10,30 @@ module rsf_output_module
     localparam int unsigned N         = CFG.ports_per_module,
     localparam int unsigned ERR_W     = MAX_LINKS + 4
 ) (
-    input  logic                             clk_i,
-    input  logic                             rst_ni,
-    input  logic           [            1:0] phase_i,
-    input  logic           [     SLOT_W-1:0] slot_i,
-    input  rsf_ctrl_t                        ctrl_i,
-    input  rsf_mask_t                        mask_i,
-    input  rsf_link_beat_t                   link_i         [    L],
-    input  rsf_req_msg_t                     req_i          [LANES][K],
-    output rsf_ack_msg_t                     gnt_o          [LANES][K],
-    input  rsf_ack_msg_t                     acc_i          [LANES][K],
-    output rsf_ack_msg_t                     cnf_o          [LANES][K],
-    output logic           [NUM_CLASSES-1:0] xoff_o,
-    output logic           [     BEAT_W-1:0] m_axis_tdata_o [    N],
-    output logic                             m_axis_tvalid_o[    N],
-    output logic                             m_axis_tlast_o [    N],
-    output logic           [            7:0] m_axis_tuser_o [    N],
-    input  logic                             m_axis_tready_i[    N],
-    input  reg_req_t                         reg_req_i,
-    output reg_rsp_t                         reg_rsp_o,
-    output logic           [      ERR_W-1:0] err_o
+    input  logic                              clk_i,
+    input  logic                              rst_ni,
+    input  logic            [      MOD_W-1:0] om_index_i,
+    // verilator lint_off UNUSEDSIGNAL
+    input  rsf_ram_inject_t                   ram_inject_i,
+    // verilator lint_on UNUSEDSIGNAL
+    input  logic            [            1:0] phase_i,
+    input  logic            [     SLOT_W-1:0] slot_i,
+    input  rsf_ctrl_t                         ctrl_i,
+    input  rsf_mask_t                         mask_i,
+    input  rsf_link_beat_t                    link_i         [    L],
+    input  rsf_req_msg_t                      req_i          [LANES][K],
+    output rsf_ack_msg_t                      gnt_o          [LANES][K],
+    input  rsf_ack_msg_t                      acc_i          [LANES][K],
+    output rsf_ack_msg_t                      cnf_o          [LANES][K],
+    output logic            [NUM_CLASSES-1:0] xoff_o,
+    output logic            [     BEAT_W-1:0] m_axis_tdata_o [    N],
+    output logic                              m_axis_tvalid_o[    N],
+    output logic                              m_axis_tlast_o [    N],
+    output logic            [            7:0] m_axis_tuser_o [    N],
+    input  logic                              m_axis_tready_i[    N],
+    input  reg_req_t                          reg_req_i,
+    output reg_rsp_t                          reg_rsp_o,
+    output logic            [      ERR_W-1:0] err_o
 );
 
   localparam int unsigned PORT_IW = $clog2(N);
@@ -133,12 +136,12 @@ module rsf_output_module
 
   rsf_output_buffer #(
       .CFG      (CFG),
-      .OM       (OM),
       .reg_req_t(reg_req_t),
       .reg_rsp_t(reg_rsp_t)
   ) u_buffer (
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
+      .om_index_i  (om_index_i),
       .phase_i     (phase_i),
       .ctrl_i      (ctrl_i),
       .link_i      (link_i),
@@ -162,22 +165,22 @@ module rsf_output_module
   // ---------------------------------------------------------------- OUTPUT ARBITER
   rsf_output_arbiter #(
       .CFG      (CFG),
-      .OM       (OM),
       .reg_req_t(reg_req_t),
       .reg_rsp_t(reg_rsp_t)
   ) u_arbiter (
-      .clk_i    (clk_i),
-      .rst_ni   (rst_ni),
-      .phase_i  (phase_i),
-      .ctrl_i   (ctrl_i),
-      .mask_i   (mask_i),
-      .req_i    (req_i),
-      .gnt_o    (gnt_o),
-      .acc_i    (acc_i),
-      .cnf_o    (cnf_o),
-      .xoff_i   (arbiter_xoff),
-      .reg_req_i(arbiter_req),
-      .reg_rsp_o(arbiter_rsp)
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .om_index_i(om_index_i),
+      .phase_i   (phase_i),
+      .ctrl_i    (ctrl_i),
+      .mask_i    (mask_i),
+      .req_i     (req_i),
+      .gnt_o     (gnt_o),
+      .acc_i     (acc_i),
+      .cnf_o     (cnf_o),
+      .xoff_i    (arbiter_xoff),
+      .reg_req_i (arbiter_req),
+      .reg_rsp_o (arbiter_rsp)
   );
 
   // ---------------------------------------------------------------- EGRESS PORTS
@@ -186,12 +189,12 @@ module rsf_output_module
 
     rsf_egress_port #(
         .CFG      (CFG),
-        .PORT     (OM * N + p),
         .reg_req_t(reg_req_t),
         .reg_rsp_t(reg_rsp_t)
     ) u_egress (
         .clk_i          (clk_i),
         .rst_ni         (rst_ni),
+        .port_index_i   (PORT_W'(om_index_i) * PORT_W'(N) + PORT_W'(p)),
         .phase_i        (phase_i),
         .ctrl_i         (ctrl_i),
         .beat_valid_i   (beat_valid[p]),

@@ -3,12 +3,12 @@ module rsf_egress_port
   import rsf_pkg::*;
 #(
     parameter rsf_cfg_t CFG = RSF_CFG_FULL,
-    parameter int unsigned PORT = 0,
     parameter type reg_req_t = rsf_reg_req_t,
     parameter type reg_rsp_t = rsf_reg_rsp_t
 ) (
     input  logic                   clk_i,
     input  logic                   rst_ni,
+    input  logic      [PORT_W-1:0] port_index_i,
     input  logic      [       1:0] phase_i,
     // Only the stall limit is used, and a register write clears whatever its data.
     // verilator lint_off UNUSEDSIGNAL
@@ -30,8 +30,7 @@ module rsf_egress_port
 );
 
   localparam int unsigned N = CFG.ports_per_module;
-  localparam int unsigned OM = PORT / N;
-  localparam int unsigned LPORT = PORT % N;
+  localparam int unsigned LPORT_BITS = $clog2(N);
   localparam int unsigned SLOTS = 2;
   localparam int unsigned CONTEXTS = MAX_PORTS * NUM_CLASSES;
   localparam int unsigned CONTEXT_W = $clog2(CONTEXTS);
@@ -305,7 +304,8 @@ module rsf_egress_port
       receive_crc_q <= crc_step;
       if (cell_start) begin
         receive_tag_q <= beat_tag;
-        misroute_q <= (32'(beat_tag.dest_om) != OM) || !beat_tag.dest_ports[LPORT];
+        misroute_q <= (beat_tag.dest_om != MOD_W'(port_index_i >> LPORT_BITS))
+            || !beat_tag.dest_ports[LPORT_W'(port_index_i[LPORT_BITS-1:0])];
       end
       if (!dropping) begin
         slot_beats_q[write_slot][write_beat] <= beat_data_i;

@@ -3,12 +3,12 @@ module rsf_ingress_port
   import rsf_pkg::*;
 #(
     parameter rsf_cfg_t CFG = RSF_CFG_FULL,
-    parameter int unsigned PORT = 0,
     parameter type reg_req_t = rsf_reg_req_t,
     parameter type reg_rsp_t = rsf_reg_rsp_t
 ) (
     input  logic                              clk_i,
     input  logic                              rst_ni,
+    input  logic              [   PORT_W-1:0] port_index_i,
     input  logic              [          1:0] phase_i,
     // Only parts of the settings, masks and occupancy are read, and a register write clears
     // whatever its data.
@@ -36,15 +36,21 @@ module rsf_ingress_port
   localparam int unsigned K = CFG.modules;
   localparam int unsigned P = K * N;
   localparam int unsigned LPORT_BITS = $clog2(N);
-  localparam int unsigned IM = PORT / N;
-  localparam int unsigned LPORT = PORT % N;
-  localparam logic [1:0] LOOKUP_PHASE = 2'((LPORT >> 1) % SLOT_CYCLES);
   localparam int unsigned BUFFERS = 2;
   localparam int unsigned OCC_W = CELL_ADDR_W + 1;
   localparam int unsigned POOL_W = OCC_W + LPORT_BITS + 2;  // signed pool arithmetic
   localparam logic [MAX_CMS-1:0] CM_BUILT = MAX_CMS'((1 << CFG.cms) - 1);
   localparam int unsigned COUNTER_W = 32;
   localparam int unsigned COUNTERS = 6;
+
+  // Port position, fixed for the instance
+  logic [MOD_W-1:0] im_index;
+  logic [LPORT_W-1:0] local_port;
+  logic [1:0] lookup_phase;
+
+  assign im_index = MOD_W'(port_index_i >> LPORT_BITS);
+  assign local_port = LPORT_W'(port_index_i & PORT_W'(N - 1));
+  assign lookup_phase = 2'(local_port >> 1);
 
   typedef enum logic [1:0] {
     BUF_FREE,
@@ -111,7 +117,7 @@ module rsf_ingress_port
 
   always_comb begin
     header_meta = '0;
-    header_meta.src_port = PORT_W'(PORT);
+    header_meta.src_port = port_index_i;
     header_meta.cls = ctrl_i.class_map[header.tc];
     header_meta.mcast = header.mcast;
     if (header.mcast) begin
@@ -155,14 +161,14 @@ module rsf_ingress_port
     end
   end
 
-  assign lookup_issue   = enable_q && (phase_i == LOOKUP_PHASE) && lookup_pending_q[lookup_select];
+  assign lookup_issue   = enable_q && (phase_i == lookup_phase) && lookup_pending_q[lookup_select];
   assign lookup_valid_o = lookup_issue;
   assign lookup_group_o = meta_q[lookup_select].group;
 
   always_comb begin
     port_usable = '0;
     for (int om = 0; om < MAX_MODULES; om++) begin
-      om_usable[om] = mask_i.om[om] && mask_i.direct[IM][om] && (om < K);
+      om_usable[om] = mask_i.om[om] && mask_i.direct[im_index][om] && (om < K);
       for (int lport = 0; lport < N; lport++) begin
         port_usable[om*N+lport] = om_usable[om];
       end
@@ -190,7 +196,7 @@ module rsf_ingress_port
     if (mcast) begin
       return port_map == '0;
     end
-    return !mask.om[om] || (!mask.direct[IM][om] && ((mask.cm & CM_BUILT) == '0));
+    return !mask.om[om] || (!mask.direct[im_index][om] && ((mask.cm & CM_BUILT) == '0));
   endfunction
 
   assign head = read_ptr_q;
@@ -227,7 +233,7 @@ module rsf_ingress_port
   assign reserved_total = POOL_W'(ctrl_i.ib_reserve) << LPORT_BITS;
   assign pool_limit = $signed(POOL_W'(CFG.ib_cells) - reserved_total - POOL_W'(N));
 
-  assign own_cells = occupancy_i.port_cells[LPORT];
+  assign own_cells = occupancy_i.port_cells[local_port];
   assign below_reserve = own_cells < reserve_q;
   assign own_shared = own_cells - reserve_q;
   assign shared_free = pool_limit_q - $signed(POOL_W'(occupancy_i.used));
@@ -413,7 +419,7 @@ module rsf_ingress_port
   a_admit_spacing :
   assert property (admit_o |=> !admit_o [* 3]);
   a_lookup_phase :
-  assert property (lookup_valid_o |-> phase_i == LOOKUP_PHASE);
+  assert property (lookup_valid_o |-> phase_i == lookup_phase);
   a_ready_in_order :
   assert property ((state_q[!read_ptr_q] == BUF_READY) |-> (state_q[read_ptr_q] == BUF_READY));
   a_admit_not_head_drop :

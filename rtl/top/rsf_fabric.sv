@@ -226,12 +226,13 @@ module rsf_fabric
 
     rsf_input_module #(
         .CFG      (CFG),
-        .IM       (im),
         .reg_req_t(reg_req_t),
         .reg_rsp_t(reg_rsp_t)
     ) u_input_module (
         .clk_i          (clk_i),
         .rst_ni         (rst_n),
+        .im_index_i     (MOD_W'(im)),
+        .ram_inject_i   ('0),
         .phase_i        (phase),
         .slot_i         (slot),
         .ctrl_i         (ctrl),
@@ -262,20 +263,20 @@ module rsf_fabric
 
     rsf_central_module #(
         .CFG      (CFG),
-        .CM       (cm),
         .reg_req_t(reg_req_t),
         .reg_rsp_t(reg_rsp_t)
     ) u_central_module (
-        .clk_i    (clk_i),
-        .rst_ni   (rst_n),
-        .phase_i  (phase),
-        .mask_i   (mask),
-        .in_i     (cm_in[cm]),
-        .setup_i  (cm_setup[cm]),
-        .out_o    (cm_out[cm]),
-        .reg_req_i(cm_req[cm]),
-        .reg_rsp_o(cm_rsp[cm]),
-        .err_o    (err)
+        .clk_i     (clk_i),
+        .rst_ni    (rst_n),
+        .cm_index_i(CM_W'(cm)),
+        .phase_i   (phase),
+        .mask_i    (mask),
+        .in_i      (cm_in[cm]),
+        .setup_i   (cm_setup[cm]),
+        .out_o     (cm_out[cm]),
+        .reg_req_i (cm_req[cm]),
+        .reg_rsp_o (cm_rsp[cm]),
+        .err_o     (err)
     );
 
     // The CM reports a link error and a failed cell check per input; both count against the link.
@@ -300,12 +301,13 @@ module rsf_fabric
 
     rsf_output_module #(
         .CFG      (CFG),
-        .OM       (om),
         .reg_req_t(reg_req_t),
         .reg_rsp_t(reg_rsp_t)
     ) u_output_module (
         .clk_i          (clk_i),
         .rst_ni         (rst_n),
+        .om_index_i     (MOD_W'(om)),
+        .ram_inject_i   ('0),
         .phase_i        (phase),
         .slot_i         (slot),
         .ctrl_i         (ctrl),

@@ -136,11 +136,11 @@ module arb_bench
 
   for (genvar i = 0; i < K; i++) begin : g_im
     rsf_input_arbiter #(
-        .CFG(CFG),
-        .IM (i)
+        .CFG(CFG)
     ) u_ia (
         .clk_i          (clk),
         .rst_ni         (rst_n),
+        .im_index_i     (MOD_W'(i)),
         .phase_i        (phase),
         .ctrl_i         (ctrl),
         .mask_i         (mask),
@@ -175,21 +175,21 @@ module arb_bench
     end
 
     rsf_output_arbiter #(
-        .CFG(CFG),
-        .OM (j)
+        .CFG(CFG)
     ) u_oa (
-        .clk_i    (clk),
-        .rst_ni   (rst_n),
-        .phase_i  (phase),
-        .ctrl_i   (ctrl),
-        .mask_i   (mask),
-        .req_i    (om_req[j]),
-        .gnt_o    (om_gnt[j]),
-        .acc_i    (om_acc[j]),
-        .cnf_o    (om_cnf[j]),
-        .xoff_i   (xoff),
-        .reg_req_i(oa_reg_req[j]),
-        .reg_rsp_o(oa_reg_rsp[j])
+        .clk_i     (clk),
+        .rst_ni    (rst_n),
+        .om_index_i(MOD_W'(j)),
+        .phase_i   (phase),
+        .ctrl_i    (ctrl),
+        .mask_i    (mask),
+        .req_i     (om_req[j]),
+        .gnt_o     (om_gnt[j]),
+        .acc_i     (om_acc[j]),
+        .cnf_o     (om_cnf[j]),
+        .xoff_i    (xoff),
+        .reg_req_i (oa_reg_req[j]),
+        .reg_rsp_o (oa_reg_rsp[j])
     );
 
     assign grant_ptr_tap[j] = MOD_W'(u_oa.grant_ptr);

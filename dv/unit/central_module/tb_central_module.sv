@@ -47,19 +47,19 @@ module tb_central_module;
   always #(CLOCK_PERIOD / 2) clk = ~clk;
 
   rsf_central_module #(
-      .CFG(CFG),
-      .CM (CM)
+      .CFG(CFG)
   ) u_dut (
-      .clk_i    (clk),
-      .rst_ni   (rst_n),
-      .phase_i  (phase),
-      .mask_i   (mask),
-      .in_i     (in_beats),
-      .setup_i  (setups),
-      .out_o    (out_beats),
-      .reg_req_i(reg_req),
-      .reg_rsp_o(reg_rsp),
-      .err_o    (err)
+      .clk_i     (clk),
+      .rst_ni    (rst_n),
+      .cm_index_i(CM_W'(CM)),
+      .phase_i   (phase),
+      .mask_i    (mask),
+      .in_i      (in_beats),
+      .setup_i   (setups),
+      .out_o     (out_beats),
+      .reg_req_i (reg_req),
+      .reg_rsp_o (reg_rsp),
+      .err_o     (err)
   );
 
   // ---------------------------------------------------------------- CHECK STATE

@@ -50,11 +50,11 @@ module egress_bench
   rsf_reg_rsp_t reg_rsp;
 
   rsf_egress_port #(
-      .CFG (CFG),
-      .PORT(PORT_UT)
+      .CFG(CFG)
   ) u_port (
       .clk_i          (clk),
       .rst_ni         (rst_n),
+      .port_index_i   (PORT_W'(PORT_UT)),
       .phase_i        (phase),
       .ctrl_i         (ctrl),
       .beat_valid_i   (beat_valid),

@@ -53,11 +53,11 @@ module ingress_bench
 
   for (genvar l = 0; l < N; l++) begin : g_port
     rsf_ingress_port #(
-        .CFG (CFG),
-        .PORT(IM_UT * N + l)
+        .CFG(CFG)
     ) u_port (
         .clk_i          (clk),
         .rst_ni         (rst_n),
+        .port_index_i   (PORT_W'(IM_UT * N + l)),
         .phase_i        (phase),
         .ctrl_i         (ctrl),
         .mask_i         (mask),

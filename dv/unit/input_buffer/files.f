@@ -8,7 +8,7 @@ rtl/common/rsf_ram_1r1w.sv
 rtl/common/rsf_secded_enc.sv
 rtl/common/rsf_secded_dec.sv
 rtl/common/rsf_crc32.sv
-rtl/im/rsf_im_counter.sv
+rtl/common/rsf_counter.sv
 rtl/im/rsf_input_buffer_queue.sv
 rtl/im/rsf_input_buffer_queues.sv
 rtl/im/rsf_input_buffer_write.sv

@@ -60,11 +60,11 @@ module tb_input_buffer;
   logic ecc_drop;
 
   rsf_input_buffer #(
-      .CFG(CFG),
-      .IM (IM)
+      .CFG(CFG)
   ) dut (
       .clk_i          (clk),
       .rst_ni         (rst_n),
+      .im_index_i     (MOD_W'(IM)),
       .phase_i        (phase),
       .mask_i         (mask),
       .cell_valid_i   (cell_valid),

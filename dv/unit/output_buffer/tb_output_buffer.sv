@@ -64,11 +64,11 @@ module tb_output_buffer;
   always #(CLOCK_PERIOD / 2) clk = ~clk;
 
   rsf_output_buffer #(
-      .CFG(CFG),
-      .OM (OM)
+      .CFG(CFG)
   ) u_dut (
       .clk_i       (clk),
       .rst_ni      (rst_n),
+      .om_index_i  (MOD_W'(OM)),
       .phase_i     (phase),
       .ctrl_i      (ctrl),
       .link_i      (links),

@@ -1,5 +1,5 @@
 // Saturating 32-bit event counter with clear by register write.
-module rsf_im_counter #(
+module rsf_counter #(
     parameter int unsigned WIDTH  = 32,
     parameter int unsigned STEP_W = 1
 ) (
