@@ -44,6 +44,7 @@ package rsf_pkg;
   localparam int unsigned MCAST_GROUPS = 1024;
   localparam int unsigned GROUP_W = 10;
   localparam int unsigned TC_W = 3;
+  localparam int unsigned EPOCH_W = 4;  // IM restart count, carried in every tag
 
   localparam int unsigned BEAT_W = 256;
   localparam int unsigned BEATS = 4;
@@ -95,23 +96,23 @@ package rsf_pkg;
   localparam logic [3:0] HDR_VERSION = 4'h1;
 
   typedef struct packed {
-    logic [7:0]   check;     // XOR of bytes 0..14
-    logic [7:0]   reserved_high;
-    logic [79:0]  user;      // carried unchanged in the cell variant
-    logic [13:0]  reserved;  // must be zero
-    logic [9:0]   dest;      // output port, or multicast group
+    logic [7:0]      check;          // XOR of bytes 0..14
+    logic [7:0]      reserved_high;
+    logic [79:0]     user;           // carried unchanged in the cell variant
+    logic [13:0]     reserved;       // must be zero
+    logic [9:0]      dest;           // output port, or multicast group
     logic [TC_W-1:0] tc;
-    logic         mcast;
-    logic [3:0]   version;
+    logic            mcast;
+    logic [3:0]      version;
   } rsf_cell_hdr_t;
 
   // Packet variant view of the user field.
   typedef struct packed {
     logic [47:0] unused;
-    logic [6:0]  last_bytes;   // payload bytes in the last cell, 1..112
+    logic [6:0]  last_bytes;  // payload bytes in the last cell, 1..112
     logic        last;
-    logic [7:0]  index;        // cell index within the packet
-    logic [15:0] packet;       // packet number per source port and class
+    logic [7:0]  index;       // cell index within the packet
+    logic [15:0] packet;      // packet number per source port and class
   } rsf_seg_info_t;
 
   // ---------------------------------------------------------------- RAM ERROR INJECTION
@@ -124,13 +125,13 @@ package rsf_pkg;
 
   // ---------------------------------------------------------------- INGRESS TO INPUT BUFFER
   typedef struct packed {
-    logic [PORT_W-1:0]  src_port;
-    logic               cls;
-    logic               mcast;
-    logic [MOD_W-1:0]   dest_om;     // unicast
-    logic [LPORT_W-1:0] dest_lport;  // unicast
-    logic [GROUP_W-1:0] group;
-    logic [MAX_PORTS-1:0] port_map;  // multicast ports, looked up once at ingress
+    logic [PORT_W-1:0]    src_port;
+    logic                 cls;
+    logic                 mcast;
+    logic [MOD_W-1:0]     dest_om;     // unicast
+    logic [LPORT_W-1:0]   dest_lport;  // unicast
+    logic [GROUP_W-1:0]   group;
+    logic [MAX_PORTS-1:0] port_map;    // multicast ports, looked up once at ingress
   } rsf_cell_meta_t;
 
   typedef struct packed {
@@ -141,8 +142,8 @@ package rsf_pkg;
   // Admission view of one input buffer, all counts in cells.
   typedef struct packed {
     logic [MAX_PORTS_PER_MODULE-1:0][CELL_ADDR_W:0] port_cells;  // admitted, per port
-    logic [CELL_ADDR_W:0] used;             // admitted in total
-    logic [CELL_ADDR_W:0] min_group_free;   // free rows of the fullest group
+    logic [CELL_ADDR_W:0] used;  // admitted in total
+    logic [CELL_ADDR_W:0] min_group_free;  // free rows of the fullest group
   } rsf_ib_occupancy_t;
 
   // ---------------------------------------------------------------- LINK FORMAT
@@ -152,15 +153,15 @@ package rsf_pkg;
   localparam logic [SIDE_W-1:0] IDLE_SIDE = {(SIDE_W / 8) {8'ha5}};
 
   typedef struct packed {
-    logic [17:0]          reserved;
-    logic [GROUP_W-1:0]   group;
-    logic [SEQ_W-1:0]     seq;
-    logic                 epoch;
-    logic                 mcast;
-    logic                 cls;
+    logic [14:0]                     reserved;
+    logic [GROUP_W-1:0]              group;
+    logic [SEQ_W-1:0]                seq;
+    logic [EPOCH_W-1:0]              epoch;
+    logic                            mcast;
+    logic                            cls;
     logic [MAX_PORTS_PER_MODULE-1:0] dest_ports;  // local ports at the output module
-    logic [MOD_W-1:0]     dest_om;
-    logic [PORT_W-1:0]    src_port;
+    logic [MOD_W-1:0]                dest_om;
+    logic [PORT_W-1:0]               src_port;
   } rsf_tag_t;
 
   // Beat 0 side carries the tag, beat 3 side carries the CRC-32 in its low word.
@@ -174,13 +175,13 @@ package rsf_pkg;
   typedef struct packed {
     logic             valid;
     logic [MOD_W-1:0] dest_om;
-    logic             parity;  // even parity over valid and dest_om
+    logic             parity;   // even parity over valid and dest_om
   } rsf_cm_setup_t;
 
   // ---------------------------------------------------------------- CONTROL MESSAGES
   typedef struct packed {
     logic               valid;
-    logic [COUNT_W-1:0] count;  // eager mode backlog, min(PV, y)
+    logic [COUNT_W-1:0] count;   // eager mode backlog, min(PV, y)
     logic               parity;
   } rsf_req_msg_t;
 
@@ -199,35 +200,33 @@ package rsf_pkg;
   // ---------------------------------------------------------------- SLOT PLAN
   // Decisions of one input arbiter for one slot, handed to its input buffer for the read plan.
   typedef struct packed {
-    logic [MAX_MODULES-1:0] direct_valid;
-    logic [MAX_MODULES-1:0] direct_cls;
-    logic [MAX_MODULES-1:0] direct_mcast;
-    logic                   bulk_valid;
-    logic [MOD_W-1:0]       bulk_om;
+    logic [MAX_MODULES-1:0]              direct_valid;
+    logic [MAX_MODULES-1:0]              direct_cls;
+    logic [MAX_MODULES-1:0]              direct_mcast;
+    logic                                bulk_valid;
+    logic [MOD_W-1:0]                    bulk_om;
     logic [NUM_CLASSES-1:0][COUNT_W-1:0] bulk_count;
   } rsf_plan_t;
 
-  typedef struct packed {
-    logic [IM_QUEUES-1:0][3:0] count;
-  } rsf_queue_counts_t;
+  typedef struct packed {logic [IM_QUEUES-1:0][3:0] count;} rsf_queue_counts_t;
 
   // ---------------------------------------------------------------- CONTROL AND MASKS
   typedef struct packed {
-    logic                   eager;        // request mode, 0 threshold
-    logic                   two_iter;
-    logic [7:0]             class_map;    // bit tc gives the class of traffic class tc
-    logic [CELL_ADDR_W:0]   ib_reserve;   // cells reserved per ingress port
-    logic [3:0]             ib_shift;     // shared-pool dynamic threshold shift
-    logic [CELL_ADDR_W:0]   ob_xoff_on;   // class occupancy
-    logic [CELL_ADDR_W:0]   ob_xoff_off;
-    logic [CELL_ADDR_W:0]   ob_port_xoff_on;
-    logic [15:0]            stall_slots;  // egress stall limit, 0 disables
+    logic                 eager;            // request mode, 0 threshold
+    logic                 two_iter;
+    logic [7:0]           class_map;        // bit tc gives the class of traffic class tc
+    logic [CELL_ADDR_W:0] ib_reserve;       // cells reserved per ingress port
+    logic [3:0]           ib_shift;         // shared-pool dynamic threshold shift
+    logic [CELL_ADDR_W:0] ob_xoff_on;       // class occupancy
+    logic [CELL_ADDR_W:0] ob_xoff_off;
+    logic [CELL_ADDR_W:0] ob_port_xoff_on;
+    logic [15:0]          stall_slots;      // egress stall limit, 0 disables
   } rsf_ctrl_t;
 
   typedef struct packed {
-    logic [MAX_CMS-1:0]                          cm;      // 1 in service
-    logic [MAX_MODULES-1:0][MAX_MODULES-1:0]     direct;  // [im][om], 1 in service
-    logic [MAX_MODULES-1:0]                      om;      // output module in service
+    logic [MAX_CMS-1:0]                      cm;      // 1 in service
+    logic [MAX_MODULES-1:0][MAX_MODULES-1:0] direct;  // [im][om], 1 in service
+    logic [MAX_MODULES-1:0]                  om;      // output module in service
   } rsf_mask_t;
 
   // ---------------------------------------------------------------- REGISTER BUS

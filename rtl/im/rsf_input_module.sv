@@ -11,41 +11,42 @@ module rsf_input_module
     localparam int unsigned C         = CFG.cms,
     localparam int unsigned ERR_W     = MAX_LINKS + 4
 ) (
-    input  logic                         clk_i,
-    input  logic                         rst_ni,
-    input  logic            [ MOD_W-1:0] im_index_i,
+    input  logic                          clk_i,
+    input  logic                          rst_ni,
+    input  logic            [  MOD_W-1:0] im_index_i,
     // verilator lint_off UNUSEDSIGNAL
-    input  rsf_ram_inject_t              ram_inject_i,
+    input  rsf_ram_inject_t               ram_inject_i,
     // verilator lint_on UNUSEDSIGNAL
-    input  logic            [       1:0] phase_i,
+    input  logic            [EPOCH_W-1:0] epoch_i,
+    input  logic            [        1:0] phase_i,
     // verilator lint_off UNUSEDSIGNAL
     // The slot number is not needed inside the module.
-    input  logic            [SLOT_W-1:0] slot_i,
+    input  logic            [ SLOT_W-1:0] slot_i,
     // verilator lint_on UNUSEDSIGNAL
-    input  rsf_ctrl_t                    ctrl_i,
-    input  rsf_mask_t                    mask_i,
+    input  rsf_ctrl_t                     ctrl_i,
+    input  rsf_mask_t                     mask_i,
     // ingress
-    input  logic            [BEAT_W-1:0] s_axis_tdata_i [    N],
-    input  logic                         s_axis_tvalid_i[    N],
-    input  logic                         s_axis_tlast_i [    N],
-    output logic                         s_axis_tready_o[    N],
+    input  logic            [ BEAT_W-1:0] s_axis_tdata_i [    N],
+    input  logic                          s_axis_tvalid_i[    N],
+    input  logic                          s_axis_tlast_i [    N],
+    output logic                          s_axis_tready_o[    N],
     // control network
-    output rsf_req_msg_t                 req_o          [LANES][K],
-    input  rsf_ack_msg_t                 gnt_i          [LANES][K],
-    output rsf_ack_msg_t                 acc_o          [LANES][K],
-    input  rsf_ack_msg_t                 cnf_i          [LANES][K],
-    input  rsf_xoff_msg_t                xoff_i         [    K],
+    output rsf_req_msg_t                  req_o          [LANES][K],
+    input  rsf_ack_msg_t                  gnt_i          [LANES][K],
+    output rsf_ack_msg_t                  acc_o          [LANES][K],
+    input  rsf_ack_msg_t                  cnf_i          [LANES][K],
+    input  rsf_xoff_msg_t                 xoff_i         [    K],
     // links
-    output rsf_link_beat_t               direct_o       [    K],
-    output rsf_link_beat_t               cm_o           [    C],
-    output rsf_cm_setup_t                cm_setup_o     [    C],
+    output rsf_link_beat_t                direct_o       [    K],
+    output rsf_link_beat_t                cm_o           [    C],
+    output rsf_cm_setup_t                 cm_setup_o     [    C],
     // registers
-    input  reg_req_t                     reg_req_i,
-    output reg_rsp_t                     reg_rsp_o,
-    input  reg_req_t                     mc_reg_req_i,
-    output reg_rsp_t                     mc_reg_rsp_o,
+    input  reg_req_t                      reg_req_i,
+    output reg_rsp_t                      reg_rsp_o,
+    input  reg_req_t                      mc_reg_req_i,
+    output reg_rsp_t                      mc_reg_rsp_o,
     // errors
-    output logic            [ ERR_W-1:0] err_o
+    output logic            [  ERR_W-1:0] err_o
 );
 
   localparam int unsigned ERR_CORRECTED = MAX_LINKS;
@@ -279,6 +280,7 @@ module rsf_input_module
   ) u_transfer (
       .clk_i          (clk_i),
       .rst_ni         (rst_ni),
+      .epoch_i        (epoch_i),
       .phase_i        (phase_i),
       .return_tag_i   (return_tag),
       .return_row_i   (return_row),

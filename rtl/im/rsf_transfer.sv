@@ -10,22 +10,23 @@ module rsf_transfer
     localparam int unsigned K         = CFG.modules,
     localparam int unsigned C         = CFG.cms
 ) (
-    input  logic                                                   clk_i,
-    input  logic                                                   rst_ni,
-    input  logic           [  1:0]                                 phase_i,
+    input  logic                                                         clk_i,
+    input  logic                                                         rst_ni,
+    input  logic           [EPOCH_W-1:0]                                 epoch_i,
+    input  logic           [        1:0]                                 phase_i,
     // input buffer
-    input  rsf_read_tag_t  [N-1:0][BANKS_PER_GROUP-1:0]            return_tag_i,
-    input  logic           [N-1:0][BANKS_PER_GROUP-1:0][ROW_W-1:0] return_row_i,
-    input  rsf_link_plan_t                                         link_plan_i,
+    input  rsf_read_tag_t  [      N-1:0][BANKS_PER_GROUP-1:0]            return_tag_i,
+    input  logic           [      N-1:0][BANKS_PER_GROUP-1:0][ROW_W-1:0] return_row_i,
+    input  rsf_link_plan_t                                               link_plan_i,
     // links
-    output rsf_link_beat_t [K-1:0]                                 direct_o,
-    output rsf_link_beat_t [C-1:0]                                 cm_o,
-    output rsf_cm_setup_t  [C-1:0]                                 cm_setup_o,
+    output rsf_link_beat_t [      K-1:0]                                 direct_o,
+    output rsf_link_beat_t [      C-1:0]                                 cm_o,
+    output rsf_cm_setup_t  [      C-1:0]                                 cm_setup_o,
     // registers and errors
-    input  reg_req_t                                               reg_req_i,
-    output reg_rsp_t                                               reg_rsp_o,
-    output logic                                                   ecc_corrected_o,
-    output logic                                                   ecc_drop_o
+    input  reg_req_t                                                     reg_req_i,
+    output reg_rsp_t                                                     reg_rsp_o,
+    output logic                                                         ecc_corrected_o,
+    output logic                                                         ecc_drop_o
 );
 
   localparam int unsigned L = K + C;
@@ -164,7 +165,6 @@ module rsf_transfer
   // Up to eight cells on one OM bank take stamps in one cycle. Each takes the counter plus
   // the number of earlier links in this slot with the same key, and the counter moves on by
   // the total.
-  logic epoch_q;
   logic [SEQ_W-1:0] stamp_q[K][N][N][NUM_CLASSES];
   logic [L-1:0] send;
   rsf_cell_meta_t [L-1:0] meta;
@@ -202,14 +202,12 @@ module rsf_transfer
       tag[link].mcast = 1'b0;
       tag[link].group = meta[link].group;
       tag[link].seq = seq[link];
-      tag[link].epoch = epoch_q;
+      tag[link].epoch = epoch_i;
     end
   end
 
-  // The epoch flips on a module restart, which is not built yet.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      epoch_q <= 1'b0;
       for (int unsigned om = 0; om < K; om++) begin
         for (int unsigned source = 0; source < N; source++) begin
           for (int unsigned dest = 0; dest < N; dest++) begin

@@ -34,7 +34,7 @@ module rsf_egress_port
   localparam int unsigned SLOTS = 2;
   localparam int unsigned CONTEXTS = MAX_PORTS * NUM_CLASSES;
   localparam int unsigned CONTEXT_W = $clog2(CONTEXTS);
-  localparam int unsigned ENTRY_W = SEQ_W + 1;  // expected stamp and epoch
+  localparam int unsigned ENTRY_W = SEQ_W + EPOCH_W;  // expected stamp and epoch
   localparam int unsigned CRC_W = 32;
   localparam int unsigned TUSER_W = 8;
   localparam int unsigned TIMER_W = 17;
@@ -53,8 +53,8 @@ module rsf_egress_port
   } counter_e;
 
   typedef struct packed {
-    logic             epoch;
-    logic [SEQ_W-1:0] expected;
+    logic [EPOCH_W-1:0] epoch;
+    logic [SEQ_W-1:0]   expected;
   } context_t;
 
   // ---------------------------------------------------------------- STATE

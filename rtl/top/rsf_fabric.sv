@@ -233,6 +233,7 @@ module rsf_fabric
         .rst_ni         (rst_n),
         .im_index_i     (MOD_W'(im)),
         .ram_inject_i   ('0),
+        .epoch_i        ('0),
         .phase_i        (phase),
         .slot_i         (slot),
         .ctrl_i         (ctrl),

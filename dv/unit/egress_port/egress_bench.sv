@@ -119,9 +119,9 @@ module egress_bench
     tag[16:9] = ports;
     tag[17] = cls;
     tag[18] = mcast;
-    tag[19] = epoch;
-    tag[35:20] = 16'(seq);
-    tag[45:36] = 10'(group);
+    tag[22:19] = 4'(epoch);
+    tag[38:23] = 16'(seq);
+    tag[48:39] = 10'(group);
     return tag;
   endfunction
 
@@ -217,7 +217,7 @@ module egress_bench
     bit cls = tag[17];
     bit mcast = tag[18];
     bit epoch = tag[19];
-    int seq = int'(tag[35:20]);
+    int seq = int'(tag[38:23]);
     int index = int'(cls) * 64 + src;
     if (32'(tb_crc32(tag, beats)) != crc) begin
       want_count[CNT_CRC]++;
