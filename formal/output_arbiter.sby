@@ -1,0 +1,19 @@
+[options]
+mode prove
+depth 12
+
+[engines]
+smtbmc yices
+
+[script]
+read_slang -D SYNTHESIS rsf_pkg.sv rsf_rr_pick.sv rsf_arb_counter.sv rsf_slot_timer.sv rsf_output_arbiter.sv rsf_output_arbiter_sva.sv rsf_output_arbiter_fv.sv --top rsf_output_arbiter_fv
+prep -top rsf_output_arbiter_fv
+
+[files]
+../rtl/rsf_pkg.sv
+../rtl/common/rsf_rr_pick.sv
+../rtl/arb/rsf_arb_counter.sv
+../rtl/top/rsf_slot_timer.sv
+../rtl/arb/rsf_output_arbiter.sv
+rsf_output_arbiter_sva.sv
+rsf_output_arbiter_fv.sv
