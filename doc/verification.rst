@@ -349,3 +349,106 @@ yet. Each gets the test below when its part lands.
        groups, multicast overload toward one OM, a long sparse-group run
        expecting zero reorder counts, and all eight ports of one IM sending
        multicast in one slot
+
+Formal
+------
+
+We prove the arbitration rules and the buffer accounting with SymbiYosys on a
+small configuration: 4 modules, 4 ports per module, 3 CMs and a 32-cell
+output buffer, the smallest size the output buffer accepts (8 rows per group).
+Each proof has a harness (``formal/*_fv.sv``) that drives the unit from free
+inputs, starts in reset and states what it assumes of the environment. The
+properties themselves are in checker modules (``formal/*_sva.sv``) that are
+bound into the RTL, so the unit testbenches compile the same properties and
+Verilator runs them as concurrent assertions. Every property is one clocked
+expression, which is the form Yosys proves. ``make formal`` runs
+``scripts/formal``, which prints one line per proof with its status, method
+and time, and fails on any proof that fails, is undecided or did not run.
+
+.. list-table::
+   :header-rows: 1
+
+   * - proof
+     - unit
+     - properties
+     - method
+   * - ``output_arbiter``
+     - ``rsf_output_arbiter``
+     - at most one grant per lane, only in phase 1 and only to a request with
+       good parity. A confirm goes only to the IM granted on that lane in the
+       same slot and only after its accept passed parity. Lane 1 never
+       confirms for a slot that lane 0 confirmed, so no slot has two IMs. The
+       grant pointer moves only on a lane 0 confirm, to one beyond its IM.
+       Round-robin bound below
+     - k-induction, depth 12
+   * - ``input_arbiter``
+     - ``rsf_input_arbiter``
+     - per unicast queue, the cells reported by the input buffer less the
+       planned ones plus the credited ones equal PV plus the cells held in
+       reservations, fills and committed bulks, in every cycle. PV never
+       exceeds that count, so it never went below zero, and the count never
+       goes negative, so no cell is planned that was not queued. A bulk enters
+       the plan only after a confirm with good parity from its OM on its lane,
+       at most one bulk per slot, and the accept pointer moves only on a lane 0
+       commit. Accepts go only to granted, requested OMs, one per lane
+     - k-induction, depth 6
+   * - ``control_network``
+     - ``rsf_control_network``
+     - a message that passes its parity check is exactly the message sent one
+       cycle before, and at most one message is corrupted per cycle
+     - k-induction, depth 3
+   * - ``free_list rows``, ``free_list pages``
+     - ``rsf_output_buffer_free_list``
+     - with a user that gives back only what it holds, the head is never an
+       item the user holds, and the count is exactly the number of items not
+       held. Run with 8 items, all free (rows of one group) and with the first
+       two taken at reset (pages of one queue)
+     - k-induction, depth 4
+   * - ``output_buffer rows``
+     - ``rsf_output_buffer``
+     - free rows plus queued cells plus planned reads equal the capacity, every
+       write start joins exactly one queue, and the free lists of the rows and
+       pages see only pushes of items they handed out, and hand out nothing
+       twice
+     - bounded, depth in the run output
+   * - ``output_buffer reuse``
+     - ``rsf_output_buffer``
+     - cover: a row is read, returns to its free list and is written again,
+       which shows that the bound reaches row reuse
+     - cover, depth 48
+
+The free-list and network harnesses assume what their neighbours were proved
+to do: the output buffer pushes only rows it holds (checked in the bounded
+output-buffer proof) and the arbiters send every message with good parity
+(checked in the arbiter proofs). The input-arbiter harness assumes that the
+input buffer credits back only cells of the plan of the same slot and that a
+queue never holds more than the 64 cells of the input buffer, which keeps PV
+from wrapping. Settings, masks, xoff, grants and confirms are free in every
+cycle, so both lanes accept in one cycle, also for one OM.
+
+Two IMs never send a bulk to one OM for one slot. This follows from three of
+the proofs together: the OM confirms one IM per slot over both lanes, the
+network delivers a confirm with good parity only when the OM sent it, and the
+IM commits a bulk only on such a confirm. A confirm lost to parity leaves the
+OM reserved and idle and the IM returning its cells, which the input-arbiter
+count covers.
+
+Round-robin bound. In threshold mode an IM that requests on lane 0 in every
+slot in which its OM grants is granted within k such slots (4 here), as long
+as every lane 0 grant of those slots is confirmed. Each slot that passes it
+over moves the grant pointer at least one IM closer to it. A slot in eager
+mode, or with a lane 0 grant that is not confirmed, starts the count again,
+because eager mode ranks by count and an unconfirmed grant leaves the pointer
+where it was. The checker counts the slots waited and asserts the bound.
+
+In the output-buffer proof the input links, the bank RAMs and the transmit
+FIFOs are replaced by cut points (``formal/cut``): a link's arrival,
+verdicts and tag come straight from its free input, a bank returns zero and a
+transmit FIFO has room whenever its ready input is high. The row accounting
+does not depend on the cell data, so nothing it checks is lost by the cut. The
+per-group row counts are not inductive without the contents of the page RAMs,
+so this proof is bounded.
+
+The checkers are compiled into the unit testbenches as follows: the arbiter
+and network checkers into ``dv/unit/arbiters``, and the output-buffer and
+free-list checkers into ``dv/unit/output_buffer``.

@@ -1,9 +1,9 @@
 [options]
 mode prove
-depth 12
+depth 6
 
 [engines]
-smtbmc yices
+smtbmc bitwuzla
 
 [script]
 read_slang -D SYNTHESIS rsf_pkg.sv rsf_rr_pick.sv rsf_arb_counter.sv rsf_slot_timer.sv rsf_input_arbiter.sv rsf_input_arbiter_sva.sv rsf_input_arbiter_fv.sv --top rsf_input_arbiter_fv

@@ -20,7 +20,10 @@ module rsf_input_arbiter_sva
     input logic              [    RES_W-1:0]     bulk_s4_i,
     input logic              [    RES_W-1:0]     bulk_s3_i,
     input logic                                  plan_valid_o,
+    // verilator lint_off UNUSEDSIGNAL
+    // The multicast plan fields stay zero until multicast copies are sent.
     input rsf_plan_t                             plan_o,
+    // verilator lint_on UNUSEDSIGNAL
     input rsf_queue_counts_t                     enq_counts_i,
     input logic                                  credit_valid_i,
     input rsf_queue_counts_t                     credit_i,
@@ -74,7 +77,10 @@ module rsf_input_arbiter_sva
   // between the fill or the accept and the plan must add up to.
   logic [QUEUES-1:0][GHOST_W-1:0] queued_q;
   logic [QUEUES-1:0][GHOST_W-1:0] planned;
-  logic [QUEUES-1:0][GHOST_W-1:0] planned_q;  // cells of this slot's plan, for the credit bound
+  // verilator lint_off UNUSEDSIGNAL
+  // Read only by the proof harness, which bounds the credit by it.
+  logic [QUEUES-1:0][GHOST_W-1:0] planned_q;
+  // verilator lint_on UNUSEDSIGNAL
   logic [QUEUES-1:0][GHOST_W-1:0] held;
 
   always_comb begin

@@ -1,0 +1,17 @@
+[options]
+mode prove
+depth 3
+
+[engines]
+smtbmc yices
+
+[script]
+read_slang -D SYNTHESIS rsf_pkg.sv rsf_arb_counter.sv rsf_control_network.sv rsf_control_network_sva.sv rsf_control_network_fv.sv --top rsf_control_network_fv
+prep -top rsf_control_network_fv
+
+[files]
+../rtl/rsf_pkg.sv
+../rtl/arb/rsf_arb_counter.sv
+../rtl/arb/rsf_control_network.sv
+rsf_control_network_sva.sv
+rsf_control_network_fv.sv
