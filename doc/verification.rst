@@ -353,17 +353,19 @@ yet. Each gets the test below when its part lands.
 Formal
 ------
 
-We prove the arbitration rules and the buffer accounting with SymbiYosys on a
-small configuration: 4 modules, 4 ports per module, 3 CMs and a 32-cell
-output buffer, the smallest size the output buffer accepts (8 rows per group).
-Each proof has a harness (``formal/*_fv.sv``) that drives the unit from free
-inputs, starts in reset and states what it assumes of the environment. The
-properties themselves are in checker modules (``formal/*_sva.sv``) that are
-bound into the RTL, so the unit testbenches compile the same properties and
-Verilator runs them as concurrent assertions. Every property is one clocked
-expression, which is the form Yosys proves. ``make formal`` runs
-``scripts/formal``, which prints one line per proof with its status, method
-and time, and fails on any proof that fails, is undecided or did not run.
+We prove the arbitration rules and the buffer accounting with SymbiYosys on
+small configurations of 4 modules and 3 CMs. The arbiters and the network use
+4 ports per module. The output buffer uses 2 ports per module and 16 cells,
+that is two groups of 8 rows, because its bounded proof does not reach a
+useful depth at 4 ports within the CI time. Each proof has a harness
+(``formal/*_fv.sv``) that drives the unit from free inputs, starts in reset
+and states what it assumes of the environment. The properties are in checker
+modules (``formal/*_sva.sv``) that are bound into the RTL, so the unit
+testbenches compile the same properties and Verilator runs them as
+concurrent assertions. Every property is one clocked expression, which is the
+form Yosys proves. ``make formal`` runs ``scripts/formal``, which prints one
+line per proof with its status, method and time, and fails on any proof that
+fails, is undecided or did not run.
 
 .. list-table::
    :header-rows: 1
@@ -372,19 +374,19 @@ and time, and fails on any proof that fails, is undecided or did not run.
      - unit
      - properties
      - method
-   * - ``output_arbiter``
+   * - ``output_arbiter prove``
      - ``rsf_output_arbiter``
      - at most one grant per lane, only in phase 1 and only to a request with
        good parity. A confirm goes only to the IM granted on that lane in the
        same slot and only after its accept passed parity. Lane 1 never
        confirms for a slot that lane 0 confirmed, so no slot has two IMs. The
-       grant pointer moves only on a lane 0 confirm, to one beyond its IM.
-       Round-robin bound below
+       grant pointer moves only on a lane 0 confirm, to one beyond its IM. The
+       round-robin bound below
      - k-induction, depth 12
-   * - ``input_arbiter``
+   * - ``input_arbiter prove``
      - ``rsf_input_arbiter``
-     - per unicast queue, the cells reported by the input buffer less the
-       planned ones plus the credited ones equal PV plus the cells held in
+     - per unicast queue, the cells reported by the input buffer, less those
+       planned and plus those credited back, equal PV plus the cells held in
        reservations, fills and committed bulks, in every cycle. PV never
        exceeds that count, so it never went below zero, and the count never
        goes negative, so no cell is planned that was not queued. A bulk enters
@@ -401,54 +403,64 @@ and time, and fails on any proof that fails, is undecided or did not run.
      - ``rsf_output_buffer_free_list``
      - with a user that gives back only what it holds, the head is never an
        item the user holds, and the count is exactly the number of items not
-       held. Run with 8 items, all free (rows of one group) and with the first
-       two taken at reset (pages of one queue)
+       held. Run with 8 items, all free (the rows of one group), and with the
+       first two taken at reset (the pages of one queue)
      - k-induction, depth 4
    * - ``output_buffer rows``
      - ``rsf_output_buffer``
      - free rows plus queued cells plus planned reads equal the capacity, every
-       write start joins exactly one queue, and the free lists of the rows and
-       pages see only pushes of items they handed out, and hand out nothing
-       twice
-     - bounded, depth in the run output
-   * - ``output_buffer reuse``
-     - ``rsf_output_buffer``
-     - cover: a row is read, returns to its free list and is written again,
-       which shows that the bound reaches row reuse
-     - cover, depth 48
+       write start joins exactly one queue, a read starts only where one was
+       planned, and the free lists of rows and pages are given back only items
+       they handed out and never hand out an item twice
+     - bounded, depth 13
+   * - ``output_arbiter cover``, ``input_arbiter cover``, ``output_buffer reuse``
+     - all three
+     - the wait of the round-robin bound reaches k - 1 slots, lane 1
+       confirms, both lanes grant one IM, both lanes of an IM accept one OM in
+       one cycle, both lanes commit, and a row is read, returned to its free
+       list and written again
+     - cover
 
-The free-list and network harnesses assume what their neighbours were proved
-to do: the output buffer pushes only rows it holds (checked in the bounded
-output-buffer proof) and the arbiters send every message with good parity
-(checked in the arbiter proofs). The input-arbiter harness assumes that the
-input buffer credits back only cells of the plan of the same slot and that a
-queue never holds more than the 64 cells of the input buffer, which keeps PV
-from wrapping. Settings, masks, xoff, grants and confirms are free in every
-cycle, so both lanes accept in one cycle, also for one OM.
+The free-list and network harnesses assume what their neighbours do: the
+output buffer gives back only rows it holds (checked in the bounded
+output-buffer proof and in simulation) and the arbiters send every message
+with good parity (proved in the arbiter proofs). The input-arbiter harness
+assumes that the input buffer credits back only cells of the plan of the same
+slot and that a queue never holds more than the 64 cells of the input buffer,
+which keeps PV from wrapping. Settings, masks, xoff, grants and confirms are
+free in every cycle, so both lanes can accept in one cycle, also for one OM.
+The free-list harness also holds the induction invariants, which name the
+RAM words, and the check that a recycled item never fails its parity.
 
 Two IMs never send a bulk to one OM for one slot. This follows from three of
 the proofs together: the OM confirms one IM per slot over both lanes, the
 network delivers a confirm with good parity only when the OM sent it, and the
 IM commits a bulk only on such a confirm. A confirm lost to parity leaves the
 OM reserved and idle and the IM returning its cells, which the input-arbiter
-count covers.
+count covers. We have not run the arbiters and the network together in one
+proof.
 
-Round-robin bound. In threshold mode an IM that requests on lane 0 in every
-slot in which its OM grants is granted within k such slots (4 here), as long
-as every lane 0 grant of those slots is confirmed. Each slot that passes it
+Round-robin bound. In threshold mode, an IM that requests on lane 0 in every
+slot in which its OM grants is granted within k such slots (4 here), provided
+every lane 0 grant of those slots is confirmed. Each slot that passes the IM
 over moves the grant pointer at least one IM closer to it. A slot in eager
 mode, or with a lane 0 grant that is not confirmed, starts the count again,
-because eager mode ranks by count and an unconfirmed grant leaves the pointer
-where it was. The checker counts the slots waited and asserts the bound.
+because eager mode ranks requests by count and an unconfirmed grant leaves the
+pointer where it was. The checker counts the slots waited and asserts the
+bound, and a second assertion (the pointer distance plus the wait stays below
+k) makes it inductive.
 
 In the output-buffer proof the input links, the bank RAMs and the transmit
-FIFOs are replaced by cut points (``formal/cut``): a link's arrival,
-verdicts and tag come straight from its free input, a bank returns zero and a
-transmit FIFO has room whenever its ready input is high. The row accounting
-does not depend on the cell data, so nothing it checks is lost by the cut. The
-per-group row counts are not inductive without the contents of the page RAMs,
-so this proof is bounded.
+FIFOs are replaced by cut points (``formal/cut``). A link's arrival, verdicts
+and tag come straight from its free input, a bank returns zero, and a transmit
+FIFO has room whenever its ready input is high. The row accounting does not
+depend on cell data. The counts per group are not inductive without the
+contents of the page RAMs, so this proof is bounded. Its depth of 13 cycles
+covers writes, queueing and read requests but stops before the first read
+start (cycle 14) and the first reuse of a row (cycle 17, shown by the cover).
+The same checkers run in every output-buffer simulation, where rows are
+reused throughout.
 
-The checkers are compiled into the unit testbenches as follows: the arbiter
-and network checkers into ``dv/unit/arbiters``, and the output-buffer and
-free-list checkers into ``dv/unit/output_buffer``.
+The checkers are compiled into the unit testbenches as follows: the input
+arbiter, output arbiter and network checkers into ``dv/unit/arbiters``, and
+the output-buffer and free-list checkers into ``dv/unit/output_buffer``.

@@ -1,9 +1,16 @@
+[tasks]
+prove
+cover
+
 [options]
-mode prove
-depth 6
+prove: mode prove
+cover: mode cover
+prove: depth 6
+cover: depth 12
 
 [engines]
-smtbmc bitwuzla
+prove: smtbmc bitwuzla
+cover: smtbmc yices
 
 [script]
 read_slang -D SYNTHESIS rsf_pkg.sv rsf_rr_pick.sv rsf_arb_counter.sv rsf_slot_timer.sv rsf_input_arbiter.sv rsf_input_arbiter_sva.sv rsf_input_arbiter_fv.sv --top rsf_input_arbiter_fv

@@ -1,6 +1,12 @@
+[tasks]
+prove
+cover
+
 [options]
-mode prove
-depth 12
+prove: mode prove
+cover: mode cover
+prove: depth 12
+cover: depth 24
 
 [engines]
 smtbmc yices

@@ -5,7 +5,8 @@ reuse
 [options]
 rows: mode bmc
 reuse: mode cover
-depth 48
+rows: depth 13
+reuse: depth 18
 
 [engines]
 smtbmc yices

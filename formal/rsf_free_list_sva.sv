@@ -20,11 +20,7 @@ module rsf_free_list_sva #(
   logic [ITEMS-1:0] held_q;
   logic [COUNT_W-1:0] held_count;
 
-  function automatic logic [ITEMS-1:0] first_items();
-    logic [ITEMS-1:0] items;
-    for (int i = 0; i < ITEMS; i++) items[i] = i < FIRST;
-    return items;
-  endfunction
+  localparam logic [ITEMS-1:0] FIRST_ITEMS = (ITEMS'(1) << FIRST) - ITEMS'(1);
 
   always_comb begin
     held_count = '0;
@@ -33,7 +29,7 @@ module rsf_free_list_sva #(
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      held_q <= first_items();
+      held_q <= FIRST_ITEMS;
     end else begin
       for (int i = 0; i < ITEMS; i++) begin
         if (pop_i && 32'(head_o) == i) held_q[i] <= 1'b1;

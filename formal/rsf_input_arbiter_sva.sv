@@ -197,9 +197,17 @@ module rsf_input_arbiter_sva
       assert property (@(posedge clk_i) disable iff (!rst_ni) !(^acc_o[l][j]));
     end
 
+    c_commit :
+    cover property (@(posedge clk_i) disable iff (!rst_ni) confirmed[l]);
+
     a_one_accept_per_lane :
     assert property (@(posedge clk_i) disable iff (!rst_ni) (accepted & (accepted - 1'b1)) == '0);
   end
+
+  // Both lanes accept one OM in the same cycle, which is where the lane 0 bulk shrinks.
+  c_both_lanes_one_om :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+      g_lane[0].accepted != '0 && g_lane[0].accepted == g_lane[1].accepted);
 
 endmodule
 

@@ -99,6 +99,13 @@ module rsf_output_arbiter_sva
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       !(phase_i == 2'd3 && confirmed[1] != '0 && lane0_confirm_q));
 
+  c_lane1_confirm :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) confirmed[1] != '0);
+
+  c_both_lanes_one_im :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+      granted[0] != '0 && granted[0] == granted[1]);
+
   // The grant pointer moves only after a lane 0 confirm, to one beyond the confirmed IM.
   a_pointer_on_confirm :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -138,6 +145,9 @@ module rsf_output_arbiter_sva
     int unsigned distance;
 
     assign distance = (i >= 32'(grant_ptr_i)) ? i - 32'(grant_ptr_i) : i + K - 32'(grant_ptr_i);
+
+    c_longest_wait :
+    cover property (@(posedge clk_i) disable iff (!rst_ni) 32'(waited_q[i]) == K - 1);
 
     a_granted_within_k :
     assert property (@(posedge clk_i) disable iff (!rst_ni) 32'(waited_q[i]) < K);

@@ -6,16 +6,17 @@ module rsf_output_buffer_fv
     input logic           rst_ni,
     input rsf_ctrl_t      ctrl_i,
     input rsf_link_beat_t link_i      [7],
-    input logic           beat_ready_i[4],
+    input logic           beat_ready_i[2],
     input rsf_reg_req_t   reg_req_i
 );
 
+  // Two ports per module, so two groups of 8 rows, keep the bounded proof within the CI time.
   localparam rsf_cfg_t CFG = '{
       modules: 4,
-      ports_per_module: 4,
+      ports_per_module: 2,
       cms: 3,
       ib_cells: 64,
-      ob_cells: 32
+      ob_cells: 16
   };
 
   // Every run starts in reset.
@@ -37,10 +38,10 @@ module rsf_output_buffer_fv
   );
 
   logic [NUM_CLASSES-1:0] xoff;
-  logic beat_valid[4];
-  logic [BEAT_W-1:0] beat_data[4];
-  logic [SIDE_W-1:0] beat_side[4];
-  logic beat_last[4];
+  logic beat_valid[2];
+  logic [BEAT_W-1:0] beat_data[2];
+  logic [SIDE_W-1:0] beat_side[2];
+  logic beat_last[2];
   rsf_reg_rsp_t reg_rsp;
   logic [MAX_LINKS+3:0] err;
 

@@ -10,7 +10,6 @@ module rsf_output_buffer_sva #(
 ) (
     input logic                                           clk_i,
     input logic                                           rst_ni,
-    input logic [1:0]                                     phase_i,
     input logic [G-1:0][FREE_W-1:0]                       row_count_i,
     input logic [N-1:0][CLASSES-1:0][CELL_COUNT_W-1:0]    queue_count_i,
     input logic [CELL_COUNT_W-1:0]                        reads_pending_i,
@@ -63,6 +62,11 @@ module rsf_output_buffer_sva #(
     assert property (@(posedge clk_i) disable iff (!rst_ni) 32'(row_count_i[g]) <= ROWS);
   end
 
+  // A read starts only where one was planned.
+  a_read_planned :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      32'($countones(read_start_i)) <= 32'(reads_pending_i));
+
   a_queued_bound :
   assert property (@(posedge clk_i) disable iff (!rst_ni) queued <= CAPACITY);
 
@@ -75,7 +79,6 @@ bind rsf_output_buffer rsf_output_buffer_sva #(
 ) u_output_buffer_sva (
     .clk_i          (clk_i),
     .rst_ni         (rst_ni),
-    .phase_i        (phase_i),
     .row_count_i    (row_count),
     .queue_count_i  (queue_count),
     .reads_pending_i(reads_pending_q),
