@@ -461,9 +461,9 @@ start (cycle 14) and the first reuse of a row (cycle 17, shown by the cover).
 The same checkers run in every output-buffer simulation, where rows are
 reused throughout.
 
-With the machine otherwise idle the proofs took from 3 s (output arbiter) to
-about 100 s (input arbiter) and 210 s (output buffer at depth 14) each. The
-full run has not yet been timed on an idle two-core machine.
+Run one at a time on a shared machine, the proofs took from 3 s (output
+arbiter) to about 100 s (input arbiter) and 210 s (output buffer at depth 14).
+The full run has not yet been timed on an idle two-core machine.
 
 The checkers are compiled into the unit testbenches as follows: the input
 arbiter, output arbiter and network checkers into ``dv/unit/arbiters``, and
