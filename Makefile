@@ -17,7 +17,7 @@ UNITS := $(sort $(notdir $(wildcard dv/unit/*)))
 WITH_TOP ?=
 TOPS  := rsf_fabric rsf_fabric_layout
 
-.PHONY: all ci lint test elab model mutants synth clean $(addprefix unit-,$(UNITS)) top top-layout
+.PHONY: all ci lint test elab formal model mutants synth clean $(addprefix unit-,$(UNITS)) top top-layout
 
 all: lint test elab
 
@@ -89,6 +89,11 @@ lint:
 elab:
 	@mkdir -p $(BUILD)/elab
 	@scripts/elab rsf_fabric_layout $(BUILD)/elab flat
+
+# ---------------------------------------------------------------- formal
+# SymbiYosys proofs of the arbiters, control network and buffer accounting at four modules.
+formal:
+	@scripts/formal $(BUILD)/formal
 
 # ---------------------------------------------------------------- protocol models
 model:
