@@ -56,6 +56,9 @@ static struct {
 
   int plan_valid[MAX_MODULES];
   int plan[MAX_MODULES][PLAN_FIELDS];
+
+  int lane_commits[LANES];
+  int both_lane_slots;      /* slots with a commit on each lane */
 } m;
 
 /* HELPERS */
@@ -138,6 +141,7 @@ void arb_model_credit(int im, int queue, int cells) { m.pv[im][queue] += cells; 
 
 static void commit_confirms(int in_lane2[]) {
   unsigned s = m.slot;
+  int committed[LANES] = {0, 0};
 
   for (int i = 0; i < m.modules; i++) {
     bulk_t *first = &m.accepted[0][i];
@@ -147,11 +151,17 @@ static void commit_confirms(int in_lane2[]) {
     if (first->om >= 0) {
       m.bulk[(s + 4) % RING][i] = *first;
       m.accept_ptr[i] = (first->om + 1) % m.modules;
+      committed[0]++;
     }
-    if (second->om >= 0) m.bulk[(s + 3) % RING][i] = *second;
+    if (second->om >= 0) {
+      m.bulk[(s + 3) % RING][i] = *second;
+      committed[1]++;
+    }
     first->om = -1;
     second->om = -1;
   }
+  for (int l = 0; l < LANES; l++) m.lane_commits[l] += committed[l];
+  if (committed[0] && committed[1]) m.both_lane_slots++;
 }
 
 static void fill(void) {
@@ -325,3 +335,7 @@ int arb_model_pv(int im, int queue) { return m.pv[im][queue]; }
 int arb_model_accept_ptr(int im) { return m.accept_ptr[im]; }
 
 int arb_model_grant_ptr(int om) { return m.grant_ptr[om]; }
+
+int arb_model_lane_commits(int lane) { return lane >= 0 && lane < LANES ? m.lane_commits[lane] : -1; }
+
+int arb_model_both_lane_slots(void) { return m.both_lane_slots; }

@@ -37,6 +37,10 @@ int arb_model_pv(int im, int queue);
 int arb_model_accept_ptr(int im);
 int arb_model_grant_ptr(int om);
 
+/* Commits per lane, and slots with commits on both lanes, since init. */
+int arb_model_lane_commits(int lane);
+int arb_model_both_lane_slots(void);
+
 #ifdef __cplusplus
 }
 #endif

@@ -17,7 +17,21 @@ enum {
   REG_TX_DIRECT_CELLS,
   REG_TX_CM_CELLS,
   REG_IB_FREE_ROWS,
-  REG_IB_QUEUED_CELLS
+  REG_IB_QUEUED_CELLS,
+  REG_IB_RESERVE,
+  REG_IB_SHIFT,
+  REG_OB_XOFF_ON,
+  REG_OB_XOFF_OFF,
+  REG_OB_PORT_XOFF_ON,
+  REG_IN_STALL_CYCLES,
+  REG_IA_LANE0_MATCHES,
+  REG_IA_LANE1_MATCHES,
+  REG_IA_DECLINED_GRANTS,
+  REG_OA_GRANTS,
+  REG_OA_CONFIRMS,
+  REG_OB_XOFF,
+  REG_OB_QUEUED_CELLS,
+  REG_OB_PLACEMENT_DROPS
 };
 
 /* Drop reasons shared with rsf_tb_pkg::drop_e */
@@ -71,6 +85,24 @@ int tb_reg(int which, int index) {
     case REG_TX_CM_CELLS: return (int)RSF_ADDR_IM((unsigned)index, RSF_IM_UNIT_TX, TX_CM_CELLS);
     case REG_IB_FREE_ROWS: return (int)RSF_ADDR_IM((unsigned)index, RSF_IM_UNIT_IB, IB_FREE_ROWS);
     case REG_IB_QUEUED_CELLS: return (int)RSF_ADDR_IM((unsigned)index, RSF_IM_UNIT_IB, IB_QUEUED_CELLS);
+    case REG_IB_RESERVE: return (int)RSF_ADDR_GLOBAL(RSF_IB_RESERVE);
+    case REG_IB_SHIFT: return (int)RSF_ADDR_GLOBAL(RSF_IB_SHIFT);
+    case REG_OB_XOFF_ON: return (int)RSF_ADDR_GLOBAL(RSF_OB_XOFF_ON);
+    case REG_OB_XOFF_OFF: return (int)RSF_ADDR_GLOBAL(RSF_OB_XOFF_OFF);
+    case REG_OB_PORT_XOFF_ON: return (int)RSF_ADDR_GLOBAL(RSF_OB_PORT_XOFF_ON);
+    case REG_IN_STALL_CYCLES:
+      return (int)RSF_ADDR_INGRESS((unsigned)index / ports_per_module, (unsigned)index % ports_per_module,
+                                   RSF_IN_STALL_CYCLES);
+    case REG_IA_LANE0_MATCHES: return (int)RSF_ADDR_IM((unsigned)index, RSF_IM_UNIT_IA, RSF_IA_LANE0_MATCHES);
+    case REG_IA_LANE1_MATCHES: return (int)RSF_ADDR_IM((unsigned)index, RSF_IM_UNIT_IA, RSF_IA_LANE1_MATCHES);
+    case REG_IA_DECLINED_GRANTS:
+      return (int)RSF_ADDR_IM((unsigned)index, RSF_IM_UNIT_IA, RSF_IA_DECLINED_GRANTS);
+    case REG_OA_GRANTS: return (int)RSF_ADDR_OM((unsigned)index, RSF_OM_UNIT_OA, RSF_OA_GRANTS);
+    case REG_OA_CONFIRMS: return (int)RSF_ADDR_OM((unsigned)index, RSF_OM_UNIT_OA, RSF_OA_CONFIRMS);
+    case REG_OB_XOFF: return (int)RSF_ADDR_OM((unsigned)index, RSF_OM_UNIT_OB, RSF_OB_XOFF);
+    case REG_OB_QUEUED_CELLS: return (int)RSF_ADDR_OM((unsigned)index, RSF_OM_UNIT_OB, RSF_OB_QUEUED_CELLS);
+    case REG_OB_PLACEMENT_DROPS:
+      return (int)RSF_ADDR_OM((unsigned)index, RSF_OM_UNIT_OB, RSF_OB_PLACEMENT_DROPS);
     default: return -1;
   }
 }

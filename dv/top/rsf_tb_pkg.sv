@@ -52,6 +52,17 @@ package rsf_tb_pkg;
 
   // ---------------------------------------------------------------- MODEL
   import "DPI-C" function int arb_model_check();
+  import "DPI-C" function void arb_model_init(int modules, int cms);
+  import "DPI-C" function void arb_model_set_mode(int eager, int two_iter);
+  import "DPI-C" function void arb_model_set_cm_mask(int cm_mask);
+  import "DPI-C" function void arb_model_set_xoff(int om, int class_bits);
+  import "DPI-C" function void arb_model_enqueue(int im, int queue, int cells);
+  import "DPI-C" function void arb_model_credit(int im, int queue, int cells);
+  import "DPI-C" function void arb_model_slot();
+  import "DPI-C" function int arb_model_plan(int im, int field);
+  import "DPI-C" function int arb_model_pv(int im, int queue);
+  import "DPI-C" function int arb_model_lane_commits(int lane);
+  import "DPI-C" function int arb_model_both_lane_slots();
 
   import "DPI-C" function void tb_init(int seed, int modules, int ports_per_module);
   import "DPI-C" function void tb_set_traffic(int pattern, int bursty, real load, int tc_mask);
@@ -102,7 +113,21 @@ package rsf_tb_pkg;
     REG_TX_DIRECT_CELLS,  // index: IM
     REG_TX_CM_CELLS,  // index: IM
     REG_IB_FREE_ROWS,  // index: IM
-    REG_IB_QUEUED_CELLS  // index: IM
+    REG_IB_QUEUED_CELLS,  // index: IM
+    REG_IB_RESERVE,
+    REG_IB_SHIFT,
+    REG_OB_XOFF_ON,
+    REG_OB_XOFF_OFF,
+    REG_OB_PORT_XOFF_ON,
+    REG_IN_STALL_CYCLES,  // index: port
+    REG_IA_LANE0_MATCHES,  // index: IM
+    REG_IA_LANE1_MATCHES,  // index: IM
+    REG_IA_DECLINED_GRANTS,  // index: IM
+    REG_OA_GRANTS,  // index: OM
+    REG_OA_CONFIRMS,  // index: OM
+    REG_OB_XOFF,  // index: OM
+    REG_OB_QUEUED_CELLS,  // index: OM
+    REG_OB_PLACEMENT_DROPS  // index: OM
   } reg_e;
 
   // ---------------------------------------------------------------- RESULTS

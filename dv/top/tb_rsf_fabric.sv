@@ -86,6 +86,15 @@ module tb_rsf_fabric;
   logic [P-1:0] stalled_ports = '0;
   int monitor_errors = 0;
 
+  // Settings as last written by the tests, and the slot of the last change
+  bit ctrl_eager = 1'b0;
+  bit ctrl_two_iter = 1'b0;
+  bit two_iter_used = 1'b0;
+  int cm_mask_set = (1 << C) - 1;
+  logic [K-1:0] direct_down[K];  // [IM] OM bits taken out of service
+  longint settings_slot = 0;
+  bit arb_traffic_on = 1'b0;  // per-slot traffic of the tests in tests_arb.svh
+
   function automatic longint slot_now();
     return cycle >> 2;
   endfunction
@@ -99,6 +108,7 @@ module tb_rsf_fabric;
   int src_beat[P];
   int src_last[P];
   bit src_busy[P];
+  int stall_seen[P];  // cycles with tvalid high and tready low
 
   // Next values are built in full and assigned once, because Verilator keeps
   // only the last of several nonblocking writes to bits of one packed vector.
@@ -109,6 +119,7 @@ module tb_rsf_fabric;
   always @(posedge clk) begin
     cycle <= cycle + 1;
     if (traffic_on && cycle[1:0] == 2'd0) tb_generate(int'(slot_now()));
+    if (arb_traffic_on && cycle[1:0] == 2'd0) arb_traffic_slot();
 
     next_tdata = s_tdata;
     for (int p = 0; p < P; p++) begin
@@ -116,6 +127,7 @@ module tb_rsf_fabric;
       bit last;
 
       if (in_reset && s_tready[p]) monitor_error($sformatf("port %0d tready high in reset", p));
+      if (!in_reset && started && s_tvalid[p] && !s_tready[p]) stall_seen[p]++;
 
       if (s_tvalid[p] && s_tready[p]) begin
         if (src_beat[p] == src_last[p]) begin
@@ -160,6 +172,9 @@ module tb_rsf_fabric;
   logic [P-1:0] held_last;
 
   logic [P-1:0] next_tready;
+  longint class_window_start = 0;
+  longint class_window_end = 0;
+  int class_out[P][2];  // cells that started to leave in the class window
 
   always @(posedge clk) begin
     for (int p = 0; p < P; p++) begin
@@ -174,6 +189,8 @@ module tb_rsf_fabric;
         if (snk_beat[p] == 0) begin
           snk_first[p] = cycle;
           snk_user[p]  = m_tuser[p];
+          if (slot_now() >= class_window_start && slot_now() < class_window_end)
+            class_out[p][m_tuser[p][6]]++;
         end else if (m_tuser[p] != snk_user[p]) begin
           monitor_error($sformatf("port %0d tuser changed inside a cell", p));
         end
@@ -223,6 +240,27 @@ module tb_rsf_fabric;
   logic [SIDE_W-1:0] link_tag[LINKS];
   int link_cells[LINKS];
   int cm_pair_cells[K][K];  // IM, OM of cells seen entering the CMs
+  int port_departed[P];  // cells of each source port sent by its IM
+
+  // Cells of the slot being sent, per IM and OM, for the per-slot checks
+  int slot_direct_cls[K][K];  // -1 none
+  int slot_cm[K][K][2];  // [IM][OM][class]
+  int slot_cm_any[K];
+  longint link_slot;  // slot of the cells last completed on the transmit links
+  logic [C-1:0] cm_mask_history[8];
+
+  // Bulk statistics since the last clear_link_counts
+  int bulks_seen;
+  int bulks_short;  // threshold mode, settings stable, fewer than y CM cells
+  int bulks_with_direct;
+  int slots_checked;
+
+  // Record of the transmit links for the comparison with the arbitration model
+  localparam int LOG_SLOTS = 4096;
+  bit log_on = 1'b0;
+  int log_slots;
+  int log_direct_cls[LOG_SLOTS][K][K];
+  int log_cm[LOG_SLOTS][K][K][2];
 
   function automatic string link_name(int l);
     if (l < RX_FIRST) return $sformatf("direct_tx[%0d][%0d]", l / K, l % K);
@@ -269,6 +307,20 @@ module tb_rsf_fabric;
             tag = rsf_tag_t'(link_tag[l]);
             if (l >= CM_IN_FIRST && l < CM_OUT_FIRST)
               cm_pair_cells[(l-CM_IN_FIRST)%K][tag.dest_om]++;
+            if (l < RX_FIRST) begin
+              if (!tag.mcast && int'(tag.dest_om) != l % K)
+                monitor_error($sformatf("%s carried a cell for OM %0d", link_name(l), tag.dest_om));
+              if (slot_direct_cls[l/K][l%K] >= 0)
+                monitor_error({link_name(l), " carried two cells in one slot"});
+              slot_direct_cls[l/K][l%K] = int'(tag.cls);
+              port_departed[tag.src_port]++;
+            end else if (l >= CM_IN_FIRST && l < CM_OUT_FIRST) begin
+              if (int'(tag.src_port) / N != (l - CM_IN_FIRST) % K)
+                monitor_error($sformatf("%s carried a cell of port %0d", link_name(l), tag.src_port));
+              slot_cm[(l-CM_IN_FIRST)%K][tag.dest_om][tag.cls]++;
+              slot_cm_any[(l-CM_IN_FIRST)%K]++;
+              port_departed[tag.src_port]++;
+            end
             link_cells[l]++;
             link_pos[l] = 0;
           end else begin
@@ -278,8 +330,67 @@ module tb_rsf_fabric;
           monitor_error($sformatf("%s beat of kind %0d", link_name(l), b.kind));
         end
       end
+      if (link_phase >= 0 && int'(cycle[1:0]) == (link_phase + 3) % 4) begin
+        link_slot = (cycle - 3) >> 2;
+        check_slot_pairs();
+      end
     end
   end
+
+  // Cells of one slot on the transmit links: one bulk per IM and per OM, at
+  // most y CM cells, and in threshold mode y cells unless the read plan cut
+  // the run. Settings are taken as stable eight slots after a change.
+  task automatic check_slot_pairs();
+    logic [C-1:0] recent = '0;
+    int y;
+    bit stable;
+    for (int h = 7; h > 0; h--) cm_mask_history[h] = cm_mask_history[h-1];
+    cm_mask_history[0] = C'(cm_mask_set);
+    for (int h = 0; h < 8; h++) recent |= cm_mask_history[h];
+    y = $countones(C'(cm_mask_set));
+    stable = slot_now() > settings_slot + 8 && recent == C'(cm_mask_set);
+    slots_checked++;
+
+    for (int i = 0; i < K; i++) begin
+      int oms = 0;
+      for (int j = 0; j < K; j++) begin
+        int cells = slot_cm[i][j][0] + slot_cm[i][j][1];
+        if (cells == 0) continue;
+        oms++;
+        bulks_seen++;
+        if (slot_direct_cls[i][j] >= 0) bulks_with_direct++;
+        if (stable && !ctrl_eager && !direct_down[i][j] && cells < y) bulks_short++;
+      end
+      if (oms > 1) monitor_error($sformatf("IM %0d sent CM cells to %0d OMs in slot %0d", i, oms, link_slot));
+      if (slot_cm_any[i] > $countones(recent))
+        monitor_error($sformatf("IM %0d sent %0d CM cells in slot %0d with at most %0d CMs in service", i,
+                                slot_cm_any[i], link_slot, $countones(recent)));
+    end
+    for (int j = 0; j < K; j++) begin
+      int ims = 0;
+      for (int i = 0; i < K; i++) if (slot_cm[i][j][0] + slot_cm[i][j][1] > 0) ims++;
+      if (ims > 1) monitor_error($sformatf("OM %0d took CM cells from %0d IMs in slot %0d", j, ims, link_slot));
+    end
+
+    if (log_on) begin
+      if (log_slots < LOG_SLOTS) begin
+        for (int i = 0; i < K; i++)
+          for (int j = 0; j < K; j++) begin
+            log_direct_cls[log_slots][i][j] = slot_direct_cls[i][j];
+            log_cm[log_slots][i][j] = slot_cm[i][j];
+          end
+        log_slots++;
+      end
+    end
+
+    for (int i = 0; i < K; i++) begin
+      slot_cm_any[i] = 0;
+      for (int j = 0; j < K; j++) begin
+        slot_direct_cls[i][j] = -1;
+        slot_cm[i][j] = '{0, 0};
+      end
+    end
+  endtask
 
   function automatic int direct_tx_cells(int im, int om);
     return link_cells[im*K+om];
@@ -309,6 +420,11 @@ module tb_rsf_fabric;
   task automatic clear_link_counts();
     for (int l = 0; l < LINKS; l++) link_cells[l] = 0;
     for (int i = 0; i < K; i++) for (int j = 0; j < K; j++) cm_pair_cells[i][j] = 0;
+    for (int p = 0; p < P; p++) port_departed[p] = 0;
+    bulks_seen = 0;
+    bulks_short = 0;
+    bulks_with_direct = 0;
+    slots_checked = 0;
   endtask
 
   // ---------------------------------------------------------------- APB DRIVER
@@ -364,6 +480,13 @@ module tb_rsf_fabric;
     psel = 1'b0;
     penable = 1'b0;
     for (int p = 0; p < P; p++) snk_beat[p] = 0;
+    for (int i = 0; i < K; i++) begin
+      slot_cm_any[i] = 0;
+      for (int j = 0; j < K; j++) begin
+        slot_direct_cls[i][j] = -1;
+        slot_cm[i][j] = '{0, 0};
+      end
+    end
   endtask
 
   // The third rising edge after rst_ni rises is the first that may accept.
@@ -416,6 +539,42 @@ module tb_rsf_fabric;
 
   task automatic set_ctrl(bit eager, bit two_iter);
     apb_write(24'(tb_reg(REG_CTRL, 0)), {30'b0, two_iter, eager});
+    ctrl_eager = eager;
+    ctrl_two_iter = two_iter;
+    if (two_iter) two_iter_used = 1'b1;
+    settings_slot = slot_now();
+  endtask
+
+  task automatic set_cm_mask(int mask);
+    apb_write(24'(tb_reg(REG_CM_MASK, 0)), 32'(mask));
+    cm_mask_set = mask & ((1 << C) - 1);
+    settings_slot = slot_now();
+  endtask
+
+  // Request mode and iteration count from +mode=threshold|eager and +iters=1|2
+  function automatic void mode_from_args(output bit eager, output bit two_iter);
+    string mode;
+    int iters;
+    eager = 1'b0;
+    two_iter = 1'b0;
+    if ($value$plusargs("mode=%s", mode)) eager = mode == "eager";
+    if ($value$plusargs("iters=%d", iters)) two_iter = iters == 2;
+  endfunction
+
+  function automatic string mode_fields();
+    return $sformatf("mode=%s iters=%0d", ctrl_eager ? "eager" : "threshold", ctrl_two_iter ? 2 : 1);
+  endfunction
+
+  // One parseable line per measured figure set
+  function automatic void result_line(test_result result, string fields);
+    $display("RESULT name=%s %s %s", result.name, mode_fields(), fields);
+  endfunction
+
+  task automatic set_mode_from_args();
+    bit eager;
+    bit two_iter;
+    mode_from_args(eager, two_iter);
+    set_ctrl(eager, two_iter);
   endtask
 
   // Reads every drop and loss counter and compares the sums per reason with the scoreboard.
@@ -510,6 +669,7 @@ module tb_rsf_fabric;
   task automatic test_zero_load(test_result result);
     int expected[DROP_REASONS];
     int cells = 0;
+    set_mode_from_args();
     tb_clear_delay();
     tb_set_window(0, 32'h7fffffff);
     for (int k = 0; k < 64; k++) begin
@@ -526,6 +686,8 @@ module tb_rsf_fabric;
     $display("RESULT %s zero-load latency min %0.2f mean %0.2f slots over %0d cells", result.name,
              tb_delay(DELAY_MIN), tb_delay(DELAY_MEAN), tb_count(COUNT_DELAY_CELLS));
     result.check(tb_count(COUNT_DELAY_CELLS) == cells, "not every lone cell was measured");
+    result_line(result, $sformatf("zero_load_max=%0.2f zero_load_mean=%0.2f cells=%0d",
+                                  tb_delay(DELAY_MAX), tb_delay(DELAY_MEAN), tb_count(COUNT_DELAY_CELLS)));
     no_drops(expected);
     finish(result, expected);
   endtask
@@ -536,7 +698,7 @@ module tb_rsf_fabric;
     int window = scaled(20000);
     int start;
     real ratio;
-    set_ctrl(1'b0, 1'b0);
+    set_mode_from_args();
     start = int'(slot_now()) + 1;
     tb_set_window(start + warm, start + warm + window);
     start_traffic(pattern, 1'b0, 0.9);
@@ -547,6 +709,8 @@ module tb_rsf_fabric;
              tb_count(COUNT_WINDOW_OFFERED), tb_count(COUNT_WINDOW_DELIVERED), window);
     result.figure("delivered/offered (target 1 +- 0.005)", $sformatf("%0.5f", ratio),
                   ratio >= 0.995 && ratio <= 1.005);
+    result_line(result, $sformatf("load=0.9 slots=%0d delivered_over_offered=%0.5f drops=%0d", window, ratio,
+                                  tb_count(COUNT_LOST)));
     no_drops(expected);
     finish(result, expected);
   endtask
@@ -558,7 +722,7 @@ module tb_rsf_fabric;
     int start;
     real base;
     real excess;
-    set_ctrl(1'b0, 1'b0);
+    set_mode_from_args();
 
     // fixed pipeline latency from lone cells
     tb_clear_delay();
@@ -580,6 +744,9 @@ module tb_rsf_fabric;
              result.name, base, tb_delay(DELAY_MEAN), tb_delay(DELAY_SHADOW_MEAN));
     result.figure("mean delay over the shadow switch (slots, limit 3)", $sformatf("%0.2f", excess),
                   tb_count(COUNT_DELAY_CELLS) > 0 && excess <= 3.0);
+    result_line(result, $sformatf(
+                "load=0.8 pipeline=%0.2f mean_delay=%0.2f shadow_mean=%0.2f excess=%0.2f cells=%0d", base,
+                tb_delay(DELAY_MEAN), tb_delay(DELAY_SHADOW_MEAN), excess, tb_count(COUNT_DELAY_CELLS)));
     no_drops(expected);
     finish(result, expected);
   endtask
@@ -699,6 +866,8 @@ module tb_rsf_fabric;
     wait_slots(500);
     apb_read(24'(tb_reg(REG_DIRECT_MASK, im * 8 + om)), mask);
     apb_write(24'(tb_reg(REG_DIRECT_MASK, im * 8 + om)), mask & ~tb_reg(REG_DIRECT_BIT, im * 8 + om));
+    direct_down[im][om] = 1'b1;
+    settings_slot = slot_now();
     wait_slots(8);
     sent_before = direct_tx_cells(im, om);
     wait_slots(scaled(4000));
@@ -724,7 +893,7 @@ module tb_rsf_fabric;
     set_ctrl(1'b0, 1'b0);
     start_traffic(PATTERN_UNIFORM, 1'b0, 0.9);
     wait_slots(scaled(2000));
-    apb_write(24'(tb_reg(REG_CM_MASK, 0)), ((32'h1 << C) - 1) & ~(32'h1 << cm));
+    set_cm_mask(((1 << C) - 1) & ~(1 << cm));
     removed = int'(slot_now());
     tb_set_window(removed + 64, removed + 64 + window);
     wait_slots(8);
@@ -782,6 +951,17 @@ module tb_rsf_fabric;
     for (int p = 0; p < P; p++) begin
       src_busy[p] = 1'b0;
       snk_beat[p] = 0;
+      stall_seen[p] = 0;
+    end
+    for (int i = 0; i < K; i++) direct_down[i] = '0;
+    for (int h = 0; h < 8; h++) cm_mask_history[h] = C'(cm_mask_set);
+    clear_link_counts();
+    for (int i = 0; i < K; i++) begin
+      slot_cm_any[i] = 0;
+      for (int j = 0; j < K; j++) begin
+        slot_direct_cls[i][j] = -1;
+        slot_cm[i][j] = '{0, 0};
+      end
     end
     @(posedge clk);
     apply_reset(10);

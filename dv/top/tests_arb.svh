@@ -1,6 +1,583 @@
+  // ---------------------------------------------------------------- ARBITRATION TESTS
+  typedef enum int {
+    ARB_TRAFFIC_NONE,
+    ARB_TRAFFIC_CLASSES,
+    ARB_TRAFFIC_HOTSPOT,
+    ARB_TRAFFIC_ONE_OM
+  } arb_traffic_e;
+
+  arb_traffic_e arb_traffic = ARB_TRAFFIC_NONE;
+  int hot_om;
+
+  // Class test: a line card per port with a queue per class, class 0 first
+  int class_rate[2];  // cells per million slots and port
+  int class_pending[P][2];
+  int class_offered[2];
+  int class_refused;  // class 1 cells the line card could not queue
+  localparam int CLASS1_QUEUE = 4;
+
+  // Hotspot test
+  int cold_port;
+  int hot_dest;
+  int cold_dest;
+  int reserve_cells;
+  int shift;
+  int own_max[P];
+  int shared_excess;  // slots where a hot port held more than the threshold allows
+  int shared_worst;
+
+  // One-OM test
+  int one_om_budget;
+
+  function automatic bit chance(int per_million);
+    return tb_random(1000000) < per_million;
+  endfunction
+
+  function automatic int port_occupancy(int p);
+    return tb_port_in(p) - port_departed[p];
+  endfunction
+
+  // Every hot port against the shared-pool rule. The testbench counts a cell
+  // from its last beat at ingress to its last beat on a link, which is up to
+  // SLACK cells more than the buffer counts for a port.
+  function automatic void hotspot_check();
+    localparam int SLACK = 6;
+    int used = 0;
+    int pool = CFG.ib_cells - N * reserve_cells - N;
+    for (int l = 0; l < N; l++) used += port_occupancy(l);
+    for (int l = 0; l < N; l++) begin
+      int own = port_occupancy(l);
+      int limit;
+      if (own > own_max[l]) own_max[l] = own;
+      if (own <= reserve_cells) continue;
+      limit = ((pool - (used > N * SLACK ? used - N * SLACK : 0)) >>> shift) + SLACK + N;
+      if (limit < SLACK + N) limit = SLACK + N;
+      if (own - reserve_cells > limit) begin
+        shared_excess++;
+        if (own - reserve_cells - limit > shared_worst) shared_worst = own - reserve_cells - limit;
+      end
+    end
+  endfunction
+
+  function automatic void arb_traffic_slot();
+    case (arb_traffic)
+      ARB_TRAFFIC_CLASSES: begin
+        for (int p = 0; p < P; p++) begin
+          if (chance(class_rate[0])) begin
+            class_pending[p][0]++;
+            class_offered[0]++;
+          end
+          if (chance(class_rate[1])) begin
+            if (class_pending[p][1] < CLASS1_QUEUE) begin
+              class_pending[p][1]++;
+              class_offered[1]++;
+            end else begin
+              class_refused++;
+            end
+          end
+          if (tb_line_backlog(p) < 2)
+            for (int c = 0; c < 2; c++)
+              if (class_pending[p][c] > 0) begin
+                class_pending[p][c]--;
+                void'(tb_send_cell(p, hot_om * N + tb_random(N), c, FAULT_NONE));
+                break;
+              end
+        end
+      end
+      ARB_TRAFFIC_HOTSPOT: begin
+        for (int l = 0; l < N; l++)
+          if (l != cold_port && tb_line_backlog(l) < 2) void'(tb_send_cell(l, hot_dest, 0, FAULT_NONE));
+        if (slot_now() % 8 == 0 && tb_line_backlog(cold_port) == 0)
+          void'(tb_send_cell(cold_port, cold_dest, 0, FAULT_NONE));
+        hotspot_check();
+      end
+      ARB_TRAFFIC_ONE_OM: begin
+        for (int p = 0; p < P; p++)
+          if (one_om_budget > 0 && tb_line_backlog(p) == 0 && chance(500000)) begin
+            void'(tb_send_cell(p, hot_om * N + tb_random(N), 0, FAULT_NONE));
+            one_om_budget--;
+          end
+      end
+      default: ;
+    endcase
+  endfunction
+
+  task automatic read_reg(reg_e which, int index, output int value);
+    logic [31:0] data;
+    apb_read(24'(tb_reg(which, index)), data);
+    value = int'(data);
+  endtask
+
+  task automatic write_reg(reg_e which, int index, int value);
+    apb_write(24'(tb_reg(which, index)), 32'(value));
+  endtask
+
+  task automatic read_sum(reg_e which, int count, output int total);
+    int value;
+    total = 0;
+    for (int index = 0; index < count; index++) begin
+      read_reg(which, index, value);
+      total += value;
+    end
+  endtask
+
+  // Matches counted by the arbiters agree with each other and with the links.
+  task automatic check_match_counters(test_result result);
+    int lane0;
+    int lane1;
+    int confirms;
+    read_sum(REG_IA_LANE0_MATCHES, K, lane0);
+    read_sum(REG_IA_LANE1_MATCHES, K, lane1);
+    read_sum(REG_OA_CONFIRMS, K, confirms);
+    result.check(confirms == lane0 + lane1, $sformatf(
+                 "OMs sent %0d confirms, IMs committed %0d on lane 0 and %0d on lane 1", confirms, lane0, lane1));
+    result.check(bulks_seen <= lane0 + lane1, $sformatf(
+                 "links carried %0d bulks for %0d committed matches", bulks_seen, lane0 + lane1));
+    if (!two_iter_used)
+      result.check(lane1 == 0, $sformatf("%0d lane 1 commits with one iteration", lane1));
+    result_line(result, $sformatf("lane0_matches=%0d lane1_matches=%0d bulks=%0d bulks_short=%0d bulks_with_direct=%0d",
+                                  lane0, lane1, bulks_seen, bulks_short, bulks_with_direct));
+  endtask
+
+  // ---------------------------------------------------------------- MODE, PATTERN, ARRIVALS
+  // +mode, +iters, +pattern=uniform|trans_diagonal|bi_diagonal|spread, +bursty,
+  // +load=percent, +slots
+  task automatic test_arb_traffic(test_result result);
+    int expected[DROP_REASONS];
+    string pattern_name = "uniform";
+    pattern_e pattern = PATTERN_UNIFORM;
+    bit bursty;
+    int load_percent;
+    int slots;
+    void'($value$plusargs("pattern=%s", pattern_name));
+    case (pattern_name)
+      "uniform": pattern = PATTERN_UNIFORM;
+      "trans_diagonal": pattern = PATTERN_TRANS_DIAGONAL;
+      "bi_diagonal": pattern = PATTERN_BI_DIAGONAL;
+      "spread": pattern = PATTERN_SPREAD;
+      default: result.check(1'b0, {"unknown pattern ", pattern_name});
+    endcase
+    bursty = $test$plusargs("bursty");
+    if (!$value$plusargs("load=%d", load_percent)) load_percent = bursty ? 80 : 90;
+    if (!$value$plusargs("slots=%d", slots)) slots = 2000;
+
+    set_mode_from_args();
+    clear_link_counts();
+    start_traffic(pattern, bursty, real'(load_percent) / 100.0);
+    wait_slots(slots);
+    drain(2000);
+    check_match_counters(result);
+    result.check(slots_checked > slots, "the per-slot link checks did not run");
+    result_line(result, $sformatf("pattern=%s bursty=%0d load=%0.2f slots=%0d accepted=%0d delivered=%0d drops=%0d",
+                                  pattern_name, bursty, real'(load_percent) / 100.0, slots,
+                                  tb_count(COUNT_ACCEPTED), tb_count(COUNT_DELIVERED), tb_count(COUNT_LOST)));
+    no_drops(expected);
+    finish(result, expected);
+  endtask
+
+  // ---------------------------------------------------------------- MATCHINGS AGAINST THE MODEL
+  // Cells are held in the IMs by xoff on every OM (OB_XOFF_ON = 0), then
+  // released at once. From the release on the arbitration model sees the same
+  // queue counts as the input arbiters, so every slot plan of the model must
+  // show on the links. A planned cell that is missing was cut by the read
+  // plan, which must then have cut the rest of its run, and it is credited back
+  // to the model as the input buffer credits it.
+  task automatic test_arb_match(test_result result);
+    int expected[DROP_REASONS];
+    int queued[K][2 * K];
+    int per_port;
+    int preload = 0;
+    int xoff_on;
+    int value;
+    int first = -1;
+    int start_slot;
+    int compared = 0;
+    int cuts = 0;
+    int mismatches = 0;
+    int observed = 0;
+    int lane0;
+    int lane1;
+
+    set_mode_from_args();
+    apb_write(24'(tb_reg(REG_CLASS_MAP, 0)), 32'h2);
+    tb_set_class_map(2);
+    read_reg(REG_OB_XOFF_ON, 0, xoff_on);
+    write_reg(REG_OB_XOFF_ON, 0, 0);
+    wait_slots(8);
+    for (int j = 0; j < K; j++) begin
+      read_reg(REG_OB_XOFF, j, value);
+      result.check((value & 3) == 3, $sformatf("OM %0d XOFF reads %0x with OB_XOFF_ON at 0", j, value));
+    end
+
+    // queues filled behind xoff
+    if (!$value$plusargs("cells=%d", per_port)) per_port = 12;
+    for (int i = 0; i < K; i++) for (int q = 0; q < 2 * K; q++) queued[i][q] = 0;
+    for (int p = 0; p < P; p++)
+      for (int k = 0; k < per_port; k++) begin
+        int dest = tb_random(P);
+        int cls = tb_random(2);
+        void'(tb_send_cell(p, dest, cls, FAULT_NONE));
+        queued[p/N][(dest/N)*2+cls]++;
+        preload++;
+      end
+    for (int t = 0; t < 400; t++) begin
+      int backlog = 0;
+      for (int p = 0; p < P; p++) backlog += tb_line_backlog(p);
+      if (backlog == 0) break;
+      wait_slots(1);
+    end
+    wait_slots(40);
+    for (int i = 0; i < K; i++) begin
+      int held = 0;
+      for (int q = 0; q < 2 * K; q++) held += queued[i][q];
+      read_reg(REG_IB_QUEUED_CELLS, i, value);
+      result.check(value == held, $sformatf("IM %0d holds %0d cells behind xoff, expected %0d", i, value, held));
+    end
+    result.check(bulks_seen == 0 && tb_count(COUNT_DELIVERED) == 0, "cells left while every OM was in xoff");
+
+    log_slots = 0;
+    log_on = 1'b1;
+    write_reg(REG_OB_XOFF_ON, 0, xoff_on);
+    drain(2000);
+    log_on = 1'b0;
+
+    // slot of the release, five slots before the first cells
+    for (int t = 0; t < log_slots && first < 0; t++)
+      for (int i = 0; i < K; i++)
+        for (int j = 0; j < K; j++)
+          if (log_direct_cls[t][i][j] >= 0 || log_cm[t][i][j][0] + log_cm[t][i][j][1] > 0) first = t;
+    result.check(first >= 5, $sformatf("first cells in logged slot %0d of %0d", first, log_slots));
+    result.check(log_slots < LOG_SLOTS, "the release took longer than the link record");
+
+    if (first >= 5) begin
+      arb_model_init(K, C);
+      arb_model_set_mode(int'(ctrl_eager), int'(ctrl_two_iter));
+      for (int i = 0; i < K; i++)
+        for (int q = 0; q < 2 * K; q++) if (queued[i][q] > 0) arb_model_enqueue(i, q, queued[i][q]);
+      start_slot = first - 5;
+      for (int s = start_slot; s + 3 < log_slots && mismatches == 0; s++) begin
+        int t = s + 3;
+        arb_model_slot();
+        compared++;
+        for (int i = 0; i < K; i++) begin
+          int direct_valid = arb_model_plan(i, 0);
+          int direct_cls = arb_model_plan(i, 1);
+          int bulk_valid = arb_model_plan(i, 3);
+          int bulk_om = arb_model_plan(i, 4);
+          if (direct_valid < 0) begin
+            direct_valid = 0;
+            bulk_valid = 0;
+          end
+          for (int j = 0; j < K; j++) begin
+            int seen_direct = log_direct_cls[t][i][j];
+            for (int c = 0; c < 2; c++) begin
+              int plan_direct = ((direct_valid >> j) & 1) && ((direct_cls >> j) & 1) == c;
+              int plan_cm = bulk_valid && bulk_om == j ? arb_model_plan(i, 5 + c) : 0;
+              int got_direct = seen_direct == c;
+              int got_cm = log_cm[t][i][j][c];
+              int cut = plan_direct + plan_cm - got_direct - got_cm;
+              bit ok = got_direct <= plan_direct && got_cm <= plan_cm && !(plan_direct && !got_direct && got_cm > 0);
+              observed += got_direct + got_cm;
+              if (!ok) begin
+                mismatches++;
+                result.check(1'b0, $sformatf(
+                             "slot %0d after release, IM %0d to OM %0d class %0d: model plans %0d direct and %0d CM cells, links carried %0d and %0d",
+                             t - first + 5, i, j, c, plan_direct, plan_cm, got_direct, got_cm));
+              end else if (cut > 0) begin
+                cuts += cut;
+                arb_model_credit(i, j * 2 + c, cut);
+              end
+            end
+          end
+        end
+      end
+      for (int i = 0; i < K && mismatches == 0; i++)
+        for (int q = 0; q < 2 * K; q++)
+          result.check(arb_model_pv(i, q) == 0, $sformatf(
+                       "model PV of IM %0d queue %0d is %0d after the drain", i, q, arb_model_pv(i, q)));
+      if (mismatches == 0)
+        result.check(observed == preload, $sformatf("links carried %0d of %0d cells", observed, preload));
+      read_sum(REG_IA_LANE0_MATCHES, K, lane0);
+      read_sum(REG_IA_LANE1_MATCHES, K, lane1);
+      if (mismatches == 0) begin
+        result.check(lane0 == arb_model_lane_commits(0), $sformatf(
+                     "LANE0_MATCHES sum %0d, model %0d", lane0, arb_model_lane_commits(0)));
+        result.check(lane1 == arb_model_lane_commits(1), $sformatf(
+                     "LANE1_MATCHES sum %0d, model %0d", lane1, arb_model_lane_commits(1)));
+      end
+      if (ctrl_two_iter)
+        result.check(arb_model_both_lane_slots() > 0, "no slot had commits on both lanes");
+      result_line(result, $sformatf(
+                  "cells=%0d slots_compared=%0d mismatches=%0d cuts=%0d lane0_matches=%0d lane1_matches=%0d both_lane_slots=%0d",
+                  preload, compared, mismatches, cuts, lane0, lane1, arb_model_both_lane_slots()));
+    end
+    no_drops(expected);
+    finish(result, expected);
+  endtask
+
+  // ---------------------------------------------------------------- MODE CHANGES UNDER LOAD
+  task automatic test_mode_change(test_result result);
+    int expected[DROP_REASONS];
+    int slots;
+    int changes = 0;
+    int lane1_before;
+    int lane1_after;
+    int visited[4] = '{0, 0, 0, 0};
+    int setting = 0;
+    longint end_slot;
+    if (!$value$plusargs("slots=%d", slots)) slots = 3000;
+    set_ctrl(1'b0, 1'b0);
+    start_traffic(PATTERN_UNIFORM, 1'b0, 0.9);
+    end_slot = slot_now() + slots;
+    while (slot_now() < end_slot) begin
+      int hold = 100 + tb_random(200);
+      int next = (setting + 1 + tb_random(3)) % 4;
+      // A change lands just after a slot boundary, at a random phase of the APB access.
+      repeat (tb_random(4)) @(posedge clk);
+      set_ctrl(next[0], next[1]);
+      setting = next;
+      visited[setting]++;
+      changes++;
+      wait_slots(8);
+      read_sum(REG_IA_LANE1_MATCHES, K, lane1_before);
+      wait_slots(hold);
+      read_sum(REG_IA_LANE1_MATCHES, K, lane1_after);
+      if (!ctrl_two_iter)
+        result.check(lane1_after == lane1_before, $sformatf(
+                     "%0d lane 1 commits with one iteration, from slot %0d", lane1_after - lane1_before, slot_now()));
+    end
+    for (int m = 0; m < 4; m++)
+      result.check(visited[m] > 0, $sformatf("setting %0d was never applied", m));
+    drain(2000);
+    check_match_counters(result);
+    result_line(result, $sformatf("changes=%0d slots=%0d delivered=%0d drops=%0d", changes, slots,
+                                  tb_count(COUNT_DELIVERED), tb_count(COUNT_LOST)));
+    no_drops(expected);
+    finish(result, expected);
+  endtask
+
+  // ---------------------------------------------------------------- CLASSES
+  // Class 0 at half the line rate and class 1 at the full line rate into every
+  // port of one OM. Class 0 keeps its throughput and class 1 takes the rest.
+  task automatic test_class_priority(test_result result);
+    int expected[DROP_REASONS];
+    int warm;
+    int window;
+    int offered0_start;
+    int offered0;
+    int out[2] = '{0, 0};
+    int xoff_seen[2] = '{0, 0};
+    int samples = 0;
+    int threshold = 48;
+    real ratio0;
+    real busy;
+    if (!$value$plusargs("slots=%d", window)) window = 3000;
+    warm = 500;
+    set_mode_from_args();
+    hot_om = K - 1;
+    apb_write(24'(tb_reg(REG_CLASS_MAP, 0)), 32'h2);
+    tb_set_class_map(2);
+    // class 1 xoff from its own occupancy, well before the buffer reserve
+    write_reg(REG_OB_XOFF_ON, 0, threshold);
+    write_reg(REG_OB_XOFF_OFF, 0, threshold / 2);
+
+    class_rate[0] = 500000 * N / P;
+    class_rate[1] = 1000000 * N / P;
+    for (int p = 0; p < P; p++) class_pending[p] = '{0, 0};
+    class_offered = '{0, 0};
+    class_refused = 0;
+    arb_traffic = ARB_TRAFFIC_CLASSES;
+    wait_slots(warm);
+
+    offered0_start = class_offered[0];
+    for (int p = 0; p < P; p++) class_out[p] = '{0, 0};
+    class_window_start = slot_now();
+    class_window_end = slot_now() + window;
+    while (slot_now() < class_window_end) begin
+      int value;
+      wait_slots(20);
+      read_reg(REG_OB_XOFF, hot_om, value);
+      samples++;
+      for (int c = 0; c < 2; c++) if ((value >> c) & 1) xoff_seen[c]++;
+    end
+    offered0 = class_offered[0] - offered0_start;
+    for (int l = 0; l < N; l++)
+      for (int c = 0; c < 2; c++) out[c] += class_out[hot_om*N+l][c];
+
+    // line cards empty their queues before the drain
+    class_rate = '{0, 0};
+    for (int t = 0; t < 4000; t++) begin
+      int pending = 0;
+      for (int p = 0; p < P; p++) pending += class_pending[p][0] + class_pending[p][1];
+      if (pending == 0) break;
+      wait_slots(1);
+    end
+    arb_traffic = ARB_TRAFFIC_NONE;
+    drain(2000);
+
+    ratio0 = real'(out[0]) / real'(offered0);
+    busy = real'(out[0] + out[1]) / real'(N * window);
+    result.figure("class 0 delivered/offered at the overloaded OM (target 1 +- 0.02)", $sformatf("%0.4f", ratio0),
+                  ratio0 >= 0.98 && ratio0 <= 1.02);
+    result.figure("output ports of the overloaded OM busy (target at least 0.98)", $sformatf("%0.4f", busy),
+                  busy >= 0.98);
+    result.check(xoff_seen[1] > 0, "class 1 never went into xoff at the overloaded OM");
+    result_line(result, $sformatf(
+                "slots=%0d class0_offered=%0d class0_delivered=%0d class1_delivered=%0d class0_ratio=%0.4f busy=%0.4f xoff_samples=%0d xoff0=%0d xoff1=%0d line_card_refused=%0d",
+                window, offered0, out[0], out[1], ratio0, busy, samples, xoff_seen[0], xoff_seen[1], class_refused));
+    no_drops(expected);
+    finish(result, expected);
+  endtask
+
+  // ---------------------------------------------------------------- INGRESS ADMISSION
+  // Ports 0 to n-1 of IM 0 except one flood one output port. The cold port of
+  // IM 0 sends a cell every eight slots elsewhere and must never be held back,
+  // every hot port gets at least its reservation, and no hot port holds more
+  // shared cells than the dynamic threshold allows. Refused cells wait at the
+  // line card, and each cycle of waiting is counted in STALL_CYCLES.
+  task automatic test_admission(test_result result);
+    int expected[DROP_REASONS];
+    int slots;
+    int value;
+    int queued_max = 0;
+    int pool;
+    int cold_stall;
+    if (!$value$plusargs("slots=%d", slots)) slots = 2500;
+    if (!$value$plusargs("cold=%d", cold_port)) cold_port = N - 1;
+    if (!$value$plusargs("reserve=%d", reserve_cells)) reserve_cells = 16;
+    if (!$value$plusargs("shift=%d", shift)) shift = 1;
+    set_mode_from_args();
+    write_reg(REG_IB_RESERVE, 0, reserve_cells);
+    write_reg(REG_IB_SHIFT, 0, shift);
+    // a small OM share, so the backlog builds in IM 0
+    write_reg(REG_OB_XOFF_ON, 0, 32);
+    write_reg(REG_OB_XOFF_OFF, 0, 16);
+    write_reg(REG_OB_PORT_XOFF_ON, 0, 32);
+    wait_slots(2);
+    for (int p = 0; p < P; p++) begin
+      write_reg(REG_IN_STALL_CYCLES, p, 0);
+      stall_seen[p] = 0;
+      own_max[p] = 0;
+    end
+    hot_dest = N;
+    cold_dest = (2 % K) * N + 1;
+    shared_excess = 0;
+    shared_worst = 0;
+    arb_traffic = ARB_TRAFFIC_HOTSPOT;
+    for (int t = 0; t < slots; t += 50) begin
+      wait_slots(50);
+      read_reg(REG_IB_QUEUED_CELLS, 0, value);
+      if (value > queued_max) queued_max = value;
+      result.check(value <= CFG.ib_cells, $sformatf("IM 0 holds %0d cells", value));
+    end
+    arb_traffic = ARB_TRAFFIC_NONE;
+    drain(4000);
+
+    pool = CFG.ib_cells - N * reserve_cells - N;
+    for (int l = 0; l < N; l++) begin
+      if (l == cold_port) continue;
+      result.check(own_max[l] >= reserve_cells, $sformatf(
+                   "hot port %0d held at most %0d cells, below its reservation of %0d", l, own_max[l], reserve_cells));
+    end
+    result.check(shared_excess == 0, $sformatf(
+                 "hot ports held more shared cells than the dynamic threshold in %0d slots, worst by %0d cells",
+                 shared_excess, shared_worst));
+    for (int p = 0; p < P; p++) begin
+      read_reg(REG_IN_STALL_CYCLES, p, value);
+      result.check(value == stall_seen[p], $sformatf(
+                   "port %0d STALL_CYCLES reads %0d, tvalid waited on tready for %0d cycles", p, value, stall_seen[p]));
+    end
+    cold_stall = stall_seen[cold_port];
+    result.check(cold_stall == 0, $sformatf("cold port %0d was held back for %0d cycles", cold_port, cold_stall));
+    result.check(stall_seen[(cold_port + 1) % N] > 0, "the hot ports were never held back");
+    result_line(result, $sformatf(
+                "slots=%0d reserve=%0d shift=%0d pool=%0d ib_queued_max=%0d hot_own_max=%0d cold_stall_cycles=%0d hot_stall_cycles=%0d threshold_excess_slots=%0d",
+                slots, reserve_cells, shift, pool, queued_max, own_max[(cold_port + 1) % N], cold_stall,
+                stall_seen[(cold_port + 1) % N], shared_excess));
+    no_drops(expected);
+    finish(result, expected);
+  endtask
+
+  // ---------------------------------------------------------------- OM XOFF
+  // Every source sends to the ports of one OM while those ports are stalled.
+  // xoff rises, the OM grants nothing and no cell moves toward it, and after
+  // the release xoff falls and every cell leaves.
+  task automatic test_om_xoff(test_result result);
+    int expected[DROP_REASONS];
+    int value;
+    longint rise = -1;
+    longint fall = -1;
+    longint released;
+    int queued_at_rise = 0;
+    int grants_before;
+    int grants_after;
+    int toward_before = 0;
+    int toward_after = 0;
+    int drops;
+    set_mode_from_args();
+    hot_om = K / 2;
+    ready_mode = 2;
+    for (int l = 0; l < N; l++) stalled_ports[hot_om*N+l] = 1'b1;
+    one_om_budget = CFG.ob_cells + CFG.ib_cells / 2;
+    arb_traffic = ARB_TRAFFIC_ONE_OM;
+
+    for (int t = 0; t < 3000 && rise < 0; t += 2) begin
+      wait_slots(2);
+      read_reg(REG_OB_XOFF, hot_om, value);
+      if ((value & 1) != 0) begin
+        rise = slot_now();
+        read_reg(REG_OB_QUEUED_CELLS, hot_om, queued_at_rise);
+      end
+    end
+    result.check(rise >= 0, "xoff of the stalled OM never rose");
+    for (int t = 0; t < 3000 && one_om_budget > 0; t++) wait_slots(1);
+    wait_slots(40);
+
+    read_reg(REG_OB_XOFF, hot_om, value);
+    result.check((value & 1) != 0, $sformatf("xoff of the stalled OM reads %0x with its ports stalled", value));
+    read_reg(REG_OA_GRANTS, hot_om, grants_before);
+    for (int i = 0; i < K; i++) toward_before += direct_tx_cells(i, hot_om) + cm_pair_cells[i][hot_om];
+    wait_slots(100);
+    read_reg(REG_OA_GRANTS, hot_om, grants_after);
+    for (int i = 0; i < K; i++) toward_after += direct_tx_cells(i, hot_om) + cm_pair_cells[i][hot_om];
+    result.check(grants_after == grants_before, $sformatf(
+                 "OM %0d sent %0d grants in xoff", hot_om, grants_after - grants_before));
+    result.check(toward_after == toward_before, $sformatf(
+                 "%0d cells went toward OM %0d in xoff", toward_after - toward_before, hot_om));
+    read_reg(REG_OB_QUEUED_CELLS, hot_om, value);
+    result.check(value <= CFG.ob_cells, $sformatf("OM %0d holds %0d cells", hot_om, value));
+
+    stalled_ports = '0;
+    released = slot_now();
+    for (int t = 0; t < 4000 && fall < 0; t += 2) begin
+      wait_slots(2);
+      read_reg(REG_OB_XOFF, hot_om, value);
+      if ((value & 3) == 0) fall = slot_now();
+    end
+    result.check(fall >= 0, "xoff of the OM never fell after the release");
+    arb_traffic = ARB_TRAFFIC_NONE;
+    drain(4000);
+    ready_mode = 0;
+    read_reg(REG_OB_PLACEMENT_DROPS, hot_om, drops);
+    result.check(drops == 0, $sformatf("OM %0d dropped %0d cells for lack of a start", hot_om, drops));
+    result_line(result, $sformatf(
+                "om=%0d xoff_rise_slot=%0d queued_at_rise=%0d grants_in_xoff=%0d cells_toward_om_in_xoff=%0d xoff_fall_after=%0d placement_drops=%0d",
+                hot_om, rise, queued_at_rise, grants_after - grants_before, toward_after - toward_before,
+                fall - released, drops));
+    no_drops(expected);
+    finish(result, expected);
+  endtask
+
+  // ---------------------------------------------------------------- DISPATCH
   task automatic run_arb_tests(string name, test_result result, output bit found);
     found = 1'b1;
     case (name)
+      "arb_traffic": test_arb_traffic(result);
+      "arb_match": test_arb_match(result);
+      "mode_change": test_mode_change(result);
+      "class_priority": test_class_priority(result);
+      "admission": test_admission(result);
+      "om_xoff": test_om_xoff(result);
       default: found = 1'b0;
     endcase
   endtask
