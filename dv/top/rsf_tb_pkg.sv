@@ -56,11 +56,11 @@ package rsf_tb_pkg;
   import "DPI-C" function void arb_model_set_mode(int eager, int two_iter);
   import "DPI-C" function void arb_model_set_cm_mask(int cm_mask);
   import "DPI-C" function void arb_model_set_xoff(int om, int class_bits);
-  import "DPI-C" function void arb_model_enqueue(int im, int queue, int cells);
-  import "DPI-C" function void arb_model_credit(int im, int queue, int cells);
+  import "DPI-C" function void arb_model_enqueue(int im, int queue_index, int cells);
+  import "DPI-C" function void arb_model_credit(int im, int queue_index, int cells);
   import "DPI-C" function void arb_model_slot();
   import "DPI-C" function int arb_model_plan(int im, int field);
-  import "DPI-C" function int arb_model_pv(int im, int queue);
+  import "DPI-C" function int arb_model_pv(int im, int queue_index);
   import "DPI-C" function int arb_model_lane_commits(int lane);
   import "DPI-C" function int arb_model_both_lane_slots();
 

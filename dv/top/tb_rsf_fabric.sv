@@ -93,7 +93,6 @@ module tb_rsf_fabric;
   int cm_mask_set = (1 << C) - 1;
   logic [K-1:0] direct_down[K];  // [IM] OM bits taken out of service
   longint settings_slot = 0;
-  bit arb_traffic_on = 1'b0;  // per-slot traffic of the tests in tests_arb.svh
 
   function automatic longint slot_now();
     return cycle >> 2;
@@ -119,7 +118,7 @@ module tb_rsf_fabric;
   always @(posedge clk) begin
     cycle <= cycle + 1;
     if (traffic_on && cycle[1:0] == 2'd0) tb_generate(int'(slot_now()));
-    if (arb_traffic_on && cycle[1:0] == 2'd0) arb_traffic_slot();
+    if (started && cycle[1:0] == 2'd0) arb_traffic_slot();
 
     next_tdata = s_tdata;
     for (int p = 0; p < P; p++) begin
@@ -562,7 +561,9 @@ module tb_rsf_fabric;
   endfunction
 
   function automatic string mode_fields();
-    return $sformatf("mode=%s iters=%0d", ctrl_eager ? "eager" : "threshold", ctrl_two_iter ? 2 : 1);
+    string mode = "threshold";
+    if (ctrl_eager) mode = "eager";
+    return $sformatf("mode=%s iters=%0d", mode, ctrl_two_iter ? 2 : 1);
   endfunction
 
   // One parseable line per measured figure set

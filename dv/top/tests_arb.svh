@@ -197,10 +197,22 @@
     int observed = 0;
     int lane0;
     int lane1;
+    int sent_before;
+    int sent_after = 0;
 
     set_mode_from_args();
     apb_write(24'(tb_reg(REG_CLASS_MAP, 0)), 32'h2);
     tb_set_class_map(2);
+
+    // One lone cell on a direct link teaches the link monitor the slot phase.
+    // The fill carries it without a match, so no pointer moves.
+    void'(tb_send_cell(0, 0, 0, FAULT_NONE));
+    for (int t = 0; t < 64 && tb_count(COUNT_DELIVERED) == 0; t++) wait_slots(1);
+    result.check(tb_count(COUNT_DELIVERED) == 1 && bulks_seen == 0, "the lone cell did not leave alone");
+    wait_slots(8);
+    sent_before = 0;
+    for (int l = 0; l < LINKS; l++) sent_before += link_cells[l];
+
     read_reg(REG_OB_XOFF_ON, 0, xoff_on);
     write_reg(REG_OB_XOFF_ON, 0, 0);
     wait_slots(8);
@@ -233,7 +245,9 @@
       read_reg(REG_IB_QUEUED_CELLS, i, value);
       result.check(value == held, $sformatf("IM %0d holds %0d cells behind xoff, expected %0d", i, value, held));
     end
-    result.check(bulks_seen == 0 && tb_count(COUNT_DELIVERED) == 0, "cells left while every OM was in xoff");
+    for (int l = 0; l < LINKS; l++) sent_after += link_cells[l];
+    result.check(sent_after == sent_before, $sformatf("%0d cells crossed links while every OM was in xoff",
+                                                     sent_after - sent_before));
 
     log_slots = 0;
     log_on = 1'b1;
@@ -322,21 +336,25 @@
     int changes = 0;
     int lane1_before;
     int lane1_after;
-    int visited[4] = '{0, 0, 0, 0};
+    // every ordered pair of the four settings once per round
+    int order[12] = '{1, 2, 3, 0, 2, 1, 3, 2, 0, 3, 1, 0};
+    bit done[4][4];
     int setting = 0;
+    int missing = 0;
     longint end_slot;
     if (!$value$plusargs("slots=%d", slots)) slots = 3000;
+    for (int a = 0; a < 4; a++) for (int b = 0; b < 4; b++) done[a][b] = a == b;
     set_ctrl(1'b0, 1'b0);
     start_traffic(PATTERN_UNIFORM, 1'b0, 0.9);
     end_slot = slot_now() + slots;
     while (slot_now() < end_slot) begin
-      int hold = 100 + tb_random(200);
-      int next = (setting + 1 + tb_random(3)) % 4;
+      int hold = 80 + tb_random(120);
+      int next = order[changes % 12];
       // A change lands just after a slot boundary, at a random phase of the APB access.
       repeat (tb_random(4)) @(posedge clk);
       set_ctrl(next[0], next[1]);
+      done[setting][next] = 1'b1;
       setting = next;
-      visited[setting]++;
       changes++;
       wait_slots(8);
       read_sum(REG_IA_LANE1_MATCHES, K, lane1_before);
@@ -346,8 +364,8 @@
         result.check(lane1_after == lane1_before, $sformatf(
                      "%0d lane 1 commits with one iteration, from slot %0d", lane1_after - lane1_before, slot_now()));
     end
-    for (int m = 0; m < 4; m++)
-      result.check(visited[m] > 0, $sformatf("setting %0d was never applied", m));
+    for (int a = 0; a < 4; a++) for (int b = 0; b < 4; b++) if (!done[a][b]) missing++;
+    result.check(missing == 0, $sformatf("%0d changes between settings were never made", missing));
     drain(2000);
     check_match_counters(result);
     result_line(result, $sformatf("changes=%0d slots=%0d delivered=%0d drops=%0d", changes, slots,
