@@ -201,6 +201,9 @@ module tb_protocol_replay;
       if (e.om < 0) e.om = digit_after(e.who, ".Q");
       if (e.value.len() > 2 && e.value.substr(0, 1) == "OM") e.om = e.value.getc(2) - "0";
       e.number = (e.value.getc(0) >= "0" && e.value.getc(0) <= "9") ? e.value.atoi() : -1;
+      if (!(e.message inside {"request", "grant", "accept", "confirm", "commit", "arrive", "fill", "reserve",
+                              "read", "credit", "pv", "full", "mode", "y", "iterations", "direct"}))
+        fail($sformatf("line %0d: message %s has no place on the arbiter ports", number, e.message));
       if (e.slot > last_slot) last_slot = e.slot;
       if (event_count < MAX_EVENTS) events[event_count++] = e;
     end
@@ -479,6 +482,8 @@ module tb_protocol_replay;
     int answer_now;
     int slot;
     int phase_now;
+    rsf_queue_counts_t counts;
+    rsf_queue_counts_t credits;
     errors = 0;
     checks = 0;
     if (!$value$plusargs("trace=%s", trace_name)) begin
@@ -532,6 +537,9 @@ module tb_protocol_replay;
                    im_req[0][l][0].valid, im_req[0][l][1].valid, om_gnt[0][l][0].valid, om_gnt[1][l][0].valid,
                    im_gnt[0][l][0].valid, im_gnt[0][l][1].valid, im_acc[0][l][0].valid, im_acc[0][l][1].valid,
                    om_cnf[0][l][0].valid, om_cnf[1][l][0].valid, plan_valid[0], plan[0]);
+      if ($test$plusargs("show") && (enq_counts[TRACE_IM] != '0 || (credit_valid[TRACE_IM] && credit[TRACE_IM] != '0)))
+        $display("%0d/%0d enq %x credit %0d %x", slot, phase_now, enq_counts[TRACE_IM], credit_valid[TRACE_IM],
+                 credit[TRACE_IM]);
       check_messages(slot, phase_now);
       if (phase_now == 1) begin
         bind_plan(slot);
@@ -559,8 +567,8 @@ module tb_protocol_replay;
       credit_valid[TRACE_IM] <= 1'b0;
       credit[TRACE_IM] <= '0;
       if ((cycle + 1) % 4 == 3) begin
-        rsf_queue_counts_t counts = '0;
-        rsf_queue_counts_t credits = '0;
+        counts = '0;
+        credits = '0;
         for (int k = 0; k < event_count; k++)
           if (events[k].message == "arrive" && events[k].slot == (cycle + 1) / 4)
             counts.count[2*events[k].om] = counts.count[2*events[k].om] + 4'd1;
@@ -571,6 +579,10 @@ module tb_protocol_replay;
       end
       @(negedge clk);
     end
+    if ($test$plusargs("show"))
+      for (int k = 0; k < probe_count; k++)
+        $display("probe %0d: cycle %0d (%0d/%0d) offset %03x value %0d", k, probes[k].cycle, probes[k].cycle / 4,
+                 probes[k].cycle % 4, probes[k].offset, probes[k].value);
     check_probes();
 
     if (checks == 0) fail("no line of the trace was checked");
