@@ -85,6 +85,7 @@ module tb_rsf_fabric;
   int ready_percent = 100;
   logic [P-1:0] stalled_ports = '0;
   int monitor_errors = 0;
+  bit irq_enabled = 1'b0;  // a test enabled interrupt causes
 
   function automatic longint slot_now();
     return cycle >> 2;
@@ -164,7 +165,7 @@ module tb_rsf_fabric;
   always @(posedge clk) begin
     for (int p = 0; p < P; p++) begin
       if (in_reset && m_tvalid[p]) monitor_error($sformatf("port %0d m_tvalid high in reset", p));
-      if (p == 0 && !in_reset && irq) monitor_error("irq_o high with every cause disabled");
+      if (p == 0 && !in_reset && !irq_enabled && irq) monitor_error("irq_o high with every cause disabled");
 
       if (!in_reset && held_valid[p] && (!m_tvalid[p] || m_tdata[p] != held_data[p] ||
           m_tuser[p] != held_user[p] || m_tlast[p] != held_last[p]))
