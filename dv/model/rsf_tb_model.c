@@ -13,6 +13,10 @@
 #define CLASSES 2
 #define FLIGHT (1u << 21)
 #define MAX_ERRORS_SHOWN 20
+#define MODULES 8
+#define GROUPS 1024
+#define MC_POOL (1u << 16)          /* multicast cells accepted and not yet resolved */
+#define NO_ID 0xffffffffu
 
 enum { PATTERN_UNIFORM, PATTERN_TRANS_DIAGONAL, PATTERN_BI_DIAGONAL, PATTERN_SPREAD };
 enum { CELL_FREE, CELL_QUEUED, CELL_ACCEPTED, CELL_DELIVERED, CELL_LOST };
@@ -29,7 +33,20 @@ typedef struct {
   int64_t accept_cycle;
   int64_t shadow_slot;         /* departure slot in the output-queued switch */
   uint32_t crc;
+  uint8_t mcast;
+  uint8_t cms_entered;         /* CMs whose input link carried the cell */
+  uint16_t group;
+  int32_t pool;                /* multicast: entry of its copy record, -1 before acceptance */
 } cell_t;
+
+/* Copies of one accepted multicast cell */
+typedef struct {
+  uint32_t id;
+  uint64_t map;                /* ports looked up at ingress, masked by the paths in service */
+  uint64_t pending;            /* copies not yet seen and not yet written off */
+  uint64_t delivered;
+  int32_t shadow[PORTS];       /* departure slot less the arrival slot, per copy */
+} mc_copies_t;
 
 typedef struct {
   uint32_t *ids;
@@ -61,6 +78,24 @@ static struct {
   int class_of_tc[8];
 
   int64_t shadow_next[PORTS];
+
+  /* multicast */
+  uint64_t group_map[GROUPS];  /* the table as software wrote it */
+  double mc_fraction;
+  int mc_group_first, mc_group_count;
+  mc_copies_t *pool;
+  int32_t pool_free[MC_POOL];
+  int pool_top;
+  int om_up[MODULES];
+  int direct_up[MODULES][MODULES];
+  uint32_t direct_down_id[MODULES][MODULES]; /* first cell id generated after the link left */
+  int ports_per_module;
+  long mc_cells, mc_copies_expected, mc_copies_delivered, mc_copies_lost, mc_copies_removed;
+  long mc_nopath_cells, mc_cells_pending;
+
+  /* faults */
+  int failed_cm;               /* losses are expected only among cells that entered it, -1 none */
+  long lost_in_failed_cm, lost_elsewhere;
 
   long errors;
   long generated, accepted, delivered, lost, expected_drops;
@@ -141,14 +176,14 @@ static cell_t *cell_of(uint32_t id) {
 
 static uint8_t header_byte0(const cell_t *c) {
   int version = c->fault == TB_FAULT_VERSION ? 2 : 1;
-  return (uint8_t)(version | (c->tc << 5));
+  return (uint8_t)(version | (c->mcast << 4) | (c->tc << 5));
 }
 
 /* The whole cell follows from the seed and the id, so only the record is
  * kept while the cell is in flight. */
 static void cell_bytes(const cell_t *c, uint8_t *bytes) {
   uint64_t state = tb.seed ^ ((uint64_t)c->id * 0x2545f4914f6cdd1dull);
-  int dest = c->fault == TB_FAULT_DEST ? PORTS + c->dest : c->dest;
+  int dest = c->mcast ? c->group : c->fault == TB_FAULT_DEST ? PORTS + c->dest : c->dest;
 
   for (int k = 0; k < CELL_BYTES; k += 8) {
     uint64_t word = splitmix(&state);
@@ -168,12 +203,12 @@ static void cell_bytes(const cell_t *c, uint8_t *bytes) {
   /* payload tag for the scoreboard */
   memcpy(bytes + 16, &c->id, 4);
   bytes[20] = c->src;
-  bytes[21] = c->dest;
-  bytes[22] = c->tc;
+  bytes[21] = c->mcast ? (uint8_t)c->group : c->dest;
+  bytes[22] = (uint8_t)(c->tc | c->mcast << 7);
   bytes[23] = c->fault;
 }
 
-static uint32_t new_cell(int src, int dest, int tc, int fault) {
+static uint32_t new_cell_of(int src, int dest, int tc, int fault, int mcast, int group) {
   uint32_t id = tb.next_id++;
   cell_t *c = &tb.cells[id & (FLIGHT - 1)];
   uint8_t bytes[CELL_BYTES];
@@ -186,11 +221,108 @@ static uint32_t new_cell(int src, int dest, int tc, int fault) {
   c->dest = (uint8_t)dest;
   c->tc = (uint8_t)tc;
   c->fault = (uint8_t)fault;
+  c->mcast = (uint8_t)mcast;
+  c->group = (uint16_t)group;
+  c->pool = -1;
   cell_bytes(c, bytes);
   c->crc = (uint32_t)crc32(0, bytes, CELL_BYTES);
   fifo_push(&tb.line[src], id);
   tb.generated++;
   return id;
+}
+
+static uint32_t new_cell(int src, int dest, int tc, int fault) { return new_cell_of(src, dest, tc, fault, 0, 0); }
+
+/* LOSS PLACE */
+
+static void note_loss(const cell_t *c) {
+  if (tb.failed_cm >= 0 && ((c->cms_entered >> tb.failed_cm) & 1)) tb.lost_in_failed_cm++;
+  else tb.lost_elsewhere++;
+}
+
+/* MULTICAST PATHS */
+
+static int popcount64(uint64_t v) { return __builtin_popcountll(v); }
+
+/* Ports a multicast cell from this IM can reach: its OM in service and the
+ * direct link from the IM to it in service. */
+static uint64_t path_ports(int im) {
+  uint64_t ports = 0;
+  for (int j = 0; j < tb.modules; j++)
+    if (tb.om_up[j] && tb.direct_up[im][j])
+      for (int l = 0; l < tb.ports_per_module; l++) ports |= 1ull << (j * tb.ports_per_module + l);
+  return ports;
+}
+
+static uint64_t built_ports(void) { return tb.ports >= 64 ? ~0ull : (1ull << tb.ports) - 1; }
+
+static uint64_t lookup_map(int src, int group) {
+  return tb.group_map[group] & built_ports() & path_ports(src / tb.ports_per_module);
+}
+
+static void reset_paths(void) {
+  for (int i = 0; i < MODULES; i++) {
+    tb.om_up[i] = 1;
+    for (int j = 0; j < MODULES; j++) {
+      tb.direct_up[i][j] = 1;
+      tb.direct_down_id[i][j] = NO_ID;
+    }
+  }
+}
+
+static void pool_reset(void) {
+  tb.pool_top = 0;
+  for (int k = MC_POOL - 1; k >= 0; k--) tb.pool_free[tb.pool_top++] = k;
+  tb.mc_cells_pending = 0;
+}
+
+static int pool_take(uint32_t id) {
+  if (tb.pool_top == 0) {
+    fail("more than %u multicast cells unresolved", MC_POOL);
+    return -1;
+  }
+  int k = tb.pool_free[--tb.pool_top];
+  memset(&tb.pool[k], 0, sizeof tb.pool[k]);
+  tb.pool[k].id = id;
+  tb.mc_cells_pending++;
+  return k;
+}
+
+/* A multicast cell leaves the model once each copy was seen or written off. */
+static void mc_release(cell_t *c) {
+  mc_copies_t *m;
+  if (c->pool < 0) return;
+  m = &tb.pool[c->pool];
+  if (m->pending) return;
+  if (m->delivered == m->map) tb.delivered++;
+  tb.pool_free[tb.pool_top++] = c->pool;
+  tb.mc_cells_pending--;
+  c->pool = -1;
+  c->state = CELL_FREE;
+}
+
+/* A copy toward an OM whose direct link left service after the cell was
+ * looked up may be removed from its set and counted as a no-path drop. */
+static int copy_removable(const cell_t *c, int port) {
+  int im = c->src / tb.ports_per_module;
+  int om = port / tb.ports_per_module;
+  uint32_t down = tb.direct_down_id[im][om];
+  return down != NO_ID && c->id < down;
+}
+
+/* One copy that will not come: removed by the rule above or lost. */
+static void mc_write_off(cell_t *c, int port) {
+  mc_copies_t *m = &tb.pool[c->pool];
+  if (!((m->pending >> port) & 1)) return;
+  m->pending &= ~(1ull << port);
+  if (copy_removable(c, port)) {
+    tb.mc_copies_removed++;
+  } else {
+    tb.mc_copies_lost++;
+    tb.lost++;
+    note_loss(c);
+  }
+  mc_release(c);
 }
 
 /* SETUP */
@@ -202,6 +334,7 @@ void tb_init(int seed, int modules, int ports_per_module) {
       for (int k = 0; k < CLASSES; k++) fifo_free(&tb.flow[p][d][k]);
   }
   free(tb.cells);
+  free(tb.pool);
   memset(&tb, 0, sizeof tb);
   tb.seed = (uint64_t)seed * 0x9e3779b97f4a7c15ull + 1;
   tb.rng = tb.seed;
@@ -210,6 +343,11 @@ void tb_init(int seed, int modules, int ports_per_module) {
   tb.cells = (cell_t *)calloc(FLIGHT, sizeof *tb.cells);
   tb.tc_mask = 1;
   tb.window_end = -1;
+  tb.ports_per_module = ports_per_module;
+  tb.pool = (mc_copies_t *)calloc(MC_POOL, sizeof *tb.pool);
+  pool_reset();
+  reset_paths();
+  tb.failed_cm = -1;
 }
 
 void tb_set_traffic(int pattern, int bursty, double load, int tc_mask) {
@@ -283,9 +421,17 @@ void tb_generate(int slot) {
     }
     if (dest < 0) continue;
 
-    uint32_t id = new_cell(p, dest, draw_tc(), TB_FAULT_NONE);
+    int offered = 1;
+    uint32_t id;
+    if (tb.mc_group_count > 0 && uniform01() < tb.mc_fraction) {
+      int group = tb.mc_group_first + below(tb.mc_group_count);
+      id = new_cell_of(p, 0, draw_tc(), TB_FAULT_NONE, 1, group);
+      offered = popcount64(lookup_map(p, group));
+    } else {
+      id = new_cell(p, dest, draw_tc(), TB_FAULT_NONE);
+    }
     tb.cells[id & (FLIGHT - 1)].gen_slot = slot;
-    if (slot >= tb.window_start && slot < tb.window_end) tb.window_offered++;
+    if (slot >= tb.window_start && slot < tb.window_end) tb.window_offered += offered;
   }
 }
 
@@ -293,6 +439,81 @@ int tb_send_cell(int src, int dest, int tc, int fault) {
   uint32_t id = new_cell(src, dest, tc, fault);
   if (fault) tb.fault_sent[fault]++;
   return (int)id;
+}
+
+int tb_send_mcast(int src, int group, int tc) {
+  return (int)new_cell_of(src, 0, tc, TB_FAULT_NONE, 1, group & (GROUPS - 1));
+}
+
+/* MULTICAST SETTINGS */
+
+void tb_mc_set_traffic(double fraction, int group_first, int group_count) {
+  tb.mc_fraction = fraction;
+  tb.mc_group_first = group_first;
+  tb.mc_group_count = group_count;
+}
+
+void tb_mc_set_map(int group, int low, int high) {
+  tb.group_map[group & (GROUPS - 1)] = (uint64_t)(uint32_t)low | (uint64_t)(uint32_t)high << 32;
+}
+
+/* A random map of fanout ports among the built ones, or of fanout ports of one OM
+ * when om is not negative. */
+void tb_mc_random_map(int group, int fanout, int om) {
+  int first = om < 0 ? 0 : om * tb.ports_per_module;
+  int span = om < 0 ? tb.ports : tb.ports_per_module;
+  uint64_t map = 0;
+  if (fanout > span) fanout = span;
+  while (popcount64(map) < fanout) map |= 1ull << (first + below(span));
+  tb.group_map[group & (GROUPS - 1)] = map;
+}
+
+int tb_mc_map_word(int group, int word) { return (int)(uint32_t)(tb.group_map[group & (GROUPS - 1)] >> (32 * (word & 1))); }
+
+/* Paths as the ingress lookup sees them. A direct link that leaves service
+ * makes every copy toward its OM of a cell generated before it removable. */
+void tb_mc_set_direct(int im, int om, int up) {
+  if (tb.direct_up[im][om] && !up) tb.direct_down_id[im][om] = tb.next_id;
+  if (up) tb.direct_down_id[im][om] = NO_ID;
+  tb.direct_up[im][om] = up;
+}
+
+void tb_mc_set_om(int om, int up) { tb.om_up[om] = up; }
+
+int tb_mc_line_cells(int group) {
+  int count = 0;
+  for (int p = 0; p < tb.ports; p++)
+    for (unsigned k = tb.line[p].head; k != tb.line[p].tail; k++) {
+      cell_t *c = cell_of(tb.line[p].ids[k & (tb.line[p].size - 1)]);
+      if (c && c->mcast && (group < 0 || c->group == group)) count++;
+    }
+  return count;
+}
+
+int tb_mc_count(int which) {
+  switch (which) {
+    case TB_MC_CELLS: return (int)tb.mc_cells;
+    case TB_MC_COPIES_EXPECTED: return (int)tb.mc_copies_expected;
+    case TB_MC_COPIES_DELIVERED: return (int)tb.mc_copies_delivered;
+    case TB_MC_COPIES_LOST: return (int)tb.mc_copies_lost;
+    case TB_MC_COPIES_REMOVED: return (int)tb.mc_copies_removed;
+    case TB_MC_NO_PATH_CELLS: return (int)tb.mc_nopath_cells;
+    case TB_MC_CELLS_PENDING: return (int)tb.mc_cells_pending;
+    default: return -1;
+  }
+}
+
+/* Copies of one cell still expected, by port, low and high word */
+int tb_mc_pending(int id, int word) {
+  cell_t *c = cell_of((uint32_t)id);
+  if (!c || !c->mcast || c->pool < 0) return 0;
+  return (int)(uint32_t)(tb.pool[c->pool].pending >> (32 * (word & 1)));
+}
+
+int tb_mc_looked_up(int id, int word) {
+  cell_t *c = cell_of((uint32_t)id);
+  if (!c || !c->mcast || c->pool < 0) return 0;
+  return (int)(uint32_t)(tb.pool[c->pool].map >> (32 * (word & 1)));
 }
 
 /* INGRESS SIDE */
@@ -339,6 +560,38 @@ void tb_source_done(int port, long long cycle) {
     tb.expected_drops++;
     return;
   }
+  if (c->mcast) {
+    uint64_t map = lookup_map(c->src, c->group);
+    if (!map) {
+      c->state = CELL_FREE;
+      tb.expected_drops++;
+      tb.mc_nopath_cells++;
+      return;
+    }
+    c->pool = pool_take(c->id);
+    if (c->pool < 0) {
+      c->state = CELL_FREE;
+      return;
+    }
+    c->state = CELL_ACCEPTED;
+    tb.accepted++;
+    tb.mc_cells++;
+    tb.per_port_in[c->src]++;
+    c->measured = c->gen_slot >= tb.window_start && c->gen_slot < tb.window_end;
+
+    /* one copy per port, each queued in its own flow and its own shadow output */
+    mc_copies_t *m = &tb.pool[c->pool];
+    m->map = m->pending = map;
+    for (int p = 0; p < tb.ports; p++) {
+      if (!((map >> p) & 1)) continue;
+      fifo_push(&tb.flow[c->src][p][tb.class_of_tc[c->tc]], c->id);
+      if (tb.shadow_next[p] < slot) tb.shadow_next[p] = slot;
+      m->shadow[p] = (int32_t)(tb.shadow_next[p]++ - slot);
+      tb.mc_copies_expected++;
+    }
+    return;
+  }
+
   c->state = CELL_ACCEPTED;
   tb.accepted++;
   tb.per_port_in[c->src]++;
@@ -361,13 +614,73 @@ void tb_flush_lines(void) {
 
 /* EGRESS SIDE */
 
+/* Drops every entry of a flow ahead of id: those copies were passed over. */
+static void flow_skip_to(fifo_t *f, uint32_t id, int port) {
+  while (!fifo_empty(f) && fifo_front(f) != id) {
+    cell_t *skipped = cell_of(fifo_front(f));
+    fifo_pop(f);
+    if (!skipped) continue;
+    if (skipped->mcast) {
+      if (skipped->state == CELL_ACCEPTED) mc_write_off(skipped, port);
+    } else if (skipped->state == CELL_ACCEPTED) {
+      skipped->state = CELL_LOST;
+      tb.lost++;
+      note_loss(skipped);
+    }
+  }
+  if (!fifo_empty(f)) fifo_pop(f);
+}
+
+static void measure(const cell_t *c, long long first_cycle, int64_t shadow_slot) {
+  double delay, shadow;
+  if (!c->measured) return;
+  delay = (double)(first_cycle - c->accept_cycle) / 4.0;
+  shadow = (double)(shadow_slot - c->accept_cycle / 4);
+  if (tb.delay_cells == 0 || delay < tb.delay_min) tb.delay_min = delay;
+  if (delay > tb.delay_max) tb.delay_max = delay;
+  tb.delay_sum += delay;
+  tb.shadow_sum += shadow;
+  tb.delay_cells++;
+}
+
+static void mc_sink(int port, cell_t *c, int tuser, long long first_cycle) {
+  mc_copies_t *m = &tb.pool[c->pool];
+  int cls = tb.class_of_tc[c->tc];
+  int64_t out_slot = first_cycle / 4;
+  int expected_user = 1 << 7 | cls << 6 | c->src;
+
+  if (!((m->map >> port) & 1)) {
+    fail("port %d: multicast cell %u of group %d left outside its map %016llx", port, c->id, c->group,
+         (unsigned long long)m->map);
+    return;
+  }
+  if ((m->delivered >> port) & 1) {
+    fail("port %d: multicast cell %u left twice", port, c->id);
+    return;
+  }
+  if (!((m->pending >> port) & 1)) {
+    fail("port %d: multicast cell %u from port %d arrived after a later cell of its flow", port, c->id,
+         c->src);
+    return;
+  }
+  if (tuser != expected_user)
+    fail("port %d: multicast cell %u tuser %02x, expected %02x", port, c->id, tuser, expected_user);
+
+  flow_skip_to(&tb.flow[c->src][port][cls], c->id, port);
+  m->pending &= ~(1ull << port);
+  m->delivered |= 1ull << port;
+  tb.mc_copies_delivered++;
+  if (out_slot >= tb.window_start && out_slot < tb.window_end) tb.window_delivered++;
+  measure(c, first_cycle, c->accept_cycle / 4 + m->shadow[port]);
+  mc_release(c);
+}
+
 void tb_sink_cell(int port, const svBitVecVal *data, int tuser, long long first_cycle) {
   uint8_t seen[CELL_BYTES];
   uint8_t expected[CELL_BYTES];
   uint32_t id;
   cell_t *c;
   int cls;
-  fifo_t *f;
   int64_t out_slot = first_cycle / 4;
 
   for (int w = 0; w < CELL_BYTES / 4; w++)
@@ -386,7 +699,7 @@ void tb_sink_cell(int port, const svBitVecVal *data, int tuser, long long first_
     tb.lost--;
     return;
   }
-  if (c->state != CELL_ACCEPTED) {
+  if (c->state != CELL_ACCEPTED || (c->mcast && c->pool < 0)) {
     fail("port %d: cell %u was never accepted at ingress", port, id);
     return;
   }
@@ -398,37 +711,25 @@ void tb_sink_cell(int port, const svBitVecVal *data, int tuser, long long first_
       fail("port %d: cell %u byte %d is %02x, expected %02x", port, id, k, seen[k], expected[k]);
       break;
     }
+
+  if (c->mcast) {
+    mc_sink(port, c, tuser, first_cycle);
+    return;
+  }
+
   if (port != c->dest) fail("cell %u for port %d left on port %d", id, c->dest, port);
 
   cls = tb.class_of_tc[c->tc];
   if (tuser != (cls << 6 | c->src))
     fail("port %d: cell %u tuser %02x, expected %02x", port, id, tuser, cls << 6 | c->src);
 
-  /* order per source, output port and class */
-  f = &tb.flow[c->src][c->dest][cls];
-  while (!fifo_empty(f) && fifo_front(f) != id) {
-    cell_t *skipped = cell_of(fifo_front(f));
-    if (skipped) {
-      skipped->state = CELL_LOST;
-      tb.lost++;
-    }
-    fifo_pop(f);
-  }
-  if (!fifo_empty(f)) fifo_pop(f);
+  /* order per source, output port and class, multicast copies included */
+  flow_skip_to(&tb.flow[c->src][c->dest][cls], id, c->dest);
 
   c->state = CELL_FREE;
   tb.delivered++;
   if (out_slot >= tb.window_start && out_slot < tb.window_end) tb.window_delivered++;
-
-  if (c->measured) {
-    double delay = (double)(first_cycle - c->accept_cycle) / 4.0;
-    double shadow = (double)(c->shadow_slot - c->accept_cycle / 4);
-    if (tb.delay_cells == 0 || delay < tb.delay_min) tb.delay_min = delay;
-    if (delay > tb.delay_max) tb.delay_max = delay;
-    tb.delay_sum += delay;
-    tb.shadow_sum += shadow;
-    tb.delay_cells++;
-  }
+  measure(c, first_cycle, c->shadow_slot);
 }
 
 /* Cells accepted and not delivered are lost from here on. */
@@ -440,14 +741,20 @@ int tb_close_flows(void) {
         fifo_t *f = &tb.flow[s][d][k];
         while (!fifo_empty(f)) {
           cell_t *c = cell_of(fifo_front(f));
-          if (c && c->state == CELL_ACCEPTED) {
+          fifo_pop(f);
+          if (!c || c->state != CELL_ACCEPTED) continue;
+          if (c->mcast) {
+            long lost_before = tb.mc_copies_lost;
+            mc_write_off(c, d);
+            missing += tb.mc_copies_lost - lost_before;
+          } else {
             c->state = CELL_LOST;
+            tb.lost++;
+            note_loss(c);
             missing++;
           }
-          fifo_pop(f);
         }
       }
-  tb.lost += missing;
   return (int)missing;
 }
 
@@ -466,6 +773,14 @@ void tb_restart(void) {
       }
   for (uint32_t k = 0; k < FLIGHT; k++) tb.cells[k].state = CELL_FREE;
   memset(tb.shadow_next, 0, sizeof tb.shadow_next);
+
+  /* reset empties the multicast table and puts every path back in service */
+  memset(tb.group_map, 0, sizeof tb.group_map);
+  pool_reset();
+  reset_paths();
+  tb.mc_cells = tb.mc_copies_expected = tb.mc_copies_delivered = tb.mc_copies_lost = 0;
+  tb.mc_copies_removed = tb.mc_nopath_cells = 0;
+  tb.lost_in_failed_cm = tb.lost_elsewhere = 0;
   tb.generated = tb.accepted = tb.delivered = tb.lost = tb.expected_drops = 0;
   memset(tb.fault_sent, 0, sizeof tb.fault_sent);
   memset(tb.per_port_out, 0, sizeof tb.per_port_out);
@@ -520,4 +835,76 @@ int tb_link_crc(const svBitVecVal *tag, const svBitVecVal *data) {
   for (int w = 0; w < CELL_BYTES / 4; w++)
     for (int b = 0; b < 4; b++) bytes[8 + 4 * w + b] = (uint8_t)(data[w] >> (8 * b));
   return (int)(uint32_t)crc32(0, bytes, sizeof bytes);
+}
+
+/* REGISTERS OF THE MULTICAST AND FAULT TESTS */
+
+#include "../../include/rsf_regs.h"
+
+int tb_fx_reg(int which, int index) {
+  unsigned module = (unsigned)index / (unsigned)tb.ports_per_module;
+  unsigned lport = (unsigned)index % (unsigned)tb.ports_per_module;
+  switch (which) {
+    case TB_REG_MC_LOW: return (int)RSF_ADDR_MC((unsigned)index, RSF_MC_WORD_LOW);
+    case TB_REG_MC_HIGH: return (int)RSF_ADDR_MC((unsigned)index, RSF_MC_WORD_HIGH);
+    case TB_REG_EG_LOST: return (int)RSF_ADDR_EGRESS(module, lport, RSF_EG_LOST);
+    case TB_REG_EG_REORDERED: return (int)RSF_ADDR_EGRESS(module, lport, RSF_EG_REORDERED);
+    case TB_REG_EG_CRC_DROPS: return (int)RSF_ADDR_EGRESS(module, lport, RSF_EG_CRC_DROPS);
+    case TB_REG_OB_FREE_ROWS: return (int)RSF_ADDR_OM((unsigned)index, RSF_OM_UNIT_OB, RSF_OB_FREE_ROWS);
+    case TB_REG_OB_QUEUED_CELLS: return (int)RSF_ADDR_OM((unsigned)index, RSF_OM_UNIT_OB, RSF_OB_QUEUED_CELLS);
+    case TB_REG_OB_XOFF: return (int)RSF_ADDR_OM((unsigned)index, RSF_OM_UNIT_OB, RSF_OB_XOFF);
+    case TB_REG_OB_ECC_CORRECTED: return (int)RSF_ADDR_OM((unsigned)index, RSF_OM_UNIT_OB, RSF_OB_ECC_CORRECTED);
+    case TB_REG_OB_ECC_DROPS: return (int)RSF_ADDR_OM((unsigned)index, RSF_OM_UNIT_OB, RSF_OB_ECC_DROPS);
+    case TB_REG_OB_PARITY_ERRORS: return (int)RSF_ADDR_OM((unsigned)index, RSF_OM_UNIT_OB, RSF_OB_PARITY_ERRORS);
+    case TB_REG_OB_CRC_DROPS:
+      return (int)RSF_ADDR_OM((unsigned)index / 16u, RSF_OM_UNIT_OB, RSF_OB_CRC_DROPS((unsigned)index % 16u));
+    case TB_REG_OB_LINK_ERRORS:
+      return (int)RSF_ADDR_OM((unsigned)index / 16u, RSF_OM_UNIT_OB, RSF_OB_LINK_ERRORS((unsigned)index % 16u));
+    case TB_REG_TX_ECC_CORRECTED: return (int)RSF_ADDR_IM((unsigned)index, RSF_IM_UNIT_TX, RSF_TX_ECC_CORRECTED);
+    case TB_REG_TX_ECC_DROPS: return (int)RSF_ADDR_IM((unsigned)index, RSF_IM_UNIT_TX, RSF_TX_ECC_DROPS);
+    case TB_REG_IB_PARITY_ERRORS: return (int)RSF_ADDR_IM((unsigned)index, RSF_IM_UNIT_IB, RSF_IB_PARITY_ERRORS);
+    case TB_REG_IB_STATUS: return (int)RSF_ADDR_IM((unsigned)index, RSF_IM_UNIT_IB, RSF_IB_STATUS);
+    case TB_REG_IA_MSG_PARITY: return (int)RSF_ADDR_IM((unsigned)index, RSF_IM_UNIT_IA, RSF_IA_MSG_PARITY_ERRORS);
+    case TB_REG_OA_MSG_PARITY: return (int)RSF_ADDR_OM((unsigned)index, RSF_OM_UNIT_OA, RSF_OA_MSG_PARITY_ERRORS);
+    case TB_REG_CM_FORWARDED: return (int)RSF_ADDR_CM((unsigned)index, RSF_CM_CELLS_FORWARDED);
+    case TB_REG_IRQ_STATUS: return (int)RSF_ADDR_GLOBAL(RSF_IRQ_STATUS);
+    case TB_REG_IRQ_ENABLE: return (int)RSF_ADDR_GLOBAL(RSF_IRQ_ENABLE);
+    case TB_REG_CM_ACTIVE: return (int)RSF_ADDR_FM(RSF_FM_CM_ACTIVE);
+    case TB_REG_CM_TRIPPED: return (int)RSF_ADDR_FM(RSF_FM_CM_TRIPPED);
+    case TB_REG_DIRECT_TRIPPED: return (int)RSF_ADDR_FM(index < 4 ? RSF_FM_DIRECT_TRIPPED_LO : RSF_FM_DIRECT_TRIPPED_HI);
+    case TB_REG_ERR_WINDOW: return (int)RSF_ADDR_FM(RSF_FM_ERR_WINDOW);
+    case TB_REG_ERR_THRESHOLD: return (int)RSF_ADDR_FM(RSF_FM_ERR_THRESHOLD);
+    case TB_REG_FIRST_ERROR: return (int)RSF_ADDR_FM(RSF_FM_FIRST_ERROR);
+    case TB_REG_LOG_COUNT: return (int)RSF_ADDR_FM(RSF_FM_LOG_COUNT);
+    case TB_REG_LOG: return (int)RSF_ADDR_FM(RSF_FM_LOG((unsigned)index));
+    case TB_REG_CM_MASK: return (int)RSF_ADDR_FM(RSF_FM_CM_MASK);
+    case TB_REG_DIRECT_ACTIVE:
+      return (int)RSF_ADDR_FM(index < 4 ? RSF_FM_DIRECT_ACTIVE_LO : RSF_FM_DIRECT_ACTIVE_HI);
+    default: return -1;
+  }
+}
+
+/* FAULTS */
+
+/* A cell seen entering a CM, by the cell number in its payload */
+void tb_fx_cm_cell(int id, int cm) {
+  cell_t *c = cell_of((uint32_t)id);
+  if (c) c->cms_entered |= (uint8_t)(1u << cm);
+}
+
+void tb_fx_fail_cm(int cm) { tb.failed_cm = cm; }
+
+int tb_fx_loss(int inside) { return (int)(inside ? tb.lost_in_failed_cm : tb.lost_elsewhere); }
+
+/* Register writes that start an injection. The interface defines no
+ * error-injection registers yet, so every kind answers -2 (no register). Step
+ * counts the writes of one injection, and -1 ends it. */
+int tb_inject_addr(int kind, int module, int index, int count, int step, int *data) {
+  (void)kind;
+  (void)module;
+  (void)index;
+  (void)count;
+  (void)step;
+  *data = 0;
+  return -2;
 }

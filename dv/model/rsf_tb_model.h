@@ -34,6 +34,17 @@ enum {
 
 enum { TB_DELAY_MEAN, TB_DELAY_SHADOW_MEAN, TB_DELAY_MIN, TB_DELAY_MAX };
 
+/* Multicast counts of tb_mc_count */
+enum {
+  TB_MC_CELLS,
+  TB_MC_COPIES_EXPECTED,
+  TB_MC_COPIES_DELIVERED,
+  TB_MC_COPIES_LOST,
+  TB_MC_COPIES_REMOVED,   /* toward an OM whose direct link left service after the lookup */
+  TB_MC_NO_PATH_CELLS,    /* empty map after the paths out of service were removed */
+  TB_MC_CELLS_PENDING
+};
+
 int arb_model_check(void);
 
 void tb_init(int seed, int modules, int ports_per_module);
@@ -42,6 +53,18 @@ void tb_set_class_map(int class_map);
 void tb_set_window(int start_slot, int end_slot);
 void tb_generate(int slot);
 int tb_send_cell(int src, int dest, int tc, int fault);
+int tb_send_mcast(int src, int group, int tc);
+
+void tb_mc_set_traffic(double fraction, int group_first, int group_count);
+void tb_mc_set_map(int group, int low, int high);
+void tb_mc_random_map(int group, int fanout, int om);
+int tb_mc_map_word(int group, int word);
+void tb_mc_set_direct(int im, int om, int up);
+void tb_mc_set_om(int om, int up);
+int tb_mc_line_cells(int group);
+int tb_mc_count(int which);
+int tb_mc_pending(int id, int word);
+int tb_mc_looked_up(int id, int word);
 int tb_random(int n);
 
 int tb_line_backlog(int port);
@@ -63,6 +86,65 @@ double tb_delay(int which);
 void tb_clear_delay(void);
 
 int tb_link_crc(const svBitVecVal *tag, const svBitVecVal *data);
+
+/* Registers of tb_fx_reg; index is a port, an IM, an OM, a CM, OM * 16 + link
+ * or a log entry, as the name says. */
+enum {
+  TB_REG_MC_LOW,
+  TB_REG_MC_HIGH,
+  TB_REG_EG_LOST,
+  TB_REG_EG_REORDERED,
+  TB_REG_EG_CRC_DROPS,
+  TB_REG_OB_FREE_ROWS,
+  TB_REG_OB_QUEUED_CELLS,
+  TB_REG_OB_XOFF,
+  TB_REG_OB_ECC_CORRECTED,
+  TB_REG_OB_ECC_DROPS,
+  TB_REG_OB_PARITY_ERRORS,
+  TB_REG_OB_CRC_DROPS,
+  TB_REG_OB_LINK_ERRORS,
+  TB_REG_TX_ECC_CORRECTED,
+  TB_REG_TX_ECC_DROPS,
+  TB_REG_IB_PARITY_ERRORS,
+  TB_REG_IB_STATUS,
+  TB_REG_IA_MSG_PARITY,
+  TB_REG_OA_MSG_PARITY,
+  TB_REG_CM_FORWARDED,
+  TB_REG_IRQ_STATUS,
+  TB_REG_IRQ_ENABLE,
+  TB_REG_CM_ACTIVE,
+  TB_REG_CM_TRIPPED,
+  TB_REG_DIRECT_TRIPPED,
+  TB_REG_ERR_WINDOW,
+  TB_REG_ERR_THRESHOLD,
+  TB_REG_FIRST_ERROR,
+  TB_REG_LOG_COUNT,
+  TB_REG_LOG,
+  TB_REG_CM_MASK,
+  TB_REG_DIRECT_ACTIVE  /* index IM */
+};
+
+int tb_fx_reg(int which, int index);
+
+/* Error injection kinds of tb_inject_addr */
+enum {
+  TB_INJ_CM_LINK,      /* module CM, index input IM: beats on that CM input */
+  TB_INJ_DIRECT_LINK,  /* module IM, index OM */
+  TB_INJ_CM_SETUP,     /* module CM, index input IM */
+  TB_INJ_MSG,          /* module IM * 8 + OM, index message kind 1 to 5 */
+  TB_INJ_IM_ECC1,      /* module IM: one bit of the next bank row read */
+  TB_INJ_IM_ECC2,      /* module IM: two bits of the next bank row read */
+  TB_INJ_OM_ECC1,
+  TB_INJ_OM_ECC2,
+  TB_INJ_IM_POINTER,
+  TB_INJ_OM_POINTER,
+  TB_INJ_KINDS
+};
+
+void tb_fx_cm_cell(int id, int cm);
+void tb_fx_fail_cm(int cm);
+int tb_fx_loss(int inside);
+int tb_inject_addr(int kind, int module, int index, int count, int step, int *data);
 
 void tb_regs_config(int module_count, int ports);
 int tb_reg(int which, int index);

@@ -1,6 +1,518 @@
+  // ---------------------------------------------------------------- MULTICAST MODEL
+  import "DPI-C" function int tb_send_mcast(int src, int group, int tc);
+  import "DPI-C" function void tb_mc_set_traffic(real fraction, int group_first, int group_count);
+  import "DPI-C" function void tb_mc_set_map(int group, int low, int high);
+  import "DPI-C" function void tb_mc_random_map(int group, int fanout, int om);
+  import "DPI-C" function int tb_mc_map_word(int group, int word);
+  import "DPI-C" function void tb_mc_set_direct(int im, int om, int up);
+  import "DPI-C" function void tb_mc_set_om(int om, int up);
+  import "DPI-C" function int tb_mc_line_cells(int group);
+  import "DPI-C" function int tb_mc_count(int which);
+  import "DPI-C" function int tb_mc_pending(int id, int word);
+  import "DPI-C" function int tb_mc_looked_up(int id, int word);
+  import "DPI-C" function int tb_fx_reg(int which, int index);
+
+  // Shared with rsf_tb_model.h
+  typedef enum int {
+    MC_CELLS,
+    MC_COPIES_EXPECTED,
+    MC_COPIES_DELIVERED,
+    MC_COPIES_LOST,
+    MC_COPIES_REMOVED,
+    MC_NO_PATH_CELLS,
+    MC_CELLS_PENDING
+  } mc_count_e;
+
+  typedef enum int {
+    FX_MC_LOW,
+    FX_MC_HIGH,
+    FX_EG_LOST,
+    FX_EG_REORDERED,
+    FX_EG_CRC_DROPS,
+    FX_OB_FREE_ROWS,
+    FX_OB_QUEUED_CELLS,
+    FX_OB_XOFF,
+    FX_OB_ECC_CORRECTED,
+    FX_OB_ECC_DROPS,
+    FX_OB_PARITY_ERRORS,
+    FX_OB_CRC_DROPS,
+    FX_OB_LINK_ERRORS,
+    FX_TX_ECC_CORRECTED,
+    FX_TX_ECC_DROPS,
+    FX_IB_PARITY_ERRORS,
+    FX_IB_STATUS,
+    FX_IA_MSG_PARITY,
+    FX_OA_MSG_PARITY,
+    FX_CM_FORWARDED,
+    FX_IRQ_STATUS,
+    FX_IRQ_ENABLE,
+    FX_CM_ACTIVE,
+    FX_CM_TRIPPED,
+    FX_DIRECT_TRIPPED,
+    FX_ERR_WINDOW,
+    FX_ERR_THRESHOLD,
+    FX_FIRST_ERROR,
+    FX_LOG_COUNT,
+    FX_LOG,
+    FX_CM_MASK,
+    FX_DIRECT_ACTIVE
+  } fx_reg_e;
+
+  // The table clears itself for 1,024 cycles after reset.
+  localparam int MC_CLEAR_SLOTS = 260;
+
+  function automatic logic [23:0] fx_addr(fx_reg_e which, int index);
+    return 24'(tb_fx_reg(int'(which), index));
+  endfunction
+
+  // ---------------------------------------------------------------- MULTICAST HELPERS
+  task automatic mc_program(int group);
+    apb_write(fx_addr(FX_MC_LOW, group), tb_mc_map_word(group, 0));
+    apb_write(fx_addr(FX_MC_HIGH, group), tb_mc_map_word(group, 1));
+  endtask
+
+  // Groups first .. first + count - 1 with random maps, fan-out from 1 to every port.
+  task automatic mc_program_random(int first, int count, int max_fanout);
+    for (int g = first; g < first + count; g++) begin
+      tb_mc_random_map(g, 1 + tb_random(max_fanout), -1);
+      mc_program(g);
+    end
+  endtask
+
+  // No new cell starts at ingress, and every cell already taken is looked up.
+  task automatic mc_hold_ingress();
+    traffic_on = 1'b0;
+    sources_on = 1'b0;
+    wait_slots(4);
+  endtask
+
+  task automatic mc_release_ingress(bit traffic);
+    sources_on = 1'b1;
+    traffic_on = traffic;
+  endtask
+
+  task automatic mc_wait_delivered(int limit);
+    for (int t = 0; t < limit && tb_mc_count(MC_CELLS_PENDING) > 0; t++) wait_slots(1);
+  endtask
+
+  // Every copy left once or was written off by the rule of its test.
+  task automatic mc_check_copies(test_result result, bit removed_allowed);
+    int expected = tb_mc_count(MC_COPIES_EXPECTED);
+    int delivered = tb_mc_count(MC_COPIES_DELIVERED);
+    int removed = tb_mc_count(MC_COPIES_REMOVED);
+    int lost = tb_mc_count(MC_COPIES_LOST);
+    $display("RESULT name=%s figure=mcast_copies cells=%0d expected=%0d delivered=%0d removed=%0d lost=%0d",
+             result.name, tb_mc_count(MC_CELLS), expected, delivered, removed, lost);
+    result.check(tb_mc_count(MC_CELLS) > 0, "no multicast cell was accepted");
+    result.check(lost == 0, $sformatf("%0d multicast copies lost", lost));
+    result.check(removed_allowed || removed == 0, $sformatf("%0d copies removed with every path up", removed));
+    result.check(delivered + removed + lost == expected, $sformatf(
+                 "copies: %0d delivered, %0d removed, %0d lost of %0d", delivered, removed, lost, expected));
+    result.check(tb_mc_count(MC_CELLS_PENDING) == 0, $sformatf(
+                 "%0d multicast cells unresolved", tb_mc_count(MC_CELLS_PENDING)));
+  endtask
+
+  task automatic mc_check_reorder(test_result result);
+    logic [31:0] value;
+    int total = 0;
+    for (int p = 0; p < P; p++) begin
+      apb_read(fx_addr(FX_EG_REORDERED, p), value);
+      total += int'(value);
+    end
+    $display("RESULT name=%s figure=egress_reordered value=%0d", result.name, total);
+    result.check(total == 0, $sformatf("egress REORDERED counters sum to %0d", total));
+  endtask
+
+  task automatic mc_check_om_empty(test_result result);
+    logic [31:0] free_rows;
+    logic [31:0] queued;
+    for (int j = 0; j < K; j++) begin
+      apb_read(fx_addr(FX_OB_FREE_ROWS, j), free_rows);
+      apb_read(fx_addr(FX_OB_QUEUED_CELLS, j), queued);
+      result.check(free_rows == CFG.ob_cells && queued == 0, $sformatf(
+                   "OM %0d buffer after drain: %0d free rows, %0d queued", j, free_rows, queued));
+    end
+  endtask
+
+  // ---------------------------------------------------------------- MULTICAST TESTS
+  // Random groups from one port to all, each port sends to each group, unicast behind.
+  task automatic test_mcast_replicate(test_result result);
+    int expected[DROP_REASONS];
+    int groups = 12;
+    wait_slots(MC_CLEAR_SLOTS);
+    mc_program_random(16, groups - 3, P);
+    tb_mc_random_map(16 + groups - 3, P, -1);  // every port
+    mc_program(16 + groups - 3);
+    tb_mc_random_map(16 + groups - 2, 1, -1);  // one port
+    mc_program(16 + groups - 2);
+    tb_mc_random_map(16 + groups - 1, N, K - 1);  // every port of the last OM
+    mc_program(16 + groups - 1);
+    start_traffic(PATTERN_UNIFORM, 1'b0, 0.2);
+    for (int g = 0; g < groups; g++) begin
+      for (int p = 0; p < P; p++) void'(tb_send_mcast(p, 16 + g, 0));
+      wait_slots(N + 4);
+    end
+    wait_slots(100);
+    drain();
+    mc_check_copies(result, 0);
+    no_drops(expected);
+    finish(result, expected);
+  endtask
+
+  // Unicast and multicast of one source, output port and class leave in ingress order.
+  task automatic test_mcast_order(test_result result);
+    int expected[DROP_REASONS];
+    int dest = P / 2;
+    int group = 40;
+    wait_slots(MC_CLEAR_SLOTS);
+    tb_mc_set_map(group, dest < 32 ? 32'h1 << dest : 0, dest >= 32 ? 32'h1 << (dest - 32) : 0);
+    mc_program(group);
+    tb_mc_random_map(group + 1, 3, -1);
+    mc_program(group + 1);
+    tb_mc_set_map(group + 2, tb_mc_map_word(group + 1, 0) | tb_mc_map_word(group, 0),
+                  tb_mc_map_word(group + 1, 1) | tb_mc_map_word(group, 1));
+    mc_program(group + 2);
+
+    // unicast A behind 50 queued cells, then multicast B of the same class
+    for (int k = 0; k < 50; k++) void'(tb_send_cell(0, dest, 0, FAULT_NONE));
+    void'(tb_send_mcast(0, group + 2, 0));
+    // interleaved unicast and multicast from every port toward the same port
+    for (int k = 0; k < 24; k++)
+      for (int p = 0; p < P; p++) begin
+        if (k % 2 == 0) void'(tb_send_cell(p, dest, 0, FAULT_NONE));
+        else void'(tb_send_mcast(p, group + k % 3, 0));
+      end
+    tb_mc_set_traffic(0.1, group, 3);
+    start_traffic(PATTERN_UNIFORM, 1'b0, 0.3);
+    wait_slots(scaled(3000));
+    drain();
+    mc_check_copies(result, 0);
+    mc_check_reorder(result);
+    no_drops(expected);
+    finish(result, expected);
+  endtask
+
+  // Every port of one IM sends a multicast cell in the same slot, twenty times.
+  task automatic test_mcast_im_burst(test_result result);
+    int expected[DROP_REASONS];
+    int im = K > 1 ? 1 : 0;
+    int accepted_before;
+    int late = 0;
+    wait_slots(MC_CLEAR_SLOTS);
+    mc_program_random(100, 8, P);
+    tb_mc_random_map(108, K, -1);
+    mc_program(108);
+    for (int round = 0; round < 20; round++) begin
+      accepted_before = tb_count(COUNT_ACCEPTED);
+      for (int l = 0; l < N; l++) void'(tb_send_mcast(im * N + l, 100 + tb_random(9), round % 2));
+      // the ports take one cell a slot each, so all n are in within two slots
+      wait_slots(2);
+      if (tb_count(COUNT_ACCEPTED) - accepted_before != N) late++;
+      mc_wait_delivered(200);
+      result.check(tb_mc_count(MC_CELLS_PENDING) == 0, $sformatf(
+                   "round %0d: %0d multicast cells still out after 200 slots", round,
+                   tb_mc_count(MC_CELLS_PENDING)));
+    end
+    result.check(late == 0, $sformatf("%0d rounds took longer than two slots at ingress", late));
+    drain();
+    mc_check_copies(result, 0);
+    no_drops(expected);
+    finish(result, expected);
+  endtask
+
+  // A long run to sparse groups of two ports on different OMs, with unicast.
+  task automatic test_mcast_sparse(test_result result);
+    int expected[DROP_REASONS];
+    int window = scaled(20000);
+    int start;
+    real ratio;
+    wait_slots(MC_CLEAR_SLOTS);
+    for (int g = 0; g < 4; g++) begin
+      int a = tb_random(P);
+      int b = ((a / N + 1 + tb_random(K - 1)) % K) * N + tb_random(N);
+      tb_mc_set_map(200 + g, (a < 32 ? 32'h1 << a : 0) | (b < 32 ? 32'h1 << b : 0),
+                    (a >= 32 ? 32'h1 << (a - 32) : 0) | (b >= 32 ? 32'h1 << (b - 32) : 0));
+      mc_program(200 + g);
+    end
+    set_ctrl(1'b0, 1'b0);
+    start = int'(slot_now()) + 1;
+    tb_set_window(start + scaled(2000), start + scaled(2000) + window);
+    tb_mc_set_traffic(0.1, 200, 4);
+    start_traffic(PATTERN_UNIFORM, 1'b0, 0.5);
+    wait_slots(scaled(2000) + window + 1);
+    drain();
+    ratio = real'(tb_count(COUNT_WINDOW_DELIVERED)) / real'(tb_count(COUNT_WINDOW_OFFERED));
+    $display("RESULT name=%s figure=delivered_over_offered value=%0.5f offered=%0d delivered=%0d slots=%0d",
+             result.name, ratio, tb_count(COUNT_WINDOW_OFFERED), tb_count(COUNT_WINDOW_DELIVERED), window);
+    mc_check_copies(result, 0);
+    mc_check_reorder(result);
+    no_drops(expected);
+    finish(result, expected);
+  endtask
+
+  // Every source sends multicast into the ports of OM 0 at more than they can take.
+  task automatic test_mcast_overload(test_result result);
+    int expected[DROP_REASONS];
+    int slots = scaled(4000);
+    int out_before = 0;
+    int out_after = 0;
+    real busy;
+    wait_slots(MC_CLEAR_SLOTS);
+    for (int g = 0; g < 4; g++) begin
+      tb_mc_random_map(300 + g, 2 + tb_random(N - 1), 0);
+      mc_program(300 + g);
+    end
+    tb_mc_set_traffic(1.0, 300, 4);
+    start_traffic(PATTERN_UNIFORM, 1'b0, 0.3);
+    wait_slots(200);
+    for (int l = 0; l < N; l++) out_before += tb_port_out(l);
+    wait_slots(slots);
+    for (int l = 0; l < N; l++) out_after += tb_port_out(l);
+    busy = real'(out_after - out_before) / real'(N * slots);
+    $display("RESULT name=%s figure=om0_port_busy value=%0.4f slots=%0d", result.name, busy, slots);
+    result.check(out_after > out_before, "OM 0 sent nothing under overload");
+    drain(3000);
+    mc_check_copies(result, 0);
+    mc_check_reorder(result);
+    mc_check_om_empty(result);
+    no_drops(expected);
+    finish(result, expected);
+  endtask
+
+  // A direct link leaves service while its IM holds queued multicast cells.
+  task automatic test_mcast_direct_mask(test_result result);
+    int expected[DROP_REASONS];
+    int im = K > 2 ? 2 : 0;
+    int om = (im + 1) % K;
+    int sent_before;
+    int delivered_before;
+    logic [31:0] mask;
+    wait_slots(MC_CLEAR_SLOTS);
+    for (int g = 0; g < 4; g++) begin
+      tb_mc_random_map(400 + g, P / 2 + tb_random(P / 2), -1);
+      mc_program(400 + g);
+    end
+    tb_mc_random_map(404, N, om);  // only the OM that leaves
+    mc_program(404);
+    tb_mc_set_traffic(0.3, 400, 4);
+    start_traffic(PATTERN_UNIFORM, 1'b0, 0.3);
+    wait_slots(200);
+
+    // a backlog of multicast cells in the IM, more than its direct links drain
+    for (int k = 0; k < 30; k++)
+      for (int l = 0; l < N; l++) void'(tb_send_mcast(im * N + l, 400 + tb_random(5), 0));
+    wait_slots(30);
+
+    mc_hold_ingress();
+    apb_read(24'(tb_reg(REG_DIRECT_MASK, im * 8 + om)), mask);
+    apb_write(24'(tb_reg(REG_DIRECT_MASK, im * 8 + om)), mask & ~tb_reg(REG_DIRECT_BIT, im * 8 + om));
+    tb_mc_set_direct(im, om, 0);
+    // cells bound to the link before the mask still go
+    wait_slots(8);
+    sent_before = direct_tx_cells(im, om);
+    delivered_before = tb_mc_count(MC_COPIES_DELIVERED);
+    // cells of the group that now has no path are dropped at ingress
+    for (int l = 0; l < N; l++) void'(tb_send_mcast(im * N + l, 404, 0));
+    mc_release_ingress(1'b1);
+    wait_slots(scaled(3000));
+    result.check(direct_tx_cells(im, om) == sent_before, $sformatf(
+                 "masked direct link %0d to %0d carried %0d cells after the mask", im, om,
+                 direct_tx_cells(im, om) - sent_before));
+    result.check(tb_mc_count(MC_COPIES_DELIVERED) > delivered_before,
+                 "no multicast copy left after the mask");
+    drain();
+    result.check(tb_mc_count(MC_NO_PATH_CELLS) == N, $sformatf(
+                 "model expects %0d no-path multicast cells, sent %0d", tb_mc_count(MC_NO_PATH_CELLS), N));
+    $display("RESULT name=%s figure=removed_copies value=%0d", result.name, tb_mc_count(MC_COPIES_REMOVED));
+    mc_check_copies(result, 1);
+    no_drops(expected);
+    expected[DROP_NO_PATH] = tb_mc_count(MC_COPIES_REMOVED) + tb_mc_count(MC_NO_PATH_CELLS);
+    finish(result, expected);
+  endtask
+
+  // The egress ports of one OM stop long enough for xoff, with multicast into it.
+  task automatic test_mcast_xoff(test_result result);
+    int expected[DROP_REASONS];
+    int om = K - 1;
+    int stall = 400;
+    int offered = 0;
+    int delivered_before = 0;
+    int delivered_after = 0;
+    logic [31:0] xoff;
+    bit seen_xoff = 1'b0;
+    real ratio;
+    wait_slots(MC_CLEAR_SLOTS);
+    // each group holds one port of the stalled OM and ports of others
+    for (int g = 0; g < 4; g++) begin
+      tb_mc_random_map(500 + g, 1 + tb_random(P / 2), -1);
+      tb_mc_set_map(500 + g, tb_mc_map_word(500 + g, 0) | (om * N + g % N < 32 ? 32'h1 << (om * N + g % N) : 0),
+                    tb_mc_map_word(500 + g, 1) | (om * N + g % N >= 32 ? 32'h1 << (om * N + g % N - 32) : 0));
+      mc_program(500 + g);
+    end
+    for (int l = 0; l < N; l++) stalled_ports[om*N+l] = 1'b1;
+    ready_mode = 2;
+
+    // fill the OM past its xoff threshold, then multicast into it
+    for (int k = 0; k < 64; k++)
+      for (int p = 0; p < P; p++) if (k < 16 || p % 2 == 0) void'(tb_send_cell(p, om * N + tb_random(N), 0, FAULT_NONE));
+    wait_slots(80);
+    for (int k = 0; k < 4; k++) for (int p = 0; p < P; p++) void'(tb_send_mcast(p, 500 + tb_random(4), 0));
+    wait_slots(40);
+
+    // unicast to the other OMs must not wait behind them
+    for (int l = 0; l < P; l++) if (l / N != om) delivered_before += tb_port_out(l);
+    for (int t = 0; t < stall - 200; t++) begin
+      for (int p = 0; p < P; p++)
+        if (tb_random(100) < 30) begin
+          void'(tb_send_cell(p, ((om + 1 + tb_random(K - 1)) % K) * N + tb_random(N), 0, FAULT_NONE));
+          offered++;
+        end
+      if (t % 40 == 0) begin
+        apb_read(fx_addr(FX_OB_XOFF, om), xoff);
+        if (xoff[1:0] != 0) seen_xoff = 1'b1;
+      end
+      wait_slots(1);
+    end
+    wait_slots(40);
+    for (int l = 0; l < P; l++) if (l / N != om) delivered_after += tb_port_out(l);
+    ratio = real'(delivered_after - delivered_before) / real'(offered);
+    $display("RESULT name=%s figure=other_om_delivered_over_offered value=%0.4f offered=%0d", result.name,
+             ratio, offered);
+    result.check(seen_xoff, $sformatf("OM %0d never showed xoff while its ports were stalled", om));
+    // multicast copies toward the other OMs also leave in this window
+    result.check(ratio >= 0.98, $sformatf(
+                 "unicast to the other OMs held back during xoff: %0.4f of offered left", ratio));
+    ready_mode = 0;
+    stalled_ports = '0;
+    drain(2000);
+    mc_check_copies(result, 0);
+    mc_check_reorder(result);
+    no_drops(expected);
+    finish(result, expected);
+  endtask
+
+  // A group is rewritten while its cells wait in the IMs.
+  task automatic test_mcast_rewrite(test_result result);
+    int expected[DROP_REASONS];
+    int group = 600;
+    int waiting;
+    wait_slots(MC_CLEAR_SLOTS);
+    tb_mc_random_map(group, P / 2, -1);
+    mc_program(group);
+    start_traffic(PATTERN_UNIFORM, 1'b0, 0.2);
+    // every port sends 20 cells at line rate, four times what a direct link drains
+    for (int k = 0; k < 20; k++) for (int p = 0; p < P; p++) void'(tb_send_mcast(p, group, 0));
+    while (tb_mc_line_cells(group) > 0) wait_slots(1);
+    wait_slots(3);
+    waiting = tb_mc_count(MC_CELLS_PENDING);
+    $display("RESULT name=%s figure=cells_waiting_at_rewrite value=%0d", result.name, waiting);
+    result.check(waiting > 0, "no multicast cell was waiting when the group was rewritten");
+    // the new map shares no port with the old one where the build allows it
+    tb_mc_set_map(group, ~tb_mc_map_word(group, 0), ~tb_mc_map_word(group, 1));
+    tb_mc_set_map(group, tb_mc_map_word(group, 0) & ((P >= 32) ? 32'hffffffff : (32'h1 << P) - 1),
+                  P > 32 ? tb_mc_map_word(group, 1) & ((P >= 64) ? 32'hffffffff : (32'h1 << (P - 32)) - 1) : 0);
+    mc_program(group);
+    for (int k = 0; k < 10; k++) for (int p = 0; p < P; p++) void'(tb_send_mcast(p, group, 1));
+    wait_slots(400);
+    drain();
+    mc_check_copies(result, 0);
+    mc_check_om_empty(result);
+    no_drops(expected);
+    finish(result, expected);
+  endtask
+
+  // One access to the table with a long wait allowed: true when it answered without pslverr.
+  task automatic mc_table_access(input bit write, input logic [23:0] addr, input logic [31:0] wdata,
+                                 output logic [31:0] rdata, output bit error, output int waited);
+    waited = 0;
+    @(negedge clk);
+    psel = 1'b1;
+    penable = 1'b0;
+    pwrite = write;
+    paddr = addr;
+    pwdata = wdata;
+    @(negedge clk);
+    penable = 1'b1;
+    #0.9;
+    while (!pready && waited < 4096) begin
+      @(negedge clk);
+      #0.9;
+      waited++;
+    end
+    rdata = prdata;
+    error = pslverr || !pready;
+    @(negedge clk);
+    psel = 1'b0;
+    penable = 1'b0;
+  endtask
+
+  // Table reads right after reset and among lookups wait and answer, never pslverr.
+  task automatic test_mcast_table_access(test_result result);
+    int expected[DROP_REASONS];
+    logic [31:0] value;
+    bit error;
+    int waited;
+    int errors = 0;
+    int wrong = 0;
+
+    // right after a reset, while the table clears
+    traffic_on = 1'b0;
+    assert_reset();
+    drop_sources();
+    tb_restart();
+    clear_link_counts();
+    repeat (8) @(posedge clk);
+    @(negedge clk);
+    rst_n = 1'b1;
+    repeat (2) @(negedge clk);
+    in_reset = 1'b0;
+    mc_table_access(1'b0, fx_addr(FX_MC_LOW, 7), 0, value, error, waited);
+    $display("RESULT name=%s figure=read_after_reset_wait value=%0d", result.name, waited);
+    result.check(!error && value == 0, $sformatf(
+                 "table read right after reset: pslverr %0d, data %08x after %0d cycles", error, value, waited));
+    tb_mc_random_map(7, P / 2, -1);
+    mc_table_access(1'b1, fx_addr(FX_MC_LOW, 7), tb_mc_map_word(7, 0), value, error, waited);
+    result.check(!error, "table write during the clear ended with pslverr");
+    mc_table_access(1'b1, fx_addr(FX_MC_HIGH, 7), tb_mc_map_word(7, 1), value, error, waited);
+    result.check(!error, "table write during the clear ended with pslverr");
+    wait_slots(MC_CLEAR_SLOTS);
+    mc_table_access(1'b0, fx_addr(FX_MC_LOW, 7), 0, value, error, waited);
+    result.check(!error && value == tb_mc_map_word(7, 0), $sformatf(
+                 "group 7 written during the clear reads %08x, expected %08x", value, tb_mc_map_word(7, 0)));
+    mc_program(7);
+
+    // among lookups on both table copies
+    mc_program_random(8, 8, P);
+    tb_mc_set_traffic(1.0, 7, 9);
+    start_traffic(PATTERN_UNIFORM, 1'b0, 0.2);
+    for (int k = 0; k < 300; k++) begin
+      int group = 7 + tb_random(9);
+      int word = tb_random(2);
+      repeat (tb_random(4)) @(posedge clk);
+      mc_table_access(1'b0, fx_addr(word != 0 ? FX_MC_HIGH : FX_MC_LOW, group), 0, value, error, waited);
+      if (error) errors++;
+      else if (value != tb_mc_map_word(group, word)) wrong++;
+    end
+    result.check(errors == 0, $sformatf("%0d of 300 table reads among lookups ended with pslverr", errors));
+    result.check(wrong == 0, $sformatf("%0d of 300 table reads among lookups returned a wrong map", wrong));
+    drain();
+    mc_check_copies(result, 0);
+    no_drops(expected);
+    finish(result, expected);
+  endtask
+
   task automatic run_mcast_tests(string name, test_result result, output bit found);
     found = 1'b1;
     case (name)
+      "mcast_replicate": test_mcast_replicate(result);
+      "mcast_order": test_mcast_order(result);
+      "mcast_im_burst": test_mcast_im_burst(result);
+      "mcast_sparse": test_mcast_sparse(result);
+      "mcast_overload": test_mcast_overload(result);
+      "mcast_direct_mask": test_mcast_direct_mask(result);
+      "mcast_xoff": test_mcast_xoff(result);
+      "mcast_rewrite": test_mcast_rewrite(result);
+      "mcast_table_access": test_mcast_table_access(result);
       default: found = 1'b0;
     endcase
   endtask
