@@ -54,6 +54,12 @@
     end
   end
 
+  function automatic int bulks_below(int y);
+    int total = 0;
+    for (int size = 1; size < y; size++) total += fx_bulk_sizes[size];
+    return total;
+  endfunction
+
   function automatic void fx_clear_bulks();
     for (int y = 0; y < 8; y++) fx_bulk_sizes[y] = 0;
     fx_bulk_over = 0;
@@ -181,9 +187,10 @@
     set_ctrl(1'b0, 1'b0);
     start_traffic(PATTERN_UNIFORM, 1'b0, 0.9);
     wait_slots(200);
+    // the write starts in each phase in turn, so its end meets the accept phase
     for (int k = 0; k < 40; k++) begin
       int cm = tb_random(C);
-      repeat (tb_random(4)) @(posedge clk);
+      while (int'(cycle[1:0]) != k % 4) @(posedge clk);
       set_cm_mask(cms_built() & ~(32'h1 << cm));
       wait_slots(1 + tb_random(6));
       repeat (tb_random(4)) @(posedge clk);
@@ -217,11 +224,11 @@
       fx_clear_bulks();
       fx_y_limit = y;
       wait_slots(scaled(1500));
-      $display("RESULT name=%s figure=bulk_sizes y=%0d size1=%0d size2=%0d size3=%0d size%0d=%0d over=%0d",
-               result.name, y, fx_bulk_sizes[1], fx_bulk_sizes[2], fx_bulk_sizes[3], y,
-               fx_bulk_sizes[y], fx_bulk_over);
-      result.check(fx_bulk_over == 0, $sformatf("y = %0d: %0d bulks larger than y", y, fx_bulk_over));
-      result.check(fx_bulk_sizes[y] > 0, $sformatf("y = %0d: no bulk of y cells", y));
+      $display("RESULT name=%s figure=bulks_of_y y=%0d value=%0d smaller=%0d larger=%0d", result.name, y,
+               fx_bulk_sizes[y], bulks_below(y), fx_bulk_over);
+      result.check(fx_bulk_over == 0, $sformatf("y = %0d, slot %0d: %0d bulks larger than y", y, slot_now(),
+                                                 fx_bulk_over));
+      result.check(fx_bulk_sizes[y] > 0, $sformatf("y = %0d, slot %0d: no bulk of y cells", y, slot_now()));
     end
     fx_watch = 1'b0;
     result.check(fx_bulk_split == 0, $sformatf("%0d slots sent one IM's CM cells to two OMs", fx_bulk_split));

@@ -101,8 +101,8 @@
     int delivered = tb_mc_count(MC_COPIES_DELIVERED);
     int removed = tb_mc_count(MC_COPIES_REMOVED);
     int lost = tb_mc_count(MC_COPIES_LOST);
-    $display("RESULT name=%s figure=mcast_copies cells=%0d expected=%0d delivered=%0d removed=%0d lost=%0d",
-             result.name, tb_mc_count(MC_CELLS), expected, delivered, removed, lost);
+    $display("RESULT name=%s figure=mcast_copies slot=%0d cells=%0d expected=%0d delivered=%0d removed=%0d lost=%0d",
+             result.name, slot_now(), tb_mc_count(MC_CELLS), expected, delivered, removed, lost);
     result.check(tb_mc_count(MC_CELLS) > 0, "no multicast cell was accepted");
     result.check(lost == 0, $sformatf("%0d multicast copies lost", lost));
     result.check(removed_allowed || removed == 0, $sformatf("%0d copies removed with every path up", removed));
@@ -210,7 +210,7 @@
       if (tb_count(COUNT_ACCEPTED) - accepted_before != N) late++;
       mc_wait_delivered(200);
       result.check(tb_mc_count(MC_CELLS_PENDING) == 0, $sformatf(
-                   "round %0d: %0d multicast cells still out after 200 slots", round,
+                   "round %0d, slot %0d: %0d multicast cells still out after 200 slots", round, slot_now(),
                    tb_mc_count(MC_CELLS_PENDING)));
     end
     result.check(late == 0, $sformatf("%0d rounds took longer than two slots at ingress", late));
@@ -322,7 +322,7 @@
                  "no multicast copy left after the mask");
     drain();
     result.check(tb_mc_count(MC_NO_PATH_CELLS) == N, $sformatf(
-                 "model expects %0d no-path multicast cells, sent %0d", tb_mc_count(MC_NO_PATH_CELLS), N));
+                 "%0d of %0d multicast cells without a path were taken at ingress", tb_mc_count(MC_NO_PATH_CELLS), N));
     $display("RESULT name=%s figure=removed_copies value=%0d", result.name, tb_mc_count(MC_COPIES_REMOVED));
     mc_check_copies(result, 1);
     no_drops(expected);
@@ -490,8 +490,13 @@
       int word = tb_random(2);
       repeat (tb_random(4)) @(posedge clk);
       mc_table_access(1'b0, fx_addr(word != 0 ? FX_MC_HIGH : FX_MC_LOW, group), 0, value, error, waited);
-      if (error) errors++;
-      else if (value != tb_mc_map_word(group, word)) wrong++;
+      if (error) begin
+        errors++;
+        if (errors == 1) $display("table read of group %0d word %0d ended with pslverr in slot %0d", group,
+                                  word, slot_now());
+      end else if (value != tb_mc_map_word(group, word)) begin
+        wrong++;
+      end
     end
     result.check(errors == 0, $sformatf("%0d of 300 table reads among lookups ended with pslverr", errors));
     result.check(wrong == 0, $sformatf("%0d of 300 table reads among lookups returned a wrong map", wrong));
