@@ -132,8 +132,8 @@ enum {
   TB_INJ_DIRECT_LINK,  /* module IM, index OM */
   TB_INJ_CM_SETUP,     /* module CM, index input IM */
   TB_INJ_MSG,          /* module IM * 8 + OM, index message kind 1 to 5 */
-  TB_INJ_IM_ECC1,      /* module IM: one bit of the next bank row read */
-  TB_INJ_IM_ECC2,      /* module IM: two bits of the next bank row read */
+  TB_INJ_IM_ECC1,      /* module IM: one bit of the next bank row written */
+  TB_INJ_IM_ECC2,      /* module IM: two bits of the next bank row written */
   TB_INJ_OM_ECC1,
   TB_INJ_OM_ECC2,
   TB_INJ_IM_POINTER,

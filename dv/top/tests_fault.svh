@@ -272,17 +272,26 @@
   task automatic test_fault_ecc_head(test_result result);
     int expected[DROP_REASONS];
     int im = 1 % K;
+    int om = (im + 1) % K;
     bit ok;
     logic [31:0] drops;
+    logic [31:0] mask;
     set_ctrl(1'b0, 1'b0);
-    // one source fills a bulk toward one OM
-    for (int k = 0; k < 4 * C + 8; k++) void'(tb_send_cell(im * N, ((im + 1) % K) * N, 0, FAULT_NONE));
+    // with the direct link out of service every cell of the pair goes in a bulk
+    apb_read(24'(tb_reg(REG_DIRECT_MASK, im * 8 + om)), mask);
+    apb_write(24'(tb_reg(REG_DIRECT_MASK, im * 8 + om)), mask & ~tb_reg(REG_DIRECT_BIT, im * 8 + om));
+    wait_slots(4);
+    // the next row written in the idle IM is the head of the first bulk
     inject(result, INJ_IM_ECC2, im, 0, 1, ok);
+    for (int k = 0; k < 8; k++)
+      for (int l = 0; l < N; l++) void'(tb_send_cell(im * N + l, om * N + k % N, 0, FAULT_NONE));
     drain();
     if (ok) begin
       apb_read(fx_addr(FX_TX_ECC_DROPS, im), drops);
       result.check(drops == 1, $sformatf("IM %0d ECC_DROPS reads %0d, expected 1", im, drops));
+      void'(tb_close_flows());
       result.check(tb_count(COUNT_LOST) == 1, $sformatf("%0d cells lost, expected 1", tb_count(COUNT_LOST)));
+      result.check(cm_pair_cells[im][om] > 0, "no bulk from the pair crossed the CMs");
     end
     no_drops(expected);
     finish(result, expected, 1'b0);
