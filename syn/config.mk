@@ -15,9 +15,15 @@ export VERILOG_DEFINES    = -DRSF_ASAP7_MACROS
 export SDC_FILE           = $(RSF_HOME)/syn/constraint.sdc
 
 # SYNTHESIS
-export SYNTH_HDL_FRONTEND = slang
-export SYNTH_ARGS         = -noabc
-export ADDER_MAP_FILE     =
+# Arrays outside the RAM wrappers are register files, so slang leaves them as flops instead of
+# inferring memories. Resource sharing is skipped because it only trades timing for area. The
+# extra map keeps a remainder by a constant at the width of its result.
+export SYNTH_HDL_FRONTEND    = slang
+export SYNTH_ARGS            = -noabc -noshare
+export SYNTH_SLANG_ARGS      = --no-implicit-memories
+export SYNTH_OPERATIONS_ARGS = -extra-map $(FLOW_HOME)/platforms/common/lcu_kogge_stone.v \
+                               -extra-map $(RSF_HOME)/syn/narrow_mod_map.v
+export ADDER_MAP_FILE        =
 
 # MACROS
 RSF_MACROS = fakeram7_256x256 fakeram7_256x32 fakeram7_256x34 fakeram7_64x256 \

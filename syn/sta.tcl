@@ -1,5 +1,9 @@
-foreach library $::env(RSF_LIBS) {
-  read_liberty $library
+define_corners WC BC
+foreach library $::env(RSF_WC_LIBS) {
+  read_liberty -corner WC $library
+}
+foreach library $::env(RSF_BC_LIBS) {
+  read_liberty -corner BC $library
 }
 read_verilog $::env(RSF_NETLIST)
 link_design $::env(DESIGN_NAME)
@@ -13,23 +17,47 @@ if { [llength $async_pins] > 0 } {
 }
 set_false_path -from [get_ports rst_ni]
 
+# A path's pins run from its endpoint back to its source. A register launch starts at the
+# clock port, so the launching flop is the pin before it.
+proc path_line { path_end } {
+  set pins [[$path_end path] pins]
+  set source [lindex $pins end]
+  if { [llength $pins] > 1 && [get_full_name $source] == "clk_i" } {
+    set source [lindex $pins end-1]
+  }
+  return "[sta::format_time [$path_end slack] 1] [get_full_name $source] [get_full_name [$path_end pin]]"
+}
+
+proc worst_line { kind corner } {
+  set ends [find_timing_paths -path_delay $kind -corner $corner -group_path_count 1 \
+    -endpoint_path_count 1]
+  if { [llength $ends] == 0 } {
+    return "none"
+  }
+  return [path_line [lindex $ends 0]]
+}
+
 # CHECKS
 puts "== unconstrained"
 check_setup -verbose -unconstrained_endpoints
 
-puts "== worst setup slack"
-report_worst_slack -max -digits 1
+puts "== worst"
+puts "setup WC [worst_line max WC]"
+puts "hold BC [worst_line min BC]"
+puts "setup endpoints failing [sta::endpoint_violation_count max]"
+puts "hold endpoints failing [sta::endpoint_violation_count min]"
 
-puts "== total negative slack"
-report_tns -digits 1
+# Every endpoint under the margin, worst first, with its slack, source and end pin.
+puts "== tight"
+foreach path_end [find_timing_paths -path_delay max -corner WC \
+    -slack_max $::env(RSF_TIGHT_PS) -group_path_count 200 -endpoint_path_count 1] {
+  puts "tight [path_line $path_end]"
+}
 
-puts "== failing endpoints"
-puts "endpoints [sta::endpoint_violation_count max]"
+puts "== worst setup path"
+report_checks -path_delay max -corner WC -fields {fanout cap slew} -digits 1
 
-puts "== worst path"
-report_checks -path_delay max -format full_clock_expanded -fields {fanout cap slew} -digits 1
-
-puts "== worst path to a register"
-report_checks -path_delay max -to [all_registers -data_pins] -format full -digits 1
+puts "== worst hold path"
+report_checks -path_delay min -corner BC -digits 1
 
 puts "== end"
