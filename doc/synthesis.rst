@@ -113,12 +113,13 @@ Results
 -------
 
 The figures below come from
-``SYNTH_JOBS=1 scripts/synth build/syn rsf_output_arbiter rsf_input_arbiter
-rsf_control_network rsf_regs`` with the flow settings above, on the RTL before
-module and port indices became input ports. Neither of these units has a
-remainder, so the narrow map does not change them. Slack is in picoseconds,
-setup at WC and hold at BC. Wall time includes timing and depends strongly on
-the load of the machine.
+``SYNTH_JOBS=2 SYNTH_MEMORY_GB=2 scripts/synth build/syn rsf_input_arbiter
+rsf_central_module rsf_output_arbiter rsf_regs rsf_slot_timer
+rsf_control_network ...`` with the flow settings above, on the RTL where
+module and port indices are input ports, except ``rsf_control_network``,
+which comes from the same command on the RTL before that change. Slack is in
+picoseconds, setup at WC and hold at BC. Wall time includes timing and
+depends strongly on the load of the machine.
 
 .. list-table::
    :header-rows: 1
@@ -130,20 +131,34 @@ the load of the machine.
      - hold slack
      - wall time (s)
      - worst setup path
-   * - ``rsf_output_arbiter``
-     - 2,599
-     - 298.2
-     - 450.2
-     - 36.5
-     - 83
-     - ``req_i`` to ``gnt_o`` (grant is combinational from the request)
    * - ``rsf_input_arbiter``
-     - 14,514
-     - 1,691.9
-     - 28.8
+     - 14,016
+     - 1,631.2
+     - 76.5
      - 36.5
-     - 222
+     - 153
      - ``phase_i`` to ``req_o``, see the tight paths
+   * - ``rsf_output_arbiter``
+     - 2,674
+     - 308.7
+     - 461.3
+     - 36.5
+     - 47
+     - ``req_i`` to ``gnt_o`` (grant is combinational from the request)
+   * - ``rsf_regs``
+     - 3,549
+     - 403.3
+     - 1,291.1
+     - 32.9
+     - 37
+     - ``paddr_i`` to ``ctrl_q``
+   * - ``rsf_slot_timer``
+     - 74
+     - 12.0
+     - 1,601.7
+     - 38.1
+     - 27
+     - ``count_q`` to ``phase_o``
    * - ``rsf_control_network``
      - 6,839
      - 1,082.6
@@ -151,13 +166,6 @@ the load of the machine.
      - 41.4
      - 110
      - ``im_acc_i`` to ``remaining``
-   * - ``rsf_regs``
-     - 3,549
-     - 403.3
-     - 1,291.1
-     - 32.9
-     - 41
-     - ``paddr_i`` to ``ctrl_q``
 
 No module has a hold violation. The worst hold paths are flops that feed
 themselves back through one gate (for example ``matched0`` in the output
@@ -175,9 +183,10 @@ Every endpoint with less than 100 ps of setup slack is listed in
 ``build/syn/tight.txt``. The fixes below keep the cycle behaviour of each
 unit.
 
-- ``rsf_input_arbiter``, +28.8 ps, from ``phase_i`` (and from ``cnf_i`` at
-  +34.7 ps) to ``req_o``. This is a path from input to output with 1,320 ps
-  for about 1,290 ps of logic: the phase decode gates the returned
+- ``rsf_input_arbiter``, +76.5 ps, from ``phase_i`` to ``req_o``, with 22
+  outputs under 100 ps (+28.8 ps before the index became a port, when
+  ``cnf_i`` to ``req_o`` also had +34.7 ps). This is a path from input to
+  output with 1,320 ps for about 1,220 ps of logic: the phase decode gates the returned
   reservations (``return_inc0``, ``return_inc1``), which are added to the
   queue counts (``pv_returned``), masked by xoff (``open_cells``), summed over
   both classes less the fill (``after_fill``) and compared in
