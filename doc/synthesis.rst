@@ -116,8 +116,7 @@ The figures below come from
 ``SYNTH_JOBS=2 SYNTH_MEMORY_GB=2 scripts/synth build/syn rsf_input_arbiter
 rsf_central_module rsf_output_arbiter rsf_regs rsf_slot_timer
 rsf_control_network ...`` with the flow settings above, on the RTL where
-module and port indices are input ports, except ``rsf_control_network``,
-which comes from the same command on the RTL before that change. Slack is in
+module and port indices are input ports. Slack is in
 picoseconds, setup at WC and hold at BC. Wall time includes timing and
 depends strongly on the load of the machine.
 
@@ -164,7 +163,7 @@ depends strongly on the load of the machine.
      - 1,082.6
      - 1,203.2
      - 41.4
-     - 110
+     - 60
      - ``im_acc_i`` to ``remaining``
 
 No module has a hold violation. The worst hold paths are flops that feed
