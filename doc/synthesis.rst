@@ -158,6 +158,20 @@ depends strongly on the load of the machine.
      - 38.1
      - 27
      - ``count_q`` to ``phase_o``
+   * - ``rsf_central_module``
+     - 73,943
+     - 9,873.5
+     - 388.5
+     - 35.8
+     - 501
+     - ``phase_i`` to a counter of ``g_counter[3]``
+   * - ``rsf_link_delay``
+     - 1,611
+     - 295.8
+     - 1,628.2
+     - 30.8
+     - 38
+     - last stage to ``beat_o``
    * - ``rsf_control_network``
      - 6,839
      - 1,082.6
@@ -170,10 +184,11 @@ No module has a hold violation. The worst hold paths are flops that feed
 themselves back through one gate (for example ``matched0`` in the output
 arbiter and ``state_q`` in the register block).
 
-The other units were started in the same way and did not finish, see below.
-Earlier figures for ``rsf_ingress_port``, ``rsf_mcast_table``,
-``rsf_fault_manager``, ``rsf_link_delay`` and ``rsf_slot_timer`` came from the
-former flow settings and the slow corner only, and are not repeated here.
+The central module elaborates again now that its one-hot checks no longer
+use ``$onehot``. The run was stopped before ``rsf_mcast_table``,
+``rsf_fault_manager``, ``rsf_ingress_port`` and the submodules of the
+buffers. Earlier figures for the first three came from the former flow
+settings and the slow corner only, and are not repeated here.
 
 Tight paths
 -----------
