@@ -99,10 +99,6 @@
     return ones;
   endfunction
 
-  task automatic set_cm_mask(logic [31:0] mask);
-    apb_write(24'(tb_reg(REG_CM_MASK, 0)), mask);
-  endtask
-
   task automatic fx_ratio(test_result result, string figure, real low, real high);
     real ratio;
     ratio = real'(tb_count(COUNT_WINDOW_DELIVERED)) / real'(tb_count(COUNT_WINDOW_OFFERED));
