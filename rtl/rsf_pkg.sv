@@ -83,6 +83,11 @@ package rsf_pkg;
     return cells / cfg.ports_per_module;
   endfunction
 
+  // Multicast cells an input buffer may hold, which sizes its page RAM for their markers.
+  function automatic int unsigned mcast_limit(rsf_cfg_t cfg);
+    return cfg.ib_cells / PAGE_CELLS;
+  endfunction
+
   function automatic int unsigned uq_index(int unsigned om, int unsigned cls);
     return om * NUM_CLASSES + cls;
   endfunction
@@ -144,6 +149,7 @@ package rsf_pkg;
     logic [MAX_PORTS_PER_MODULE-1:0][CELL_ADDR_W:0] port_cells;  // admitted, per port
     logic [CELL_ADDR_W:0] used;  // admitted in total
     logic [CELL_ADDR_W:0] min_group_free;  // free rows of the fullest group
+    logic [CELL_ADDR_W:0] mcast_cells;  // multicast cells taken and not yet gone
   } rsf_ib_occupancy_t;
 
   // ---------------------------------------------------------------- LINK FORMAT
@@ -203,6 +209,7 @@ package rsf_pkg;
     logic [MAX_MODULES-1:0]              direct_valid;
     logic [MAX_MODULES-1:0]              direct_cls;
     logic [MAX_MODULES-1:0]              direct_mcast;
+    logic [MAX_MODULES-1:0]              direct_drop;   // OM out of service, head discarded
     logic                                bulk_valid;
     logic [MOD_W-1:0]                    bulk_om;
     logic [NUM_CLASSES-1:0][COUNT_W-1:0] bulk_count;
