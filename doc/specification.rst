@@ -133,8 +133,9 @@ Counter pipeline
 ----------------
 
 Decisions are counts, and cells are bound to links only at the read plan, in
-slot order. The input arbiter keeps PV per queue, the cells queued and not
-committed.
+slot order. The input arbiter keeps PV per unicast queue, the cells and
+multicast markers queued and not committed. The class sums of PV used by the
+phase 0 requests are registered at the end of phase 3, which changes no value.
 
 All PV updates of one IM follow a fixed order inside the slot.
 
@@ -180,9 +181,18 @@ Arbitration
 -----------
 
 Each slot the fill takes one cell per OM for the direct link without
-arbitration, class 0 before class 1. Unicast and multicast of one class
-alternate on a link when both wait. Requests are made on the counts left after
-the fill, over the classes whose OM is not in xoff.
+arbitration, class 0 before class 1. A multicast copy is counted as a cell of
+its OM's unicast queue (see "Multicast"), so unicast and multicast of one class
+share the direct link in arrival order. Requests are made on the counts left
+after the fill, over the classes whose OM is not in xoff.
+
+While OM j is out of service (``mask.om``), the fill of IM i for OM j takes a
+discard instead: one cell a slot from class 0, or from class 1 when class 0 is
+empty, whatever the xoff and the direct link. The plan for the slot carries it
+with ``direct_drop[j]`` set, and the read plan of that slot removes the head of
+the queue and frees its row without sending it. The cell is counted in the
+input buffer's ``OM_DROPS`` when its row is freed. A discard that finds no
+head in the front is credited like a cut cell.
 
 - Threshold mode: IM i requests OM j when PV(i,j) >= y, and the match carries
   y cells on the CMs.
@@ -227,24 +237,34 @@ Ingress port to input buffer
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 Each ingress port presents one whole cell (``rsf_ib_cell_t``) on
-``cell_valid``/``cell_ready``. The cell is held until the input buffer takes it.
+``cell_valid``/``cell_ready``. A multicast cell carries the port map of its
+group, looked up once at ingress with the OMs and direct links out of service
+removed. The cell is held until the input buffer takes it.
 The input buffer takes at most one cell per port per slot and takes a valid
 cell within one slot. The ingress port decides on a cell once it is complete
 and checked, and pulses ``admit`` when it admits a cell that it will hand on.
 The input buffer counts the cell against the port from that cycle
 (``rsf_ib_occupancy_t``). Admission allows for all n ports admitting in one
 cycle and for occupancy that lags by two cycles, so a taken cell always finds a
-free row. The admission rule is in ``doc/unit_ports.rst``.
+free row. A multicast cell is admitted only while ``mcast_cells`` of the
+occupancy (multicast cells linked and not yet freed) is below
+``ib_cells / 8 - 2n - 8``, so an IM never holds more than ``ib_cells / 8``
+multicast cells and the page RAM has room for their markers. The admission
+rule is in ``doc/unit_ports.rst``.
 
 Input buffer and input arbiter
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-- ``enq_counts`` (``rsf_queue_counts_t``): cells linked into each queue
+- ``enq_counts`` (``rsf_queue_counts_t``): entries linked into each queue
   during the slot, valid in phase 3 only. Queue q is OM * 2 + class for
-  unicast and 16 + class for multicast.
+  unicast and 16 + class for multicast. A unicast queue's count includes the
+  markers of multicast cells. The input arbiter keeps no PV for the multicast
+  queues.
 - ``plan_valid``, ``plan`` (``rsf_plan_t``): one cycle at phase 1 of slot T-3,
   the plan for slot T. ``direct_valid[j]`` with ``direct_cls[j]`` says the
-  direct link to OM j carries one cell of that class. ``bulk_valid`` with
+  direct link to OM j carries one cell of that class, or a multicast copy when
+  the head of that queue is a marker. With ``direct_drop[j]`` the head is
+  discarded instead (OM out of service). ``direct_mcast`` is always zero. ``bulk_valid`` with
   ``bulk_om`` and ``bulk_count`` says how many cells of each class go on the
   CMs.
 - ``credit_valid``, ``credit`` (``rsf_queue_counts_t``): one cycle at phase 3
@@ -272,6 +292,12 @@ CRC-32 in ``side[31:0]``, and beats 1 and 2 carry zero side. An idle beat has
 Any other combination is a link error. In phase 3 of slot T-1 each CM link also
 carries a setup message (``rsf_cm_setup_t``) naming the OM of the cell it will
 carry in slot T. The setup is sent only when a cell is bound to that link.
+
+A multicast copy's tag has ``mcast`` = 1, ``dest_om`` = the OM of its direct
+link, ``dest_ports`` = that OM's n bits of the stored port map (local port l in
+bit l), ``cls``, ``src_port``, ``group``, ``epoch`` and ``seq`` from the
+multicast stamp of its source port, OM and class. Every other field is as for
+unicast.
 
 The CRC is zlib's crc32 over the 8 tag bytes (low byte first) followed by the
 128 cell bytes (beat 0 to beat 3, each low byte first). It is made once, at the
@@ -350,7 +376,9 @@ class, each sized for the whole buffer, because both classes of a port can
 complete a page in the same cycle. Pointers carry
 parity, and a pointer parity error freezes the buffer and raises a fatal error.
 In every buffer free rows plus queued cells equal the capacity, at every slot
-boundary.
+boundary. Markers are queue entries, not cells. The IM page RAM holds
+``ib_cells / 8 + 36 + (ib_cells / 8) * k / 8`` pages, the last term for the
+markers of the multicast cells it may hold.
 
 Integrity and order
 -------------------
@@ -389,25 +417,53 @@ Multicast
 
 The ingress port looks up the group's 64-bit port map once, removes the OMs
 and direct links out of service, and stores the map with the cell in bank 1's
-sideband. Each copy's tag carries the local ports of its OM in ``dest_ports``,
-so the OM needs no table of its own and a group rewritten while a cell waits
-changes nothing for that cell. Multicast copies travel only on direct links.
+sideband. The OM set of the cell is the OMs with a port in the map. Each copy's
+tag carries the local ports of its OM in ``dest_ports``, so the OM needs no
+table of its own and a group rewritten while a cell waits changes nothing for
+that cell. Multicast copies travel only on direct links.
 
 Order per source port, output port and class holds for unicast and multicast
-together. Each multicast cell leaves a marker in the unicast queue of every OM
-in its set, in arrival order. A copy goes on the direct link only when its
-marker reaches the head of that queue, and the marker ends a unicast run. A
-multicast cell is read once per slot for all its copies, and its bank start is
-reserved at the fill before unicast reads are planned. When a direct link
-leaves service, its OM is removed from every queued multicast set of that IM,
-and each removed copy is counted as a no-path drop.
+together. A multicast cell is linked into the multicast queue of its class
+(queue 16 + class) and leaves a marker in the unicast queue of every OM in its
+set, in the same cycle and in arrival order. Markers are counted in PV like
+cells, so the fill, xoff and class priority treat a copy exactly like a unicast
+cell of that queue. The read plan handles a marker at a queue head as follows.
 
-The OM checks multicast stamps per source port and class at its input and
-stores a multicast cell once, with a reference count, appending its address to
-every destination port queue.
+- Its cell is the head of the multicast queue and still owes the OM a copy
+  (live). When the marker is the first item of the class run on the direct
+  link of that OM (a fill, or the first bulk item with the direct link in
+  service), the copy is sent on that link and the marker leaves the queue.
+- Its copy was given up or its cell has left (stale). As the first item of a
+  run it leaves the queue with nothing sent.
+- Otherwise, or when it is not the first item of its run, the run is cut
+  before it.
 
-These rules are not built yet. The multicast queues and the lookup exist, and
-multicast cells are not sent.
+A marker that is taken ends its run, and the cells after it are credited. The
+copies of the head of one multicast queue that are sent in a slot share one
+bank read. That read is placed first in the read plan, before any unicast
+read, so it never lacks a start (at most one per class, two per slot). The
+head leaves its queue, and its row is freed, with the read of its last copy.
+The input buffer keeps the set of OMs already served for each head.
+
+At every read plan the OMs of a head whose direct link or OM is out of service
+(mask of that slot) are removed from its set, each removed copy is counted in
+``MC_NO_PATH`` of the input buffer, and its marker becomes stale. A head whose
+set becomes empty this way leaves with a read that only frees its row. So a
+head waits only for copies toward OMs in service, and each of those is sent
+once its marker reaches the head of that OM's class queue.
+
+A copy toward an OM in xoff for its class waits, because its marker is not
+taken while that class is in xoff, like unicast. Copies of the same cell to
+other OMs go on in their own slots, and unicast to other OMs is not held back.
+The head, and the multicast cells of its class behind it, wait as long as that
+xoff lasts, and no longer: xoff clears when the OM drains, a stalled egress
+port is dropped after ``STALL_SLOTS``, and an OM taken out of service is
+removed from the set.
+
+Stamps of multicast copies are 16 bits per source port, OM and class, in their
+own space. The OM checks multicast stamps per source port and class at its
+input and stores a multicast cell once, with a reference count, appending its
+address to every destination port queue.
 
 Loss accounting
 ---------------
@@ -484,8 +540,14 @@ Error outcomes
      - the pair requests with any backlog and its cells go over the CMs.
        Cells already bound to the link are sent
    * - multicast cell whose outputs include one in xoff
-     - not built yet. The rule is that a copy toward an OM in xoff waits at
-       the head of that OM's class queue, like unicast
+     - the copy toward that OM waits at the head of that OM's class queue,
+       like unicast, and copies to other OMs go on (see "Multicast")
+   * - multicast copy toward an OM or direct link out of service
+     - removed from the cell's set when the cell heads its queue, counted as
+       a no-path drop (``MC_NO_PATH``)
+   * - cells queued toward an OM out of service
+     - discarded from the queue head one a slot per IM and OM, counted in
+       ``OM_DROPS`` (see "Arbitration")
    * - egress port stalled by its line card
      - declared stalled after ``STALL_SLOTS``, and its cells are dropped and
        counted until tready is seen high

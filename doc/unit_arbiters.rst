@@ -44,9 +44,10 @@ for multicast, as in ``rsf_queue_counts_t``. PV changes only at these points.
 - Phase 3: ``enq_counts_i`` and, when ``credit_valid_i`` is set,
   ``credit_i`` are added. Both inputs are ignored in other phases.
 
-The multicast queues only collect reports, because multicast direct copies are
-not built yet. ``mc_head_valid_i`` and ``mc_head_oms_i`` are present and not
-read, and ``plan_o.direct_mcast`` is always zero.
+Multicast cells reach PV through their markers in the unicast queues, so the
+multicast queues keep no PV (their offsets read zero) and their reports are
+not read. ``mc_head_valid_i`` and ``mc_head_oms_i`` are present and not read,
+and ``plan_o.direct_mcast`` is always zero.
 
 Settings
 ~~~~~~~~
@@ -69,8 +70,15 @@ Returned reservations are added before the fill and the requests read PV
 (rule R6), so returned cells go out without losing a slot.
 
 For each OM j whose direct link and OM are both in service, the fill takes one
-cell from class 0, or from class 1 when class 0 is empty or in xoff. The fill
-for slot T is handed out in the plan of slot T-3.
+cell from class 0, or from class 1 when class 0 is empty or in xoff. For an OM
+out of service the fill takes a discard in the same way, whatever its xoff and
+direct link, and the plan marks it in ``direct_drop``. The fill for slot T is
+handed out in the plan of slot T-3.
+
+The sum of both classes' PV of each OM is registered at the end of phase 3
+(``sum_q``). The phase 0 request selects it, one class or zero by the xoff of
+that cycle, and adds the returned reservations of the classes not in xoff.
+This keeps the class-sum adder off the path from the confirm to the request.
 
 The open count of OM j is the PV of its classes not in xoff, less the fill.
 Requests are made on it as below, and none is made with y = 0 or toward an OM
@@ -434,13 +442,14 @@ assertions and the drain, because the model does not lose messages.
      - bursty with message loss, 3,000 slots
      - pass
 
-The model fills the direct link of an OM out of service, which the input
-arbiter does not, so the OM out of service is checked by hand only and the
-random runs keep every OM in service.
+The OM out of service is checked by hand only (a discard a slot, class 0
+first, ``direct_drop`` in the plan, no grants), and the random runs keep every
+OM in service.
 
 The eager grant cone, from the network register to ``gnt_o``, is 24 levels
 of two-input gates after Yosys and ABC with a generic gate set. The deepest
-cone of the input arbiter is the phase 0 request (62 such levels): confirm
-parity, the returned reservation added to PV, the fill, the class sum and the
-compare with y. Generic gates map adders as ripple chains, so both numbers
-only rank the paths, and neither has been timed on ASAP7.
+cone of the input arbiter is the phase 0 request: confirm parity, the returned
+reservation added to the registered class sum, the fill and the compare with
+y. It had 28.8 ps of slack before placement at 2.2 ns with the class sum in the
+cone, and the sum is now registered at phase 3. The new slack has not been
+measured.

@@ -127,15 +127,21 @@ Queues
 
 Queue q is OM * 2 + class for unicast and 16 + class for multicast. An entry
 is ``rsf_queue_entry_t``: cell address, source local port, multicast OM set
-(zero for unicast) and even parity. A queue holds:
+(zero for unicast), a marker flag and even parity. A multicast cell is linked
+into its multicast queue and, in the same cycle, a marker goes into the unicast
+queue of its class for every OM in its set. A marker holds the arrival number
+of its cell (14 bits, counted per class) in its port and address fields. Up to
+four entries enter one queue in a cycle, cells or markers. A queue holds:
 
 - the front, 16 entries in registers (the head page and the prefetched next
   page), from which the read plan takes up to eight entries,
 - the tail, up to 24 entries in registers,
 - full pages in the page RAM between them, as a linked list.
 
-The page RAM (``rsf_ram_1r1w``) has ``CFG.ib_cells / 8 + 36`` rows of eight
-entries plus a next-page pointer with parity. Every queue owns one spare page
+The page RAM (``rsf_ram_1r1w``) has ``CFG.ib_cells / 8 + 36`` rows, plus
+``CFG.ib_cells / 8 * k / 8`` rows for the markers of the at most
+``CFG.ib_cells / 8`` multicast cells that admission lets in, each row eight
+entries and a next-page pointer with parity. Every queue owns one spare page
 (pages 0 to 17 after reset). A full tail page is written into the spare with
 the next pointer set to a freshly allocated page, which becomes the new spare.
 So a page is written once and never patched.
@@ -159,8 +165,9 @@ Enqueue counts
 ~~~~~~~~~~~~~~
 
 A cell is linked in its decision cycle. ``enq_counts`` in phase 3 of slot S
-holds the cells linked from phase 3 of S-1 to phase 1 of S, which are the cells
-taken in phases 0 to 2 of S. It is zero in other phases.
+holds the entries linked from phase 3 of S-1 to phase 1 of S, which are the
+cells taken in phases 0 to 2 of S and their markers. It is zero in other
+phases.
 
 Read plan
 ---------
@@ -182,35 +189,61 @@ the CMs with ``mask.cm`` set, by index. A cell with no link left is cut.
 Other OMs
 ~~~~~~~~~
 
-Each OM j other than b with ``direct_valid[j]`` and ``direct_mcast[j]`` clear
-has a run of one cell of class ``direct_cls[j]`` on direct link j. It is cut
-when ``mask.direct[IM][j]`` is clear.
+Each OM j other than b with ``direct_valid[j]`` has a run of one cell of class
+``direct_cls[j]`` on direct link j. It is cut when ``mask.direct[IM][j]`` is
+clear. With ``direct_drop[j]`` set the head is read without a link and only
+frees its row (OM out of service), whatever the mask.
+
+Markers and multicast reads
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The head of multicast queue c carries the set of OMs it has served
+(``sent_q``), and its arrival number is the count of class c cells that have
+left (``departed_q``). In phase 1 the OMs of its remaining set whose direct
+link or OM is out of service (``mask_i``) are removed and counted in
+``MC_NO_PATH``. A marker at the front of queue (j, c) is live when its number
+is that of the head and j is still in its remaining set, stale when its
+number is older or j was removed, and waiting otherwise.
+
+A marker is taken only as the first item of its run, and ends the run. A live
+marker is taken on direct link j (single run, or the first bulk item with the
+direct link in service), and the head's copy goes on that link. A stale marker
+is taken with nothing sent. A waiting marker, or a marker further down a run,
+cuts the run before it. The copies of head c in a slot form one read with a
+set of direct links, placed before every unicast read (``a_mc_read_placed``).
+The head leaves its queue with the read of its last copy, which frees its
+row. A head whose remaining set was emptied by removal takes a start that only
+frees its row.
 
 Starts
 ~~~~~~
 
 A cell is readable when its entry is in the front of its queue with good
 parity and its group has a free start left in the window (four per group). The
-bulk runs are placed first, then the other OMs in index order. A run is cut at
+multicast reads are placed first, then the bulk runs, then the other OMs in
+index order. A run is cut at
 its first cell that has no link or is not readable, and every later cell of
 that run is cut too. The cells read by a group take its window cycles in the
 order they were placed.
 
-The cells of a queue that were not read are credited back in ``credit`` in
-phase 3 of T-3, with ``credit_valid`` set in every phase 3. A multicast direct
-cell is always credited, because multicast copies are not sent yet.
+The entries of a unicast queue that were planned and not taken are credited
+back in ``credit`` in phase 3 of T-3, with ``credit_valid`` set in every phase
+3. The multicast queues are never credited.
 
 Dequeued cells leave the front at the end of phase 2 and stay counted as
-queued until their read starts. Each read start frees its row and releases one
-cell of the occupancy of its source port.
+queued until their read starts. The last read of a cell frees its row and
+releases one cell of the occupancy of its source port. A multicast read that
+leaves copies owed frees nothing.
 
 Occupancy
 ---------
 
 ``occupancy_o`` is registered. ``port_cells[p]`` adds ``admit_i[p]`` and drops
-a cell when its read starts or when the cell is dropped at intake, ``used`` is
-their sum, and ``min_group_free`` is the fewest free rows of any group. Ports
-beyond n read zero.
+a cell when its row is freed or when the cell is dropped at intake, ``used`` is
+their sum, ``min_group_free`` is the fewest free rows of any group, and
+``mcast_cells`` counts multicast cells from their link to the freeing of their
+row (``a_mcast_bound`` holds it to ``CFG.ib_cells / 8``). Ports beyond n read
+zero.
 
 Conservation
 ------------
@@ -218,8 +251,8 @@ Conservation
 Free rows plus queued cells equal ``CFG.ib_cells`` in every cycle after reset,
 where free rows are the sum over groups of the counter rows not yet handed out
 and the free FIFO entries, and queued cells are the entries of all queues
-(front, tail, RAM pages and refills in flight) plus dequeued cells whose read
-has not started. ``a_conservation`` checks this, and ``FREE_ROWS`` and
+(front, tail, RAM pages and refills in flight) less the markers among them,
+plus dequeued cells whose freeing read has not started. ``a_conservation`` checks this, and ``FREE_ROWS`` and
 ``QUEUED_CELLS`` report the two sides. A dropped cell never takes a row.
 
 Pointer parity and freeze
@@ -240,11 +273,19 @@ conservation rule still holds. Recovery is a reset of the IM.
 Multicast
 ---------
 
-Multicast cells are stored and queued like unicast cells, in queue 16 +
-class. ``mc_head_valid_o`` and ``mc_head_oms_o`` give whether each multicast
-queue has a head in its front and that head's OM set. Multicast copies are
-not sent, so multicast cells stay in their queues. Remaining-set tracking,
-the multicast read reservation and the multicast stamps are not built.
+``mc_head_valid_o`` and ``mc_head_oms_o`` give whether each multicast queue
+has a head in its front and that head's stored OM set. The rules are under
+"Markers and multicast reads" above.
+
+The page RAM takes one page write a cycle, 32 entries a slot. Eight cells a
+slot that are all multicast to every OM bring 72 entries, so sustained
+multicast with wide sets can outrun the page writes of a backlogged queue.
+``a_tail_bound`` fails if a tail overflows. A limit on the multicast cells
+taken per slot is not built.
+
+Note that a stale marker is recognised by its 14-bit number. A marker that
+stays unread while 8,192 later cells of its class leave (a direct link out of
+service with no CM in service for that long) could be taken for a live one.
 
 Test input
 ----------
@@ -300,6 +341,16 @@ increment. Writes to status registers are ignored. Any other offset answers
      - status
      - 0
      - bit 0: frozen
+   * - 0x018
+     - MC_NO_PATH
+     - counter
+     - 0
+     - multicast copies given up for a direct link or OM out of service
+   * - 0x01C
+     - OM_DROPS
+     - counter
+     - 0
+     - cells discarded toward an OM out of service
 
 Error cases
 -----------
@@ -317,8 +368,10 @@ Error cases
      - same as above
    * - pointer or entry parity mismatch
      - ``PARITY_ERRORS`` + 1, ``err_o`` fatal pulse, buffer frozen
-   * - multicast cell planned on a direct link
-     - credited back, not read
+   * - copy toward an OM or direct link out of service
+     - removed from the head's set, ``MC_NO_PATH`` + 1, its marker stale
+   * - head discarded toward an OM out of service
+     - row freed, nothing sent, ``OM_DROPS`` + 1
 
 Unit test
 ---------
@@ -334,6 +387,17 @@ binding of bulk runs, the CM setups, exact idles, credits against links out of
 service, conservation against its own count at every slot, and the registers
 after a drain. SECDED errors are injected into the bank models after the
 write.
+
+For multicast the scoreboard expects one copy per OM of the cell's map, in
+the order of that OM's class queue together with its unicast cells, each
+with the OM's ports in ``dest_ports`` and the next multicast stamp of its
+source port, OM and class. A copy may be missing only for an uncorrectable
+error or when the direct link or OM was out of service at a read plan since
+the cell was taken, and those copies must equal ``MC_NO_PATH``. With an OM out
+of service the arbiter model plans discards, a unicast cell toward that OM may
+be missing only if it was queued while the OM was out, and those must equal
+``OM_DROPS``. The count of queued cells is followed for unicast runs only,
+because the model does not know which planned entries are markers.
 
 .. list-table::
    :header-rows: 1
@@ -383,6 +447,26 @@ write.
      - 6,178
      - 65
      - pass
+   * - mcast
+     - 30 % multicast cells, each OM of the map with probability 1/4 per port
+     - not run yet
+     -
+     -
+   * - mcast_ecc
+     - multicast with single- and double-bit errors
+     - not run yet
+     -
+     -
+   * - mcast_masks
+     - multicast while a CM or direct link changes service every 7 slots
+     - not run yet
+     -
+     -
+   * - om_down
+     - one OM out of service for 50 of every 100 slots, 20 % multicast
+     - not run yet
+     -
+     -
 
 In the sustained run 1,651 of the 1,941 plans that asked for 15 cells were
 read in full. Without mask changes a plan loses cells when more than four of

@@ -93,6 +93,11 @@ fullest group), R is ``ctrl.ib_reserve`` and s is ``ctrl.ib_shift``.
 - Reservation path: when own < R, the cell is admitted if rows > 2n.
 - Shared path: when own >= R, let free = C - n * R - n - used. The cell is
   admitted if free > 0, own - R < (free >> s) and rows > 2n + R.
+- A multicast cell also needs ``occupancy.mcast_cells`` < C / 8 - 2n - 8 (one
+  cycle old, like the other terms). The margin covers the two admitted cells a
+  port may hold and the cells taken while the count lags, so the input buffer
+  never holds more than C / 8 multicast cells and its page RAM has room for
+  their markers.
 
 Timing of the rule:
 

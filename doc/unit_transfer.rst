@@ -18,7 +18,8 @@ The buffer sends the link plan of slot T in phase 3 of T-3 (the links with a
 cell, the bulk OM and the slot parity), which clears the buffer. Each bank
 read returns a row one cycle after the bank access with a tag (link, slot
 parity). Every row passes its own SECDED decoder (one per group and bank) and
-is written into the buffer of its link. A corrected beat is stored corrected.
+is written into the buffer of its link. A multicast read carries a set of
+direct links in its tag (``copies``) and is written into the buffer of each. A corrected beat is stored corrected.
 A double error marks the cell bad.
 
 .. list-table::
@@ -66,8 +67,9 @@ Tag and CRC
 
 The tag is ``rsf_tag_t`` with ``src_port``, ``dest_om``, ``cls`` and
 ``group`` from the cell meta, ``dest_ports`` one-hot on the destination local
-port, ``mcast`` zero, ``epoch`` from the IM epoch register and ``reserved``
-zero.
+port, ``mcast`` zero, ``epoch`` from ``epoch_i`` and ``reserved`` zero. A
+multicast copy on direct link j has ``mcast`` set, ``dest_om`` = j and
+``dest_ports`` = bits j*n to j*n + n - 1 of the stored port map.
 
 The CRC is computed in phase 0 of T over the 8 tag bytes (low byte first) and
 then the 128 data bytes, beat 0 to beat 3, low byte first, with zlib's
@@ -84,9 +86,12 @@ moves on by that number. Link order is the order in which the OM enqueues the
 cells, so stamps follow queue order. A bad cell takes no stamp. The counters
 reset to zero and wrap.
 
-The epoch register resets to 0. It flips on a module restart, which is not
-built yet, so it stays 0. Multicast stamps are not built because multicast
-copies are not sent.
+A multicast copy takes its stamp from a 16-bit counter per source local port,
+OM and class. A copy goes only on the direct link of its OM, so each counter
+moves by at most one a slot and needs no prefix count. An uncorrectable copy
+takes no stamp.
+
+The epoch comes from ``epoch_i``.
 
 Registers
 ---------
@@ -135,7 +140,8 @@ Error cases
      - corrected, ``ECC_CORRECTED`` + 1, ``err_o`` bit 15 pulse of the IM
    * - double-bit error in any row of a cell
      - cell dropped before the stamp, link idle for the slot, no CM setup,
-       ``ECC_DROPS`` + 1, ``err_o`` bit 16 pulse
+       ``ECC_DROPS`` + 1 per link (each copy of a multicast read),
+       ``err_o`` bit 16 pulse
    * - bank read for a link with no plan
      - cannot happen; ``a_cell_complete`` checks every bound cell is complete
 

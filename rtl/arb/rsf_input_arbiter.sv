@@ -15,18 +15,21 @@ module rsf_input_arbiter
     input rsf_ctrl_t ctrl_i,
     input rsf_mask_t mask_i,
     // verilator lint_on UNUSEDSIGNAL
+    // verilator lint_off UNUSEDSIGNAL
+    // The multicast queues keep no PV, so their counts are not read.
     input rsf_queue_counts_t enq_counts_i,
+    input rsf_queue_counts_t credit_i,
+    // verilator lint_on UNUSEDSIGNAL
     output logic plan_valid_o,
     output rsf_plan_t plan_o,
     input logic credit_valid_i,
-    input rsf_queue_counts_t credit_i,
     output rsf_req_msg_t req_o[LANES][CFG.modules],
     input rsf_ack_msg_t gnt_i[LANES][CFG.modules],
     output rsf_ack_msg_t acc_o[LANES][CFG.modules],
     input rsf_ack_msg_t cnf_i[LANES][CFG.modules],
     input rsf_xoff_msg_t xoff_i[CFG.modules],
     // verilator lint_off UNUSEDSIGNAL
-    // Multicast direct copies are not built yet, so the head inputs are not read.
+    // Multicast heads are served by the input buffer, so these are not read.
     input logic mc_head_valid_i[NUM_CLASSES],
     input logic [7:0] mc_head_oms_i[NUM_CLASSES],
     // verilator lint_on UNUSEDSIGNAL
@@ -69,6 +72,7 @@ module rsf_input_arbiter
   typedef struct packed {
     logic [MAX_MODULES-1:0] valid;
     logic [MAX_MODULES-1:0] cls;
+    logic [MAX_MODULES-1:0] drop;  // head discarded toward an OM out of service
   } fill_t;
 
   // ---------------------------------------------------------------- PHASES
@@ -144,6 +148,7 @@ module rsf_input_arbiter
   logic [2*K-1:0][TAKE_W-1:0] reserve_dec0;
   logic [2*K-1:0][TAKE_W-1:0] reserve_dec1;
   logic [2*K-1:0][PV_W-1:0] pv_returned;
+  logic [IM_QUEUES-1:0][PV_W-1:0] added;
 
   // A reservation returned in phase 0 is already counted by the fill and the
   // requests of that cycle, so the cells are not held back a slot.
@@ -152,21 +157,56 @@ module rsf_input_arbiter
   end
 
   // ---------------------------------------------------------------- FILL
-  logic [K-1:0][NUM_CLASSES-1:0][PV_W-1:0] open_cells;
+  // The class sums of PV are registered at phase 3, so the phase 0 request adds only the
+  // returned reservations to a selected sum. An OM out of service gets a discard instead of
+  // a fill, class 0 first and whatever its xoff.
+  logic [K-1:0][AVAIL_W-1:0] sum_q;
+  logic [K-1:0][NUM_CLASSES-1:0] waiting;
+  logic [K-1:0][NUM_CLASSES-1:0] open_waiting;
+  logic [K-1:0][AVAIL_W-1:0] open_base;
+  logic [K-1:0][AVAIL_W-1:0] open_returned;
   logic [K-1:0][AVAIL_W-1:0] after_fill;
   fill_t fill_now;
 
   always_comb begin
     fill_now = '0;
     for (int j = 0; j < K; j++) begin
+      open_returned[j] = '0;
       for (int c = 0; c < NUM_CLASSES; c++) begin
-        open_cells[j][c] = xoff_now[j][c] ? '0 : pv_returned[uq_index(j, c)];
+        waiting[j][c] = pv[uq_index(j, c)] != '0 || return_inc0[uq_index(j, c)] != '0
+            || return_inc1[uq_index(j, c)] != '0;
+        open_waiting[j][c] = waiting[j][c] && !xoff_now[j][c];
+        if (!xoff_now[j][c]) begin
+          open_returned[j] = open_returned[j] + AVAIL_W'(return_inc0[uq_index(j, c)])
+              + AVAIL_W'(return_inc1[uq_index(j, c)]);
+        end
       end
-      fill_now.valid[j] = now_settings.direct[j] && now_settings.om[j] &&
-          (open_cells[j][0] != '0 || open_cells[j][1] != '0);
-      fill_now.cls[j] = fill_now.valid[j] && open_cells[j][0] == '0;
-      after_fill[j] = AVAIL_W'(open_cells[j][0]) + AVAIL_W'(open_cells[j][1]) -
-          AVAIL_W'(fill_now.valid[j]);
+      unique case (xoff_now[j])
+        2'b00: open_base[j] = sum_q[j];
+        2'b01: open_base[j] = AVAIL_W'(pv[uq_index(j, 1)]);
+        2'b10: open_base[j] = AVAIL_W'(pv[uq_index(j, 0)]);
+        default: open_base[j] = '0;
+      endcase
+      if (now_settings.om[j]) begin
+        fill_now.valid[j] = now_settings.direct[j] && open_waiting[j] != '0;
+        fill_now.cls[j] = fill_now.valid[j] && !open_waiting[j][0];
+      end else begin
+        fill_now.valid[j] = waiting[j] != '0;
+        fill_now.cls[j] = fill_now.valid[j] && !waiting[j][0];
+        fill_now.drop[j] = fill_now.valid[j];
+      end
+      after_fill[j] = open_base[j] + open_returned[j] - AVAIL_W'(fill_now.valid[j]);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      sum_q <= '0;
+    end else if (phase3) begin
+      for (int j = 0; j < K; j++) begin
+        sum_q[j] <= AVAIL_W'(pv[uq_index(j, 0)] + added[uq_index(j, 0)])
+            + AVAIL_W'(pv[uq_index(j, 1)] + added[uq_index(j, 1)]);
+      end
     end
   end
 
@@ -430,8 +470,8 @@ module rsf_input_arbiter
     end
   end
 
-  // Multicast queues only collect reports, since multicast copies are not sent yet.
-  logic [IM_QUEUES-1:0][PV_W-1:0] added;
+  // Multicast cells are counted through their markers in the unicast queues, so the multicast
+  // queues keep no PV.
 
   for (genvar q = 0; q < IM_QUEUES; q++) begin : g_pv
     if (q < 2 * K) begin : g_unicast
@@ -445,17 +485,6 @@ module rsf_input_arbiter
           pv[q] <= pv_returned[q] - PV_W'(fill_dec[q]);
         end else if (phase2) begin
           pv[q] <= pv[q] - PV_W'(reserve_dec0[q]) - PV_W'(reserve_dec1[q]);
-        end else if (phase3) begin
-          pv[q] <= pv[q] + added[q];
-        end
-      end
-    end else if (q >= 2 * MAX_MODULES) begin : g_multicast
-      assign added[q] = PV_W'(enq_counts_i.count[q]) +
-          (credit_valid_i ? PV_W'(credit_i.count[q]) : '0);
-
-      always_ff @(posedge clk_i or negedge rst_ni) begin
-        if (!rst_ni) begin
-          pv[q] <= '0;
         end else if (phase3) begin
           pv[q] <= pv[q] + added[q];
         end
@@ -495,6 +524,7 @@ module rsf_input_arbiter
   assign plan_o.direct_valid = fill_s2.valid;
   assign plan_o.direct_cls = fill_s2.cls;
   assign plan_o.direct_mcast = '0;
+  assign plan_o.direct_drop = fill_s2.drop;
   assign plan_o.bulk_valid = bulk_s3.valid;
   assign plan_o.bulk_om = bulk_s3.om;
   assign plan_o.bulk_count = bulk_s3.take;

@@ -4,8 +4,11 @@ package rsf_im_pkg;
   import rsf_pkg::*;
 
   // ---------------------------------------------------------------- QUEUE ENTRY
+  // A marker stands for one multicast copy in the unicast queue of its OM and class. It
+  // carries the arrival number of its multicast cell in {lport, addr}.
   typedef struct packed {
     logic                   parity;  // even parity over the other fields
+    logic                   marker;
     logic [MAX_MODULES-1:0] oms;     // multicast OM set, zero for unicast
     logic [LPORT_W-1:0]     lport;   // source local port
     logic [CELL_ADDR_W-1:0] addr;    // group and row
@@ -16,6 +19,13 @@ package rsf_im_pkg;
   localparam int unsigned TAIL_CELLS = 3 * PAGE_CELLS;
   localparam int unsigned WRITES_PER_CYCLE = 4;
   localparam int unsigned WINDOW_W = 2;  // start cycle inside the read window
+  localparam int unsigned MC_NUMBER_W = LPORT_W + CELL_ADDR_W;
+
+  // verilator lint_off UNUSEDSIGNAL
+  function automatic logic [MC_NUMBER_W-1:0] marker_number(rsf_queue_entry_t entry);
+    return {entry.lport, entry.addr};
+  endfunction
+  // verilator lint_on UNUSEDSIGNAL
 
   function automatic rsf_queue_entry_t seal_entry(rsf_queue_entry_t entry);
     rsf_queue_entry_t sealed = entry;
@@ -31,9 +41,10 @@ package rsf_im_pkg;
   // ---------------------------------------------------------------- READ STREAM
   // Tag of one bank read, returned with its row one cycle after the bank access.
   typedef struct packed {
-    logic              valid;
-    logic              slot;   // parity of the slot the cell is sent in
-    logic [LINK_W-1:0] link;
+    logic                   valid;
+    logic                   slot;    // parity of the slot the cell is sent in
+    logic [LINK_W-1:0]      link;
+    logic [MAX_MODULES-1:0] copies;  // direct links of a multicast read, link unused
   } rsf_read_tag_t;
 
   // Links bound by the read plan of one slot, handed to the transfer at phase 3.
@@ -47,8 +58,12 @@ package rsf_im_pkg;
   // One read start in the window of a group.
   typedef struct packed {
     logic                   valid;
+    logic                   release_row;  // last read of the cell, frees its row
+    logic                   send;         // data goes to the transfer
+    logic                   mcast;
     logic [CELL_ADDR_W-1:0] addr;
     logic [LINK_W-1:0]      link;
+    logic [MAX_MODULES-1:0] copies;
     logic [LPORT_W-1:0]     lport;
   } rsf_read_start_t;
 

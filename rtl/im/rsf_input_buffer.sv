@@ -81,6 +81,9 @@ module rsf_input_buffer
   rsf_queue_entry_t [IM_QUEUES-1:0][PAGE_CELLS-1:0] front;
   logic [IM_QUEUES-1:0][FRONT_W-1:0] front_count;
   logic [IM_QUEUES-1:0][DEQ_W-1:0] deq_count;
+  logic [IM_QUEUES-1:0][DEQ_W-1:0] deq_markers;
+  logic [MOD_W:0] mc_no_path;
+  logic [MOD_W:0] om_drops;
   rsf_read_start_t [N-1:0][BANKS_PER_GROUP-1:0] starts;
   logic starts_slot;
 
@@ -98,16 +101,23 @@ module rsf_input_buffer
       .front_i       (front),
       .front_count_i (front_count),
       .deq_count_o   (deq_count),
+      .deq_markers_o (deq_markers),
       .credit_valid_o(credit_valid_o),
       .credit_o      (credit_o),
       .starts_o      (starts),
       .starts_slot_o (starts_slot),
       .link_plan_o   (link_plan_o),
-      .parity_error_o(plan_parity_error)
+      .parity_error_o(plan_parity_error),
+      .mc_no_path_o  (mc_no_path),
+      .om_drops_o    (om_drops)
   );
 
   // READ STARTS
   logic [N-1:0] read_valid;
+  logic [N-1:0] read_release;
+  logic [N-1:0] read_send;
+  logic [N-1:0] read_mcast;
+  logic [N-1:0][MAX_MODULES-1:0] read_copies;
   logic [N-1:0][ROW_AW-1:0] read_row;
   logic [N-1:0][LINK_W-1:0] read_link;
   logic [N-1:0][LPORT_W-1:0] read_lport;
@@ -115,6 +125,11 @@ module rsf_input_buffer
 
   for (genvar group = 0; group < N; group++) begin : g_read
     assign read_valid[group] = starts[group][window_now].valid;
+    assign read_release[group] = starts[group][window_now].valid
+                              && starts[group][window_now].release_row;
+    assign read_send[group] = starts[group][window_now].send;
+    assign read_mcast[group] = starts[group][window_now].mcast;
+    assign read_copies[group] = starts[group][window_now].copies;
     assign read_row[group] = starts[group][window_now].addr[ROW_AW-1:0];
     assign read_link[group] = starts[group][window_now].link;
     assign read_lport[group] = starts[group][window_now].lport;
@@ -148,7 +163,7 @@ module rsf_input_buffer
       .cell_meta_i   (cell_meta),
       .cell_ready_o  (cell_ready_o),
       .read_busy_i   (write_blocked),
-      .free_push_i   (read_valid),
+      .free_push_i   (read_release),
       .free_row_i    (read_row),
       .start_valid_o (write_valid),
       .start_port_o  (write_port),
@@ -164,6 +179,7 @@ module rsf_input_buffer
 
   // QUEUES
   logic [CELLS_W-1:0] queue_cells;
+  logic [NUM_CLASSES-1:0][WRITES_W-1:0] mc_enq;
 
   rsf_input_buffer_queues #(
       .CFG(CFG)
@@ -176,12 +192,14 @@ module rsf_input_buffer
       .enq_queue_i    (enq_queue),
       .enq_entry_i    (enq_entry),
       .deq_count_i    (deq_count),
+      .deq_markers_i  (deq_markers),
       .front_o        (front),
       .front_count_o  (front_count),
       .enq_counts_o   (enq_counts_o),
       .mc_head_valid_o(mc_head_valid_o),
       .mc_head_oms_o  (mc_head_oms_o),
       .cells_o        (queue_cells),
+      .mc_enq_o       (mc_enq),
       .parity_error_o (queue_parity_error)
   );
 
@@ -196,8 +214,10 @@ module rsf_input_buffer
       .write_port_i (write_port),
       .write_row_i  (write_row),
       .read_valid_i (read_valid),
+      .read_send_i  (read_send),
       .read_row_i   (read_row),
       .read_link_i  (read_link),
+      .read_copies_i(read_copies),
       .read_slot_i  (starts_slot),
       .return_tag_o (return_tag_o),
       .return_row_o (return_row_o)
@@ -231,7 +251,7 @@ module rsf_input_buffer
     for (int unsigned port = 0; port < N; port++) begin
       port_leaving[port] = LEAVE_W'(drop[port]);
       for (int unsigned group = 0; group < N; group++) begin
-        if (read_valid[group] && 32'(read_lport[group]) == port) begin
+        if (read_release[group] && 32'(read_lport[group]) == port) begin
           port_leaving[port] = port_leaving[port] + 1'b1;
         end
       end
@@ -239,16 +259,34 @@ module rsf_input_buffer
       admitted = admitted + OCC_W'(admit_i[port]);
     end
     for (int unsigned group = 0; group < N; group++) begin
-      reads_now = reads_now + READS_W'(read_valid[group]);
+      reads_now = reads_now + READS_W'(read_release[group]);
+    end
+  end
+
+  // Multicast cells from their link until their row is freed
+  logic [OCC_W-1:0] mcast_cells_q;
+  logic [OCC_W-1:0] mcast_in;
+  logic [OCC_W-1:0] mcast_out;
+
+  always_comb begin
+    mcast_in  = '0;
+    mcast_out = '0;
+    for (int unsigned cls = 0; cls < NUM_CLASSES; cls++) begin
+      mcast_in = mcast_in + OCC_W'(mc_enq[cls]);
+    end
+    for (int unsigned group = 0; group < N; group++) begin
+      mcast_out = mcast_out + OCC_W'(read_release[group] && read_mcast[group]);
     end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      port_cells_q <= '0;
-      used_q       <= '0;
-      min_free_q   <= OCC_W'(ROWS);
+      port_cells_q  <= '0;
+      used_q        <= '0;
+      min_free_q    <= OCC_W'(ROWS);
+      mcast_cells_q <= '0;
     end else begin
+      mcast_cells_q <= mcast_cells_q + mcast_in - mcast_out;
       for (int unsigned port = 0; port < N; port++) begin
         port_cells_q[port] <= port_cells_q[port] + OCC_W'(admit_i[port])
                             - OCC_W'(port_leaving[port]);
@@ -258,7 +296,12 @@ module rsf_input_buffer
     end
   end
 
-  assign occupancy_o = '{port_cells: port_cells_q, used: used_q, min_group_free: min_free_q};
+  assign occupancy_o = '{
+          port_cells: port_cells_q,
+          used: used_q,
+          min_group_free: min_free_q,
+          mcast_cells: mcast_cells_q
+      };
 
   // CONSERVATION
   logic [READS_W-1:0] reads_pending_q;
@@ -270,7 +313,7 @@ module rsf_input_buffer
   always_comb begin
     reads_dequeued = '0;
     for (int unsigned queue = 0; queue < IM_QUEUES; queue++) begin
-      reads_dequeued = reads_dequeued + READS_W'(deq_count[queue]);
+      reads_dequeued = reads_dequeued + READS_W'(deq_count[queue]) - READS_W'(deq_markers[queue]);
     end
   end
 
@@ -280,7 +323,8 @@ module rsf_input_buffer
     for (int unsigned group = 0; group < N; group++) begin
       free_total = free_total + CELLS_W'(free_rows[group]);
       for (int unsigned slot = 0; slot < BANKS_PER_GROUP; slot++) begin
-        reads_planned = reads_planned + READS_W'(starts[group][slot].valid);
+        reads_planned = reads_planned
+                      + READS_W'(starts[group][slot].valid && starts[group][slot].release_row);
       end
     end
   end
@@ -303,10 +347,14 @@ module rsf_input_buffer
   localparam logic [11:0] REG_FREE = 12'h00c;
   localparam logic [11:0] REG_QUEUED = 12'h010;
   localparam logic [11:0] REG_STATUS = 12'h014;
+  localparam logic [11:0] REG_MC_NO_PATH = 12'h018;
+  localparam logic [11:0] REG_OM_DROPS = 12'h01c;
 
   logic [31:0] written_count;
   logic [31:0] drop_count;
   logic [31:0] parity_count;
+  logic [31:0] no_path_count;
+  logic [31:0] om_drop_count;
   logic reg_write;
   logic [LEAVE_W-1:0] drops_now;
   reg_rsp_t reg_rsp_q;
@@ -354,6 +402,26 @@ module rsf_input_buffer
       .value_o(parity_count)
   );
 
+  rsf_counter #(
+      .STEP_W(MOD_W + 1)
+  ) u_no_path_count (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .clear_i(reg_write && reg_req_i.addr[11:0] == REG_MC_NO_PATH),
+      .step_i (mc_no_path),
+      .value_o(no_path_count)
+  );
+
+  rsf_counter #(
+      .STEP_W(MOD_W + 1)
+  ) u_om_drop_count (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .clear_i(reg_write && reg_req_i.addr[11:0] == REG_OM_DROPS),
+      .step_i (om_drops),
+      .value_o(om_drop_count)
+  );
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       reg_rsp_q <= '0;
@@ -369,6 +437,8 @@ module rsf_input_buffer
           REG_FREE:    reg_rsp_q.rdata <= 32'(free_total);
           REG_QUEUED:  reg_rsp_q.rdata <= 32'(queued_total);
           REG_STATUS:  reg_rsp_q.rdata <= 32'(frozen_q);
+          REG_MC_NO_PATH: reg_rsp_q.rdata <= no_path_count;
+          REG_OM_DROPS: reg_rsp_q.rdata <= om_drop_count;
           default:     reg_rsp_q.error <= 1'b1;
         endcase
       end
@@ -389,6 +459,10 @@ module rsf_input_buffer
   assert property (32'(free_total) + 32'(queued_total) == CELLS);
   a_used_bound :
   assert property (32'(used_q) <= CELLS);
+  a_mcast_bound :
+  assert property (32'(mcast_cells_q) <= mcast_limit(CFG));
+  a_mcast_within_used :
+  assert property (mcast_cells_q <= used_q);
   a_pending_drained :
   assert property (phase_i == 2'd3 |-> 32'(reads_pending_q) == 32'(reads_planned));
   a_frozen_sticky :

@@ -15,19 +15,23 @@ module rsf_input_buffer_banks
     input  logic          [N-1:0][        LPORT_W-1:0]            write_port_i,
     input  logic          [N-1:0][         ROW_AW-1:0]            write_row_i,
     input  logic          [N-1:0]                                 read_valid_i,
+    input  logic          [N-1:0]                                 read_send_i,
     input  logic          [N-1:0][         ROW_AW-1:0]            read_row_i,
     input  logic          [N-1:0][         LINK_W-1:0]            read_link_i,
+    input  logic          [N-1:0][    MAX_MODULES-1:0]            read_copies_i,
     input  logic                                                  read_slot_i,
     output rsf_read_tag_t [N-1:0][BANKS_PER_GROUP-1:0]            return_tag_o,
     output logic          [N-1:0][BANKS_PER_GROUP-1:0][ROW_W-1:0] return_row_o
 );
 
   typedef struct packed {
-    logic              valid;
-    logic              write;
-    logic [ROW_AW-1:0] row;
-    logic              slot;
-    logic [LINK_W-1:0] link;
+    logic                   valid;
+    logic                   write;
+    logic                   send;
+    logic [ROW_AW-1:0]      row;
+    logic                   slot;
+    logic [LINK_W-1:0]      link;
+    logic [MAX_MODULES-1:0] copies;
   } access_t;
 
   typedef logic [ROW_DATA_W-1:0] row_data_t;
@@ -47,9 +51,11 @@ module rsf_input_buffer_banks
     assign access[0] = '{
             valid: read_valid_i[group] || write_valid_i[group],
             write: write_valid_i[group],
+            send: read_send_i[group],
             row: write_valid_i[group] ? write_row_i[group] : read_row_i[group],
             slot: read_slot_i,
-            link: read_link_i[group]
+            link: read_link_i[group],
+            copies: read_copies_i[group]
         };
 
     for (genvar bank = 1; bank < BANKS_PER_GROUP; bank++) begin : g_access
@@ -66,9 +72,10 @@ module rsf_input_buffer_banks
         end
         for (int unsigned bank = 0; bank < BANKS_PER_GROUP; bank++) begin
           tag_q[bank] <= '{
-              valid: access[bank].valid && !access[bank].write,
+              valid: access[bank].valid && !access[bank].write && access[bank].send,
               slot: access[bank].slot,
-              link: access[bank].link
+              link: access[bank].link,
+              copies: access[bank].copies
           };
         end
       end

@@ -19,12 +19,15 @@ module rsf_input_buffer_plan
     input  rsf_queue_entry_t  [IM_QUEUES-1:0][     PAGE_CELLS-1:0] front_i,
     input  logic              [IM_QUEUES-1:0][        FRONT_W-1:0] front_count_i,
     output logic              [IM_QUEUES-1:0][          DEQ_W-1:0] deq_count_o,
+    output logic              [IM_QUEUES-1:0][          DEQ_W-1:0] deq_markers_o,
     output logic                                                   credit_valid_o,
     output rsf_queue_counts_t                                      credit_o,
     output rsf_read_start_t   [        N-1:0][BANKS_PER_GROUP-1:0] starts_o,
     output logic                                                   starts_slot_o,
     output rsf_link_plan_t                                         link_plan_o,
-    output logic                                                   parity_error_o
+    output logic                                                   parity_error_o,
+    output logic              [        MOD_W:0]                    mc_no_path_o,
+    output logic              [        MOD_W:0]                    om_drops_o
 );
 
   localparam int unsigned K = CFG.modules;
@@ -39,6 +42,8 @@ module rsf_input_buffer_plan
 
   typedef struct packed {
     logic                   ok;
+    logic                   marker;
+    logic                   send;
     logic [QUEUE_W-1:0]     queue_index;
     logic [CELL_ADDR_W-1:0] addr;
     logic [LINK_W-1:0]      link;
@@ -60,6 +65,55 @@ module rsf_input_buffer_plan
     end
   end
 
+  // MULTICAST HEADS
+  // The head of each multicast queue keeps the set of OMs it has served. Its arrival number is
+  // the count of cells of its class that have left, because the queue is in arrival order.
+  logic [NUM_CLASSES-1:0][MAX_MODULES-1:0] sent_q;
+  logic [NUM_CLASSES-1:0][MC_NUMBER_W-1:0] departed_q;
+  logic [MAX_MODULES-1:0] usable;
+  logic [NUM_CLASSES-1:0] head_ok;
+  rsf_queue_entry_t [NUM_CLASSES-1:0] head_entry;
+  logic [NUM_CLASSES-1:0] head_parity_error;
+  logic [NUM_CLASSES-1:0][MAX_MODULES-1:0] remaining;
+  logic [NUM_CLASSES-1:0][MAX_MODULES-1:0] removed;
+  logic [NUM_CLASSES-1:0][MAX_MODULES-1:0] live_oms;
+  logic [NUM_CLASSES-1:0][MAX_MODULES-1:0] copies;
+  logic [NUM_CLASSES-1:0] mc_leave;
+  logic [NUM_CLASSES-1:0] mc_read;
+  logic [NUM_CLASSES-1:0][USE_W-1:0] mc_slot;
+  logic [N-1:0][USE_W-1:0] mc_used;
+
+  always_comb begin
+    for (int unsigned om = 0; om < MAX_MODULES; om++) begin
+      usable[om] = om < K && mask_i.direct[im_index_i][om] && mask_i.om[om];
+    end
+    for (int unsigned cls = 0; cls < NUM_CLASSES; cls++) begin
+      head_entry[cls] = front_i[mq_index(cls)][0];
+      head_ok[cls] = enable_i && phase_i == 2'd1 && front_count_i[mq_index(cls)] != '0
+                  && entry_ok(head_entry[cls]);
+      head_parity_error[cls] = phase_i == 2'd1 && front_count_i[mq_index(cls)] != '0
+                            && !entry_ok(head_entry[cls]);
+      remaining[cls] = head_ok[cls] ? head_entry[cls].oms & ~sent_q[cls] : '0;
+      removed[cls] = remaining[cls] & ~usable;
+      live_oms[cls] = remaining[cls] & usable;
+    end
+  end
+
+  // A marker at a queue head is live when its cell heads the multicast queue and still owes
+  // this OM a copy, and stale when that copy was given up or its cell has left.
+  function automatic logic marker_live(rsf_queue_entry_t entry, logic cls, logic [MOD_W-1:0] om);
+    return entry.marker && head_ok[cls] && marker_number(entry) == departed_q[cls]
+        && live_oms[cls][om];
+  endfunction
+
+  function automatic logic marker_stale(rsf_queue_entry_t entry, logic cls,
+                                        logic [MOD_W-1:0] om);
+    logic [MC_NUMBER_W-1:0] age;
+    age = departed_q[cls] - marker_number(entry);
+    return entry.marker && ((age != '0 && !age[MC_NUMBER_W-1])
+        || (age == '0 && head_ok[cls] && !live_oms[cls][om]));
+  endfunction
+
   // STAGE 1: ITEMS AND BULK RUNS
   logic [MOD_W-1:0] bulk_om;
   logic bulk_direct;
@@ -78,7 +132,7 @@ module rsf_input_buffer_plan
   logic [MAX_MODULES-1:0] single_parity_error;
 
   assign bulk_om = plan_i.bulk_om;
-  assign bulk_direct = plan_i.direct_valid[bulk_om] && !plan_i.direct_mcast[bulk_om];
+  assign bulk_direct = plan_i.direct_valid[bulk_om] && !plan_i.direct_drop[bulk_om];
 
   for (genvar cls = 0; cls < NUM_CLASSES; cls++) begin : g_run
     assign run_length[cls] = plan_i.bulk_valid
@@ -107,8 +161,7 @@ module rsf_input_buffer_plan
     logic present;
     logic link_ok;
     logic [LINK_W-1:0] link;
-    direct_link = mask_i.direct[im_index_i][bulk_om]
-               && !(plan_i.direct_valid[bulk_om] && plan_i.direct_mcast[bulk_om]);
+    direct_link = mask_i.direct[im_index_i][bulk_om];
     bulk_parity_error = '0;
     for (int unsigned item = 0; item < BULK_ITEMS; item++) begin
       bulk_class[item] = RUN_W'(item) >= run_length[0];
@@ -130,6 +183,14 @@ module rsf_input_buffer_plan
           end
         end
       end
+      // A marker is taken only as the first item of its run, and then ends the run. A live one
+      // needs the direct link, a stale one is only removed.
+      bulk_item[item].marker = entry.marker;
+      bulk_item[item].send = 1'b1;
+      if (entry.marker) begin
+        link_ok = position == '0 && (marker_stale(entry, bulk_class[item], bulk_om)
+            || (marker_live(entry, bulk_class[item], bulk_om) && direct_link && item == 0));
+      end
       bulk_item[item].ok = enable_i && plan_valid_i
                         && RUN_W'(item) < run_length[0] + run_length[1]
                         && link_ok && present && entry_ok(entry);
@@ -149,11 +210,14 @@ module rsf_input_buffer_plan
     logic [GROUP_AW-1:0] group;
     bulk_accept = '0;
     bulk_slot = '0;
-    bulk_used = '0;
+    bulk_used = mc_used;
     alive = '1;
     for (int unsigned item = 0; item < BULK_ITEMS; item++) begin
       group = group_of(bulk_item[item].addr);
-      if (alive[bulk_class[item]] && bulk_item[item].ok
+      if (alive[bulk_class[item]] && bulk_item[item].ok && bulk_item[item].marker) begin
+        bulk_accept[item] = 1'b1;
+        alive[bulk_class[item]] = 1'b0;
+      end else if (alive[bulk_class[item]] && bulk_item[item].ok && !bulk_item[item].marker
           && 32'(bulk_used[group]) < BANKS_PER_GROUP) begin
         bulk_accept[item] = 1'b1;
         bulk_slot[item]   = bulk_used[group];
@@ -164,17 +228,30 @@ module rsf_input_buffer_plan
     end
   end
 
+  // Direct cells of the other OMs, and the heads discarded toward OMs out of service.
   always_comb begin
     rsf_queue_entry_t entry;
     logic [QUEUE_W-1:0] queue_index;
+    logic link_ok;
+    logic drop;
     single_parity_error = '0;
     for (int unsigned om = 0; om < MAX_MODULES; om++) begin
       queue_index = QUEUE_W'(uq_index(om, 32'(plan_i.direct_cls[om])));
       entry = front_i[queue_index][0];
+      drop = plan_i.direct_drop[om];
       single_request[om] = plan_valid_i && om < K && plan_i.direct_valid[om]
-                        && !plan_i.direct_mcast[om] && !(plan_i.bulk_valid && 32'(bulk_om) == om);
-      single_item[om].ok = enable_i && single_request[om] && mask_i.direct[im_index_i][om]
+                        && !(plan_i.bulk_valid && 32'(bulk_om) == om);
+      if (entry.marker) begin
+        link_ok = marker_stale(entry, plan_i.direct_cls[om], MOD_W'(om))
+            || (!drop && marker_live(entry, plan_i.direct_cls[om], MOD_W'(om))
+                && mask_i.direct[im_index_i][om]);
+      end else begin
+        link_ok = drop || mask_i.direct[im_index_i][om];
+      end
+      single_item[om].ok = enable_i && single_request[om] && link_ok
                         && front_count_i[queue_index] != '0 && entry_ok(entry);
+      single_item[om].marker = entry.marker;
+      single_item[om].send = !drop;
       single_item[om].queue_index = queue_index;
       single_item[om].addr = entry.addr;
       single_item[om].link = LINK_W'(om);
@@ -194,10 +271,40 @@ module rsf_input_buffer_plan
         if (single_request[om]) begin
           requested[single_item[om].queue_index] = requested[single_item[om].queue_index] + 1'b1;
         end
-        if (om < K && plan_i.direct_valid[om] && plan_i.direct_mcast[om]) begin
-          requested[mq_index(32'(plan_i.direct_cls[om]))] =
-              requested[mq_index(32'(plan_i.direct_cls[om]))] + 1'b1;
-        end
+      end
+    end
+  end
+
+  // MULTICAST READS
+  // The copies of a class head are the live markers taken on direct links. Its read is placed
+  // before any unicast read, so with one read per class it always finds a start. A head whose
+  // last OMs were all removed takes a start only to free its row.
+
+  always_comb begin
+    logic [GROUP_AW-1:0] group;
+    logic [QUEUE_W-1:0] queue_index;
+    rsf_queue_entry_t entry;
+    copies = '0;
+    for (int unsigned om = 0; om < MAX_MODULES; om++) begin
+      queue_index = QUEUE_W'(uq_index(om, 32'(plan_i.direct_cls[om])));
+      entry = front_i[queue_index][0];
+      if (single_item[om].ok && marker_live(entry, plan_i.direct_cls[om], MOD_W'(om))
+          && single_item[om].send) begin
+        copies[plan_i.direct_cls[om]][om] = 1'b1;
+      end
+    end
+    if (bulk_item[0].ok && bulk_item[0].marker && 32'(bulk_om) < K
+        && marker_live(front_i[bulk_item[0].queue_index][0], bulk_class[0], bulk_om)) begin
+      copies[bulk_class[0]][bulk_om] = 1'b1;
+    end
+    mc_used = '0;
+    for (int unsigned cls = 0; cls < NUM_CLASSES; cls++) begin
+      mc_leave[cls] = head_ok[cls] && (live_oms[cls] & ~copies[cls]) == '0;
+      mc_read[cls] = head_ok[cls] && (copies[cls] != '0 || mc_leave[cls]);
+      group = group_of(head_entry[cls].addr);
+      mc_slot[cls] = mc_used[group];
+      if (mc_read[cls]) begin
+        mc_used[group] = mc_used[group] + 1'b1;
       end
     end
   end
@@ -211,6 +318,12 @@ module rsf_input_buffer_plan
   logic [IM_QUEUES-1:0][QCOUNT_W-1:0] requested_q;
   logic [MOD_W-1:0] bulk_om_q;
   logic stage_valid_q;
+  logic [NUM_CLASSES-1:0] mc_read_q;
+  logic [NUM_CLASSES-1:0] mc_leave_q;
+  logic [NUM_CLASSES-1:0][MAX_MODULES-1:0] copies_q;
+  logic [NUM_CLASSES-1:0][MAX_MODULES-1:0] removed_q;
+  logic [NUM_CLASSES-1:0][USE_W-1:0] mc_slot_q;
+  rsf_queue_entry_t [NUM_CLASSES-1:0] head_entry_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -222,9 +335,23 @@ module rsf_input_buffer_plan
       bulk_slot_q   <= '0;
       bulk_used_q   <= '0;
       bulk_om_q     <= '0;
+      mc_read_q     <= '0;
+      mc_leave_q    <= '0;
+      copies_q      <= '0;
+      removed_q     <= '0;
+      mc_slot_q     <= '0;
+      head_entry_q  <= '0;
+      sent_q        <= '0;
+      departed_q    <= '0;
     end else begin
       stage_valid_q <= phase_i == 2'd1;
       if (phase_i == 2'd1) begin
+        mc_read_q     <= mc_read;
+        mc_leave_q    <= mc_leave;
+        copies_q      <= copies;
+        removed_q     <= removed;
+        mc_slot_q     <= mc_slot;
+        head_entry_q  <= head_entry;
         bulk_item_q   <= bulk_item;
         bulk_accept_q <= bulk_accept;
         bulk_slot_q   <= bulk_slot;
@@ -232,6 +359,16 @@ module rsf_input_buffer_plan
         single_item_q <= single_item;
         requested_q   <= requested;
         bulk_om_q     <= plan_i.bulk_valid ? bulk_om : '0;
+      end
+      if (stage_valid_q && phase_i == 2'd2) begin
+        for (int unsigned cls = 0; cls < NUM_CLASSES; cls++) begin
+          if (mc_leave_q[cls]) begin
+            sent_q[cls] <= '0;
+            departed_q[cls] <= departed_q[cls] + 1'b1;
+          end else begin
+            sent_q[cls] <= sent_q[cls] | copies_q[cls] | removed_q[cls];
+          end
+        end
       end
     end
   end
@@ -242,7 +379,10 @@ module rsf_input_buffer_plan
   logic [MAX_MODULES-1:0][USE_W-1:0] single_slot;
   rsf_read_start_t [N-1:0][BANKS_PER_GROUP-1:0] starts;
   logic [IM_QUEUES-1:0][QCOUNT_W-1:0] accepted;
+  logic [IM_QUEUES-1:0][QCOUNT_W-1:0] accepted_markers;
   logic [MAX_LINKS-1:0] bound;
+  logic [MAX_MODULES-1:0] bound_unicast_direct;
+  logic [MOD_W:0] om_drops;
 
   always_comb begin
     logic [N-1:0][USE_W-1:0] used;
@@ -253,7 +393,9 @@ module rsf_input_buffer_plan
     single_slot = '0;
     for (int unsigned om = 0; om < MAX_MODULES; om++) begin
       group = group_of(single_item_q[om].addr);
-      if (single_item_q[om].ok && 32'(used[group]) < BANKS_PER_GROUP) begin
+      if (single_item_q[om].ok && single_item_q[om].marker) begin
+        single_accept[om] = 1'b1;
+      end else if (single_item_q[om].ok && 32'(used[group]) < BANKS_PER_GROUP) begin
         single_accept[om] = 1'b1;
         single_slot[om] = used[group];
         used[group] = used[group] + 1'b1;
@@ -266,38 +408,96 @@ module rsf_input_buffer_plan
     group = '0;
     starts = '0;
     accepted = '0;
+    accepted_markers = '0;
     bound = '0;
+    bound_unicast_direct = '0;
+    om_drops = '0;
+    for (int unsigned cls = 0; cls < NUM_CLASSES; cls++) begin
+      if (mc_read_q[cls]) begin
+        group = group_of(head_entry_q[cls].addr);
+        starts[group][32'(mc_slot_q[cls])%BANKS_PER_GROUP] = '{
+            valid: 1'b1,
+            release_row: mc_leave_q[cls],
+            send: copies_q[cls] != '0,
+            mcast: 1'b1,
+            addr: head_entry_q[cls].addr,
+            link: '0,
+            copies: copies_q[cls],
+            lport: head_entry_q[cls].lport
+        };
+        bound[MAX_MODULES-1:0] = bound[MAX_MODULES-1:0] | copies_q[cls];
+      end
+      accepted[mq_index(cls)] = QCOUNT_W'(mc_leave_q[cls]);
+    end
     for (int unsigned item = 0; item < BULK_ITEMS; item++) begin
       if (bulk_accept_q[item]) begin
         group = group_of(bulk_item_q[item].addr);
-        starts[group][32'(bulk_slot_q[item])%BANKS_PER_GROUP] = '{
-            valid: 1'b1,
-            addr: bulk_item_q[item].addr,
-            link: bulk_item_q[item].link,
-            lport: bulk_item_q[item].lport
-        };
+        if (!bulk_item_q[item].marker) begin
+          starts[group][32'(bulk_slot_q[item])%BANKS_PER_GROUP] = '{
+              valid: 1'b1,
+              release_row: 1'b1,
+              send: 1'b1,
+              mcast: 1'b0,
+              addr: bulk_item_q[item].addr,
+              link: bulk_item_q[item].link,
+              copies: '0,
+              lport: bulk_item_q[item].lport
+          };
+          bound[bulk_item_q[item].link] = 1'b1;
+          if (32'(bulk_item_q[item].link) < MAX_MODULES) begin
+            bound_unicast_direct[32'(bulk_item_q[item].link)%MAX_MODULES] = 1'b1;
+          end
+        end
         accepted[bulk_item_q[item].queue_index] = accepted[bulk_item_q[item].queue_index] + 1'b1;
-        bound[bulk_item_q[item].link] = 1'b1;
+        accepted_markers[bulk_item_q[item].queue_index] =
+            accepted_markers[bulk_item_q[item].queue_index] + QCOUNT_W'(bulk_item_q[item].marker);
       end
     end
     for (int unsigned om = 0; om < MAX_MODULES; om++) begin
       if (single_accept[om]) begin
         group = group_of(single_item_q[om].addr);
-        starts[group][32'(single_slot[om])%BANKS_PER_GROUP] = '{
-            valid: 1'b1,
-            addr: single_item_q[om].addr,
-            link: single_item_q[om].link,
-            lport: single_item_q[om].lport
-        };
+        if (!single_item_q[om].marker) begin
+          starts[group][32'(single_slot[om])%BANKS_PER_GROUP] = '{
+              valid: 1'b1,
+              release_row: 1'b1,
+              send: single_item_q[om].send,
+              mcast: 1'b0,
+              addr: single_item_q[om].addr,
+              link: single_item_q[om].link,
+              copies: '0,
+              lport: single_item_q[om].lport
+          };
+          if (single_item_q[om].send) begin
+            bound[single_item_q[om].link] = 1'b1;
+            bound_unicast_direct[om] = 1'b1;
+          end else begin
+            om_drops = om_drops + 1'b1;
+          end
+        end
         accepted[single_item_q[om].queue_index] = accepted[single_item_q[om].queue_index] + 1'b1;
-        bound[single_item_q[om].link] = 1'b1;
+        accepted_markers[single_item_q[om].queue_index] =
+            accepted_markers[single_item_q[om].queue_index] + QCOUNT_W'(single_item_q[om].marker);
       end
     end
   end
 
   for (genvar queue_index = 0; queue_index < IM_QUEUES; queue_index++) begin : g_deq
     assign deq_count_o[queue_index] = (stage_valid_q && phase_i == 2'd2) ? DEQ_W'(accepted[queue_index]) : '0;
+    assign deq_markers_o[queue_index] = (stage_valid_q && phase_i == 2'd2) ?
+        DEQ_W'(accepted_markers[queue_index]) : '0;
   end
+
+  // Copies given up for OMs out of service, and heads discarded toward them
+  always_comb begin
+    mc_no_path_o = '0;
+    if (stage_valid_q && phase_i == 2'd2) begin
+      for (int unsigned cls = 0; cls < NUM_CLASSES; cls++) begin
+        mc_no_path_o = mc_no_path_o + (MOD_W + 1)'(popcount8(8'(removed_q[cls])));
+      end
+    end
+  end
+
+  assign om_drops_o = (stage_valid_q && phase_i == 2'd2) ? om_drops : '0;
 
   // OUTPUT REGISTERS
   rsf_read_start_t [N-1:0][BANKS_PER_GROUP-1:0] starts_q;
@@ -325,7 +525,8 @@ module rsf_input_buffer_plan
         link_plan_q.bound   <= stage_valid_q ? bound : '0;
         link_plan_q.bulk_om <= bulk_om_q;
         for (int unsigned queue_index = 0; queue_index < IM_QUEUES; queue_index++) begin
-          credit_q.count[queue_index] <= stage_valid_q ? requested_q[queue_index] - accepted[queue_index] : '0;
+          credit_q.count[queue_index] <= (stage_valid_q && queue_index < 2 * MAX_MODULES) ?
+              requested_q[queue_index] - accepted[queue_index] : '0;
         end
       end
     end
@@ -336,11 +537,11 @@ module rsf_input_buffer_plan
   assign credit_valid_o = credit_valid_q;
   assign credit_o = credit_q;
   assign link_plan_o = link_plan_q;
-  assign parity_error_o = |bulk_parity_error || |single_parity_error;
+  assign parity_error_o = |bulk_parity_error || |single_parity_error || |head_parity_error;
 
-  // The OM service bits are applied by the arbiters, not by the read plan.
-  logic unused_mask_bits;
-  assign unused_mask_bits = ^mask_i.om;
+  // The arbiter sends no multicast direct cells.
+  logic unused_plan_bits;
+  assign unused_plan_bits = ^plan_i.direct_mcast;
 
   // ASSERTIONS
 `ifndef SYNTHESIS
@@ -351,9 +552,22 @@ module rsf_input_buffer_plan
   assert property (plan_valid_i |-> phase_i == 2'd1);
   for (genvar queue_index = 0; queue_index < IM_QUEUES; queue_index++) begin : g_checks
     a_accept_le_request :
-    assert property (phase_i == 2'd2 && stage_valid_q
+    assert property (phase_i == 2'd2 && stage_valid_q && queue_index < 2 * MAX_MODULES
                                            |-> accepted[queue_index] <= requested_q[queue_index]);
   end
+  for (genvar cls = 0; cls < NUM_CLASSES; cls++) begin : g_mc_checks
+    // The multicast start is placed before any other, so it is never refused.
+    a_mc_read_placed :
+    assert property (phase_i == 2'd2 && stage_valid_q && mc_read_q[cls]
+        |-> 32'(mc_slot_q[cls]) < BANKS_PER_GROUP);
+    a_copies_live :
+    assert property (phase_i == 2'd1 |-> (copies[cls] & ~live_oms[cls]) == '0);
+    a_one_class_per_link :
+    assert property (phase_i == 2'd1 |-> (copies[0] & copies[1]) == '0);
+  end
+  a_copy_link_free :
+  assert property (phase_i == 2'd2 && stage_valid_q |-> ((copies_q[0] | copies_q[1])
+      & bound_unicast_direct) == '0);
   // verilator lint_on SYNCASYNCNET
 `endif
 

@@ -19,6 +19,7 @@ module rsf_input_buffer_queues
     input  rsf_queue_entry_t  [WRITES_PER_CYCLE-1:0]                  enq_entry_i,
     // dequeue
     input  logic              [       IM_QUEUES-1:0][      DEQ_W-1:0] deq_count_i,
+    input  logic              [       IM_QUEUES-1:0][      DEQ_W-1:0] deq_markers_i,
     output rsf_queue_entry_t  [       IM_QUEUES-1:0][ PAGE_CELLS-1:0] front_o,
     output logic              [       IM_QUEUES-1:0][    FRONT_W-1:0] front_count_o,
     // arbiter view
@@ -27,10 +28,13 @@ module rsf_input_buffer_queues
     output logic              [     NUM_CLASSES-1:0][MAX_MODULES-1:0] mc_head_oms_o,
     // status
     output logic              [         CELLS_W-1:0]                  cells_o,
+    output logic              [   NUM_CLASSES-1:0][            ENQ_W-1:0] mc_enq_o,
     output logic                                                      parity_error_o
 );
 
-  localparam int unsigned PAGES = CFG.ib_cells / PAGE_CELLS + 2 * IM_QUEUES;
+  localparam int unsigned K = CFG.modules;
+  localparam int unsigned PAGES = CFG.ib_cells / PAGE_CELLS + 2 * IM_QUEUES
+      + mcast_limit(CFG) * K / PAGE_CELLS;
   localparam int unsigned PAGE_W = $clog2(PAGES);
   localparam int unsigned PTR_W = PAGE_W + 1;
   localparam int unsigned PAGE_ROW_W = PAGE_CELLS * ENTRY_W + PTR_W;
@@ -46,22 +50,90 @@ module rsf_input_buffer_queues
     rsf_queue_entry_t [PAGE_CELLS-1:0] entries;
   } page_row_t;
 
+  // MULTICAST NUMBERS
+  // Each multicast cell takes the next arrival number of its class, and its markers carry it.
+  logic [NUM_CLASSES-1:0][MC_NUMBER_W-1:0] mc_number_q;
+  logic [WRITES_PER_CYCLE-1:0] slot_mcast;
+  logic [WRITES_PER_CYCLE-1:0] slot_cls;
+  rsf_queue_entry_t [WRITES_PER_CYCLE-1:0] slot_marker;
+  logic [NUM_CLASSES-1:0][ENQ_W-1:0] mc_enq;
+
+  always_comb begin
+    rsf_queue_entry_t marker;
+    mc_enq = '0;
+    for (int unsigned slot = 0; slot < WRITES_PER_CYCLE; slot++) begin
+      slot_mcast[slot] = enq_valid_i[slot] && 32'(enq_queue_i[slot]) >= 2 * MAX_MODULES;
+      slot_cls[slot] = enq_queue_i[slot][0];
+      marker = '0;
+      marker.marker = 1'b1;
+      {marker.lport, marker.addr} = mc_number_q[slot_cls[slot]]
+          + MC_NUMBER_W'(mc_enq[slot_cls[slot]]);
+      slot_marker[slot] = seal_entry(marker);
+      if (slot_mcast[slot]) begin
+        mc_enq[slot_cls[slot]] = mc_enq[slot_cls[slot]] + 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      mc_number_q <= '0;
+    end else begin
+      for (int unsigned cls = 0; cls < NUM_CLASSES; cls++) begin
+        mc_number_q[cls] <= mc_number_q[cls] + MC_NUMBER_W'(mc_enq[cls]);
+      end
+    end
+  end
+
   // ENQUEUE SORT
+  // A multicast cell also puts a marker into the unicast queue of each OM in its set.
   logic [IM_QUEUES-1:0][ENQ_W-1:0] enq_count;
+  logic [IM_QUEUES-1:0][ENQ_W-1:0] enq_markers;
   rsf_queue_entry_t [IM_QUEUES-1:0][WRITES_PER_CYCLE-1:0] enq_entries;
 
   always_comb begin
     enq_count   = '0;
+    enq_markers = '0;
     enq_entries = '0;
     for (int unsigned queue_index = 0; queue_index < IM_QUEUES; queue_index++) begin
       for (int unsigned slot = 0; slot < WRITES_PER_CYCLE; slot++) begin
         if (enq_valid_i[slot] && 32'(enq_queue_i[slot]) == queue_index) begin
           enq_entries[queue_index][32'(enq_count[queue_index])%WRITES_PER_CYCLE] = enq_entry_i[slot];
           enq_count[queue_index] = enq_count[queue_index] + 1'b1;
+        end else if (queue_index < 2 * K && slot_mcast[slot]
+            && slot_cls[slot] == queue_index[0] && enq_entry_i[slot].oms[queue_index/2]) begin
+          enq_entries[queue_index][32'(enq_count[queue_index])%WRITES_PER_CYCLE] =
+              slot_marker[slot];
+          enq_count[queue_index] = enq_count[queue_index] + 1'b1;
+          enq_markers[queue_index] = enq_markers[queue_index] + 1'b1;
         end
       end
     end
   end
+
+  // MARKER COUNT
+  logic [CELLS_W-1:0] markers_q;
+  logic [CELLS_W-1:0] markers_in;
+  logic [CELLS_W-1:0] markers_out;
+
+  always_comb begin
+    markers_in  = '0;
+    markers_out = '0;
+    for (int unsigned queue_index = 0; queue_index < IM_QUEUES; queue_index++) begin
+      markers_in  = markers_in + CELLS_W'(enq_markers[queue_index]);
+      markers_out = markers_out + CELLS_W'(deq_markers_i[queue_index]);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      markers_q <= '0;
+    end else begin
+      markers_q <= markers_q + markers_in - markers_out;
+    end
+  end
+
+  assign mc_enq_o  = mc_enq;
 
   // QUEUES
   logic [IM_QUEUES-1:0] flush_req;
@@ -280,12 +352,17 @@ module rsf_input_buffer_queues
     assign mc_head_oms_o[cls]   = front_o[mq_index(cls)][0].oms;
   end
 
+  // Markers are entries but not cells.
+  logic [CELLS_W-1:0] entries_total;
+
   always_comb begin
-    cells_o = '0;
+    entries_total = '0;
     for (int unsigned queue_index = 0; queue_index < IM_QUEUES; queue_index++) begin
-      cells_o = cells_o + queue_cells[queue_index];
+      entries_total = entries_total + queue_cells[queue_index];
     end
   end
+
+  assign cells_o = entries_total - markers_q;
 
   assign parity_error_o = |queue_parity_error || (free_pop && !(^free_head == 1'b0));
 
@@ -302,6 +379,14 @@ module rsf_input_buffer_queues
   assert property ($onehot0(flush_grant));
   a_enq_frame :
   assert property (phase_i == 2'd3 |-> enq_acc_q == '0);
+  for (genvar queue_index = 0; queue_index < IM_QUEUES; queue_index++) begin : g_marker_checks
+    a_markers_dequeued :
+    assert property (deq_markers_i[queue_index] <= deq_count_i[queue_index]);
+    a_enqueue_bound :
+    assert property (32'(enq_count[queue_index]) <= WRITES_PER_CYCLE);
+  end
+  a_markers_within_entries :
+  assert property (markers_q <= entries_total);
   // verilator lint_on SYNCASYNCNET
 `endif
 

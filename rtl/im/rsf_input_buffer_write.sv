@@ -36,6 +36,7 @@ module rsf_input_buffer_write
     output logic                                                 parity_error_o
 );
 
+  localparam int unsigned K = CFG.modules;
   localparam int unsigned GROUP_AW = (N > 1) ? $clog2(N) : 1;
   localparam int unsigned WAIT_W = 3;
   localparam int unsigned RANK_W = $clog2(2 * N + 1);
@@ -251,8 +252,8 @@ module rsf_input_buffer_write
       mcast = cell_meta_i[mover_port[slot]].mcast;
       port_map = cell_meta_i[mover_port[slot]].port_map;
       entry = '0;
-      for (int unsigned om = 0; om < MAX_MODULES; om++) begin
-        entry.oms[om] = mcast && |port_map[om*MAX_PORTS_PER_MODULE+:MAX_PORTS_PER_MODULE];
+      for (int unsigned om = 0; om < K; om++) begin
+        entry.oms[om] = mcast && |port_map[om*N+:N];
       end
       entry.lport = mover_port[slot];
       entry.addr = CELL_ADDR_W'({mover_group[slot], group_row[mover_group[slot]]});

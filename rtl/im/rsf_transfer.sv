@@ -96,6 +96,27 @@ module rsf_transfer
               && 32'(return_tag_i[group][bank].link) < L) begin
             double_now[32'(return_tag_i[group][bank].link)%L] = 1'b1;
           end
+          if (return_tag_i[group][bank].slot == next_slot && double_error[group][bank]) begin
+            double_now[K-1:0] = double_now[K-1:0] | return_tag_i[group][bank].copies[K-1:0];
+          end
+        end
+      end
+    end
+  end
+
+  // A multicast row goes into the buffer of every direct link it has a copy for.
+  logic [N-1:0][BANKS_PER_GROUP-1:0][L-1:0] row_links;
+
+  always_comb begin
+    for (int unsigned group = 0; group < N; group++) begin
+      for (int unsigned bank = 0; bank < BANKS_PER_GROUP; bank++) begin
+        row_links[group][bank] = '0;
+        if (return_tag_i[group][bank].valid) begin
+          if (return_tag_i[group][bank].copies != '0) begin
+            row_links[group][bank][K-1:0] = return_tag_i[group][bank].copies[K-1:0];
+          end else if (32'(return_tag_i[group][bank].link) < L) begin
+            row_links[group][bank][32'(return_tag_i[group][bank].link)%L] = 1'b1;
+          end
         end
       end
     end
@@ -104,9 +125,10 @@ module rsf_transfer
   always_ff @(posedge clk_i) begin
     for (int unsigned group = 0; group < N; group++) begin
       for (int unsigned bank = 0; bank < BANKS_PER_GROUP; bank++) begin
-        if (return_tag_i[group][bank].valid) begin
-          beat_q[return_tag_i[group][bank].slot][32'(return_tag_i[group][bank].link)%L][bank] <=
-              decoded[group][bank];
+        for (int unsigned link = 0; link < L; link++) begin
+          if (row_links[group][bank][link]) begin
+            beat_q[return_tag_i[group][bank].slot][link][bank] <= decoded[group][bank];
+          end
         end
       end
     end
@@ -127,10 +149,12 @@ module rsf_transfer
       end
       for (int unsigned group = 0; group < N; group++) begin
         for (int unsigned bank = 0; bank < BANKS_PER_GROUP; bank++) begin
-          if (return_tag_i[group][bank].valid && 32'(return_tag_i[group][bank].link) < L) begin
-            seen_q[return_tag_i[group][bank].slot][32'(return_tag_i[group][bank].link)%L][bank] <= 1'b1;
-            if (double_error[group][bank]) begin
-              bad_q[return_tag_i[group][bank].slot][32'(return_tag_i[group][bank].link)%L] <= 1'b1;
+          for (int unsigned link = 0; link < L; link++) begin
+            if (row_links[group][bank][link]) begin
+              seen_q[return_tag_i[group][bank].slot][link][bank] <= 1'b1;
+              if (double_error[group][bank]) begin
+                bad_q[return_tag_i[group][bank].slot][link] <= 1'b1;
+              end
             end
           end
         end
@@ -164,8 +188,11 @@ module rsf_transfer
   // STAMPS
   // Up to eight cells on one OM bank take stamps in one cycle. Each takes the counter plus
   // the number of earlier links in this slot with the same key, and the counter moves on by
-  // the total.
+  // the total. A multicast copy goes only on the direct link of its OM, so its own counter
+  // (per source port, OM and class) takes at most one stamp a slot.
   logic [SEQ_W-1:0] stamp_q[K][N][N][NUM_CLASSES];
+  logic [SEQ_W-1:0] mc_stamp_q[K][N][NUM_CLASSES];
+  logic [L-1:0] copy_link;
   logic [L-1:0] send;
   rsf_cell_meta_t [L-1:0] meta;
   logic [L-1:0][LPORT_BITS-1:0] key_source;
@@ -181,14 +208,19 @@ module rsf_transfer
         meta_bits_t'(beat_q[next_slot][link][0][ROW_DATA_W-1:BEAT_W]),
         beat_q[next_slot][link][1][ROW_DATA_W-1:BEAT_W]
       };
+      copy_link[link] = link < K && meta[link].mcast;
       key_source[link] = LPORT_BITS'(meta[link].src_port);
       key_dest[link] = LPORT_BITS'(meta[link].dest_lport);
-      key_om[link] = meta[link].dest_om;
+      key_om[link] = copy_link[link] ? MOD_W'(link) : meta[link].dest_om;
     end
     for (int unsigned link = 0; link < L; link++) begin
       seq[link] = stamp_q[32'(key_om[link])%K][key_source[link]][key_dest[link]][meta[link].cls];
+      if (copy_link[link]) begin
+        seq[link] = mc_stamp_q[link%K][key_source[link]][meta[link].cls];
+      end
       for (int unsigned earlier = 0; earlier < link; earlier++) begin
-        if (send[earlier] && key_om[earlier] == key_om[link]
+        if (send[earlier] && !copy_link[earlier] && !copy_link[link]
+            && key_om[earlier] == key_om[link]
             && key_source[earlier] == key_source[link] && key_dest[earlier] == key_dest[link]
             && meta[earlier].cls == meta[link].cls) begin
           seq[link] = seq[link] + 1'b1;
@@ -196,10 +228,13 @@ module rsf_transfer
       end
       tag[link] = '0;
       tag[link].src_port = meta[link].src_port;
-      tag[link].dest_om = meta[link].dest_om;
+      tag[link].dest_om = key_om[link];
       tag[link].dest_ports = MAX_PORTS_PER_MODULE'(1) << meta[link].dest_lport;
+      if (copy_link[link]) begin
+        tag[link].dest_ports = MAX_PORTS_PER_MODULE'(meta[link].port_map[(link%K)*N+:N]);
+      end
       tag[link].cls = meta[link].cls;
-      tag[link].mcast = 1'b0;
+      tag[link].mcast = copy_link[link];
       tag[link].group = meta[link].group;
       tag[link].seq = seq[link];
       tag[link].epoch = epoch_i;
@@ -215,11 +250,16 @@ module rsf_transfer
               stamp_q[om][source][dest][cls] <= '0;
             end
           end
+          for (int unsigned cls = 0; cls < NUM_CLASSES; cls++) begin
+            mc_stamp_q[om][source][cls] <= '0;
+          end
         end
       end
     end else if (phase_i == 2'd3) begin
       for (int unsigned link = 0; link < L; link++) begin
-        if (send[link]) begin
+        if (send[link] && copy_link[link]) begin
+          mc_stamp_q[link%K][key_source[link]][meta[link].cls] <= seq[link] + 1'b1;
+        end else if (send[link]) begin
           stamp_q[32'(key_om[link])%K][key_source[link]][key_dest[link]][meta[link].cls] <=
               seq[link] + 1'b1;
         end
@@ -412,8 +452,10 @@ module rsf_transfer
   for (genvar link = 0; link < L; link++) begin : g_checks
     a_cell_complete :
     assert property (phase_i == 2'd3 && bound_q[next_slot][link] |-> seen_q[next_slot][link] == '1);
-    a_unicast_only :
-    assert property (phase_i == 2'd3 && send[link] |-> !meta[link].mcast);
+    a_copies_direct_only :
+    assert property (phase_i == 2'd3 && send[link] && meta[link].mcast |-> link < K);
+    a_copy_has_ports :
+    assert property (phase_i == 2'd3 && send[link] && copy_link[link] |-> tag[link].dest_ports != '0);
   end
 
   a_plan_phase :

@@ -95,6 +95,7 @@ module rsf_ingress_port
 
   logic [1:0] guard_q;  // cycles left before this port may admit again
   logic admit_ok_q;
+  logic mcast_ok_q;
   logic signed [POOL_W-1:0] pool_limit_q;
   logic [OCC_W-1:0] reserve_q;
   logic [3:0] shift_q;
@@ -215,7 +216,8 @@ module rsf_ingress_port
   assign candidate_no_path = no_path(
       meta_q[candidate].mcast, meta_q[candidate].port_map, meta_q[candidate].dest_om, mask_i
   );
-  assign cell_admit = candidate_resolved && !candidate_no_path && admit_ok_q && (guard_q == '0);
+  assign cell_admit = candidate_resolved && !candidate_no_path && admit_ok_q && (guard_q == '0)
+      && (!meta_q[candidate].mcast || mcast_ok_q);
   assign admit_o = cell_admit;
 
   // Rule terms from the occupancy of the previous cycle
@@ -240,6 +242,14 @@ module rsf_ingress_port
   assign shared_limit = shared_free >>> shift_q;
   assign shared_ok = (shared_free > 0) && ($signed(POOL_W'(own_shared)) < shared_limit);
   assign reserve_group_ok = 32'(occupancy_i.min_group_free) > 2 * N;
+
+  // Multicast cells are held to the limit that sizes the page RAM for their markers. The margin
+  // covers two admitted cells per port and the cells taken while the count lags.
+  localparam int unsigned MCAST_TAKEN_LAG = 8;
+  localparam int unsigned MCAST_ADMIT = mcast_limit(CFG) - 2 * N - MCAST_TAKEN_LAG;
+  logic mcast_ok;
+
+  assign mcast_ok = 32'(occupancy_i.mcast_cells) < MCAST_ADMIT;
   assign shared_group_ok = 32'(occupancy_i.min_group_free) > 2 * N + 32'(reserve_q);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -248,12 +258,14 @@ module rsf_ingress_port
       shift_q <= '0;
       pool_limit_q <= '0;
       admit_ok_q <= 1'b0;
+      mcast_ok_q <= 1'b0;
       guard_q <= '0;
     end else begin
       reserve_q <= ctrl_i.ib_reserve;
       shift_q <= ctrl_i.ib_shift;
       pool_limit_q <= pool_limit;
       admit_ok_q <= below_reserve ? reserve_group_ok : (shared_ok && shared_group_ok);
+      mcast_ok_q <= mcast_ok;
       if (cell_admit) begin
         guard_q <= 2'd3;
       end else if (guard_q != '0) begin

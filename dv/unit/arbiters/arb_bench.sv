@@ -244,6 +244,7 @@ module arb_bench
   // Model results of the slot just run, and the plans the RTL handed out
   int model_plan[K][PLAN_FIELDS];
   int rtl_plan[PLAN_HISTORY][K][PLAN_FIELDS];
+  int rtl_drop[PLAN_HISTORY][K];  // direct_drop of each plan, checked by hand
   int grants_seen;
 
   function automatic int direct_all();
@@ -408,6 +409,7 @@ module arb_bench
       plan_seen[i] = plan_valid[i];
       for (int f = 0; f < PLAN_FIELDS; f++)
       rtl_plan[slot%PLAN_HISTORY][i][f] = rtl_plan_field(i, f);
+      rtl_drop[slot%PLAN_HISTORY][i] = plan_valid[i] ? int'(plan[i].direct_drop[K-1:0]) : -1;
       if (!plan_valid[i]) continue;
       for (int j = 0; j < K; j++) begin
         if (plan[i].direct_valid[j]) planned[i][uq_index(j, 32'(plan[i].direct_cls[j]))] += 1;

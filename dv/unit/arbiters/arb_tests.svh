@@ -378,21 +378,31 @@ task automatic case_corrupt_xoff();
   expect_pv(0, q, first + second - 3 - 3 * CMS, "slot 4 back to normal");
 endtask
 
-// An OM out of service takes no fill, request or grant.
+// An OM out of service takes no request or grant, and its queue heads are discarded one a
+// slot through the direct-link plan with direct_drop set, class 0 first.
 task automatic case_om_out();
   int om = K - 1;
   int q = uq_index(om, 0);
   start_case("OM out of service", 0);
   set_om_mask(direct_all() & ~(1 << om));
+  set_direct_mask(0, direct_all() & ~(1 << om));
   enqueue(0, q, CMS + 1);
+  enqueue(0, q + 1, 1);
   step_slot();
   step_slot();
-  expect_pv(0, q, CMS + 1, "no fill and no bulk");
+  expect_pv(0, q, CMS, "one head discarded a slot");
+  step_slot();
+  expect_pv(0, q, CMS - 1, "second discard");
+  expect_pv(0, q + 1, 1, "class 1 waits for class 0");
   expect_int(grants_seen, 0, "no grants");
+  run_slots(1);
+  expect_plan(3, 0, 1 << om, 0, -1, 0, 0, "discard planned for slot 6");
+  expect_int(rtl_drop[3][0], 1 << om, "direct_drop for slot 6");
   set_om_mask(direct_all());
-  step_slot();
-  step_slot();
-  expect_pv(0, q, 0, "fill and bulk once back");
+  set_direct_mask(0, direct_all());
+  run_slots(8);
+  expect_pv(0, q, 0, "class 0 gone once back");
+  expect_pv(0, q + 1, 0, "class 1 gone once back");
 endtask
 
 task automatic run_directed();

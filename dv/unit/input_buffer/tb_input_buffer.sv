@@ -124,6 +124,7 @@ module tb_input_buffer;
   int parity_at = -1;
   int mcast_percent = 0;
   int min_full = 0;
+  int om_down_every = 0;
 
   // ---------------------------------------------------------------- CHECK BOOKKEEPING
   int errors = 0;
@@ -136,8 +137,10 @@ module tb_input_buffer;
   typedef struct {
     rsf_ib_cell_t content;
     longint taken;
+    int taken_slot;
     bit single;
     bit double;
+    int copies_left;  // multicast copies still owed
   } record_t;
 
   record_t records[int unsigned];
@@ -145,6 +148,13 @@ module tb_input_buffer;
   longint last_taken[IM_QUEUES];
   int unsigned next_id = 1;
   int unsigned stamp_next[N][MAX_PORTS][NUM_CLASSES];
+  int unsigned mc_stamp_next[N][MAX_MODULES][NUM_CLASSES];
+  int direct_down_slot[K];  // last slot with the direct link or the OM out of service
+  int om_down_slot[K];  // last slot with the OM out of service
+  longint copies_delivered = 0;
+  longint copies_no_path = 0;
+  longint cells_om_dropped = 0;
+  longint ecc_copies_dropped = 0;
 
   // per port ingress model
   typedef struct {
@@ -257,8 +267,13 @@ module tb_input_buffer;
     value.meta.cls = $urandom_range(0, 1);
     value.meta.group = GROUP_W'($urandom());
     value.meta.port_map = {$urandom(), $urandom()};
-    if ($urandom_range(0, 99) < mcast_percent) begin
+    if ($urandom_range(0, 99) < mcast_percent
+        && 32'(occupancy.mcast_cells) + 2 * N + 8 < mcast_limit(CFG)) begin
       value.meta.mcast = 1'b1;
+      value.meta.port_map = '0;
+      for (int port_index = 0; port_index < K * N; port_index++)
+        value.meta.port_map[port_index] = $urandom_range(0, 3) == 0;
+      if (value.meta.port_map == '0) value.meta.port_map[$urandom_range(0, K * N - 1)] = 1'b1;
     end else begin
       value.meta.dest_om = MOD_W'($urandom_range(0, K - 1));
       if (slow_queue >= 0 && $urandom_range(0, 3) == 0) begin
@@ -284,6 +299,13 @@ module tb_input_buffer;
     for (int source = 0; source < N; source++)
       for (int dest = 0; dest < MAX_PORTS; dest++)
         for (int cls = 0; cls < NUM_CLASSES; cls++) stamp_next[source][dest][cls] = 0;
+    for (int source = 0; source < N; source++)
+      for (int om = 0; om < MAX_MODULES; om++)
+        for (int cls = 0; cls < NUM_CLASSES; cls++) mc_stamp_next[source][om][cls] = 0;
+    for (int om = 0; om < K; om++) begin
+      direct_down_slot[om] = -1000000;
+      om_down_slot[om] = -1000000;
+    end
     plan_of.delete();
     plan_mask_of.delete();
     requested_of.delete();
@@ -336,7 +358,18 @@ module tb_input_buffer;
         end else begin
           int queue_index = queue_of(records[id].content.meta);
           records[id].taken = cycle;
-          expected[queue_index][port].push_back(id);
+          records[id].taken_slot = slot_index;
+          if (records[id].content.meta.mcast) begin
+            records[id].copies_left = 0;
+            for (int om = 0; om < K; om++) begin
+              if (records[id].content.meta.port_map[om*N+:N] != '0) begin
+                expected[uq_index(om, int'(records[id].content.meta.cls))][port].push_back(id);
+                records[id].copies_left++;
+              end
+            end
+          end else begin
+            expected[queue_index][port].push_back(id);
+          end
           cells_written++;
           writes_this_slot++;
         end
@@ -358,6 +391,7 @@ module tb_input_buffer;
         entry.taken   = 0;
         entry.single  = 0;
         entry.double  = 0;
+        entry.copies_left = 1;
         records[id]   = entry;
         port_queue[port].push_back('{id: id, ready: cycle + 4});
         last_admit[port] = cycle;
@@ -423,14 +457,16 @@ module tb_input_buffer;
     for (int queue_index = 0; queue_index < IM_QUEUES; queue_index++) begin
       requested_of[target][queue_index] = 0;
     end
+    for (int om = 0; om < K; om++) if (!decided.om[om]) om_down_slot[om] = slot_index;
     if (issue && !frozen) begin
       for (int om = 0; om < K; om++) begin
-        if (!decided.direct[IM][om]) continue;
+        if (!decided.direct[IM][om] && decided.om[om]) continue;
         for (int cls = 0; cls < NUM_CLASSES; cls++) begin
           int queue_index = int'(uq_index(om, cls));
-          if (pv[queue_index] > 0 && serve(queue_index)) begin
+          if (pv[queue_index] > 0 && (serve(queue_index) || !decided.om[om])) begin
             value.direct_valid[om] = 1'b1;
             value.direct_cls[om]   = cls[0];
+            value.direct_drop[om]  = !decided.om[om];
             pv[queue_index]--;
             requested_of[target][queue_index]++;
             break;
@@ -441,15 +477,8 @@ module tb_input_buffer;
         int start = $urandom_range(0, K - 1);
         for (int step = 0; step < K && bulk < 0; step++) begin
           int om = (start + step) % K;
-          if ((pv[uq_index(
-                  om, 0
-              )] > 0 && serve(
-                  uq_index(om, 0)
-              )) || (pv[uq_index(
-                  om, 1
-              )] > 0 && serve(
-                  uq_index(om, 1)
-              )))
+          if (decided.om[om] && ((pv[uq_index(om, 0)] > 0 && serve(uq_index(om, 0)))
+              || (pv[uq_index(om, 1)] > 0 && serve(uq_index(om, 1)))))
             bulk = om;
         end
       end
@@ -480,6 +509,29 @@ module tb_input_buffer;
       if (total == L) full_plans++;
     end
   endtask
+
+  // ---------------------------------------------------------------- MISSING COPIES
+  function automatic void release_copy(int unsigned id);
+    records[id].copies_left--;
+    if (records[id].copies_left == 0) records.delete(id);
+  endfunction
+
+  // A cell or copy may be missing for an uncorrectable error, for a direct link or OM out of
+  // service while a multicast cell waited, or for its OM out of service (discard).
+  function automatic bit skip_allowed(int unsigned id, int queue_index);
+    int om = queue_index / 2;
+    bit allowed = 1'b1;
+    if (records[id].double) begin
+      ecc_copies_dropped++;
+      if (records[id].copies_left == 1) cells_ecc_dropped++;
+    end else if (records[id].content.meta.mcast && direct_down_slot[om] >= records[id].taken_slot)
+      copies_no_path++;
+    else if (!records[id].content.meta.mcast && om_down_slot[om] >= records[id].taken_slot)
+      cells_om_dropped++;
+    else allowed = 1'b0;
+    release_copy(id);
+    return allowed;
+  endfunction
 
   // ---------------------------------------------------------------- LINK CHECKS
   function automatic bit is_idle(rsf_link_beat_t beat);
@@ -536,8 +588,9 @@ module tb_input_buffer;
           fail($sformatf("CRC mismatch on link %0d", link));
         for (int bit_index = 0; bit_index < MAX_PORTS_PER_MODULE; bit_index++)
         if (tag.dest_ports[bit_index]) lport = bit_index;
-        if (!$onehot(tag.dest_ports)) fail("dest_ports not one-hot");
-        if (tag.mcast || tag.reserved != '0 || tag.epoch != 1'b0) fail("tag flags");
+        if (!tag.mcast && !$onehot(tag.dest_ports)) fail("dest_ports not one-hot");
+        if (tag.reserved != '0 || tag.epoch != 1'b0) fail("tag flags");
+        if (tag.mcast && link >= K) fail("multicast copy on a CM link");
         queue_index = int'(uq_index(int'(tag.dest_om), int'(tag.cls)));
         delivered[queue_index]++;
         reads++;
@@ -545,7 +598,7 @@ module tb_input_buffer;
         if (link >= K && (!value.bulk_valid || tag.dest_om != value.bulk_om))
           fail("CM link carries a cell not of the bulk OM");
         if (link >= K && setup_seen[link-K].dest_om != tag.dest_om) fail("setup OM differs");
-        if (value.bulk_valid && tag.dest_om == value.bulk_om) begin
+        if (!tag.mcast && value.bulk_valid && tag.dest_om == value.bulk_om) begin
           while (bulk_position < link_sequence.size() && link_sequence[bulk_position] != link)
           bulk_position++;
           if (bulk_position == link_sequence.size()) fail("bulk cell off its link sequence");
@@ -561,9 +614,7 @@ module tb_input_buffer;
         while (expected[queue_index][source].size() > 0 && expected[queue_index][source][0] != id)
         begin
           int unsigned skipped = expected[queue_index][source].pop_front();
-          if (!records[skipped].double) fail($sformatf("cell %0d overtaken by %0d", skipped, id));
-          else cells_ecc_dropped++;
-          records.delete(skipped);
+          if (!skip_allowed(skipped, queue_index)) fail($sformatf("cell %0d overtaken by %0d", skipped, id));
         end
         if (expected[queue_index][source].size() == 0) begin
           fail($sformatf("cell %0d out of order or duplicated", id));
@@ -571,18 +622,29 @@ module tb_input_buffer;
         end
         void'(expected[queue_index][source].pop_front());
         if (records[id].double) fail("uncorrectable cell delivered");
+        if (bit'(tag.mcast) != bit'(records[id].content.meta.mcast)) fail("tag mcast flag");
         for (int beat = 0; beat < BEATS; beat++)
         if (link_beats[link][beat].data != records[id].content.beats[beat])
           fail($sformatf("cell %0d beat %0d data mismatch", id, beat));
         if (tag.src_port != records[id].content.meta.src_port || tag.cls != records[id].content.meta.cls
-            || tag.dest_om != records[id].content.meta.dest_om
-            || 32'(lport) != 32'(records[id].content.meta.dest_lport)
             || tag.group != records[id].content.meta.group)
           fail($sformatf("cell %0d tag does not match its meta", id));
+        if (!tag.mcast && (tag.dest_om != records[id].content.meta.dest_om
+            || 32'(lport) != 32'(records[id].content.meta.dest_lport)))
+          fail($sformatf("cell %0d destination does not match its meta", id));
+        if (tag.mcast && 32'(tag.dest_ports)
+            != 32'(records[id].content.meta.port_map[int'(tag.dest_om)*N+:N]))
+          fail($sformatf("copy of cell %0d carries ports %0h", id, tag.dest_ports));
         if (records[id].taken < last_taken[queue_index])
           fail($sformatf("cell %0d left its queue ahead of an older cell", id));
         last_taken[queue_index] = records[id].taken;
-        begin
+        if (tag.mcast) begin
+          if (int'(tag.seq) != (mc_stamp_next[source][tag.dest_om][tag.cls] & 16'hffff))
+            fail($sformatf("copy stamp %0d, expected %0d", tag.seq,
+                 mc_stamp_next[source][tag.dest_om][tag.cls]));
+          mc_stamp_next[source][tag.dest_om][tag.cls] = int'(tag.seq) + 1;
+          copies_delivered++;
+        end else begin
           int dest = int'(tag.dest_om) * N + lport;
           if (int'(tag.seq) != (stamp_next[source][dest][tag.cls] & 16'hffff))
             fail($sformatf("stamp %0d, expected %0d", tag.seq, stamp_next[source][dest][tag.cls]));
@@ -590,8 +652,8 @@ module tb_input_buffer;
         end
         if (link < K) direct_sent++;
         else cm_sent++;
-        records.delete(id);
-        cells_delivered++;
+        release_copy(id);
+        if (!tag.mcast) cells_delivered++;
       end
     end
 
@@ -624,10 +686,11 @@ module tb_input_buffer;
     seen_mask = plan_mask_of[target];
     for (int om = 0; om < K; om++) begin
       int queue_index = int'(uq_index(om, int'(value.direct_cls[om])));
-      if (value.direct_valid[om] && !value.direct_mcast[om]
+      if (value.direct_valid[om] && !value.direct_drop[om]
           && !(value.bulk_valid && int'(value.bulk_om) == om) && !seen_mask.direct[IM][om]) begin
         mask_cuts++;
-        if (accepted_of[target][queue_index] != 0)
+        // A stale marker is taken without a link.
+        if (accepted_of[target][queue_index] != 0 && mcast_percent == 0)
           fail($sformatf("cell read for direct link %0d out of service", om));
       end
     end
@@ -655,7 +718,8 @@ module tb_input_buffer;
     longint queued = cells_written - accepted_started;
     if (32'(dut.free_total) + 32'(dut.queued_total) != CELLS)
       fail($sformatf("free %0d + queued %0d != %0d", dut.free_total, dut.queued_total, CELLS));
-    if (longint'(dut.queued_total) != queued)
+    // Markers are taken like cells by the plans, so the count is followed for unicast only.
+    if (mcast_percent == 0 && longint'(dut.queued_total) != queued)
       fail($sformatf("queued %0d, model %0d", dut.queued_total, queued));
     if (32'(occupancy.used) > CELLS) fail("occupancy above capacity");
     if (accepted_pending.exists(slot + 3)) begin
@@ -683,6 +747,8 @@ module tb_input_buffer;
       end
       2'd1: begin
         plan_mask_of[slot_index+3] = mask;
+        for (int om = 0; om < K; om++)
+        if (!mask.direct[IM][om] || !mask.om[om]) direct_down_slot[om] = slot_index;
       end
       2'd3: begin
         int accepted_sum = 0;
@@ -713,6 +779,13 @@ module tb_input_buffer;
         mask_history[3] = mask_history[2];
         mask_history[2] = mask_history[1];
         mask_history[1] = mask;
+        if (om_down_every > 0 && slot_index % om_down_every == 0) begin
+          rsf_mask_t next = mask;
+          next.om = '1;
+          if (slot_index % (2 * om_down_every) == 0 && !draining)
+            next.om[$urandom_range(0, K - 1)] = 1'b0;
+          mask <= next;
+        end
         if (mask_every > 0 && slot_index % mask_every == 0) begin
           rsf_mask_t next = mask;
           if ($urandom_range(0, 1)) next.cm[$urandom_range(0, C-1)] ^= 1'b1;
@@ -737,8 +810,8 @@ module tb_input_buffer;
       for (int port = 0; port < N; port++) begin
         while (expected[queue_index][port].size() > 0) begin
           id = expected[queue_index][port].pop_front();
-          if (records[id].double) cells_ecc_dropped++;
-          else fail($sformatf("cell %0d never delivered (queue %0d)", id, queue_index));
+          if (!skip_allowed(id, queue_index))
+            fail($sformatf("cell %0d never delivered (queue %0d)", id, queue_index));
         end
       end
     end
@@ -782,6 +855,7 @@ module tb_input_buffer;
     void'($value$plusargs("parity_at=%d", parity_at));
     void'($value$plusargs("mcast=%d", mcast_percent));
     void'($value$plusargs("min_full=%d", min_full));
+    void'($value$plusargs("om_down_every=%d", om_down_every));
 
     mask = '0;
     mask.cm[C-1:0] = '1;
@@ -856,9 +930,12 @@ module tb_input_buffer;
           expect_reg(0, 12'h004, cells_dropped, "write drops");
           expect_reg(1, 12'h000, direct_sent, "direct cells");
           expect_reg(1, 12'h004, cm_sent, "CM cells");
-          expect_reg(1, 12'h008, singles_injected, "ECC corrected");
-          expect_reg(1, 12'h00c, doubles_injected, "ECC drops");
+          // A multicast row is read once per slot with copies, and counted each time.
+          if (mcast_percent == 0) expect_reg(1, 12'h008, singles_injected, "ECC corrected");
+          expect_reg(1, 12'h00c, ecc_copies_dropped, "ECC drops");
           if (cells_ecc_dropped != doubles_injected) fail("ECC drops seen by the scoreboard");
+          expect_reg(0, 12'h018, copies_no_path, "multicast no-path drops");
+          expect_reg(0, 12'h01c, cells_om_dropped, "OM out of service drops");
         end
         begin
           logic [31:0] data;
@@ -876,6 +953,12 @@ module tb_input_buffer;
         $display("admission blocked %0d port-cycles, injected %0d single %0d double",
                  admission_blocked, singles_injected, doubles_injected);
         $display("cells cut by links out of service %0d", mask_cuts);
+        $display("multicast copies delivered %0d, given up %0d, cells discarded %0d",
+                 copies_delivered, copies_no_path, cells_om_dropped);
+        if (mcast_percent > 0 && copies_delivered == 0) fail("no multicast copy delivered");
+        if (om_down_every > 0 && cells_om_dropped == 0) fail("no cell discarded for its OM");
+        if (mcast_percent > 0 && mask_every > 0 && copies_no_path == 0)
+          fail("no multicast copy given up");
         if (cells_delivered == 0) fail("no cell delivered");
         if (conflict_at >= 0 && cells_credited == 0) fail("no run was cut by group conflicts");
         if (drop_at >= 0 && cells_dropped == 0) fail("no write was dropped");
