@@ -449,24 +449,28 @@ because the model does not know which planned entries are markers.
      - pass
    * - mcast
      - 30 % multicast cells, each OM of the map with probability 1/4 per port
-     - not run yet
+     - copies delivered with data, tags, stamps and order correct, but
+       class 1 queues are left with cells at the end of the drain
      -
-     -
+     - fail
    * - mcast_ecc
      - multicast with single- and double-bit errors
-     - not run yet
+     - copies delivered with data, tags, stamps and order correct, but
+       class 1 queues are left with cells at the end of the drain
      -
-     -
+     - fail
    * - mcast_masks
      - multicast while a CM or direct link changes service every 7 slots
-     - not run yet
+     - copies delivered with data, tags, stamps and order correct, but
+       class 1 queues are left with cells at the end of the drain
      -
-     -
+     - fail
    * - om_down
      - one OM out of service for 50 of every 100 slots, 20 % multicast
-     - not run yet
+     - copies delivered with data, tags, stamps and order correct, but
+       class 1 queues are left with cells at the end of the drain
      -
-     -
+     - fail
 
 In the sustained run 1,651 of the 1,941 plans that asked for 15 cells were
 read in full. Without mask changes a plan loses cells when more than four of
