@@ -450,25 +450,25 @@ because the model does not know which planned entries are markers.
    * - mcast
      - 30 % multicast cells, each OM of the map with probability 1/4 per port
      - copies delivered with data, tags, stamps and order correct, but
-       class 1 queues are left with cells at the end of the drain
+       cells are left queued at the end of the drain (queue 1 first)
      -
      - fail
    * - mcast_ecc
      - multicast with single- and double-bit errors
      - copies delivered with data, tags, stamps and order correct, but
-       class 1 queues are left with cells at the end of the drain
+       cells are left queued at the end of the drain (queue 1 first)
      -
      - fail
    * - mcast_masks
      - multicast while a CM or direct link changes service every 7 slots
      - copies delivered with data, tags, stamps and order correct, but
-       class 1 queues are left with cells at the end of the drain
+       cells are left queued at the end of the drain (queue 1 first)
      -
      - fail
    * - om_down
      - one OM out of service for 50 of every 100 slots, 20 % multicast
      - copies delivered with data, tags, stamps and order correct, but
-       class 1 queues are left with cells at the end of the drain
+       cells are left queued at the end of the drain (queue 1 first)
      -
      - fail
 
