@@ -27,6 +27,8 @@ rtl/cm/rsf_central_module.sv
 rtl/om/rsf_output_buffer_free_list.sv
 rtl/om/rsf_output_buffer_link.sv
 rtl/om/rsf_output_buffer_place.sv
+rtl/om/rsf_output_buffer_order.sv
+rtl/om/rsf_output_buffer_refs.sv
 rtl/om/rsf_output_buffer_queue.sv
 rtl/om/rsf_output_buffer_tx.sv
 rtl/om/rsf_output_buffer.sv

@@ -9,21 +9,22 @@ module rsf_output_buffer
     localparam int unsigned N         = CFG.ports_per_module,
     localparam int unsigned ERR_W     = MAX_LINKS + 4
 ) (
-    input  logic                             clk_i,
-    input  logic                             rst_ni,
-    input  logic           [      MOD_W-1:0] om_index_i,
-    input  logic           [            1:0] phase_i,
-    input  rsf_ctrl_t                        ctrl_i,
-    input  rsf_link_beat_t                   link_i      [L],
-    output logic           [NUM_CLASSES-1:0] xoff_o,
-    output logic                             beat_valid_o[N],
-    input  logic                             beat_ready_i[N],
-    output logic           [     BEAT_W-1:0] beat_data_o [N],
-    output logic           [     SIDE_W-1:0] beat_side_o [N],
-    output logic                             beat_last_o [N],
-    input  reg_req_t                         reg_req_i,
-    output reg_rsp_t                         reg_rsp_o,
-    output logic           [      ERR_W-1:0] err_o
+    input  logic                              clk_i,
+    input  logic                              rst_ni,
+    input  logic            [      MOD_W-1:0] om_index_i,
+    input  rsf_ram_inject_t                   ram_inject_i,
+    input  logic            [            1:0] phase_i,
+    input  rsf_ctrl_t                         ctrl_i,
+    input  rsf_link_beat_t                    link_i      [L],
+    output logic            [NUM_CLASSES-1:0] xoff_o,
+    output logic                              beat_valid_o[N],
+    input  logic                              beat_ready_i[N],
+    output logic            [     BEAT_W-1:0] beat_data_o [N],
+    output logic            [     SIDE_W-1:0] beat_side_o [N],
+    output logic                              beat_last_o [N],
+    input  reg_req_t                          reg_req_i,
+    output reg_rsp_t                          reg_rsp_o,
+    output logic            [      ERR_W-1:0] err_o
 );
 
   // ---------------------------------------------------------------- SIZES
@@ -42,6 +43,8 @@ module rsf_output_buffer
   localparam int unsigned READS_PER_GROUP = SLOT_CYCLES;
   localparam int unsigned LINK_SLOTS = 2 ** LINK_W;  // link numbers as the schedule carries them
   localparam int unsigned THRESHOLD_W = CELL_ADDR_W + 1;
+  localparam int unsigned K = CFG.modules;
+  localparam int unsigned REF_W = $clog2(MAX_PORTS_PER_MODULE + 1);
 
   // Up to nine slots of arrivals can still be linked after xoff rises, since the decisions that
   // miss it reach five slots ahead and a cell is counted two slots after its link slot. The
@@ -62,6 +65,7 @@ module rsf_output_buffer
     logic                  buffer;
     logic [PORT_IW-1:0]    port;
     logic [TX_W-1:0]       slot;
+    logic                  cls;
   } start_t;
 
   // ---------------------------------------------------------------- SLOT PARITY
@@ -84,15 +88,18 @@ module rsf_output_buffer
   logic [L-1:0] wrong_om;
   logic [L-1:0] link_error;
   rsf_tag_t link_tag[L];
-  logic [L-1:0][PORT_IW-1:0] link_port;
+  logic [L-1:0][N-1:0] link_ports;
   logic [L-1:0] link_cls;
+  logic [L-1:0] link_mcast;
   logic [LINK_SLOTS-1:0] good_by_number;
   logic [LINK_SLOTS-1:0] cls_by_number;
-  logic [LINK_SLOTS-1:0][PORT_IW-1:0] port_by_number;
+  logic [LINK_SLOTS-1:0] mcast_by_number;
+  logic [LINK_SLOTS-1:0][N-1:0] ports_by_number;
 
-  assign good_by_number = LINK_SLOTS'(good);
-  assign cls_by_number  = LINK_SLOTS'(link_cls);
-  assign port_by_number = (LINK_SLOTS * PORT_IW)'(link_port);
+  assign good_by_number  = LINK_SLOTS'(good);
+  assign cls_by_number   = LINK_SLOTS'(link_cls);
+  assign mcast_by_number = LINK_SLOTS'(link_mcast);
+  assign ports_by_number = (LINK_SLOTS * N)'(link_ports);
 
   for (genvar l = 0; l < L; l++) begin : g_link
     rsf_output_buffer_link #(
@@ -101,6 +108,7 @@ module rsf_output_buffer
         .clk_i        (clk_i),
         .rst_ni       (rst_ni),
         .om_index_i   (om_index_i),
+        .link_index_i (LINK_W'(l)),
         .phase_i      (phase_i),
         .slot_parity_i(slot_parity_q),
         .link_i       (link_i[l]),
@@ -113,19 +121,67 @@ module rsf_output_buffer
     );
 
     // Beat 0 of the cell in its write window sits in the buffer of the current slot parity.
-    assign link_tag[l] = link_rows[l][{slot_parity_q, 2'd0}][BEAT_W+:SIDE_W];
-    assign link_cls[l] = link_tag[l].cls;
+    assign link_tag[l]   = link_rows[l][{slot_parity_q, 2'd0}][BEAT_W+:SIDE_W];
+    assign link_cls[l]   = link_tag[l].cls;
+    assign link_mcast[l] = link_tag[l].mcast;
+    assign link_ports[l] = link_tag[l].dest_ports[N-1:0];
+  end
 
-    always_comb begin
-      link_port[l] = '0;
-      for (int p = 0; p < N; p++) begin
-        if (link_tag[l].dest_ports[p]) link_port[l] = PORT_IW'(p);
+  // ---------------------------------------------------------------- MULTICAST ORDER
+  // Copies come only on direct links, so each link checks the source ports of its own IM.
+  logic [K-1:0] order_lost;
+  logic [K-1:0][SEQ_W-1:0] order_lost_count;
+  logic [K-1:0] order_reordered;
+  logic [K-1:0] order_resync;
+
+  for (genvar l = 0; l < K; l++) begin : g_order
+    rsf_output_buffer_order #(
+        .CFG(CFG)
+    ) u_order (
+        .clk_i       (clk_i),
+        .rst_ni      (rst_ni),
+        .phase_i     (phase_i),
+        .check_i     (good[l] && link_mcast[l]),
+        .tag_i       (link_tag[l]),
+        .lost_o      (order_lost[l]),
+        .lost_count_o(order_lost_count[l]),
+        .reordered_o (order_reordered[l]),
+        .resync_o    (order_resync[l])
+    );
+  end
+
+  // The gaps of one slot are summed over two phases to keep each stage to two adders.
+  localparam int unsigned PAIRS = (K + 1) / 2;
+  localparam int unsigned GAP_W = SEQ_W + $clog2(K + 1);
+
+  logic [PAIRS-1:0][GAP_W-1:0] gap_pair_q;
+  logic [GAP_W-1:0] gap_total_q;
+  logic unused_order_lost;
+
+  assign unused_order_lost = ^order_lost;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      gap_pair_q  <= '0;
+      gap_total_q <= '0;
+    end else begin
+      for (int pair = 0; pair < PAIRS; pair++) begin
+        gap_pair_q[pair] <= GAP_W'(order_lost_count[2*pair])
+            + ((2 * pair + 1 < K) ? GAP_W'(order_lost_count[2*pair+1]) : '0);
+      end
+      gap_total_q <= '0;
+      if (phase_i == 2'd3) begin
+        logic [GAP_W-1:0] total;
+        total = '0;
+        for (int pair = 0; pair < PAIRS; pair++) total += gap_pair_q[pair];
+        gap_total_q <= total;
       end
     end
   end
 
   // ---------------------------------------------------------------- QUEUES
   logic [N-1:0][NUM_CLASSES-1:0][G-1:0] append;
+  logic [N-1:0][NUM_CLASSES-1:0][G-1:0] append_flip;
   logic [G-1:0][ADDR_W-1:0] append_addr;
   logic [N-1:0][NUM_CLASSES-1:0] dequeue;
   logic [N-1:0][NUM_CLASSES-1:0] head_ready;
@@ -143,6 +199,7 @@ module rsf_output_buffer
           .rst_ni          (rst_ni),
           .append_i        (append[p][c]),
           .append_addr_i   (append_addr),
+          .append_flip_i   (append_flip[p][c]),
           .dequeue_i       (dequeue[p][c]),
           .head_ready_o    (head_ready[p][c]),
           .head_addr_o     (head_addr[p][c]),
@@ -251,7 +308,16 @@ module rsf_output_buffer
     end
   end
 
-  assign reserve = accept;
+  // A head whose address fails parity is dequeued but not read, and the buffer freezes.
+  logic [N-1:0] planned;
+
+  always_comb begin
+    for (int p = 0; p < N; p++) begin
+      planned[p] = accept[p] && head_parity_ok[p][request_cls_q[p]];
+    end
+  end
+
+  assign reserve = planned;
 
   // Plan for the next window, then the one in use
   logic [G-1:0][SLOT_CYCLES-1:0] plan_busy_q;
@@ -274,7 +340,7 @@ module rsf_output_buffer
         plan_busy_q <= '0;
         plan_read_q <= '0;
         for (int p = 0; p < N; p++) begin
-          if (accept[p]) begin
+          if (planned[p]) begin
             plan_busy_q[request_group[p]][read_phase[p]] <= 1'b1;
             plan_read_q[request_group[p]][read_phase[p]] <= '{
                 valid: 1'b1,
@@ -283,7 +349,8 @@ module rsf_output_buffer
                 link: '0,
                 buffer: 1'b0,
                 port: PORT_IW'(p),
-                slot: tx_slot[p]
+                slot: tx_slot[p],
+                cls: request_cls_q[p]
             };
           end
         end
@@ -294,7 +361,7 @@ module rsf_output_buffer
         active_read_q <= plan_read_q;
       end
       reads_pending_q <= reads_pending_q + CELL_COUNT_W'($countones(
-          accept
+          planned
       )) - CELL_COUNT_W'($countones(
           read_start
       ));
@@ -308,6 +375,7 @@ module rsf_output_buffer
   logic [G-1:0][FREE_W-1:0] row_count;
   logic [G-1:0] row_parity_error;
   logic [G-1:0][ROW_ADDR_W-1:0] freed_row;
+  logic [G-1:0] row_free;
 
   for (genvar g = 0; g < G; g++) begin : g_free_rows
     rsf_output_buffer_free_list #(
@@ -316,7 +384,7 @@ module rsf_output_buffer
     ) u_free_rows (
         .clk_i         (clk_i),
         .rst_ni        (rst_ni),
-        .push_i        (read_start[g]),
+        .push_i        (row_free[g]),
         .push_item_i   (freed_row[g]),
         .pop_i         (row_pop[g]),
         .available_o   (row_available[g]),
@@ -363,6 +431,7 @@ module rsf_output_buffer
   start_t [G-1:0][BANKS_PER_GROUP-1:1] history_q;
   start_t [G-1:0][BANKS_PER_GROUP-1:0] back_q;
   logic [G-1:0] write_start;
+  logic [G-1:0][ROW_W-1:0] row_flip;  // error injection into bank 0
 
   always_comb begin
     for (int g = 0; g < G; g++) begin
@@ -381,8 +450,9 @@ module rsf_output_buffer
             row: row_head[g],
             link: link,
             buffer: slot_parity_q,
-            port: port_by_number[link],
-            slot: '0
+            port: '0,
+            slot: '0,
+            cls: cls_by_number[link]
         };
       end
     end
@@ -413,7 +483,7 @@ module rsf_output_buffer
         assign access = history_q[g][b];
       end
 
-      assign unused_access = ^{access.port, access.slot};
+      assign unused_access = ^{access.port, access.slot, access.cls};
 
       rsf_ram_sp #(
           .WIDTH(ROW_W),
@@ -423,7 +493,7 @@ module rsf_output_buffer
           .req_i  (access.valid),
           .we_i   (access.write),
           .addr_i (access.row),
-          .wdata_i(link_rows[access.link][{access.buffer, 2'(b)}]),
+          .wdata_i(link_rows[access.link][{access.buffer, 2'(b)}] ^ ((b == 0) ? row_flip[g] : '0)),
           .rdata_o(back_word[g*BANKS_PER_GROUP+b])
       );
 
@@ -434,23 +504,163 @@ module rsf_output_buffer
   end
 
   // ---------------------------------------------------------------- ENQUEUE
-  // A cell joins its queue in the cycle its write starts, so the queue order is the start
-  // order, which follows link order.
+  // A cell joins the queue of each of its ports in the cycle its write starts, so the queue
+  // order is the start order, which follows link order.
+  logic [G-1:0][N-1:0] write_ports;
+  logic [G-1:0] write_cls;
+  logic [G-1:0] write_mcast;
+  logic [G-1:0][REF_W-1:0] write_copies;
+
   always_comb begin
     append = '0;
     for (int g = 0; g < G; g++) begin
       logic [LINK_W-1:0] link;
       link = place_link[phase_i][g];
       append_addr[g] = {GROUP_IW'(g), row_head[g]};
-      if (write_start[g]) begin
-        append[port_by_number[link]][cls_by_number[link]][g] = 1'b1;
+      write_ports[g] = ports_by_number[link];
+      write_cls[g] = cls_by_number[link];
+      write_mcast[g] = mcast_by_number[link];
+      write_copies[g] = REF_W'($countones(write_ports[g]));
+      for (int p = 0; p < N; p++) begin
+        if (write_start[g] && write_ports[g][p]) append[p][write_cls[g]][g] = 1'b1;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------- REFERENCE COUNTS
+  // A row holds one copy per port queue it joined and is freed at the start of its last read.
+  logic [G-1:0] next_read;
+  logic [G-1:0][ROW_ADDR_W-1:0] next_row;
+  logic [G-1:0] read_last;
+
+  always_comb begin
+    for (int g = 0; g < G; g++) begin
+      if (phase_i == 2'd3) begin
+        next_read[g] = plan_busy_q[g][0];
+        next_row[g]  = plan_read_q[g][0].row;
+      end else begin
+        next_read[g] = active_busy_q[g][phase_i+2'd1];
+        next_row[g]  = active_read_q[g][phase_i+2'd1].row;
+      end
+    end
+  end
+
+  for (genvar g = 0; g < G; g++) begin : g_refs
+    rsf_output_buffer_refs #(
+        .CFG(CFG)
+    ) u_refs (
+        .clk_i      (clk_i),
+        .rst_ni     (rst_ni),
+        .write_i    (write_start[g]),
+        .write_row_i(row_head[g]),
+        .copies_i   (write_copies[g]),
+        .next_read_i(next_read[g]),
+        .next_row_i (next_row[g]),
+        .read_i     (read_start[g]),
+        .read_row_i (freed_row[g]),
+        .last_o     (read_last[g])
+    );
+  end
+
+  assign row_free = read_last;
+
+  // Rows in use per class, and the copies beyond the first of every row in use
+  logic [NUM_CLASSES-1:0][CELL_COUNT_W-1:0] class_rows_q;
+  logic [CELL_COUNT_W+2:0] extra_copies_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      class_rows_q   <= '0;
+      extra_copies_q <= '0;
+    end else begin
+      logic [NUM_CLASSES-1:0][CELL_COUNT_W-1:0] rows;
+      logic [CELL_COUNT_W+2:0] extra;
+      rows  = class_rows_q;
+      extra = extra_copies_q;
+      for (int g = 0; g < G; g++) begin
+        if (write_start[g]) begin
+          rows[write_cls[g]] = rows[write_cls[g]] + 1'b1;
+          extra = extra + (CELL_COUNT_W + 3)'(write_copies[g]) - 1'b1;
+        end
+        if (read_start[g] && read_last[g]) begin
+          rows[active_read_q[g][phase_i].cls] = rows[active_read_q[g][phase_i].cls] - 1'b1;
+        end
+        if (read_start[g] && !read_last[g]) begin
+          extra = extra - 1'b1;
+        end
+      end
+      class_rows_q   <= rows;
+      extra_copies_q <= extra;
+    end
+  end
+
+  // ---------------------------------------------------------------- ERROR INJECTION
+  // Each request waits for the next write start. A row error goes to bank 0 of the lowest
+  // group that starts a write, and a pointer error to that cell's entry in its lowest port queue.
+  localparam logic [ROW_W-1:0] FLIP_SINGLE = ROW_W'(1);
+  localparam logic [ROW_W-1:0] FLIP_DOUBLE = ROW_W'(3);
+
+  logic inject_single_q;
+  logic inject_double_q;
+  logic inject_pointer_q;
+  logic [G-1:0] inject_group;
+  logic inject_taken;
+
+  always_comb begin
+    logic found;
+    found = 1'b0;
+    inject_group = '0;
+    for (int g = 0; g < G; g++) begin
+      if (write_start[g] && !found) begin
+        inject_group[g] = 1'b1;
+        found = 1'b1;
+      end
+    end
+    inject_taken = found;
+    append_flip  = '0;
+    for (int g = 0; g < G; g++) begin
+      logic port_found;
+      row_flip[g] = '0;
+      if (inject_group[g]) begin
+        row_flip[g] = inject_double_q ? FLIP_DOUBLE : inject_single_q ? FLIP_SINGLE : '0;
+      end
+      port_found = 1'b0;
+      for (int p = 0; p < N; p++) begin
+        if (inject_group[g] && inject_pointer_q && write_ports[g][p] && !port_found) begin
+          append_flip[p][write_cls[g]][g] = 1'b1;
+          port_found = 1'b1;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      inject_single_q  <= 1'b0;
+      inject_double_q  <= 1'b0;
+      inject_pointer_q <= 1'b0;
+    end else begin
+      if (ram_inject_i.row_double) begin
+        inject_double_q <= 1'b1;
+      end else if (inject_taken) begin
+        inject_double_q <= 1'b0;
+      end
+      if (ram_inject_i.row_single) begin
+        inject_single_q <= 1'b1;
+      end else if (inject_taken && !inject_double_q) begin
+        inject_single_q <= 1'b0;
+      end
+      if (ram_inject_i.pointer) begin
+        inject_pointer_q <= 1'b1;
+      end else if (inject_taken) begin
+        inject_pointer_q <= 1'b0;
       end
     end
   end
 
   // ---------------------------------------------------------------- OCCUPANCY AND XOFF
   logic [NUM_CLASSES-1:0][CELL_COUNT_W-1:0] class_cells;
-  logic [CELL_COUNT_W-1:0] queued_cells;
+  logic [CELL_COUNT_W+2:0] queued_cells;  // copies, up to n per row
   logic [CELL_COUNT_W-1:0] free_rows;
   logic [FREE_W-1:0] min_group_free;
   logic [N-1:0] port_over;
@@ -458,16 +668,16 @@ module rsf_output_buffer
   logic [NUM_CLASSES-1:0] xoff_q;
   logic guard_q;
 
+  // A class counts rows, so a multicast cell counts once. A port counts its own copies.
   always_comb begin
-    class_cells = '0;
-    port_over   = '0;
+    class_cells  = class_rows_q;
+    port_over    = '0;
+    queued_cells = '0;
     for (int p = 0; p < N; p++) begin
-      for (int c = 0; c < NUM_CLASSES; c++) class_cells[c] += queue_count[p][c];
+      for (int c = 0; c < NUM_CLASSES; c++) queued_cells += (CELL_COUNT_W + 3)'(queue_count[p][c]);
       port_over[p] = THRESHOLD_W'(queue_count[p][0]) + THRESHOLD_W'(queue_count[p][1])
           >= ctrl_i.ob_port_xoff_on;
     end
-    queued_cells = '0;
-    for (int c = 0; c < NUM_CLASSES; c++) queued_cells += class_cells[c];
     free_rows = '0;
     min_group_free = row_count[0];
     for (int g = 0; g < G; g++) begin
@@ -509,18 +719,24 @@ module rsf_output_buffer
   end
 
   // ---------------------------------------------------------------- EVENTS
-  localparam int unsigned INC_W = $clog2(BANKS + 1);
+  localparam int unsigned INC_W = GAP_W;
 
   typedef enum int unsigned {
-    CNT_WRITTEN   = 0,
-    CNT_WRONG_OM  = 1,
-    CNT_PLACEMENT = 2,
-    CNT_CORRECTED = 3,
-    CNT_ECC_DROP  = 4,
-    CNT_PARITY    = 5
+    CNT_WRITTEN         = 0,
+    CNT_WRONG_OM        = 1,
+    CNT_PLACEMENT       = 2,
+    CNT_CORRECTED       = 3,
+    CNT_ECC_DROP        = 4,
+    CNT_PARITY          = 5,
+    CNT_MCAST_CELLS     = 6,
+    CNT_MCAST_COPIES    = 7,
+    CNT_MCAST_LOST      = 8,
+    CNT_MCAST_REORDERED = 9,
+    CNT_MCAST_RESYNCS   = 10
   } counter_e;
 
-  localparam int unsigned GLOBAL_COUNTERS = 6;
+  localparam int unsigned FIRST_COUNTERS = 6;
+  localparam int unsigned GLOBAL_COUNTERS = 11;
   localparam int unsigned CRC_BASE = GLOBAL_COUNTERS;
   localparam int unsigned LINK_BASE = GLOBAL_COUNTERS + L;
   localparam int unsigned COUNTERS = GLOBAL_COUNTERS + 2 * L;
@@ -540,6 +756,15 @@ module rsf_output_buffer
     for (int p = 0; p < N; p++) increment[CNT_CORRECTED] += INC_W'(tx_corrected[p]);
     increment[CNT_ECC_DROP] = INC_W'($countones(tx_drop));
     increment[CNT_PARITY]   = INC_W'(parity_error);
+    for (int g = 0; g < G; g++) begin
+      if (write_start[g] && write_mcast[g]) begin
+        increment[CNT_MCAST_CELLS] += INC_W'(1);
+        increment[CNT_MCAST_COPIES] += INC_W'(write_copies[g]);
+      end
+    end
+    increment[CNT_MCAST_LOST] = gap_total_q;
+    increment[CNT_MCAST_REORDERED] = INC_W'($countones(order_reordered));
+    increment[CNT_MCAST_RESYNCS] = INC_W'($countones(order_resync));
     for (int l = 0; l < L; l++) begin
       increment[CRC_BASE+l]  = INC_W'(crc_event[l]);
       increment[LINK_BASE+l] = INC_W'(link_error[l]);
@@ -570,6 +795,7 @@ module rsf_output_buffer
   localparam logic [7:0] XOFF_OFFSET = 8'h20;
   localparam logic [7:0] ACCOUNTED_OFFSET = 8'h24;
   localparam logic [7:0] TX_OFFSET = 8'h28;
+  localparam logic [7:0] MCAST_OFFSET = 8'h2C;
   localparam logic [7:0] CRC_OFFSET = 8'h40;
   localparam logic [7:0] LINK_OFFSET = 8'h80;
 
@@ -581,7 +807,8 @@ module rsf_output_buffer
   int unsigned counter_index;
   logic read_error;
   logic [31:0] read_data;
-  logic [CELL_COUNT_W:0] rows_accounted;
+  logic [CELL_COUNT_W+3:0] rows_accounted;
+  logic [CELL_COUNT_W:0] rows_in_use;
   logic [CELL_COUNT_W-1:0] transmit_cells;
   logic unused_write_data;
 
@@ -593,8 +820,11 @@ module rsf_output_buffer
   end
 
   assign in_window = reg_req_i.addr[15:8] == '0 && offset[1:0] == '0;
-  assign rows_accounted = (CELL_COUNT_W + 1)'(free_rows) + (CELL_COUNT_W + 1)'(queued_cells)
-      + (CELL_COUNT_W + 1)'(reads_pending_q);
+  // Copies queued or on their way to a read, less the extra copies of shared rows, are the rows
+  // in use.
+  assign rows_accounted = (CELL_COUNT_W + 4)'(free_rows) + (CELL_COUNT_W + 4)'(queued_cells)
+      + (CELL_COUNT_W + 4)'(reads_pending_q) - (CELL_COUNT_W + 4)'(extra_copies_q);
+  assign rows_in_use = (CELL_COUNT_W + 1)'(class_rows_q[0]) + (CELL_COUNT_W + 1)'(class_rows_q[1]);
   // Any write clears a counter, so the write data is not used.
   assign unused_write_data = ^{reg_req_i.wdata, ctrl_i.eager, ctrl_i.two_iter, ctrl_i.class_map,
                                ctrl_i.ib_reserve, ctrl_i.ib_shift, ctrl_i.stall_slots};
@@ -606,6 +836,9 @@ module rsf_output_buffer
       if (offset < FREE_OFFSET) begin
         counter_hit   = 1'b1;
         counter_index = 32'(offset[7:2]);
+      end else if (offset >= MCAST_OFFSET && offset < CRC_OFFSET) begin
+        counter_hit   = 1'b1;
+        counter_index = FIRST_COUNTERS + 32'(offset[7:2] - MCAST_OFFSET[7:2]);
       end else if (offset >= CRC_OFFSET && 32'(offset - CRC_OFFSET) < 4 * L) begin
         counter_hit   = 1'b1;
         counter_index = CRC_BASE + 32'(offset[7:2] - CRC_OFFSET[7:2]);
@@ -666,9 +899,15 @@ module rsf_output_buffer
   endclocking
   default disable iff (!rst_ni);
 
-  // Every row is free, queued or on its way from a queue to its read.
+  // Every row is free or in use, and a row in use has as many copies as its reference count.
+  // A pointer parity error dequeues a copy without its read, so the checks stop at the freeze.
   a_conservation :
-  assert property (32'(rows_accounted) == CAPACITY);
+  assert property (!frozen_q |-> 32'(rows_accounted) == CAPACITY);
+  a_rows_in_use :
+  assert property (32'(free_rows) + 32'(rows_in_use) == CAPACITY);
+  a_copies :
+  assert property (!frozen_q |-> 32'(queued_cells) + 32'(reads_pending_q)
+      == 32'(rows_in_use) + 32'(extra_copies_q));
 
   // A planned read always gets its start, and a write never takes a read's start.
   for (genvar g = 0; g < G; g++) begin : g_start_checks
@@ -701,6 +940,32 @@ module rsf_output_buffer
 
   a_pending_bound :
   assert property (32'(reads_pending_q) <= 2 * N);
+  a_extra_bound :
+  assert property (32'(extra_copies_q) <= (N - 1) * 32'(rows_in_use));
+
+  // A multicast write joins one queue per port of its tag, a unicast write exactly one.
+  for (genvar g = 0; g < G; g++) begin : g_append_checks
+    logic [N*NUM_CLASSES-1:0] joined;
+
+    for (genvar p = 0; p < N; p++) begin : g_port
+      for (genvar c = 0; c < NUM_CLASSES; c++) begin : g_class
+        assign joined[p*NUM_CLASSES+c] = append[p][c][g];
+      end
+    end
+
+    a_copies_joined :
+    assert property (write_start[g] |-> $countones(joined) == 32'(write_copies[g]));
+    a_unicast_one_port :
+    assert property (write_start[g] && !write_mcast[g] |-> write_copies[g] == REF_W'(1));
+    a_nothing_without_write :
+    assert property (!write_start[g] |-> joined == '0);
+  end
+
+  // An injection request is used by the first write start after it.
+  a_injection_taken :
+  assert property (inject_taken && !ram_inject_i.pointer |=> !inject_pointer_q);
+  a_flip_on_write :
+  assert property (append_flip != '0 |-> inject_taken && inject_pointer_q);
   a_xoff_with_guard :
   assert property (guard_q |-> xoff_q == '1);
   a_response_timing :

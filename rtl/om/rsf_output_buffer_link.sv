@@ -7,6 +7,7 @@ module rsf_output_buffer_link
     input logic clk_i,
     input logic rst_ni,
     input logic [MOD_W-1:0] om_index_i,
+    input logic [LINK_W-1:0] link_index_i,
     input logic [1:0] phase_i,
     input logic slot_parity_i,  // parity of the current slot
     input rsf_link_beat_t link_i,
@@ -21,6 +22,8 @@ module rsf_output_buffer_link
   // Kept as its own model class so the simulator builds it once for all instances.
   /* verilator no_inline_module */
 
+  localparam int unsigned N = CFG.ports_per_module;
+  localparam int unsigned LPORT_IW = $clog2(N);
   localparam int unsigned TAG_BYTES = SIDE_W / 8;
   localparam int unsigned BEAT_BYTES = BEAT_W / 8;
   localparam logic [31:0] CRC_START = 32'hFFFFFFFF;
@@ -92,7 +95,22 @@ module rsf_output_buffer_link
   logic unused_tag;
 
   assign tag = link_q.side;
-  assign unused_tag = ^{tag.reserved, tag.group, tag.seq, tag.epoch, tag.cls, tag.src_port};
+  assign unused_tag = ^{tag.reserved, tag.group, tag.seq, tag.epoch, tag.cls};
+
+  // ---------------------------------------------------------------- TAG CHECK
+  // A unicast tag names one local port. A multicast copy names any local ports, and it can only
+  // come on the direct link from the IM of its source port.
+  logic ports_local;
+  logic ports_one;
+  logic source_direct;
+  logic tag_ok;
+
+  assign ports_local = tag.dest_ports != '0 && 32'(tag.dest_ports) < (1 << N);
+  assign ports_one = (tag.dest_ports & (tag.dest_ports - 1'b1)) == '0;
+  assign source_direct = 32'(link_index_i) < CFG.modules
+      && 32'(tag.src_port >> LPORT_IW) == 32'(link_index_i);
+  assign tag_ok = tag.dest_om == om_index_i && ports_local
+      && (tag.mcast ? source_direct : ports_one);
 
   always_comb begin
     unique case (link_q.kind)
@@ -134,8 +152,7 @@ module rsf_output_buffer_link
         wrong_om_q <= cell_q && !broken_q && crc_ok && !tag_ok_q;
         cell_q <= link_q.kind == LINK_CELL;
         broken_q <= 1'b0;
-        tag_ok_q <= tag.dest_om == om_index_i && (tag.dest_ports != '0)
-            && ((tag.dest_ports & (tag.dest_ports - 1'b1)) == '0) && 32'(tag.dest_ports) < (1 << CFG.ports_per_module) && !tag.mcast;
+        tag_ok_q <= tag_ok;
         crc_q <= crc_first;
       end else begin
         crc_q <= crc_next;

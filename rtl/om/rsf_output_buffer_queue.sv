@@ -11,6 +11,7 @@ module rsf_output_buffer_queue
     input  logic                                rst_ni,
     input  logic [     APPENDS-1:0]             append_i,
     input  logic [     APPENDS-1:0][ADDR_W-1:0] append_addr_i,
+    input  logic [     APPENDS-1:0]             append_flip_i,     // store with the parity flipped
     input  logic                                dequeue_i,
     output logic                                head_ready_o,
     output logic [      ADDR_W-1:0]             head_addr_o,
@@ -67,7 +68,7 @@ module rsf_output_buffer_queue
     position = {1'b0, tail_fill_q};
     for (int a = 0; a < APPENDS; a++) begin
       if (append_i[a]) begin
-        merged[position] = {^append_addr_i[a], append_addr_i[a]};
+        merged[position] = {^append_addr_i[a] ^ append_flip_i[a], append_addr_i[a]};
         position = position + 1'b1;
       end
     end

@@ -13,9 +13,7 @@ module rsf_output_module
     input  logic                              clk_i,
     input  logic                              rst_ni,
     input  logic            [      MOD_W-1:0] om_index_i,
-    // verilator lint_off UNUSEDSIGNAL
     input  rsf_ram_inject_t                   ram_inject_i,
-    // verilator lint_on UNUSEDSIGNAL
     input  logic            [            1:0] phase_i,
     input  logic            [     SLOT_W-1:0] slot_i,
     input  rsf_ctrl_t                         ctrl_i,
@@ -142,6 +140,7 @@ module rsf_output_module
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
       .om_index_i  (om_index_i),
+      .ram_inject_i(ram_inject_i),
       .phase_i     (phase_i),
       .ctrl_i      (ctrl_i),
       .link_i      (link_i),

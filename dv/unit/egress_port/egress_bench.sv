@@ -480,6 +480,19 @@ module egress_bench
     check_counters("sequence random");
   endtask
 
+  // Mostly multicast copies with stamps from anywhere in the range. Their CRC and route are
+  // checked, their stamps are not, and the unicast cells between them keep their contexts.
+  task automatic section_mcast(int cells);
+    $display("section mcast");
+    set_stall_slots(0);
+    ready_percent = 80;
+    gap_percent   = 10;
+    for (int c = 0; c < cells; c++) send_queue.push_back(stream_cell(0, 0, 0, 85, 15));
+    wait_idle("mcast", 100000);
+    if (want_count[CNT_CRC] == 0 || want_count[CNT_MISROUTE] == 0) fail("mcast section too thin");
+    check_counters("mcast");
+  endtask
+
   task automatic section_stall(int cells);
     $display("section stall");
     set_stall_slots(3);
@@ -602,6 +615,7 @@ module egress_bench
     if (sections == "all" || sections == "traffic") section_traffic(cells);
     if (sections == "all" || sections == "faults") section_faults(cells);
     if (sections == "all" || sections == "sequence") section_sequence();
+    if (sections == "all" || sections == "mcast") section_mcast(cells);
     if (sections == "all" || sections == "stall") section_stall(cells);
     if (sections == "all" || sections == "linerate") section_line_rate(cells);
     if (sections == "all" || sections == "reset") section_reset(cells);

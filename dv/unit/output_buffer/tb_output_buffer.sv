@@ -1,4 +1,4 @@
-// Output buffer under full link load against a flow scoreboard, with xoff, errors and resets.
+// Output buffer under full link load against a flow scoreboard, with multicast, xoff, errors and resets.
 module tb_output_buffer;
   import rsf_pkg::*;
 
@@ -16,6 +16,8 @@ module tb_output_buffer;
   localparam time CLOCK_PERIOD = 10;
   localparam int unsigned FLOWS = MAX_PORTS * MAX_PORTS_PER_MODULE * NUM_CLASSES;
   localparam int unsigned HISTORY = 64;
+  localparam int unsigned SEQ_MOD = 1 << SEQ_W;
+  localparam int unsigned PAGES = CAPACITY / PAGE_CELLS + 4;
   // A decision for link slot T sees the xoff that the buffer drove in phase 2 of slot T - 6.
   localparam int unsigned XOFF_AGE = 22;
   localparam rsf_link_beat_t IDLE_BEAT = '{kind: LINK_IDLE, data: IDLE_DATA, side: IDLE_SIDE};
@@ -32,6 +34,11 @@ module tb_output_buffer;
   localparam logic [15:0] REG_XOFF = 16'h20;
   localparam logic [15:0] REG_ACCOUNTED = 16'h24;
   localparam logic [15:0] REG_TX = 16'h28;
+  localparam logic [15:0] REG_MCAST_CELLS = 16'h2C;
+  localparam logic [15:0] REG_MCAST_COPIES = 16'h30;
+  localparam logic [15:0] REG_MCAST_LOST = 16'h34;
+  localparam logic [15:0] REG_MCAST_REORDERED = 16'h38;
+  localparam logic [15:0] REG_MCAST_RESYNCS = 16'h3C;
   localparam logic [15:0] REG_CRC = 16'h40;
   localparam logic [15:0] REG_LINK = 16'h80;
 
@@ -60,6 +67,7 @@ module tb_output_buffer;
   rsf_reg_req_t reg_req;
   rsf_reg_rsp_t reg_rsp;
   logic [ERR_W-1:0] err;
+  rsf_ram_inject_t ram_inject = '0;
 
   always #(CLOCK_PERIOD / 2) clk = ~clk;
 
@@ -69,6 +77,7 @@ module tb_output_buffer;
       .clk_i       (clk),
       .rst_ni      (rst_n),
       .om_index_i  (MOD_W'(OM)),
+      .ram_inject_i(ram_inject),
       .phase_i     (phase),
       .ctrl_i      (ctrl),
       .link_i      (links),
@@ -96,6 +105,15 @@ module tb_output_buffer;
   int unsigned slow_percent = 100;
   int unsigned hot_percent = 0;
   int unsigned stop_ports_until = 0;
+  int unsigned mcast_percent = 0;  // direct-link cells sent as multicast
+  bit fanout_all = 1'b0;  // every multicast cell to all ports
+  bit sparse = 1'b0;  // link 0 only, and its last port joins about once per 2^15 stamps
+  bit row_flips = 1'b0;  // random bit flips in bank rows
+  bit random_ready = 1'b0;  // every port ready a random share of cycles, redrawn
+  int unsigned ready_percent[N];
+  int unsigned gap_percent = 0;  // multicast stamps skipped
+  int unsigned late_percent = 0;  // multicast stamps repeated from the past
+  int unsigned epoch_percent = 0;  // source restarts
 
   cell_t expected[FLOWS][$];
   logic [SEQ_W-1:0] next_seq[FLOWS];
@@ -115,6 +133,22 @@ module tb_output_buffer;
   longint unsigned busy_delivered = 0;
   longint unsigned flips_single = 0;
   longint unsigned flips_double = 0;
+  longint unsigned sent_rows = 0;
+  longint unsigned expect_parity = 0;
+
+  // Multicast stamps per source port and class, and the order model of the OM input
+  logic [SEQ_W-1:0] mcast_seq[MAX_PORTS][NUM_CLASSES];
+  logic [EPOCH_W-1:0] mcast_epoch[MAX_PORTS];
+  bit order_valid[MAX_PORTS][NUM_CLASSES];
+  logic [EPOCH_W-1:0] order_epoch[MAX_PORTS][NUM_CLASSES];
+  logic [SEQ_W-1:0] order_expected[MAX_PORTS][NUM_CLASSES];
+  longint unsigned expect_mcast_cells = 0;
+  longint unsigned expect_mcast_copies = 0;
+  longint unsigned expect_mcast_lost = 0;
+  longint unsigned expect_mcast_reordered = 0;
+  longint unsigned expect_mcast_resyncs = 0;
+  int unsigned sparse_since = 0;
+  int unsigned sparse_far = 0;  // sparse copies more than 2^15 stamps after the previous one
   logic [NUM_CLASSES-1:0] xoff_history[HISTORY];
 
   task automatic fail(input string message);
@@ -129,6 +163,65 @@ module tb_output_buffer;
   function automatic int unsigned port_of(input rsf_tag_t tag);
     for (int p = 0; p < N; p++) if (tag.dest_ports[p]) return p;
     return 0;
+  endfunction
+
+  // Stamp check of a good multicast cell at the OM input, per source port and class.
+  function automatic void order_model(input rsf_tag_t tag);
+    int unsigned src = 32'(tag.src_port);
+    int unsigned cls = 32'(tag.cls);
+    int unsigned distance;
+    if (!order_valid[src][cls] || order_epoch[src][cls] != tag.epoch) begin
+      if (order_valid[src][cls]) expect_mcast_resyncs++;
+      order_valid[src][cls] = 1'b1;
+      order_epoch[src][cls] = tag.epoch;
+      order_expected[src][cls] = tag.seq + 1'b1;
+      return;
+    end
+    distance = (32'(tag.seq) + SEQ_MOD - 32'(order_expected[src][cls])) % SEQ_MOD;
+    if (distance >= SEQ_MOD / 2) begin
+      expect_mcast_reordered++;
+      return;
+    end
+    expect_mcast_lost += distance;
+    order_expected[src][cls] = tag.seq + 1'b1;
+  endfunction
+
+  function automatic logic [N-1:0] pick_ports();
+    logic [N-1:0] ports;
+    int unsigned fanout;
+    if (fanout_all) return '1;
+    if (sparse) begin
+      ports = N'($urandom_range(1, (1 << (N - 1)) - 1));
+      sparse_since++;
+      if (sparse_since > 33000 + $urandom_range(0, 500)) begin
+        ports[N-1] = 1'b1;
+        sparse_far++;
+        sparse_since = 0;
+      end
+      return ports;
+    end
+    fanout = $urandom_range(1, N);
+    ports  = '0;
+    while ($countones(ports) < fanout) ports[$urandom_range(0, N - 1)] = 1'b1;
+    return ports;
+  endfunction
+
+  // Stamp of the next multicast cell of a source, with skips, late repeats and restarts.
+  function automatic logic [SEQ_W-1:0] next_mcast_seq(input int unsigned src, input int unsigned cls);
+    logic [SEQ_W-1:0] seq;
+    if (epoch_percent != 0 && $urandom_range(0, 999) < epoch_percent) begin
+      mcast_epoch[src] = mcast_epoch[src] + 1'b1;
+      mcast_seq[src][cls] = SEQ_W'($urandom);
+    end
+    if (late_percent != 0 && $urandom_range(0, 999) < late_percent) begin
+      return mcast_seq[src][cls] - SEQ_W'($urandom_range(1, 12));
+    end
+    if (gap_percent != 0 && $urandom_range(0, 999) < gap_percent) begin
+      mcast_seq[src][cls] = mcast_seq[src][cls] + SEQ_W'($urandom_range(1, 6));
+    end
+    seq = mcast_seq[src][cls];
+    mcast_seq[src][cls] = seq + 1'b1;
+    return seq;
   endfunction
 
   // ---------------------------------------------------------------- SOURCE
@@ -152,6 +245,52 @@ module tb_output_buffer;
     return $urandom_range(0, N - 1);
   endfunction
 
+  // A multicast copy on direct link l. A faulty copy still takes its stamp, so the next good one
+  // shows the gap.
+  task automatic make_mcast(input int unsigned l, input rsf_tag_t unicast_tag,
+                            input int unsigned fault);
+    rsf_tag_t tag;
+    logic [CELL_W-1:0] data;
+    int unsigned src;
+    tag = unicast_tag;
+    if (sparse) begin
+      tag.src_port = PORT_W'(l * N);
+      tag.cls = 1'b0;
+    end
+    src = 32'(tag.src_port);
+    tag.mcast = 1'b1;
+    tag.dest_ports = 8'(pick_ports());
+    tag.group = GROUP_W'($urandom);
+    tag.seq = next_mcast_seq(src, 32'(tag.cls));
+    tag.epoch = mcast_epoch[src];
+    if (fault == 2) begin
+      tag.dest_om = MOD_W'(OM + 1);
+      expect_wrong++;
+    end else if (fault == 3) begin
+      // Copy of another IM's source on this direct link
+      tag.src_port = PORT_W'(((l + 1) % K) * N + $urandom_range(0, N - 1));
+      expect_wrong++;
+    end
+    build_cell(tag, plan[l], data);
+    if (fault == 1) begin
+      int unsigned beat = $urandom_range(0, BEATS - 1);
+      int unsigned bit_index = $urandom_range(0, BEAT_W - 1);
+      plan[l][beat].data[bit_index] ^= 1'b1;
+      expect_crc[l]++;
+    end
+    if (fault >= 1 && fault <= 3) return;
+    order_model(tag);
+    expect_mcast_cells++;
+    expect_mcast_copies += $countones(tag.dest_ports);
+    sent_rows++;
+    for (int p = 0; p < N; p++) begin
+      if (tag.dest_ports[p]) begin
+        expected[flow_of(tag, p)].push_back('{tag: tag, data: data});
+        sent_good++;
+      end
+    end
+  endtask
+
   // One slot of arrivals: a cell per direct link and a bulk run from one IM on the CM links.
   task automatic make_slot(input int unsigned slot);
     logic [NUM_CLASSES-1:0] seen_xoff;
@@ -169,6 +308,7 @@ module tb_output_buffer;
       rsf_tag_t tag;
       logic [CELL_W-1:0] data;
       for (int b = 0; b < BEATS; b++) plan[l][b] = IDLE_BEAT;
+      if (sparse && l != 0) continue;
       im  = (l < K) ? l : bulk_im;
       cls = $urandom_range(0, 1);
       if (seen_xoff[cls]) cls = 1 - cls;
@@ -192,14 +332,19 @@ module tb_output_buffer;
       tag.dest_om = MOD_W'(OM);
       tag.dest_ports = 8'(1) << pick_port();
       tag.cls = 1'(cls);
+      if (l < K && mcast_percent != 0 && $urandom_range(0, 99) < mcast_percent) begin
+        make_mcast(l, tag, fault);
+        continue;
+      end
       if (fault == 2) begin
         // Wrong OM, correct CRC
         tag.dest_om = MOD_W'(OM + 1);
         build_cell(tag, plan[l], data);
         expect_wrong++;
       end else if (fault == 3) begin
-        // Unicast with two local ports
+        // Unicast with two local ports, or a multicast copy on a CM link
         tag.dest_ports = 8'b0001_0001 << $urandom_range(0, 3);
+        if (l >= K && mcast_percent != 0 && $urandom_range(0, 1) == 1) tag.mcast = 1'b1;
         build_cell(tag, plan[l], data);
         expect_wrong++;
       end else begin
@@ -215,6 +360,7 @@ module tb_output_buffer;
           next_seq[flow]++;
           expected[flow].push_back('{tag: tag, data: data});
           sent_good++;
+          sent_rows++;
         end
       end
     end
@@ -278,8 +424,12 @@ module tb_output_buffer;
           end
         end
         if (cycle < stop_ports_until) beat_ready[p] <= 1'b0;
+        else if (random_ready) beat_ready[p] <= $urandom_range(0, 99) < ready_percent[p];
         else if (p == slow_port) beat_ready[p] <= $urandom_range(0, 99) < slow_percent;
         else beat_ready[p] <= 1'b1;
+      end
+      if (cycle % (250 * SLOT_CYCLES) == 0) begin
+        for (int p = 0; p < N; p++) ready_percent[p] = $urandom_range(10, 100);
       end
       if (cycle % SLOT_CYCLES == 0) begin
         if (busy_check()) begin
@@ -311,12 +461,14 @@ module tb_output_buffer;
                             input logic [BEATS-1:0][BEAT_W-1:0] data, input logic [31:0] crc);
     int unsigned flow;
     int unsigned skipped = 0;
-    if (tag.dest_ports != 8'(1) << port) begin
+    if (tag.mcast ? !tag.dest_ports[port] : tag.dest_ports != 8'(1) << port) begin
       fail($sformatf("port %0d got a cell for ports %b", port, tag.dest_ports));
       return;
     end
     flow = flow_of(tag, port);
-    while (expected[flow].size() != 0 && expected[flow][0].tag.seq != tag.seq) begin
+    // Unicast and multicast stamps are separate sequences in one flow.
+    while (expected[flow].size() != 0 && (expected[flow][0].tag.seq != tag.seq
+                                          || expected[flow][0].tag.mcast != tag.mcast)) begin
       void'(expected[flow].pop_front());
       skipped++;
     end
@@ -334,6 +486,54 @@ module tb_output_buffer;
     lost += skipped;
     delivered++;
     slot_delivered++;
+  endtask
+
+  // ---------------------------------------------------------------- PAGES
+  // Each queue writes at most two pages a slot, and holds the pages of its cells plus its tail
+  // page and the page taken ahead for it.
+  int unsigned most_page_writes = 0;
+  int unsigned most_pages = 0;
+
+  for (genvar p = 0; p < N; p++) begin : g_page_port
+    for (genvar c = 0; c < NUM_CLASSES; c++) begin : g_page_class
+      int unsigned writes_this_slot = 0;
+
+      always @(posedge clk) begin
+        if (rst_n) begin
+          int unsigned held;
+          int unsigned cells;
+          held  = PAGES - 32'(u_dut.g_port_queues[p].g_class[c].u_queue.u_free_pages.count_o);
+          cells = 32'(u_dut.g_port_queues[p].g_class[c].u_queue.count_o);
+          if (held < cells / PAGE_CELLS + 2 || held > (cells + PAGE_CELLS - 1) / PAGE_CELLS + 2) begin
+            fail($sformatf("queue %0d.%0d holds %0d pages for %0d cells", p, c, held, cells));
+          end
+          if (held > most_pages) most_pages = held;
+          if (u_dut.g_port_queues[p].g_class[c].u_queue.complete) writes_this_slot++;
+          if (phase == 2'd3) begin
+            if (writes_this_slot > 2) begin
+              fail($sformatf("queue %0d.%0d wrote %0d pages in a slot", p, c, writes_this_slot));
+            end
+            if (writes_this_slot > most_page_writes) most_page_writes = writes_this_slot;
+            writes_this_slot = 0;
+          end
+        end else begin
+          writes_this_slot = 0;
+        end
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------- RAM INJECTION
+  longint unsigned injected_single = 0;
+  longint unsigned injected_double = 0;
+
+  task automatic inject(input bit single, input bit double, input bit pointer);
+    @(posedge clk);
+    ram_inject <= '{row_single: single, row_double: double, pointer: pointer};
+    @(posedge clk);
+    ram_inject <= '0;
+    if (single) injected_single++;
+    if (double) injected_double++;
   endtask
 
   // ---------------------------------------------------------------- ECC INJECTION
@@ -447,15 +647,24 @@ module tb_output_buffer;
     seen_fatal_pulses = 0;
     expect_wrong = 0;
     sent_good = 0;
+    sent_rows = 0;
     delivered = 0;
     lost = 0;
+    for (int s = 0; s < MAX_PORTS; s++) begin
+      for (int c = 0; c < NUM_CLASSES; c++) order_valid[s][c] = 1'b0;
+    end
+    expect_mcast_cells = 0;
+    expect_mcast_copies = 0;
+    expect_mcast_lost = 0;
+    expect_mcast_reordered = 0;
+    expect_mcast_resyncs = 0;
   endtask
 
   task automatic run_slots(input int unsigned count);
     int unsigned start = cycle;
     while (cycle < start + count * SLOT_CYCLES) begin
       @(posedge clk);
-      if (error_percent != 0 && $urandom_range(0, 999) < 5) flip_random_row($urandom_range(0, 1));
+      if (row_flips && $urandom_range(0, 999) < 5) flip_random_row($urandom_range(0, 1));
     end
   endtask
 
@@ -491,13 +700,20 @@ module tb_output_buffer;
              left, xoff_slots);
     lost += left;
     if (exact && lost != 0) fail($sformatf("%0d cells lost", lost));
-    expect_reg(REG_QUEUED, 0, "queued cells");
-    expect_reg(REG_FREE, CAPACITY, "free rows");
-    expect_reg(REG_ACCOUNTED, CAPACITY, "rows accounted");
+    if (expect_parity == 0) begin
+      expect_reg(REG_QUEUED, 0, "queued cells");
+      expect_reg(REG_FREE, CAPACITY, "free rows");
+      expect_reg(REG_ACCOUNTED, CAPACITY, "rows accounted");
+    end
     expect_reg(REG_TX, 0, "transmit cells");
     expect_reg(REG_WRONG_OM, expect_wrong, "wrong OM drops");
-    expect_reg(REG_PARITY, 0, "parity errors");
-    if (seen_fatal_pulses != 0) fail("fatal pulse without a parity error");
+    expect_reg(REG_PARITY, expect_parity, "parity errors");
+    if (seen_fatal_pulses != expect_parity) fail($sformatf("%0d fatal pulses", seen_fatal_pulses));
+    expect_reg(REG_MCAST_CELLS, expect_mcast_cells, "multicast cells");
+    expect_reg(REG_MCAST_COPIES, expect_mcast_copies, "multicast copies");
+    expect_reg(REG_MCAST_LOST, expect_mcast_lost, "multicast lost");
+    expect_reg(REG_MCAST_REORDERED, expect_mcast_reordered, "multicast reordered");
+    expect_reg(REG_MCAST_RESYNCS, expect_mcast_resyncs, "multicast resyncs");
     for (int l = 0; l < L; l++) begin
       expect_reg(REG_CRC + 16'(4 * l), expect_crc[l], $sformatf("CRC drops link %0d", l));
       expect_reg(REG_LINK + 16'(4 * l), expect_link[l], $sformatf("link errors link %0d", l));
@@ -530,6 +746,11 @@ module tb_output_buffer;
     ctrl.ob_xoff_off = 12'd1500;
     ctrl.ob_port_xoff_on = 12'd1700;
     for (int f = 0; f < FLOWS; f++) next_seq[f] = '0;
+    for (int s = 0; s < MAX_PORTS; s++) begin
+      mcast_epoch[s] = EPOCH_W'($urandom);
+      for (int c = 0; c < NUM_CLASSES; c++) mcast_seq[s][c] = SEQ_W'($urandom);
+    end
+    for (int p = 0; p < N; p++) ready_percent[p] = 100;
     clear_model();
     repeat (3) @(posedge clk);
     #3 rst_n = 1'b1;
@@ -588,6 +809,8 @@ module tb_output_buffer;
       "errors": begin
         error_percent = 6;
         load_percent = 80;
+        row_flips = 1'b1;
+        mcast_percent = 30;
         sending = 1'b1;
         watch_rows = 1'b1;
         run_slots(slots);
@@ -621,14 +844,141 @@ module tb_output_buffer;
         if (written != sent_good - lost) fail($sformatf("written %0d", written));
         if (lost == 0) fail("buffer never overflowed");
       end
+      "mcast": begin
+        // Fan-out 1 to 8 on the direct links, unicast on the CMs, ports ready at random rates.
+        mcast_percent = 60;
+        random_ready = 1'b1;
+        for (int p = 0; p < N; p++) ready_percent[p] = $urandom_range(10, 100);
+        sending = 1'b1;
+        watch_rows = 1'b1;
+        run_slots(slots);
+        drain();
+        final_checks(1'b1);
+        expect_reg(REG_PLACEMENT, 0, "placement drops");
+        expect_reg(REG_WRITTEN, sent_rows, "cells written");
+        $display("multicast cells %0d copies %0d, most pages %0d, most page writes a slot %0d",
+                 expect_mcast_cells, expect_mcast_copies, most_pages, most_page_writes);
+        if (expect_mcast_cells < 1000 || xoff_slots == 0) fail("multicast run too thin");
+      end
+      "overload": begin
+        // Every direct link sends a copy to all eight ports every slot the class allows, so the
+        // port queues take 8 to 15 cells a slot and drain one.
+        mcast_percent = 100;
+        fanout_all = 1'b1;
+        random_ready = 1'b1;
+        for (int p = 0; p < N; p++) ready_percent[p] = $urandom_range(30, 100);
+        sending = 1'b1;
+        watch_rows = 1'b1;
+        run_slots(slots);
+        drain();
+        final_checks(1'b1);
+        expect_reg(REG_PLACEMENT, 0, "placement drops");
+        expect_reg(REG_WRITTEN, sent_rows, "cells written");
+        $display("multicast cells %0d copies %0d, most pages %0d, most page writes a slot %0d",
+                 expect_mcast_cells, expect_mcast_copies, most_pages, most_page_writes);
+        if (most_page_writes != 2) fail("no queue wrote two pages in a slot");
+        if (most_pages < CAPACITY / PAGE_CELLS / 4) fail("queues never grew deep");
+      end
+      "order": begin
+        // Skipped and late stamps, source restarts and stamps that wrap, with CRC faults.
+        mcast_percent = 70;
+        gap_percent = 30;
+        late_percent = 20;
+        epoch_percent = 5;
+        error_percent = 2;
+        for (int s = 0; s < MAX_PORTS; s++) begin
+          for (int c = 0; c < NUM_CLASSES; c++) mcast_seq[s][c] = SEQ_W'(SEQ_MOD - 40);
+        end
+        sending = 1'b1;
+        watch_rows = 1'b1;
+        run_slots(slots);
+        drain();
+        final_checks(1'b1);
+        expect_reg(REG_PLACEMENT, 0, "placement drops");
+        $display("multicast lost %0d reordered %0d resyncs %0d", expect_mcast_lost,
+                 expect_mcast_reordered, expect_mcast_resyncs);
+        if (expect_mcast_lost == 0 || expect_mcast_reordered == 0 || expect_mcast_resyncs == 0) begin
+          fail("order run without gaps, late stamps or restarts");
+        end
+      end
+      "sparse": begin
+        // One source per direct link sends a copy every slot, and the last port is in its set
+        // only after more than 2^15 stamps have passed.
+        mcast_percent = 100;
+        sparse = 1'b1;
+        sparse_since = 40000;
+        load_percent = 100;
+        sending = 1'b1;
+        watch_rows = 1'b1;
+        run_slots(slots);
+        drain();
+        final_checks(1'b1);
+        expect_reg(REG_PLACEMENT, 0, "placement drops");
+        $display("sparse copies after a long gap %0d", sparse_far);
+        if (sparse_far < 2) fail("no copy came after a gap of 2^15 stamps");
+        if (expect_mcast_reordered != 0 || expect_mcast_lost != 0) fail("model saw disorder");
+      end
+      "inject": begin
+        // Single and double row errors through the injection port, one at a time.
+        mcast_percent = 0;
+        sending = 1'b1;
+        watch_rows = 1'b1;
+        for (int i = 0; i < slots / 50; i++) begin
+          run_slots(50);
+          inject(i % 3 != 2, i % 3 == 2, 1'b0);
+        end
+        drain();
+        final_checks(1'b0);
+        expect_reg(REG_PLACEMENT, 0, "placement drops");
+        expect_reg(REG_CORRECTED, injected_single, "ECC corrected");
+        expect_reg(REG_ECC_DROP, injected_double, "ECC drops");
+        $display("injected %0d single %0d double, lost %0d", injected_single, injected_double, lost);
+        if (lost != injected_double) fail($sformatf("%0d cells lost", lost));
+        if (seen_corrected_pulses != injected_single) fail("corrected pulses");
+        if (seen_uncorrectable_pulses != injected_double) fail("uncorrectable pulses");
+      end
+      "pointer": begin
+        // A pointer parity error freezes the buffer. Reset brings it back.
+        mcast_percent = 40;
+        sending = 1'b1;
+        watch_rows = 1'b1;
+        run_slots(slots / 2);
+        inject(1'b0, 1'b0, 1'b1);
+        expect_parity = 1;
+        watch_rows = 1'b0;
+        run_slots(200);
+        reg_access(1'b0, REG_XOFF, data, error);
+        if (data[8] != 1'b1) fail("buffer not frozen");
+        reg_access(1'b0, REG_WRITTEN, data, error);
+        written = 64'(data);
+        run_slots(50);
+        expect_reg(REG_WRITTEN, written, "cells written while frozen");
+        drain();
+        final_checks(1'b0);
+        reg_access(1'b0, REG_WRITTEN, data, error);
+        written = 64'(data);
+        expect_reg(REG_PLACEMENT, sent_rows - written, "placement drops while frozen");
+        $display("rows sent %0d written %0d, copies delivered %0d", sent_rows, written, delivered);
+        reset_pulse();
+        expect_parity = 0;
+        seen_fatal_pulses = 0;
+        expect_reg(REG_XOFF, 0, "status after reset");
+        sending = 1'b1;
+        watch_rows = 1'b1;
+        run_slots(500);
+        drain();
+        final_checks(1'b1);
+      end
       default: fail($sformatf("unknown mode %s", mode));
     endcase
 
     // Clear by write and an unmapped offset
     reg_access(1'b1, REG_WRONG_OM, data, error);
     expect_reg(REG_WRONG_OM, 0, "wrong OM after clear");
-    reg_access(1'b0, 16'h002C, data, error);
-    if (!error) fail("offset 0x2c answered without error");
+    reg_access(1'b1, REG_MCAST_COPIES, data, error);
+    expect_reg(REG_MCAST_COPIES, 0, "multicast copies after clear");
+    reg_access(1'b0, 16'h00C0, data, error);
+    if (!error) fail("offset 0xc0 answered without error");
     reg_access(1'b0, 16'h0100, data, error);
     if (!error) fail("offset 0x100 answered without error");
 
