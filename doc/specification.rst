@@ -297,6 +297,11 @@ Each OM has k + CMs input links: index 0 to k-1 are the direct links from IM
 IM (from the tag's ``src_port``), in link order: direct first, then CMs by
 index.
 
+A unicast tag must name this OM and exactly one of its local ports. A
+multicast tag must name this OM and at least one local port, and it must come
+on the direct link of the IM that holds its ``src_port``. A cell with a good
+CRC that breaks these rules is dropped and counted as a wrong-OM drop.
+
 Output buffer to egress port
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -304,13 +309,16 @@ Each OM feeds its n egress ports with beats on ``beat_valid``/``beat_ready``:
 256 data bits, 64 side bits (tag on beat 0, CRC on beat 3) and ``beat_last``
 on beat 3. The output buffer keeps a four-cell transmit FIFO per port and reads
 ahead. Four cells are needed because a read takes 9 to 12 cycles from its plan
-to its first beat and a FIFO entry frees only when its last beat leaves.
+to its first beat and a FIFO entry frees only when its last beat leaves. Every
+copy of a multicast cell is read separately into its port's FIFO, and its tag
+keeps the full local port set.
 
 Output buffer to arbiters
 ~~~~~~~~~~~~~~~~~~~~~~~~~
 
 ``xoff[class]`` from each output buffer goes to its output arbiter and, through
-the control network, to every input arbiter.
+the control network, to every input arbiter. It applies to unicast and
+multicast cells of that class alike.
 
 Settings and masks
 ~~~~~~~~~~~~~~~~~~
@@ -347,10 +355,22 @@ linked lists of pages of eight cell addresses, with the head page, the tail
 page and a prefetched next page of every queue in registers. The IM has one
 page RAM for its 18 queues. The OM has one page RAM and free list per port and
 class, each sized for the whole buffer, because both classes of a port can
-complete a page in the same cycle. Pointers carry
-parity, and a pointer parity error freezes the buffer and raises a fatal error.
-In every buffer free rows plus queued cells equal the capacity, at every slot
-boundary.
+complete a page in the same cycle. A queue takes at most one copy of a row,
+so it never needs more pages than the buffer has cells, and it writes at most
+two pages a slot (15 arrivals), also under multicast overload.
+
+The OM stores a multicast cell once, links its address into the queue of
+every port in its tag, and gives the row a reference count equal to the
+number of those ports. Each copy is read on its own, and the row returns to
+its free list at the start of the read that takes the count to zero. A
+unicast row has a count of one. Pointers carry parity, and a pointer parity
+error freezes the buffer and raises a fatal error. A queue head whose address
+fails parity is not read.
+
+In every buffer free rows plus rows in use equal the capacity, at every slot
+boundary. In the IM a row in use is a queued cell. In the OM the rows in use
+are the queued copies plus the copies dequeued and not yet read, less the
+copies beyond the first of every row in use.
 
 Integrity and order
 -------------------
@@ -372,7 +392,9 @@ OM xoff and headroom
 
 xoff per class asserts when class occupancy reaches ``OB_XOFF_ON`` or any
 port's occupancy reaches ``OB_PORT_XOFF_ON``, and clears when class occupancy
-falls to ``OB_XOFF_OFF``. Its reset values leave headroom for every cell that
+falls to ``OB_XOFF_OFF``. Class occupancy counts rows, so a multicast cell
+counts once, from its write until the read of its last copy starts. Port
+occupancy counts the copies in that port's two queues. Its reset values leave headroom for every cell that
 can still arrive after it asserts. A cell is counted in the occupancy once it
 is linked to its port queue, two slots after its link slot. When the count
 reaches a threshold in phase 1 of slot S-2, xoff rises in phase 3, and
@@ -402,9 +424,17 @@ reserved at the fill before unicast reads are planned. When a direct link
 leaves service, its OM is removed from every queued multicast set of that IM,
 and each removed copy is counted as a no-path drop.
 
-The OM checks multicast stamps per source port and class at its input and
-stores a multicast cell once, with a reference count, appending its address to
-every destination port queue.
+The OM checks multicast stamps per source port and class at its input, on
+every copy with a good CRC and tag, before placement. Every stamp of such a
+sequence reaches the OM on one direct link, so the check does not depend on
+which ports a copy names. With d = (stamp - expected) mod 2^16, d from 1 to
+2^15 - 1 counts d lost cells, d of 2^15 or more counts one reordered cell and
+leaves the context, and a change of epoch resynchronizes the context without
+a count. The OM then stores the cell once, with a reference count, and
+appends its address to the queue of every port in its tag. The egress port
+checks CRC and route of every copy but not its stamp. A copy lost after the
+OM input (placement, uncorrectable row, egress CRC, stall) is counted only
+by the counter of its reason.
 
 These rules are not built yet. The multicast queues and the lookup exist, and
 multicast cells are not sent.

@@ -3,7 +3,8 @@ Output buffer and output module
 
 Each OM holds one ``rsf_output_buffer``. It takes the k + CMs input links,
 checks every arriving cell, writes the good ones into n bank groups, links
-them into a queue per local port and class, and reads each port's cells ahead
+them into a queue per local port and class (a multicast cell into the queue of
+each of its ports), and reads each port's cells ahead
 into a transmit FIFO that feeds the port's ``rsf_egress_port``. It raises xoff
 per class toward its own output arbiter and, through the control network,
 toward every input arbiter.
@@ -23,6 +24,10 @@ The RTL is split by job:
        counters and registers
    * - ``rsf_output_buffer_link``
      - one input link: capture, SECDED encode, CRC, link monitor, verdict
+   * - ``rsf_output_buffer_order``
+     - multicast stamp check of one direct link
+   * - ``rsf_output_buffer_refs``
+     - reference counts of the rows of one group
    * - ``rsf_output_buffer_place``
      - write placement of one slot's arrivals
    * - ``rsf_output_buffer_free_list``
@@ -110,8 +115,10 @@ later one) and is compared in phase 3 of T + 1 with ``side[31:0]`` of beat 3.
 A cell starts with a beat 0 of kind ``LINK_CELL``. Its verdict is one of:
 
 - good, when beats 1 to 3 are cell beats, the CRC matches, the tag's
-  ``dest_om`` is this OM, ``dest_ports`` is one-hot within the n local ports
-  and ``mcast`` is 0
+  ``dest_om`` is this OM, and either ``mcast`` is 0 and ``dest_ports`` is
+  one-hot within the n local ports, or ``mcast`` is 1, ``dest_ports`` is not
+  zero and within the n local ports, the link is a direct link and
+  ``src_port`` / n is its index
 - CRC drop, when the CRC fails or a later beat is not a cell beat, counted
   per link
 - wrong-OM drop, when the CRC holds but the tag check fails, counted once for
@@ -164,9 +171,90 @@ next page is read ahead from the page RAM, so a head page switches without a
 wait. Up to n cells can join one queue in a cycle.
 
 Each queue has its own page RAM and page free list of ``ob_cells / 8 + 4``
-pages, so one queue can hold the whole buffer. This is one RAM per port and
+pages, so one queue can hold the whole buffer. A queue holds the pages of its
+entries, its tail page and one page taken ahead, so with h entries already
+read from the head page it holds (h + count) / 8 + 2 pages, rounded down. This is one RAM per port and
 class, not one per port. With one RAM per port, both classes of a port can
 complete a page in one cycle, which would need two write ports.
+
+Multicast
+---------
+
+A multicast cell takes one write start and one row like a unicast cell. In
+its start cycle its address is appended to the class queue of every port in
+``dest_ports``. Each group takes one start a cycle, so each queue still takes
+at most one append per group per cycle.
+
+``rsf_output_buffer_refs`` keeps a count per row in a ``rsf_ram_1r1w`` of
+``ob_cells / n`` words of four bits. A write start stores the number of
+ports. A read start decrements the count, and the read that finds one frees
+the row. The schedule of read starts is fixed one slot ahead, so the count of
+the row read in cycle t is read in cycle t - 1 and written back in cycle t. A
+write in cycle t - 1 to the same row is forwarded. The group has one start a
+cycle, so there is one write a cycle.
+
+Copies of one row are separate reads. When several ports read the same row
+in one slot, each takes one of the group's four read starts.
+
+Order check
+~~~~~~~~~~~
+
+Each direct link has a ``rsf_output_buffer_order`` with one context per
+source port of its IM and class (2n contexts), holding the expected stamp and
+the epoch in a ``rsf_ram_1r1w`` and a valid bit in a flop. A good multicast
+copy is checked in its write window: the context is read in phase 0 and
+written in phase 1, one cell per link a slot. With d = (stamp - expected) mod
+2^16:
+
+.. list-table::
+   :header-rows: 1
+
+   * - case
+     - count
+     - context after
+   * - context not valid
+     - none
+     - stamp + 1, tag epoch, valid
+   * - tag epoch differs from the context
+     - ``MCAST_RESYNCS`` += 1
+     - stamp + 1, tag epoch
+   * - d = 0
+     - none
+     - stamp + 1
+   * - 1 <= d < 2^15
+     - ``MCAST_LOST`` += d
+     - stamp + 1
+   * - d >= 2^15
+     - ``MCAST_REORDERED`` += 1
+     - unchanged
+
+The check runs before placement and while the buffer is frozen, so a copy
+that is not stored still moves its context. The gaps of one slot are summed
+over two phases and added to ``MCAST_LOST`` in phase 0 of the next slot.
+
+Error injection
+---------------
+
+``ram_inject_i`` carries one-cycle requests. Each request is held until the
+next write start, which takes all requests pending in that cycle, and is
+applied to the lowest group with a write start in that cycle.
+
+.. list-table::
+   :header-rows: 1
+
+   * - request
+     - what is stored
+     - outcome
+   * - ``row_single``
+     - bank 0 row with bit 0 of the codeword flipped
+     - corrected on every read of the row, ``ECC_CORRECTED`` per read
+   * - ``row_double``
+     - bank 0 row with bits 0 and 1 flipped (it wins over a single pending
+       in the same cycle, which then waits for the next write)
+     - every copy dropped at its read, ``ECC_DROPS`` per copy
+   * - ``pointer``
+     - the cell's entry in its lowest port's queue with its parity flipped
+     - freeze when that entry is dequeued, fatal error, ``PARITY_ERRORS``
 
 Transmit FIFOs and egress
 -------------------------
@@ -193,7 +281,10 @@ head is not ready. Cells already in the FIFO leave in FIFO order.
 xoff and headroom
 -----------------
 
-Occupancy counts cells linked into the queues. ``xoff[c]`` asserts when:
+Class occupancy counts rows of class c in use, from the write start to the
+start of the read of the last copy, so a multicast cell counts once. Port
+occupancy counts the copies in the port's two queues. ``xoff[c]`` asserts
+when:
 
 - the class c occupancy reaches ``ob_xoff_on``, or
 - the total occupancy of any port (both classes) reaches ``ob_port_xoff_on``,
@@ -241,11 +332,17 @@ and ``ob_port_xoff_on`` = ``ob_xoff_on`` as reset values.
 Conservation
 ------------
 
-A row is in exactly one of three places: a group's free list, a queue, or a
-read that has been dequeued and has not started yet. Free rows plus queued
-cells plus pending reads equal ``CFG.ob_cells`` in every cycle. An assertion
-checks it every cycle and ``ROWS_ACCOUNTED`` shows the sum. Cells in the
-transmit FIFOs have left the banks and hold no row.
+A row is free or in use. A row in use has as many copies as its reference
+count, each in a queue or in a read that has been dequeued and has not
+started yet. So free rows plus queued copies plus pending reads, less the
+copies beyond the first of every row in use, equal ``CFG.ob_cells``.
+``ROWS_ACCOUNTED`` shows that sum. Assertions check every cycle that the sum
+is the capacity, that free rows plus the rows in use per class are the
+capacity, that a count is never zero at a read, and, on a shadow bit per
+row, that a row is written only when free and freed exactly once. Cells in
+the transmit FIFOs have left the banks and hold no row. After a pointer
+parity error the copy counts no longer add up, so the checks stop at the
+freeze.
 
 Pointer parity
 --------------
@@ -253,7 +350,7 @@ Pointer parity
 Parity is checked on a queue head address when it is dequeued, on the next
 page number read from a page RAM, and on every entry read from a free list. A
 mismatch sets the frozen state until reset, pulses the fatal error bit and
-counts one parity error. A frozen buffer plans no reads and places no writes.
+counts one parity error. A head that fails parity is dequeued without a read. A frozen buffer plans no reads and places no writes.
 Arrivals are then counted as placement drops. Cells already in the transmit
 FIFOs still leave.
 
@@ -277,13 +374,12 @@ with ``error``.
      - ``CELLS_WRITTEN``
      - counter
      - 0
-     - cells written and linked into a queue
+     - cells written and linked into their queues, a multicast cell once
    * - 0x04
      - ``WRONG_OM_DROPS``
      - counter
      - 0
-     - cells with a good CRC whose tag is not for this OM, or not one-hot
-       unicast
+     - cells with a good CRC whose tag breaks the tag rule above
    * - 0x08
      - ``PLACEMENT_DROPS``
      - counter
@@ -293,12 +389,12 @@ with ``error``.
      - ``ECC_CORRECTED``
      - counter
      - 0
-     - rows corrected on read
+     - rows corrected on read, once per copy
    * - 0x10
      - ``ECC_DROPS``
      - counter
      - 0
-     - cells dropped for an uncorrectable row
+     - copies dropped for an uncorrectable row
    * - 0x14
      - ``PARITY_ERRORS``
      - counter
@@ -323,12 +419,38 @@ with ``error``.
      - ``ROWS_ACCOUNTED``
      - status
      - capacity
-     - free rows + queued cells + pending reads, always the capacity
+     - free rows + queued copies + pending reads - extra copies, the
+       capacity until a freeze
    * - 0x28
      - ``TX_CELLS``
      - status
      - 0
      - cells reserved or held in the transmit FIFOs
+   * - 0x2C
+     - ``MCAST_CELLS``
+     - counter
+     - 0
+     - multicast cells written
+   * - 0x30
+     - ``MCAST_COPIES``
+     - counter
+     - 0
+     - copies linked into port queues by multicast cells
+   * - 0x34
+     - ``MCAST_LOST``
+     - counter
+     - 0
+     - sum of multicast stamp gaps at the input
+   * - 0x38
+     - ``MCAST_REORDERED``
+     - counter
+     - 0
+     - late multicast stamps at the input
+   * - 0x3C
+     - ``MCAST_RESYNCS``
+     - counter
+     - 0
+     - multicast contexts resynchronized by an epoch change
    * - 0x40 + 4 l
      - ``CRC_DROPS[l]``
      - counter
@@ -379,13 +501,8 @@ a port number of n or more, or ``addr[11]`` set for the ports answers with
 Not built
 ---------
 
-- Multicast. A tag with ``mcast`` set is dropped as wrong-OM. Appending one
-  address to several queues is supported by the queues, which take n appends
-  a cycle each. Missing are a reference count per row, freeing a row on its
-  last read, the multicast order check at the input and the multicast copy
-  fields of the tag.
 - Partial packets of the packet variant.
-- Error injection on pointers and bank rows from the register block.
+- The register block does not drive ``ram_inject_i`` yet.
 
 Verification
 ------------
@@ -394,7 +511,11 @@ Verification
 the full build. The testbench drives the 15 links with cells whose CRC comes
 from zlib, acts as the eight egress ports and checks every delivered cell
 against its own queue per source port, local port and class (data, tag, CRC
-and order). Its sources obey xoff with the worst-case delay of the
+and order). A multicast cell puts one copy into the queue of each of its
+ports, and unicast and multicast stamps are told apart within a queue. The
+testbench keeps its own model of the multicast stamp check and its counters,
+and checks on every cycle that each queue holds between count / 8 + 2 and
+(count + 7) / 8 + 2 pages and writes at most two pages a slot. Its sources obey xoff with the worst-case delay of the
 specification: a cell on the links in slot T is sent only if xoff was low in
 phase 2 of slot T - 6. Runs start from random state. ``ROWS_ACCOUNTED`` is
 read every 37 slots.
@@ -416,12 +537,39 @@ read every 37 slots.
      - port 3 ready 25% of cycles and 20% of traffic toward it, port limit 600
      - pass, no loss
    * - ``errors``
-     - CRC-bad, wrong-OM and two-port cells, damaged idles, single and double
-       bit flips in bank rows
-     - pass, per-link counters exact, lost cells equal ``ECC_DROPS``
+     - CRC-bad, wrong-OM and two-port cells, multicast copies on a CM link or
+       from another IM, damaged idles, single and double bit flips in bank
+       rows, 30% multicast on the direct links
+     - pass, per-link counters exact, lost copies equal ``ECC_DROPS``
    * - ``overflow``
      - sources ignore xoff and all ports stop for half the run
      - pass, lost cells equal ``PLACEMENT_DROPS``, ``CELLS_WRITTEN`` exact
+   * - ``mcast``
+     - 60% of direct-link cells multicast with fan-out 1 to 8, every port
+       ready a random 10% to 100% of cycles, redrawn every 250 slots
+     - pass, 3,016 multicast cells as 13,689 copies, no loss, multicast
+       counters exact
+   * - ``overload``
+     - every direct link sends a copy to all eight ports each slot its class
+       allows, ports ready 30% to 100%
+     - pass, queues up to 131 pages, two page writes in a slot at most, no
+       loss
+   * - ``order``
+     - multicast stamps skipped, repeated late, restarted with a new epoch
+       and wrapping past 65535, with 2% link faults
+     - pass, 588 lost, 110 reordered and 33 resyncs, equal to the model
+   * - ``sparse``
+     - direct link 0 sends one source's copies every slot for 34,000 slots,
+       and the last port is in the set only after more than 33,000 stamps
+     - pass, no loss, no reorder and no gap counted
+   * - ``inject``
+     - 40 single and 20 double row requests on ``ram_inject_i`` under
+       unicast load
+     - pass, ``ECC_CORRECTED`` 40, ``ECC_DROPS`` 20, 20 cells lost
+   * - ``pointer``
+     - one pointer request under mixed load, then a reset and a clean run
+     - pass, frozen, one parity error and one fatal pulse, no write after
+       the freeze, placement drops equal the rows sent after it
 
 The unit test does not build the layout configuration, which is only linted.
 Free rows bunched in a few groups arise in the overflow run, where groups fill

@@ -299,7 +299,10 @@ flow gets the written value forwarded. With d = (stamp - expected) mod 2^16:
      - ``REORDERED`` += 1
      - unchanged
 
-Multicast cells are not checked here, and they do not touch any context.
+Multicast cells are not checked here, and they do not touch any context. A
+port sees only the copies that name it, so its stamps can jump by 2^15 or
+more, and the OM input checks them instead, where every stamp of the
+sequence arrives. The CRC and route checks apply to every cell.
 
 Transmit and stall
 ~~~~~~~~~~~~~~~~~~
@@ -410,8 +413,10 @@ with assertions on.
      - CRC errors in data, tag and CRC word, misroute by OM and by port bit,
        gaps, late cells and wrap of the stamp, epoch change, multicast not
        checked, random ``m_axis_tready``, short holds and stalls with drops,
-       line rate both sides, reset in mid-traffic, counters and clear
-     - 7 full, 2 layout
+       line rate both sides, reset in mid-traffic, counters and clear, and a
+       run of 85% multicast copies with random stamps and 15% faults, whose
+       CRC and route are counted and whose stamps are not
+     - 8 full, 3 layout
      - pass
    * - ``unit-mcast_table``
      - clearing sweep and its length, lookup during a write and after it,
