@@ -21,13 +21,17 @@ The RTL is split by job:
      - job
    * - ``rsf_output_buffer``
      - read plan, group starts and banks, enqueue, occupancy, xoff, freeze,
-       counters and registers
+       counter events
    * - ``rsf_output_buffer_link``
      - one input link: capture, SECDED encode, CRC, link monitor, verdict
    * - ``rsf_output_buffer_order``
      - multicast stamp check of one direct link
    * - ``rsf_output_buffer_refs``
      - reference counts of the rows of one group
+   * - ``rsf_output_buffer_inject``
+     - RAM error injection requests and where they land
+   * - ``rsf_output_buffer_regs``
+     - counters, status words and the register response
    * - ``rsf_output_buffer_place``
      - write placement of one slot's arrivals
    * - ``rsf_output_buffer_free_list``
@@ -490,7 +494,8 @@ Output module
 ``rsf_output_module`` connects the buffer's transmit FIFOs to the egress
 ports by local port, gives the output arbiter the buffer's xoff directly and
 drives ``xoff_o`` toward the control network from the same register. Its
-``err_o`` is the buffer's. ``slot_i`` is not used.
+``err_o`` is the buffer's, and ``ram_inject_i`` goes to the buffer unchanged.
+``slot_i`` is not used.
 
 The OM window is decoded on ``addr[15:12]``: 0 is the buffer, 1 the output
 arbiter and 3 the egress ports with ``addr[10:8]`` the local port. Each unit

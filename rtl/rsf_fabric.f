@@ -29,6 +29,8 @@ rtl/om/rsf_output_buffer_link.sv
 rtl/om/rsf_output_buffer_place.sv
 rtl/om/rsf_output_buffer_order.sv
 rtl/om/rsf_output_buffer_refs.sv
+rtl/om/rsf_output_buffer_regs.sv
+rtl/om/rsf_output_buffer_inject.sv
 rtl/om/rsf_output_buffer_queue.sv
 rtl/om/rsf_output_buffer_tx.sv
 rtl/om/rsf_output_buffer.sv

@@ -595,68 +595,18 @@ module rsf_output_buffer
   end
 
   // ---------------------------------------------------------------- ERROR INJECTION
-  // Each request waits for the next write start. A row error goes to bank 0 of the lowest
-  // group that starts a write, and a pointer error to that cell's entry in its lowest port queue.
-  localparam logic [ROW_W-1:0] FLIP_SINGLE = ROW_W'(1);
-  localparam logic [ROW_W-1:0] FLIP_DOUBLE = ROW_W'(3);
-
-  logic inject_single_q;
-  logic inject_double_q;
-  logic inject_pointer_q;
-  logic [G-1:0] inject_group;
-  logic inject_taken;
-
-  always_comb begin
-    logic found;
-    found = 1'b0;
-    inject_group = '0;
-    for (int g = 0; g < G; g++) begin
-      if (write_start[g] && !found) begin
-        inject_group[g] = 1'b1;
-        found = 1'b1;
-      end
-    end
-    inject_taken = found;
-    append_flip  = '0;
-    for (int g = 0; g < G; g++) begin
-      logic port_found;
-      row_flip[g] = '0;
-      if (inject_group[g]) begin
-        row_flip[g] = inject_double_q ? FLIP_DOUBLE : inject_single_q ? FLIP_SINGLE : '0;
-      end
-      port_found = 1'b0;
-      for (int p = 0; p < N; p++) begin
-        if (inject_group[g] && inject_pointer_q && write_ports[g][p] && !port_found) begin
-          append_flip[p][write_cls[g]][g] = 1'b1;
-          port_found = 1'b1;
-        end
-      end
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      inject_single_q  <= 1'b0;
-      inject_double_q  <= 1'b0;
-      inject_pointer_q <= 1'b0;
-    end else begin
-      if (ram_inject_i.row_double) begin
-        inject_double_q <= 1'b1;
-      end else if (inject_taken) begin
-        inject_double_q <= 1'b0;
-      end
-      if (ram_inject_i.row_single) begin
-        inject_single_q <= 1'b1;
-      end else if (inject_taken && !inject_double_q) begin
-        inject_single_q <= 1'b0;
-      end
-      if (ram_inject_i.pointer) begin
-        inject_pointer_q <= 1'b1;
-      end else if (inject_taken) begin
-        inject_pointer_q <= 1'b0;
-      end
-    end
-  end
+  rsf_output_buffer_inject #(
+      .CFG(CFG)
+  ) u_inject (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .ram_inject_i (ram_inject_i),
+      .write_start_i(write_start),
+      .write_ports_i(write_ports),
+      .write_cls_i  (write_cls),
+      .row_flip_o   (row_flip),
+      .append_flip_o(append_flip)
+  );
 
   // ---------------------------------------------------------------- OCCUPANCY AND XOFF
   logic [NUM_CLASSES-1:0][CELL_COUNT_W-1:0] class_cells;
@@ -790,107 +740,43 @@ module rsf_output_buffer
   end
 
   // ---------------------------------------------------------------- REGISTERS
-  localparam logic [7:0] FREE_OFFSET = 8'h18;
-  localparam logic [7:0] QUEUED_OFFSET = 8'h1C;
-  localparam logic [7:0] XOFF_OFFSET = 8'h20;
-  localparam logic [7:0] ACCOUNTED_OFFSET = 8'h24;
-  localparam logic [7:0] TX_OFFSET = 8'h28;
-  localparam logic [7:0] MCAST_OFFSET = 8'h2C;
-  localparam logic [7:0] CRC_OFFSET = 8'h40;
-  localparam logic [7:0] LINK_OFFSET = 8'h80;
-
-  logic [COUNTERS-1:0][31:0] counter_q;
-  logic [COUNTERS-1:0] counter_clear;
-  logic [7:0] offset;
-  logic in_window;
-  logic counter_hit;
-  int unsigned counter_index;
-  logic read_error;
-  logic [31:0] read_data;
   logic [CELL_COUNT_W+3:0] rows_accounted;
   logic [CELL_COUNT_W:0] rows_in_use;
   logic [CELL_COUNT_W-1:0] transmit_cells;
-  logic unused_write_data;
-
-  assign offset = reg_req_i.addr[7:0];
+  logic unused_ctrl;
 
   always_comb begin
     transmit_cells = '0;
     for (int p = 0; p < N; p++) transmit_cells += CELL_COUNT_W'(tx_cells[p]);
   end
 
-  assign in_window = reg_req_i.addr[15:8] == '0 && offset[1:0] == '0;
   // Copies queued or on their way to a read, less the extra copies of shared rows, are the rows
   // in use.
   assign rows_accounted = (CELL_COUNT_W + 4)'(free_rows) + (CELL_COUNT_W + 4)'(queued_cells)
       + (CELL_COUNT_W + 4)'(reads_pending_q) - (CELL_COUNT_W + 4)'(extra_copies_q);
   assign rows_in_use = (CELL_COUNT_W + 1)'(class_rows_q[0]) + (CELL_COUNT_W + 1)'(class_rows_q[1]);
-  // Any write clears a counter, so the write data is not used.
-  assign unused_write_data = ^{reg_req_i.wdata, ctrl_i.eager, ctrl_i.two_iter, ctrl_i.class_map,
-                               ctrl_i.ib_reserve, ctrl_i.ib_shift, ctrl_i.stall_slots};
+  assign unused_ctrl = ^{ctrl_i.eager, ctrl_i.two_iter, ctrl_i.class_map, ctrl_i.ib_reserve,
+                         ctrl_i.ib_shift, ctrl_i.stall_slots};
 
-  always_comb begin
-    counter_hit   = 1'b0;
-    counter_index = 0;
-    if (in_window) begin
-      if (offset < FREE_OFFSET) begin
-        counter_hit   = 1'b1;
-        counter_index = 32'(offset[7:2]);
-      end else if (offset >= MCAST_OFFSET && offset < CRC_OFFSET) begin
-        counter_hit   = 1'b1;
-        counter_index = FIRST_COUNTERS + 32'(offset[7:2] - MCAST_OFFSET[7:2]);
-      end else if (offset >= CRC_OFFSET && 32'(offset - CRC_OFFSET) < 4 * L) begin
-        counter_hit   = 1'b1;
-        counter_index = CRC_BASE + 32'(offset[7:2] - CRC_OFFSET[7:2]);
-      end else if (offset >= LINK_OFFSET && 32'(offset - LINK_OFFSET) < 4 * L) begin
-        counter_hit   = 1'b1;
-        counter_index = LINK_BASE + 32'(offset[7:2] - LINK_OFFSET[7:2]);
-      end
-    end
-    counter_clear = '0;
-    if (reg_req_i.valid && reg_req_i.write && counter_hit) begin
-      counter_clear[counter_index] = 1'b1;
-    end
-    read_error = 1'b0;
-    read_data  = '0;
-    if (counter_hit) begin
-      read_data = counter_q[counter_index];
-    end else if (in_window && offset == FREE_OFFSET) begin
-      read_data = 32'(free_rows);
-    end else if (in_window && offset == QUEUED_OFFSET) begin
-      read_data = 32'(queued_cells);
-    end else if (in_window && offset == XOFF_OFFSET) begin
-      read_data = {22'b0, guard_q, frozen_q, 6'b0, xoff_q};
-    end else if (in_window && offset == ACCOUNTED_OFFSET) begin
-      read_data = 32'(rows_accounted);
-    end else if (in_window && offset == TX_OFFSET) begin
-      read_data = 32'(transmit_cells);
-    end else begin
-      read_error = 1'b1;
-    end
-  end
-
-  for (genvar c = 0; c < COUNTERS; c++) begin : g_counter
-    rsf_counter #(
-        .STEP_W(INC_W)
-    ) u_counter (
-        .clk_i  (clk_i),
-        .rst_ni (rst_ni),
-        .clear_i(counter_clear[c]),
-        .step_i (increment[c]),
-        .value_o(counter_q[c])
-    );
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      reg_rsp_o <= '0;
-    end else begin
-      reg_rsp_o.ready <= reg_req_i.valid;
-      reg_rsp_o.error <= reg_req_i.valid && read_error;
-      reg_rsp_o.rdata <= (reg_req_i.valid && !reg_req_i.write) ? read_data : '0;
-    end
-  end
+  rsf_output_buffer_regs #(
+      .CFG            (CFG),
+      .reg_req_t      (reg_req_t),
+      .reg_rsp_t      (reg_rsp_t),
+      .INC_W          (INC_W),
+      .FIRST_COUNTERS (FIRST_COUNTERS),
+      .GLOBAL_COUNTERS(GLOBAL_COUNTERS)
+  ) u_regs (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .increment_i(increment),
+      .free_rows_i(32'(free_rows)),
+      .queued_i   (32'(queued_cells)),
+      .xoff_i     ({22'b0, guard_q, frozen_q, 6'b0, xoff_q}),
+      .accounted_i(32'(rows_accounted)),
+      .transmit_i (32'(transmit_cells)),
+      .reg_req_i  (reg_req_i),
+      .reg_rsp_o  (reg_rsp_o)
+  );
 
   // ---------------------------------------------------------------- ASSERTIONS
 `ifndef SYNTHESIS
@@ -961,11 +847,6 @@ module rsf_output_buffer
     assert property (!write_start[g] |-> joined == '0);
   end
 
-  // An injection request is used by the first write start after it.
-  a_injection_taken :
-  assert property (inject_taken && !ram_inject_i.pointer |=> !inject_pointer_q);
-  a_flip_on_write :
-  assert property (append_flip != '0 |-> inject_taken && inject_pointer_q);
   a_xoff_with_guard :
   assert property (guard_q |-> xoff_q == '1);
   a_response_timing :
