@@ -166,7 +166,7 @@ The address is split as follows.
      - meaning
    * - 23:20
      - area: 0 global, 1 fault manager, 2 control network, 3 IM, 4 OM, 5 CM,
-       6 multicast table
+       6 multicast table, 7 error injection
    * - 19:16
      - module index inside the area
    * - 15:0
@@ -257,12 +257,12 @@ Global registers (area 0)
      - IRQ_STATUS
      - W1C
      - 0
-     - interrupt causes, listed with the fault manager
+     - [7:0] interrupt causes, listed with the fault manager
    * - 0x044
      - IRQ_ENABLE
      - RW
      - 0
-     - one enable per cause
+     - [7:0] one enable per cause
 
 Writes to CTRL, CLASS_MAP and the thresholds take effect at the next slot
 boundary. A change of CTRL applies to matches whose first iteration starts
@@ -282,15 +282,139 @@ each unit are in its section: ``doc/unit_ports.rst``,
 ``doc/unit_arbiters.rst``, ``doc/unit_central_module.rst`` and
 ``doc/unit_output_buffer.rst``.
 
-Error injection and module restart
-~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+Error injection (area 7)
+~~~~~~~~~~~~~~~~~~~~~~~~
 
-Error injection on internal links, control messages, SRAM words and pointers,
-and the quiesce and restart of one module, are not built yet. Their registers
-do not exist, and an access to them ends with ``pslverr``. A restart will
-reset one module through its own reset, flush and count what it held, rebuild
-its free lists and flip the IM epoch, and its ports will not accept a transfer
-while it is in reset.
+One injector can hit any internal link, CM setup, control message or buffer
+RAM. Each hit is an XOR on the path (or a one-cycle RAM request), so nothing
+changes while the injector is idle. Injections are made in injection slots:
+the first starts with the first slot boundary after the injector takes the
+write to ``INJ_COUNT`` (two cycles before ``pready_o``), and the next ones
+follow every ``INJ_INTERVAL`` slots. Each injection slot makes one hit.
+
+.. list-table::
+   :header-rows: 1
+
+   * - offset
+     - name
+     - access
+     - reset
+     - meaning
+   * - 0x000
+     - INJ_TARGET
+     - RW
+     - 0
+     - [3:0] kind, [6:4] index a, [10:8] index b, [12] lane, [17:16] phase,
+       [21:20] bit, as in the tables below
+   * - 0x004
+     - INJ_INTERVAL
+     - RW
+     - 1
+     - [15:0] slots from one injection slot to the next. 0 and 1 both mean
+       every slot
+   * - 0x008
+     - INJ_COUNT
+     - RW
+     - 0
+     - a write sets [15:0] injections to make and [31] repeat until the next
+       write, and restarts the interval. A write of 0 stops. A read returns
+       the injections still to make and bit 31
+   * - 0x00C
+     - INJ_DONE
+     - counter
+     - 0
+     - injection slots so far
+   * - 0x010
+     - INJ_CM_FAIL
+     - RW
+     - 0
+     - [6:0] CM c has data bit 0 flipped on every beat of every input and
+       output link
+   * - 0x014
+     - INJ_CM_SILENT
+     - RW
+     - 0
+     - [6:0] CM c has every input link, setup and output link forced to all
+       zero (beat kind 0, no setup)
+
+``INJ_TARGET`` is read when an injection slot starts, so a change applies from
+the next one.
+
+.. list-table::
+   :header-rows: 1
+
+   * - kind
+     - target
+     - index a
+     - index b
+     - hit
+   * - 0
+     - nothing
+     -
+     -
+     -
+   * - 1
+     - direct link
+     - IM
+     - OM
+     - the beat leaving the IM in the chosen phase
+   * - 2
+     - IM to CM link
+     - IM
+     - CM
+     - the beat leaving the IM in the chosen phase
+   * - 3
+     - CM to OM link
+     - CM
+     - OM
+     - the beat leaving the CM in the chosen phase, which is beat (phase + 2)
+       mod 4 of a cell
+   * - 4
+     - CM setup
+     - IM
+     - CM
+     - the parity bit of the setup in phase 3, sent or not
+   * - 5, 6, 7, 8
+     - request, grant, accept, confirm
+     - IM
+     - OM
+     - the parity bit of the next valid message of that kind and lane
+       between the pair, from phase 1 of the injection slot. A message not
+       seen before the next injection slot is replaced by that slot's
+   * - 9
+     - xoff
+     - IM (receiver)
+     - OM (sender)
+     - the parity bit of the xoff message of one cycle, phase 1
+   * - 10
+     - IM buffer RAM
+     - IM
+     - request
+     - one request in phase 0: 0 the next bank row written gets one bit
+       flipped, 1 two bits, 2 the next pointer written gets its parity
+       flipped
+   * - 11
+     - OM buffer RAM
+     - OM
+     - request
+     - the same in the OM
+
+The bit field picks the bit a link hit flips: 0 data bit 0, 1 side bit 0, 2
+kind bit 0, 3 data bit 255. A flipped idle beat and a flipped kind are link
+errors, and a flipped cell beat fails the CRC. Indices beyond the build hit
+nothing, and the slot is still counted in ``INJ_DONE``. The detection and
+count of each hit are listed under error outcomes in the specification.
+
+Module restart
+~~~~~~~~~~~~~~
+
+A write of 1 to bit c of ``RESTART_CM`` (fault manager) takes CM c out of
+service, lets the slots already committed to it pass, holds it in its own
+reset, and puts it back in service. The timing is in the fault manager
+section (``doc/unit_top.rst``). While a CM is in reset its register window
+does not answer, so an access to it ends with ``pslverr``, and its counters
+restart from zero. The quiesce and restart of an IM or an OM, and the IM
+epoch that a restart changes, are not built yet.
 
 Where two requests meet
 -----------------------

@@ -59,7 +59,9 @@ Each input whose beat 0 is a cell beat is counted once per slot:
      - ``NO_SETUP_DROPS``
 
 Parity is checked before anything else, so a cell is counted under exactly
-one of the drop counters. A good setup on an input without a cell still
+one of the drop counters. Every setup with bad parity is also counted in
+``SETUP_PARITY_ERRORS``, once per slot and input, whether a cell came or not,
+because the injector and a failing IM can hit a setup that is not sent. A good setup on an input without a cell still
 routes that input, and the output then carries the input's beats as they are.
 
 Cell checks
@@ -140,6 +142,11 @@ other offset answers with ``error``.
      - status
      - mask bit
      - bit 0 is ``mask_i.cm[CM]``
+   * - 0x1C
+     - ``SETUP_PARITY_ERRORS``
+     - counter
+     - 0
+     - setups with bad parity, with or without a cell
    * - 0x20 + 4 i
      - ``LINK_ERRORS[i]``
      - counter
@@ -149,9 +156,10 @@ other offset answers with ``error``.
 Error outputs
 -------------
 
-``err_o`` has 2k bits of one-cycle pulses, one cycle after the event. Bit i is
-a link error on input i. Bit k + i is a failed check of the cell from input i,
-in the cycle after its beat 3 is routed.
+``err_o`` has 2k + 1 bits of one-cycle pulses, one cycle after the event. Bit
+i is a link error on input i. Bit k + i is a failed check of the cell from
+input i, in the cycle after its beat 3 is routed. Bit 2k is a setup with bad
+parity on any input, in phase 1 of the slot the setup is for.
 
 Verification
 ------------

@@ -24,23 +24,36 @@ top-level testbench binds its link monitors to them.
    * - ``direct_tx[i][j]``
      - IM, OM
      - IM i ``direct_o[j]``
-     - ``rsf_link_delay``
+     - injection, then ``rsf_link_delay``
    * - ``direct_rx[j][i]``
      - OM, IM
      - ``rsf_link_delay``
      - OM j ``link_i[i]``
+   * - ``im_cm_tx[i][c]``
+     - IM, CM
+     - IM i ``cm_o[c]``
+     - injection
    * - ``cm_in[c][i]``
      - CM, IM
-     - IM i ``cm_o[c]``
+     - injection
      - CM c ``in_i[i]``
    * - ``cm_setup[c][i]``
      - CM, IM
-     - IM i ``cm_setup_o[c]``
+     - injection, from IM i ``cm_setup_o[c]``
      - CM c ``setup_i[i]``
-   * - ``cm_out[c][j]``
+   * - ``cm_tx[c][j]``
      - CM, OM
      - CM c ``out_o[j]``
+     - injection
+   * - ``cm_out[c][j]``
+     - CM, OM
+     - injection
      - OM j ``link_i[k + c]``
+
+The ``*_tx`` arrays hold the beats as their sender drives them, and
+``direct_rx``, ``cm_in``, ``cm_setup`` and ``cm_out`` hold them as their
+receiver sees them, after any injected error. With the injector idle they are
+equal.
 
 ``rsf_link_delay`` is ``CM_LATENCY`` (two) register stages of
 ``rsf_link_beat_t``, so a direct link has the same delay as a path through a
@@ -79,11 +92,11 @@ with ``pslverr_o`` returns zero.
 
 These addresses end with ``pslverr_o``:
 
-- an area from 7 to 15,
-- a module index other than 0 in areas 0, 1, 2 and 6, at or above k in areas 3
-  and 4, or at or above the CM count in area 5,
+- an area from 8 to 15,
+- a module index other than 0 in areas 0, 1, 2, 6 and 7, at or above k in
+  areas 3 and 4, or at or above the CM count in area 5,
 - an address with bits 1:0 not zero,
-- an offset in area 0 or area 1 that is not in the tables below,
+- an offset in area 0, 1 or 7 that is not in the tables below,
 - an access that a unit answers with ``error``, or does not answer in time.
 
 Writes to the read-only registers of area 0 and area 1 (``ID``, ``BUILD``,
@@ -92,7 +105,7 @@ Writes to the read-only registers of area 0 and area 1 (``ID``, ``BUILD``,
 Register bus
 ~~~~~~~~~~~~
 
-For areas 1 to 6 the offset (``paddr_i[15:0]``), ``pwrite_i`` and ``pwdata_i``
+For areas 1 to 7 the offset (``paddr_i[15:0]``), ``pwrite_i`` and ``pwdata_i``
 are registered and sent with ``valid`` high for one cycle to the one unit the
 area and module select. The unit must answer with ``ready`` one cycle later. An
 answer that arrives two to four cycles after ``valid`` is still taken. After
@@ -177,6 +190,24 @@ stays set. ``irq_o`` is high while any bit of ``IRQ_STATUS`` and
    * - 2
      - ``CAPTURE``
      - ``FIRST_ERROR`` captured an event
+   * - 3
+     - ``LINK_ERROR``
+     - a unit reported a link error
+   * - 4
+     - ``ECC_CORRECTED``
+     - a unit corrected a single-bit error
+   * - 5
+     - ``ECC_UNCORRECTABLE``
+     - a unit found an uncorrectable row
+   * - 6
+     - ``MESSAGE``
+     - a control message or CM setup failed its parity check
+   * - 7
+     - ``RESTART_DONE``
+     - a module restart ended and the module is back in service
+
+An event cause shows in ``IRQ_STATUS`` three cycles after the unit raised the
+event.
 
 Fault manager
 -------------
@@ -219,8 +250,9 @@ cycle.
 
 A link error is any beat that is neither a valid cell beat nor the idle code, a
 cell whose CRC fails, or a CM cell whose tag does not match its setup. The CM's
-own ``err_o`` has a link-error bit and a check-failed bit per input. The top
-ORs them into the link bits of the CM's vector.
+own ``err_o`` has a link-error bit and a check-failed bit per input and one bit
+for a setup with bad parity. The top ORs the first two into the link bits of
+the CM's vector and drives the last as its message bit.
 
 Service masks
 ~~~~~~~~~~~~~
@@ -297,6 +329,44 @@ The log is a ring of eight entries. Event number e since the last clear (from
 written, saturating at all ones. A write to ``LOG_COUNT`` clears it and every
 entry. A clear and an event in one cycle leave the event in entry 0 and
 ``LOG_COUNT`` at 1.
+
+Event counts
+~~~~~~~~~~~~
+
+``EVENTS`` keeps one counter per event kind over every source. A link event is
+counted once per link and slot, as the error rate counts it, and every other
+bit is counted once per pulse. Unlike the log, the counters take every event
+of a cycle. They are 32 bits, saturate and are cleared by a write of any value.
+Each event kind also sets its interrupt cause.
+
+CM restart
+~~~~~~~~~~
+
+A write of 1 to bit c of ``RESTART_CM`` starts a restart of CM c, unless one is
+already running. The write is taken in slot w, and the steps follow slot by
+slot from the slot boundary after it.
+
+.. list-table::
+   :header-rows: 1
+
+   * - slot
+     - step
+   * - w + 1 (s)
+     - ``mask_o.cm[c]`` is 0. Read plans from s on bind nothing to the CM,
+       and cells bound before go through it up to phase 1 of s + 3
+   * - s + 4, s + 5
+     - the CM is held in its own reset (``cm_rst_no[c]`` low)
+   * - s + 6
+     - the reset is released, bit c of ``CM_MASK`` is set, ``RESTART_CM``
+       bit c reads 0 again and ``RESTART_DONE`` is raised
+   * - s + 7
+     - ``mask_o.cm[c]`` is 1 and the CM is back in service
+
+``mask_o.cm[c]`` is held at 0 from s to s + 6 whatever is written to
+``CM_MASK``. The CM's reset clears its routes, counters and error outputs, and
+drives idles on its outputs, so the OMs see clean idle beats throughout. No
+read plan binds a cell to the CM from s on, so nothing is lost. A CM that was
+out of service when the restart started is back in service at its end.
 
 Registers (area 1)
 ~~~~~~~~~~~~~~~~~~
@@ -389,6 +459,17 @@ Registers (area 1)
      - RO
      - 0
      - log entries
+   * - 0x060 + 4 x kind
+     - ``EVENTS[0..4]``
+     - counter
+     - 0
+     - events of that kind (link, ECC corrected, ECC uncorrectable, fatal,
+       message)
+   * - 0x080
+     - ``RESTART_CM``
+     - RW
+     - 0
+     - write 1 to bit c to restart CM c, read [6:0] CMs restarting
 
 A trip sets a ``*_TRIPPED`` bit in the same cycle as a clearing write leaves it
 set.
@@ -396,10 +477,8 @@ set.
 Not built yet
 ~~~~~~~~~~~~~
 
-- Module quiesce and restart. There are no per-module resets yet, and every
-  unit runs on the one synchronized reset.
-- Error injection registers. The control network's injection input is tied
-  off at the top.
+- Quiesce and restart of an IM or an OM, and the IM epoch. Every IM and OM
+  runs on the one synchronized reset, and ``epoch_i`` of every IM is 0.
 
 Verification
 ------------

@@ -9,6 +9,7 @@
 #define RSF_AREA_OM 0x4u
 #define RSF_AREA_CM 0x5u
 #define RSF_AREA_MC 0x6u
+#define RSF_AREA_INJ 0x7u
 
 #define RSF_ADDR(area, module, offset) \
   ((((area) & 0xFu) << 20) | (((module) & 0xFu) << 16) | ((offset) & 0xFFFFu))
@@ -38,6 +39,7 @@
 #define RSF_ADDR_EGRESS(om, lport, offset) \
   RSF_ADDR(RSF_AREA_OM, (om), RSF_PORT_OFFSET((lport), (offset)))
 #define RSF_ADDR_CM(cm, offset) RSF_ADDR(RSF_AREA_CM, (cm), (offset))
+#define RSF_ADDR_INJ(offset) RSF_ADDR(RSF_AREA_INJ, 0u, (offset))
 
 /* Multicast table: one 64-bit port map per group, written to every IM copy */
 #define RSF_MC_WORD_LOW 0u  /* ports 31..0 */
@@ -79,7 +81,12 @@
 #define RSF_IRQ_LINK_TRIP (1u << 0)
 #define RSF_IRQ_FATAL (1u << 1)
 #define RSF_IRQ_CAPTURE (1u << 2)
-#define RSF_IRQ_ALL 0x7u
+#define RSF_IRQ_LINK_ERROR (1u << 3)
+#define RSF_IRQ_ECC_CORRECTED (1u << 4)
+#define RSF_IRQ_ECC_UNCORRECTABLE (1u << 5)
+#define RSF_IRQ_MESSAGE (1u << 6)
+#define RSF_IRQ_RESTART_DONE (1u << 7)
+#define RSF_IRQ_ALL 0xFFu
 
 /* ---------------------------------------------------------------- FAULT MANAGER (AREA 1) */
 #define RSF_FM_CM_MASK 0x000u
@@ -99,6 +106,8 @@
 #define RSF_FM_LOG_COUNT 0x038u
 #define RSF_FM_LOG(entry) (0x040u + 4u * ((entry) & 0x7u))
 #define RSF_FM_LOG_ENTRIES 8u
+#define RSF_FM_EVENTS(kind) (0x060u + 4u * ((kind) & 0x7u)) /* kind as RSF_ERR_KIND_*, 0..4 */
+#define RSF_FM_RESTART_CM 0x080u /* write 1 starts a restart of that CM, read: restarting */
 
 #define RSF_FM_DIRECT_OFFSET(im) ((im) < 4u ? RSF_FM_DIRECT_MASK_LO : RSF_FM_DIRECT_MASK_HI)
 #define RSF_FM_DIRECT_BIT(im, om) (1u << ((((im) & 0x3u) << 3) | ((om) & 0x7u)))
@@ -194,7 +203,7 @@
 #define RSF_CN_INJECTED_ACC 0x008u
 #define RSF_CN_INJECTED_CNF 0x00Cu
 #define RSF_CN_INJECTED_XOFF 0x010u
-#define RSF_CN_INJECT_REMAINING 0x014u
+#define RSF_CN_INJECT_REMAINING 0x014u /* 1 while a message injection waits for its message */
 
 /* ---------------------------------------------------------------- CENTRAL MODULE (AREA 5) */
 #define RSF_CM_CELLS_FORWARDED 0x00u
@@ -204,11 +213,50 @@
 #define RSF_CM_CHECK_FAILS 0x10u
 #define RSF_CM_FORWARDED_MASKED 0x14u
 #define RSF_CM_STATUS 0x18u
+#define RSF_CM_SETUP_PARITY_ERRORS 0x1Cu
 #define RSF_CM_STATUS_IN_SERVICE (1u << 0)
 #define RSF_CM_LINK_ERRORS(im) (0x20u + 4u * (im))
 
 /* ---------------------------------------------------------------- MULTICAST TABLE (AREA 6) */
 #define RSF_MC_GROUPS 1024u
 #define RSF_MC_CLEAR_CYCLES 1024u /* accesses answer with an error while the table clears */
+
+/* ---------------------------------------------------------------- ERROR INJECTION (AREA 7) */
+#define RSF_INJ_TARGET 0x000u
+#define RSF_INJ_INTERVAL 0x004u
+#define RSF_INJ_COUNT 0x008u
+#define RSF_INJ_DONE 0x00Cu
+#define RSF_INJ_CM_FAIL 0x010u
+#define RSF_INJ_CM_SILENT 0x014u
+
+/* INJ_TARGET fields */
+#define RSF_INJ_KIND_NONE 0u
+#define RSF_INJ_KIND_DIRECT 1u  /* a: IM, b: OM */
+#define RSF_INJ_KIND_CM_IN 2u   /* a: IM, b: CM */
+#define RSF_INJ_KIND_CM_OUT 3u  /* a: CM, b: OM */
+#define RSF_INJ_KIND_SETUP 4u   /* a: IM, b: CM */
+#define RSF_INJ_KIND_REQ 5u     /* a: IM, b: OM, lane */
+#define RSF_INJ_KIND_GNT 6u
+#define RSF_INJ_KIND_ACC 7u
+#define RSF_INJ_KIND_CNF 8u
+#define RSF_INJ_KIND_XOFF 9u    /* a: receiving IM, b: sending OM */
+#define RSF_INJ_KIND_IM_RAM 10u /* a: IM, b: RSF_INJ_RAM_* */
+#define RSF_INJ_KIND_OM_RAM 11u /* a: OM, b: RSF_INJ_RAM_* */
+
+#define RSF_INJ_RAM_ROW_SINGLE 0u
+#define RSF_INJ_RAM_ROW_DOUBLE 1u
+#define RSF_INJ_RAM_POINTER 2u
+
+#define RSF_INJ_BIT_DATA_LOW 0u  /* data bit 0 */
+#define RSF_INJ_BIT_SIDE_LOW 1u  /* side bit 0 */
+#define RSF_INJ_BIT_KIND 2u      /* kind bit 0 */
+#define RSF_INJ_BIT_DATA_HIGH 3u /* data bit 255 */
+
+#define RSF_INJ_TARGET_VALUE(kind, a, b, lane, phase, bit)                           \
+  (((kind) & 0xFu) | (((a) & 0x7u) << 4) | (((b) & 0x7u) << 8) | (((lane) & 0x1u) << 12) | \
+   (((phase) & 0x3u) << 16) | (((bit) & 0x3u) << 20))
+
+#define RSF_INJ_COUNT_REPEAT (1u << 31) /* inject until INJ_COUNT is written again */
+#define RSF_INJ_COUNT_MASK 0xFFFFu
 
 #endif
