@@ -123,6 +123,16 @@ package rsf_pkg;
     logic pointer;     // flip the parity of the next pointer or page entry written
   } rsf_ram_inject_t;
 
+  // Control-message injection: a load pulse arms the network for count messages of one wire.
+  typedef struct packed {
+    logic             load;
+    logic [2:0]       kind;   // 1 request, 2 grant, 3 accept, 4 confirm, 5 xoff, 0 nothing
+    logic             lane;
+    logic [MOD_W-1:0] im;
+    logic [MOD_W-1:0] om;
+    logic [15:0]      count;  // messages to corrupt, 0 stops
+  } rsf_msg_inject_t;
+
   // ---------------------------------------------------------------- INGRESS TO INPUT BUFFER
   typedef struct packed {
     logic [PORT_W-1:0]    src_port;
