@@ -431,6 +431,13 @@ Where two requests meet
        to links in service, and cut cells stay queued
    * - CTRL write and an iteration in flight
      - the iteration finishes under the old settings
+   * - mask write during a CM restart
+     - the CM stays out of service until the restart ends, and is in service
+       after it
+   * - link trip and the end of a CM restart in one cycle
+     - the trip wins and the CM stays out of service
+   * - hit from the injector and a failing CM on data bit 0
+     - the two flips cancel
    * - counter read and increment in one cycle
      - the read returns the old value and the increment is kept
    * - counter clear and increment in one cycle

@@ -217,6 +217,10 @@ xoff from each OM to every IM, per class, rides the same network with parity
 (``rsf_xoff_msg_t``), and a message whose parity fails reads as xoff on every
 class.
 
+The error injector can flip the parity of one message of a chosen kind, lane
+and pair as it is registered in the network. The receiver then sees exactly
+the lost message of the list above.
+
 Unit boundaries
 ---------------
 
@@ -285,7 +289,9 @@ arrives. The direct links are delayed by two registers in the top level, so
 the OM sees beat b of slot T's arrivals in phase (b + 2) mod 4 on every link.
 The CM sets its crossbar for slot T from the setup messages. A setup with bad
 parity drops that input's cell. Two setups for one output drop both cells.
-Either drop is counted and the output carries idles. The CM checks the CRC and
+Either drop is counted and the output carries idles. Every setup with bad
+parity, sent with a cell or not, is also counted and reported to the fault
+manager as a message event. The CM checks the CRC and
 the tag's ``dest_om`` against the setup, and a cell that fails either leaves
 with its CRC inverted, so the OM drops it as a CRC error.
 
@@ -318,6 +324,8 @@ Settings and masks
 ``rsf_regs`` drives ``rsf_ctrl_t`` and the fault manager drives ``rsf_mask_t``.
 Both change only at phase 0. Units sample them where their step runs. The fill
 and requests use the mask of slot T-5, the read plan the mask of slot T-3.
+The fault manager clears a mask bit on its own for a link trip and for the
+length of a CM restart.
 
 Register bus
 ~~~~~~~~~~~~
@@ -325,7 +333,8 @@ Register bus
 Each unit with registers has a slave port of type parameters ``reg_req_t``
 and ``reg_rsp_t`` (default ``rsf_reg_req_t`` and ``rsf_reg_rsp_t``).
 ``rsf_regs`` raises ``valid`` for one cycle and the unit answers with
-``ready`` exactly one cycle later. A counter is 32 bits, saturates at all
+``ready`` exactly one cycle later. A unit held in its own reset does not
+answer, so the access ends with ``pslverr``. A counter is 32 bits, saturates at all
 ones, and is cleared by a write of any value. A read returns the value before
 any increment in the same cycle. A clear and an increment in the same cycle
 leave the counter at one.
@@ -418,10 +427,40 @@ lost after the stamp shows as a gap at its checker, and the gap count is the
 single count of such losses. The per-hop counters (CM CRC, OM CRC, link
 errors) say where a loss happened and are not added to it.
 
+An injected error is lost or counted like the real error it stands for, so
+the same rule holds under injection. The injector's own count (``INJ_DONE``)
+says how many hits were made, and for a link hit each one shows in exactly one
+per-hop counter.
+
 A gap is seen only when a later stamp of the flow arrives. To count a trailing
 loss, the transfer stage sends a sync marker with a flow's next stamp on an
 idle direct link after the flow's last cell went through a CM, and the stamp
 counters are kept through an IM restart. This is not built yet.
+
+Resets
+------
+
+The fabric reset (``rst_ni``, synchronized once) clears every unit. Besides
+it, each CM has its own reset, held by the fault manager during a restart.
+The IMs and OMs have no reset of their own yet.
+
+A CM restart follows these steps, with the slot numbers of the fault manager
+section (``doc/unit_top.rst``).
+
+- The CM leaves the service mask at the next slot boundary, so no read plan
+  binds a cell to it from then on.
+- Its mask stays cleared for four slots, the time the cells already bound to
+  it need to leave it.
+- It is held in its own reset for two slots. The reset clears its routes,
+  counters and error outputs and drives idles on all its outputs.
+- It is released, and it is back in the mask at the slot boundary after the
+  release.
+
+A CM reset acts on the CM alone. The IMs see only the mask change, exactly as
+for a software mask write, and the OMs see idle beats on the CM's links, which
+are not link errors. The CM has no port to the line cards. While it is in reset
+its register window does not answer, so an access to it ends with
+``pslverr``.
 
 Packet variant
 --------------
@@ -461,12 +500,14 @@ Error outcomes
        as a loss at the egress
    * - pointer parity error in either buffer
      - the buffer freezes, raises a fatal error and counts it. Recovery is a
-       restart of that module, which is not built yet
+       restart of that module, which is not built yet for IMs and OMs, so
+       the fabric reset is needed
    * - control message with bad parity
      - discarded and counted by the receiving arbiter. A bad xoff reads as
        xoff on every class
    * - CM setup with bad parity, or two setups for one output
-     - the CM drops the cells concerned and counts them
+     - the CM drops the cells concerned and counts them. A bad setup is also
+       counted with or without a cell and logged as a message event
    * - CRC or tag failure at a CM input
      - the cell leaves with its CRC inverted and is dropped by the OM as a
        CRC error, counted at both hops
@@ -475,11 +516,23 @@ Error outcomes
    * - link beat that is neither a cell beat nor an exact idle
      - counted per link and reported to the fault manager, whose error-rate
        threshold can take the CM or direct link out of service
+   * - flipped bit in a cell beat on a direct link or a CM to OM link
+     - the OM drops the cell as a CRC error on that link and counts it. The
+       stamp gap is the loss count
+   * - flipped bit in a cell beat on an IM to CM link
+     - the CM fails the cell's check and inverts its CRC, and the OM drops
+       it, counted at both hops
    * - CM removed by software
      - it keeps forwarding the slots already read for it, so nothing is lost
    * - CM failing under load
-     - the cells inside it are lost and counted as gaps at their checkers.
-       A trailing loss needs the sync marker, which is not built yet
+     - its links show errors in every slot, so with the default window and
+       threshold it trips at the end of its fourth errored slot s and is out
+       of service from s + 2. The cells bound to it until then are lost and
+       counted as gaps at their checkers. A trailing loss needs the sync
+       marker, which is not built yet
+   * - CM restarted by software
+     - taken out of service first and reset only after its last committed
+       slot, so nothing is lost
    * - direct link taken out of service while its OM still gets bulk unloads
      - the pair requests with any backlog and its cells go over the CMs.
        Cells already bound to the link are sent

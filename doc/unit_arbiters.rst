@@ -174,8 +174,9 @@ to zero, which is an idle message with good parity and no xoff.
 Error injection
 ~~~~~~~~~~~~~~~
 
-``inject_i`` is a type parameter ``inject_t``. Its default is the struct below,
-which is proposed for ``rsf_pkg`` as ``rsf_msg_inject_t``.
+``inject_i`` is a type parameter ``inject_t``, by default ``rsf_msg_inject_t``
+of ``rsf_pkg``. In the fabric the error injector drives it with a count of one
+at phase 0 of each injection slot (interface document, error injection).
 
 .. list-table::
    :header-rows: 1

@@ -92,6 +92,18 @@ read plans made after the mask change, and the CM forwards whatever was set up
 before. Cells forwarded while the mask bit is 0 are also counted in
 ``FORWARDED_MASKED``, and the bit reads in ``STATUS``.
 
+Reset and restart
+-----------------
+
+In the fabric ``rst_ni`` of each CM is its own reset: the fabric reset ANDed
+with the fault manager's ``cm_rst_no[c]``, which is low during a restart. The
+reset clears the routes, the link monitor, the counters and ``err_o``, and
+sets every output register to the idle code, so the OMs see clean idles from
+the first cycle of the reset. The register port does not answer in reset, and
+the access ends with ``pslverr``. The fault manager takes the CM out of
+service four slots before the reset, so no cell is inside it when the reset
+starts.
+
 Registers
 ---------
 
@@ -167,11 +179,13 @@ Verification
 ``make BUILD=build/om unit-central_module`` runs ``dv/unit/central_module``
 with three seeds of 6,000 slots each on the full build. The testbench plans
 each slot as a random permutation with 75% of the inputs sending, then injects
-collisions, bad setup parity, missing setups, flipped data bits, a wrong tag
+collisions, bad setup parity (with and without a cell), missing setups,
+flipped data bits, a wrong tag
 ``dest_om`` with a correct CRC, dead links (random kinds and data) and damaged
 idles. Its model predicts every output beat two cycles after the input beat,
 which checks the latency, the routes, the idles and the inverted CRC in every
-cycle. It also predicts every counter and the ``err_o`` pulse counts, toggles
+cycle. It also predicts every counter, including ``SETUP_PARITY_ERRORS``, and the ``err_o``
+pulse counts of all three kinds, toggles
 the service mask, resets in mid-traffic and checks clear-on-write and
 unmapped offsets.
 

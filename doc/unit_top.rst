@@ -59,6 +59,29 @@ equal.
 ``rsf_link_beat_t``, so a direct link has the same delay as a path through a
 CM. Its stages reset to the idle beat, so an OM sees clean idles after reset.
 
+Error injection
+---------------
+
+``rsf_fault_inject`` holds the area 7 registers of the interface document and
+decides, in phase 3 of every slot, whether the next slot is an injection slot.
+During an injection slot it drives one hit from the target it latched at the
+start of the slot.
+
+- A link hit is one cycle on ``link_hit_o`` with the link kind, the two
+  indices and the bit. Each link of the top has one ``rsf_link_inject``, an
+  XOR on four fixed bits (data bit 0, side bit 0, kind bit 0, data bit 255)
+  that compares the indices with its own. The same module applies the failing
+  and silent CM modes, which act on every beat of every link of that CM.
+- A setup hit flips the setup parity at the top in phase 3.
+- A message hit is a ``load`` of ``rsf_msg_inject_t`` with a count of one to
+  the control network in phase 0. The network flips the parity of the next
+  valid message on that wire (the arbiters section).
+- A RAM hit is a one-cycle ``rsf_ram_inject_t`` request to one IM or OM in
+  phase 0.
+
+The hits sit on the sender side of the link registers, so a direct-link hit
+reaches the OM two cycles later through ``rsf_link_delay``, as the beat would.
+
 Slot timer
 ----------
 
@@ -484,9 +507,10 @@ Verification
 ------------
 
 ``make BUILD=build/top-rtl unit-regs`` runs ``dv/unit/regs``. It puts
-``rsf_regs``, ``rsf_fault_manager`` and ``rsf_slot_timer`` of the full build
-and of the layout build side by side, with register-bus stand-ins for every
-other unit whose answer delay the test sets. Expected values are written in the
+``rsf_regs``, ``rsf_fault_manager``, ``rsf_fault_inject`` and
+``rsf_slot_timer`` of the full build and of the layout build side by side,
+with one ``rsf_link_inject`` and with register-bus stand-ins for every other
+unit whose answer delay the test sets. Expected values are written in the
 testbench from this section and the interface document. Each run starts from
 random initial state with assertions on.
 
@@ -506,7 +530,7 @@ random initial state with assertions on.
      - 48 random writes at random phases, ``ctrl_o`` unchanged until the first
        phase 0 after ``pready_o`` and equal to the write from then on
    * - unmapped addresses
-     - gaps, unaligned offsets, module indices beyond the build, areas 7 to 15
+     - gaps, unaligned offsets, module indices beyond the build, areas 8 to 15
    * - routing
      - write and read back through every IM, OM, CM, the control network and
        the multicast broadcast (read from IM 0)
@@ -525,8 +549,26 @@ random initial state with assertions on.
    * - capture and log
      - first error kept until cleared, lowest source wins in one cycle, ring
        of eight and ``LOG_COUNT``, clear
+   * - event counts
+     - 60 rounds of random pulses from every source, some held over a slot
+       boundary. ``EVENTS`` against the bench's own count (link events once
+       per link and slot) and the event causes in ``IRQ_STATUS``
+   * - CM restart
+     - three restarts of random CMs, one of a CM out of service. ``mask_o``
+       and ``cm_rst_no`` every cycle against the slot table above, a mask
+       write and a second restart during the restart change nothing,
+       ``RESTART_CM``, ``CM_MASK`` and ``RESTART_DONE`` at the end
+   * - injection schedule
+     - reset values and spare bits of area 7. 33 counted runs, three of every
+       target kind with random indices, lane, phase, bit, count (1 to 4) and
+       interval (0 to 3): every hit the injector drives, with its cycle,
+       against the injection slots of the interface document. A repeating run
+       stopped by a write, ``INJ_DONE`` and ``INJ_COUNT``
+   * - link XOR
+     - 200 random beats through ``rsf_link_inject`` with random hits, bits,
+       failing and silent modes
 
-Both seeds pass (seed 1 and seed 7, about 21,000 checks per build in 2,400
+Both seeds pass (seed 1 and seed 7, about 46,000 checks per build in 5,100
 cycles). We also checked that the test catches five one-line faults: masks
 copied at phase 2, settings copied every cycle, a CM beyond the build left in
 service, a response limit of six cycles, and link errors counted per beat.

@@ -35,4 +35,6 @@ rtl/top/rsf_slot_timer.sv
 rtl/top/rsf_link_delay.sv
 rtl/top/rsf_regs.sv
 rtl/top/rsf_fault_manager.sv
+rtl/top/rsf_fault_inject.sv
+rtl/top/rsf_link_inject.sv
 rtl/top/rsf_fabric.sv

@@ -3,14 +3,7 @@ module rsf_control_network
   import rsf_pkg::*;
 #(
     parameter rsf_cfg_t CFG = RSF_CFG_FULL,
-    parameter type inject_t = struct packed {
-      logic             load;   // one-cycle pulse, takes the fields below
-      logic [2:0]       kind;   // rsf_msg_kind_e
-      logic             lane;
-      logic [MOD_W-1:0] im;
-      logic [MOD_W-1:0] om;
-      logic [15:0]      count;  // messages to corrupt, 0 stops
-    },
+    parameter type inject_t = rsf_msg_inject_t,
     parameter type reg_req_t = rsf_reg_req_t,
     parameter type reg_rsp_t = rsf_reg_rsp_t
 ) (

@@ -6,7 +6,7 @@ module rsf_central_module
     parameter  type         reg_req_t = rsf_reg_req_t,
     parameter  type         reg_rsp_t = rsf_reg_rsp_t,
     localparam int unsigned K         = CFG.modules,
-    localparam int unsigned ERR_W     = 2 * K
+    localparam int unsigned ERR_W     = 2 * K + 1
 ) (
     input  logic                       clk_i,
     input  logic                       rst_ni,
@@ -40,8 +40,11 @@ module rsf_central_module
   } counter_e;
 
   localparam int unsigned GLOBAL_COUNTERS = 6;
-  localparam int unsigned COUNTERS = GLOBAL_COUNTERS + K;
+  localparam int unsigned CNT_SETUP_ERRORS = GLOBAL_COUNTERS;
+  localparam int unsigned LINK_COUNTERS = GLOBAL_COUNTERS + 1;
+  localparam int unsigned COUNTERS = LINK_COUNTERS + K;
   localparam logic [7:0] STATUS_OFFSET = 8'h18;
+  localparam logic [7:0] SETUP_ERRORS_OFFSET = 8'h1C;
   localparam logic [7:0] LINK_OFFSET = 8'h20;
   localparam int unsigned INC_W = $clog2(K + 1);
 
@@ -250,8 +253,10 @@ module rsf_central_module
     increment[CNT_NO_SETUP] = INC_W'($countones(dropped_no_setup));
     increment[CNT_CHECK] = INC_W'($countones(failed));
     increment[CNT_MASKED] = in_service ? '0 : INC_W'($countones(forwarded));
+    // Setups hold for the whole slot, so a bad one is counted in phase 0 only.
+    increment[CNT_SETUP_ERRORS] = phase_i == 2'd0 ? INC_W'($countones(setup_bad_parity)) : '0;
     for (int i = 0; i < K; i++) begin
-      increment[GLOBAL_COUNTERS+i] = INC_W'(link_error[i]);
+      increment[LINK_COUNTERS+i] = INC_W'(link_error[i]);
     end
   end
 
@@ -259,7 +264,7 @@ module rsf_central_module
     if (!rst_ni) begin
       err_o <= '0;
     end else begin
-      err_o <= {failed, link_error};
+      err_o <= {phase_i == 2'd0 && setup_bad_parity != '0, failed, link_error};
     end
   end
 
@@ -285,9 +290,12 @@ module rsf_central_module
       if (offset < STATUS_OFFSET) begin
         counter_hit   = 1'b1;
         counter_index = 32'(offset[7:2]);
+      end else if (offset == SETUP_ERRORS_OFFSET) begin
+        counter_hit   = 1'b1;
+        counter_index = CNT_SETUP_ERRORS;
       end else if (offset >= LINK_OFFSET && 32'(offset - LINK_OFFSET) < 4 * K) begin
         counter_hit   = 1'b1;
-        counter_index = GLOBAL_COUNTERS + 32'(offset[7:2] - LINK_OFFSET[7:2]);
+        counter_index = LINK_COUNTERS + 32'(offset[7:2] - LINK_OFFSET[7:2]);
       end
     end
     counter_clear = '0;

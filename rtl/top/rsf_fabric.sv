@@ -38,8 +38,8 @@ module rsf_fabric
 );
 
   localparam int unsigned ERR_W = MAX_LINKS + 4;  // fault manager event vector
-  localparam int unsigned IRQ_W = 3;
-  localparam int unsigned CM_ERR_W = 2 * K;
+  localparam int unsigned IRQ_W = 8;
+  localparam int unsigned CM_ERR_W = 2 * K + 1;
 
   // ---------------------------------------------------------------- RESET AND SLOT
   logic rst_n;
@@ -78,6 +78,9 @@ module rsf_fabric
   reg_rsp_t cm_rsp[C];
   reg_req_t mc_req;
   reg_rsp_t mc_rsp[K];
+  reg_req_t inj_req;
+  reg_rsp_t inj_rsp;
+  logic [C-1:0] cm_run;
 
   logic [ERR_W-1:0] im_err[K];
   logic [ERR_W-1:0] om_err[K];
@@ -117,7 +120,9 @@ module rsf_fabric
       .cm_req_o   (cm_req),
       .cm_rsp_i   (cm_rsp),
       .mc_req_o   (mc_req),
-      .mc_rsp_i   (mc_rsp)
+      .mc_rsp_i   (mc_rsp),
+      .inj_req_o  (inj_req),
+      .inj_rsp_i  (inj_rsp)
   );
 
   rsf_fault_manager #(
@@ -133,9 +138,55 @@ module rsf_fabric
       .om_err_i (om_err),
       .cm_err_i (cm_err),
       .mask_o   (mask),
+      .cm_rst_no(cm_run),
       .irq_o    (irq_cause),
       .reg_req_i(fm_req),
       .reg_rsp_o(fm_rsp)
+  );
+
+  // ---------------------------------------------------------------- ERROR INJECTION
+  logic inj_link_hit;
+  logic [1:0] inj_link_kind;
+  logic [MOD_W-1:0] inj_link_a;
+  logic [MOD_W-1:0] inj_link_b;
+  logic [1:0] inj_link_bit;
+  logic inj_setup_hit;
+  logic [MOD_W-1:0] inj_setup_im;
+  logic [CM_W-1:0] inj_setup_cm;
+  logic [C-1:0] inj_cm_fail;
+  logic [C-1:0] inj_cm_silent;
+  rsf_msg_inject_t msg_inject;
+  rsf_ram_inject_t im_ram_inject[K];
+  rsf_ram_inject_t om_ram_inject[K];
+
+  localparam logic [1:0] INJ_LINK_DIRECT = 2'd0;
+  localparam logic [1:0] INJ_LINK_CM_IN = 2'd1;
+  localparam logic [1:0] INJ_LINK_CM_OUT = 2'd2;
+
+  rsf_fault_inject #(
+      .CFG         (CFG),
+      .msg_inject_t(rsf_msg_inject_t),
+      .reg_req_t   (reg_req_t),
+      .reg_rsp_t   (reg_rsp_t)
+  ) u_fault_inject (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_n),
+      .phase_i     (phase),
+      .link_hit_o  (inj_link_hit),
+      .link_kind_o (inj_link_kind),
+      .link_a_o    (inj_link_a),
+      .link_b_o    (inj_link_b),
+      .link_bit_o  (inj_link_bit),
+      .setup_hit_o (inj_setup_hit),
+      .setup_im_o  (inj_setup_im),
+      .setup_cm_o  (inj_setup_cm),
+      .cm_fail_o   (inj_cm_fail),
+      .cm_silent_o (inj_cm_silent),
+      .msg_inject_o(msg_inject),
+      .im_ram_o    (im_ram_inject),
+      .om_ram_o    (om_ram_inject),
+      .reg_req_i   (inj_req),
+      .reg_rsp_o   (inj_rsp)
   );
 
   // ---------------------------------------------------------------- CONTROL NETWORK
@@ -152,6 +203,7 @@ module rsf_fabric
 
   rsf_control_network #(
       .CFG      (CFG),
+      .inject_t (rsf_msg_inject_t),
       .reg_req_t(reg_req_t),
       .reg_rsp_t(reg_rsp_t)
   ) u_control_network (
@@ -167,16 +219,18 @@ module rsf_fabric
       .im_cnf_o (im_cnf_msg),
       .om_xoff_i(om_xoff),
       .im_xoff_o(im_xoff),
-      .inject_i ('0),
+      .inject_i (msg_inject),
       .reg_req_i(cn_req),
       .reg_rsp_o(cn_rsp)
   );
 
   // ---------------------------------------------------------------- LINKS
+  // Sender side (*_tx, im_cm_setup) and receiver side, with the injection XOR between them
   rsf_link_beat_t direct_tx[K][K];  // [im][om], leaving the IM
   rsf_link_beat_t direct_rx[K][K];  // [om][im], after the CM-latency delay
   rsf_link_beat_t cm_in[C][K];  // [cm][im]
   rsf_cm_setup_t cm_setup[C][K];  // [cm][im]
+  rsf_link_beat_t cm_tx[C][K];  // [cm][om], leaving the CM
   rsf_link_beat_t cm_out[C][K];  // [cm][om]
 
   rsf_link_beat_t im_cm_tx[K][C];  // [im][cm], as the IM drives them
@@ -185,10 +239,22 @@ module rsf_fabric
 
   for (genvar im = 0; im < K; im++) begin : g_direct
     for (genvar om = 0; om < K; om++) begin : g_link
+      rsf_link_beat_t injected;
+
+      rsf_link_inject u_inject (
+          .beat_i(direct_tx[im][om]),
+          .hit_i   (inj_link_hit && inj_link_kind == INJ_LINK_DIRECT &&
+                    inj_link_a == MOD_W'(im) && inj_link_b == MOD_W'(om)),
+          .bit_i(inj_link_bit),
+          .fail_i(1'b0),
+          .silent_i(1'b0),
+          .beat_o(injected)
+      );
+
       rsf_link_delay u_delay (
           .clk_i (clk_i),
           .rst_ni(rst_n),
-          .beat_i(direct_tx[im][om]),
+          .beat_i(injected),
           .beat_o(direct_rx[om][im])
       );
     end
@@ -196,8 +262,35 @@ module rsf_fabric
 
   for (genvar cm = 0; cm < C; cm++) begin : g_cm_links
     for (genvar im = 0; im < K; im++) begin : g_in
-      assign cm_in[cm][im] = im_cm_tx[im][cm];
-      assign cm_setup[cm][im] = im_cm_setup[im][cm];
+      rsf_link_inject u_inject (
+          .beat_i(im_cm_tx[im][cm]),
+          .hit_i   (inj_link_hit && inj_link_kind == INJ_LINK_CM_IN &&
+                    inj_link_a == MOD_W'(im) && inj_link_b == MOD_W'(cm)),
+          .bit_i(inj_link_bit),
+          .fail_i(inj_cm_fail[cm]),
+          .silent_i(inj_cm_silent[cm]),
+          .beat_o(cm_in[cm][im])
+      );
+
+      always_comb begin
+        cm_setup[cm][im] = im_cm_setup[im][cm];
+        cm_setup[cm][im].parity = im_cm_setup[im][cm].parity ^
+            (inj_setup_hit && inj_setup_im == MOD_W'(im) && inj_setup_cm == CM_W'(cm));
+        if (inj_cm_silent[cm]) begin
+          cm_setup[cm][im] = '0;
+        end
+      end
+    end
+    for (genvar om = 0; om < K; om++) begin : g_out
+      rsf_link_inject u_inject (
+          .beat_i(cm_tx[cm][om]),
+          .hit_i   (inj_link_hit && inj_link_kind == INJ_LINK_CM_OUT &&
+                    inj_link_a == MOD_W'(cm) && inj_link_b == MOD_W'(om)),
+          .bit_i(inj_link_bit),
+          .fail_i(inj_cm_fail[cm]),
+          .silent_i(inj_cm_silent[cm]),
+          .beat_o(cm_out[cm][om])
+      );
     end
   end
 
@@ -232,7 +325,7 @@ module rsf_fabric
         .clk_i          (clk_i),
         .rst_ni         (rst_n),
         .im_index_i     (MOD_W'(im)),
-        .ram_inject_i   ('0),
+        .ram_inject_i   (im_ram_inject[im]),
         .epoch_i        ('0),
         .phase_i        (phase),
         .slot_i         (slot),
@@ -261,6 +354,10 @@ module rsf_fabric
   // ---------------------------------------------------------------- CENTRAL MODULES
   for (genvar cm = 0; cm < C; cm++) begin : g_cm
     logic [CM_ERR_W-1:0] err;
+    logic cm_rst_n;
+
+    // The CM's own reset, held by the fault manager during a restart
+    assign cm_rst_n = rst_n && cm_run[cm];
 
     rsf_central_module #(
         .CFG      (CFG),
@@ -268,20 +365,21 @@ module rsf_fabric
         .reg_rsp_t(reg_rsp_t)
     ) u_central_module (
         .clk_i     (clk_i),
-        .rst_ni    (rst_n),
+        .rst_ni    (cm_rst_n),
         .cm_index_i(CM_W'(cm)),
         .phase_i   (phase),
         .mask_i    (mask),
         .in_i      (cm_in[cm]),
         .setup_i   (cm_setup[cm]),
-        .out_o     (cm_out[cm]),
+        .out_o     (cm_tx[cm]),
         .reg_req_i (cm_req[cm]),
         .reg_rsp_o (cm_rsp[cm]),
         .err_o     (err)
     );
 
-    // The CM reports a link error and a failed cell check per input; both count against the link.
-    assign cm_err[cm] = ERR_W'(err[K-1:0] | err[2*K-1:K]);
+    // The CM reports a link error and a failed cell check per input, and both count against the
+    // link. Its bad-setup bit is the message event.
+    assign cm_err[cm] = {err[2*K], 3'd0, MAX_LINKS'(err[K-1:0] | err[2*K-1:K])};
   end
 
   // ---------------------------------------------------------------- OUTPUT MODULES
@@ -308,7 +406,7 @@ module rsf_fabric
         .clk_i          (clk_i),
         .rst_ni         (rst_n),
         .om_index_i     (MOD_W'(om)),
-        .ram_inject_i   ('0),
+        .ram_inject_i   (om_ram_inject[om]),
         .phase_i        (phase),
         .slot_i         (slot),
         .ctrl_i         (ctrl),

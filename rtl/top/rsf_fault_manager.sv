@@ -1,4 +1,4 @@
-// Service masks, link error-rate thresholds, first-error capture and the error log.
+// Service masks, link error-rate thresholds, first-error capture, the error log and CM restarts.
 module rsf_fault_manager
   import rsf_pkg::*;
 #(
@@ -9,7 +9,7 @@ module rsf_fault_manager
     localparam int unsigned C = CFG.cms,
     localparam int unsigned ERR_KINDS = 4,
     localparam int unsigned ERR_W = MAX_LINKS + ERR_KINDS,
-    localparam int unsigned IRQ_W = 3
+    localparam int unsigned IRQ_W = 8
 ) (
     input  logic                   clk_i,
     input  logic                   rst_ni,
@@ -19,6 +19,7 @@ module rsf_fault_manager
     input  logic      [ ERR_W-1:0] om_err_i [K],
     input  logic      [ ERR_W-1:0] cm_err_i [C],
     output rsf_mask_t              mask_o,
+    output logic      [     C-1:0] cm_rst_no,
     output logic      [ IRQ_W-1:0] irq_o,
     input  reg_req_t               reg_req_i,
     output reg_rsp_t               reg_rsp_o
@@ -44,6 +45,11 @@ module rsf_fault_manager
   localparam int unsigned IRQ_LINK_TRIP = 0;
   localparam int unsigned IRQ_FATAL = 1;
   localparam int unsigned IRQ_CAPTURE = 2;
+  localparam int unsigned IRQ_LINK_ERROR = 3;
+  localparam int unsigned IRQ_ECC_CORRECTED = 4;
+  localparam int unsigned IRQ_ECC_UNCORRECTABLE = 5;
+  localparam int unsigned IRQ_MESSAGE = 6;
+  localparam int unsigned IRQ_RESTART_DONE = 7;
 
   // ---------------------------------------------------------------- SIZES
   localparam int unsigned OM_LINKS = K + C;
@@ -92,6 +98,17 @@ module rsf_fault_manager
   localparam logic [15:0] REG_FIRST_ERROR = 16'h034;
   localparam logic [15:0] REG_LOG_COUNT = 16'h038;
   localparam logic [15:0] REG_LOG_BASE = 16'h040;
+  localparam logic [15:0] REG_EVENTS_BASE = 16'h060;
+  localparam logic [15:0] REG_RESTART_CM = 16'h080;
+
+  // Event kinds counted in EVENTS, in log-kind order
+  localparam int unsigned EVENT_KINDS = ERR_KINDS + 1;
+
+  // CM restart, in slot boundaries seen since the restart began: the first takes the CM out of
+  // service. Four slots let every cell bound to it pass before its reset.
+  localparam int unsigned RESTART_STEP_W = 3;
+  localparam logic [RESTART_STEP_W-1:0] RESTART_RESET_STEP = 3'd5;
+  localparam logic [RESTART_STEP_W-1:0] RESTART_DONE_STEP = 3'd7;
 
   localparam logic [15:0] WINDOW_RESET = 16'd256;
   localparam logic [LINK_COUNT_W-1:0] THRESHOLD_RESET = LINK_COUNT_W'(4);
@@ -289,7 +306,61 @@ module rsf_fault_manager
     end
   end
 
-  // A trip clears the mask bit in the same cycle as a software write, and the trip wins.
+  // ---------------------------------------------------------------- CM RESTART
+  logic [MAX_CMS-1:0] restart_q;
+  logic [MAX_CMS-1:0] restart_next;
+  logic [MAX_CMS-1:0] restart_done;
+  logic [RESTART_STEP_W-1:0] restart_step_q[C];
+  logic [C-1:0] cm_run_q;
+  logic restart_boundary;
+
+  // The mask copy and the restart steps use the same edge into phase 0. A restart written in
+  // that cycle already takes the CM out at that edge.
+  assign restart_boundary = phase_i == 2'd3;
+  assign restart_next = restart_q | (write_to(
+      REG_RESTART_CM
+  ) ? reg_wdata[MAX_CMS-1:0] & CM_BUILT : '0);
+
+  for (genvar cm = 0; cm < C; cm++) begin : g_restart
+    logic [RESTART_STEP_W-1:0] step_next;
+
+    assign step_next = restart_step_q[cm] + 1'b1;
+    assign restart_done[cm] = restart_boundary && restart_q[cm] && step_next == RESTART_DONE_STEP;
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        restart_step_q[cm] <= '0;
+        cm_run_q[cm] <= 1'b1;
+      end else if (!restart_next[cm]) begin
+        restart_step_q[cm] <= '0;
+      end else if (restart_boundary) begin
+        restart_step_q[cm] <= step_next;
+        if (step_next == RESTART_RESET_STEP) begin
+          cm_run_q[cm] <= 1'b0;
+        end
+        if (step_next == RESTART_DONE_STEP) begin
+          cm_run_q[cm] <= 1'b1;
+        end
+      end
+    end
+  end
+
+  for (genvar cm = C; cm < MAX_CMS; cm++) begin : g_unbuilt
+    assign restart_done[cm] = 1'b0;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      restart_q <= '0;
+    end else begin
+      restart_q <= restart_next & ~restart_done;
+    end
+  end
+
+  assign cm_rst_no = cm_run_q;
+
+  // A trip clears the mask bit in the same cycle as a software write, and the trip wins. The end
+  // of a restart puts its CM back in service.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       cm_mask_q <= CM_BUILT;
@@ -298,7 +369,7 @@ module rsf_fault_manager
       cm_tripped_q <= '0;
       direct_tripped_q <= '0;
     end else begin
-      cm_mask_q <= cm_mask_write & ~trip_cm & CM_BUILT;
+      cm_mask_q <= (cm_mask_write | restart_done) & ~trip_cm & CM_BUILT;
       direct_mask_q <= direct_mask_write & ~trip_direct & DIRECT_BUILT;
       om_mask_q <= om_mask_write & MODULE_BUILT;
       cm_tripped_q <= (cm_tripped_q & ~(write_to(
@@ -315,7 +386,7 @@ module rsf_fault_manager
       mask_q.direct <= DIRECT_BUILT;
       mask_q.om <= MODULE_BUILT;
     end else if (phase_i == 2'd3) begin
-      mask_q.cm <= cm_mask_q;
+      mask_q.cm <= cm_mask_q & ~restart_next;
       mask_q.direct <= direct_mask_q;
       mask_q.om <= om_mask_q;
     end
@@ -436,13 +507,62 @@ module rsf_fault_manager
     end
   end
 
-  // ---------------------------------------------------------------- INTERRUPT CAUSES
-  logic fatal_event;
+  // ---------------------------------------------------------------- EVENT COUNTS
+  // Each source's events are counted into a register first, and the sum over the sources is
+  // added to the counter a cycle later, to keep the adder tree out of the event path.
+  localparam int unsigned SOURCE_COUNT_W = $clog2(MAX_LINKS + 1);
+  localparam int unsigned EVENT_STEP_W = $clog2(SOURCES * MAX_LINKS + 1);
+
+  logic [SOURCE_COUNT_W-1:0] source_links_q[SOURCES];
+  logic [ERR_KINDS-1:0] source_kinds_q[SOURCES];
+  logic [EVENT_KINDS-1:0][EVENT_STEP_W-1:0] event_step;
+  logic [EVENT_KINDS-1:0][31:0] event_count;
+  logic [ERR_KINDS-1:0] kind_any;
+  logic link_any;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int unsigned source = 0; source < SOURCES; source++) begin
+        source_links_q[source] <= '0;
+        source_kinds_q[source] <= '0;
+      end
+    end else begin
+      for (int unsigned source = 0; source < SOURCES; source++) begin
+        source_links_q[source] <= SOURCE_COUNT_W'($countones(link_new[source]));
+        source_kinds_q[source] <= source_err_q[source][ERR_W-1:MAX_LINKS];
+      end
+    end
+  end
 
   always_comb begin
-    fatal_event = 1'b0;
+    event_step = '0;
     for (int unsigned source = 0; source < SOURCES; source++) begin
-      fatal_event |= source_err_q[source][ERR_FATAL];
+      event_step[0] += EVENT_STEP_W'(source_links_q[source]);
+      for (int unsigned kind = 0; kind < ERR_KINDS; kind++) begin
+        event_step[kind+1] += EVENT_STEP_W'(source_kinds_q[source][kind]);
+      end
+    end
+  end
+
+  for (genvar kind = 0; kind < EVENT_KINDS; kind++) begin : g_events
+    rsf_counter #(
+        .STEP_W(EVENT_STEP_W)
+    ) u_events (
+        .clk_i  (clk_i),
+        .rst_ni (rst_ni),
+        .clear_i(write_to(REG_EVENTS_BASE + 16'(4 * kind))),
+        .step_i (event_step[kind]),
+        .value_o(event_count[kind])
+    );
+  end
+
+  // ---------------------------------------------------------------- INTERRUPT CAUSES
+  always_comb begin
+    kind_any = '0;
+    link_any = 1'b0;
+    for (int unsigned source = 0; source < SOURCES; source++) begin
+      kind_any |= source_err_q[source][ERR_W-1:MAX_LINKS];
+      link_any |= source_err_q[source][MAX_LINKS-1:0] != '0;
     end
   end
 
@@ -451,8 +571,13 @@ module rsf_fault_manager
       irq_o <= '0;
     end else begin
       irq_o[IRQ_LINK_TRIP] <= (trip_cm != '0) || (trip_direct != '0);
-      irq_o[IRQ_FATAL] <= fatal_event;
+      irq_o[IRQ_FATAL] <= kind_any[ERR_FATAL-MAX_LINKS];
       irq_o[IRQ_CAPTURE] <= capture;
+      irq_o[IRQ_LINK_ERROR] <= link_any;
+      irq_o[IRQ_ECC_CORRECTED] <= kind_any[ERR_ECC_CORRECTED-MAX_LINKS];
+      irq_o[IRQ_ECC_UNCORRECTABLE] <= kind_any[ERR_ECC_UNCORRECTABLE-MAX_LINKS];
+      irq_o[IRQ_MESSAGE] <= kind_any[ERR_MESSAGE-MAX_LINKS];
+      irq_o[IRQ_RESTART_DONE] <= restart_done != '0;
     end
   end
 
@@ -465,6 +590,9 @@ module rsf_fault_manager
     read_error = 1'b0;
     if (reg_addr[15:LOG_INDEX_W+2] == REG_LOG_BASE[15:LOG_INDEX_W+2] && reg_addr[1:0] == '0) begin
       read_data = log_q[reg_addr[2+:LOG_INDEX_W]];
+    end else if (reg_addr >= REG_EVENTS_BASE && reg_addr < REG_EVENTS_BASE + 16'(4 * EVENT_KINDS)
+        && reg_addr[1:0] == '0) begin
+      read_data = event_count[reg_addr[4:2]];
     end else begin
       unique case (reg_addr)
         REG_CM_MASK: read_data = 32'(cm_mask_q);
@@ -482,6 +610,7 @@ module rsf_fault_manager
         REG_DIRECT_TRIPPED_HI: read_data = direct_tripped_q[7:4];
         REG_FIRST_ERROR: read_data = first_q;
         REG_LOG_COUNT: read_data = log_count_q;
+        REG_RESTART_CM: read_data = 32'(restart_q);
         default: read_error = 1'b1;
       endcase
     end
@@ -517,6 +646,13 @@ module rsf_fault_manager
   assert property (@(posedge clk_i) disable iff (!rst_ni) reg_rsp_o.ready == $past(
       reg_req_i.valid
   ));
+  for (genvar cm = 0; cm < C; cm++) begin : g_restart_checks
+    a_restart_mask_out :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        restart_q[cm] && restart_step_q[cm] != '0 |-> !mask_o.cm[cm]);
+  end
+  a_reset_only_in_restart :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (~cm_rst_no & ~restart_q[C-1:0]) == '0);
   a_trip_only_at_slot_end :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       (trip_cm != '0 || trip_direct != '0) |-> slot_end);

@@ -5,7 +5,7 @@ module rsf_regs
     parameter rsf_cfg_t CFG = RSF_CFG_FULL,
     parameter type reg_req_t = rsf_reg_req_t,
     parameter type reg_rsp_t = rsf_reg_rsp_t,
-    parameter int unsigned IRQ_W = 3,
+    parameter int unsigned IRQ_W = 8,
     localparam int unsigned K = CFG.modules,
     localparam int unsigned C = CFG.cms
 ) (
@@ -40,7 +40,9 @@ module rsf_regs
     output reg_req_t               cm_req_o   [C],
     input  reg_rsp_t               cm_rsp_i   [C],
     output reg_req_t               mc_req_o,
-    input  reg_rsp_t               mc_rsp_i   [K]
+    input  reg_rsp_t               mc_rsp_i   [K],
+    output reg_req_t               inj_req_o,
+    input  reg_rsp_t               inj_rsp_i
 );
 
   // ---------------------------------------------------------------- ADDRESS MAP
@@ -51,6 +53,7 @@ module rsf_regs
   localparam logic [3:0] AREA_OM = 4'd4;
   localparam logic [3:0] AREA_CM = 4'd5;
   localparam logic [3:0] AREA_MC = 4'd6;
+  localparam logic [3:0] AREA_INJ = 4'd7;
 
   localparam logic [15:0] REG_ID = 16'h000;
   localparam logic [15:0] REG_BUILD = 16'h004;
@@ -110,7 +113,7 @@ module rsf_regs
 
   always_comb begin
     unique case (area)
-      AREA_GLOBAL, AREA_FM, AREA_CN, AREA_MC: module_in_build = module_index == '0;
+      AREA_GLOBAL, AREA_FM, AREA_CN, AREA_MC, AREA_INJ: module_in_build = module_index == '0;
       AREA_IM, AREA_OM: module_in_build = 32'(module_index) < K;
       AREA_CM: module_in_build = 32'(module_index) < C;
       default: module_in_build = 1'b0;
@@ -275,6 +278,11 @@ module rsf_regs
         unit_error = cn_rsp_i.error;
         unit_rdata = cn_rsp_i.rdata;
       end
+      AREA_INJ: begin
+        unit_ready = inj_rsp_i.ready;
+        unit_error = inj_rsp_i.error;
+        unit_rdata = inj_rsp_i.rdata;
+      end
       AREA_IM: begin
         for (int unsigned im = 0; im < K; im++) begin
           if (32'(module_q) == im) begin
@@ -404,6 +412,8 @@ module rsf_regs
     cn_req_o.valid = req_valid_q && area_q == AREA_CN;
     mc_req_o = bus_req;
     mc_req_o.valid = req_valid_q && area_q == AREA_MC;
+    inj_req_o = bus_req;
+    inj_req_o.valid = req_valid_q && area_q == AREA_INJ;
     for (int unsigned index = 0; index < K; index++) begin
       im_req_o[index] = bus_req;
       im_req_o[index].valid = req_valid_q && area_q == AREA_IM && 32'(module_q) == index;

@@ -8,7 +8,7 @@ module tb_central_module;
   localparam time CLOCK_PERIOD = 10;
   localparam int unsigned RING = 16;
   localparam int unsigned LATENCY = 2;
-  localparam int unsigned COUNTERS = 6;
+  localparam int unsigned COUNTERS = 7;  // the six from offset 0, then SETUP_PARITY_ERRORS
   localparam logic [31:0] CRC_INVERT = 32'hFFFFFFFF;
   localparam rsf_link_beat_t IDLE_BEAT = '{kind: LINK_IDLE, data: IDLE_DATA, side: IDLE_SIDE};
 
@@ -42,7 +42,7 @@ module tb_central_module;
   rsf_link_beat_t out_beats[K];
   rsf_reg_req_t reg_req;
   rsf_reg_rsp_t reg_rsp;
-  logic [2*K-1:0] err;
+  logic [2*K:0] err;
 
   always #(CLOCK_PERIOD / 2) clk = ~clk;
 
@@ -70,6 +70,8 @@ module tb_central_module;
   longint unsigned expected_link[K];
   longint unsigned seen_link_pulses[K];
   longint unsigned seen_fail_pulses;
+  longint unsigned seen_setup_pulses;
+  longint unsigned expected_setup_pulses;
   longint unsigned fault_seen[7];
   longint unsigned compared_cells = 0;
   longint unsigned collisions = 0;
@@ -189,6 +191,7 @@ module tb_central_module;
         endcase
       end else begin
         case (fault)
+          FAULT_PARITY: plan_next[i].setup.parity ^= 1'b1;
           FAULT_DEAD: begin
             for (int b = 0; b < BEATS; b++) begin
               plan_next[i].beats[b].kind = 2'($urandom);
@@ -221,6 +224,14 @@ module tb_central_module;
       setup_good[i] = setup.valid && !bad_parity[i];
       if (setup_good[i]) claims[setup.dest_om].push_back(i);
       expected_link[i] += link_errors(plan_now[i].beats);
+      if (bad_parity[i]) expected_count[6]++;
+    end
+    // One message pulse per slot with any bad setup, cell or not
+    for (int i = 0; i < K; i++) begin
+      if (bad_parity[i]) begin
+        expected_setup_pulses++;
+        break;
+      end
     end
     for (int i = 0; i < K; i++) begin
       if (plan_now[i].beats[0].kind != LINK_CELL) continue;
@@ -290,6 +301,7 @@ module tb_central_module;
         if (err[i]) seen_link_pulses[i]++;
       end
       seen_fail_pulses += $countones(err[2*K-1:K]);
+      if (err[2*K]) seen_setup_pulses++;
 
       // Drive the next cycle.
       cycle++;
@@ -334,7 +346,7 @@ module tb_central_module;
     logic [31:0] value;
     logic error;
     for (int c = 0; c < COUNTERS; c++) begin
-      reg_access(1'b0, 16'(4 * c), value, error);
+      reg_access(1'b0, c == 6 ? 16'h001C : 16'(4 * c), value, error);
       if (error || 64'(value) != expected_count[c]) begin
         fail($sformatf(
              "counter %0d read %0d error %b, expected %0d", c, value, error, expected_count[c]));
@@ -353,6 +365,10 @@ module tb_central_module;
     if (seen_fail_pulses != expected_count[4]) begin
       fail($sformatf("check pulses %0d, expected %0d", seen_fail_pulses, expected_count[4]));
     end
+    if (seen_setup_pulses != expected_setup_pulses) begin
+      fail($sformatf("bad-setup pulses %0d, expected %0d", seen_setup_pulses,
+                     expected_setup_pulses));
+    end
   endtask
 
   task automatic clear_model();
@@ -362,6 +378,8 @@ module tb_central_module;
       seen_link_pulses[i] = 0;
     end
     seen_fail_pulses = 0;
+    seen_setup_pulses = 0;
+    expected_setup_pulses = 0;
   endtask
 
   task automatic run_slots(input int unsigned count);
@@ -415,8 +433,11 @@ module tb_central_module;
     reg_access(1'b1, 16'h0000, value, error);
     reg_access(1'b0, 16'h0000, value, error);
     if (value != 0 || error) fail($sformatf("forwarded after clear %0d", value));
+    reg_access(1'b1, 16'h001C, value, error);
     reg_access(1'b0, 16'h001C, value, error);
-    if (!error) fail("unmapped offset 0x1c answered without error");
+    if (value != 0 || error) fail($sformatf("setup parity errors after clear %0d", value));
+    reg_access(1'b0, 16'h0040, value, error);
+    if (!error) fail("unmapped offset 0x40 answered without error");
     reg_access(1'b0, 16'h0100, value, error);
     if (!error) fail("unmapped offset 0x100 answered without error");
     reg_access(1'b0, 16'h0018, value, error);

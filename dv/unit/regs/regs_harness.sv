@@ -1,4 +1,4 @@
-// APB tests of rsf_regs, rsf_fault_manager and rsf_slot_timer for one build.
+// APB tests of rsf_regs, rsf_fault_manager, rsf_fault_inject and rsf_slot_timer for one build.
 module regs_harness
   import rsf_pkg::*;
 #(
@@ -14,7 +14,7 @@ module regs_harness
   localparam int unsigned K = CFG.modules;
   localparam int unsigned N = CFG.ports_per_module;
   localparam int unsigned C = CFG.cms;
-  localparam int unsigned IRQ_W = 3;
+  localparam int unsigned IRQ_W = 8;
   localparam int unsigned KINDS = 4;
   localparam int unsigned ERR_W = MAX_LINKS + KINDS;
   localparam int unsigned TIMEOUT_CYCLES = 64;
@@ -35,12 +35,19 @@ module regs_harness
   localparam int unsigned IRQ_LINK_TRIP = 0;
   localparam int unsigned IRQ_FATAL = 1;
   localparam int unsigned IRQ_CAPTURE = 2;
+  localparam int unsigned IRQ_LINK_ERROR = 3;
+  localparam int unsigned IRQ_CORRECTED = 4;
+  localparam int unsigned IRQ_UNCORRECTABLE = 5;
+  localparam int unsigned IRQ_MESSAGE = 6;
+  localparam int unsigned IRQ_RESTART_DONE = 7;
+  localparam logic [31:0] IRQ_ALL = 32'hFF;
 
   // Addresses
   localparam logic [31:0] GLOBAL = 32'h00_0000;
   localparam logic [31:0] FM = 32'h10_0000;
   localparam logic [31:0] CN = 32'h20_0000;
   localparam logic [31:0] MC = 32'h60_0000;
+  localparam logic [31:0] INJ = 32'h70_0000;
 
   function automatic logic [31:0] area_address(int area, int index, int offset);
     return {8'd0, 4'(area), 4'(index), 16'(offset)};
@@ -76,6 +83,15 @@ module regs_harness
   localparam int F_FIRST_ERROR = 'h034;
   localparam int F_LOG_COUNT = 'h038;
   localparam int F_LOG = 'h040;
+  localparam int F_EVENTS = 'h060;
+  localparam int F_RESTART_CM = 'h080;
+
+  localparam int I_TARGET = 'h000;
+  localparam int I_INTERVAL = 'h004;
+  localparam int I_COUNT = 'h008;
+  localparam int I_DONE = 'h00C;
+  localparam int I_CM_FAIL = 'h010;
+  localparam int I_CM_SILENT = 'h014;
 
   // Expected reset values of the build
   localparam logic [31:0] BUILD_VALUE = (CFG.ib_cells / 16) << 16 | CFG.cms << 8 |
@@ -127,6 +143,9 @@ module regs_harness
   logic [ERR_W-1:0] im_err[K];
   logic [ERR_W-1:0] om_err[K];
   logic [ERR_W-1:0] cm_err[C];
+  rsf_reg_req_t inj_req;
+  rsf_reg_rsp_t inj_rsp;
+  logic [C-1:0] cm_rst_n;
 
   rsf_slot_timer #(
       .CFG(CFG)
@@ -168,7 +187,9 @@ module regs_harness
       .cm_req_o   (cm_req),
       .cm_rsp_i   (cm_rsp),
       .mc_req_o   (mc_req),
-      .mc_rsp_i   (mc_rsp)
+      .mc_rsp_i   (mc_rsp),
+      .inj_req_o  (inj_req),
+      .inj_rsp_i  (inj_rsp)
   );
 
   rsf_fault_manager #(
@@ -182,9 +203,65 @@ module regs_harness
       .om_err_i (om_err),
       .cm_err_i (cm_err),
       .mask_o   (mask),
+      .cm_rst_no(cm_rst_n),
       .irq_o    (irq_cause),
       .reg_req_i(fm_req),
       .reg_rsp_o(fm_rsp)
+  );
+
+  // ---------------------------------------------------------------- INJECTOR
+  logic inj_link_hit;
+  logic [1:0] inj_link_kind;
+  logic [MOD_W-1:0] inj_link_a;
+  logic [MOD_W-1:0] inj_link_b;
+  logic [1:0] inj_link_bit;
+  logic inj_setup_hit;
+  logic [MOD_W-1:0] inj_setup_im;
+  logic [CM_W-1:0] inj_setup_cm;
+  logic [C-1:0] inj_cm_fail;
+  logic [C-1:0] inj_cm_silent;
+  rsf_msg_inject_t msg_inject;
+  rsf_ram_inject_t im_ram[K];
+  rsf_ram_inject_t om_ram[K];
+
+  rsf_fault_inject #(
+      .CFG(CFG)
+  ) u_inject (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_n),
+      .phase_i     (phase),
+      .link_hit_o  (inj_link_hit),
+      .link_kind_o (inj_link_kind),
+      .link_a_o    (inj_link_a),
+      .link_b_o    (inj_link_b),
+      .link_bit_o  (inj_link_bit),
+      .setup_hit_o (inj_setup_hit),
+      .setup_im_o  (inj_setup_im),
+      .setup_cm_o  (inj_setup_cm),
+      .cm_fail_o   (inj_cm_fail),
+      .cm_silent_o (inj_cm_silent),
+      .msg_inject_o(msg_inject),
+      .im_ram_o    (im_ram),
+      .om_ram_o    (om_ram),
+      .reg_req_i   (inj_req),
+      .reg_rsp_o   (inj_rsp)
+  );
+
+  // One link XOR, driven by the bench
+  rsf_link_beat_t xor_in;
+  rsf_link_beat_t xor_out;
+  logic xor_hit;
+  logic [1:0] xor_bit;
+  logic xor_fail;
+  logic xor_silent;
+
+  rsf_link_inject u_link_inject (
+      .beat_i  (xor_in),
+      .hit_i   (xor_hit),
+      .bit_i   (xor_bit),
+      .fail_i  (xor_fail),
+      .silent_i(xor_silent),
+      .beat_o  (xor_out)
   );
 
   // ---------------------------------------------------------------- STAND-INS
@@ -550,8 +627,12 @@ module regs_harness
     expect_slverr(1'b0, area_address(5, C, 0), "CM beyond the build");
     expect_slverr(1'b0, area_address(3, 0, 'h1002), "unaligned IM");
     expect_slverr(1'b0, FM + 32'h03C, "fault manager gap");
-    expect_slverr(1'b1, FM + 32'h060, "fault manager top");
-    for (int area = 7; area < 16; area++) begin
+    expect_slverr(1'b1, FM + 32'h074, "fault manager gap after the event counters");
+    expect_slverr(1'b0, FM + 32'h084, "fault manager top");
+    expect_slverr(1'b0, INJ + 32'h018, "injector top");
+    expect_slverr(1'b1, INJ + 32'h002, "unaligned injector");
+    expect_slverr(1'b0, area_address(7, 1, 0), "injector module 1");
+    for (int area = 8; area < 16; area++) begin
       expect_slverr(area[0], area_address(area, 0, 0), $sformatf("area %0d", area));
     end
   endtask
@@ -778,7 +859,7 @@ module regs_harness
 
     // Only the trip cause is enabled, because every error here is also captured.
     write_ok(GLOBAL + G_IRQ_ENABLE, 1 << IRQ_LINK_TRIP);
-    write_ok(GLOBAL + G_IRQ_STATUS, 32'h7);
+    write_ok(GLOBAL + G_IRQ_STATUS, IRQ_ALL);
     read_expect(GLOBAL + G_IRQ_ENABLE, 1 << IRQ_LINK_TRIP, "IRQ_ENABLE");
     check(!irq, "irq with nothing pending");
     write_ok(FM + F_ERR_WINDOW, 8);
@@ -824,8 +905,8 @@ module regs_harness
     check(irq, "irq not raised by the trip");
     direct = '0;
     direct[im*8+om] = 1'b1;
-    read_expect(GLOBAL + G_IRQ_STATUS, (1 << IRQ_LINK_TRIP) | (1 << IRQ_CAPTURE),
-                "IRQ_STATUS after the trip");
+    read_expect(GLOBAL + G_IRQ_STATUS, (1 << IRQ_LINK_TRIP) | (1 << IRQ_CAPTURE) |
+                (1 << IRQ_LINK_ERROR), "IRQ_STATUS after the trip");
     read_expect(FM + (im < 4 ? F_DIRECT_TRIPPED_LO : F_DIRECT_TRIPPED_HI),
                 im < 4 ? direct[31:0] : direct[63:32], "DIRECT_TRIPPED after the trip");
     read_expect(FM + (im < 4 ? F_DIRECT_MASK_LO : F_DIRECT_MASK_HI),
@@ -871,7 +952,7 @@ module regs_harness
     check(32'(mask.cm) == CM_BUILT, "trip with threshold 0");
     write_ok(FM + F_ERR_THRESHOLD, 4);
     write_ok(FM + F_ERR_WINDOW, 256);
-    write_ok(GLOBAL + G_IRQ_STATUS, 32'h7);
+    write_ok(GLOBAL + G_IRQ_STATUS, IRQ_ALL);
     value = 0;
   endtask
 
@@ -888,7 +969,7 @@ module regs_harness
 
     write_ok(FM + F_LOG_COUNT, 0);
     write_ok(FM + F_FIRST_ERROR, 0);
-    write_ok(GLOBAL + G_IRQ_STATUS, 32'h7);
+    write_ok(GLOBAL + G_IRQ_STATUS, IRQ_ALL);
     read_expect(FM + F_FIRST_ERROR, 0, "FIRST_ERROR after clear");
 
     // First error after a clear is kept, later ones go only to the log
@@ -906,8 +987,8 @@ module regs_harness
     expected.push_back(entry(event_slot, UNIT_OM, 1, 0, KIND_FATAL));
     cycles(2);
     read_expect(FM + F_FIRST_ERROR, expected[0], "FIRST_ERROR");
-    read_expect(GLOBAL + G_IRQ_STATUS, (1 << IRQ_CAPTURE) | (1 << IRQ_FATAL),
-                "IRQ_STATUS after capture and fatal");
+    read_expect(GLOBAL + G_IRQ_STATUS, (1 << IRQ_CAPTURE) | (1 << IRQ_FATAL) |
+                (1 << IRQ_UNCORRECTABLE), "IRQ_STATUS after capture and fatal");
 
     // Same cycle: the lowest source wins capture and log, links once per slot
     write_ok(FM + F_FIRST_ERROR, 0);
@@ -970,8 +1051,10 @@ module regs_harness
     write_ok(FM + F_LOG_COUNT, 0);
     read_expect(FM + F_LOG_COUNT, 0, "LOG_COUNT after clear");
     read_expect(FM + F_LOG, 0, "LOG 0 after clear");
-    write_ok(GLOBAL + G_IRQ_STATUS, 32'h7);
+    write_ok(GLOBAL + G_IRQ_STATUS, IRQ_ALL);
   endtask
+
+`include "regs_fault_tests.svh"
 
   // ---------------------------------------------------------------- RESET IN AN ACCESS
   task automatic test_reset_in_access();
@@ -1020,6 +1103,10 @@ module regs_harness
     test_masks();
     test_error_rate();
     test_capture();
+    test_events();
+    test_restart();
+    test_inject_schedule();
+    test_inject_xor();
     test_reset_in_access();
     apply_reset(1'b1);
     test_global_reset();

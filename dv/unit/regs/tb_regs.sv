@@ -56,7 +56,7 @@ module tb_regs;
       $display("TEST FAILED: only %0d and %0d checks ran", checks_full, checks_layout);
     end else begin
       $display(
-          "TEST PASSED: register, fault manager and slot timer checks, %0d and %0d checks in %0d cycles",
+          "TEST PASSED: register, fault manager, injector and slot timer checks, %0d and %0d checks in %0d cycles",
           checks_full, checks_layout, cycles);
     end
     $finish;
