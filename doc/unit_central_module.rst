@@ -59,7 +59,9 @@ Each input whose beat 0 is a cell beat is counted once per slot:
      - ``NO_SETUP_DROPS``
 
 Parity is checked before anything else, so a cell is counted under exactly
-one of the drop counters. A good setup on an input without a cell still
+one of the drop counters. Every setup with bad parity is also counted in
+``SETUP_PARITY_ERRORS``, once per slot and input, whether a cell came or not,
+because the injector and a failing IM can hit a setup that is not sent. A good setup on an input without a cell still
 routes that input, and the output then carries the input's beats as they are.
 
 Cell checks
@@ -89,6 +91,18 @@ Out of service
 read plans made after the mask change, and the CM forwards whatever was set up
 before. Cells forwarded while the mask bit is 0 are also counted in
 ``FORWARDED_MASKED``, and the bit reads in ``STATUS``.
+
+Reset and restart
+-----------------
+
+In the fabric ``rst_ni`` of each CM is its own reset: the fabric reset ANDed
+with the fault manager's ``cm_rst_no[c]``, which is low during a restart. The
+reset clears the routes, the link monitor, the counters and ``err_o``, and
+sets every output register to the idle code, so the OMs see clean idles from
+the first cycle of the reset. The register port does not answer in reset, and
+the access ends with ``pslverr``. The fault manager takes the CM out of
+service four slots before the reset, so no cell is inside it when the reset
+starts.
 
 Registers
 ---------
@@ -140,6 +154,11 @@ other offset answers with ``error``.
      - status
      - mask bit
      - bit 0 is ``mask_i.cm[CM]``
+   * - 0x1C
+     - ``SETUP_PARITY_ERRORS``
+     - counter
+     - 0
+     - setups with bad parity, with or without a cell
    * - 0x20 + 4 i
      - ``LINK_ERRORS[i]``
      - counter
@@ -149,9 +168,10 @@ other offset answers with ``error``.
 Error outputs
 -------------
 
-``err_o`` has 2k bits of one-cycle pulses, one cycle after the event. Bit i is
-a link error on input i. Bit k + i is a failed check of the cell from input i,
-in the cycle after its beat 3 is routed.
+``err_o`` has 2k + 1 bits of one-cycle pulses, one cycle after the event. Bit
+i is a link error on input i. Bit k + i is a failed check of the cell from
+input i, in the cycle after its beat 3 is routed. Bit 2k is a setup with bad
+parity on any input, in phase 1 of the slot the setup is for.
 
 Verification
 ------------
@@ -159,11 +179,13 @@ Verification
 ``make BUILD=build/om unit-central_module`` runs ``dv/unit/central_module``
 with three seeds of 6,000 slots each on the full build. The testbench plans
 each slot as a random permutation with 75% of the inputs sending, then injects
-collisions, bad setup parity, missing setups, flipped data bits, a wrong tag
+collisions, bad setup parity (with and without a cell), missing setups,
+flipped data bits, a wrong tag
 ``dest_om`` with a correct CRC, dead links (random kinds and data) and damaged
 idles. Its model predicts every output beat two cycles after the input beat,
 which checks the latency, the routes, the idles and the inverted CRC in every
-cycle. It also predicts every counter and the ``err_o`` pulse counts, toggles
+cycle. It also predicts every counter, including ``SETUP_PARITY_ERRORS``, and the ``err_o``
+pulse counts of all three kinds, toggles
 the service mask, resets in mid-traffic and checks clear-on-write and
 unmapped offsets.
 
