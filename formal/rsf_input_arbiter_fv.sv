@@ -51,11 +51,11 @@ module rsf_input_arbiter_fv
   rsf_reg_rsp_t unused_rsp;
 
   rsf_input_arbiter #(
-      .CFG(CFG),
-      .IM (2)
+      .CFG(CFG)
   ) u_dut (
       .clk_i          (clk_i),
       .rst_ni         (rst_ni),
+      .im_index_i(MOD_W'(2)),
       .phase_i        (phase),
       .ctrl_i         (ctrl_i),
       .mask_i         (mask_i),

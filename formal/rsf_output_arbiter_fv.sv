@@ -43,11 +43,11 @@ module rsf_output_arbiter_fv
   rsf_reg_rsp_t unused_rsp;
 
   rsf_output_arbiter #(
-      .CFG(CFG),
-      .OM (1)
+      .CFG(CFG)
   ) u_dut (
       .clk_i    (clk_i),
       .rst_ni   (rst_ni),
+      .om_index_i(MOD_W'(1)),
       .phase_i  (phase),
       .ctrl_i   (ctrl_i),
       .mask_i   (mask_i),

@@ -46,11 +46,11 @@ module rsf_output_buffer_fv
   logic [MAX_LINKS+3:0] err;
 
   rsf_output_buffer #(
-      .CFG(CFG),
-      .OM (1)
+      .CFG(CFG)
   ) u_dut (
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
+      .om_index_i(MOD_W'(1)),
       .phase_i     (phase),
       .ctrl_i      (ctrl_i),
       .link_i      (link_i),

@@ -69,11 +69,11 @@ module tb_protocol_replay;
 
   for (genvar i = 0; i < K; i++) begin : g_im
     rsf_input_arbiter #(
-        .CFG(CFG),
-        .IM (i)
+        .CFG(CFG)
     ) u_ia (
         .clk_i          (clk),
         .rst_ni         (rst_n),
+        .im_index_i     (MOD_W'(i)),
         .phase_i        (phase),
         .ctrl_i         (ctrl),
         .mask_i         (mask),
@@ -101,21 +101,21 @@ module tb_protocol_replay;
     end
 
     rsf_output_arbiter #(
-        .CFG(CFG),
-        .OM (j)
+        .CFG(CFG)
     ) u_oa (
-        .clk_i    (clk),
-        .rst_ni   (rst_n),
-        .phase_i  (phase),
-        .ctrl_i   (ctrl),
-        .mask_i   (mask),
-        .req_i    (om_req[j]),
-        .gnt_o    (oa_gnt[j]),
-        .acc_i    (om_acc[j]),
-        .cnf_o    (oa_cnf[j]),
-        .xoff_i   (xoff),
-        .reg_req_i(oa_reg_req[j]),
-        .reg_rsp_o(oa_reg_rsp[j])
+        .clk_i     (clk),
+        .rst_ni    (rst_n),
+        .om_index_i(MOD_W'(j)),
+        .phase_i   (phase),
+        .ctrl_i    (ctrl),
+        .mask_i    (mask),
+        .req_i     (om_req[j]),
+        .gnt_o     (oa_gnt[j]),
+        .acc_i     (om_acc[j]),
+        .cnf_o     (oa_cnf[j]),
+        .xoff_i    (xoff),
+        .reg_req_i (oa_reg_req[j]),
+        .reg_rsp_o (oa_reg_rsp[j])
     );
   end
 
@@ -168,7 +168,7 @@ module tb_protocol_replay;
 
   function automatic int digit_after(string text, string key);
     for (int k = 0; k + key.len() < text.len(); k++)
-      if (text.substr(k, k + key.len() - 1) == key) return text.getc(k + key.len()) - "0";
+    if (text.substr(k, k + key.len() - 1) == key) return text.getc(k + key.len()) - "0";
     return -1;
   endfunction
 
@@ -183,7 +183,9 @@ module tb_protocol_replay;
       fail({"cannot open ", path});
       return;
     end
-    while ($fgets(line, fd) > 0) begin
+    while ($fgets(
+        line, fd
+    ) > 0) begin
       event_t e;
       string lane;
       int fields;
@@ -196,14 +198,15 @@ module tb_protocol_replay;
       end
       e.lane = lane == "-" ? 0 : lane.atoi();
       e.line = number;
-      e.im = digit_after(e.who, "IM");
-      e.om = digit_after(e.who, "OM");
+      e.im   = digit_after(e.who, "IM");
+      e.om   = digit_after(e.who, "OM");
       if (e.om < 0) e.om = digit_after(e.who, ".Q");
       if (e.value.len() > 2 && e.value.substr(0, 1) == "OM") e.om = e.value.getc(2) - "0";
       e.number = (e.value.getc(0) >= "0" && e.value.getc(0) <= "9") ? e.value.atoi() : -1;
       if (!(e.message inside {"request", "grant", "accept", "confirm", "commit", "arrive", "fill", "reserve",
                               "read", "credit", "pv", "full", "mode", "y", "iterations", "direct"}))
-        fail($sformatf("line %0d: message %s has no place on the arbiter ports", number, e.message));
+        fail($sformatf("line %0d: message %s has no place on the arbiter ports", number, e.message
+             ));
       if (e.slot > last_slot) last_slot = e.slot;
       if (event_count < MAX_EVENTS) events[event_count++] = e;
     end
@@ -212,7 +215,8 @@ module tb_protocol_replay;
   endtask
 
   function automatic string where(event_t e);
-    return $sformatf("line %0d (%0d/%0d %s %s %s)", e.line, e.slot, e.phase, e.message, e.who, e.value);
+    return $sformatf("line %0d (%0d/%0d %s %s %s)", e.line, e.slot, e.phase, e.message, e.who,
+                     e.value);
   endfunction
 
   // ---------------------------------------------------------------- REGISTER PROBES
@@ -235,11 +239,11 @@ module tb_protocol_replay;
 
   function automatic int add_probe(int cycle, int offset, string why);
     for (int k = 0; k < probe_count; k++)
-      if (probes[k].cycle == cycle) begin
-        if (probes[k].offset == offset) return k;
-        fail({"two register reads fall in one cycle, the trace cannot be mapped: ", why});
-        return -1;
-      end
+    if (probes[k].cycle == cycle) begin
+      if (probes[k].offset == offset) return k;
+      fail({"two register reads fall in one cycle, the trace cannot be mapped: ", why});
+      return -1;
+    end
     if (probe_count == MAX_PROBES) return -1;
     probes[probe_count] = '{cycle: cycle, offset: offset, value: 0, done: 1'b0};
     return probe_count++;
@@ -270,10 +274,13 @@ module tb_protocol_replay;
         "pv": begin
           int settled = e.phase;
           for (int n = 0; n < event_count; n++)
-            if (events[n].slot == e.slot && events[n].phase <= e.phase && events[n].im == e.im &&
-                events[n].message != "pv" && design_phase(events[n]) > settled)
-              settled = design_phase(events[n]);
-          check_probe[k][1] = add_probe(cycle_of(e.slot, settled) + 1, PV_OFFSET + 8 * e.om, where(e));
+          if (events[n].slot == e.slot && events[n].phase <= e.phase && events[n].im == e.im &&
+                events[n].message != "pv" && design_phase(
+                  events[n]
+              ) > settled)
+            settled = design_phase(events[n]);
+          check_probe[k][1] =
+              add_probe(cycle_of(e.slot, settled) + 1, PV_OFFSET + 8 * e.om, where(e));
         end
         "reserve": begin
           check_probe[k][0] = add_probe(cycle_of(e.slot, 1), PV_OFFSET + 8 * e.om, where(e));
@@ -313,17 +320,17 @@ module tb_protocol_replay;
       int bulk = plan_valid[TRACE_IM] && plan[TRACE_IM].bulk_valid && int'(plan[TRACE_IM].bulk_om) == j ?
           int'(plan[TRACE_IM].bulk_count[0]) : 0;
       for (int k = 0; k < event_count; k++)
-        if (events[k].message == "full" && events[k].slot == slot && events[k].om == j)
-          full_at = events[k].number;
+      if (events[k].message == "full" && events[k].slot == slot && events[k].om == j)
+        full_at = events[k].number;
       run = int'(direct) + bulk;
       for (int position = 0; position < run; position++) begin
         bit has_link = direct && position == 0 ? mask.direct[TRACE_IM][j] : position - int'(direct) < cms_up;
         if (position == full_at || !has_link) break;
         taken++;
       end
-      read_of_slot[j] = taken;
+      read_of_slot[j]   = taken;
       credit_of_slot[j] = run - taken;
-      credit_due[2*j] = run - taken;
+      credit_due[2*j]   = run - taken;
     end
   endtask
 
@@ -353,7 +360,8 @@ module tb_protocol_replay;
     next_mask = '0;
     next_mask.cm = MAX_CMS'((1 << setting_y) - 1);
     next_mask.om = MAX_MODULES'((1 << K) - 1);
-    for (int i = 0; i < K; i++) for (int j = 0; j < K; j++) next_mask.direct[i][j] = setting_direct[i][j];
+    for (int i = 0; i < K; i++)
+      for (int j = 0; j < K; j++) next_mask.direct[i][j] = setting_direct[i][j];
     ctrl <= next_ctrl;
     mask <= next_mask;
   endtask
@@ -361,8 +369,7 @@ module tb_protocol_replay;
   // ---------------------------------------------------------------- CHECKS
   task automatic expect_bit(event_t e, logic seen);
     checks++;
-    if (e.number != int'(seen))
-      fail($sformatf("%s: %s", where(e), seen ? "sent" : "not sent"));
+    if (e.number != int'(seen)) fail($sformatf("%s: %s", where(e), seen ? "sent" : "not sent"));
   endtask
 
   // The output side is driven as the trace lists it, and every driven grant
@@ -388,14 +395,19 @@ module tb_protocol_replay;
       if (e.slot != slot || e.phase != phase_now || e.lane == 0) continue;
       case (e.message)
         "request": if (phase_now == 0) expect_bit(e, im_req[e.im][e.lane-1][e.om].valid);
-        "grant": if (phase_now == 1 && e.number == 1) expect_bit(e, oa_gnt[e.om][e.lane-1][e.im].valid);
+        "grant":
+        if (phase_now == 1 && e.number == 1) expect_bit(e, oa_gnt[e.om][e.lane-1][e.im].valid);
         "accept": if (phase_now == 2) expect_bit(e, im_acc[e.im][e.lane-1][e.om].valid);
-        "confirm": if (phase_now == 3 && e.number == 1) expect_bit(e, oa_cnf[e.om][e.lane-1][e.im].valid);
+        "confirm":
+        if (phase_now == 3 && e.number == 1) expect_bit(e, oa_cnf[e.om][e.lane-1][e.im].valid);
         default: ;
       endcase
       if ((e.message == "request" && phase_now != 0) || (e.message == "grant" && phase_now != 1) ||
           (e.message == "accept" && phase_now != 2) || (e.message == "confirm" && phase_now != 3))
-        fail({"message in a phase the arbiters never send it in, the trace cannot be mapped: ", where(e)});
+        fail({
+             "message in a phase the arbiters never send it in, the trace cannot be mapped: ",
+             where(e)
+             });
     end
   endtask
 
@@ -409,32 +421,43 @@ module tb_protocol_replay;
         if (e.slot + 2 == slot) begin
           bit direct = plan_valid[TRACE_IM] && plan[TRACE_IM].direct_valid[e.om];
           checks++;
-          if (int'(direct) != e.number) fail($sformatf("%s: plan for slot %0d has direct cell %0d", where(e),
-                                                       slot + 3, direct));
+          if (int'(direct) != e.number)
+            fail($sformatf("%s: plan for slot %0d has direct cell %0d", where(e), slot + 3, direct
+                 ));
         end
         "commit":
         if (e.slot + (e.lane == 1 ? 1 : 0) == slot && e.who.len() > 3) begin
           int cells = bulk_here ? int'(plan[TRACE_IM].bulk_count[0]) : 0;
           checks++;
-          if (cells != e.number) fail($sformatf("%s: plan for slot %0d carries %0d cells", where(e), slot + 3,
-                                                cells));
+          if (cells != e.number)
+            fail($sformatf("%s: plan for slot %0d carries %0d cells", where(e), slot + 3, cells));
         end else if (e.slot + (e.lane == 1 ? 1 : 0) == slot && e.om >= 0) begin
           checks++;
-          if (!bulk_here) fail($sformatf("%s: plan for slot %0d has no bulk to OM %0d", where(e), slot + 3, e.om));
+          if (!bulk_here)
+            fail($sformatf("%s: plan for slot %0d has no bulk to OM %0d", where(e), slot + 3, e.om
+                 ));
         end
         "read":
         if (e.slot == slot) begin
           int expected = e.value == "none" ? 0 : e.number;
           checks++;
           if (read_of_slot[e.om] != expected)
-            fail($sformatf("%s: the plan for slot %0d reads %0d cells", where(e), slot + 3, read_of_slot[e.om]));
+            fail($sformatf(
+                 "%s: the plan for slot %0d reads %0d cells", where(e), slot + 3, read_of_slot[e.om]
+                 ));
         end
         "credit":
         if (e.slot == slot) begin
           checks++;
           if (credit_of_slot[e.om] != e.number)
-            fail($sformatf("%s: the plan for slot %0d leaves %0d cells to credit", where(e), slot + 3,
-                           credit_of_slot[e.om]));
+            fail($sformatf(
+                 "%s: the plan for slot %0d leaves %0d cells to credit",
+                 where(
+                     e
+                 ),
+                 slot + 3,
+                 credit_of_slot[e.om]
+                 ));
         end
         default: ;
       endcase
@@ -454,21 +477,34 @@ module tb_protocol_replay;
       checks++;
       case (e.message)
         "pv":
-        if (probes[last_read].value != e.number) fail($sformatf("%s: PV reads %0d", where(e), probes[last_read].value));
+        if (probes[last_read].value != e.number)
+          fail($sformatf("%s: PV reads %0d", where(e), probes[last_read].value));
         "reserve": begin
           int reserved = 0;
           for (int n = 0; n < event_count; n++)
-            if (events[n].message == "reserve" && events[n].slot == e.slot && events[n].om == e.om)
-              reserved += events[n].number;
+          if (events[n].message == "reserve" && events[n].slot == e.slot && events[n].om == e.om)
+            reserved += events[n].number;
           if (probes[first_read].value - probes[last_read].value != reserved)
-            fail($sformatf("%s: PV went from %0d to %0d in phase 2", where(e), probes[first_read].value,
-                           probes[last_read].value));
+            fail($sformatf(
+                 "%s: PV went from %0d to %0d in phase 2",
+                 where(
+                     e
+                 ),
+                 probes[first_read].value,
+                 probes[last_read].value
+                 ));
         end
         "commit": begin
           int expected = e.value == "none" ? 0 : 1;
           if (probes[last_read].value - probes[first_read].value != expected)
-            fail($sformatf("%s: lane %0d commits counted %0d", where(e), e.lane,
-                           probes[last_read].value - probes[first_read].value));
+            fail($sformatf(
+                 "%s: lane %0d commits counted %0d",
+                 where(
+                     e
+                 ),
+                 e.lane,
+                 probes[last_read].value - probes[first_read].value
+                 ));
         end
         default: ;
       endcase
@@ -504,11 +540,11 @@ module tb_protocol_replay;
     mask = '0;
     cn_reg_req = '0;
     for (int j = 0; j < K; j++)
-      for (int l = 0; l < LANES; l++)
-        for (int i = 0; i < K; i++) begin
-          om_gnt[j][l][i] = '0;
-          om_cnf[j][l][i] = '0;
-        end
+    for (int l = 0; l < LANES; l++)
+    for (int i = 0; i < K; i++) begin
+      om_gnt[j][l][i] = '0;
+      om_cnf[j][l][i] = '0;
+    end
     for (int i = 0; i < K; i++) begin
       enq_counts[i] = '0;
       credit[i] = '0;
@@ -533,13 +569,35 @@ module tb_protocol_replay;
       phase_now = cycle % 4;
       if ($test$plusargs("show"))
         for (int l = 0; l < 2; l++)
-          $display("%0d/%0d lane %0d req %b%b gnt %b%b im_gnt %b%b acc %b%b cnf %b%b plan %0d %p", slot, phase_now, l,
-                   im_req[0][l][0].valid, im_req[0][l][1].valid, om_gnt[0][l][0].valid, om_gnt[1][l][0].valid,
-                   im_gnt[0][l][0].valid, im_gnt[0][l][1].valid, im_acc[0][l][0].valid, im_acc[0][l][1].valid,
-                   om_cnf[0][l][0].valid, om_cnf[1][l][0].valid, plan_valid[0], plan[0]);
-      if ($test$plusargs("show") && (enq_counts[TRACE_IM] != '0 || (credit_valid[TRACE_IM] && credit[TRACE_IM] != '0)))
-        $display("%0d/%0d enq %x credit %0d %x", slot, phase_now, enq_counts[TRACE_IM], credit_valid[TRACE_IM],
-                 credit[TRACE_IM]);
+        $display(
+            "%0d/%0d lane %0d req %b%b gnt %b%b im_gnt %b%b acc %b%b cnf %b%b plan %0d %p",
+            slot,
+            phase_now,
+            l,
+            im_req[0][l][0].valid,
+            im_req[0][l][1].valid,
+            om_gnt[0][l][0].valid,
+            om_gnt[1][l][0].valid,
+            im_gnt[0][l][0].valid,
+            im_gnt[0][l][1].valid,
+            im_acc[0][l][0].valid,
+            im_acc[0][l][1].valid,
+            om_cnf[0][l][0].valid,
+            om_cnf[1][l][0].valid,
+            plan_valid[0],
+            plan[0]
+        );
+      if ($test$plusargs(
+              "show"
+          ) && (enq_counts[TRACE_IM] != '0 || (credit_valid[TRACE_IM] && credit[TRACE_IM] != '0)))
+        $display(
+            "%0d/%0d enq %x credit %0d %x",
+            slot,
+            phase_now,
+            enq_counts[TRACE_IM],
+            credit_valid[TRACE_IM],
+            credit[TRACE_IM]
+        );
       check_messages(slot, phase_now);
       if (phase_now == 1) begin
         bind_plan(slot);
@@ -548,18 +606,23 @@ module tb_protocol_replay;
       if (answer_now >= 0) begin
         if (!ia_reg_rsp[TRACE_IM].ready) fail("register read got no ready");
         probes[answer_now].value = int'(ia_reg_rsp[TRACE_IM].rdata);
-        probes[answer_now].done = 1'b1;
+        probes[answer_now].done  = 1'b1;
       end
 
       @(posedge clk);
       answer_now = valid_now;
-      valid_now = -1;
+      valid_now  = -1;
       ia_reg_req[TRACE_IM] <= '0;
       for (int k = 0; k < probe_count; k++)
-        if (probes[k].cycle == cycle + 1) begin
-          ia_reg_req[TRACE_IM] <= '{valid: 1'b1, write: 1'b0, addr: {IA_UNIT, 12'(probes[k].offset)}, wdata: '0};
-          valid_now = k;
-        end
+      if (probes[k].cycle == cycle + 1) begin
+        ia_reg_req[TRACE_IM] <= '{
+            valid: 1'b1,
+            write: 1'b0,
+            addr: {IA_UNIT, 12'(probes[k].offset)},
+            wdata: '0
+        };
+        valid_now = k;
+      end
       phase <= 2'(cycle + 1);
       drive_output_side((cycle + 1) / 4, (cycle + 1) % 4);
       if ((cycle + 1) % 4 == 0) apply_settings((cycle + 1) / 4);
@@ -567,11 +630,11 @@ module tb_protocol_replay;
       credit_valid[TRACE_IM] <= 1'b0;
       credit[TRACE_IM] <= '0;
       if ((cycle + 1) % 4 == 3) begin
-        counts = '0;
+        counts  = '0;
         credits = '0;
         for (int k = 0; k < event_count; k++)
-          if (events[k].message == "arrive" && events[k].slot == (cycle + 1) / 4)
-            counts.count[2*events[k].om] = counts.count[2*events[k].om] + 4'd1;
+        if (events[k].message == "arrive" && events[k].slot == (cycle + 1) / 4)
+          counts.count[2*events[k].om] = counts.count[2*events[k].om] + 4'd1;
         for (int q = 0; q < IM_QUEUES; q++) credits.count[q] = 4'(credit_due[q]);
         enq_counts[TRACE_IM] <= counts;
         credit_valid[TRACE_IM] <= 1'b1;
@@ -581,8 +644,15 @@ module tb_protocol_replay;
     end
     if ($test$plusargs("show"))
       for (int k = 0; k < probe_count; k++)
-        $display("probe %0d: cycle %0d (%0d/%0d) offset %03x value %0d", k, probes[k].cycle, probes[k].cycle / 4,
-                 probes[k].cycle % 4, probes[k].offset, probes[k].value);
+      $display(
+          "probe %0d: cycle %0d (%0d/%0d) offset %03x value %0d",
+          k,
+          probes[k].cycle,
+          probes[k].cycle / 4,
+          probes[k].cycle % 4,
+          probes[k].offset,
+          probes[k].value
+      );
     check_probes();
 
     if (checks == 0) fail("no line of the trace was checked");
