@@ -9,15 +9,27 @@ YOSYS      ?= yosys
 export TMPDIR := /tmp
 export RESULTS := $(BUILD)/results.txt
 
+# Compiler cache for the generated C++, kept in the build folder. Mutant copies share it, so
+# only the files of the mutated module compile again.
+ifneq ($(shell command -v ccache),)
+export OBJCACHE := ccache
+export CCACHE_DIR ?= $(abspath $(BUILD))/ccache
+export CCACHE_NOHASHDIR := 1
+export CCACHE_SLOPPINESS := pch_defines,time_macros,include_file_mtime,include_file_ctime
+endif
+
+# Test binaries count line and branch coverage, which make coverage reads after make test.
+COVERAGE ?= 1
+COVFLAGS := $(if $(filter 1,$(COVERAGE)),--coverage-line)
 VFLAGS := --binary --timing --assert -Wall -Wno-fatal --x-assign unique --x-initial unique \
-          -O2 --output-split 20000 -CFLAGS -O1 -LDFLAGS -lz -j $(JOBS)
+          -O2 --output-split 20000 -CFLAGS -O1 -LDFLAGS -lz -j $(JOBS) $(COVFLAGS)
+# Independent simulations run side by side, one per core.
+export SIM_JOBS ?= $(JOBS)
 
 UNITS := $(sort $(notdir $(wildcard dv/unit/*)))
-# The full-size top-level suite joins make test once its Verilator build fits the CI budget.
-WITH_TOP ?=
 TOPS  := rsf_fabric rsf_fabric_layout
 
-.PHONY: all ci lint test elab model mutants synth clean $(addprefix unit-,$(UNITS)) top top-layout
+.PHONY: all ci lint test coverage elab model mutants synth clean $(addprefix unit-,$(UNITS)) top top-layout
 
 all: lint test elab
 
@@ -31,10 +43,12 @@ ci:
 # ---------------------------------------------------------------- unit tests
 # Each dv/unit/NAME folder holds tb_NAME.sv, files.f and optionally runs
 # (one line of plusargs per run; a missing runs file means one plain run).
+# Unit models are not concatenated into groups, so a mutant copy recompiles only the files of
+# its own module and takes the rest from the compiler cache.
 define unit_rule
 $(BUILD)/unit/$(1)/Vtb_$(1): $$(shell grep -v "^[-+/]" dv/unit/$(1)/files.f 2>/dev/null) $$(wildcard dv/unit/$(1)/*) rtl/rsf_pkg.sv
 	@mkdir -p $(BUILD)/unit/$(1)
-	@$(VERILATOR) $(VFLAGS) -Mdir $(BUILD)/unit/$(1) --top-module tb_$(1) -f dv/unit/$(1)/files.f \
+	@$(VERILATOR) $(VFLAGS) --output-groups 0 -Mdir $(BUILD)/unit/$(1) --top-module tb_$(1) -f dv/unit/$(1)/files.f \
 	  > $(BUILD)/unit/$(1)/build.log 2>&1 || (tail -40 $(BUILD)/unit/$(1)/build.log; echo "FAIL $(1)/build" >> $(RESULTS); exit 1)
 
 unit-$(1): $(BUILD)/unit/$(1)/Vtb_$(1)
@@ -43,34 +57,50 @@ endef
 $(foreach u,$(UNITS),$(eval $(call unit_rule,$(u))))
 
 # ---------------------------------------------------------------- top tests
-$(BUILD)/top/Vtb_rsf_fabric: $(wildcard rtl/*.sv rtl/*/*.sv dv/top/*.sv dv/top/*.svh dv/model/*.c dv/model/*.h) dv/top/files.f
-	@mkdir -p $(BUILD)/top
-	@$(VERILATOR) $(VFLAGS) -Mdir $(BUILD)/top --top-module tb_rsf_fabric -f dv/top/files.f \
-	  > $(BUILD)/top/build.log 2>&1 || (tail -40 $(BUILD)/top/build.log; exit 1)
+TOP_SOURCES := $(wildcard rtl/*.sv rtl/*/*.sv dv/top/*.sv dv/top/*.svh dv/top/*.vlt dv/model/*.c dv/model/*.h) dv/top/files.f
+# The full build compiles the blocks marked hier_block in dv/top/tb_rsf_fabric.vlt once each
+# and links them into every instance.
+TOP_VFLAGS := --hierarchical
 
+$(BUILD)/top/Vtb_rsf_fabric: $(TOP_SOURCES)
+	@mkdir -p $(BUILD)/top
+	@$(VERILATOR) $(VFLAGS) $(TOP_VFLAGS) -Mdir $(BUILD)/top --top-module tb_rsf_fabric -f dv/top/files.f \
+	  > $(BUILD)/top/build.log 2>&1 || (tail -40 $(BUILD)/top/build.log; echo "FAIL top/build" >> $(RESULTS); exit 1)
+
+# Runs marked LONG in dv/top/runs are left out of make test and run here.
 top: $(BUILD)/top/Vtb_rsf_fabric
 	@scripts/run_sims $< dv/top/runs $(BUILD)/top
 
-# The same suite on the layout build with shortened lengths. It is a bring-up check: the
-# fabric targets are defined on the full build.
-$(BUILD)/top_layout/Vtb_rsf_fabric: $(wildcard rtl/*.sv rtl/*/*.sv dv/top/*.sv dv/top/*.svh dv/model/*.c dv/model/*.h) dv/top/files.f
+# The same suite on the layout build with shortened lengths and without the runs marked FULL
+# or LONG. It is a bring-up check: the fabric targets are defined on the full build.
+$(BUILD)/top_layout/Vtb_rsf_fabric: $(TOP_SOURCES)
 	@mkdir -p $(BUILD)/top_layout
 	@$(VERILATOR) $(VFLAGS) +define+RSF_TB_LAYOUT -Mdir $(BUILD)/top_layout --top-module tb_rsf_fabric -f dv/top/files.f \
 	  > $(BUILD)/top_layout/build.log 2>&1 || (tail -40 $(BUILD)/top_layout/build.log; echo "FAIL top_layout/build" >> $(RESULTS); exit 1)
 
 top-layout: $(BUILD)/top_layout/Vtb_rsf_fabric
-	@SIM_ARGS=+quick scripts/run_sims $< dv/top/runs $(BUILD)/top_layout
+	@RUN_SCOPE=layout SIM_ARGS=+quick scripts/run_sims $< dv/top/runs $(BUILD)/top_layout
 
-# Unit benches are built side by side first, then run one after another.
+# Unit benches are built side by side first, then run in turn, each with its runs side by side.
+# The top-level suite runs on the full build, then on the layout build.
+COVERAGE_DATA := $(BUILD)/unit $(BUILD)/top $(BUILD)/top_layout
+
 test:
 	@rm -f $(BUILD)/results.txt
 	@mkdir -p $(BUILD)
-	@$(MAKE) --no-print-directory -k -j 4 JOBS=2 $(foreach u,$(UNITS),$(BUILD)/unit/$(u)/Vtb_$(u)) > /dev/null 2>&1 || true
+	@for d in $(COVERAGE_DATA); do [ -d $$d ] && find $$d -name '*.dat' -delete; done; true
+	@$(MAKE) --no-print-directory -k -j $(JOBS) JOBS=1 $(foreach u,$(UNITS),$(BUILD)/unit/$(u)/Vtb_$(u)) > /dev/null 2>&1 || true
 	@rm -f $(BUILD)/results.txt
 	@fail=0; for u in $(UNITS); do $(MAKE) --no-print-directory unit-$$u || fail=1; done; \
+	  RUN_SCOPE=test $(MAKE) --no-print-directory top || fail=1; \
 	  $(MAKE) --no-print-directory top-layout || fail=1; \
-	  if [ -n "$(WITH_TOP)" ]; then $(MAKE) --no-print-directory top || fail=1; fi; \
 	  scripts/summary $(BUILD)/results.txt; exit $$fail
+
+# ---------------------------------------------------------------- coverage
+# Line and branch coverage of rtl/ from the data of the last make test, with the exclusions and
+# their reasons in dv/coverage_exclusions.txt.
+coverage:
+	@scripts/coverage $(BUILD)/coverage $(COVERAGE_DATA)
 
 # ---------------------------------------------------------------- lint
 lint:
