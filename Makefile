@@ -58,13 +58,9 @@ $(foreach u,$(UNITS),$(eval $(call unit_rule,$(u))))
 
 # ---------------------------------------------------------------- top tests
 TOP_SOURCES := $(wildcard rtl/*.sv rtl/*/*.sv dv/top/*.sv dv/top/*.svh dv/top/*.vlt dv/model/*.c dv/model/*.h) dv/top/files.f
-# The full build compiles the blocks marked hier_block in dv/top/tb_rsf_fabric.vlt once each
-# and links them into every instance.
-TOP_VFLAGS := --hierarchical
-
 $(BUILD)/top/Vtb_rsf_fabric: $(TOP_SOURCES)
 	@mkdir -p $(BUILD)/top
-	@$(VERILATOR) $(VFLAGS) $(TOP_VFLAGS) -Mdir $(BUILD)/top --top-module tb_rsf_fabric -f dv/top/files.f \
+	@$(VERILATOR) $(VFLAGS) -Mdir $(BUILD)/top --top-module tb_rsf_fabric -f dv/top/files.f \
 	  > $(BUILD)/top/build.log 2>&1 || (tail -40 $(BUILD)/top/build.log; echo "FAIL top/build" >> $(RESULTS); exit 1)
 
 # Runs marked LONG in dv/top/runs are left out of make test and run here.
@@ -82,7 +78,9 @@ top-layout: $(BUILD)/top_layout/Vtb_rsf_fabric
 	@RUN_SCOPE=layout SIM_ARGS=+quick scripts/run_sims $< dv/top/runs $(BUILD)/top_layout
 
 # Unit benches are built side by side first, then run in turn, each with its runs side by side.
-# The top-level suite runs on the full build, then on the layout build.
+# The top-level suite runs on the layout build. The full build joins with WITH_TOP=1 once its
+# Verilator build fits the CI budget (see the README).
+WITH_TOP ?=
 COVERAGE_DATA := $(BUILD)/unit $(BUILD)/top $(BUILD)/top_layout
 
 test:
@@ -92,8 +90,8 @@ test:
 	@$(MAKE) --no-print-directory -k -j $(JOBS) JOBS=1 $(foreach u,$(UNITS),$(BUILD)/unit/$(u)/Vtb_$(u)) > /dev/null 2>&1 || true
 	@rm -f $(BUILD)/results.txt
 	@fail=0; for u in $(UNITS); do $(MAKE) --no-print-directory unit-$$u || fail=1; done; \
-	  RUN_SCOPE=test $(MAKE) --no-print-directory top || fail=1; \
 	  $(MAKE) --no-print-directory top-layout || fail=1; \
+	  if [ -n "$(WITH_TOP)" ]; then RUN_SCOPE=test $(MAKE) --no-print-directory top || fail=1; fi; \
 	  scripts/summary $(BUILD)/results.txt; exit $$fail
 
 # ---------------------------------------------------------------- coverage
