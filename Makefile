@@ -29,7 +29,7 @@ export SIM_JOBS ?= $(JOBS)
 UNITS := $(sort $(notdir $(wildcard dv/unit/*)))
 TOPS  := rsf_fabric rsf_fabric_layout
 
-.PHONY: all ci lint test coverage elab model mutants synth clean $(addprefix unit-,$(UNITS)) top top-layout
+.PHONY: all ci lint test coverage elab formal model mutants synth clean $(addprefix unit-,$(UNITS)) top top-layout
 
 all: lint test elab
 
@@ -117,6 +117,11 @@ lint:
 elab:
 	@mkdir -p $(BUILD)/elab
 	@scripts/elab rsf_fabric_layout $(BUILD)/elab flat
+
+# ---------------------------------------------------------------- formal
+# SymbiYosys proofs of the arbiters, control network and buffer accounting at four modules.
+formal:
+	@scripts/formal $(BUILD)/formal
 
 # ---------------------------------------------------------------- protocol models
 model:
