@@ -564,33 +564,44 @@ module rsf_output_buffer
 
   assign row_free = read_last;
 
-  // Rows in use per class, and the copies beyond the first of every row in use
+  // Rows in use per class, and the copies beyond the first of every row in use. The changes of a
+  // cycle are counted as population counts and one small sum, not as a chain of additions.
+  localparam int unsigned COPY_SUM_W = $clog2(G * MAX_PORTS_PER_MODULE + 1);
+
   logic [NUM_CLASSES-1:0][CELL_COUNT_W-1:0] class_rows_q;
   logic [CELL_COUNT_W+2:0] extra_copies_q;
+  logic [NUM_CLASSES-1:0][G-1:0] class_written;
+  logic [NUM_CLASSES-1:0][G-1:0] class_freed;
+  logic [G-1:0] read_shared;
+  logic [COPY_SUM_W-1:0] copies_written;
+
+  always_comb begin
+    copies_written = '0;
+    for (int g = 0; g < G; g++) begin
+      for (int c = 0; c < NUM_CLASSES; c++) begin
+        class_written[c][g] = write_start[g] && write_cls[g] == 1'(c);
+        class_freed[c][g]   = read_last[g] && active_read_q[g][phase_i].cls == 1'(c);
+      end
+      read_shared[g] = read_start[g] && !read_last[g];
+      if (write_start[g]) copies_written += COPY_SUM_W'(write_copies[g]);
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       class_rows_q   <= '0;
       extra_copies_q <= '0;
     end else begin
-      logic [NUM_CLASSES-1:0][CELL_COUNT_W-1:0] rows;
-      logic [CELL_COUNT_W+2:0] extra;
-      rows  = class_rows_q;
-      extra = extra_copies_q;
-      for (int g = 0; g < G; g++) begin
-        if (write_start[g]) begin
-          rows[write_cls[g]] = rows[write_cls[g]] + 1'b1;
-          extra = extra + (CELL_COUNT_W + 3)'(write_copies[g]) - 1'b1;
-        end
-        if (read_start[g] && read_last[g]) begin
-          rows[active_read_q[g][phase_i].cls] = rows[active_read_q[g][phase_i].cls] - 1'b1;
-        end
-        if (read_start[g] && !read_last[g]) begin
-          extra = extra - 1'b1;
-        end
+      for (int c = 0; c < NUM_CLASSES; c++) begin
+        class_rows_q[c] <= class_rows_q[c] + CELL_COUNT_W'($countones(class_written[c])) -
+            CELL_COUNT_W'($countones(class_freed[c]));
       end
-      class_rows_q   <= rows;
-      extra_copies_q <= extra;
+      extra_copies_q <= extra_copies_q + (CELL_COUNT_W + 3)'(copies_written)
+          - (CELL_COUNT_W + 3)'($countones(
+          write_start
+      )) - (CELL_COUNT_W + 3)'($countones(
+          read_shared
+      ));
     end
   end
 
