@@ -572,9 +572,12 @@ read every 37 slots.
        unicast load
      - pass, ``ECC_CORRECTED`` 40, ``ECC_DROPS`` 20, 20 cells lost
    * - ``pointer``
-     - one pointer request under mixed load, then a reset and a clean run
-     - pass, frozen, one parity error and one fatal pulse, no write after
-       the freeze, placement drops equal the rows sent after it
+     - one pointer request under mixed load, sources stopped until the
+       freeze and then sending without regard to xoff, then a reset and a
+       clean run
+     - pass, frozen, one parity error and one fatal pulse, every row sent
+       before the freeze written, 765 placement drops for the 765 rows sent
+       after it
 
 The unit test does not build the layout configuration, which is only linted.
 Free rows bunched in a few groups arise in the overflow run, where groups fill

@@ -135,6 +135,8 @@ module tb_output_buffer;
   longint unsigned flips_double = 0;
   longint unsigned sent_rows = 0;
   longint unsigned expect_parity = 0;
+  longint unsigned mcast_before_freeze = 0;
+  longint unsigned copies_before_freeze = 0;
 
   // Multicast stamps per source port and class, and the order model of the OM input
   logic [SEQ_W-1:0] mcast_seq[MAX_PORTS][NUM_CLASSES];
@@ -943,7 +945,15 @@ module tb_output_buffer;
         sending = 1'b1;
         watch_rows = 1'b1;
         run_slots(slots / 2);
+        // Sources stop once the request has found its cell, and the ports hold still until the
+        // cells in flight are written, so every cell sent so far is written before the freeze
+        // and every cell sent after it is dropped.
+        stop_ports_until = cycle + 30 * SLOT_CYCLES;
         inject(1'b0, 1'b0, 1'b1);
+        for (int wait_cycles = 0; wait_cycles < 4000 && u_dut.u_inject.pointer_q; wait_cycles++) begin
+          @(posedge clk);
+        end
+        sending = 1'b0;
         expect_parity = 1;
         watch_rows = 1'b0;
         run_slots(200);
@@ -951,14 +961,24 @@ module tb_output_buffer;
         if (data[8] != 1'b1) fail("buffer not frozen");
         reg_access(1'b0, REG_WRITTEN, data, error);
         written = 64'(data);
+        if (written != sent_rows) fail($sformatf("%0d rows written before the freeze", written));
+        mcast_before_freeze = expect_mcast_cells;
+        copies_before_freeze = expect_mcast_copies;
+        // Sources ignore xoff now, so the frozen buffer sees arrivals it must drop.
+        obey_xoff = 1'b0;
+        sending = 1'b1;
         run_slots(50);
         expect_reg(REG_WRITTEN, written, "cells written while frozen");
         drain();
+        expect_mcast_cells  = mcast_before_freeze;
+        expect_mcast_copies = copies_before_freeze;
         final_checks(1'b0);
         reg_access(1'b0, REG_WRITTEN, data, error);
         written = 64'(data);
         expect_reg(REG_PLACEMENT, sent_rows - written, "placement drops while frozen");
         $display("rows sent %0d written %0d, copies delivered %0d", sent_rows, written, delivered);
+        if (sent_rows == written) fail("no arrival while frozen");
+        obey_xoff = 1'b1;
         reset_pulse();
         expect_parity = 0;
         seen_fatal_pulses = 0;
