@@ -35,7 +35,9 @@ First review
      - serious
      - A masked direct link removes its OM from every queued multicast set
        and from new lookups, each removed copy counted as a no-path drop
-     - not built yet (multicast sending)
+     - ``mcast_direct_mask`` on the layout build, a listed known failure (the
+       no-path count disagrees with the scoreboard), and the input-buffer
+       ``mcast_masks`` run, also a listed known failure
    * - R3
      - OM 5 with groups 0 to 4 full and free rows only in 5 to 7. Reads take
        their starts and 9 of 15 arrivals have no group
@@ -58,8 +60,11 @@ First review
      - A multicast read refused at the read plan after the head has moved on
      - serious
      - A multicast cell is read once per slot for all its copies, and its bank
-       start is reserved at the fill, before unicast reads are planned
-     - not built yet (multicast sending)
+       start is reserved at the fill, before unicast reads are planned. As
+       built, the read is placed first in the read plan instead, because the
+       fill cannot know whether a marker reaches the head
+     - SVA in the input buffer that a head read is never refused, and
+       ``mcast_overload`` and ``mcast_im_burst`` on the layout build
    * - R6
      - The OM buffer stored four 256-bit words and lost the tag and CRC
      - serious
@@ -73,15 +78,16 @@ First review
      - serious
      - A page RAM and free list per OM port, each sized for the whole buffer.
        The IM page pool holds at least 2,048/8 + 2 x 18 pages
-     - unicast page accounting in ``unit-output_buffer``. Multicast overload
-       not built yet
+     - ``unit-output_buffer`` runs ``mcast`` and ``overload``, and
+       ``mcast_overload`` on the layout build
    * - R8
      - A multicast sequence checked at the egress is not wrap-safe for a port
        that misses 2^15 stamps
      - serious
      - Multicast order and loss are checked at the OM input, where every stamp
        of the sequence arrives
-     - not built yet (multicast)
+     - ``unit-output_buffer`` run ``sparse`` and ``mcast_sparse`` on the layout
+       build, both expecting zero reorder counts
    * - R9
      - A read starting in cycle 2 of T-1 finishes bank 3 too late for beat 3
        to leave in slot T
@@ -102,14 +108,15 @@ First review
      - End-to-end gap counts are the single loss count, and per-hop counters
        only locate the loss
      - ``cm_out`` on the layout build reconciles the counters with the
-       scoreboard for a CM removed by software. A failing CM needs error
-       injection, not built yet
+       scoreboard for a CM removed by software. Injection is built, and
+       ``fault_failover``, which fails a CM by injection, does not drive the
+       injection registers yet (listed known failure)
    * - R12
      - Eight multicast lookups a slot against four on one single-port table
      - minor
      - Two copies of the table per IM, written together
-     - ``unit-ingress_port`` and ``unit-mcast_table``. Top-level multicast
-       not built yet
+     - ``unit-ingress_port``, ``unit-mcast_table`` and ``mcast_im_burst`` on
+       the layout build
    * - R13
      - Sequence counters at the transfer stage need up to 15 stamps a slot,
        eight of them on one counter
@@ -156,7 +163,7 @@ Second review
        multicast together. Each multicast copy gets a marker in its OM's class
        queue in arrival order, and the copy goes on the direct link only when
        the marker reaches the head, which also ends a unicast run
-     - not built yet (multicast)
+     - ``mcast_order`` on the layout build
    * - S3
      - A group rewritten while its cell waits in the IM leaves the OM with an
        empty local set, and the row is never freed
@@ -164,7 +171,7 @@ Second review
      - The full 64-bit port map is looked up once at ingress and stored with
        the cell, and each copy's link tag carries that OM's local ports. The
        OM has no table
-     - structure in ``rsf_pkg``. Multicast not built yet
+     - ``mcast_rewrite`` on the layout build
    * - S4
      - In the packet variant, 64 interleaved packets toward one OM fill it
        before any packet completes, and xoff never clears

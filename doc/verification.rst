@@ -223,8 +223,8 @@ Tests
 
 Each test is one line of ``dv/top/runs`` and runs with ``make top`` on the
 full build or ``make top-layout`` on the layout build with ``+quick``. Only the
-second is part of ``make test``, because the full build does not compile within
-the build budget yet. Every run also gets ``+verilator+rand+reset+2``, so flops without reset
+second is part of ``make test``, because the full build and its
+target runs do not fit the CI budget yet. Every run also gets ``+verilator+rand+reset+2``, so flops without reset
 start random. ``+quick`` divides the measured lengths by ten for a fast check.
 The target runs use the full lengths.
 
@@ -303,17 +303,57 @@ Cover points
 - egress backpressure reaching ingress (``backpressure``)
 - reset with cells on every path, and access in the first cycle after reset
 
+Tests of arbitration, multicast and faults
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Three include files of the testbench hold the later test groups, each
+dispatched by name from ``tb_rsf_fabric.sv``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - file
+     - tests
+     - checks
+   * - ``tests_arb.svh``
+     - ``arb_traffic`` on every request mode and iteration count, the four
+       patterns, Bernoulli and bursty; ``arb_match``; ``mode_change``;
+       ``class_priority``; ``admission``; ``om_xoff``
+     - no drop, order and exactly-once delivery, per-slot link rules (one bulk
+       per IM and per OM, at most y CM cells, a direct link carries only its
+       own OM), matchings against the arbitration model after a release from
+       xoff, strict priority, the reservation and shared threshold, xoff
+       rising and falling with no OM drop
+   * - ``tests_mcast.svh``
+     - ``mcast_replicate``, ``mcast_order``, ``mcast_im_burst``,
+       ``mcast_sparse``, ``mcast_overload``, ``mcast_direct_mask``,
+       ``mcast_xoff``, ``mcast_rewrite``, ``mcast_table_access``
+     - every copy once on every port of its map or counted with its reason,
+       order with unicast per source port, output port and class, zero
+       reorder counts, the map kept through a group rewrite, table access
+       rules
+   * - ``tests_fault.svh``
+     - ``fault_failover``, ``fault_cm_remove_match``, ``fault_y_steps``,
+       ``fault_direct``, ``fault_ecc_head``, ``fault_classes``,
+       ``fault_reset_mcast``
+     - loss only inside a failed CM and counted, recovery within 64 slots,
+       bulks of exactly y cells as y moves, detection and counting of each
+       injected class
+
+The ``dv/unit/protocol_replay`` bench replays the Murphi counterexample traces
+of ``dv/tests/cases`` against the two arbiters and the control network. A
+trace line that cannot be mapped onto the arbiter ports fails the trace.
+
 Not covered yet
 ~~~~~~~~~~~~~~~
 
-- Multicast, two classes with a class map, eager mode and two iterations at
-  the top level. The arbitration model covers eager mode, two iterations and
-  xoff for the arbiter unit test.
-- Error injection on links, messages and SRAM, CM failure with loss,
-  quiesce and restart, the error log and interrupts.
-- Egress stall detection and OM xoff thresholds set from software.
+- The fabric targets on the full build (the suite runs there only in
+  ``make top``).
+- The fault tests that need the error-injection registers, which the
+  testbench does not drive yet, and IM and OM restart, which is not built.
 - The packet variant.
-- Coverage collection from the Verilator coverage file.
+- Cover properties in the RTL. Coverage is read from the Verilator coverage
+  data by ``make coverage``.
 
 Planned tests for design-review cases
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

@@ -20,7 +20,7 @@ modules is distributed request-grant-accept-confirm.
   +------------+   ...  IM 1..7                      OM 1..7  +-------------+
         ^                                                              ^
         +------------- control network (request, grant, accept, confirm, xoff)
-                                    APB4 -> registers, fault manager
+                                    APB4 -> registers, fault manager, error injection
 ```
 
 A cell is 128 bytes (16-byte header, 112 bytes of payload) moved as four
@@ -32,8 +32,9 @@ A cell is 128 bytes (16-byte header, 112 bytes of payload) moved as four
 | folder | contents |
 |---|---|
 | rtl/ | RTL, one module per file, and the file lists `rsf_fabric.f` and `rsf_fabric_layout.f` |
-| dv/ | unit testbenches (`dv/unit`), top-level testbench (`dv/top`), C reference model (`dv/model`), test inputs (`dv/tests/cases`), mutant table |
-| doc/ | specification, interface, unit sections, design review, protocol models, verification plan |
+| dv/ | unit testbenches (`dv/unit`), top-level testbench (`dv/top`), C reference model (`dv/model`), test inputs (`dv/tests/cases`), mutant table, coverage exclusions |
+| doc/ | specification, interface, unit sections, design review, protocol models, verification plan, synthesis |
+| formal/ | SymbiYosys proofs and their property checkers |
 | include/ | C register header |
 | model/ | Murphi models of the arbitration protocol |
 | syn/ | synthesis and layout configuration |
@@ -44,14 +45,20 @@ A cell is 128 bytes (16-byte header, 112 bytes of payload) moved as four
 |---|---|
 | `make lint` | Verilator -Wall and slang on each shipped build |
 | `make test` | every unit test, then the top-level suite on the layout build (`make top-layout`) |
-| `make top` | the top-level suite on the full build (not in `make test`, see the known issues) |
+| `make top` | the top-level suite on the full build, including the runs marked `LONG` (not in `make test`, see the known issues) |
 | `make elab` | Yosys reads the whole design, flattened at the layout sizes, and fails on latches, loops, undriven or multiply driven nets |
 | `make mutants` | runs every row of `dv/mutants.tsv` against its test |
+| `make coverage` | builds the test suite again with line and branch coverage and fails below 90% on rtl/ (not in CI) |
+| `make formal` | the SymbiYosys proofs (not in CI) |
+| `make synth` | synthesis and timing of each module on ASAP7 at full size, one module at a time |
 | `make model` | the Murphi protocol models (needs the rumur package, outside CI) |
 | `make ci` | lint, test, elab and mutants; this is the test command that `.ci/run` calls |
 
-Tools: Verilator 5, slang, Yosys with read_slang, gcc and zlib (Debian package
-zlib1g-dev).
+Tools: Verilator 5, slang, Yosys with read_slang, SymbiYosys with yices and
+bitwuzla, gcc, ccache and zlib (Debian packages ccache and zlib1g-dev).
+
+A line of `dv/top/runs` may start with `KNOWN` (a listed known issue, recorded
+and not fatal), `FULL` (full build only) or `LONG` (only in `make top`).
 
 ## Features
 
@@ -64,42 +71,66 @@ zlib1g-dev).
 - Input buffer of 2,048 cells in bank groups with SECDED rows and parity on
   pointers, page queues per output module and class, a read plan that binds
   runs to links in queue order.
+- Multicast: the port map is looked up once at ingress, markers in the unicast
+  queues keep one ordering domain with unicast, one bank read per class head
+  feeds every copy of a slot over the direct links, and the output buffer
+  stores a copy once with a reference count and checks multicast stamps at its
+  input.
 - Input and output arbiters with threshold and eager modes, one or two
-  iterations on two control lanes, grant withholding under xoff.
+  iterations on two control lanes, grant withholding under xoff. Cells queued
+  toward an output module out of service are discarded at the direct-link
+  rate and counted.
 - Transfer stage with sequence stamps, CRC-32 and central-module setup
-  messages, bufferless central modules with CRC, tag and link checks.
+  messages, bufferless central modules with CRC, tag, setup and link checks.
 - Output buffer with 15 writes and 8 reads a slot, page queues per port and
   class, and xoff with the headroom derived in the specification.
 - Egress end-to-end CRC, sequence check with loss and reorder counts, stall
   detection.
 - Fault manager with service masks applied at slot boundaries, per-link error
-  thresholds, first-error capture and an error log.
+  thresholds, event counts, interrupt causes per event kind, first-error
+  capture, an error log and central-module restart.
+- Error injection from the registers on every direct, central and setup link,
+  every control-message kind on both lanes, xoff messages and the buffer RAMs,
+  one-shot, counted or repeating.
 
 ## Measured results
 
 | what | figure | make target |
 |---|---|---|
-| unit tests | every unit bench passes; the count is printed as `test: N passed, N failed` | `make test` |
-| input arbiter, slow corner, before placement | +28.8 ps slack at 2.2 ns | `make synth` |
-| output arbiter, slow corner, before placement | +450.2 ps slack at 2.2 ns | `make synth` |
+| unit and top-level runs | the count is printed as `test: N passed, N failed` | `make test` |
+| formal proofs | control network, both free lists, output arbiter and its cover pass; the input-arbiter induction and both output-buffer tasks fail on the current RTL (see the known issues) | `make formal` |
+| line / branch coverage of rtl/, partial data | 95.6% / 94.1% (from an earlier revision, runs incomplete) | `make coverage` |
 | Murphi exchange model | 55,240 states, about 30 s | `make model` |
 | Murphi counter-pipeline model | 430,411 states, about 72 s | `make model` |
+
+Synthesis on ASAP7, slow corner for setup and fast corner for hold, before
+placement, at 2.2 ns (`make synth`, module by module at full size, see
+doc/synthesis.rst for how the figures are put together):
+
+| module | cells | setup slack | hold slack |
+|---|---|---|---|
+| rsf_input_arbiter | 14,016 | +76.5 ps | +36.5 ps |
+| rsf_output_arbiter | 2,674 | +461.3 ps | +36.5 ps |
+| rsf_central_module | 73,943 | +388.5 ps | +35.8 ps |
+| rsf_control_network | 6,839 | +1,203.2 ps | +41.4 ps |
+| rsf_regs | 3,549 | +1,291.1 ps | +32.9 ps |
+| rsf_link_delay | 1,611 | +1,628.2 ps | +30.8 ps |
+| rsf_slot_timer | 74 | +1,601.7 ps | +38.1 ps |
 
 The top-level suite runs in `make test` on the layout build (4 modules of 4
 ports, 3 central modules, 256-cell buffers) with runs shortened to 2,000
 slots after 200 of warm-up (`+quick`). These figures come from that run. They
 are not the fabric targets, which are defined on the full build over 20,000
-slots and have not been measured yet (see the known issues).
+slots (see the known issues).
 
 | layout-build check, `make top-layout` | figure | target on the full build |
 |---|---|---|
-| zero-load latency, ingress last beat to egress first beat | max 13.50, mean 12.76 slots | at most 16 slots |
-| delivered / offered, Bernoulli 0.9, uniform | 0.99951, no drop | within 0.5%, no drop |
-| delivered / offered, Bernoulli 0.9, trans-diagonal | 0.99993, no drop | within 0.5%, no drop |
-| delivered / offered, Bernoulli 0.9, bi-diagonal | 0.99979, no drop | within 0.5%, no drop |
-| mean delay over the shadow switch, uniform 0.8, less pipeline latency | 0.51 slots | within 3 slots |
+| zero-load latency, ingress last beat to egress first beat, both modes | max 13.00, mean 13.00 slots | at most 16 slots |
+| delivered / offered, Bernoulli 0.9, uniform, threshold / eager with two iterations | 0.99951 / 0.99948, no drop | within 0.5%, no drop |
+| delivered / offered, Bernoulli 0.9, trans-diagonal | 0.99993 / 1.00000, no drop | within 0.5%, no drop |
+| delivered / offered, Bernoulli 0.9, bi-diagonal | 0.99979 / 0.99993, no drop | within 0.5%, no drop |
+| mean delay over the shadow switch, uniform 0.8, less pipeline latency, threshold / eager with two iterations | 0.51 / -0.11 slots | within 3 slots |
 | CM masked under uniform 0.9, delivered / offered from 64 slots on | 1.0007 | within 2% |
-| all 14 top-level tests | pass | |
 
 ## Releases
 
@@ -107,46 +138,64 @@ None yet.
 
 ## Known issues
 
-- The full-size top-level testbench does not fit the build budget: Verilator
-  generates about 1.1 GB of C++ for it, and the compile ran the machine out of
-  memory. `make top` is therefore not part of `make test`, no fabric target
-  has been measured on the full build, and its simulation rate is unknown.
-  Most of the generated code is logic on the input buffer's bank read data,
-  repeated for every bank of every IM.
-- Multicast cells are queued but never sent. The input buffer credits a
-  planned multicast cell back, and the output buffer drops a multicast tag as
-  a wrong-OM cell. The ordering, replication and reference-count rules are in
-  the specification only.
-- While an OM is out of service the input arbiter stops filling toward it, so
-  its queued cells wait instead of being discarded and counted at the
-  direct-link rate. The arbitration model keeps filling there, so the two
-  differ when an OM is masked (the arbiter tests keep every OM in service in
-  their model runs).
-- Module quiesce and restart, the IM epoch flip, the trailing-loss sync
-  marker and error injection on links, SRAM and pointers are not built. The
-  control-network injection input is tied off in the top.
+- The full-size top-level suite is not in `make test`. Its build compiles
+  (568 MB of generated C++, 4.5 GB peak in Verilator, 24 minutes of C++
+  compile on two cores) and `smoke` passes at about 190 cycles a second, so a
+  20,000-slot target run takes about 8 minutes. The build and the target runs
+  together do not fit the CI budget yet, so the throughput, latency and
+  failover targets are not measured by `make test`. Verilator 5.052 stops
+  with an internal error when a hierarchical block has a struct type
+  parameter, so the IM, OM and CM cannot be compiled once each.
+- Multicast on the layout build: replication, order with unicast, a burst
+  from one IM, a sparse group, overload toward one OM and a rewritten group
+  pass. These fail and are listed in `dv/top/runs`: `mcast_direct_mask` (the
+  no-path count of copies removed after a direct link leaves service differs
+  from the scoreboard), `mcast_xoff` (unicast to other OMs is held back while
+  a multicast copy waits for an OM in xoff), `mcast_table_access` and
+  `fault_reset_mcast` (a table access during lookups or during the clear
+  after reset answers `pslverr` instead of waiting).
+- The input-buffer bench runs `mcast`, `mcast_ecc`, `mcast_masks` and
+  `om_down` leave cells queued after their drain and are listed known
+  failures. No ingress-port test drives the multicast admission limit yet.
+- The fault tests `fault_failover`, `fault_direct`, `fault_ecc_head` and
+  `fault_classes` do not yet drive the error-injection registers, so the
+  failover target and end-to-end detection of each injected error class are
+  not measured. RAM injection is built in the output buffer only; the input
+  buffer ignores its requests.
+- IM and OM quiesce and restart, the epoch update on an IM restart and the
+  trailing-loss sync marker are not built. The epoch input of each IM is
+  tied to zero. Parity errors on control messages are counted by the arbiters
+  but not reported to the fault manager.
 - The packet variant is not built.
-- The input arbiter's request path has 28.8 ps of slack before placement and
-  will likely fail after it. The fix is to register the per-OM sums at phase 3.
-- `make synth` did not finish rsf_input_buffer, rsf_egress_port and
-  rsf_transfer within its time limit on a loaded machine, and
-  rsf_central_module and rsf_output_buffer have not been synthesized since
-  their one-hot checks were rewritten for the Yosys front end.
-- The Murphi counterexample traces in `dv/tests/cases/protocol_*.txt` are not
-  replayed by a bench. The arbiter and input-buffer benches have directed
-  cases for the same failures.
-- A read of the multicast table answers `pslverr` when lookups occupy both
-  table copies in that cycle, and during the 1,024-cycle clear after reset.
-- The one-bit IM epoch can alias after two restarts when no cell of the middle
-  epoch reaches a port.
-- In the layout build the output buffer's group reserve (36 of 64 rows) makes
-  xoff start near 112 cells.
+- The two-iteration model comparison (`arb_match_thr2`, `arb_match_eag2`)
+  finds three mismatches in the slot after the release, and `class_priority`
+  keeps the overloaded OM's ports busy 92% of the time against the 98% it
+  checks. With two iterations almost every match is made on lane 2, and a few
+  threshold-mode bulks carry fewer than y cells; the cause is not found.
+- Three of the five Murphi counterexample traces (`cut_order`,
+  `read_plan_phase`, `two_lane_accept`) fail in `unit-protocol_replay`,
+  because the traces take a lane-2 request under the mask of its own slot
+  while the specification uses the mask of slot T-5. The traces or the
+  models must be brought to the specification's rule.
+- Formal: the input-arbiter induction fails its cell-conservation invariant
+  since the discard and marker logic was added, and the output-buffer harness
+  no longer elaborates since the buffer was split into new modules. The
+  output-buffer proof was bounded (13 cycles, two ports per module) and the
+  input-buffer conservation proof was not written. `make formal` is not in
+  CI for these reasons.
+- Coverage is not in CI. Built with Verilator's coverage counters, the
+  arbiter bench fails an `rsf_rr_pick` assertion that passes without them.
+- `make synth` did not finish rsf_input_buffer, rsf_output_buffer,
+  rsf_transfer, rsf_egress_port, rsf_ingress_port, rsf_mcast_table and
+  rsf_fault_manager on a loaded machine. doc/synthesis.rst names the RTL
+  changes that cut their size (the remainder by 24 in the input-buffer queue,
+  the variable-index writes in the transfer stage).
 - `make elab` reads the design at the layout sizes only. Flattening the full
-  build in Yosys ran out of the machine's 24 GB, and a run that kept the
-  hierarchy was still in its first clean-up pass after 27 minutes, so it was
-  stopped.
-- Coverage and formal checks are not set up yet.
+  build in Yosys ran out of the machine's memory.
 - Mutants 8 and 19 are waived with the reasons in `dv/mutants_waived.txt`.
   Mutant 12 is proved equivalent on every run by `scripts/mutant_equiv`.
-- `make ci` took 26 minutes on 8 cores in a clean clone, against the ten minutes aimed
-  at, mostly in building the unit benches and the mutant copies.
+  Row 32 left the table with its line, and row 34 was drawn in its place.
+- In the layout build the output buffer's group reserve (36 of 64 rows) makes
+  xoff start near 112 cells.
+- `make ci` time under two cores is given in the closing figures of the last
+  run; the aim of half an hour is not met.
