@@ -138,6 +138,8 @@
 #define RSF_IB_QUEUED_CELLS 0x010u
 #define RSF_IB_STATUS 0x014u
 #define RSF_IB_STATUS_FROZEN (1u << 0)
+#define RSF_IB_MC_NO_PATH 0x018u /* multicast copies removed, OM or direct link out of service */
+#define RSF_IB_OM_DROPS 0x01Cu   /* cells discarded toward an OM out of service */
 
 /* ---------------------------------------------------------------- TRANSFER (IM UNIT 2) */
 #define RSF_TX_DIRECT_CELLS 0x000u
@@ -174,6 +176,11 @@
 #define RSF_OB_XOFF 0x20u
 #define RSF_OB_ROWS_ACCOUNTED 0x24u
 #define RSF_OB_TX_CELLS 0x28u
+#define RSF_OB_MCAST_CELLS 0x2Cu
+#define RSF_OB_MCAST_COPIES 0x30u
+#define RSF_OB_MCAST_LOST 0x34u
+#define RSF_OB_MCAST_REORDERED 0x38u
+#define RSF_OB_MCAST_RESYNCS 0x3Cu
 #define RSF_OB_CRC_DROPS(link) (0x40u + 4u * (link))
 #define RSF_OB_LINK_ERRORS(link) (0x80u + 4u * (link))
 #define RSF_OB_XOFF_CLASS(value) ((value) & 0x3u)
