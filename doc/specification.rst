@@ -414,7 +414,9 @@ Integrity and order
 
 Stamps are applied at the transfer stage, 16 bits per source port, output port
 and class for unicast, and per source port, OM and class for multicast copies.
-The tag carries one epoch bit per IM that flips when the IM restarts. The
+The tag carries a four-bit epoch per IM (``EPOCH_W``), an input of the IM kept
+by the fault manager outside the IM's own reset, which is to advance on each IM
+restart (IM restart is not built yet, so it stays zero). The
 egress port checks unicast per source and class (2 x 64 contexts): a stamp
 ahead of the expected one counts the gap as lost, a stamp behind it counts one
 reordered cell, and a change of epoch resynchronizes the context without a
@@ -586,8 +588,10 @@ Error outcomes
        heads a bulk run, the rest of the run still goes on its links, because
        the run was bound at the read plan
    * - uncorrectable bank row in the OM
-     - the cell is dropped at the read and counted. Its stamp gap is counted
-       as a loss at the egress
+     - the cell is dropped at the read and counted. For unicast its stamp gap
+       is counted as a loss at the egress. A multicast copy is checked at the
+       OM input, before the read, so its loss is counted only by this drop
+       counter
    * - pointer parity error in either buffer
      - the buffer freezes, raises a fatal error and counts it. Recovery is a
        restart of that module, which is not built yet for IMs and OMs, so
