@@ -197,5 +197,15 @@ None yet.
   Row 32 left the table with its line, and row 34 was drawn in its place.
 - In the layout build the output buffer's group reserve (36 of 64 rows) makes
   xoff start near 112 cells.
-- `make ci` time under two cores is given in the closing figures of the last
-  run; the aim of half an hour is not met.
+- `rsf_output_buffer.sv` holds about 670 lines of logic, above the 600 at
+  which a module is split.
+- The register-response flops (ready one cycle after valid, error, read data)
+  and the counter decode are still repeated in the output buffer's register
+  block and the central module. The saturating counter is one common block
+  (`rtl/common/rsf_counter.sv`).
+- The property checkers in `formal/` are not yet compiled into the unit
+  benches, so Verilator does not run them there.
+- Every generated-code figure above is for the plain (not hierarchical)
+  Verilator build. The transmit FIFO's local-port parameter (eight copies per
+  OM) and the transfer stage's CRC network on a variably indexed buffer are the
+  largest parts left to shrink.
