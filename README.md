@@ -117,6 +117,20 @@ doc/synthesis.rst for how the figures are put together):
 | rsf_link_delay | 1,611 | +1,628.2 ps | +30.8 ps |
 | rsf_slot_timer | 74 | +1,601.7 ps | +38.1 ps |
 
+The fabric targets were measured on the full build (8 modules of 8 ports, 7
+central modules, 2,048-cell buffers) with the binary that `make top` builds,
+running these lines of `dv/top/runs` at full length. `make test` does not run
+them yet (see the known issues).
+
+| full-build check, `make top` | figure | target |
+|---|---|---|
+| zero-load latency, ingress last beat to egress first beat | max 13.00, mean 13.00 slots | at most 16 slots |
+| delivered / offered, Bernoulli 0.9, uniform, 20,000 slots after 2,000, threshold / eager with two iterations | 0.99995 / 0.99996, no drop | within 0.5%, no drop |
+| delivered / offered, Bernoulli 0.9, trans-diagonal | 1.00000 / 1.00001, no drop | within 0.5%, no drop |
+| delivered / offered, Bernoulli 0.9, bi-diagonal | 0.99996 / 0.99997, no drop | within 0.5%, no drop |
+| mean delay over the shadow switch, uniform 0.8, less pipeline latency (12.98 slots), threshold | 1.66 slots | within 3 slots |
+| CM masked under uniform 0.9, delivered / offered from 64 slots on | 1.00007 | within 2% |
+
 The top-level suite runs in `make test` on the layout build (4 modules of 4
 ports, 3 central modules, 256-cell buffers) with runs shortened to 2,000
 slots after 200 of warm-up (`+quick`). These figures come from that run. They
@@ -140,10 +154,12 @@ None yet.
 
 - The full-size top-level suite is not in `make test`. Its build compiles
   (568 MB of generated C++, 4.5 GB peak in Verilator, 24 minutes of C++
-  compile on two cores) and `smoke` passes at about 190 cycles a second, so a
+  compile on two cores), `smoke` passes at about 190 cycles a second, and a
   20,000-slot target run takes about 8 minutes. The build and the target runs
-  together do not fit the CI budget yet, so the throughput, latency and
-  failover targets are not measured by `make test`. Verilator 5.052 stops
+  together do not fit the CI budget yet, so the targets are measured with
+  `make top` and not by `make test`, the delay target with eager mode and two
+  iterations has not been run on the full build, and the failover target is
+  not measured at all. Verilator 5.052 stops
   with an internal error when a hierarchical block has a struct type
   parameter, so the IM, OM and CM cannot be compiled once each.
 - Multicast on the layout build: replication, order with unicast, a burst
@@ -205,6 +221,10 @@ None yet.
   (`rtl/common/rsf_counter.sv`).
 - The property checkers in `formal/` are not yet compiled into the unit
   benches, so Verilator does not run them there.
+- `make ci` took 35 minutes in a clean clone on six cores while other builds
+  ran. Under two cores (`taskset -c 0,1`) lint and test took about 27
+  minutes and elab about 15, and the mutants were still running after 47
+  minutes in all, so the two-core run exceeds the aim of half an hour.
 - Every generated-code figure above is for the plain (not hierarchical)
   Verilator build. The transmit FIFO's local-port parameter (eight copies per
   OM) and the transfer stage's CRC network on a variably indexed buffer are the
