@@ -221,10 +221,10 @@ None yet.
   (`rtl/common/rsf_counter.sv`).
 - The property checkers in `formal/` are not yet compiled into the unit
   benches, so Verilator does not run them there.
-- `make ci` took 35 minutes in a clean clone on six cores while other builds
-  ran. Under two cores (`taskset -c 0,1`) lint and test took about 27
-  minutes and elab about 15, and the mutants were still running after 47
-  minutes in all, so the two-core run exceeds the aim of half an hour.
+- `.ci/run` in a clean clone passed in 54 minutes under two cores
+  (`taskset -c 0,1`) and in 35 minutes on six, both while other builds ran on
+  the machine. That is under the 60-minute ceiling and over the aim of half
+  an hour. elab takes about 15 of those minutes.
 - Every generated-code figure above is for the plain (not hierarchical)
   Verilator build. The transmit FIFO's local-port parameter (eight copies per
   OM) and the transfer stage's CRC network on a variably indexed buffer are the
