@@ -23,19 +23,6 @@ module rsf_secded_dec #(
     return bits;
   endfunction
 
-  function automatic logic [DATA_W-1:0][HAMMING_W-1:0] data_positions();
-    logic [DATA_W-1:0][HAMMING_W-1:0] positions;
-    int unsigned position = 2;
-    for (int unsigned index = 0; index < DATA_W; index++) begin
-      position++;
-      while ((position & (position - 1)) == 0) position++;
-      positions[index] = HAMMING_W'(position);
-    end
-    return positions;
-  endfunction
-
-  localparam logic [DATA_W-1:0][HAMMING_W-1:0] POSITION = data_positions();
-
   // SYNDROME
   logic [CHECK_W-1:0] expected_check;
   logic [HAMMING_W-1:0] syndrome;
@@ -65,8 +52,27 @@ module rsf_secded_dec #(
   assign double_o = syndrome_zero ? 1'b0 : (!parity_error || !syndrome_in_code);
 
   // CORRECTION
-  for (genvar index = 0; index < DATA_W; index++) begin : g_correct
-    assign data_o[index] = data_i[index] ^ (parity_error && syndrome == POSITION[index]);
+  // The flip is placed in codeword positions and the data segments between the check-bit
+  // positions are taken out as slices, so simulation works on words rather than single bits.
+  logic [CODE_W:0] flip_code;
+  logic [DATA_W-1:0] flip_data;
+  logic unused_flip_checks;
+
+  assign flip_code = (CODE_W + 1)'(parity_error) << syndrome;
+
+  for (genvar segment = 1; segment < HAMMING_W; segment++) begin : g_segment
+    localparam int unsigned LOW = (1 << segment) + 1;
+    localparam int unsigned HIGH = ((2 << segment) - 1 < CODE_W) ? (2 << segment) - 1 : CODE_W;
+    assign flip_data[HIGH-segment-2 : LOW-segment-2] = flip_code[HIGH:LOW];
+  end
+
+  assign data_o = data_i ^ flip_data;
+
+  always_comb begin
+    unused_flip_checks = flip_code[0];
+    for (int unsigned bit_index = 0; bit_index < HAMMING_W; bit_index++) begin
+      unused_flip_checks ^= flip_code[1<<bit_index];
+    end
   end
 
   // ASSERTIONS

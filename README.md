@@ -210,7 +210,8 @@ None yet.
   build in Yosys ran out of the machine's memory.
 - Mutants 8 and 19 are waived with the reasons in `dv/mutants_waived.txt`.
   Mutant 12 is proved equivalent on every run by `scripts/mutant_equiv`.
-  Row 32 left the table with its line, and row 34 was drawn in its place.
+  Rows 32 and 33 left the table with their lines, and rows 34 and 35 were
+  drawn in their places.
 - In the layout build the output buffer's group reserve (36 of 64 rows) makes
   xoff start near 112 cells.
 - `rsf_output_buffer.sv` holds about 670 lines of logic, above the 600 at
