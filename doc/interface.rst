@@ -446,3 +446,125 @@ Where two requests meet
      - the order between them is free
    * - unicast and multicast of one source, output port and class
      - they leave in ingress order
+
+Packet ports
+------------
+
+The packet variant (``rsf_fabric_pkt``) replaces the cell ports with the
+packet ports below and keeps clock, reset, the APB4 port and the interrupt.
+All port signals are packed arrays indexed by port, for example
+``s_axis_tdata_i[63:0][127:0]``, and follow AXI4-Stream. Byte 0 of a packet is
+bits 7:0 of its first beat.
+
+.. list-table::
+   :header-rows: 1
+
+   * - port
+     - width
+     - direction
+     - meaning
+   * - ``s_axis_tdata_i[p]``
+     - 128
+     - in
+     - packet beat from the line card of port p
+   * - ``s_axis_tkeep_i[p]``
+     - 16
+     - in
+     - byte valid. All ones on every beat but the last, and a run of ones
+       from bit 0 on the last
+   * - ``s_axis_tvalid_i[p]``
+     - 1
+     - in
+     - beat valid
+   * - ``s_axis_tlast_i[p]``
+     - 1
+     - in
+     - last beat of a packet
+   * - ``s_axis_tdest_i[p]``
+     - 10
+     - in
+     - output port for unicast, multicast group otherwise. Read on the first
+       beat of a packet
+   * - ``s_axis_tuser_i[p]``
+     - 4
+     - in
+     - bit 0 mcast, bits 3:1 traffic class (mapped by ``CLASS_MAP``). Read on
+       the first beat of a packet
+   * - ``s_axis_tready_o[p]``
+     - 1
+     - out
+     - beat taken when high with ``tvalid``
+   * - ``m_axis_tdata_o[p]``
+     - 128
+     - out
+     - packet beat to the line card of port p
+   * - ``m_axis_tkeep_o[p]``
+     - 16
+     - out
+     - byte valid, as on the input
+   * - ``m_axis_tvalid_o[p]``
+     - 1
+     - out
+     - beat valid
+   * - ``m_axis_tlast_o[p]``
+     - 1
+     - out
+     - last beat of a packet
+   * - ``m_axis_tuser_o[p]``
+     - 9
+     - out
+     - bits 5:0 source port, bit 6 class, bit 7 mcast, the same on every beat
+       of a packet. Bit 8 (error) can be set only with ``tlast``
+   * - ``m_axis_tready_i[p]``
+     - 1
+     - in
+     - line card takes the beat
+
+A packet is 64 to 9,216 bytes in the full build and 64 to 1,024 bytes in the
+layout build. Each port takes and sends one beat a cycle (57.6 Gb/s at
+450 MHz), which carries 50 Gb/s at every packet length. ``s_axis_tready_o``
+can go low inside a packet. Reset holds the ports as for the cell ports.
+
+A packet is dropped at ingress and counted, per port, for these reasons, and
+a dropped packet still takes all its beats up to its ``tlast``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - reason
+     - condition
+   * - header
+     - unicast ``tdest`` not below the port count
+   * - framing
+     - ``tkeep`` breaks the rule above
+   * - short
+     - fewer than 64 bytes
+   * - long
+     - more bytes than the largest packet. A missing ``tlast`` shows as a
+       long packet, and the beats after the limit are discarded up to the
+       next ``tlast``
+
+The packet is cut into cells that pass the cell checks of ingress one by one
+(no path, admission), so a packet can lose a cell there. Such a packet, and
+any packet with a cell lost inside the fabric, is discarded whole at every
+egress port it reaches and counted there with its reason. No short or
+reordered packet leaves the fabric. Packets from one source port to one
+output port in one class leave in the order they entered, unicast and
+multicast together, and a multicast packet leaves whole on every port of its
+group's map.
+
+A packet leaves with the error bit only when a cell turns bad inside the
+output buffer after it was checked, which the packet's egress port finds
+while the packet is already on the line. It ends at once with ``tlast`` and
+``m_axis_tuser_o[8]`` set, and the line card must drop it.
+
+Packet registers (area 8)
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Area 8 holds the packet units of the packet variant. Bits 19:16 give the
+module (p / n), offset bits 15:12 the unit (0 ingress, 1 egress), bits 10:8
+the local port and bits 7:0 the register. In the cell variant area 8 answers
+with ``pslverr_o``. The registers of each unit are in its section
+(``doc/unit_packet.rst``). The ingress port counters of the IM window count
+cells in the packet variant. The OM has no egress port window there, because
+reassembly takes the place of the cell egress port.

@@ -557,15 +557,52 @@ its register window does not answer, so an access to it ends with
 Packet variant
 --------------
 
-The segmenter puts a packet number, the cell index, a last flag and the
-payload bytes of the last cell into the header user bits
-(``rsf_seg_info_t``). Reassembly checks them for every unicast and multicast
-context and discards and counts a packet with a break, so a missing cell never
-yields a short packet. An IM sends a packet's cells toward an OM only once the
-whole packet is in the IM, with one open packet per IM and class, so packets
-toward one OM do not interleave. The partial-packet bound and the xoff
-thresholds of the packet build sit above 16 x 83 cells. The packet variant is
-not built yet.
+The packet variant (``rsf_fabric_pkt``) is the same core behind 64 packet
+ports of 128 bits each way, carrying packets of 64 to 9,216 bytes at 50 Gb/s.
+A segmenter at each ingress port cuts a packet into cells of 112 payload
+bytes and feeds them to the port's cell ingress logic. Reassembly at each
+egress port rebuilds the packets. The layout build carries packets of up to
+1,024 bytes, so that its small output buffer holds the partial packets below.
+M is the largest packet in cells, 83 in the full build and 10 in the layout
+build.
+
+Every cell header carries the segment fields (``rsf_seg_info_t``): a 16-bit
+packet number per source port and class, the cell index, a last flag, the
+payload bytes of the last cell and an abort flag. Order per source port,
+output port and class already holds for unicast and multicast together, so
+the cells of one packet reach each of its egress ports in index order unless
+one is lost.
+
+The IM sends a packet toward an OM only once the whole packet is in the IM.
+Its input buffer keeps one open packet per ingress port outside the queues
+and links all of its cells into their queue when the last cell arrives, with
+the cells of one packet contiguous in the queue. A queue toward an OM then
+holds whole packets, so between one IM and one OM at most one packet per
+class is partly sent, unicast and multicast together, and an OM holds at most
+2k partial packets (2kM cells, 1,328 in the full build).
+
+An OM keeps the cells of a partial packet in its buffer. The egress port
+holds them as addresses in 128 contexts (source port and class) and reads
+them by address when the packet is complete. A missing or repeated cell, an
+index or length outside the limits, a cell that failed a check, the partial
+bound or the timeout discards the whole packet, which is counted once with
+its reason, and the next packet of the context starts clean. A cell that
+fails its CRC at the OM input or a CM is dropped there and shows as a missing
+cell. So a lost cell never yields a short packet.
+
+A held row counts in the class occupancy of the OM until its last copy is
+read or released. The OM xoff cannot then deadlock on partial packets if
+the class occupancy at which xoff clears (``OB_XOFF_OFF``) is above the
+partial cells of one class (kM) and the reserve of the OM (``HEADROOM_CELLS``
+free rows) leaves room for 2kM held rows. The reset values meet this in both
+builds: 1,785 against 664 in the full build and 65 against 40 in the layout
+build. Sixty-four sources each sending one packet of M cells to the ports of
+one OM then all deliver, because the OM always holds complete packets that
+drain while xoff is on.
+
+The unit section (``doc/unit_packet.rst``) gives the segmenter, the
+reassembly, their registers and the interfaces of the input and output
+buffers in the packet build.
 
 Error outcomes
 --------------

@@ -113,7 +113,8 @@ package rsf_pkg;
 
   // Packet variant view of the user field.
   typedef struct packed {
-    logic [47:0] unused;
+    logic [46:0] unused;
+    logic        aborted;     // cells of this packet already sent are to be freed
     logic [6:0]  last_bytes;  // payload bytes in the last cell, 1..112
     logic        last;
     logic [7:0]  index;       // cell index within the packet
@@ -259,6 +260,39 @@ package rsf_pkg;
     logic        error;
     logic [31:0] rdata;
   } rsf_reg_rsp_t;
+
+  // ---------------------------------------------------------------- PACKET VARIANT
+  localparam int unsigned PKT_BEAT_W = 128;
+  localparam int unsigned PKT_KEEP_W = PKT_BEAT_W / 8;
+  localparam int unsigned PKT_TUSER_IN_W = 4;  // {tc, mcast}
+  localparam int unsigned PKT_TUSER_OUT_W = 9;  // {error, mcast, class, source port}
+  localparam int unsigned PKT_MIN_BYTES = 64;
+  localparam int unsigned CELL_PAYLOAD_BYTES = 112;
+  localparam int unsigned CELL_HEADER_BYTES = 16;
+  localparam int unsigned PKT_INDEX_W = 8;
+  localparam int unsigned PKT_NUMBER_W = 16;
+
+  // The layout build's output buffer holds 2k partial packets only if packets stay short.
+  function automatic int unsigned pkt_max_bytes(rsf_cfg_t cfg);
+    return (cfg.ob_cells >= MAX_CELLS) ? 9216 : 1024;
+  endfunction
+
+  function automatic int unsigned pkt_max_cells(rsf_cfg_t cfg);
+    return (pkt_max_bytes(cfg) + CELL_PAYLOAD_BYTES - 1) / CELL_PAYLOAD_BYTES;
+  endfunction
+
+  // Cells a port may hold for open packets, 2kM.
+  function automatic int unsigned pkt_partial_max(rsf_cfg_t cfg);
+    return 2 * cfg.modules * pkt_max_cells(cfg);
+  endfunction
+
+  // One queued copy handed from the output buffer to reassembly, which keeps the row in use.
+  typedef struct packed {
+    logic [CELL_ADDR_W-1:0] addr;
+    rsf_tag_t               tag;
+    rsf_seg_info_t          seg;
+    logic                   error;  // header word unreadable
+  } rsf_pkt_desc_t;
 
   // ---------------------------------------------------------------- HELPERS
   function automatic logic [7:0] header_check(logic [BEAT_W-1:0] beat);

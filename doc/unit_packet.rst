@@ -1,0 +1,590 @@
+Packet ports
+============
+
+The packet variant keeps the cell core and puts two units at its edge. At
+every ingress port ``rsf_pkt_segmenter`` cuts a packet into cells of 112
+payload bytes, writes a cell header with the segment fields and hands the
+cells as 256-bit beats to the port's ``rsf_ingress_port``, which checks and
+admits them as in the cell variant. At every egress port
+``rsf_pkt_reassembly`` takes the port's cells from the output buffer as
+descriptors, keeps the cells of each open packet as addresses in the output
+buffer, and reads a packet's cells back by address once the packet is
+complete and in order. A packet with a break is released without a read and
+counted.
+
+In this section p is the global port, l the local port, k the module count,
+M the largest packet in cells (83 in the full build, 10 in the layout build)
+and C the output buffer capacity (``CFG.ob_cells``).
+
+Segmenter
+---------
+
+Ports
+~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - port
+     - width
+     - direction
+     - meaning
+   * - ``port_index_i``
+     - 6
+     - in
+     - global port number, constant
+   * - ``s_axis_tdata_i``
+     - 128
+     - in
+     - packet beat, byte 0 in bits 7:0
+   * - ``s_axis_tkeep_i``
+     - 16
+     - in
+     - byte valid
+   * - ``s_axis_tvalid_i``, ``s_axis_tlast_i``, ``s_axis_tready_o``
+     - 1 each
+     - in, in, out
+     - AXI4-Stream handshake and last beat of a packet
+   * - ``s_axis_tdest_i``
+     - 10
+     - in
+     - output port (unicast) or multicast group, read on the first beat
+   * - ``s_axis_tuser_i``
+     - 4
+     - in
+     - bit 0 mcast, bits 3:1 traffic class, read on the first beat
+   * - ``cell_tdata_o``
+     - 256
+     - out
+     - cell beat toward ``rsf_ingress_port`` (its ``s_axis_tdata_i``)
+   * - ``cell_tvalid_o``, ``cell_tlast_o``, ``cell_tready_i``
+     - 1 each
+     - out, out, in
+     - cell handshake, ``cell_tlast_o`` on beat 3
+   * - ``reg_req_i``, ``reg_rsp_o``
+     - struct
+     - in, out
+     - register window of the port
+
+Cells
+~~~~~
+
+Cell i of a packet carries packet bytes 112i to 112i + 111 in cell bytes 16
+to 127, so beat 0 of the cell holds packet bytes 112i to 112i + 15 in bits
+255:128. Bytes past the end of the packet are zero. The header in cell bytes
+0 to 15 is a good cell header (``rsf_cell_hdr_t``): version 1, ``mcast`` and
+``tc`` from ``s_axis_tuser_i``, ``dest`` from ``s_axis_tdest_i``, reserved
+fields zero and the check byte over bytes 0 to 14. The user field holds the
+segment fields (``rsf_seg_info_t``).
+
+.. list-table::
+   :header-rows: 1
+
+   * - header bits
+     - field
+     - value
+   * - 47:32
+     - ``packet``
+     - packet number of the source port and class
+   * - 55:48
+     - ``index``
+     - cell index i, from 0
+   * - 56
+     - ``last``
+     - 1 on the last cell of the packet
+   * - 63:57
+     - ``last_bytes``
+     - packet bytes in the last cell, 1 to 112, zero in other cells
+   * - 64
+     - ``aborted``
+     - 1 on an abort cell (see below)
+   * - 111:65
+     - ``unused``
+     - zero
+
+The packet number is 16 bits per port and class. It starts at zero after
+reset and advances by one after every packet whose first cell was sent, so a
+dropped packet that sent cells also uses a number.
+
+A cell is sent once its seven beats are in, or at the last beat of the
+packet. The segmenter holds two cells, so it fills one while the other goes
+out, and ``s_axis_tready_o`` is low only while both are full. A packet of 64
+bytes at one beat a cycle yields one cell every four cycles, which is the
+rate the ingress port takes. The first cell of a packet leaves at the earliest
+in the cycle after the beat that completes it.
+
+Errors
+~~~~~~
+
+The segmenter checks every packet and counts a dropped packet once, under
+the first reason in the table. A dropped packet still takes all its beats up
+to and including the beat with ``tlast``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - order
+     - check
+     - outcome
+   * - 1
+     - unicast with ``tdest`` not below k * n, on the first beat
+     - header drop, no cell is sent
+   * - 2
+     - ``tkeep`` not all ones on a beat without ``tlast``, or on the beat with
+       ``tlast`` not a run of ones from bit 0
+     - framing drop
+   * - 3
+     - ``tlast`` with fewer than 64 bytes in the packet
+     - short drop, no cell is sent
+   * - 4
+     - a beat past the largest packet arrives (beat 577 in the full build,
+       whose limit is 9,216 bytes, and beat 65 in the layout build, whose
+       limit is 1,024 bytes)
+     - long drop, found on that beat. A missing ``tlast`` shows as this
+       drop
+
+When a drop is found after cells of the packet were sent, the segmenter sends
+one abort cell instead of the cell it was filling. It has the header of the
+packet with ``index`` of that cell, ``last`` and ``aborted`` set and a zero
+payload. The input buffer frees the packet's cells when it sees it.
+
+The no-path and admission checks stay in ``rsf_ingress_port`` and act on
+single cells. A cell of a packet dropped there leaves a gap in the indices,
+which the input buffer treats as a broken packet.
+
+Registers
+~~~~~~~~~
+
+The window is addr[7:0] of the port in area 8, module p / n, unit 0 (offset
+bits 15:12) and local port l (bits 10:8). Every register is a counter as
+defined in the specification. Other offsets answer with ``error``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - offset
+     - name
+     - counts
+   * - 0x00
+     - ``PACKETS``
+     - packets whose last cell was sent
+   * - 0x04
+     - ``HEADER_DROPS``
+     - header drops
+   * - 0x08
+     - ``FRAMING_DROPS``
+     - framing drops
+   * - 0x0C
+     - ``SHORT_DROPS``
+     - short drops
+   * - 0x10
+     - ``LONG_DROPS``
+     - long drops
+   * - 0x14
+     - ``ABORT_CELLS``
+     - abort cells sent
+
+Complete-packet queueing in the input buffer
+--------------------------------------------
+
+The input buffer of the packet build (parameter ``PACKET`` = 1 of
+``rsf_input_module`` and ``rsf_input_buffer``) reads the segment fields of
+every cell it takes from beat 0 and keeps one open packet per ingress port.
+The rules below are what the rest of the packet variant relies on.
+
+- The cells of an open packet are written into rows as they come, but they
+  are in no queue and are not reported in ``enq_counts``.
+- A cell with ``last`` set and ``aborted`` clear closes the packet. All its
+  cells are linked into their queue in index order, and for multicast a
+  marker of every cell goes into the queue of every OM in the cell's set.
+  The cells of one packet are contiguous in every queue they enter, so a
+  queue toward an OM holds whole packets one after another. The cells are
+  reported in ``enq_counts`` of the slots in which they are linked.
+- An abort cell, a cell whose index is not the next one, or a cell with index
+  0 while a packet is open frees the rows of the open packet. A cell with an
+  index other than 0 and no open packet is freed. The abort cell itself is
+  freed. Each event is counted once (``PKT_DISCARDS``).
+- Free rows plus queued cells plus the cells of open packets equal the
+  capacity at every slot boundary.
+- Packets of different ports may be linked in any order, and linking must
+  keep up with n cells a slot.
+
+So between one IM and one OM only one packet per class is ever partly sent,
+and an OM holds at most 2k partial packets. Admission is unchanged and acts
+per cell. An IM holds at most n open packets, nM cells, which is below its
+capacity with the default reservation and shift.
+
+We suggest a chain of row addresses per port in a next-row RAM of
+``ib_cells`` entries, and a link step that takes the chains of closed packets
+in turn and links their cells into the page queues at the link rate that
+unicast cells use now.
+
+Reads by address in the output buffer
+-------------------------------------
+
+The output buffer of the packet build (parameter ``PACKET`` = 1 of
+``rsf_output_module`` and ``rsf_output_buffer``) keeps its storage, placement,
+input checks, page queues, xoff and counters. Toward each port it has three
+streams in place of the queue-head read.
+
+.. list-table::
+   :header-rows: 1
+
+   * - port (per local port)
+     - width
+     - direction
+     - meaning
+   * - ``desc_valid_o``, ``desc_ready_i``
+     - 1 each
+     - out, in
+     - descriptor handshake
+   * - ``desc_o``
+     - ``rsf_pkt_desc_t``
+     - out
+     - address, tag and segment fields of the queue head, and ``error``
+   * - ``read_valid_i``, ``read_ready_o``
+     - 1 each
+     - in, out
+     - read by address
+   * - ``read_addr_i``
+     - log2(C)
+     - in
+     - address to read
+   * - ``release_valid_i``, ``release_ready_o``
+     - 1 each
+     - in, out
+     - release by address
+   * - ``release_addr_i``
+     - log2(C)
+     - in
+     - address to release
+   * - ``beat_valid_o`` and the beat fields
+     - as now
+     - out
+     - beats of the cells read by address, in request order
+
+- A descriptor dequeues the head of the port's queues under strict class
+  priority, and the copy stays in use. The segment fields are header bits
+  63:32 and 64 of the cell, and the tag is its link tag. ``error`` is set
+  when that header word could not be read without an uncorrectable error.
+  The output buffer may keep these fields in a descriptor RAM written at
+  placement, so that a descriptor needs no bank start.
+- A read by address reads the row into the port's transmit FIFO exactly as a
+  queue-head read does now and releases one reference at the read start.
+- A release by address releases one reference with no read, and the row is
+  freed at zero.
+- Each stream takes at most one request per port a slot. The read start
+  that a port has in every slot now serves its reads by address.
+- Class occupancy counts a row until the read or release of its last copy.
+  Port occupancy counts queued copies only. Conservation becomes free rows
+  plus queued copies plus pending reads plus held copies (descriptors given
+  and not yet read or released), less the extra copies, equals C.
+
+The input checks of the output buffer stay as they are. A cell with a bad
+CRC, a wrong OM or a multicast stamp failure at the OM input is dropped
+there and never gives a descriptor, so reassembly sees its packet as a
+missing cell.
+
+Reassembly
+----------
+
+Ports
+~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - port
+     - width
+     - direction
+     - meaning
+   * - ``port_index_i``
+     - 6
+     - in
+     - global port number, constant
+   * - ``phase_i``
+     - 2
+     - in
+     - slot phase
+   * - ``ctrl_i``
+     - ``rsf_ctrl_t``
+     - in
+     - ``stall_slots`` is read
+   * - ``desc_valid_i``, ``desc_ready_o``, ``desc_i``
+     - 1, 1, ``rsf_pkt_desc_t``
+     - in, out, in
+     - descriptors from the output buffer
+   * - ``read_valid_o``, ``read_ready_i``, ``read_addr_o``
+     - 1, 1, 11
+     - out, in, out
+     - reads by address
+   * - ``release_valid_o``, ``release_ready_i``, ``release_addr_o``
+     - 1, 1, 11
+     - out, in, out
+     - releases by address
+   * - ``beat_valid_i``, ``beat_ready_o``
+     - 1 each
+     - in, out
+     - beats of the cells read, four a cell
+   * - ``beat_data_i``, ``beat_side_i``, ``beat_last_i``
+     - 256, 64, 1
+     - in
+     - beat, sideband (tag on beat 0, CRC on beat 3) and last beat
+   * - ``m_axis_tdata_o``, ``m_axis_tkeep_o``
+     - 128, 16
+     - out
+     - packet beat to the line card and its byte valid
+   * - ``m_axis_tvalid_o``, ``m_axis_tlast_o``, ``m_axis_tready_i``
+     - 1 each
+     - out, out, in
+     - AXI4-Stream handshake and last beat
+   * - ``m_axis_tuser_o``
+     - 9
+     - out
+     - bits 5:0 source port, bit 6 class, bit 7 mcast, bit 8 error
+   * - ``stalled_o``
+     - 1
+     - out
+     - the port is declared stalled
+   * - ``reg_req_i``, ``reg_rsp_o``
+     - struct
+     - in, out
+     - register window of the port
+
+Addresses are ``CELL_ADDR_W`` bits wide and the unit uses the low log2(C).
+The unit takes at most one descriptor every four cycles.
+
+Contexts
+~~~~~~~~
+
+A context is a source port and class of the tag, 128 per egress port. The
+context RAM (128 words, ``rsf_ram_1r1w``) holds the state, the packet number,
+the next index, the first and last address of the packet's cells, the cell
+count and the time of its last cell. A next-address RAM (C words) links the
+cells of one packet in index order. The same RAM links complete packets into
+two send lists (one per class) and released cells into one release list, so
+a packet moves from one list to another with one write.
+
+A context is idle, open or dropping. Every descriptor is handled by the first
+row of the table that applies, with i, q, last and bytes the segment fields
+of the cell and P and x the packet number and next index of the context.
+
+.. list-table::
+   :header-rows: 1
+
+   * - state and cell
+     - outcome
+     - count
+     - next state
+   * - any, ``error`` set, or ``aborted`` set
+     - the cell and any open packet are released
+     - ``ERROR_DISCARDS``
+     - dropping q, idle if ``last``
+   * - any, i >= M, or ``last`` with ``bytes`` 0 or above 112, or ``last``
+       with i = 0 and ``bytes`` below 64
+     - the cell and any open packet are released
+     - ``INDEX_DISCARDS``
+     - dropping q, idle if ``last``
+   * - open, q differs from P
+     - the open packet is released, then the cell is handled as in idle
+     - ``MISSING_DISCARDS``
+     -
+   * - dropping, q differs from P
+     - the cell is handled as in idle
+     -
+     -
+   * - dropping, q = P
+     - the cell is released
+     -
+     - idle if ``last``
+   * - idle, i = 0
+     - a packet opens with the cell, and a single-cell packet is complete
+     -
+     - open P = q, x = 1, idle if ``last``
+   * - idle, i > 0
+     - the cell is released
+     - ``MISSING_DISCARDS``
+     - dropping q, idle if ``last``
+   * - open, i = x
+     - the cell is added, and the packet is complete if ``last``
+     -
+     - open x + 1, idle if ``last``
+   * - open, i < x
+     - the cell and the open packet are released
+     - ``DUPLICATE_DISCARDS``
+     - dropping P, idle if ``last``
+   * - open, i > x
+     - the cell and the open packet are released
+     - ``MISSING_DISCARDS``
+     - dropping P, idle if ``last``
+
+Every discard counts one packet. A packet that is complete joins the send
+list of its class and its context becomes idle, so the next packet of that
+context starts clean.
+
+Partial bound and timeout
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The partial count is the number of cells held by open contexts of the port.
+When a cell would open a packet of more than one cell, or extend an open
+packet, while the count is at or above
+``PARTIAL_MAX``, that packet and the cell are released instead, counted in
+``PARTIAL_DISCARDS``, and the context goes to dropping (idle if ``last``).
+The reset value is 2kM (1,328 in the full build, 80 in the layout build).
+With complete-packet queueing in the IM a port never holds more, so the bound
+acts only on faults.
+
+Time is counted in units of 16 slots. A sweep reads one context in each of
+phases 1 to 3, so every context is visited within 43 slots. An open context
+whose last cell is more than ``TIMEOUT`` units old is released and counted in
+``TIMEOUT_DISCARDS``, and a dropping one goes idle without a count.
+``TIMEOUT`` 0 turns the timeout off. A packet with no new cell for more than
+16 x ``TIMEOUT`` slots is discarded within 16 x (``TIMEOUT`` + 1) + 43 slots
+of its last cell.
+
+The timeout must be longer than the longest gap between cells of one packet
+at the OM input. That gap is bounded by the OM's xoff, which lasts at most as
+long as the buffer needs to drain, so the reset value of 1,024 units
+(16,384 slots) covers a full buffer drained by one port.
+
+Send
+~~~~
+
+The send step takes the oldest packet of the class 0 list first, and of
+class 1 only when class 0 has none, at packet boundaries. It walks the
+packet's cells and asks for one read by address a slot. Each returning cell
+is checked like a cell of the cell variant's egress port: the CRC over the
+tag and the 128 cell bytes against ``beat_side_i[31:0]`` of beat 3, and the
+tag's ``dest_om`` and ``dest_ports`` bit l.
+
+The payload leaves as 128-bit beats, seven for every cell but the last and
+(``last_bytes`` + 15) / 16 for the last, whose final beat has ``tkeep`` equal
+to ones in its low ``last_bytes`` - 16 * ((``last_bytes`` - 1) / 16) bytes.
+``m_axis_tuser_o`` holds the source port, class and mcast of the tag on every
+beat of the packet. A cell is sent only after it passed its checks. The last
+beat of a cell that is not the packet's last is held until the next cell has
+passed, so a failure can still end the packet on the line.
+
+- A failure on the first cell drops the packet from the line, counted in
+  ``ERROR_DISCARDS``. The send step reads every cell of a packet in any
+  case, so a failure leaves nothing to release.
+- A failure on a later cell ends the packet with the held beat, ``tlast``
+  and ``m_axis_tuser_o[8]`` set, and drops the rest of it, counted in
+  ``ABORTED``. The line card must drop a packet that ends with the error
+  bit.
+
+A failure on a later cell is possible only when a row turns uncorrectable
+after the cell was placed, because the OM input checks every cell.
+
+The port sends one beat a cycle, 57.6 Gb/s at 450 MHz, which carries 50 Gb/s
+for every packet length from 64 bytes on.
+
+Stall
+~~~~~
+
+The stall timer counts the phase 0 cycles of one unbroken wait
+(``m_axis_tvalid_o`` high and ``m_axis_tready_i`` low). With S =
+``ctrl.stall_slots`` not zero, the port is declared stalled in the (S + 1)th
+such cycle, and ``stalled_o`` is high from the next cycle. ``stalled_o``
+clears in the cycle after ``m_axis_tready_i`` is seen high. While stalled,
+the send step moves every complete packet to the release list and counts it
+in ``STALL_DISCARDS``. The packet already on the line is finished when the
+line card takes beats again.
+
+Release
+~~~~~~~
+
+The release step walks the release list and asks for one release by address
+a slot. A packet discarded at the descriptor step joins the list with one
+write, so a discard never waits for its cells to be released.
+
+Registers
+~~~~~~~~~
+
+The window is addr[7:0] of the port in area 8, module p / n, unit 1 (offset
+bits 15:12) and local port l (bits 10:8). Offsets up to 0x24 are counters as
+defined in the specification. Other offsets answer with ``error``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - offset
+     - name
+     - access
+     - reset
+     - meaning
+   * - 0x00
+     - ``PACKETS``
+     - counter
+     - 0
+     - packets sent without the error bit (last beat taken)
+   * - 0x04
+     - ``MISSING_DISCARDS``
+     - counter
+     - 0
+     - packets discarded for a missing cell
+   * - 0x08
+     - ``DUPLICATE_DISCARDS``
+     - counter
+     - 0
+     - packets discarded for a repeated index
+   * - 0x0C
+     - ``INDEX_DISCARDS``
+     - counter
+     - 0
+     - packets discarded for an index or length outside the limits
+   * - 0x10
+     - ``ERROR_DISCARDS``
+     - counter
+     - 0
+     - packets discarded for a cell error
+   * - 0x14
+     - ``TIMEOUT_DISCARDS``
+     - counter
+     - 0
+     - packets discarded by the timeout
+   * - 0x18
+     - ``PARTIAL_DISCARDS``
+     - counter
+     - 0
+     - packets discarded at the partial bound
+   * - 0x1C
+     - ``ABORTED``
+     - counter
+     - 0
+     - packets ended on the line with the error bit
+   * - 0x20
+     - ``STALL_DISCARDS``
+     - counter
+     - 0
+     - packets discarded while stalled
+   * - 0x24
+     - ``STALLS``
+     - counter
+     - 0
+     - stall declarations
+   * - 0x28
+     - ``STATUS``
+     - RO
+     - 0
+     - bit 0 ``stalled_o``, bits 27:16 partial count
+   * - 0x40
+     - ``TIMEOUT``
+     - RW
+     - 1,024
+     - [15:0] timeout in units of 16 slots, 0 off
+   * - 0x44
+     - ``PARTIAL_MAX``
+     - RW
+     - 2kM
+     - [11:0] partial bound in cells
+
+Verification
+------------
+
+``unit-pkt_segmenter`` and ``unit-pkt_reassembly`` are the bring-up benches
+of the two units. The segmenter bench sends random packets and every error
+kind and rebuilds the packets from the cells with its own parser. The
+reassembly bench stands in for the output buffer with a row store and
+checks the packets on the line and every release against a reference of the
+context table above.
