@@ -29,10 +29,6 @@ Ports
      - width
      - direction
      - meaning
-   * - ``port_index_i``
-     - 6
-     - in
-     - global port number, constant
    * - ``s_axis_tdata_i``
      - 128
      - in
@@ -107,10 +103,12 @@ reset and advances by one after every packet whose first cell was sent, so a
 dropped packet that sent cells also uses a number.
 
 A cell is sent once its seven beats are in, or at the last beat of the
-packet. The segmenter holds two cells, so it fills one while the other goes
-out, and ``s_axis_tready_o`` is low only while both are full. A packet of 64
-bytes at one beat a cycle yields one cell every four cycles, which is the
-rate the ingress port takes. The first cell of a packet leaves at the earliest
+packet. The segmenter holds three cells and sends them in order, and
+``s_axis_tready_o`` is low only while all three are full. Three are needed
+because the last cell of a packet can take a single beat (a packet of 113
+bytes is eight beats and two cells). With ``tvalid`` held high and every
+cell taken four cycles after the previous one, tready never drops, because
+no two cells of the stream take fewer than eight beats. The first cell of a packet leaves at the earliest
 in the cycle after the beat that completes it.
 
 Errors
