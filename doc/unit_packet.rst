@@ -108,7 +108,7 @@ packet. The segmenter holds three cells and sends them in order, and
 because the last cell of a packet can take a single beat (a packet of 113
 bytes is eight beats and two cells). With ``tvalid`` held high and every
 cell taken four cycles after the previous one, tready never drops, because
-no two cells of the stream take fewer than eight beats. The first cell of a packet leaves at the earliest
+every packet of 64 bytes or more takes at least four beats per cell. The first cell of a packet leaves at the earliest
 in the cycle after the beat that completes it.
 
 Errors
