@@ -1,0 +1,673 @@
+// Reassembly bench for one build: a row store in place of the output buffer and a reference of the
+// context rules, with cells lost, repeated, mislabelled, flagged and corrupted.
+module pkt_reassembly_bench #(
+    parameter rsf_pkg::rsf_cfg_t CFG = rsf_pkg::RSF_CFG_FULL,
+    parameter int PORT_UT = 0,
+    parameter string BUILD = "full"
+);
+  import rsf_pkg::*;
+
+  import "DPI-C" function int pkt_crc32(
+    input bit [63:0] tag,
+    input bit [1023:0] cell_bytes
+  );
+
+  localparam int ROWS = CFG.ob_cells;
+  localparam int N = CFG.ports_per_module;
+  localparam int MAX_BYTES = (BUILD == "full") ? 9216 : 1024;
+  localparam int MAX_CELLS = (MAX_BYTES + 111) / 112;
+  localparam int CONTEXTS = 128;
+  localparam int ACTIVE_LIMIT = 6;
+
+  // Counter offsets
+  localparam int R_PACKETS = 0;
+  localparam int R_MISSING = 1;
+  localparam int R_DUPLICATE = 2;
+  localparam int R_INDEX = 3;
+  localparam int R_ERROR = 4;
+  localparam int R_TIMEOUT = 5;
+  localparam int R_PARTIAL = 6;
+  localparam int R_ABORTED = 7;
+  localparam int R_STALL = 8;
+  localparam int R_STALLS = 9;
+
+  typedef enum int {
+    FAULT_NONE,
+    FAULT_MISSING,
+    FAULT_DUPLICATE,
+    FAULT_INDEX,
+    FAULT_LENGTH,
+    FAULT_ERROR,
+    FAULT_ABORT,
+    FAULT_CORRUPT,
+    FAULT_TAIL
+  } fault_e;
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+  logic active = 1'b0;
+  bit started = 1'b0;
+  logic [1:0] phase = '0;
+
+  rsf_ctrl_t ctrl = '0;
+  logic desc_valid = 1'b0;
+  logic desc_ready;
+  rsf_pkt_desc_t desc = '0;
+  logic read_valid;
+  logic read_ready = 1'b0;
+  logic [CELL_ADDR_W-1:0] read_addr;
+  logic release_valid;
+  logic release_ready = 1'b0;
+  logic [CELL_ADDR_W-1:0] release_addr;
+  logic beat_valid = 1'b0;
+  logic beat_ready;
+  logic [255:0] beat_data = '0;
+  logic [63:0] beat_side = '0;
+  logic beat_last = 1'b0;
+  logic [127:0] m_tdata;
+  logic [15:0] m_tkeep;
+  logic m_tvalid;
+  logic m_tlast;
+  logic [8:0] m_tuser;
+  logic m_tready = 1'b0;
+  logic stalled;
+  rsf_reg_req_t reg_req = '0;
+  rsf_reg_rsp_t reg_rsp;
+
+  rsf_pkt_reassembly #(
+      .CFG(CFG)
+  ) u_dut (
+      .clk_i          (clk),
+      .rst_ni         (rst_n),
+      .port_index_i   (6'(PORT_UT)),
+      .phase_i        (phase),
+      .ctrl_i         (ctrl),
+      .desc_valid_i   (desc_valid),
+      .desc_ready_o   (desc_ready),
+      .desc_i         (desc),
+      .read_valid_o   (read_valid),
+      .read_ready_i   (read_ready),
+      .read_addr_o    (read_addr),
+      .release_valid_o(release_valid),
+      .release_ready_i(release_ready),
+      .release_addr_o (release_addr),
+      .beat_valid_i   (beat_valid),
+      .beat_ready_o   (beat_ready),
+      .beat_data_i    (beat_data),
+      .beat_side_i    (beat_side),
+      .beat_last_i    (beat_last),
+      .m_axis_tdata_o (m_tdata),
+      .m_axis_tkeep_o (m_tkeep),
+      .m_axis_tvalid_o(m_tvalid),
+      .m_axis_tlast_o (m_tlast),
+      .m_axis_tuser_o (m_tuser),
+      .m_axis_tready_i(m_tready),
+      .stalled_o      (stalled),
+      .reg_req_i      (reg_req),
+      .reg_rsp_o      (reg_rsp)
+  );
+
+  always #1 clk = active ? ~clk : 1'b0;
+
+  always @(posedge clk) begin
+    if (!rst_n) phase <= '0;
+    else phase <= phase + 1'b1;
+  end
+
+  int errors;
+
+  task automatic fail(string message);
+    errors++;
+    if (errors <= 12) $display("TEST FAILED: %s %s", BUILD, message);
+  endtask
+
+  // ---------------------------------------------------------------- ROW STORE
+  logic [1023:0] row_cell[ROWS];
+  logic [63:0] row_tag[ROWS];
+  logic [31:0] row_crc[ROWS];
+  bit row_held[ROWS];
+  int free_rows[$];
+  int reads_pending[$];
+
+  task automatic free_row(int row, string how);
+    if (!row_held[row]) fail($sformatf("%s of row %0d that is not held", how, row));
+    row_held[row] = 1'b0;
+    free_rows.push_back(row);
+  endtask
+
+  int busy_percent = 80;
+
+  always @(negedge clk) begin
+    read_ready <= $urandom_range(99, 0) < busy_percent;
+    release_ready <= $urandom_range(99, 0) < busy_percent;
+    m_tready <= $urandom_range(99, 0) < busy_percent;
+  end
+
+  always @(posedge clk) begin
+    if (started && rst_n) begin
+      if (read_valid && read_ready) begin
+        if (!row_held[read_addr]) fail($sformatf("read of row %0d that is not held", read_addr));
+        reads_pending.push_back(int'(read_addr));
+      end
+      if (release_valid && release_ready) free_row(int'(release_addr), "release");
+    end
+  end
+
+  // Beats of the rows read, in request order
+  int stream_row = -1;
+  int stream_beat;
+
+  always @(negedge clk) begin
+    if (started && rst_n) begin
+      if (stream_row < 0 && reads_pending.size() != 0 && $urandom_range(99, 0) < busy_percent) begin
+        stream_row = reads_pending.pop_front();
+        stream_beat = 0;
+      end
+      if (stream_row >= 0) begin
+        beat_valid = 1'b1;
+        beat_data = row_cell[stream_row][256*stream_beat+:256];
+        beat_side = (stream_beat == 0) ? row_tag[stream_row]
+            : (stream_beat == 3) ? 64'(row_crc[stream_row]) : '0;
+        beat_last = stream_beat == 3;
+      end else begin
+        beat_valid = 1'b0;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (started && rst_n && beat_valid && beat_ready) begin
+      if (stream_beat == 3) begin
+        free_row(stream_row, "read");
+        stream_row = -1;
+      end else begin
+        stream_beat++;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------- REFERENCE
+  typedef struct {
+    int src;
+    int cls;
+    bit mcast;
+    bit error;
+    byte data[$];
+  } packet_t;
+
+  typedef enum int {
+    CTX_IDLE,
+    CTX_OPEN,
+    CTX_DROP
+  } context_state_e;
+
+  typedef struct {
+    context_state_e state;
+    int packet;
+    int next_index;
+    int rows[$];
+  } context_t;
+
+  context_t contexts[CONTEXTS];
+  packet_t expected_q[2][$];
+  int expected_count[10];
+  int partial;
+  int partial_max;
+
+  function automatic int release_chain(int context_index);
+    int cells = contexts[context_index].rows.size();
+    contexts[context_index].rows.delete();
+    return cells;
+  endfunction
+
+  // A complete packet as the line card must see it: the payload up to the first corrupted cell.
+  task automatic complete_packet(int context_index, int mcast);
+    packet_t packet;
+    int rows[$];
+    int last_bytes;
+    rows = contexts[context_index].rows;
+    contexts[context_index].rows.delete();
+    packet.src = context_index % 64;
+    packet.cls = context_index / 64;
+    packet.mcast = mcast[0];
+    packet.error = 1'b0;
+    if (row_crc[rows[0]] != 32'(pkt_crc32(row_tag[rows[0]], row_cell[rows[0]]))) begin
+      expected_count[R_ERROR]++;
+      return;
+    end
+    foreach (rows[c]) begin
+      if (row_crc[rows[c]] != 32'(pkt_crc32(row_tag[rows[c]], row_cell[rows[c]]))) begin
+        packet.error = 1'b1;
+        break;
+      end
+      last_bytes = (c == rows.size() - 1) ? int'(row_cell[rows[c]][63:57]) : 112;
+      for (int b = 0; b < last_bytes; b++) packet.data.push_back(row_cell[rows[c]][128+8*b+:8]);
+    end
+    if (packet.error) expected_count[R_ABORTED]++;
+    else expected_count[R_PACKETS]++;
+    expected_q[packet.cls].push_back(packet);
+  endtask
+
+  // The context rules of the unit section, applied to one descriptor in arrival order.
+  task automatic reference_descriptor(int row, bit error);
+    int context_index;
+    int packet_number;
+    int index;
+    bit last;
+    int last_bytes;
+    bit aborted;
+    bit bad;
+    bit fresh;
+    int mcast;
+    context_index = {row_tag[row][17], row_tag[row][5:0]};
+    packet_number = int'(row_cell[row][47:32]);
+    index = int'(row_cell[row][55:48]);
+    last = row_cell[row][56];
+    last_bytes = int'(row_cell[row][63:57]);
+    aborted = row_cell[row][64];
+    mcast = int'(row_tag[row][18]);
+    bad = index >= MAX_CELLS || (last && (last_bytes == 0 || last_bytes > 112))
+        || (last && index == 0 && last_bytes < 64);
+    fresh = 1'b0;
+
+    if (error || aborted || bad) begin
+      if (error || aborted) expected_count[R_ERROR]++;
+      else expected_count[R_INDEX]++;
+      if (contexts[context_index].state == CTX_OPEN) partial -= release_chain(context_index);
+      contexts[context_index].state = last ? CTX_IDLE : CTX_DROP;
+      contexts[context_index].packet = packet_number;
+    end else if (contexts[context_index].state == CTX_OPEN
+                 && contexts[context_index].packet == packet_number) begin
+      if (index == contexts[context_index].next_index) begin
+        if (last) begin
+          partial -= contexts[context_index].rows.size();
+          contexts[context_index].rows.push_back(row);
+          complete_packet(context_index, mcast);
+          contexts[context_index].state = CTX_IDLE;
+        end else if (partial >= partial_max) begin
+          expected_count[R_PARTIAL]++;
+          partial -= release_chain(context_index);
+          contexts[context_index].state = CTX_DROP;
+        end else begin
+          contexts[context_index].rows.push_back(row);
+          contexts[context_index].next_index++;
+          partial++;
+        end
+      end else begin
+        if (index < contexts[context_index].next_index) expected_count[R_DUPLICATE]++;
+        else expected_count[R_MISSING]++;
+        partial -= release_chain(context_index);
+        contexts[context_index].state = last ? CTX_IDLE : CTX_DROP;
+      end
+    end else if (contexts[context_index].state == CTX_DROP
+                 && contexts[context_index].packet == packet_number) begin
+      if (last) contexts[context_index].state = CTX_IDLE;
+    end else begin
+      if (contexts[context_index].state == CTX_OPEN) begin
+        expected_count[R_MISSING]++;
+        partial -= release_chain(context_index);
+      end
+      fresh = 1'b1;
+    end
+
+    if (fresh) begin
+      contexts[context_index].packet = packet_number;
+      if (index == 0 && last) begin
+        contexts[context_index].rows.push_back(row);
+        complete_packet(context_index, mcast);
+        contexts[context_index].state = CTX_IDLE;
+      end else if (index == 0 && partial < partial_max) begin
+        contexts[context_index].rows.delete();
+        contexts[context_index].rows.push_back(row);
+        contexts[context_index].state = CTX_OPEN;
+        contexts[context_index].next_index = 1;
+        partial++;
+      end else begin
+        if (index == 0) expected_count[R_PARTIAL]++;
+        else expected_count[R_MISSING]++;
+        contexts[context_index].state = last ? CTX_IDLE : CTX_DROP;
+      end
+    end
+  endtask
+
+  // ---------------------------------------------------------------- DESCRIPTORS
+  rsf_pkt_desc_t desc_q[$];
+
+  always @(negedge clk) begin
+    if (desc_q.size() != 0 && $urandom_range(99, 0) < busy_percent + 10) begin
+      desc_valid <= 1'b1;
+      desc <= desc_q[0];
+    end else if (!(desc_valid && !desc_ready)) begin
+      desc_valid <= 1'b0;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (started && rst_n && desc_valid && desc_ready) void'(desc_q.pop_front());
+  end
+
+  // Places one cell in a free row and queues its descriptor.
+  task automatic emit_cell(int src, int cls, bit mcast, int packet_number, int index, bit last,
+                           int last_bytes, bit aborted, byte payload[], int offset, bit error,
+                           bit corrupt);
+    int row;
+    logic [1023:0] cell_data;
+    logic [63:0] tag;
+    rsf_pkt_desc_t entry;
+    while (free_rows.size() == 0) @(negedge clk);
+    row = free_rows.pop_front();
+    cell_data = '0;
+    cell_data[3:0] = 4'h1;
+    cell_data[47:32] = 16'(packet_number);
+    cell_data[55:48] = 8'(index);
+    cell_data[56] = last;
+    cell_data[63:57] = 7'(last_bytes);
+    cell_data[64] = aborted;
+    for (int b = 0; b < 112; b++) begin
+      if (offset + b < payload.size()) cell_data[128+8*b+:8] = payload[offset+b];
+    end
+    tag = '0;
+    tag[5:0] = 6'(src);
+    tag[8:6] = 3'(PORT_UT / N);
+    tag[9+PORT_UT%N] = 1'b1;
+    tag[17] = cls[0];
+    tag[18] = mcast;
+    row_cell[row] = cell_data;
+    row_tag[row] = tag;
+    row_crc[row] = 32'(pkt_crc32(tag, cell_data));
+    if (corrupt) row_cell[row][128+$urandom_range(895, 0)] ^= 1'b1;
+    row_held[row] = 1'b1;
+    entry = '0;
+    entry.addr = CELL_ADDR_W'(row);
+    entry.tag = rsf_tag_t'(tag);
+    entry.seg = rsf_seg_info_t'(cell_data[111:32]);
+    entry.error = error;
+    desc_q.push_back(entry);
+    reference_descriptor(row, error);
+    while (desc_q.size() > 4) @(negedge clk);
+  endtask
+
+  // ---------------------------------------------------------------- PACKET SOURCE
+  typedef struct {
+    int context_index;
+    int packet_number;
+    bit mcast;
+    byte payload[];
+    int cells;
+    int next;
+    fault_e fault;
+    int fault_cell;
+  } source_t;
+
+  source_t sources[$];
+  int packet_numbers[CONTEXTS];
+  int context_pool[$];
+  int error_percent;
+
+  task automatic start_packet();
+    source_t source;
+    int length;
+    int used[$];
+    int pick;
+    foreach (sources[s]) used.push_back(sources[s].context_index);
+    do pick = context_pool[$urandom_range(context_pool.size() - 1, 0)];
+    while (pick inside {used});
+    length = $urandom_range(1, 0) ? $urandom_range(400, 64) : $urandom_range(MAX_BYTES, 64);
+    source.context_index = pick;
+    source.packet_number = packet_numbers[pick];
+    packet_numbers[pick] = (packet_numbers[pick] + 1 + $urandom_range(2, 0)) % 65536;
+    source.mcast = $urandom_range(3, 0) == 0;
+    source.payload = new[length];
+    foreach (source.payload[b]) source.payload[b] = byte'($urandom);
+    source.cells = (length + 111) / 112;
+    source.next = 0;
+    source.fault = FAULT_NONE;
+    if ($urandom_range(99, 0) < error_percent) source.fault = fault_e'($urandom_range(8, 1));
+    source.fault_cell = $urandom_range(source.cells - 1, 0);
+    sources.push_back(source);
+  endtask
+
+  // Sends the next cell of one open source and returns 1 when the source is done.
+  task automatic step_source(int s);
+    source_t source;
+    int index;
+    bit last;
+    int last_bytes;
+    bit at_fault;
+    int repeat_count;
+    source = sources[s];
+    index = source.next;
+    last = index == source.cells - 1;
+    last_bytes = last ? source.payload.size() - 112 * index : 0;
+    at_fault = index == source.fault_cell;
+    repeat_count = (at_fault && source.fault == FAULT_DUPLICATE) ? 2 : 1;
+    if (at_fault && source.fault == FAULT_TAIL) begin
+      sources.delete(s);
+      return;
+    end
+    if (!(at_fault && source.fault == FAULT_MISSING)) begin
+      repeat (repeat_count) begin
+        emit_cell(source.context_index % 64, source.context_index / 64, source.mcast,
+                  source.packet_number,
+                  (at_fault && source.fault == FAULT_INDEX) ? MAX_CELLS + $urandom_range(
+                      100, 0) : index, last,
+                  (at_fault && last && source.fault == FAULT_LENGTH) ? (
+                      $urandom_range(1, 0) ? 0 : $urandom_range(127, 113)) : last_bytes,
+                  at_fault && source.fault == FAULT_ABORT, source.payload, 112 * index,
+                  at_fault && source.fault == FAULT_ERROR, at_fault && source.fault == FAULT_CORRUPT);
+      end
+    end
+    if (last) sources.delete(s);
+    else sources[s].next++;
+  endtask
+
+  // ---------------------------------------------------------------- LINE CARD
+  packet_t received;
+  bit receiving = 1'b0;
+  int packets_seen;
+
+  always @(posedge clk) begin
+    if (started && rst_n && m_tvalid && m_tready) begin
+      if (!receiving) begin
+        received.data.delete();
+        received.src = int'(m_tuser[5:0]);
+        received.cls = int'(m_tuser[6]);
+        received.mcast = m_tuser[7];
+        receiving = 1'b1;
+      end
+      if (m_tuser[7:0] != {received.mcast, 1'(received.cls), 6'(received.src)}) begin
+        fail("tuser changed inside a packet");
+      end
+      if (m_tuser[8] && !m_tlast) fail("error bit without tlast");
+      if (!m_tlast && m_tkeep != '1) fail("partial tkeep inside a packet");
+      if (m_tkeep[0] == 1'b0 || (m_tkeep & (m_tkeep + 1'b1)) != '0) fail("tkeep not a run");
+      for (int b = 0; b < 16; b++) if (m_tkeep[b]) received.data.push_back(m_tdata[8*b+:8]);
+      if (m_tlast) begin
+        receiving = 1'b0;
+        received.error = m_tuser[8];
+        packets_seen++;
+        check_packet(received);
+      end
+    end
+  end
+
+  task automatic check_packet(packet_t packet);
+    packet_t expected;
+    if (expected_q[packet.cls].size() == 0) begin
+      fail($sformatf("packet from %0d class %0d not expected", packet.src, packet.cls));
+      return;
+    end
+    expected = expected_q[packet.cls].pop_front();
+    if (packet.src != expected.src || packet.mcast != expected.mcast
+        || packet.error != expected.error || packet.data.size() != expected.data.size()) begin
+      fail($sformatf("packet %0d class %0d: source %0d/%0d mcast %0d/%0d error %0d/%0d bytes %0d/%0d",
+                     packets_seen, packet.cls, packet.src, expected.src, packet.mcast,
+                     expected.mcast, packet.error, expected.error, packet.data.size(),
+                     expected.data.size()));
+    end else begin
+      foreach (packet.data[b]) begin
+        if (packet.data[b] != expected.data[b]) begin
+          fail($sformatf("packet %0d class %0d: byte %0d differs", packets_seen, packet.cls, b));
+          break;
+        end
+      end
+    end
+  endtask
+
+  // ---------------------------------------------------------------- REGISTERS
+  task automatic reg_access(bit write, logic [15:0] address, logic [31:0] wdata,
+                            output logic [31:0] data, output bit error);
+    @(negedge clk);
+    reg_req.valid = 1'b1;
+    reg_req.write = write;
+    reg_req.addr = address;
+    reg_req.wdata = wdata;
+    @(negedge clk);
+    reg_req.valid = 1'b0;
+    if (!reg_rsp.ready) fail("register answer not one cycle after valid");
+    data = reg_rsp.rdata;
+    error = reg_rsp.error;
+  endtask
+
+  task automatic check_counters();
+    logic [31:0] value;
+    bit error;
+    for (int c = 0; c < 10; c++) begin
+      reg_access(1'b0, 16'(4 * c), '0, value, error);
+      if (error || value != 32'(expected_count[c])) begin
+        fail($sformatf("counter 0x%0h read %0d error %0d, expected %0d", 4 * c, value, error,
+                       expected_count[c]));
+      end
+    end
+    reg_access(1'b0, 16'h28, '0, value, error);
+    if (error || value[27:16] != 12'(partial)) begin
+      fail($sformatf("partial count %0d, expected %0d", value[27:16], partial));
+    end
+  endtask
+
+  // Waits until every expected packet left and the only rows held are those of open contexts.
+  task automatic drain(string when);
+    int held;
+    int open_rows;
+    int wait_cycles = 0;
+    do begin
+      repeat (64) @(negedge clk);
+      wait_cycles += 64;
+      held = 0;
+      foreach (row_held[r]) held += int'(row_held[r]);
+      open_rows = 0;
+      foreach (contexts[c]) open_rows += contexts[c].rows.size();
+    end while ((expected_q[0].size() + expected_q[1].size() != 0 || held != open_rows
+                || desc_q.size() != 0) && wait_cycles < 400000);
+    if (expected_q[0].size() + expected_q[1].size() != 0) begin
+      fail($sformatf("%s: %0d packets never left", when, expected_q[0].size() + expected_q[1].size()));
+    end
+    if (held != open_rows) fail($sformatf("%s: %0d rows held, %0d in open packets", when, held,
+                                          open_rows));
+  endtask
+
+  // ---------------------------------------------------------------- SEQUENCE
+  initial begin
+    automatic string build = "full";
+    automatic int seed = 1;
+    automatic int packets = 100;
+    automatic int timeout_run = 0;
+    automatic int started_packets = 0;
+    automatic logic [31:0] value;
+    automatic bit error;
+
+    void'($value$plusargs("build=%s", build));
+    if (build == BUILD) begin
+      void'($value$plusargs("seed=%d", seed));
+      void'($value$plusargs("packets=%d", packets));
+      void'($value$plusargs("errors=%d", error_percent));
+      void'($value$plusargs("timeout=%d", timeout_run));
+      partial_max = 2 * CFG.modules * MAX_CELLS;
+      void'($value$plusargs("partial_max=%d", partial_max));
+      process::self().srandom(seed);
+      $display("%s build, port %0d, seed %0d, packets %0d, errors %0d%%, partial max %0d", BUILD,
+               PORT_UT, seed, packets, error_percent, partial_max);
+
+      for (int r = 0; r < ROWS; r++) free_rows.push_back(r);
+      for (int c = 0; c < CONTEXTS; c++) begin
+        contexts[c].state = CTX_IDLE;
+        packet_numbers[c] = $urandom_range(65535, 0);
+      end
+      while (context_pool.size() < 10) begin
+        automatic int pick = $urandom_range(CONTEXTS - 1, 0);
+        if (!(pick inside {context_pool})) context_pool.push_back(pick);
+      end
+
+      active = 1'b1;
+      repeat (3) @(negedge clk);
+      started = 1'b1;
+      rst_n = 1'b1;
+      @(negedge clk);
+
+      // Reset values, then the timeout off and the partial bound of the run
+      reg_access(1'b0, 16'h40, '0, value, error);
+      if (error || value != 32'd1024) fail($sformatf("TIMEOUT reset value %0d", value));
+      reg_access(1'b0, 16'h44, '0, value, error);
+      if (error || value != 32'(2 * CFG.modules * MAX_CELLS)) begin
+        fail($sformatf("PARTIAL_MAX reset value %0d", value));
+      end
+      reg_access(1'b1, 16'h40, '0, value, error);
+      reg_access(1'b1, 16'h44, 32'(partial_max), value, error);
+
+      while (started_packets < packets || sources.size() != 0) begin
+        if (started_packets < packets && sources.size() < ACTIVE_LIMIT
+            && (sources.size() == 0 || $urandom_range(3, 0) == 0)) begin
+          start_packet();
+          started_packets++;
+        end else begin
+          step_source($urandom_range(sources.size() - 1, 0));
+        end
+      end
+      drain("traffic");
+      check_counters();
+
+      // Abandoned packets time out, and the contexts start clean afterwards
+      if (timeout_run != 0) begin
+        error_percent = 0;
+        for (int p = 0; p < 4; p++) begin
+          start_packet();
+          while (sources[0].cells < 2) begin
+            sources.delete(0);
+            start_packet();
+          end
+          step_source(0);
+          sources.delete(0);
+        end
+        drain("abandoned");
+        reg_access(1'b1, 16'h40, 32'(timeout_run), value, error);
+        repeat (4 * (16 * (timeout_run + 1) + 140)) @(negedge clk);
+        foreach (contexts[c]) begin
+          if (contexts[c].state == CTX_OPEN) begin
+            expected_count[R_TIMEOUT]++;
+            partial -= release_chain(c);
+          end
+          contexts[c].state = CTX_IDLE;
+        end
+        reg_access(1'b1, 16'h40, '0, value, error);
+        drain("timeout");
+        check_counters();
+        if (expected_count[R_TIMEOUT] == 0) fail("no packet timed out");
+        for (int p = 0; p < 20; p++) begin
+          start_packet();
+          while (sources.size() != 0) step_source(0);
+        end
+        drain("after timeout");
+        check_counters();
+      end
+
+      reg_access(1'b0, 16'h2C, '0, value, error);
+      if (!error) fail("offset 0x2C answered without error");
+      $display("%s: %0d packets on the line, counts %p", BUILD, packets_seen, expected_count);
+      if (packets_seen == 0) fail("no packet was checked");
+      if (errors == 0) $display("TEST PASSED");
+      else $display("TEST FAILED: %0d errors", errors);
+      $finish;
+    end
+  end
+
+endmodule
