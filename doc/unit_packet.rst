@@ -350,7 +350,9 @@ Ports
      - register window of the port
 
 Addresses are ``CELL_ADDR_W`` bits wide and the unit uses the low log2(C).
-The unit takes at most one descriptor every four cycles.
+``desc_ready_o`` is high in phase 0 only, so the unit takes at most one
+descriptor a slot. It reads the context in phase 0, decides in phase 1 and
+writes the context and the links in phases 2 and 3.
 
 Contexts
 ~~~~~~~~
@@ -425,20 +427,21 @@ Partial bound and timeout
 
 The partial count is the number of cells held by open contexts of the port.
 When a cell would open a packet of more than one cell, or extend an open
-packet, while the count is at or above
+packet without completing it, while the count before the cell is at or above
 ``PARTIAL_MAX``, that packet and the cell are released instead, counted in
 ``PARTIAL_DISCARDS``, and the context goes to dropping (idle if ``last``).
 The reset value is 2kM (1,328 in the full build, 80 in the layout build).
 With complete-packet queueing in the IM a port never holds more, so the bound
 acts only on faults.
 
-Time is counted in units of 16 slots. A sweep reads one context in each of
-phases 1 to 3, so every context is visited within 43 slots. An open context
+Time is counted in units of 16 slots. A sweep reads one context a slot, in
+phase 3, so every context is visited every 128 slots. A context that takes a
+descriptor in the slot of its visit is skipped. An open context
 whose last cell is more than ``TIMEOUT`` units old is released and counted in
 ``TIMEOUT_DISCARDS``, and a dropping one goes idle without a count.
 ``TIMEOUT`` 0 turns the timeout off. A packet with no new cell for more than
-16 x ``TIMEOUT`` slots is discarded within 16 x (``TIMEOUT`` + 1) + 43 slots
-of its last cell.
+16 x ``TIMEOUT`` slots is discarded within 16 x (``TIMEOUT`` + 1) + 128
+slots of its last cell.
 
 The timeout must be longer than the longest gap between cells of one packet
 at the OM input. That gap is bounded by the OM's xoff, which lasts at most as
@@ -450,7 +453,8 @@ Send
 
 The send step takes the oldest packet of the class 0 list first, and of
 class 1 only when class 0 has none, at packet boundaries. It walks the
-packet's cells and asks for one read by address a slot. Each returning cell
+packet's cells and asks for one read by address a slot, with at most four
+reads whose cells have not arrived. Each returning cell
 is checked like a cell of the cell variant's egress port: the CRC over the
 tag and the 128 cell bytes against ``beat_side_i[31:0]`` of beat 3, and the
 tag's ``dest_om`` and ``dest_ports`` bit l.
@@ -484,10 +488,15 @@ The stall timer counts the phase 0 cycles of one unbroken wait
 (``m_axis_tvalid_o`` high and ``m_axis_tready_i`` low). With S =
 ``ctrl.stall_slots`` not zero, the port is declared stalled in the (S + 1)th
 such cycle, and ``stalled_o`` is high from the next cycle. ``stalled_o``
-clears in the cycle after ``m_axis_tready_i`` is seen high. While stalled,
-the send step moves every complete packet to the release list and counts it
-in ``STALL_DISCARDS``. The packet already on the line is finished when the
-line card takes beats again.
+clears in the cycle after ``m_axis_tready_i`` is seen high.
+
+While stalled, the port still asks for reads and takes every cell that comes
+back, so the output buffer drains, and it drops the cells that start in that
+time. A packet whose first cell is dropped this way is dropped whole and
+counted in ``STALL_DISCARDS``. A packet that had cells stored before the
+stall and loses a later one is ended on the line with the error bit when the
+line card takes beats again, and counted in ``ABORTED``. The cells already
+stored are kept.
 
 Release
 ~~~~~~~
@@ -550,12 +559,13 @@ defined in the specification. Other offsets answer with ``error``.
      - ``ABORTED``
      - counter
      - 0
-     - packets ended on the line with the error bit
+     - packets ended on the line with the error bit (a later cell failed or
+       was dropped while stalled)
    * - 0x20
      - ``STALL_DISCARDS``
      - counter
      - 0
-     - packets discarded while stalled
+     - packets whose first cell came while stalled
    * - 0x24
      - ``STALLS``
      - counter
@@ -581,8 +591,36 @@ Verification
 ------------
 
 ``unit-pkt_segmenter`` and ``unit-pkt_reassembly`` are the bring-up benches
-of the two units. The segmenter bench sends random packets and every error
-kind and rebuilds the packets from the cells with its own parser. The
-reassembly bench stands in for the output buffer with a row store and
-checks the packets on the line and every release against a reference of the
-context table above.
+of the two units. Each builds its expected results from this section on its
+own, without the RTL's structs.
+
+- The segmenter bench sends random packets with random gaps on both sides and
+  injects every error kind. It builds the expected cells byte by byte from
+  the cell layout above, compares every cell, reads every counter, clears
+  one, and checks that tready never drops at line rate with packets of 64 to
+  128 bytes. One run resets the unit in mid-packet.
+- The reassembly bench stands in for the output buffer with a row store that
+  checks every read and release against the rows it handed out, and feeds
+  interleaved packets of ten contexts. It loses, repeats, mislabels, flags
+  and aborts cells, cuts packet tails, and corrupts stored cells so that the
+  send stage finds them. A reference of the context table decides every
+  packet and counter, and zlib's crc32 over DPI-C gives the CRC of every
+  row. Packets are compared per class because the order between classes
+  depends on timing.
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - runs
+     - result
+   * - ``unit-pkt_segmenter``
+     - 6 full, 2 layout
+     - pass
+   * - ``unit-pkt_reassembly``
+     - 5 full, 2 layout
+     - pass
+
+The stall is not exercised by a bench yet, and no bench drives the units
+against the input and output buffers of the packet build, which are not
+built.
