@@ -567,7 +567,7 @@ M is the largest packet in cells, 83 in the full build and 10 in the layout
 build.
 
 Every cell header carries the segment fields (``rsf_seg_info_t``): a 16-bit
-packet number per source port and class, the cell index, a last flag, the
+packet number per source port, the cell index, a last flag, the
 payload bytes of the last cell and an abort flag. Order per source port,
 output port and class already holds for unicast and multicast together, so
 the cells of one packet reach each of its egress ports in index order unless

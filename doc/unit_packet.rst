@@ -81,7 +81,7 @@ segment fields (``rsf_seg_info_t``).
      - value
    * - 47:32
      - ``packet``
-     - packet number of the source port and class
+     - packet number of the source port
    * - 55:48
      - ``index``
      - cell index i, from 0
@@ -98,9 +98,11 @@ segment fields (``rsf_seg_info_t``).
      - ``unused``
      - zero
 
-The packet number is 16 bits per port and class. It starts at zero after
-reset and advances by one after every packet whose first cell was sent, so a
-dropped packet that sent cells also uses a number.
+The packet number is 16 bits per port, shared by both classes, and wraps
+around. It starts at zero after reset and advances by one after every packet
+whose first cell was sent, so a dropped packet that sent cells also uses a
+number. Reassembly needs only that two packets in a row of one source and
+class differ in number, which a number per port also gives.
 
 A cell is sent once its seven beats are in, or at the last beat of the
 packet. The segmenter holds three cells and sends them in order, and
@@ -143,8 +145,10 @@ to and including the beat with ``tlast``.
 
 When a drop is found after cells of the packet were sent, the segmenter sends
 one abort cell instead of the cell it was filling. It has the header of the
-packet with ``index`` of that cell, ``last`` and ``aborted`` set and a zero
-payload. The input buffer frees the packet's cells when it sees it.
+packet with ``index`` of that cell, ``last`` and ``aborted`` set,
+``last_bytes`` zero and a zero payload. A cell whose beats were all in is
+sent even when the drop is found before the ingress port takes it, so the
+abort cell always follows the cells already made. The input buffer frees the packet's cells when it sees it.
 
 The no-path and admission checks stay in ``rsf_ingress_port`` and act on
 single cells. A cell of a packet dropped there leaves a gap in the indices,
@@ -367,7 +371,9 @@ a packet moves from one list to another with one write.
 
 A context is idle, open or dropping. Every descriptor is handled by the first
 row of the table that applies, with i, q, last and bytes the segment fields
-of the cell and P and x the packet number and next index of the context.
+of the cell and P and x the packet number and next index of the context. A
+cell is bad when i >= M, or when ``last`` is set with ``bytes`` 0 or above
+112, or with i = 0 and ``bytes`` below 64.
 
 .. list-table::
    :header-rows: 1
@@ -376,15 +382,6 @@ of the cell and P and x the packet number and next index of the context.
      - outcome
      - count
      - next state
-   * - any, ``error`` set, or ``aborted`` set
-     - the cell and any open packet are released
-     - ``ERROR_DISCARDS``
-     - dropping q, idle if ``last``
-   * - any, i >= M, or ``last`` with ``bytes`` 0 or above 112, or ``last``
-       with i = 0 and ``bytes`` below 64
-     - the cell and any open packet are released
-     - ``INDEX_DISCARDS``
-     - dropping q, idle if ``last``
    * - open, q differs from P
      - the open packet is released, then the cell is handled as in idle
      - ``MISSING_DISCARDS``
@@ -397,6 +394,14 @@ of the cell and P and x the packet number and next index of the context.
      - the cell is released
      -
      - idle if ``last``
+   * - idle or open, ``error`` or ``aborted`` set
+     - the cell and any open packet are released
+     - ``ERROR_DISCARDS``
+     - dropping q, idle if ``last``
+   * - idle or open, the cell is bad
+     - the cell and any open packet are released
+     - ``INDEX_DISCARDS``
+     - dropping q, idle if ``last``
    * - idle, i = 0
      - a packet opens with the cell, and a single-cell packet is complete
      -
@@ -418,7 +423,7 @@ of the cell and P and x the packet number and next index of the context.
      - ``MISSING_DISCARDS``
      - dropping P, idle if ``last``
 
-Every discard counts one packet. A packet that is complete joins the send
+Every lost packet is counted once. A packet that is complete joins the send
 list of its class and its context becomes idle, so the next packet of that
 context starts clean.
 

@@ -118,7 +118,7 @@ package rsf_pkg;
     logic [6:0]  last_bytes;  // payload bytes in the last cell, 1..112
     logic        last;
     logic [7:0]  index;       // cell index within the packet
-    logic [15:0] packet;      // packet number per source port and class
+    logic [15:0] packet;      // packet number per source port
   } rsf_seg_info_t;
 
   // ---------------------------------------------------------------- RAM ERROR INJECTION

@@ -238,20 +238,10 @@ module rsf_pkt_reassembly
     partial_add = 1'b0;
     partial_remove = 1'b0;
 
-    if (cell_error || cell_bad) begin
-      event_error = cell_error;
-      event_index = !cell_error;
+    if (is_drop && same_packet) begin
       decided_target = TARGET_RELEASE;
-      if (is_open) begin
-        decided_link = 1'b1;
-        partial_remove = 1'b1;
-        decided_chain.head = current.head;
-        decided_chain.count = LIST_COUNT_W'(current.count) + 1'b1;
-      end
       decided_valid  = !seg.last;
-      decided.state  = CONTEXT_DROP;
-      decided.packet = seg.packet;
-    end else if (is_open && same_packet) begin
+    end else if (is_open && same_packet && !cell_error && !cell_bad) begin
       decided_link = 1'b1;
       decided_chain.head = current.head;
       decided_chain.count = LIST_COUNT_W'(current.count) + 1'b1;
@@ -280,20 +270,18 @@ module rsf_pkt_reassembly
         decided_valid   = !seg.last;
         decided.state   = CONTEXT_DROP;
       end
-    end else if (is_drop && same_packet) begin
-      decided_target = TARGET_RELEASE;
-      decided_valid  = !seg.last;
     end else begin
-      // The cell starts afresh, and an open packet of another number has lost its tail.
+      // The cell is handled as in idle. An open packet of another number has lost its tail, and
+      // one of the same number goes with a cell that is flagged or bad.
       if (is_open) begin
-        event_missing  = 2'd1;
+        event_missing  = {1'b0, !same_packet};
         partial_remove = 1'b1;
       end
       decided.packet = seg.packet;
-      if (seg.index == '0 && seg.last) begin
+      if (!cell_error && !cell_bad && seg.index == '0 && seg.last) begin
         decided_release_old = is_open;
         decided_target = TARGET_SEND;
-      end else if (seg.index == '0 && !at_partial_max) begin
+      end else if (!cell_error && !cell_bad && seg.index == '0 && !at_partial_max) begin
         decided_release_old = is_open;
         partial_add = 1'b1;
         decided_valid = 1'b1;
@@ -303,8 +291,10 @@ module rsf_pkt_reassembly
         decided.tail = cell_addr;
         decided.count = PACKET_COUNT_W'(1);
       end else begin
-        event_partial  = seg.index == '0;
-        event_missing  = event_missing + 2'(seg.index != '0);
+        event_error = cell_error;
+        event_index = !cell_error && cell_bad;
+        event_partial = !cell_error && !cell_bad && seg.index == '0;
+        event_missing = event_missing + 2'(!cell_error && !cell_bad && seg.index != '0);
         decided_target = TARGET_RELEASE;
         if (is_open) begin
           decided_link = 1'b1;

@@ -259,6 +259,8 @@ module pkt_reassembly_bench #(
     bit bad;
     bit fresh;
     int mcast;
+    int partial_before;
+    partial_before = partial;
     context_index = {row_tag[row][17], row_tag[row][5:0]};
     packet_number = int'(row_cell[row][47:32]);
     index = int'(row_cell[row][55:48]);
@@ -270,12 +272,15 @@ module pkt_reassembly_bench #(
         || (last && index == 0 && last_bytes < 64);
     fresh = 1'b0;
 
-    if (error || aborted || bad) begin
+    if (contexts[context_index].state == CTX_DROP
+        && contexts[context_index].packet == packet_number) begin
+      if (last) contexts[context_index].state = CTX_IDLE;
+    end else if (contexts[context_index].state == CTX_OPEN
+                 && contexts[context_index].packet == packet_number && (error || aborted || bad)) begin
       if (error || aborted) expected_count[R_ERROR]++;
       else expected_count[R_INDEX]++;
-      if (contexts[context_index].state == CTX_OPEN) partial -= release_chain(context_index);
+      partial -= release_chain(context_index);
       contexts[context_index].state = last ? CTX_IDLE : CTX_DROP;
-      contexts[context_index].packet = packet_number;
     end else if (contexts[context_index].state == CTX_OPEN
                  && contexts[context_index].packet == packet_number) begin
       if (index == contexts[context_index].next_index) begin
@@ -284,7 +289,7 @@ module pkt_reassembly_bench #(
           contexts[context_index].rows.push_back(row);
           complete_packet(context_index, mcast);
           contexts[context_index].state = CTX_IDLE;
-        end else if (partial >= partial_max) begin
+        end else if (partial_before >= partial_max) begin
           expected_count[R_PARTIAL]++;
           partial -= release_chain(context_index);
           contexts[context_index].state = CTX_DROP;
@@ -299,9 +304,6 @@ module pkt_reassembly_bench #(
         partial -= release_chain(context_index);
         contexts[context_index].state = last ? CTX_IDLE : CTX_DROP;
       end
-    end else if (contexts[context_index].state == CTX_DROP
-                 && contexts[context_index].packet == packet_number) begin
-      if (last) contexts[context_index].state = CTX_IDLE;
     end else begin
       if (contexts[context_index].state == CTX_OPEN) begin
         expected_count[R_MISSING]++;
@@ -312,11 +314,15 @@ module pkt_reassembly_bench #(
 
     if (fresh) begin
       contexts[context_index].packet = packet_number;
-      if (index == 0 && last) begin
+      if (error || aborted || bad) begin
+        if (error || aborted) expected_count[R_ERROR]++;
+        else expected_count[R_INDEX]++;
+        contexts[context_index].state = last ? CTX_IDLE : CTX_DROP;
+      end else if (index == 0 && last) begin
         contexts[context_index].rows.push_back(row);
         complete_packet(context_index, mcast);
         contexts[context_index].state = CTX_IDLE;
-      end else if (index == 0 && partial < partial_max) begin
+      end else if (index == 0 && partial_before < partial_max) begin
         contexts[context_index].rows.delete();
         contexts[context_index].rows.push_back(row);
         contexts[context_index].state = CTX_OPEN;
