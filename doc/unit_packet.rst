@@ -611,7 +611,11 @@ own, without the RTL's structs.
   send stage finds them. A reference of the context table decides every
   packet and counter, and zlib's crc32 over DPI-C gives the CRC of every
   row. Packets are compared per class because the order between classes
-  depends on timing.
+  depends on timing. In the stall runs the line card pauses for 200 to 600
+  cycles at random. The reference cannot tell which packets meet a stall, so
+  a packet missing from the line counts as dropped whole and one that ends
+  early must end with the error bit after a whole number of cells and match
+  the start of its packet. The counters must agree with that split.
 
 .. list-table::
    :header-rows: 1
@@ -623,9 +627,8 @@ own, without the RTL's structs.
      - 6 full, 2 layout
      - pass
    * - ``unit-pkt_reassembly``
-     - 5 full, 2 layout
+     - 6 full, 3 layout
      - pass
 
-The stall is not exercised by a bench yet, and no bench drives the units
-against the input and output buffers of the packet build, which are not
-built.
+No bench drives the units against the input and output buffers of the
+packet build, which are not built.

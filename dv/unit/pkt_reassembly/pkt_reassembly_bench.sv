@@ -136,11 +136,15 @@ module pkt_reassembly_bench #(
   endtask
 
   int busy_percent = 80;
+  int stall_run;
+  int line_pause;  // cycles left in a pause of the line card
 
   always @(negedge clk) begin
     read_ready <= $urandom_range(99, 0) < busy_percent;
     release_ready <= $urandom_range(99, 0) < busy_percent;
-    m_tready <= $urandom_range(99, 0) < busy_percent;
+    if (stall_run != 0 && line_pause == 0 && $urandom_range(2999, 0) == 0) line_pause = 200 + $urandom_range(400, 0);
+    if (line_pause != 0) line_pause--;
+    m_tready <= (line_pause == 0) && ($urandom_range(99, 0) < busy_percent);
   end
 
   always @(posedge clk) begin
@@ -497,27 +501,42 @@ module pkt_reassembly_bench #(
     end
   end
 
+  // With stalls, packets may be missing from the line (dropped whole) or end early with the
+  // error bit after a whole number of cells. Neither may happen without them.
+  int skipped;
+  int truncated;
+
+  function automatic bit same_packet(packet_t packet, packet_t expected);
+    if (packet.src != expected.src || packet.mcast != expected.mcast) return 1'b0;
+    if (packet.error && !expected.error && stall_run != 0) begin
+      if (packet.data.size() % 112 != 0 || packet.data.size() >= expected.data.size()) return 1'b0;
+    end else if (packet.error != expected.error || packet.data.size() != expected.data.size()) begin
+      return 1'b0;
+    end
+    foreach (packet.data[b]) if (packet.data[b] != expected.data[b]) return 1'b0;
+    return 1'b1;
+  endfunction
+
   task automatic check_packet(packet_t packet);
     packet_t expected;
-    if (expected_q[packet.cls].size() == 0) begin
-      fail($sformatf("packet from %0d class %0d not expected", packet.src, packet.cls));
-      return;
-    end
-    expected = expected_q[packet.cls].pop_front();
-    if (packet.src != expected.src || packet.mcast != expected.mcast
-        || packet.error != expected.error || packet.data.size() != expected.data.size()) begin
-      fail($sformatf("packet %0d class %0d: source %0d/%0d mcast %0d/%0d error %0d/%0d bytes %0d/%0d",
-                     packets_seen, packet.cls, packet.src, expected.src, packet.mcast,
-                     expected.mcast, packet.error, expected.error, packet.data.size(),
-                     expected.data.size()));
-    end else begin
-      foreach (packet.data[b]) begin
-        if (packet.data[b] != expected.data[b]) begin
-          fail($sformatf("packet %0d class %0d: byte %0d differs", packets_seen, packet.cls, b));
-          break;
-        end
+    forever begin
+      if (expected_q[packet.cls].size() == 0) begin
+        fail($sformatf("packet %0d from %0d class %0d bytes %0d error %0d not expected",
+                       packets_seen, packet.src, packet.cls, packet.data.size(), packet.error));
+        return;
       end
+      expected = expected_q[packet.cls].pop_front();
+      if (same_packet(packet, expected)) break;
+      if (stall_run == 0) begin
+        fail($sformatf("packet %0d class %0d: source %0d/%0d mcast %0d/%0d error %0d/%0d bytes %0d/%0d",
+                       packets_seen, packet.cls, packet.src, expected.src, packet.mcast,
+                       expected.mcast, packet.error, expected.error, packet.data.size(),
+                       expected.data.size()));
+        return;
+      end
+      skipped++;
     end
+    if (packet.error && !expected.error) truncated++;
   endtask
 
   // ---------------------------------------------------------------- REGISTERS
@@ -563,8 +582,14 @@ module pkt_reassembly_bench #(
       foreach (row_held[r]) held += int'(row_held[r]);
       open_rows = 0;
       foreach (contexts[c]) open_rows += contexts[c].rows.size();
-    end while ((expected_q[0].size() + expected_q[1].size() != 0 || held != open_rows
+    end while (((stall_run == 0 && expected_q[0].size() + expected_q[1].size() != 0)
+                || line_pause != 0 || m_tvalid || held != open_rows
                 || desc_q.size() != 0) && wait_cycles < 400000);
+    if (stall_run != 0) begin
+      skipped += expected_q[0].size() + expected_q[1].size();
+      expected_q[0].delete();
+      expected_q[1].delete();
+    end
     if (expected_q[0].size() + expected_q[1].size() != 0) begin
       fail($sformatf("%s: %0d packets never left", when, expected_q[0].size() + expected_q[1].size()));
     end
@@ -588,6 +613,8 @@ module pkt_reassembly_bench #(
       void'($value$plusargs("packets=%d", packets));
       void'($value$plusargs("errors=%d", error_percent));
       void'($value$plusargs("timeout=%d", timeout_run));
+      void'($value$plusargs("stall=%d", stall_run));
+      ctrl.stall_slots = 16'(stall_run);
       partial_max = 2 * CFG.modules * MAX_CELLS;
       void'($value$plusargs("partial_max=%d", partial_max));
       process::self().srandom(seed);
@@ -630,6 +657,17 @@ module pkt_reassembly_bench #(
         end
       end
       drain("traffic");
+      if (stall_run != 0) begin
+        // The reference cannot tell which packets met a stall, so the line decides the split.
+        expected_count[R_STALL] = skipped;
+        expected_count[R_PACKETS] -= skipped + truncated;
+        expected_count[R_ABORTED] += truncated;
+        reg_access(1'b0, 16'h24, '0, value, error);
+        expected_count[R_STALLS] = int'(value);
+        if (value == 0) fail("no stall was declared");
+        $display("%s: %0d packets dropped whole and %0d cut short by stalls", BUILD, skipped,
+                 truncated);
+      end
       check_counters();
 
       // Abandoned packets time out, and the contexts start clean afterwards
