@@ -592,6 +592,25 @@ defined in the specification. Other offsets answer with ``error``.
      - 2kM
      - [11:0] partial bound in cells
 
+Top level
+---------
+
+``rsf_fabric_pkt`` takes the parameters of ``rsf_fabric`` (``CFG``,
+``reg_req_t``, ``reg_rsp_t``) and keeps its clock, reset, APB4 and interrupt
+ports under the same names. Its packet ports are the packed arrays of the
+interface section, ``[P-1:0]`` by port, so ``s_axis_tkeep_i`` is
+``[P-1:0][15:0]``, ``s_axis_tdest_i`` ``[P-1:0][9:0]``, ``s_axis_tuser_i``
+``[P-1:0][3:0]`` and ``m_axis_tuser_o`` ``[P-1:0][8:0]``.
+
+Each segmenter drives the cell port of its IM in place of a line card, so the
+IM keeps its ``rsf_ingress_port``. Each reassembly unit sits on the three
+per-port streams and the beat stream of its OM in the packet build. Both
+units get the synchronized reset of the top and take the register accesses
+of area 8. The file list is ``rtl/rsf_fabric_pkt.f``.
+
+The top is built once the input buffer, the output module and ``rsf_regs``
+have their packet builds. Until then only the two units exist.
+
 Verification
 ------------
 
