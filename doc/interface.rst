@@ -553,10 +553,12 @@ output port in one class leave in the order they entered, unicast and
 multicast together, and a multicast packet leaves whole on every port of its
 group's map.
 
-A packet leaves with the error bit only when a cell turns bad inside the
-output buffer after it was checked, which the packet's egress port finds
-while the packet is already on the line. It ends at once with ``tlast`` and
-``m_axis_tuser_o[8]`` set, and the line card must drop it.
+A packet leaves with the error bit only when the rest of it is lost after it
+went on the line. That happens when a cell turns bad inside the output
+buffer after it was checked, or when the port is declared stalled while the
+packet is being sent (see ``STALL_SLOTS``). The packet ends with ``tlast``
+and ``m_axis_tuser_o[8]`` set after a whole number of cells, and the line
+card must drop it.
 
 Packet registers (area 8)
 ~~~~~~~~~~~~~~~~~~~~~~~~~
