@@ -32,10 +32,7 @@ module rsf_pkt_reassembly
     output logic          [PKT_TUSER_OUT_W-1:0] m_axis_tuser_o,
     input  logic                                m_axis_tready_i,
     output logic                                stalled_o,
-    // A register write clears whatever its data.
-    // verilator lint_off UNUSEDSIGNAL
     input  reg_req_t                            reg_req_i,
-    // verilator lint_on UNUSEDSIGNAL
     output reg_rsp_t                            reg_rsp_o
 );
 
@@ -48,9 +45,6 @@ module rsf_pkt_reassembly
   localparam int unsigned PARTIAL_W = 12;
   localparam int unsigned TIME_W = 16;
   localparam int unsigned SLOT_COUNT_W = TIME_W + 4;  // time in units of 16 slots
-  localparam logic [TIME_W-1:0] TIMEOUT_RESET = TIME_W'(1024);
-  localparam logic [PARTIAL_W-1:0] PARTIAL_MAX_RESET = PARTIAL_W'(pkt_partial_max(CFG));
-  localparam int unsigned COUNTER_W = 32;
   localparam int unsigned COUNTERS = 10;
 
   typedef enum int unsigned {
@@ -598,81 +592,40 @@ module rsf_pkt_reassembly
   );
 
   // ---------------------------------------------------------------- REGISTERS
-  localparam logic [7:0] STATUS_OFFSET = 8'h28;
-  localparam logic [7:0] TIMEOUT_OFFSET = 8'h40;
-  localparam logic [7:0] PARTIAL_MAX_OFFSET = 8'h44;
-
   logic [COUNTERS-1:0][1:0] counter_step;
-  logic [COUNTER_W-1:0] counter_value[COUNTERS];
-  logic [7:0] reg_offset;
-  logic reg_window;
-  logic reg_counter;
-  logic reg_hit;
-  logic [3:0] reg_index;
-  logic decide;
-
-  assign decide = desc_q;
 
   always_comb begin
     counter_step = '0;
     counter_step[CNT_PACKETS] = 2'(packet_sent);
-    counter_step[CNT_MISSING] = decide ? event_missing : 2'd0;
-    counter_step[CNT_DUPLICATE] = 2'(decide && event_duplicate);
-    counter_step[CNT_INDEX] = 2'(decide && event_index);
-    counter_step[CNT_ERROR] = 2'(decide && event_error) + 2'(error_discard);
+    counter_step[CNT_MISSING] = desc_q ? event_missing : 2'd0;
+    counter_step[CNT_DUPLICATE] = 2'(desc_q && event_duplicate);
+    counter_step[CNT_INDEX] = 2'(desc_q && event_index);
+    counter_step[CNT_ERROR] = 2'(desc_q && event_error) + 2'(error_discard);
     counter_step[CNT_TIMEOUT] = 2'((phase_i == 2'd1) && sweep_release_q && sweep_expire_q);
-    counter_step[CNT_PARTIAL] = 2'(decide && event_partial);
+    counter_step[CNT_PARTIAL] = 2'(desc_q && event_partial);
     counter_step[CNT_ABORTED] = 2'(packet_aborted);
     counter_step[CNT_STALL] = 2'(stall_discard);
     counter_step[CNT_STALLS] = 2'(stall_declared);
   end
 
-  assign reg_offset = reg_req_i.addr[7:0];
-  assign reg_window = (reg_req_i.addr[15:8] == '0) && (reg_offset[1:0] == '0);
-  assign reg_index = reg_offset[5:2];
-  assign reg_counter = reg_window && (reg_offset < 8'(4 * COUNTERS));
-  assign reg_hit = reg_counter || (reg_window && (reg_offset == STATUS_OFFSET
-      || reg_offset == TIMEOUT_OFFSET || reg_offset == PARTIAL_MAX_OFFSET));
-
-  for (genvar c = 0; c < COUNTERS; c++) begin : g_counter
-    rsf_counter #(
-        .WIDTH (COUNTER_W),
-        .STEP_W(2)
-    ) u_counter (
-        .clk_i  (clk_i),
-        .rst_ni (rst_ni),
-        .clear_i(reg_req_i.valid && reg_req_i.write && reg_counter && (32'(reg_index) == c)),
-        .step_i (counter_step[c]),
-        .value_o(counter_value[c])
-    );
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      reg_rsp_o <= '0;
-      timeout_q <= TIMEOUT_RESET;
-      partial_max_q <= PARTIAL_MAX_RESET;
-    end else begin
-      reg_rsp_o.ready <= reg_req_i.valid;
-      reg_rsp_o.error <= reg_req_i.valid && !reg_hit;
-      reg_rsp_o.rdata <= '0;
-      if (reg_req_i.valid && reg_req_i.write && reg_window) begin
-        if (reg_offset == TIMEOUT_OFFSET) timeout_q <= reg_req_i.wdata[TIME_W-1:0];
-        if (reg_offset == PARTIAL_MAX_OFFSET) partial_max_q <= reg_req_i.wdata[PARTIAL_W-1:0];
-      end
-      if (reg_req_i.valid && !reg_req_i.write && reg_hit) begin
-        if (reg_counter) begin
-          reg_rsp_o.rdata <= counter_value[reg_index];
-        end else if (reg_offset == STATUS_OFFSET) begin
-          reg_rsp_o.rdata <= {4'b0, partial_q, 15'b0, stalled_o};
-        end else if (reg_offset == TIMEOUT_OFFSET) begin
-          reg_rsp_o.rdata <= 32'(timeout_q);
-        end else begin
-          reg_rsp_o.rdata <= 32'(partial_max_q);
-        end
-      end
-    end
-  end
+  rsf_pkt_reassembly_regs #(
+      .CFG      (CFG),
+      .reg_req_t(reg_req_t),
+      .reg_rsp_t(reg_rsp_t),
+      .COUNTERS (COUNTERS),
+      .TIME_W   (TIME_W),
+      .PARTIAL_W(PARTIAL_W)
+  ) u_regs (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .step_i       (counter_step),
+      .stalled_i    (stalled_o),
+      .partial_i    (partial_q),
+      .timeout_o    (timeout_q),
+      .partial_max_o(partial_max_q),
+      .reg_req_i    (reg_req_i),
+      .reg_rsp_o    (reg_rsp_o)
+  );
 
   // ---------------------------------------------------------------- ASSERTIONS
 `ifndef SYNTHESIS
