@@ -110,8 +110,8 @@ packet. The segmenter holds three cells and sends them in order, and
 because the last cell of a packet can take a single beat (a packet of 113
 bytes is eight beats and two cells). With ``tvalid`` held high and every
 cell taken four cycles after the previous one, tready never drops, because
-every packet of 64 bytes or more takes at least four beats per cell. The first cell of a packet leaves at the earliest
-in the cycle after the beat that completes it.
+every packet of 64 bytes or more takes at least four beats per cell. A cell
+leaves at the earliest in the cycle after the beat that completes it.
 
 Errors
 ~~~~~~
@@ -148,7 +148,8 @@ one abort cell instead of the cell it was filling. It has the header of the
 packet with ``index`` of that cell, ``last`` and ``aborted`` set,
 ``last_bytes`` zero and a zero payload. A cell whose beats were all in is
 sent even when the drop is found before the ingress port takes it, so the
-abort cell always follows the cells already made. The input buffer frees the packet's cells when it sees it.
+abort cell always follows the cells already made. The input buffer frees the
+packet's cells when it sees the abort cell.
 
 The no-path and admission checks stay in ``rsf_ingress_port`` and act on
 single cells. A cell of a packet dropped there leaves a gap in the indices,
@@ -283,9 +284,8 @@ streams in place of the queue-head read.
   and not yet read or released), less the extra copies, equals C.
 
 The input checks of the output buffer stay as they are. A cell with a bad
-CRC, a wrong OM or a multicast stamp failure at the OM input is dropped
-there and never gives a descriptor, so reassembly sees its packet as a
-missing cell.
+CRC or a wrong OM at the OM input is dropped there and never gives a
+descriptor, so reassembly sees its packet as a missing cell.
 
 Reassembly
 ----------
@@ -591,6 +591,14 @@ defined in the specification. Other offsets answer with ``error``.
      - RW
      - 2kM
      - [11:0] partial bound in cells
+
+Synthesis
+---------
+
+``rsf_pkt_segmenter`` was synthesized at full size on ASAP7 and timed before
+placement with the flow of ``make synth``: 15,754 cells, +993.3 ps of setup
+slack at 2.2 ns in the slow corner and +38.0 ps of hold slack in the fast
+corner. ``rsf_pkt_reassembly`` has not been synthesized yet.
 
 Top level
 ---------
