@@ -522,8 +522,11 @@ bits 7:0 of its first beat.
 
 A packet is 64 to 9,216 bytes in the full build and 64 to 1,024 bytes in the
 layout build. Each port takes and sends one beat a cycle (57.6 Gb/s at
-450 MHz), which carries 50 Gb/s at every packet length. ``s_axis_tready_o``
-can go low inside a packet. Reset holds the ports as for the cell ports.
+450 MHz), and the fabric moves at least 50.8 Gb/s of packets per port (two
+cells for a packet of 113 bytes). A packet of L bytes takes (L + 15) / 16
+beats, so the bus carries 50 Gb/s for every length except 65 to 69, 81 to 83
+and 97 bytes, whose last beat is mostly empty. ``s_axis_tready_o`` can go low
+inside a packet. Reset holds the ports as for the cell ports.
 
 A packet is dropped at ingress and counted, per port, for these reasons, and
 a dropped packet still takes all its beats up to its ``tlast``.

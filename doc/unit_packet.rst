@@ -483,8 +483,10 @@ passed, so a failure can still end the packet on the line.
 A failure on a later cell is possible only when a row turns uncorrectable
 after the cell was placed, because the OM input checks every cell.
 
-The port sends one beat a cycle, 57.6 Gb/s at 450 MHz, which carries 50 Gb/s
-for every packet length from 64 bytes on.
+The port sends one beat a cycle when the cells keep up. A packet of 64 bytes
+takes one read and four beats a slot, and a packet of 113 bytes two reads and
+eight beats in two slots, so the send step holds the line at one beat a cycle
+for those lengths, the hardest cases.
 
 Stall
 ~~~~~
