@@ -483,10 +483,13 @@ passed, so a failure can still end the packet on the line.
 A failure on a later cell is possible only when a row turns uncorrectable
 after the cell was placed, because the OM input checks every cell.
 
-The port sends one beat a cycle when the cells keep up. A packet of 64 bytes
-takes one read and four beats a slot, and a packet of 113 bytes two reads and
-eight beats in two slots, so the send step holds the line at one beat a cycle
-for those lengths, the hardest cases.
+The send stage holds three cells, so the first cell of the next packet is
+received and checked while the last two cells of a packet wait for the line.
+A packet of 64 bytes takes one read and four beats a slot, and a packet of
+113 bytes two reads and eight beats in two slots. These are the hardest
+lengths, and with the line card always ready the bench measured 2,400 beats
+in 2,400 cycles for the first and 3,200 beats in 3,216 cycles for the second,
+the difference being the start of the pipeline.
 
 Stall
 ~~~~~
@@ -656,7 +659,7 @@ own, without the RTL's structs.
      - 6 full, 2 layout
      - pass
    * - ``unit-pkt_reassembly``
-     - 6 full, 3 layout
+     - 8 full, 3 layout
      - pass
 
 No bench drives the units against the input and output buffers of the

@@ -40,7 +40,9 @@ module rsf_pkt_send
   localparam int unsigned REQUESTS = 4;  // cells asked for and not yet received
   localparam int unsigned REQUEST_W = $clog2(REQUESTS + 1);
   localparam int unsigned REQUEST_INDEX_W = $clog2(REQUESTS);
-  localparam int unsigned BUFFERS = 2;
+  // Three cells, so the next packet's first cell is checked while the last two of a packet wait.
+  localparam int unsigned BUFFERS = 3;
+  localparam int unsigned BUFFER_W = 2;
   localparam int unsigned PACKET_TAGS = 4;  // stored packets told apart while one is cut short
   localparam int unsigned PACKET_TAG_W = $clog2(PACKET_TAGS);
   localparam int unsigned CRC_W = 32;
@@ -54,6 +56,10 @@ module rsf_pkt_send
     logic first;
     logic last;
   } request_t;
+
+  function automatic logic [BUFFER_W-1:0] next_buffer(logic [BUFFER_W-1:0] buffer);
+    return (32'(buffer) == BUFFERS - 1) ? '0 : buffer + 1'b1;
+  endfunction
 
   logic enable_q;
   logic [MOD_W-1:0] om_index;
@@ -116,7 +122,7 @@ module rsf_pkt_send
   logic receive_active_q;
   logic [1:0] receive_beat_q;
   logic receive_keep_q;
-  logic receive_sel_q;
+  logic [BUFFER_W-1:0] receive_sel_q;
   logic drop_rest_q;  // later cells of a packet cut by a stall
   logic [PACKET_TAG_W-1:0] receive_tag_q;
   logic [PACKET_TAGS-1:0] cut_q;  // stored packets whose later cells were dropped
@@ -181,7 +187,8 @@ module rsf_pkt_send
   } send_mode_e;
 
   send_mode_e mode_q;
-  logic send_sel_q;
+  logic [BUFFER_W-1:0] send_sel_q;
+  logic [BUFFER_W-1:0] after_sel;
   logic [OUT_BEAT_W-1:0] out_beat_q;
 
   logic head_full;
@@ -206,8 +213,9 @@ module rsf_pkt_send
   assign head_first = first_q[send_sel_q];
   assign head_last = last_q[send_sel_q];
   assign head_good = route_ok_q[send_sel_q] && (~crc_q[send_sel_q] == expected_q[send_sel_q]);
-  assign after_next = full_q[!send_sel_q] && !first_q[!send_sel_q];
-  assign after_good = route_ok_q[!send_sel_q] && (~crc_q[!send_sel_q] == expected_q[!send_sel_q]);
+  assign after_sel = next_buffer(send_sel_q);
+  assign after_next = full_q[after_sel] && !first_q[after_sel];
+  assign after_good = route_ok_q[after_sel] && (~crc_q[after_sel] == expected_q[after_sel]);
 
   // Beats of the cell on the line. The last cell of a packet ends with its last payload byte.
   assign last_bytes = cell_q[send_sel_q][0][63:57];  // segment field of the cell header
@@ -253,7 +261,7 @@ module rsf_pkt_send
       receive_active_q <= 1'b0;
       receive_beat_q <= '0;
       receive_keep_q <= 1'b0;
-      receive_sel_q <= 1'b0;
+      receive_sel_q <= '0;
       drop_rest_q <= 1'b0;
       receive_tag_q <= '0;
       receive_crc_q <= '0;
@@ -271,7 +279,7 @@ module rsf_pkt_send
         user_q[b] <= '0;
       end
       mode_q <= SEND_IDLE;
-      send_sel_q <= 1'b0;
+      send_sel_q <= '0;
       out_beat_q <= '0;
       stalled_q <= 1'b0;
       stall_timer_q <= '0;
@@ -307,20 +315,20 @@ module rsf_pkt_send
         crc_q[receive_sel_q] <= crc_step;
         expected_q[receive_sel_q] <= beat_side_i[CRC_W-1:0];
         user_q[receive_sel_q] <= receive_user_q;
-        receive_sel_q <= !receive_sel_q;
+        receive_sel_q <= next_buffer(receive_sel_q);
       end
 
       // Send
       if (head_drop) begin
         full_q[send_sel_q] <= 1'b0;
-        send_sel_q <= !send_sel_q;
+        send_sel_q <= next_buffer(send_sel_q);
         mode_q <= head_last ? SEND_IDLE : SEND_DROP;
       end else if (send) begin
         out_beat_q <= send_final ? '0 : out_beat_q + 1'b1;
         mode_q <= SEND_ON;
         if (send_final) begin
           full_q[send_sel_q] <= 1'b0;
-          send_sel_q <= !send_sel_q;
+          send_sel_q <= next_buffer(send_sel_q);
           if (head_last) begin
             mode_q <= SEND_IDLE;
           end else if (cut_end) begin

@@ -413,6 +413,7 @@ module pkt_reassembly_bench #(
   int packet_numbers[CONTEXTS];
   int context_pool[$];
   int error_percent;
+  int fixed_length;
 
   task automatic start_packet();
     source_t source;
@@ -423,6 +424,7 @@ module pkt_reassembly_bench #(
     do pick = context_pool[$urandom_range(context_pool.size() - 1, 0)];
     while (pick inside {used});
     length = $urandom_range(1, 0) ? $urandom_range(400, 64) : $urandom_range(MAX_BYTES, 64);
+    if (fixed_length != 0) length = fixed_length;
     source.context_index = pick;
     source.packet_number = packet_numbers[pick];
     packet_numbers[pick] = (packet_numbers[pick] + 1 + $urandom_range(2, 0)) % 65536;
@@ -475,9 +477,18 @@ module pkt_reassembly_bench #(
   packet_t received;
   bit receiving = 1'b0;
   int packets_seen;
+  longint line_first;  // cycles from the first beat to the last one
+  longint line_last;
+  longint line_beats;
+  longint cycle;
+
+  always @(posedge clk) cycle++;
 
   always @(posedge clk) begin
     if (started && rst_n && m_tvalid && m_tready) begin
+      if (line_beats == 0) line_first = cycle;
+      line_last = cycle;
+      line_beats++;
       if (!receiving) begin
         received.data.delete();
         received.src = int'(m_tuser[5:0]);
@@ -614,6 +625,8 @@ module pkt_reassembly_bench #(
       void'($value$plusargs("errors=%d", error_percent));
       void'($value$plusargs("timeout=%d", timeout_run));
       void'($value$plusargs("stall=%d", stall_run));
+      void'($value$plusargs("length=%d", fixed_length));
+      void'($value$plusargs("busy=%d", busy_percent));
       ctrl.stall_slots = 16'(stall_run);
       partial_max = 2 * CFG.modules * MAX_CELLS;
       void'($value$plusargs("partial_max=%d", partial_max));
@@ -704,6 +717,12 @@ module pkt_reassembly_bench #(
         check_counters();
       end
 
+      if (busy_percent == 100) begin
+        // The line must be busy in every cycle but those of the pipeline start.
+        $display("%s: %0d beats in %0d cycles on the line", BUILD, line_beats,
+                 line_last - line_first + 1);
+        if (line_beats * 100 < 99 * (line_last - line_first + 1)) fail("line not kept busy");
+      end
       reg_access(1'b0, 16'h2C, '0, value, error);
       if (!error) fail("offset 0x2C answered without error");
       $display("%s: %0d packets on the line, counts %p", BUILD, packets_seen, expected_count);
