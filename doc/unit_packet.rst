@@ -488,8 +488,8 @@ received and checked while the last two cells of a packet wait for the line.
 A packet of 64 bytes takes one read and four beats a slot, and a packet of
 113 bytes two reads and eight beats in two slots. These are the hardest
 lengths, and with the line card always ready the bench measured 2,400 beats
-in 2,400 cycles for the first and 3,200 beats in 3,216 cycles for the second,
-the difference being the start of the pipeline.
+in 2,400 cycles for the first and 3,200 beats in 3,216 cycles for the
+second.
 
 Stall
 ~~~~~
