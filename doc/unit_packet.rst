@@ -600,10 +600,34 @@ defined in the specification. Other offsets answer with ``error``.
 Synthesis
 ---------
 
-``rsf_pkt_segmenter`` was synthesized at full size on ASAP7 and timed before
-placement with the flow of ``make synth``: 15,754 cells, +993.3 ps of setup
-slack at 2.2 ns in the slow corner and +38.0 ps of hold slack in the fast
-corner. ``rsf_pkt_reassembly`` has not been synthesized yet.
+Both units were synthesized at full size on ASAP7 and timed before placement
+with the flow of ``make synth`` (setup in the slow corner at 2.2 ns, hold in
+the fast corner).
+
+.. list-table::
+   :header-rows: 1
+
+   * - module
+     - cells
+     - macros
+     - setup slack
+     - hold slack
+   * - ``rsf_pkt_segmenter``
+     - 15,754
+     - 0
+     - +993.3 ps
+     - +38.0 ps
+   * - ``rsf_pkt_reassembly``
+     - 24,801
+     - 18
+     - +179.0 ps
+     - +2.3 ps
+
+The worst setup path of the reassembly runs from ``phase_i`` to the write
+address of the link RAM. The RAM wrapper tiles 128 x 64 macros, so the link
+RAM (2,048 links of 12 bits) takes 16 of the 18 macros and uses less than a
+fifth of their bits. Across 64 ports that is 1,152 macros, and packing
+several links into one word would cut it.
 
 Top level
 ---------
