@@ -588,7 +588,9 @@ index or length outside the limits, a cell that failed a check, the partial
 bound or the timeout discards the whole packet, which is counted once with
 its reason, and the next packet of the context starts clean. A cell that
 fails its CRC at the OM input or a CM is dropped there and shows as a missing
-cell. So a lost cell never yields a short packet.
+cell. So a lost cell never yields a short packet. The egress port still
+checks unicast stamps, so a cell lost after its stamp is counted as a gap
+there as well, as "Loss accounting" asks.
 
 A held row counts in the class occupancy of the OM until its last copy is
 read or released. The OM xoff cannot then deadlock on partial packets if

@@ -427,6 +427,19 @@ Every lost packet is counted once. A packet that is complete joins the send
 list of its class and its context becomes idle, so the next packet of that
 context starts clean.
 
+Sequence check
+~~~~~~~~~~~~~~
+
+The context word also holds the expected unicast stamp and epoch of its
+source and class, with a valid bit per context in flops that only reset
+clears. Every unicast descriptor without ``error`` is checked by the table of
+the cell variant's egress port (``LOST`` += d for a stamp d ahead, one
+``REORDERED`` for a stamp behind, a new epoch or an unknown context set
+without a count), whatever the context rules do with the cell. Multicast
+stamps are checked at the OM input as in the cell variant. So a cell lost
+after its stamp is counted in ``LOST`` as the loss accounting rule asks, and
+its packet is also counted once by the reason it was discarded for.
+
 Partial bound and timeout
 ~~~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -520,7 +533,8 @@ Registers
 
 The window is addr[7:0] of the port in area 8, module p / n, unit 1 (offset
 bits 15:12) and local port l (bits 10:8). Offsets up to 0x24 are counters as
-defined in the specification. Other offsets answer with ``error``.
+defined in the specification, and so are ``LOST`` and ``REORDERED``. Other
+offsets answer with ``error``.
 
 .. list-table::
    :header-rows: 1
@@ -586,6 +600,16 @@ defined in the specification. Other offsets answer with ``error``.
      - RO
      - 0
      - bit 0 ``stalled_o``, bits 27:16 partial count
+   * - 0x30
+     - ``LOST``
+     - counter
+     - 0
+     - sum of unicast stamp gaps
+   * - 0x34
+     - ``REORDERED``
+     - counter
+     - 0
+     - unicast cells with a stamp behind the expected one
    * - 0x40
      - ``TIMEOUT``
      - RW

@@ -46,6 +46,7 @@ module rsf_pkt_reassembly
   localparam int unsigned TIME_W = 16;
   localparam int unsigned SLOT_COUNT_W = TIME_W + 4;  // time in units of 16 slots
   localparam int unsigned COUNTERS = 10;
+  localparam logic [SEQ_W-1:0] BEHIND = SEQ_W'(1) << (SEQ_W - 1);
 
   typedef enum int unsigned {
     CNT_PACKETS,
@@ -73,6 +74,8 @@ module rsf_pkt_reassembly
     logic [ADDR_W-1:0]         tail;
     logic [PACKET_COUNT_W-1:0] count;
     logic [TIME_W-1:0]         time_unit;
+    logic [SEQ_W-1:0]          expected;    // next unicast stamp
+    logic [EPOCH_W-1:0]        epoch;
   } context_t;
 
   typedef struct packed {
@@ -101,6 +104,7 @@ module rsf_pkt_reassembly
   logic [SLOT_COUNT_W-1:0] slot_count_q;
   logic [TIME_W-1:0] now;
   logic [CONTEXTS-1:0] context_valid_q;
+  logic [CONTEXTS-1:0] sequence_valid_q;
   logic [PARTIAL_W-1:0] partial_q;
   list_t list_q[LISTS];
   logic [TIME_W-1:0] timeout_q;
@@ -200,6 +204,11 @@ module rsf_pkt_reassembly
   logic event_index;
   logic event_error;
   logic event_partial;
+  logic sequence_checked;
+  logic sequence_known;
+  logic [SEQ_W-1:0] stamp_distance;
+  logic [SEQ_W-1:0] event_lost;
+  logic event_reordered;
   logic partial_add;
   logic partial_remove;
 
@@ -216,9 +225,28 @@ module rsf_pkt_reassembly
       || (seg.last && (seg.index == '0) && (seg.last_bytes < 7'(PKT_MIN_BYTES)));
   assign at_partial_max = partial_q >= partial_max_q;
 
+  // Unicast stamps are checked as at the cell variant's egress port.
+  assign sequence_checked = !desc_data_q.error && !desc_data_q.tag.mcast;
+  assign sequence_known = sequence_valid_q[desc_context_q]
+      && (current.epoch == desc_data_q.tag.epoch);
+  assign stamp_distance = desc_data_q.tag.seq - current.expected;
+
+  always_comb begin
+    event_lost = '0;
+    event_reordered = 1'b0;
+    if (sequence_checked && sequence_known && stamp_distance != '0) begin
+      event_lost = (stamp_distance < BEHIND) ? stamp_distance : '0;
+      event_reordered = stamp_distance >= BEHIND;
+    end
+  end
+
   always_comb begin
     decided = current;
     decided.time_unit = now;
+    if (sequence_checked && !(sequence_known && stamp_distance >= BEHIND)) begin
+      decided.expected = desc_data_q.tag.seq + 1'b1;
+      decided.epoch = desc_data_q.tag.epoch;
+    end
     decided_valid = 1'b0;
     decided_link = 1'b0;
     decided_release_old = 1'b0;
@@ -314,6 +342,7 @@ module rsf_pkt_reassembly
   logic step_partial_add_q;
   logic step_partial_remove_q;
   logic [PACKET_COUNT_W-1:0] step_partial_count_q;
+  logic step_sequence_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -332,6 +361,7 @@ module rsf_pkt_reassembly
       step_partial_add_q <= 1'b0;
       step_partial_remove_q <= 1'b0;
       step_partial_count_q <= '0;
+      step_sequence_q <= 1'b0;
     end else begin
       desc_q <= desc_take;
       if (desc_take) begin
@@ -355,6 +385,7 @@ module rsf_pkt_reassembly
         step_partial_add_q <= partial_add;
         step_partial_remove_q <= partial_remove;
         step_partial_count_q <= current.count;
+        step_sequence_q <= sequence_checked;
       end
     end
   end
@@ -427,7 +458,7 @@ module rsf_pkt_reassembly
       context_raddr = sweep_index_q;
     end
 
-    context_we = step_q && step_valid_q && (phase_i == 2'd2);
+    context_we = step_q && (phase_i == 2'd2);
     context_waddr = desc_context_q;
     context_wdata = step_context_q;
 
@@ -498,6 +529,7 @@ module rsf_pkt_reassembly
         list_q[l] <= '0;
       end
       context_valid_q <= '0;
+      sequence_valid_q <= '0;
       partial_q <= '0;
     end else begin
       if (read_ready_i) begin
@@ -536,6 +568,9 @@ module rsf_pkt_reassembly
       // Contexts and the partial count
       if (phase_i == 2'd2 && step_q) begin
         context_valid_q[desc_context_q] <= step_valid_q;
+        if (step_sequence_q) begin
+          sequence_valid_q[desc_context_q] <= 1'b1;
+        end
         partial_q <= partial_q + PARTIAL_W'(step_partial_add_q)
             - (step_partial_remove_q ? PARTIAL_W'(step_partial_count_q) : '0);
       end
@@ -619,6 +654,8 @@ module rsf_pkt_reassembly
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
       .step_i       (counter_step),
+      .lost_i       (desc_q ? event_lost : '0),
+      .reordered_i  (desc_q && event_reordered),
       .stalled_i    (stalled_o),
       .partial_i    (partial_q),
       .timeout_o    (timeout_q),
@@ -644,7 +681,7 @@ module rsf_pkt_reassembly
   assert property (step_q && phase_i == 2'd2 && step_partial_remove_q |->
       partial_q >= PARTIAL_W'(step_partial_count_q));
   a_open_within_limit :
-  assert property (context_we && context_wdata.state == CONTEXT_OPEN |->
+  assert property (context_we && step_valid_q && context_wdata.state == CONTEXT_OPEN |->
       32'(context_wdata.count) < MAX_CELLS_PER_PACKET);
   a_list_within_buffer :
   assert property (32'(list_q[LIST_RELEASE].count) <= CFG.ob_cells);

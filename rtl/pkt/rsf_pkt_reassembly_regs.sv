@@ -12,6 +12,8 @@ module rsf_pkt_reassembly_regs
     input  logic                          clk_i,
     input  logic                          rst_ni,
     input  logic     [ COUNTERS-1:0][1:0] step_i,
+    input  logic     [    SEQ_W-1:0]      lost_i,
+    input  logic                          reordered_i,
     input  logic                          stalled_i,
     input  logic     [PARTIAL_W-1:0]      partial_i,
     output logic     [   TIME_W-1:0]      timeout_o,
@@ -29,8 +31,13 @@ module rsf_pkt_reassembly_regs
   localparam logic [7:0] STATUS_OFFSET = 8'h28;
   localparam logic [7:0] TIMEOUT_OFFSET = 8'h40;
   localparam logic [7:0] PARTIAL_MAX_OFFSET = 8'h44;
+  localparam logic [7:0] LOST_OFFSET = 8'h30;
+  localparam logic [7:0] REORDERED_OFFSET = 8'h34;
 
   logic [COUNTER_W-1:0] counter_value[COUNTERS];
+  logic [COUNTER_W-1:0] lost_value;
+  logic [COUNTER_W-1:0] reordered_value;
+  logic clear;
   logic [7:0] offset;
   logic window;
   logic counter_hit;
@@ -42,7 +49,8 @@ module rsf_pkt_reassembly_regs
   assign index = offset[5:2];
   assign counter_hit = window && (offset < 8'(4 * COUNTERS));
   assign hit = counter_hit || (window && (offset == STATUS_OFFSET || offset == TIMEOUT_OFFSET
-      || offset == PARTIAL_MAX_OFFSET));
+      || offset == PARTIAL_MAX_OFFSET || offset == LOST_OFFSET || offset == REORDERED_OFFSET));
+  assign clear = reg_req_i.valid && reg_req_i.write && window;
 
   for (genvar c = 0; c < COUNTERS; c++) begin : g_counter
     rsf_counter #(
@@ -51,11 +59,32 @@ module rsf_pkt_reassembly_regs
     ) u_counter (
         .clk_i  (clk_i),
         .rst_ni (rst_ni),
-        .clear_i(reg_req_i.valid && reg_req_i.write && counter_hit && (32'(index) == c)),
+        .clear_i(clear && counter_hit && (32'(index) == c)),
         .step_i (step_i[c]),
         .value_o(counter_value[c])
     );
   end
+
+  rsf_counter #(
+      .WIDTH (COUNTER_W),
+      .STEP_W(SEQ_W)
+  ) u_lost (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .clear_i(clear && (offset == LOST_OFFSET)),
+      .step_i (lost_i),
+      .value_o(lost_value)
+  );
+
+  rsf_counter #(
+      .WIDTH(COUNTER_W)
+  ) u_reordered (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .clear_i(clear && (offset == REORDERED_OFFSET)),
+      .step_i (reordered_i),
+      .value_o(reordered_value)
+  );
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -77,6 +106,10 @@ module rsf_pkt_reassembly_regs
           reg_rsp_o.rdata <= {4'b0, partial_i, 15'b0, stalled_i};
         end else if (offset == TIMEOUT_OFFSET) begin
           reg_rsp_o.rdata <= 32'(timeout_o);
+        end else if (offset == LOST_OFFSET) begin
+          reg_rsp_o.rdata <= lost_value;
+        end else if (offset == REORDERED_OFFSET) begin
+          reg_rsp_o.rdata <= reordered_value;
         end else begin
           reg_rsp_o.rdata <= 32'(partial_max_o);
         end

@@ -217,6 +217,11 @@ module pkt_reassembly_bench #(
   int expected_count[10];
   int partial;
   int partial_max;
+  bit sequence_valid[CONTEXTS];
+  int sequence_expected[CONTEXTS];
+  int next_stamp[CONTEXTS];
+  longint expected_lost;
+  int expected_reordered;
 
   function automatic int release_chain(int context_index);
     int cells = contexts[context_index].rows.size();
@@ -272,6 +277,21 @@ module pkt_reassembly_bench #(
     last_bytes = int'(row_cell[row][63:57]);
     aborted = row_cell[row][64];
     mcast = int'(row_tag[row][18]);
+    // Unicast stamps, as the cell variant's egress port checks them
+    if (!error && !mcast[0]) begin
+      automatic int stamp = int'(row_tag[row][38:23]);
+      automatic int distance = (stamp - sequence_expected[context_index]) & 16'hffff;
+      if (!sequence_valid[context_index] || distance == 0) begin
+        sequence_valid[context_index] = 1'b1;
+        sequence_expected[context_index] = (stamp + 1) & 16'hffff;
+      end else if (distance < 32768) begin
+        expected_lost += distance;
+        sequence_expected[context_index] = (stamp + 1) & 16'hffff;
+      end else begin
+        expected_reordered++;
+      end
+    end
+
     bad = index >= MAX_CELLS || (last && (last_bytes == 0 || last_bytes > 112))
         || (last && index == 0 && last_bytes < 64);
     fresh = 1'b0;
@@ -359,7 +379,7 @@ module pkt_reassembly_bench #(
   // Places one cell in a free row and queues its descriptor.
   task automatic emit_cell(int src, int cls, bit mcast, int packet_number, int index, bit last,
                            int last_bytes, bit aborted, byte payload[], int offset, bit error,
-                           bit corrupt);
+                           bit corrupt, int stamp);
     int row;
     logic [1023:0] cell_data;
     logic [63:0] tag;
@@ -382,6 +402,7 @@ module pkt_reassembly_bench #(
     tag[9+PORT_UT%N] = 1'b1;
     tag[17] = cls[0];
     tag[18] = mcast;
+    tag[38:23] = 16'(stamp);
     row_cell[row] = cell_data;
     row_tag[row] = tag;
     row_crc[row] = 32'(pkt_crc32(tag, cell_data));
@@ -442,6 +463,7 @@ module pkt_reassembly_bench #(
   // Sends the next cell of one open source and returns 1 when the source is done.
   task automatic step_source(int s);
     source_t source;
+    int stamp;
     int index;
     bit last;
     int last_bytes;
@@ -457,6 +479,9 @@ module pkt_reassembly_bench #(
       sources.delete(s);
       return;
     end
+    // Multicast stamps are in their own space, so they leave no gap in the unicast ones.
+    stamp = next_stamp[source.context_index];
+    if (!source.mcast) next_stamp[source.context_index] = (stamp + 1) % 65536;
     if (!(at_fault && source.fault == FAULT_MISSING)) begin
       repeat (repeat_count) begin
         emit_cell(source.context_index % 64, source.context_index / 64, source.mcast,
@@ -466,7 +491,8 @@ module pkt_reassembly_bench #(
                   (at_fault && last && source.fault == FAULT_LENGTH) ? (
                       $urandom_range(1, 0) ? 0 : $urandom_range(127, 113)) : last_bytes,
                   at_fault && source.fault == FAULT_ABORT, source.payload, 112 * index,
-                  at_fault && source.fault == FAULT_ERROR, at_fault && source.fault == FAULT_CORRUPT);
+                  at_fault && source.fault == FAULT_ERROR, at_fault && source.fault == FAULT_CORRUPT,
+                  stamp);
       end
     end
     if (last) sources.delete(s);
@@ -575,6 +601,14 @@ module pkt_reassembly_bench #(
                        expected_count[c]));
       end
     end
+    reg_access(1'b0, 16'h30, '0, value, error);
+    if (error || value != 32'(expected_lost)) begin
+      fail($sformatf("LOST read %0d, expected %0d", value, expected_lost));
+    end
+    reg_access(1'b0, 16'h34, '0, value, error);
+    if (error || value != 32'(expected_reordered)) begin
+      fail($sformatf("REORDERED read %0d, expected %0d", value, expected_reordered));
+    end
     reg_access(1'b0, 16'h28, '0, value, error);
     if (error || value[27:16] != 12'(partial)) begin
       fail($sformatf("partial count %0d, expected %0d", value[27:16], partial));
@@ -638,6 +672,7 @@ module pkt_reassembly_bench #(
       for (int c = 0; c < CONTEXTS; c++) begin
         contexts[c].state = CTX_IDLE;
         packet_numbers[c] = $urandom_range(65535, 0);
+        next_stamp[c] = $urandom_range(65535, 0);
       end
       while (context_pool.size() < 10) begin
         automatic int pick = $urandom_range(CONTEXTS - 1, 0);
@@ -725,7 +760,8 @@ module pkt_reassembly_bench #(
       end
       reg_access(1'b0, 16'h2C, '0, value, error);
       if (!error) fail("offset 0x2C answered without error");
-      $display("%s: %0d packets on the line, counts %p", BUILD, packets_seen, expected_count);
+      $display("%s: %0d packets on the line, counts %p, lost %0d, reordered %0d", BUILD,
+               packets_seen, expected_count, expected_lost, expected_reordered);
       if (packets_seen == 0) fail("no packet was checked");
       if (errors == 0) $display("TEST PASSED");
       else $display("TEST FAILED: %0d errors", errors);
