@@ -642,13 +642,12 @@ the fast corner).
      - +993.3 ps
      - +38.0 ps
    * - ``rsf_pkt_reassembly``
-     - 24,801
+     - 26,134
      - 18
-     - +179.0 ps
+     - +238.8 ps
      - +2.3 ps
 
-The worst setup path of the reassembly runs from ``phase_i`` to the write
-address of the link RAM. The RAM wrapper tiles 128 x 64 macros, so the link
+The RAM wrapper tiles 128 x 64 macros, so the link
 RAM (2,048 links of 12 bits) takes 16 of the 18 macros and uses less than a
 fifth of their bits. Across 64 ports that is 1,152 macros, and packing
 several links into one word would cut it.
