@@ -682,7 +682,8 @@ own, without the RTL's structs.
   injects every error kind. It builds the expected cells byte by byte from
   the cell layout above, compares every cell, reads every counter, clears
   one, and checks that tready never drops at line rate with packets of 64 to
-  128 bytes. One run resets the unit in mid-packet.
+  128 bytes. One run resets the unit in mid-packet and reads a counter in
+  the first cycle after the reset.
 - The reassembly bench stands in for the output buffer with a row store that
   checks every read and release against the rows it handed out, and feeds
   interleaved packets of ten contexts. It loses, repeats, mislabels, flags
@@ -690,7 +691,8 @@ own, without the RTL's structs.
   send stage finds them. A reference of the context table decides every
   packet and counter, and zlib's crc32 over DPI-C gives the CRC of every
   row. Packets are compared per class because the order between classes
-  depends on timing. In the stall runs the line card pauses for 200 to 600
+  depends on timing. The reset runs restart the unit in mid-traffic and read
+  a counter in the first cycle after the reset. In the stall runs the line card pauses for 200 to 600
   cycles at random. The reference cannot tell which packets meet a stall, so
   a packet missing from the line counts as dropped whole and one that ends
   early must end with the error bit after a whole number of cells and match
@@ -706,7 +708,7 @@ own, without the RTL's structs.
      - 6 full, 2 layout
      - pass
    * - ``unit-pkt_reassembly``
-     - 8 full, 3 layout
+     - 9 full, 4 layout
      - pass
 
 No bench drives the units against the input and output buffers of the

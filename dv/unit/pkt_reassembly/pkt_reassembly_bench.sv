@@ -642,12 +642,59 @@ module pkt_reassembly_bench #(
                                           open_rows));
   endtask
 
+  // ---------------------------------------------------------------- RESET
+  // The whole port restarts: the unit forgets every row it held, as the output buffer of the
+  // fabric does under the same reset, and a register read is made in the first cycle after it.
+  task automatic apply_reset();
+    logic [31:0] value;
+    rst_n = 1'b0;
+    repeat (3) @(negedge clk);
+    desc_q.delete();
+    reads_pending.delete();
+    stream_row = -1;
+    beat_valid = 1'b0;
+    free_rows.delete();
+    for (int r = 0; r < ROWS; r++) begin
+      row_held[r] = 1'b0;
+      free_rows.push_back(r);
+    end
+    foreach (contexts[c]) begin
+      contexts[c].state = CTX_IDLE;
+      contexts[c].rows.delete();
+      sequence_valid[c] = 1'b0;
+    end
+    sources.delete();
+    expected_q[0].delete();
+    expected_q[1].delete();
+    foreach (expected_count[c]) expected_count[c] = 0;
+    expected_lost = 0;
+    expected_reordered = 0;
+    partial = 0;
+    receiving = 1'b0;
+    line_beats = 0;
+    rst_n = 1'b1;
+    if (m_tvalid || beat_ready || desc_ready) fail("port active in the first cycle after reset");
+    reg_req.valid = 1'b1;
+    reg_req.write = 1'b0;
+    reg_req.addr = 16'h0;
+    @(negedge clk);
+    reg_req.valid = 1'b0;
+    value = reg_rsp.rdata;
+    if (!reg_rsp.ready || reg_rsp.error || value != 0) begin
+      fail($sformatf("read in the first cycle after reset: ready %0d error %0d value %0d",
+                     reg_rsp.ready, reg_rsp.error, value));
+    end
+    $display("%s: reset at %0t", BUILD, $time);
+  endtask
+
   // ---------------------------------------------------------------- SEQUENCE
   initial begin
     automatic string build = "full";
     automatic int seed = 1;
     automatic int packets = 100;
     automatic int timeout_run = 0;
+    automatic int reset_run = 0;
+    automatic int reset_at = -1;
     automatic int started_packets = 0;
     automatic logic [31:0] value;
     automatic bit error;
@@ -659,6 +706,7 @@ module pkt_reassembly_bench #(
       void'($value$plusargs("errors=%d", error_percent));
       void'($value$plusargs("timeout=%d", timeout_run));
       void'($value$plusargs("stall=%d", stall_run));
+      void'($value$plusargs("reset=%d", reset_run));
       void'($value$plusargs("length=%d", fixed_length));
       void'($value$plusargs("busy=%d", busy_percent));
       ctrl.stall_slots = 16'(stall_run);
@@ -695,8 +743,15 @@ module pkt_reassembly_bench #(
       reg_access(1'b1, 16'h40, '0, value, error);
       reg_access(1'b1, 16'h44, 32'(partial_max), value, error);
 
+      if (reset_run != 0) reset_at = $urandom_range(packets - 1, packets / 4);
       while (started_packets < packets || sources.size() != 0) begin
-        if (started_packets < packets && sources.size() < ACTIVE_LIMIT
+        if (started_packets == reset_at && sources.size() != 0) begin
+          reset_at = -1;
+          repeat ($urandom_range(40, 0)) @(negedge clk);
+          apply_reset();
+          reg_access(1'b1, 16'h40, '0, value, error);
+          reg_access(1'b1, 16'h44, 32'(partial_max), value, error);
+        end else if (started_packets < packets && sources.size() < ACTIVE_LIMIT
             && (sources.size() == 0 || $urandom_range(3, 0) == 0)) begin
           start_packet();
           started_packets++;

@@ -308,7 +308,15 @@ module pkt_segmenter_bench #(
     rst_n = 1'b1;
     #0;
     if (s_tready) fail("tready high in the first cycle after reset");
+    // A register read in the first cycle after reset
+    reg_req.valid = 1'b1;
+    reg_req.write = 1'b0;
+    reg_req.addr = 16'h0;
     @(negedge clk);
+    reg_req.valid = 1'b0;
+    if (!reg_rsp.ready || reg_rsp.error || reg_rsp.rdata != 0) begin
+      fail("register read in the first cycle after reset");
+    end
   endtask
 
   task automatic drain();
