@@ -471,8 +471,10 @@ Send
 
 The send step takes the oldest packet of the class 0 list first, and of
 class 1 only when class 0 has none, at packet boundaries. It walks the
-packet's cells and asks for one read by address a slot, with at most four
-reads whose cells have not arrived. Each returning cell
+packet's cells and asks for one read by address a slot, with at most eight
+reads whose cells have not arrived. A new read can be asked for in the cycle
+in which the output buffer takes the previous one, so a port whose reads are
+taken in one fixed phase still gets one a slot. Each returning cell
 is checked like a cell of the cell variant's egress port: the CRC over the
 tag and the 128 cell bytes against ``beat_side_i[31:0]`` of beat 3, and the
 tag's ``dest_om`` and ``dest_ports`` bit l.
@@ -500,9 +502,10 @@ The send stage holds three cells, so the first cell of the next packet is
 received and checked while the last two cells of a packet wait for the line.
 A packet of 64 bytes takes one read and four beats a slot, and a packet of
 113 bytes two reads and eight beats in two slots. These are the hardest
-lengths, and with the line card always ready the bench measured 2,400 beats
-in 2,400 cycles for the first and 3,200 beats in 3,216 cycles for the
-second.
+lengths. With the line card always ready, reads taken in one fixed phase and
+the first beat 6 to 11 cycles after the read, the bench measured 2,400 beats
+in 2,401 or 2,402 cycles for the first and 3,200 beats in 3,225 cycles for
+the second.
 
 Stall
 ~~~~~
@@ -708,7 +711,7 @@ own, without the RTL's structs.
      - 6 full, 2 layout
      - pass
    * - ``unit-pkt_reassembly``
-     - 9 full, 4 layout
+     - 13 full, 4 layout
      - pass
 
 No bench drives the units against the input and output buffers of the

@@ -512,9 +512,10 @@ module rsf_pkt_reassembly
   logic walk_end;
   logic request_room;
 
-  assign release_pop = (phase_i == 2'd1) && (list_q[LIST_RELEASE].count != '0) && !release_valid_q;
-  assign walk_pop = (phase_i == 2'd2) && (list_q[32'(walk_class_q)].count != '0) && !read_valid_q
-      && request_room;
+  assign release_pop = (phase_i == 2'd1) && (list_q[LIST_RELEASE].count != '0)
+      && (!release_valid_q || release_ready_i);
+  assign walk_pop = (phase_i == 2'd2) && (list_q[32'(walk_class_q)].count != '0)
+      && (!read_valid_q || read_ready_i) && request_room;
   assign walk_end = (list_q[32'(walk_class_q)].count == LIST_COUNT_W'(1)) || link_rdata.packet_end;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin

@@ -37,7 +37,8 @@ module rsf_pkt_send
 
   localparam int unsigned N = CFG.ports_per_module;
   localparam int unsigned LPORT_BITS = $clog2(N);
-  localparam int unsigned REQUESTS = 4;  // cells asked for and not yet received
+  // Cells asked for and not yet received. A read takes up to about four slots to its last beat.
+  localparam int unsigned REQUESTS = 8;
   localparam int unsigned REQUEST_W = $clog2(REQUESTS + 1);
   localparam int unsigned REQUEST_INDEX_W = $clog2(REQUESTS);
   // Three cells, so the next packet's first cell is checked while the last two of a packet wait.

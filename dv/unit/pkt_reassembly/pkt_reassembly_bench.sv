@@ -128,6 +128,9 @@ module pkt_reassembly_bench #(
   bit row_held[ROWS];
   int free_rows[$];
   int reads_pending[$];
+  longint cycle;
+  longint reads_due[$];  // cycle from which the first beat of each read may come
+  int read_phase = -1;  // like the output buffer, take reads in one phase a slot
 
   task automatic free_row(int row, string how);
     if (!row_held[row]) fail($sformatf("%s of row %0d that is not held", how, row));
@@ -140,7 +143,8 @@ module pkt_reassembly_bench #(
   int line_pause;  // cycles left in a pause of the line card
 
   always @(negedge clk) begin
-    read_ready <= $urandom_range(99, 0) < busy_percent;
+    read_ready <= ($urandom_range(99, 0) < busy_percent)
+        && (read_phase < 0 || 32'(phase) == read_phase);
     release_ready <= $urandom_range(99, 0) < busy_percent;
     if (stall_run != 0 && line_pause == 0 && $urandom_range(2999, 0) == 0) line_pause = 200 + $urandom_range(400, 0);
     if (line_pause != 0) line_pause--;
@@ -152,6 +156,7 @@ module pkt_reassembly_bench #(
       if (read_valid && read_ready) begin
         if (!row_held[read_addr]) fail($sformatf("read of row %0d that is not held", read_addr));
         reads_pending.push_back(int'(read_addr));
+        reads_due.push_back(cycle + ((read_phase < 0) ? 0 : $urandom_range(11, 6)));
       end
       if (release_valid && release_ready) free_row(int'(release_addr), "release");
     end
@@ -163,7 +168,9 @@ module pkt_reassembly_bench #(
 
   always @(negedge clk) begin
     if (started && rst_n) begin
-      if (stream_row < 0 && reads_pending.size() != 0 && $urandom_range(99, 0) < busy_percent) begin
+      if (stream_row < 0 && reads_pending.size() != 0 && cycle >= reads_due[0]
+          && $urandom_range(99, 0) < busy_percent) begin
+        void'(reads_due.pop_front());
         stream_row = reads_pending.pop_front();
         stream_beat = 0;
       end
@@ -506,7 +513,6 @@ module pkt_reassembly_bench #(
   longint line_first;  // cycles from the first beat to the last one
   longint line_last;
   longint line_beats;
-  longint cycle;
 
   always @(posedge clk) cycle++;
 
@@ -651,6 +657,7 @@ module pkt_reassembly_bench #(
     repeat (3) @(negedge clk);
     desc_q.delete();
     reads_pending.delete();
+    reads_due.delete();
     stream_row = -1;
     beat_valid = 1'b0;
     free_rows.delete();
@@ -707,6 +714,7 @@ module pkt_reassembly_bench #(
       void'($value$plusargs("timeout=%d", timeout_run));
       void'($value$plusargs("stall=%d", stall_run));
       void'($value$plusargs("reset=%d", reset_run));
+      void'($value$plusargs("read_phase=%d", read_phase));
       void'($value$plusargs("length=%d", fixed_length));
       void'($value$plusargs("busy=%d", busy_percent));
       ctrl.stall_slots = 16'(stall_run);
