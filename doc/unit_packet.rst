@@ -278,7 +278,8 @@ streams in place of the queue-head read.
   freed at zero.
 - Each stream takes at most one request per port a slot. The read start
   that a port has in every slot now serves its reads by address.
-- Class occupancy counts a row until the read or release of its last copy.
+- Class occupancy counts a row until the read or release of its last copy,
+  and a held copy keeps the OM from reporting itself drained for a restart.
   Port occupancy counts queued copies only. Conservation becomes free rows
   plus queued copies plus pending reads plus held copies (descriptors given
   and not yet read or released), less the extra copies, equals C.
