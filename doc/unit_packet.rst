@@ -646,9 +646,9 @@ the fast corner).
      - +993.3 ps
      - +38.0 ps
    * - ``rsf_pkt_reassembly``
-     - 26,134
+     - 26,356
      - 18
-     - +238.8 ps
+     - +294.2 ps
      - +2.3 ps
 
 The RAM wrapper tiles 128 x 64 macros, so the link
