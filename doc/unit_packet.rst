@@ -691,8 +691,8 @@ own, without the RTL's structs.
 - The reassembly bench stands in for the output buffer with a row store that
   checks every read and release against the rows it handed out, and feeds
   interleaved packets of ten contexts. It loses, repeats, mislabels, flags
-  and aborts cells, cuts packet tails, and corrupts stored cells so that the
-  send stage finds them. A reference of the context table decides every
+  and aborts cells, cuts packet tails, and corrupts stored cells or gives
+  them the tag of another port so that the send stage finds them. A reference of the context table decides every
   packet and counter, and zlib's crc32 over DPI-C gives the CRC of every
   row. Packets are compared per class because the order between classes
   depends on timing. The reset runs restart the unit in mid-traffic and read

@@ -40,7 +40,8 @@ module pkt_reassembly_bench #(
     FAULT_ERROR,
     FAULT_ABORT,
     FAULT_CORRUPT,
-    FAULT_TAIL
+    FAULT_TAIL,
+    FAULT_ROUTE
   } fault_e;
 
   logic clk = 1'b0;
@@ -236,7 +237,13 @@ module pkt_reassembly_bench #(
     return cells;
   endfunction
 
-  // A complete packet as the line card must see it: the payload up to the first corrupted cell.
+  // A cell fails at the send stage on its CRC or when its tag does not name this port.
+  function automatic bit cell_fails(int row);
+    return row_crc[row] != 32'(pkt_crc32(row_tag[row], row_cell[row]))
+        || row_tag[row][8:6] != 3'(PORT_UT / N) || !row_tag[row][9+PORT_UT%N];
+  endfunction
+
+  // A complete packet as the line card must see it: the payload up to the first failing cell.
   task automatic complete_packet(int context_index, int mcast);
     packet_t packet;
     int rows[$];
@@ -247,12 +254,12 @@ module pkt_reassembly_bench #(
     packet.cls = context_index / 64;
     packet.mcast = mcast[0];
     packet.error = 1'b0;
-    if (row_crc[rows[0]] != 32'(pkt_crc32(row_tag[rows[0]], row_cell[rows[0]]))) begin
+    if (cell_fails(rows[0])) begin
       expected_count[R_ERROR]++;
       return;
     end
     foreach (rows[c]) begin
-      if (row_crc[rows[c]] != 32'(pkt_crc32(row_tag[rows[c]], row_cell[rows[c]]))) begin
+      if (cell_fails(rows[c])) begin
         packet.error = 1'b1;
         break;
       end
@@ -386,7 +393,7 @@ module pkt_reassembly_bench #(
   // Places one cell in a free row and queues its descriptor.
   task automatic emit_cell(int src, int cls, bit mcast, int packet_number, int index, bit last,
                            int last_bytes, bit aborted, byte payload[], int offset, bit error,
-                           bit corrupt, int stamp);
+                           bit corrupt, int stamp, bit misroute);
     int row;
     logic [1023:0] cell_data;
     logic [63:0] tag;
@@ -410,6 +417,8 @@ module pkt_reassembly_bench #(
     tag[17] = cls[0];
     tag[18] = mcast;
     tag[38:23] = 16'(stamp);
+    if (misroute && $urandom_range(1, 0)) tag[8:6] = 3'((PORT_UT / N + 1) % CFG.modules);
+    else if (misroute) tag[9+:8] = 8'(1 << ((PORT_UT % N + 1) % N));
     row_cell[row] = cell_data;
     row_tag[row] = tag;
     row_crc[row] = 32'(pkt_crc32(tag, cell_data));
@@ -462,7 +471,7 @@ module pkt_reassembly_bench #(
     source.cells = (length + 111) / 112;
     source.next = 0;
     source.fault = FAULT_NONE;
-    if ($urandom_range(99, 0) < error_percent) source.fault = fault_e'($urandom_range(8, 1));
+    if ($urandom_range(99, 0) < error_percent) source.fault = fault_e'($urandom_range(9, 1));
     source.fault_cell = $urandom_range(source.cells - 1, 0);
     sources.push_back(source);
   endtask
@@ -499,7 +508,7 @@ module pkt_reassembly_bench #(
                       $urandom_range(1, 0) ? 0 : $urandom_range(127, 113)) : last_bytes,
                   at_fault && source.fault == FAULT_ABORT, source.payload, 112 * index,
                   at_fault && source.fault == FAULT_ERROR, at_fault && source.fault == FAULT_CORRUPT,
-                  stamp);
+                  stamp, at_fault && source.fault == FAULT_ROUTE);
       end
     end
     if (last) sources.delete(s);
