@@ -594,13 +594,19 @@ there as well, as "Loss accounting" asks.
 
 A held row counts in the class occupancy of the OM until its last copy is
 read or released. The OM xoff cannot then deadlock on partial packets if
-the class occupancy at which xoff clears (``OB_XOFF_OFF``) is above the
-partial cells of one class (kM) and the reserve of the OM (``HEADROOM_CELLS``
-free rows) leaves room for 2kM held rows. The reset values meet this in both
-builds: 1,785 against 664 in the full build and 65 against 40 in the layout
-build. Sixty-four sources each sending one packet of M cells to the ports of
-one OM then all deliver, because the OM always holds complete packets that
-drain while xoff is on.
+two conditions hold.
+
+- The class occupancy at which xoff clears (``OB_XOFF_OFF``) is above the
+  partial cells of one class (kM). The reset values give 1,785 against 664
+  in the full build and 65 against 40 in the layout build.
+- The occupancy at which the OM's own reserve forces xoff is above the
+  partial cells of both classes (2kM). It is 1,913 rows against 1,328 in the
+  full build, and about 112 rows against 80 in the layout build, where the
+  group reserve acts first.
+
+Sixty-four sources each sending one packet of M cells to the ports of one OM
+then all deliver, because whenever xoff is on the OM holds complete packets
+that drain.
 
 The unit section (``doc/unit_packet.rst``) gives the segmenter, the
 reassembly, their registers and the interfaces of the input and output
