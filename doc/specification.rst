@@ -600,9 +600,9 @@ two conditions hold.
   partial cells of one class (kM). The reset values give 1,785 against 664
   in the full build and 65 against 40 in the layout build.
 - The occupancy at which the OM's own reserve forces xoff is above the
-  partial cells of both classes (2kM). It is 1,913 rows against 1,328 in the
-  full build, and about 112 rows against 80 in the layout build, where the
-  group reserve acts first.
+  partial cells of both classes (2kM). With the groups filled evenly the
+  group reserve of 36 rows acts first, at about 1,760 rows against 1,328 in
+  the full build and about 112 rows against 80 in the layout build.
 
 Sixty-four sources each sending one packet of M cells to the ports of one OM
 then all deliver, because whenever xoff is on the OM holds complete packets
