@@ -23,8 +23,11 @@ endif
 # assertion only when built with them).
 COVERAGE ?= 0
 COVFLAGS := $(if $(filter 1,$(COVERAGE)),--coverage-line)
-VFLAGS := --binary --timing --assert -Wall -Wno-fatal --x-assign unique --x-initial unique \
-          -O2 --output-split 20000 -CFLAGS -O1 -LDFLAGS -lz -j $(JOBS) $(COVFLAGS)
+VFLAGS := --main --exe --timing --assert -Wall -Wno-fatal --x-assign unique --x-initial unique \
+          -O2 --output-split 20000 -LDFLAGS -lz -j $(JOBS) $(COVFLAGS)
+# The C++ is compiled in a second step, so Verilator's own memory is free by then. The settle
+# and initialization code runs once and is compiled without optimization.
+VMAKE := $(MAKE) --no-print-directory -j $(JOBS) OPT_FAST=-O1 OPT_GLOBAL=-O1 OPT_SLOW=-O0 -C
 # Independent simulations run side by side, one per core.
 export SIM_JOBS ?= $(JOBS)
 
@@ -50,8 +53,8 @@ ci:
 define unit_rule
 $(BUILD)/unit/$(1)/Vtb_$(1): $$(shell grep -v "^[-+/]" dv/unit/$(1)/files.f 2>/dev/null) $$(wildcard dv/unit/$(1)/*) rtl/rsf_pkg.sv
 	@mkdir -p $(BUILD)/unit/$(1)
-	@$(VERILATOR) $(VFLAGS) --output-groups 0 -Mdir $(BUILD)/unit/$(1) --top-module tb_$(1) -f dv/unit/$(1)/files.f \
-	  > $(BUILD)/unit/$(1)/build.log 2>&1 || (tail -40 $(BUILD)/unit/$(1)/build.log; echo "FAIL $(1)/build" >> $(RESULTS); exit 1)
+	@($(VERILATOR) $(VFLAGS) --output-groups 0 -Mdir $(BUILD)/unit/$(1) --top-module tb_$(1) -f dv/unit/$(1)/files.f \
+	  && $(VMAKE) $(BUILD)/unit/$(1) -f Vtb_$(1).mk) > $(BUILD)/unit/$(1)/build.log 2>&1 || (tail -40 $(BUILD)/unit/$(1)/build.log; echo "FAIL $(1)/build" >> $(RESULTS); exit 1)
 
 unit-$(1): $(BUILD)/unit/$(1)/Vtb_$(1)
 	@scripts/run_sims $(BUILD)/unit/$(1)/Vtb_$(1) dv/unit/$(1)/runs $(BUILD)/unit/$(1)
@@ -62,8 +65,8 @@ $(foreach u,$(UNITS),$(eval $(call unit_rule,$(u))))
 TOP_SOURCES := $(wildcard rtl/*.sv rtl/*/*.sv dv/top/*.sv dv/top/*.svh dv/top/*.vlt dv/model/*.c dv/model/*.h) dv/top/files.f
 $(BUILD)/top/Vtb_rsf_fabric: $(TOP_SOURCES)
 	@mkdir -p $(BUILD)/top
-	@$(VERILATOR) $(VFLAGS) -Mdir $(BUILD)/top --top-module tb_rsf_fabric -f dv/top/files.f \
-	  > $(BUILD)/top/build.log 2>&1 || (tail -40 $(BUILD)/top/build.log; echo "FAIL top/build" >> $(RESULTS); exit 1)
+	@($(VERILATOR) $(VFLAGS) -Mdir $(BUILD)/top --top-module tb_rsf_fabric -f dv/top/files.f \
+	  && $(VMAKE) $(BUILD)/top -f Vtb_rsf_fabric.mk) > $(BUILD)/top/build.log 2>&1 || (tail -40 $(BUILD)/top/build.log; echo "FAIL top/build" >> $(RESULTS); exit 1)
 
 # Runs marked LONG in dv/top/runs are left out of make test and run here.
 top: $(BUILD)/top/Vtb_rsf_fabric
@@ -73,8 +76,8 @@ top: $(BUILD)/top/Vtb_rsf_fabric
 # or LONG. It is a bring-up check: the fabric targets are defined on the full build.
 $(BUILD)/top_layout/Vtb_rsf_fabric: $(TOP_SOURCES)
 	@mkdir -p $(BUILD)/top_layout
-	@$(VERILATOR) $(VFLAGS) +define+RSF_TB_LAYOUT -Mdir $(BUILD)/top_layout --top-module tb_rsf_fabric -f dv/top/files.f \
-	  > $(BUILD)/top_layout/build.log 2>&1 || (tail -40 $(BUILD)/top_layout/build.log; echo "FAIL top_layout/build" >> $(RESULTS); exit 1)
+	@($(VERILATOR) $(VFLAGS) +define+RSF_TB_LAYOUT -Mdir $(BUILD)/top_layout --top-module tb_rsf_fabric -f dv/top/files.f \
+	  && $(VMAKE) $(BUILD)/top_layout -f Vtb_rsf_fabric.mk) > $(BUILD)/top_layout/build.log 2>&1 || (tail -40 $(BUILD)/top_layout/build.log; echo "FAIL top_layout/build" >> $(RESULTS); exit 1)
 
 top-layout: $(BUILD)/top_layout/Vtb_rsf_fabric
 	@RUN_SCOPE=layout SIM_ARGS=+quick scripts/run_sims $< dv/top/runs $(BUILD)/top_layout
