@@ -32,6 +32,7 @@ module rsf_transfer
   localparam int unsigned L = K + C;
   localparam int unsigned SLOTS = 2;
   localparam int unsigned LPORT_BITS = (N > 1) ? $clog2(N) : 1;
+  localparam int unsigned OM_BITS = (K > 1) ? $clog2(K) : 1;
   localparam int unsigned TAG_BYTES = $bits(rsf_tag_t) / 8;
   localparam int unsigned CRC_BYTES = TAG_BYTES + BEATS * BEAT_W / 8;
   localparam int unsigned CORRECTED_W = $clog2(N * BANKS_PER_GROUP + 1);
@@ -122,12 +123,42 @@ module rsf_transfer
     end
   end
 
-  always_ff @(posedge clk_i) begin
+  // At most one group returns a row for a given buffer beat in a cycle, so the rows are
+  // merged with an AND-OR instead of a priority chain over the groups.
+  row_data_t beat_in[SLOTS][L][BEATS];
+  logic [SLOTS-1:0][L-1:0][BEATS-1:0] beat_load;
+  logic [N-1:0][BANKS_PER_GROUP-1:0][SLOTS-1:0][L-1:0] beat_pick;
+
+  always_comb begin
     for (int unsigned group = 0; group < N; group++) begin
       for (int unsigned bank = 0; bank < BANKS_PER_GROUP; bank++) begin
-        for (int unsigned link = 0; link < L; link++) begin
-          if (row_links[group][bank][link]) begin
-            beat_q[return_tag_i[group][bank].slot][link][bank] <= decoded[group][bank];
+        for (int unsigned slot = 0; slot < SLOTS; slot++) begin
+          beat_pick[group][bank][slot] = (return_tag_i[group][bank].slot == 1'(slot)) ?
+              row_links[group][bank] : '0;
+        end
+      end
+    end
+    for (int unsigned slot = 0; slot < SLOTS; slot++) begin
+      for (int unsigned link = 0; link < L; link++) begin
+        for (int unsigned bank = 0; bank < BANKS_PER_GROUP; bank++) begin
+          beat_load[slot][link][bank] = 1'b0;
+          beat_in[slot][link][bank]   = '0;
+          for (int unsigned group = 0; group < N; group++) begin
+            beat_load[slot][link][bank] |= beat_pick[group][bank][slot][link];
+            beat_in[slot][link][bank] |= {ROW_DATA_W{beat_pick[group][bank][slot][link]}}
+                & decoded[group][bank];
+          end
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    for (int unsigned slot = 0; slot < SLOTS; slot++) begin
+      for (int unsigned link = 0; link < L; link++) begin
+        for (int unsigned bank = 0; bank < BANKS_PER_GROUP; bank++) begin
+          if (beat_load[slot][link][bank]) begin
+            beat_q[slot][link][bank] <= beat_in[slot][link][bank];
           end
         end
       end
@@ -147,13 +178,15 @@ module rsf_transfer
         seen_q[link_plan_i.slot]    <= '0;
         bulk_om_q[link_plan_i.slot] <= link_plan_i.bulk_om;
       end
-      for (int unsigned group = 0; group < N; group++) begin
-        for (int unsigned bank = 0; bank < BANKS_PER_GROUP; bank++) begin
-          for (int unsigned link = 0; link < L; link++) begin
-            if (row_links[group][bank][link]) begin
-              seen_q[return_tag_i[group][bank].slot][link][bank] <= 1'b1;
-              if (double_error[group][bank]) begin
-                bad_q[return_tag_i[group][bank].slot][link] <= 1'b1;
+      for (int unsigned slot = 0; slot < SLOTS; slot++) begin
+        for (int unsigned link = 0; link < L; link++) begin
+          for (int unsigned bank = 0; bank < BANKS_PER_GROUP; bank++) begin
+            if (beat_load[slot][link][bank]) begin
+              seen_q[slot][link][bank] <= 1'b1;
+            end
+            for (int unsigned group = 0; group < N; group++) begin
+              if (beat_pick[group][bank][slot][link] && double_error[group][bank]) begin
+                bad_q[slot][link] <= 1'b1;
               end
             end
           end
@@ -213,19 +246,42 @@ module rsf_transfer
       key_dest[link] = LPORT_BITS'(meta[link].dest_lport);
       key_om[link] = copy_link[link] ? MOD_W'(link) : meta[link].dest_om;
     end
+  end
+
+  // Counter reads
+  // A direct link reads the bank of its own OM and every CM link reads the bank of the bulk
+  // OM, which is selected once. This keeps each read to one bank instead of all K of them,
+  // and the checks below hold every key to that bank.
+  logic [SEQ_W-1:0] bulk_stamps[N][N][NUM_CLASSES];
+  logic [L-1:0][SEQ_W-1:0] stamp_base;
+  logic [L-1:0][LINKS_W-1:0] earlier_count;
+
+  always_comb begin
+    bulk_stamps = stamp_q[OM_BITS'(bulk_om_q[next_slot])];
     for (int unsigned link = 0; link < L; link++) begin
-      seq[link] = stamp_q[32'(key_om[link])%K][key_source[link]][key_dest[link]][meta[link].cls];
-      if (copy_link[link]) begin
-        seq[link] = mc_stamp_q[link%K][key_source[link]][meta[link].cls];
+      if (link < K) begin
+        stamp_base[link] = copy_link[link] ?
+            mc_stamp_q[link%K][key_source[link]][meta[link].cls] :
+            stamp_q[link%K][key_source[link]][key_dest[link]][meta[link].cls];
+      end else begin
+        stamp_base[link] = bulk_stamps[key_source[link]][key_dest[link]][meta[link].cls];
       end
+      earlier_count[link] = '0;
       for (int unsigned earlier = 0; earlier < link; earlier++) begin
         if (send[earlier] && !copy_link[earlier] && !copy_link[link]
             && key_om[earlier] == key_om[link]
             && key_source[earlier] == key_source[link] && key_dest[earlier] == key_dest[link]
             && meta[earlier].cls == meta[link].cls) begin
-          seq[link] = seq[link] + 1'b1;
+          earlier_count[link] = earlier_count[link] + 1'b1;
         end
       end
+      seq[link] = stamp_base[link] + SEQ_W'(earlier_count[link]);
+    end
+  end
+
+  // Tags
+  always_comb begin
+    for (int unsigned link = 0; link < L; link++) begin
       tag[link] = '0;
       tag[link].src_port = meta[link].src_port;
       tag[link].dest_om = key_om[link];
@@ -233,11 +289,38 @@ module rsf_transfer
       if (copy_link[link]) begin
         tag[link].dest_ports = MAX_PORTS_PER_MODULE'(meta[link].port_map[(link%K)*N+:N]);
       end
-      tag[link].cls = meta[link].cls;
+      tag[link].cls   = meta[link].cls;
       tag[link].mcast = copy_link[link];
       tag[link].group = meta[link].group;
-      tag[link].seq = seq[link];
+      tag[link].seq   = seq[link];
       tag[link].epoch = epoch_i;
+    end
+  end
+
+  // Counter updates
+  // Each counter adds the number of cells sent on its key, which equals the stamp of the
+  // last of them plus one. Only the direct link of an OM and the CM links can reach its bank.
+  logic [L-1:0] stamp_take;
+  logic [LINKS_W-1:0] stamp_step[K][N][N][NUM_CLASSES];
+
+  assign stamp_take = send & ~copy_link;
+
+  always_comb begin
+    for (int unsigned om = 0; om < K; om++) begin
+      for (int unsigned source = 0; source < N; source++) begin
+        for (int unsigned dest = 0; dest < N; dest++) begin
+          for (int unsigned cls = 0; cls < NUM_CLASSES; cls++) begin
+            stamp_step[om][source][dest][cls] = '0;
+            for (int unsigned link = 0; link < L; link++) begin
+              if ((link == om || link >= K) && stamp_take[link]
+                  && key_om[link] == MOD_W'(om) && key_source[link] == LPORT_BITS'(source)
+                  && key_dest[link] == LPORT_BITS'(dest) && meta[link].cls == 1'(cls)) begin
+                stamp_step[om][source][dest][cls] = stamp_step[om][source][dest][cls] + 1'b1;
+              end
+            end
+          end
+        end
+      end
     end
   end
 
@@ -256,12 +339,17 @@ module rsf_transfer
         end
       end
     end else if (phase_i == 2'd3) begin
-      for (int unsigned link = 0; link < L; link++) begin
-        if (send[link] && copy_link[link]) begin
-          mc_stamp_q[link%K][key_source[link]][meta[link].cls] <= seq[link] + 1'b1;
-        end else if (send[link]) begin
-          stamp_q[32'(key_om[link])%K][key_source[link]][key_dest[link]][meta[link].cls] <=
-              seq[link] + 1'b1;
+      for (int unsigned om = 0; om < K; om++) begin
+        for (int unsigned source = 0; source < N; source++) begin
+          for (int unsigned dest = 0; dest < N; dest++) begin
+            for (int unsigned cls = 0; cls < NUM_CLASSES; cls++) begin
+              stamp_q[om][source][dest][cls] <=
+                  stamp_q[om][source][dest][cls] + SEQ_W'(stamp_step[om][source][dest][cls]);
+            end
+          end
+        end
+        if (send[om] && copy_link[om]) begin
+          mc_stamp_q[om][key_source[om]][meta[om].cls] <= seq[om] + 1'b1;
         end
       end
     end
@@ -456,6 +544,23 @@ module rsf_transfer
     assert property (phase_i == 2'd3 && send[link] && meta[link].mcast |-> link < K);
     a_copy_has_ports :
     assert property (phase_i == 2'd3 && send[link] && copy_link[link] |-> tag[link].dest_ports != '0);
+    if (link < K) begin : g_direct_bank
+      a_direct_bank :
+      assert property (phase_i == 2'd3 && stamp_take[link] |-> key_om[link] == MOD_W'(link));
+    end else begin : g_bulk_bank
+      a_bulk_bank :
+      assert property (phase_i == 2'd3 && stamp_take[link] |-> key_om[link] == bulk_om_q[next_slot]);
+    end
+    for (genvar slot = 0; slot < SLOTS; slot++) begin : g_slot
+      for (genvar bank = 0; bank < BANKS_PER_GROUP; bank++) begin : g_bank
+        logic [N-1:0] picks;
+        for (genvar group = 0; group < N; group++) begin : g_group
+          assign picks[group] = beat_pick[group][bank][slot][link];
+        end
+        a_one_row :
+        assert property ($onehot0(picks));
+      end
+    end
   end
 
   a_plan_phase :
