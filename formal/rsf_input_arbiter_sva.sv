@@ -7,7 +7,7 @@ module rsf_input_arbiter_sva
     localparam int unsigned PTR_W  = $clog2(K),
     localparam int unsigned TAKE_W = COUNT_W,
     localparam int unsigned RES_W  = 1 + MOD_W + NUM_CLASSES * TAKE_W,
-    localparam int unsigned FILL_W = 2 * MAX_MODULES
+    localparam int unsigned FILL_W = 3 * MAX_MODULES
 ) (
     input logic                                  clk_i,
     input logic                                  rst_ni,
@@ -44,9 +44,11 @@ module rsf_input_arbiter_sva
     logic [NUM_CLASSES-1:0][TAKE_W-1:0] take;
   } reservation_t;
 
+  // A discard toward an OM out of service is a fill with drop set, planned like any other.
   typedef struct packed {
     logic [MAX_MODULES-1:0] valid;
     logic [MAX_MODULES-1:0] cls;
+    logic [MAX_MODULES-1:0] drop;
   } fill_t;
 
   reservation_t [LANES-1:0] reservation;
