@@ -94,8 +94,8 @@ phase  step
 0      y and the direct-link mask may change. Lane-1 (slot S+4) and lane-2
        (slot S+3) reservations are committed on a confirm or returned to PV.
        The fill for S+5 takes one cell per queue whose direct link is in
-       service. Requests are computed on lane 1 under y of slot S and on
-       lane 2 under y of slot S-1.
+       service. Lane-1 requests use y and the direct links of slot S, and
+       lane-2 requests and accepts use those of slot S-1.
 1      Read plan for slot S+3.
 2      Grants arrive. The lane-2 accept reserves first and the lane-1 grant
        is tested against what remains. PV is decremented in the same cycle.
@@ -142,8 +142,9 @@ models could be written.
   not the count sent with the request. In threshold mode it reserves y when at
   least y cells are left, or min(PV, y) while the direct link is out of
   service.
-* Iteration 2 for slot T uses the y, mode and iteration setting of slot T-5, in
-  both arbiters. The read plan then binds only to the links in service.
+* Iteration 2 for slot T uses the y, the direct-link mask, the mode and the
+  iteration setting of slot T-5, in both arbiters. The read plan then binds
+  only to the links in service at slot T-3.
 * A reservation that is returned in phase 0 is counted by the fill and the
   requests of that same cycle. Either order is safe because a return only
   raises PV. We chose the one that does not hold the cells back a slot.
@@ -178,8 +179,8 @@ a directed test case under ``dv/tests/cases``.
      - R1
    * - Both lanes test the PV read at the start of the cycle
        (``LANES_IN_ORDER``), the failing case of R1 in the design review
-     - PV goes negative. With one cell queued and the direct link out, both
-       lanes reserved it.
+     - PV goes negative. In eager mode with one cell queued, both lanes
+       reserved it.
      - ``protocol_two_lane_accept.txt``
      - R2
    * - Request when PV is at least y, or with any backlog in eager mode, for
@@ -195,8 +196,8 @@ a directed test case under ``dv/tests/cases``.
      - R4
    * - Skip an unreadable cell and send the rest of the run
        (``CUT_AT_FIRST``), the failing case of R4 in the design review
-     - Cells leave out of queue order. Cell 1 went on the direct link while
-       cell 0 stayed at the head.
+     - Cells leave out of queue order. Cell 1 was sent while cell 0 stayed
+       at the head.
      - ``protocol_cut_order.txt``
      - R5
 
@@ -231,8 +232,9 @@ R6
   fill and the requests of that cycle.
 
 R7
-  Iteration 2 for slot T runs under the y, mode and iteration setting of slot
-  T-5 in both arbiters, so each arbiter keeps those settings for one more slot.
+  Iteration 2 for slot T runs under the y, direct-link mask, mode and iteration
+  setting of slot T-5 in both arbiters, so each arbiter keeps those settings
+  for one more slot.
 
 R8
   An OM takes part in iteration 2 for slot T only if it sent no iteration-1

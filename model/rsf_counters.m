@@ -47,6 +47,7 @@ var
   y: y_t;                                  -- CMs in service
   y_before: y_t;                           -- y of slot S-1, which set the rules for S+4
   direct: array [queue_t] of boolean;      -- direct link in service
+  direct_before: array [queue_t] of boolean;   -- direct links of slot S-1, for lane 2
 
   -- QUEUES
   cell: array [queue_t] of array [id_t] of id_t;   -- identity, counted from the next cell the OM expects
@@ -197,7 +198,7 @@ begin
   two_iterations := two;
   phase := 0;
   y := YMAX;
-  y_before := YMAX;
+  undefine y_before;
   for j: queue_t do
     direct[j] := true;
     queued[j] := 0;
@@ -205,6 +206,7 @@ begin
     undefine cell[j];
     for l: lane_t do req[l][j] := false; end;
   end;
+  undefine direct_before;
   for l: lane_t do undefine reserved[l]; end;
   clear_slot(slot5);
   clear_slot(slot4);
@@ -231,7 +233,12 @@ begin
   slot3 := slot4;
   slot4 := slot5;
   clear_slot(slot5);
-  y_before := y;
+  -- Lane 2 reads the settings of slot S-1 up to its accept, and only then. The
+  -- direct links change its rule in threshold mode only.
+  if two_iterations then
+    y_before := y;
+    if mode = THRESHOLD then direct_before := direct; end;
+  end;
   y := y_next;
   for j: queue_t do direct[j] := ((links >> j) & 1) = 1; end;
 
@@ -272,10 +279,14 @@ begin
     end;
   end;
 
-  -- requests, lane 1 under this slot's y and lane 2 under the y of slot S-1
+  -- requests, lane 1 under this slot's y and links, lane 2 under those of slot S-1
   for j: queue_t do
     req[1][j] := may_request(pv[j], y, direct[j]);
-    req[2][j] := lane2_open & may_request(pv[j], y_before, direct[j]);
+    if lane2_open then
+      req[2][j] := may_request(pv[j], y_before, direct_before[j]);
+    else
+      req[2][j] := false;
+    end;
   end;
   phase := 1;
 end;
@@ -314,8 +325,8 @@ begin
   -- Lane 2 (slot S+4) goes first. Nothing has taken cells since its request,
   -- so it never has to decline.
   if grant2 != QUEUES then
-    assert may_request(left[grant2], y_before, direct[grant2]) "lane-2 grant declined";
-    take := carry(left[grant2], y_before, direct[grant2]);
+    assert may_request(left[grant2], y_before, direct_before[grant2]) "lane-2 grant declined";
+    take := carry(left[grant2], y_before, direct_before[grant2]);
     assert take <= pv[grant2] "PV goes negative";
     reserved[2].queue := grant2;
     reserved[2].cells := take;
@@ -339,6 +350,8 @@ begin
     end;
     for j: queue_t do req[l][j] := false; end;
   end;
+  undefine y_before;
+  undefine direct_before;
   phase := 3;
 end;
 end;
