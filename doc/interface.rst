@@ -19,7 +19,10 @@ internal reset is asserted and for the two cycles of its release, every
 is low, so no port accepts a transfer while the logic behind it is in reset.
 The first cycle in which they can be high is the third rising edge after
 ``rst_ni`` rises. A reset clears every queue, counter, pointer and register to
-the reset values below, and the multicast table to empty.
+the reset values below, and the multicast table to empty. The table is
+cleared one group a cycle in the first 1,024 cycles after the internal reset
+is released. A table access in that time waits (``pready_o`` low) until the
+clear has ended, and then completes normally, so a write made then is kept.
 
 Cell ports
 ----------
@@ -177,7 +180,9 @@ arbiter, 2 transfer, 3 ingress ports), and for the ports bits 10:8 select the
 local port. Inside an OM, bits 15:12 select 0 output buffer, 1 output arbiter,
 3 egress ports, and bits 10:8 the local port. The multicast table uses offset
 bits 12:3 for the group and bit 2 for the word (0 for ports 31:0, 1 for ports
-63:32). A write goes to every IM's copy, and a read returns IM 0's copy.
+63:32). A write goes to every IM's copy, and a read returns IM 0's copy. A
+table access never ends with ``pslverr_o`` at a valid offset. Lookups by the
+ingress ports never delay it, and only the clear after reset makes it wait.
 ``include/rsf_regs.h`` gives every address as a macro.
 
 Counters are 32 bits, saturate at all ones, and are cleared by a write of any
@@ -426,6 +431,10 @@ Where two requests meet
      - outcome
    * - APB write to a multicast group and a lookup of that group in one cycle
      - the lookup returns the old map
+   * - APB access to the multicast table and lookups on every ingress port
+     - the access is answered without delay and the lookups are served
+   * - APB access to the multicast table during its clear after reset
+     - the access waits for the clear to end and then completes
    * - mask write and a match in flight
      - the match finishes. Read plans from the next slot boundary bind only
        to links in service, and cut cells stay queued

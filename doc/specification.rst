@@ -367,7 +367,9 @@ Register bus
 Each unit with registers has a slave port of type parameters ``reg_req_t``
 and ``reg_rsp_t`` (default ``rsf_reg_req_t`` and ``rsf_reg_rsp_t``).
 ``rsf_regs`` raises ``valid`` for one cycle and the unit answers with
-``ready`` exactly one cycle later. A unit held in its own reset does not
+``ready`` exactly one cycle later. The multicast table is the one exception.
+It holds an access that arrives during its clear after reset and answers in
+the cycle after the clear ends. A unit held in its own reset does not
 answer, so the access ends with ``pslverr``. A counter is 32 bits, saturates at all
 ones, and is cleared by a write of any value. A read returns the value before
 any increment in the same cycle. A clear and an increment in the same cycle

@@ -188,11 +188,14 @@ cycles after the last beat.
 Multicast table
 ---------------
 
-The table holds 1,024 port maps of 64 bits. Each of its two copies is two
-``rsf_ram_1r1w`` of 1,024 x 32 bits (ports 31..0 and ports 63..32), and a
-write goes to the same word of both copies. Each copy has one read port, which
-serves the lookup of its ports in that cycle, so the two copies serve n lookups
-a slot in the full build. ``lookup_map_o[l]`` is the output of copy l mod 2 and
+The table holds 1,024 port maps of 64 bits in three copies. Each of the two
+lookup copies is two ``rsf_ram_1r1w`` of 1,024 x 32 bits (ports 31..0 and
+ports 63..32). Each has one read port, which serves the lookup of its ports
+in that cycle, so the two copies serve n lookups a slot in the full build and
+are fully used when every port receives multicast at line rate. Register
+reads therefore go to a third copy, two ``rsf_ram_sp`` of 1,024 x 32 bits that
+only the register side uses. A write goes to the same word of all three
+copies. ``lookup_map_o[l]`` is the output of copy l mod 2 and
 is valid in the cycle after ``lookup_valid_i[l]``.
 
 Register writes are posted for one cycle. A lookup in the cycle of the write
@@ -201,14 +204,17 @@ In the cycle of the RAM write the new word is forwarded from the write
 register, because the RAM macro does not define a read of the address being
 written.
 
-A register read takes copy 0 when copy 0 has no lookup in that cycle, and
-otherwise copy 1. When both copies serve a lookup in that cycle, the read
-answers with ``error`` and zero data, and software reads again. This can only
-happen while ports of both copies receive multicast cells in the same phase.
+A register access is done in the cycle of ``valid`` and answered one cycle
+later, whatever the lookups do. The register copy is written in that cycle
+and the lookup copies one cycle later.
 
 After reset the table clears itself. For the first 1,024 cycles after reset it
-writes zero to one group a cycle. In that time every lookup returns an empty
-map and every register access answers with ``error`` (a write is dropped).
+writes zero to one group a cycle in all three copies. In that time every
+lookup returns an empty map. A register access that arrives then is held and
+done in the first cycle after the clear, and it is answered in the cycle
+after that (at most 1,025 cycles after ``valid``). A held write is kept. The
+register bus allows the table 1,028 cycles for this (see the top-level
+section).
 
 .. list-table::
    :header-rows: 1
@@ -424,8 +430,10 @@ with assertions on.
      - 8 full, 3 layout
      - pass
    * - ``unit-mcast_table``
-     - clearing sweep and its length, lookup during a write and after it,
-       reads refused on two busy copies, random lookups, reads and writes
+     - clearing sweep and its length, a write and a read held through the
+       clear with their answer cycles, lookup during a write and after it,
+       reads answered at once beside lookups on both copies, random lookups,
+       reads and writes with the answer cycle of each
      - 2 full
      - pass
 

@@ -112,6 +112,12 @@ with ``pslverr_o`` returns zero.
        the access phase
    * - a unit that has not answered four cycles after ``valid``
      - the cycle after the fourth, with ``pslverr_o``
+   * - multicast table (area 6) during its clear after reset
+     - one cycle after the last IM's ``ready``, which comes in the cycle
+       after the clear ends
+   * - an IM's multicast table that has not answered 1,028 cycles after
+       ``valid``
+     - the cycle after the 1,028th, with ``pslverr_o``
 
 These addresses end with ``pslverr_o``:
 
@@ -133,7 +139,9 @@ are registered and sent with ``valid`` high for one cycle to the one unit the
 area and module select. The unit must answer with ``ready`` one cycle later. An
 answer that arrives two to four cycles after ``valid`` is still taken. After
 that the access ends with ``pslverr_o`` and a late ``ready`` is ignored, so a
-missing or stuck unit is never a silent pass.
+missing or stuck unit is never a silent pass. The multicast table gets 1,024
+more cycles (1,028 in all), the length of its clear after reset, because it
+holds an access that arrives during the clear.
 
 A multicast table access (area 6) goes to every IM at once. A write ends when
 every IM has answered, with ``pslverr_o`` if any of them answered ``error``. A
@@ -537,7 +545,9 @@ random initial state with assertions on.
    * - late and missing units
      - answers after 2 to 4 cycles are taken, after 5 or 9 cycles or never give
        ``pslverr_o``, unit errors give ``pslverr_o``, the next access is normal.
-       A multicast write needs every IM, a read only IM 0
+       A multicast write needs every IM, a read only IM 0. The table's answer
+       after 1,024 cycles is taken, and one after 1,029 cycles ends 1,024
+       cycles later than the timeout of other units
    * - service masks
      - random mask writes in force from the first phase 0 at or after
        ``pready_o``, bits beyond the build never in service

@@ -1,4 +1,4 @@
-// Multicast group table of one input module, two copies for two lookups a cycle.
+// Multicast group table of one input module: two lookup copies and one register copy.
 module rsf_mcast_table
   import rsf_pkg::*;
 #(
@@ -41,24 +41,53 @@ module rsf_mcast_table
   logic sweep_q;  // clearing the table after reset
   logic [GROUP_W-1:0] sweep_group_q;
   logic reg_hit;
-  logic reg_read;
-  logic read_copy;
-  logic read_blocked;
-  logic [GROUP_W-1:0] reg_group;
-  logic reg_half;
+  logic request;
 
-  assign reg_group = reg_req_i.addr[12:3];
-  assign reg_half = reg_req_i.addr[2];
   assign reg_hit = (reg_req_i.addr[15:13] == '0) && (reg_req_i.addr[1:0] == '0);
-  assign reg_read = reg_req_i.valid && !reg_req_i.write && reg_hit && !sweep_q;
+  assign request = reg_req_i.valid && reg_hit;
 
-  // A read takes a copy that has no lookup in its cycle. With lookups on both copies it fails.
-  assign read_copy = copy_lookup[0];
-  assign read_blocked = copy_lookup[0] && copy_lookup[1];
+  // An access that arrives during the clear is held here and done in the first cycle after it.
+  logic pending_q;
+  logic pending_write_q;
+  logic [GROUP_W-1:0] pending_group_q;
+  logic pending_half_q;
+  logic [WORD_W-1:0] pending_data_q;
 
-  // Register writes are posted one cycle, and a lookup of the written group in the cycle of the
-  // RAM write is served from the write register, because the RAM macro does not define
-  // read-during-write.
+  logic access;
+  logic access_write;
+  logic [GROUP_W-1:0] access_group;
+  logic access_half;
+  logic [WORD_W-1:0] access_data;
+
+  assign access = !sweep_q && (pending_q || request);
+  assign access_write = pending_q ? pending_write_q : reg_req_i.write;
+  assign access_group = pending_q ? pending_group_q : reg_req_i.addr[12:3];
+  assign access_half = pending_q ? pending_half_q : reg_req_i.addr[2];
+  assign access_data = pending_q ? pending_data_q : reg_req_i.wdata;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pending_q <= 1'b0;
+      pending_write_q <= 1'b0;
+      pending_group_q <= '0;
+      pending_half_q <= 1'b0;
+      pending_data_q <= '0;
+    end else begin
+      if (access) begin
+        pending_q <= 1'b0;
+      end else if (request) begin
+        pending_q <= 1'b1;
+        pending_write_q <= reg_req_i.write;
+        pending_group_q <= reg_req_i.addr[12:3];
+        pending_half_q <= reg_req_i.addr[2];
+        pending_data_q <= reg_req_i.wdata;
+      end
+    end
+  end
+
+  // Writes to the lookup copies are posted one cycle, and a lookup of the written group in the
+  // cycle of the RAM write is served from the write register, because the RAM macro does not
+  // define read-during-write.
   logic write_q;
   logic [GROUP_W-1:0] write_group_q;
   logic write_half_q;
@@ -73,10 +102,10 @@ module rsf_mcast_table
       sweep_q <= 1'b1;
       sweep_group_q <= '0;
     end else begin
-      write_q <= reg_req_i.valid && reg_req_i.write && reg_hit && !sweep_q;
-      write_group_q <= reg_group;
-      write_half_q <= reg_half;
-      write_data_q <= reg_req_i.wdata;
+      write_q <= access && access_write;
+      write_group_q <= access_group;
+      write_half_q <= access_half;
+      write_data_q <= access_data;
       if (sweep_q) begin
         sweep_group_q <= sweep_group_q + 1'b1;
         sweep_q <= sweep_group_q != GROUP_W'(MCAST_GROUPS - 1);
@@ -84,9 +113,7 @@ module rsf_mcast_table
     end
   end
 
-  // ---------------------------------------------------------------- TABLE COPIES
-  logic read_enable[COPIES];
-  logic [GROUP_W-1:0] read_group[COPIES];
+  // ---------------------------------------------------------------- LOOKUP COPIES
   logic [WORD_W-1:0] read_data[COPIES][HALVES];
   logic forward_q[COPIES][HALVES];
   logic sweep_read_q[COPIES];
@@ -98,15 +125,12 @@ module rsf_mcast_table
   assign ram_group = sweep_q ? sweep_group_q : write_group_q;
   assign ram_data  = sweep_q ? '0 : write_data_q;
 
+  for (genvar h = 0; h < HALVES; h++) begin : g_write
+    assign ram_write[h] = sweep_q || (write_q && (write_half_q == h));
+  end
+
   for (genvar c = 0; c < COPIES; c++) begin : g_copy
-    assign read_enable[c] = copy_lookup[c] || (reg_read && !read_blocked && (read_copy == c));
-    assign read_group[c]  = copy_lookup[c] ? copy_lookup_group[c] : reg_group;
-
     for (genvar h = 0; h < HALVES; h++) begin : g_half
-      if (c == 0) begin : g_write
-        assign ram_write[h] = sweep_q || (write_q && (write_half_q == h));
-      end
-
       rsf_ram_1r1w #(
           .WIDTH(WORD_W),
           .DEPTH(MCAST_GROUPS)
@@ -115,8 +139,8 @@ module rsf_mcast_table
           .we_i   (ram_write[h]),
           .waddr_i(ram_group),
           .wdata_i(ram_data),
-          .re_i   (read_enable[c]),
-          .raddr_i(read_group[c]),
+          .re_i   (copy_lookup[c]),
+          .raddr_i(copy_lookup_group[c]),
           .rdata_o(read_data[c][h])
       );
 
@@ -124,7 +148,7 @@ module rsf_mcast_table
         if (!rst_ni) begin
           forward_q[c][h] <= 1'b0;
         end else begin
-          forward_q[c][h] <= ram_write[h] && !sweep_q && (ram_group == read_group[c]);
+          forward_q[c][h] <= ram_write[h] && !sweep_q && (ram_group == copy_lookup_group[c]);
         end
       end
     end
@@ -142,41 +166,52 @@ module rsf_mcast_table
     forward_data_q <= write_data_q;
   end
 
-  // ---------------------------------------------------------------- READ DATA
-  logic [MAX_PORTS-1:0] copy_map[COPIES];
-
   always_comb begin
-    for (int c = 0; c < COPIES; c++) begin
-      for (int h = 0; h < HALVES; h++) begin
-        copy_map[c][h*WORD_W+:WORD_W] = sweep_read_q[c] ? '0 :
-            forward_q[c][h] ? forward_data_q : read_data[c][h];
-      end
-    end
     for (int l = 0; l < N; l++) begin
-      lookup_map_o[l] = copy_map[l%COPIES];
+      for (int h = 0; h < HALVES; h++) begin
+        lookup_map_o[l][h*WORD_W+:WORD_W] = sweep_read_q[l%COPIES] ? '0 :
+            forward_q[l%COPIES][h] ? forward_data_q : read_data[l%COPIES][h];
+      end
     end
   end
 
+  // ---------------------------------------------------------------- REGISTER COPY
+  // Software reads are served by a third copy that lookups never use, so a read never waits for
+  // the lookup ports. It is written in the cycle of the access, together with the posted write of
+  // the lookup copies.
+  logic [WORD_W-1:0] register_data[HALVES];
+
+  for (genvar h = 0; h < HALVES; h++) begin : g_register_copy
+    rsf_ram_sp #(
+        .WIDTH(WORD_W),
+        .DEPTH(MCAST_GROUPS)
+    ) u_ram (
+        .clk_i  (clk_i),
+        .req_i  (sweep_q || (access && (access_half == h))),
+        .we_i   (sweep_q || access_write),
+        .addr_i (sweep_q ? sweep_group_q : access_group),
+        .wdata_i(sweep_q ? '0 : access_data),
+        .rdata_o(register_data[h])
+    );
+  end
+
+  // ---------------------------------------------------------------- RESPONSE
   logic response_ready_q;
   logic response_error_q;
   logic response_read_q;
-  logic response_copy_q;
   logic response_half_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      response_read_q  <= 1'b0;
-      response_copy_q  <= 1'b0;
-      response_half_q  <= 1'b0;
       response_ready_q <= 1'b0;
       response_error_q <= 1'b0;
+      response_read_q  <= 1'b0;
+      response_half_q  <= 1'b0;
     end else begin
-      response_read_q <= reg_read && !read_blocked;
-      response_copy_q <= read_copy;
-      response_half_q <= reg_half;
-      response_ready_q <= reg_req_i.valid;
-      response_error_q <= reg_req_i.valid && (!reg_hit || sweep_q || (!reg_req_i.write
-          && read_blocked));
+      response_ready_q <= access || (reg_req_i.valid && !reg_hit);
+      response_error_q <= reg_req_i.valid && !reg_hit;
+      response_read_q  <= access && !access_write;
+      response_half_q  <= access_half;
     end
   end
 
@@ -185,7 +220,7 @@ module rsf_mcast_table
     reg_rsp_o.ready = response_ready_q;
     reg_rsp_o.error = response_error_q;
     if (response_read_q) begin
-      reg_rsp_o.rdata = copy_map[response_copy_q][response_half_q*WORD_W+:WORD_W];
+      reg_rsp_o.rdata = register_data[response_half_q];
     end
   end
 
@@ -207,6 +242,10 @@ module rsf_mcast_table
     a_one_lookup_per_copy :
     assert property ($onehot0(copy_requests));
   end
+  a_one_access :
+  assert property (!(pending_q && reg_req_i.valid));
+  a_held_only_in_sweep :
+  assert property (pending_q |-> $past(sweep_q));
   a_sweep_once :
   assert property (!sweep_q |=> !sweep_q);
   a_sweep_covers_table :

@@ -89,9 +89,11 @@ module rsf_regs
   localparam logic [15:0] STALL_SLOTS_RESET = 16'd4096;
 
   // A unit must answer one cycle after valid. Up to this many cycles are waited for before the
-  // access ends with pslverr.
+  // access ends with pslverr. The multicast table holds an access through its clear after reset,
+  // so it gets the clear's length on top.
   localparam int unsigned RESPONSE_LIMIT = 4;
-  localparam int unsigned WAIT_W = $clog2(RESPONSE_LIMIT + 1);
+  localparam int unsigned MC_RESPONSE_LIMIT = MCAST_GROUPS + RESPONSE_LIMIT;
+  localparam int unsigned WAIT_W = $clog2(MC_RESPONSE_LIMIT + 1);
 
   typedef enum logic [1:0] {
     StIdle,
@@ -143,7 +145,7 @@ module rsf_regs
   logic timed_out;
 
   assign start = state_q == StIdle && psel_i;
-  assign timed_out = 32'(wait_q) == RESPONSE_LIMIT;
+  assign timed_out = 32'(wait_q) == ((area_q == AREA_MC) ? MC_RESPONSE_LIMIT : RESPONSE_LIMIT);
 
   // ---------------------------------------------------------------- GLOBAL REGISTERS
   logic global_write;
@@ -459,7 +461,7 @@ module rsf_regs
   assert property (@(posedge clk_i) disable iff (!rst_ni) req_valid_q |=> !req_valid_q);
   a_access_ends :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      state_q == StWait |-> 32'(wait_q) <= RESPONSE_LIMIT);
+      state_q == StWait |-> 32'(wait_q) <= ((area_q == AREA_MC) ? MC_RESPONSE_LIMIT : RESPONSE_LIMIT));
   // verilator lint_on SYNCASYNCNET
 `endif
 

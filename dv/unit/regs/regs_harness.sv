@@ -17,7 +17,7 @@ module regs_harness
   localparam int unsigned IRQ_W = 8;
   localparam int unsigned KINDS = 4;
   localparam int unsigned ERR_W = MAX_LINKS + KINDS;
-  localparam int unsigned TIMEOUT_CYCLES = 64;
+  localparam int unsigned TIMEOUT_CYCLES = 2 * MCAST_GROUPS;
 
   // Error vector bits and log codes, as the fault manager section gives them
   localparam int unsigned BIT_CORRECTED = MAX_LINKS;
@@ -697,6 +697,7 @@ module regs_harness
 
   task automatic test_late_units();
     logic [31:0] value;
+    int unit_timeout;
     // Answers up to four cycles after valid are taken
     for (int latency = 2; latency <= 4; latency++) begin
       set_latency(latency);
@@ -709,10 +710,18 @@ module regs_harness
     end
     set_latency(1);
 
+    // The multicast table may hold an access through its clear after reset
+    set_latency(MCAST_GROUPS);
+    value = $urandom;
+    write_ok(MC + 32'h0004, value);
+    read_expect(MC + 32'h0004, value, "multicast answer after the length of the clear");
+    set_latency(1);
+
     // Later or never is pslverr, and the next access is normal
     foreach (im_latency[im]) begin
       im_latency[im] = (im % 2 == 0) ? 0 : 5;
       expect_slverr(1'b0, area_address(3, im, 'h1000), $sformatf("IM %0d not answering", im));
+      if (im == 0) unit_timeout = ready_cycle - setup_cycle;
       expect_slverr(1'b1, area_address(3, im, 'h1000), $sformatf("IM %0d not answering", im));
       im_latency[im] = 1;
       value = $urandom;
@@ -729,6 +738,12 @@ module regs_harness
     cn_latency = 0;
     expect_slverr(1'b1, CN, "control network not answering");
     cn_latency = 1;
+    mc_latency[K-1] = MCAST_GROUPS + 5;
+    expect_slverr(1'b1, MC + 32'h0008, "multicast copy answering too late");
+    check(ready_cycle - setup_cycle == unit_timeout + MCAST_GROUPS, $sformatf(
+          "multicast timeout after %0d cycles, other units after %0d", ready_cycle - setup_cycle,
+          unit_timeout));
+    cycles(8);
     mc_latency[K-1] = 0;
     expect_slverr(1'b1, MC + 32'h0008, "multicast copy not answering");
     read_expect(MC + 32'h000C, {16'h6000, 16'd3}, "multicast read with one copy not answering");
