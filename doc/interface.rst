@@ -413,13 +413,31 @@ count of each hit are listed under error outcomes in the specification.
 Module restart
 ~~~~~~~~~~~~~~
 
-A write of 1 to bit c of ``RESTART_CM`` (fault manager) takes CM c out of
-service, lets the slots already committed to it pass, holds it in its own
-reset, and puts it back in service. The timing is in the fault manager
-section (``doc/unit_top.rst``). While a CM is in reset its register window
-does not answer, so an access to it ends with ``pslverr``, and its counters
-restart from zero. The quiesce and restart of an IM or an OM, and the IM
-epoch that a restart changes, are not built yet.
+A write of 1 to bit c of ``RESTART_CM``, bit i of ``RESTART_IM`` or bit j of
+``RESTART_OM`` (fault manager) restarts that module. The fault manager takes
+the module out of service at a slot boundary, lets what is committed to it
+pass, drains or discards what it holds, holds it in its own reset for two
+slots, and puts it back in service. The rules are under Resets in the
+specification and the slot timing in the fault manager section
+(``doc/unit_top.rst``).
+
+- While a module is in its own reset its register window does not answer, so
+  an access to it ends with ``pslverr_o``, and its counters restart from zero.
+- IM restart: the ports of the IM lower ``s_axis_tready_o`` after the cell in
+  progress and keep it low until the IM is back in service, about
+  ``ib_cells + ib_cells / 8`` slots later. The cells the IM held are
+  discarded and counted in its ``OM_DROPS``, ``MC_NO_PATH`` and ingress
+  ``NO_PATH`` counters, which software reads before the reset. The IM's
+  epoch (``IM_EPOCH``) advances by one, and cells from the IM carry the new
+  epoch from then on. The multicast table copy of the IM is kept.
+- OM restart: the OM is out of service (``OM_ACTIVE``), so unicast cells to
+  its ports are dropped at ingress as no path and the IMs discard the cells
+  queued toward it. The OM sends the cells it already holds on its ports, and
+  its reset starts once it is empty. During the reset its ports hold
+  ``m_axis_tvalid_o`` low.
+- ``MODULE_RESET`` shows which modules are held in reset, and
+  ``RESTART_DONE`` in ``IRQ_STATUS`` is raised at the end of every
+  restart.
 
 Where two requests meet
 -----------------------
@@ -445,6 +463,16 @@ Where two requests meet
        after it
    * - link trip and the end of a CM restart in one cycle
      - the trip wins and the CM stays out of service
+   * - mask write during an OM restart
+     - the OM stays out of service until the restart ends, and is in service
+       after it
+   * - restart write to a module already restarting
+     - ignored, the running restart goes on
+   * - APB access to an IM, OM or CM in its own reset
+     - ``pslverr_o``
+   * - multicast table access while an IM is in its own reset
+     - answered as usual, because the table copy is kept through the IM's
+       reset
    * - hit from the injector and a failing CM on data bit 0
      - the two flips cancel
    * - counter read and increment in one cycle

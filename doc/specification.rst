@@ -359,7 +359,10 @@ Settings and masks
 Both change only at phase 0. Units sample them where their step runs. The fill
 and requests use the mask of slot T-5, the read plan the mask of slot T-3.
 The fault manager clears a mask bit on its own for a link trip and for the
-length of a CM restart.
+length of a CM or OM restart. ``mask.im`` is 0 for an IM that is being
+restarted, and only that IM's ingress ports use it. An IM out of service is
+given its own copy of the mask with no OM, direct link or CM in service, and
+every other unit gets the mask as it is.
 
 Register bus
 ~~~~~~~~~~~~
@@ -535,11 +538,24 @@ Resets
 ------
 
 The fabric reset (``rst_ni``, synchronized once) clears every unit. Besides
-it, each CM has its own reset, held by the fault manager during a restart.
-The IMs and OMs have no reset of their own yet.
+it, every CM, IM and OM has its own reset, which the fault manager holds
+during a restart of that module. A module's own reset clears everything in
+it, including its counters. The multicast table copy and the stamp counters
+of an IM are kept through the IM's own reset, and so is the IM's epoch, which
+the fault manager holds. Each restart takes the module out of service at a
+slot boundary, lets what is committed to it pass, drains or discards what it
+holds with counting, holds it in reset for two slots, releases it and puts it
+back in service at the next slot boundary. The slot tables are in the fault
+manager section (``doc/unit_top.rst``).
 
-A CM restart follows these steps, with the slot numbers of the fault manager
-section (``doc/unit_top.rst``).
+No port accepts a transfer while the logic behind it is in reset. While an IM
+is in its own reset its ingress ports hold ``s_axis_tready_o`` low. While an
+OM is in its own reset it takes no link beat and its egress ports hold
+``m_axis_tvalid_o`` low. A register access to a unit of a module held in
+reset ends with ``pslverr``.
+
+CM restart
+~~~~~~~~~~
 
 - The CM leaves the service mask at the next slot boundary, so no read plan
   binds a cell to it from then on.
@@ -552,9 +568,69 @@ section (``doc/unit_top.rst``).
 
 A CM reset acts on the CM alone. The IMs see only the mask change, exactly as
 for a software mask write, and the OMs see idle beats on the CM's links, which
-are not link errors. The CM has no port to the line cards. While it is in reset
-its register window does not answer, so an access to it ends with
-``pslverr``.
+are not link errors. The CM has no port to the line cards.
+
+IM restart
+~~~~~~~~~~
+
+An IM restart discards the cells the IM holds and counts each of them.
+
+- From the first slot boundary the IM is out of service (``mask_o.im``). Its
+  ingress ports take no new cell, so ``s_axis_tready_o`` goes low once the
+  cell in progress has ended, and it stays low until the IM is back in
+  service. The IM itself sees a mask with no OM, direct link or CM in
+  service. The rest of the fabric sees the usual masks.
+- The IM then works by the existing rules for an OM out of service. It makes
+  no requests, and cells already bound to its links still go out. Every fill
+  takes a discard, one cell a slot per OM, counted in ``OM_DROPS``.
+  Multicast copies are removed from their cells and counted in
+  ``MC_NO_PATH``. Cells that wait in the ingress ports are dropped as no path
+  and counted in ``NO_PATH``.
+- This drain lasts ``ib_cells + ib_cells / 8`` slots (2,304 in the full
+  build, 288 in the layout build). A full buffer of cells toward one OM
+  needs ``ib_cells`` slots, and the rest is margin, so the IM holds no cell
+  when its reset starts.
+- The IM is held in its own reset for two slots. Its links carry idles, it
+  sends no control message and no CM setup, and its epoch advances by one
+  (modulo 16) when the reset starts.
+- It is released, and it is back in service at the slot boundary after the
+  release.
+
+Software must read the IM's counters before its reset if it needs the
+discard counts, because the reset clears them. The OMs and the egress ports
+take the first cell of each flow from the restarted IM with its new epoch and
+resynchronize their stamp contexts without a count, so the restart is never
+seen as loss or reordering. Cells the IM discarded never got a stamp and show
+no gap.
+
+OM restart
+~~~~~~~~~~
+
+An OM restart loses no cell unless its buffer is frozen. The OM sends
+everything it holds before its reset.
+
+- From the first slot boundary ``mask_o.om`` of the OM is 0, whatever
+  software writes. The IMs then discard the cells queued toward it (counted
+  in ``OM_DROPS`` per IM), the ingress ports drop new unicast cells to it as
+  no path, and multicast copies toward it are removed (``MC_NO_PATH``).
+  Cells already filled or matched for it are sent up to four slots later.
+- The OM keeps writing what arrives and sending its queued cells to its
+  egress ports. The drain ends at the first slot boundary, eight slots or
+  more after the first, that follows a whole slot in which the OM was empty.
+  The OM is empty in a cycle when no link brings it a cell beat, its buffer
+  holds no row and no read, and its transmit FIFOs and egress ports hold no
+  cell. An egress port stalled by its line card drops its cells after
+  ``STALL_SLOTS``, as in normal operation. With ``STALL_SLOTS`` at 0 and a
+  port held by its line card, the drain does not end. A slot in which the
+  buffer is frozen by a pointer parity error also ends the drain, and the
+  cells still in the OM are then lost.
+- The OM is held in its own reset for two slots.
+- It is released, and it is back in service at the slot boundary after the
+  release.
+
+The reset clears the OM's multicast stamp contexts and the egress stamp
+contexts. The first cell of every context after the reset sets the context,
+so nothing is counted.
 
 Packet variant
 --------------
@@ -596,11 +672,14 @@ Error outcomes
        counter
    * - pointer parity error in either buffer
      - the buffer freezes, raises a fatal error and counts it. Recovery is a
-       restart of that module, which is not built yet for IMs and OMs, so
-       the fabric reset is needed
+       restart of that module (see "Resets"). An IM restart discards and
+       counts what the IM holds. A frozen OM cannot drain, so its restart
+       resets it without waiting, and the cells still in it are lost without
+       a count of their own (the fatal event stands for them)
    * - control message with bad parity
-     - discarded and counted by the receiving arbiter. A bad xoff reads as
-       xoff on every class
+     - discarded and counted by the receiving arbiter, and reported to the
+       fault manager as a message event. A bad xoff reads as xoff on every
+       class
    * - CM setup with bad parity, or two setups for one output
      - the CM drops the cells concerned and counts them. A bad setup is also
        counted with or without a cell and logged as a message event
@@ -629,6 +708,12 @@ Error outcomes
    * - CM restarted by software
      - taken out of service first and reset only after its last committed
        slot, so nothing is lost
+   * - IM restarted by software
+     - intake stops, the cells it holds are discarded and counted by reason
+       (``OM_DROPS``, ``MC_NO_PATH``, ``NO_PATH``), and its epoch advances
+   * - OM restarted by software
+     - the IMs discard and count the cells queued toward it, and the OM sends
+       everything it holds before its reset, so nothing already in it is lost
    * - direct link taken out of service while its OM still gets bulk unloads
      - the pair requests with any backlog and its cells go over the CMs.
        Cells already bound to the link are sent

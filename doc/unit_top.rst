@@ -4,7 +4,7 @@ Top level, registers and fault manager
 ``rsf_fabric`` holds one ``rsf_reset_sync`` on ``rst_ni``, the slot timer, the
 APB register block, the fault manager, the control network, k input modules, the
 CMs of the build and k output modules. Every unit runs on the synchronized
-reset. ``rsf_fabric_layout`` instantiates ``rsf_fabric`` with
+reset, and each IM, OM and CM also on its own reset from the fault manager. ``rsf_fabric_layout`` instantiates ``rsf_fabric`` with
 ``RSF_CFG_LAYOUT`` and exists only so that lint, elaboration and the layout flow
 have a top for that build.
 
@@ -129,7 +129,8 @@ These addresses end with ``pslverr_o``:
 - an access that a unit answers with ``error``, or does not answer in time.
 
 Writes to the read-only registers of area 0 and area 1 (``ID``, ``BUILD``,
-``SLOT``, the ``*_ACTIVE`` masks, ``LOG``) are accepted and change nothing.
+``SLOT``, the ``*_ACTIVE`` masks, ``LOG``, ``MODULE_RESET``, ``IM_EPOCH``) are
+accepted and change nothing.
 
 Register bus
 ~~~~~~~~~~~~
@@ -293,6 +294,8 @@ the thresholds leave them. A 1 is in service. Bits of CMs, IMs or OMs that are
 not built read 0 and cannot be set, so a CM that is not built is never in
 service. The ``*_ACTIVE`` registers read ``mask_o``, the masks that the units
 use in the current slot. All masks reset to every built link in service.
+``mask_o.im`` has no software register. Its bit is 0 only while that IM is
+being restarted.
 
 Link error rate
 ~~~~~~~~~~~~~~~
@@ -399,6 +402,74 @@ drives idles on its outputs, so the OMs see clean idle beats throughout. No
 read plan binds a cell to the CM from s on, so nothing is lost. A CM that was
 out of service when the restart started is back in service at its end.
 
+IM restart
+~~~~~~~~~~
+
+A write of 1 to bit i of ``RESTART_IM`` starts a restart of IM i, unless one
+is already running. D is ``ib_cells + ib_cells / 8`` slots (2,304 in the full
+build, 288 in the layout build).
+
+.. list-table::
+   :header-rows: 1
+
+   * - slot
+     - step
+   * - w + 1 (s)
+     - ``mask_o.im[i]`` is 0, and IM i gets a mask with every OM, direct link
+       and CM out of service. Its ingress ports lower ``s_axis_tready_o``
+       after the cell in progress
+   * - s + D, s + D + 1
+     - the IM is held in its own reset (``im_rst_no[i]`` low), and its epoch
+       is one higher from the first cycle of s + D
+   * - s + D + 2
+     - the reset is released, ``RESTART_IM`` bit i reads 0 again and
+       ``RESTART_DONE`` is raised
+   * - s + D + 3
+     - ``mask_o.im[i]`` is 1, IM i gets the mask as it is, and its ingress
+       ports take cells again
+
+The epoch of every IM is four bits, zero after the fabric reset, and kept by
+the fault manager outside the IM's reset (``IM_EPOCH``). It wraps from 15 to 0.
+
+OM restart
+~~~~~~~~~~
+
+A write of 1 to bit j of ``RESTART_OM`` starts a restart of OM j, unless one
+is already running. The OM drives ``drained_o`` high in every cycle in which it
+is empty (no cell beat on any of its links, no row or read in its buffer, no
+cell in its transmit FIFOs and egress ports) and in every cycle in which its
+buffer is frozen. The fault manager ANDs it over the four cycles of each slot.
+
+.. list-table::
+   :header-rows: 1
+
+   * - slot
+     - step
+   * - w + 1 (s)
+     - ``mask_o.om[j]`` is 0. The IMs discard the cells queued toward the OM,
+       and cells already filled or matched for it arrive up to slot s + 4
+   * - b, b + 1
+     - the OM is held in its own reset (``om_rst_no[j]`` low). b is the first
+       slot boundary at or after s + 8 that ends a slot in which
+       ``drained_o`` was high in every cycle
+   * - b + 2
+     - the reset is released, bit j of ``OM_MASK`` is set, ``RESTART_OM`` bit
+       j reads 0 again and ``RESTART_DONE`` is raised
+   * - b + 3
+     - ``mask_o.om[j]`` is 1 and the OM is back in service
+
+``mask_o.om[j]`` is held at 0 from s to b + 2 whatever is written to
+``OM_MASK``. An OM that was out of service when the restart started is back
+in service at its end.
+
+Module resets at the top
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+Each IM, OM and CM runs on the synchronized fabric reset ANDed with its run
+bit from the fault manager (``im_rst_no``, ``om_rst_no``, ``cm_rst_no``). The
+multicast table and the stamp counters of an IM stay on the fabric reset
+(``keep_rst_ni``). ``epoch_i`` of IM i is its epoch in the fault manager.
+
 Registers (area 1)
 ~~~~~~~~~~~~~~~~~~
 
@@ -501,15 +572,34 @@ Registers (area 1)
      - RW
      - 0
      - write 1 to bit c to restart CM c, read [6:0] CMs restarting
+   * - 0x084
+     - ``RESTART_IM``
+     - RW
+     - 0
+     - write 1 to bit i to restart IM i, read [7:0] IMs restarting
+   * - 0x088
+     - ``RESTART_OM``
+     - RW
+     - 0
+     - write 1 to bit j to restart OM j, read [7:0] OMs restarting
+   * - 0x08C
+     - ``MODULE_RESET``
+     - RO
+     - 0
+     - [6:0] CM c, [15:8] IM i, [23:16] OM j held in its own reset
+   * - 0x090
+     - ``IM_EPOCH``
+     - RO
+     - 0
+     - bits 4i + 3 to 4i: epoch of IM i
+   * - 0x094
+     - ``IM_ACTIVE``
+     - RO
+     - built IMs
+     - ``mask_o.im``, IM i in service
 
 A trip sets a ``*_TRIPPED`` bit in the same cycle as a clearing write leaves it
 set.
-
-Not built yet
-~~~~~~~~~~~~~
-
-- Quiesce and restart of an IM or an OM, and the IM epoch. Every IM and OM
-  runs on the one synchronized reset, and ``epoch_i`` of every IM is 0.
 
 Verification
 ------------

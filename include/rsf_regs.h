@@ -108,6 +108,16 @@
 #define RSF_FM_LOG_ENTRIES 8u
 #define RSF_FM_EVENTS(kind) (0x060u + 4u * ((kind) & 0x7u)) /* kind as RSF_ERR_KIND_*, 0..4 */
 #define RSF_FM_RESTART_CM 0x080u /* write 1 starts a restart of that CM, read: restarting */
+#define RSF_FM_RESTART_IM 0x084u /* write 1 starts a restart of that IM, read: restarting */
+#define RSF_FM_RESTART_OM 0x088u /* write 1 starts a restart of that OM, read: restarting */
+#define RSF_FM_MODULE_RESET 0x08Cu /* modules held in their own reset */
+#define RSF_FM_IM_EPOCH 0x090u
+#define RSF_FM_IM_ACTIVE 0x094u
+
+#define RSF_FM_MODULE_RESET_CM(cm) (1u << ((cm) & 0x7u))
+#define RSF_FM_MODULE_RESET_IM(im) (1u << (8u + ((im) & 0x7u)))
+#define RSF_FM_MODULE_RESET_OM(om) (1u << (16u + ((om) & 0x7u)))
+#define RSF_FM_IM_EPOCH_OF(value, im) (((value) >> (4u * ((im) & 0x7u))) & 0xFu)
 
 #define RSF_FM_DIRECT_OFFSET(im) ((im) < 4u ? RSF_FM_DIRECT_MASK_LO : RSF_FM_DIRECT_MASK_HI)
 #define RSF_FM_DIRECT_BIT(im, om) (1u << ((((im) & 0x3u) << 3) | ((om) & 0x7u)))
