@@ -2,12 +2,13 @@
 #include <stdio.h>
 #include <string.h>
 
+#include "rsf_pkt_common.h"
 #include "rsf_pkt_model.h"
 
 #define CELL_WORDS 32
-#define PAYLOAD_BYTES 112
 
 static int failures;
+static int next_row;
 
 static void expect(int condition, const char *what, int value) {
   if (condition) return;
@@ -18,80 +19,96 @@ static void expect(int condition, const char *what, int value) {
 static int byte_of(const svBitVecVal *words, int i) { return (int)((words[i / 4] >> (8 * (i % 4))) & 0xff); }
 
 /* Drive one queued frame through the ingress side of the model */
-static int ingress(int port, long long cycle) {
+static int ingress(int port) {
   svBitVecVal data[4];
   int keep, dest, tc, verdict = -1;
   svBit last, mcast;
   while (verdict == -1 && pkt_source_beat(port, data, &keep, &last, &dest, &tc, &mcast))
-    verdict = pkt_source_taken(port, cycle);
+    verdict = pkt_source_taken(port, 0);
   return verdict;
 }
 
-/* Feed the bytes of a packet to a sink, 16 a beat */
-static void sink_packet(int id, int port, int src, int cls, int to_reassembly) {
+/* Bytes of a packet to the end-to-end scoreboard, 16 a beat */
+static void sink_packet(int id, int port, int src, int cls) {
   int length = pkt_packet_length(id);
   for (int offset = 0; offset < length; offset += 16) {
     svBitVecVal data[4];
     int lanes = length - offset < 16 ? length - offset : 16;
     pkt_packet_byte_range(id, offset, lanes, data);
-    if (to_reassembly)
-      pkt_ra_sink_beat(data, (int)((1u << lanes) - 1u), offset + lanes == length, src, cls);
-    else
-      pkt_sink_beat(port, data, (int)((1u << lanes) - 1u), offset + lanes == length, src, cls, 0);
+    pkt_sink_beat(port, data, (int)((1u << lanes) - 1u), offset + lanes == length, src | cls << 6, 0);
   }
 }
 
-static int cell_seg(const svBitVecVal *cell, int *index, int *last, int *last_bytes) {
-  uint32_t seg = cell[1];
-  *index = (int)((seg >> 16) & 0xff);
-  *last = (int)((seg >> 24) & 1);
-  *last_bytes = (int)((seg >> 25) & 0x7f);
-  return (int)(seg & 0xffff);
-}
+/* Reassembly: descriptors, reads in order and the line, as the unit would do them */
+enum { FEED_ALL, FEED_SKIP, FEED_TWICE, FEED_INDEX, FEED_ERROR, FEED_STOP, FEED_BAD_READ };
 
-/* Cells of one packet into the reassembly reference, with one of them changed */
-enum { FEED_ALL, FEED_SKIP, FEED_TWICE, FEED_INDEX, FEED_CRC, FEED_STOP };
+static int rows_of[LIMIT_CELLS + 1];
 
-static int feed(int id, int src, int cls, int how, int which, long long cycle) {
-  int cells = pkt_cells_of(pkt_packet_length(id));
+static int feed(int id, int src, int how, int which, long long slot) {
+  int cells = pkt_seg_cells(id);
   int done = 0;
   for (int c = 0; c < cells; c++) {
     svBitVecVal cell[CELL_WORDS];
-    pkt_cell_bytes(id, c, cell);
+    int row = next_row++ % 2048;
+    pkt_seg_cell(id, c, cell);
     if (c == which && how == FEED_STOP) break;
     if (c == which && how == FEED_SKIP) continue;
-    if (c == which && how == FEED_INDEX) cell[1] = (cell[1] & ~0x00ff0000u) | (uint32_t)(c - 2) << 16;
-    done += pkt_ra_cell(src, cls, cell, !(c == which && how == FEED_CRC), cycle + c);
-    if (c == which && how == FEED_TWICE) done += pkt_ra_cell(src, cls, cell, 1, cycle + c);
+    if (c == which && how == FEED_INDEX) cell[1] = (cell[1] & ~0x00ff0000u) | 90u << 16;
+    rows_of[c] = row;
+    done += pkt_ra_desc(row, cell, src, pkt_packet_class(id), 0, c == which && how == FEED_ERROR,
+                        c == which && how == FEED_BAD_READ, slot + c);
+    if (c == which && how == FEED_TWICE) {
+      row = next_row++ % 2048;
+      done += pkt_ra_desc(row, cell, src, pkt_packet_class(id), 0, 0, 0, slot + c);
+    }
   }
   return done;
+}
+
+static void read_all(int id) {
+  for (int c = 0; c < pkt_seg_cells(id); c++) pkt_ra_read(rows_of[c], 0);
+}
+
+static void line_packet(int id, int src, int bytes, int error_bit) {
+  for (int offset = 0; offset < bytes; offset += 16) {
+    svBitVecVal data[4];
+    int lanes = bytes - offset < 16 ? bytes - offset : 16;
+    int last = offset + lanes == bytes;
+    pkt_packet_byte_range(id, offset, lanes, data);
+    pkt_ra_line_beat(data, (int)((1u << lanes) - 1u), last,
+                     src | pkt_packet_class(id) << 6 | (last && error_bit) << 8);
+  }
+}
+
+static void release_all(void) {
+  for (int r = 0; r < 2048; r++)
+    if (pkt_ra_row_due(r)) pkt_ra_release(r);
 }
 
 /* SEGMENTATION AND REASSEMBLY ROUND TRIP */
 
 static void round_trip(int length, int src, int dest, int tc) {
   int id = pkt_send(src, dest, tc, length, PKT_FAULT_NONE);
-  int accepted = ingress(src, 0);
   int cells = pkt_cells_of(length);
-  int completed = 0;
+  long long packets = pkt_ra_counter(PKT_RA_PACKETS);
 
-  expect(accepted == id, "frame accepted at ingress", length);
-  expect(pkt_packet_length(id) == length, "frame length", length);
-  expect(cells == (length + PAYLOAD_BYTES - 1) / PAYLOAD_BYTES, "cell count", length);
+  expect(ingress(src) == id, "frame accepted at ingress", length);
+  expect(pkt_seg_cells(id) == cells, "cell count", length);
   for (int c = 0; c < cells; c++) {
     svBitVecVal cell[CELL_WORDS];
-    int index, last, last_bytes, number, check = 0;
-    pkt_cell_bytes(id, c, cell);
-    number = cell_seg(cell, &index, &last, &last_bytes);
+    int check = 0;
+    int last = c == cells - 1;
+    pkt_seg_cell(id, c, cell);
     for (int i = 0; i < 15; i++) check ^= byte_of(cell, i);
     expect((cell[0] & 0xf) == 1, "header version", c);
-    expect(((cell[0] >> 5) & 7) == (uint32_t)tc, "header traffic class", c);
-    expect(((cell[0] >> 8) & 0x3ff) == (uint32_t)dest, "header destination", c);
+    expect((int)((cell[0] >> 5) & 7) == tc, "header traffic class", c);
+    expect((int)((cell[0] >> 8) & 0x3ff) == dest, "header destination", c);
     expect(check == byte_of(cell, 15), "header check byte", c);
-    expect(number == pkt_packet_number(id), "packet number", number);
-    expect(index == c, "cell index", index);
-    expect(last == (c == cells - 1), "last flag", c);
-    if (last) expect(last_bytes == length - PAYLOAD_BYTES * (cells - 1), "last-cell bytes", last_bytes);
+    expect((int)(cell[1] & 0xffff) == pkt_packet_number(id), "packet number", c);
+    expect(byte_of(cell, 6) == c, "cell index", c);
+    expect((byte_of(cell, 7) & 1) == last, "last flag", c);
+    expect((byte_of(cell, 7) >> 1) == (last ? length - PAYLOAD_BYTES * (cells - 1) : 0), "last-cell bytes", c);
+    expect(byte_of(cell, 8) == 0, "aborted flag", c);
     for (int i = 0; i < PAYLOAD_BYTES; i++) {
       svBitVecVal word[1];
       int offset = c * PAYLOAD_BYTES + i;
@@ -105,55 +122,96 @@ static void round_trip(int length, int src, int dest, int tc) {
         break;
       }
     }
-    completed += pkt_ra_cell(src, tc & 1, cell, 1, c);
   }
-  expect(completed == 1, "one packet completed", length);
-  expect(pkt_ra_expected_count() == 1, "one packet expected from reassembly", length);
-  sink_packet(id, dest, src, tc & 1, 1);
-  sink_packet(id, dest, src, tc & 1, 0);
+  expect(feed(id, src, FEED_ALL, -1, 0) == 1, "one packet completed", length);
+  read_all(id);
+  line_packet(id, src, length, 0);
+  expect(pkt_ra_counter(PKT_RA_PACKETS) == packets + 1, "packet counted on the line", length);
+  sink_packet(id, dest, src, tc & 1);
 }
 
 /* ERROR CASES AT REASSEMBLY */
 
-static void broken_then_clean(int how, int reason, int which, const char *what) {
+static void broken_then_clean(int how, int counter, int which, const char *what) {
   int first = pkt_send(3, 9, 1, 5 * PAYLOAD_BYTES - 7, PKT_FAULT_NONE);
   int second = pkt_send(3, 9, 1, 3 * PAYLOAD_BYTES + 1, PKT_FAULT_NONE);
-  long long before = pkt_ra_drops(reason);
+  long long before = pkt_ra_counter(counter);
+  long long slot = 1000 * (long long)how + 100000;
   int completed;
 
-  ingress(3, 0);
-  ingress(3, 0);
-  completed = feed(first, 3, 1, how, which, 100);
-  if (how == FEED_STOP) pkt_ra_tick(100 + 2000);
-  completed += feed(second, 3, 1, FEED_ALL, -1, how == FEED_STOP ? 3000 : 200);
+  ingress(3);
+  ingress(3);
+  completed = feed(first, 3, how, which, slot);
+  if (how == FEED_STOP) {
+    slot += 16 * 3 + 44 + 10;
+    pkt_ra_sweep(slot);
+  }
+  if (how == FEED_BAD_READ) {
+    read_all(first);
+    line_packet(first, 3, which * PAYLOAD_BYTES, 1);
+    completed--;
+  }
+  release_all();
+  completed += feed(second, 3, FEED_ALL, -1, slot + 10);
   expect(completed == 1, what, completed);
-  expect(pkt_ra_drops(reason) == before + 1, what, (int)(pkt_ra_drops(reason) - before));
-  expect(pkt_ra_expected_count() == 1, "only the clean packet expected", pkt_ra_expected_count());
-  sink_packet(second, 9, 3, 1, 1);
-  sink_packet(second, 9, 3, 1, 0);
-  expect(pkt_ra_open_cells() == 0, "no cells left open", pkt_ra_open_cells());
+  expect(pkt_ra_counter(counter) == before + 1, what, (int)(pkt_ra_counter(counter) - before));
+  read_all(second);
+  line_packet(second, 3, pkt_packet_length(second), 0);
+  release_all();
+  expect(pkt_ra_busy() == 0, what, 1000 + pkt_ra_busy());
+  expect(pkt_ra_partial() == 0, "no cells held open", pkt_ra_partial());
+  sink_packet(second, 9, 3, 1);
 }
 
-/* INGRESS AND SCOREBOARD */
+/* Three packets open in three contexts against a bound of 6 cells */
+static void partial_bound(void) {
+  long long before = pkt_ra_counter(PKT_RA_PARTIAL);
+  int ids[3];
+  pkt_ra_settings(2, 6);
+  for (int k = 0; k < 3; k++) {
+    ids[k] = pkt_send(10 + k, 9, 0, 4 * PAYLOAD_BYTES, PKT_FAULT_NONE);
+    ingress(10 + k);
+  }
+  for (int k = 0; k < 3; k++) feed(ids[k], 10 + k, FEED_STOP, k == 2 ? 1 : 3, 200000);
+  expect(pkt_ra_partial() == 6, "partial count at the bound", pkt_ra_partial());
+  expect(pkt_ra_counter(PKT_RA_PARTIAL) == before + 1, "third packet discarded at the bound",
+         (int)(pkt_ra_counter(PKT_RA_PARTIAL) - before));
+  pkt_ra_sweep(200000 + 16 * 3 + 44 + 10);
+  expect(pkt_ra_partial() == 0, "open packets timed out", pkt_ra_partial());
+  release_all();
+  pkt_ra_settings(1024, 2 * 8 * 83);
+}
+
+/* INGRESS */
 
 static void ingress_faults(void) {
-  int merged, next, id;
+  int id, merged, next;
+
   pkt_send(5, 6, 0, 0, PKT_FAULT_SHORT);
-  expect(ingress(5, 0) == -2 - PKT_DROP_SHORT, "short frame dropped", 0);
-  pkt_send(5, 6, 0, 0, PKT_FAULT_LONG);
-  expect(ingress(5, 0) == -2 - PKT_DROP_LONG, "long frame dropped", 0);
+  expect(ingress(5) == -2 - PKT_DROP_SHORT, "short frame dropped", 0);
+  id = pkt_send(5, 6, 0, 0, PKT_FAULT_LONG);
+  expect(ingress(5) == -2 - PKT_DROP_LONG, "long frame dropped", 0);
+  expect(pkt_seg_cells(id) == 83, "long frame sends 82 cells and an abort cell", pkt_seg_cells(id));
+  {
+    svBitVecVal cell[CELL_WORDS];
+    pkt_seg_cell(id, 82, cell);
+    expect(byte_of(cell, 6) == 82 && (byte_of(cell, 7) & 1) && byte_of(cell, 8) == 1, "abort cell fields", 82);
+    expect(byte_of(cell, 16) == 0 && byte_of(cell, 127) == 0, "abort cell payload zero", 0);
+  }
   pkt_send(5, 6, 0, 0, PKT_FAULT_DEST);
-  expect(ingress(5, 0) == -2 - PKT_DROP_HEADER, "bad destination dropped", 0);
-  expect(pkt_drops_expected(PKT_DROP_SHORT) == 1 && pkt_drops_expected(PKT_DROP_LONG) == 1 &&
-             pkt_drops_expected(PKT_DROP_HEADER) == 1,
+  expect(ingress(5) == -2 - PKT_DROP_HEADER, "bad destination dropped", 0);
+  pkt_send(5, 6, 0, 2000, PKT_FAULT_KEEP);
+  expect(ingress(5) == -2 - PKT_DROP_FRAMING, "broken tkeep dropped", 0);
+  expect(pkt_port_count(5, PKT_PORT_SHORT_DROPS) == 1 && pkt_port_count(5, PKT_PORT_LONG_DROPS) == 1 &&
+             pkt_port_count(5, PKT_PORT_HEADER_DROPS) == 1 && pkt_port_count(5, PKT_PORT_FRAMING_DROPS) == 1,
          "ingress drops counted once each", 0);
 
   merged = pkt_send(5, 6, 0, 320, PKT_FAULT_NO_LAST);
   next = pkt_send(5, 7, 0, 200, PKT_FAULT_NONE);
   expect(next == merged, "packet after a missing tlast joins the frame", next);
-  id = ingress(5, 0);
+  id = ingress(5);
   expect(id == merged && pkt_packet_length(id) == 520, "merged frame accepted whole", pkt_packet_length(id));
-  sink_packet(id, 6, 5, 0, 0);
+  sink_packet(id, 6, 5, 0);
 }
 
 int pkt_model_check(void) {
@@ -164,18 +222,24 @@ int pkt_model_check(void) {
   failures = 0;
   expect((unsigned)pkt_crc32_check_value() == 0xcbf43926u, "zlib crc32 check value", pkt_crc32_check_value());
 
-  pkt_init(7, 8, 8);
+  pkt_init(7, 8, 8, 9216);
+  pkt_keep_frames(1);
   pkt_set_class_map(0xaa);
-  pkt_ra_init(1000, 0);
-  for (unsigned i = 0; i < sizeof sizes / sizeof sizes[0]; i++) round_trip(sizes[i], 2, 40, 0);
-  for (int i = 0; i < 60; i++) round_trip(64 + pkt_random(9216 - 64 + 1), pkt_random(64), pkt_random(64), pkt_random(2));
+  pkt_ra_init(9, 83, 2048);
+  for (unsigned i = 0; i < sizeof sizes / sizeof sizes[0]; i++) round_trip(sizes[i], 2, 9, 0);
+  for (int i = 0; i < 60; i++) round_trip(64 + pkt_random(9216 - 64 + 1), pkt_random(64), 9, pkt_random(2));
 
-  broken_then_clean(FEED_SKIP, PKT_DROP_MISSING, 2, "cell missing in the middle");
-  broken_then_clean(FEED_SKIP, PKT_DROP_MISSING, 4, "last cell missing");
-  broken_then_clean(FEED_TWICE, PKT_DROP_DUPLICATE, 1, "cell duplicated");
-  broken_then_clean(FEED_INDEX, PKT_DROP_INDEX, 3, "wrong index");
-  broken_then_clean(FEED_CRC, PKT_DROP_CRC, 2, "cell failing its CRC");
-  broken_then_clean(FEED_STOP, PKT_DROP_TIMEOUT, 3, "packet timed out");
+  broken_then_clean(FEED_SKIP, PKT_RA_MISSING, 2, "cell missing in the middle");
+  broken_then_clean(FEED_SKIP, PKT_RA_MISSING, 4, "last cell missing");
+  broken_then_clean(FEED_TWICE, PKT_RA_DUPLICATE, 1, "cell repeated");
+  broken_then_clean(FEED_INDEX, PKT_RA_INDEX, 3, "index beyond the largest packet");
+  broken_then_clean(FEED_ERROR, PKT_RA_ERROR, 2, "descriptor with its error set");
+  broken_then_clean(FEED_BAD_READ, PKT_RA_ABORTED, 2, "cell failing at its read");
+  pkt_ra_settings(2, 2 * 8 * 83);
+  broken_then_clean(FEED_STOP, PKT_RA_TIMEOUT, 3, "packet timed out");
+  pkt_ra_settings(1024, 2 * 8 * 83);
+  partial_bound();
+  expect(pkt_ra_finish() == 0, "every row read or released", 0);
 
   ingress_faults();
 
@@ -186,24 +250,21 @@ int pkt_model_check(void) {
     int a = pkt_send(1, 2, 0, 100, PKT_FAULT_NONE);
     int b = pkt_send(1, 2, 0, 300, PKT_FAULT_NONE);
     int c;
-    ingress(1, 0);
-    ingress(1, 0);
+    ingress(1);
+    ingress(1);
     lost = pkt_count(PKT_COPIES_LOST);
-    sink_packet(b, 2, 1, 0, 0);
+    sink_packet(b, 2, 1, 0);
     expect(pkt_count(PKT_COPIES_LOST) == lost + 1, "packet overtaken counted lost", a);
     c = pkt_send(1, 2, 0, 300, PKT_FAULT_NONE);
-    sink_packet(c, 2, 1, 0, 0);
+    sink_packet(c, 2, 1, 0);
     expect(pkt_errors() == errors + 1, "packet never accepted flagged", pkt_errors() - errors);
     flagged = pkt_errors() - errors;
-    ingress(1, 0);
-    sink_packet(c, 2, 1, 0, 0);
+    ingress(1);
+    sink_packet(c, 2, 1, 0);
   }
   pkt_set_quiet(0);
 
-  expect(pkt_close_flows() == 0, "no copy left expected", 0);
-  expect(pkt_count(PKT_COPIES_LOST) == 7, "copies lost, six broken and one overtaken",
-         (int)pkt_count(PKT_COPIES_LOST));
-  expect(pkt_count(PKT_COPIES_DELIVERED) == pkt_count(PKT_COPIES_EXPECTED) - 7, "copies delivered",
-         (int)pkt_count(PKT_COPIES_DELIVERED));
+  expect(pkt_close_flows() == 3, "copies left, the three at the bound", 0);
+  expect(pkt_count(PKT_COPIES_LOST) == 7 + 1 + 3, "copies lost", (int)pkt_count(PKT_COPIES_LOST));
   return failures + pkt_errors() - flagged;
 }

@@ -1,0 +1,63 @@
+#include "rsf_pkt_model.h"
+
+#include "../../include/rsf_regs.h"
+
+/* Packet units sit in area 8: unit 0 the segmenter, unit 1 the reassembly of each port */
+#define PKT_AREA 0x8u
+#define PKT_UNIT_SEGMENTER 0x0u
+#define PKT_UNIT_REASSEMBLY 0x1u
+#define PKT_RA_TIMEOUT_OFFSET 0x40u
+#define PKT_RA_PARTIAL_MAX_OFFSET 0x44u
+#define PKT_RA_STATUS_OFFSET 0x28u
+
+/* Register numbers shared with reg_e of the packet testbench package */
+enum {
+  PKT_REG_ID,
+  PKT_REG_CLASS_MAP,
+  PKT_REG_SLOT,
+  PKT_REG_MC_LOW,       /* index: group */
+  PKT_REG_MC_HIGH,      /* index: group */
+  PKT_REG_INJ_TARGET,
+  PKT_REG_INJ_INTERVAL,
+  PKT_REG_INJ_COUNT,
+  PKT_REG_INJ_DONE,
+  PKT_REG_INJ_IM_DOUBLE, /* value of INJ_TARGET for a double-bit row error in IM index */
+  PKT_REG_RA_TIMEOUT,    /* index: port */
+  PKT_REG_RA_PARTIAL_MAX,
+  PKT_REG_RA_STATUS
+};
+
+static int ports_per_module = 8;
+
+void pkt_regs_config(int ports) { ports_per_module = ports; }
+
+static int packet_unit(int port, unsigned unit, unsigned offset) {
+  unsigned module = (unsigned)port / (unsigned)ports_per_module;
+  unsigned local = (unsigned)port % (unsigned)ports_per_module;
+  return (int)RSF_ADDR(PKT_AREA, module, (unit << 12) | (local << 8) | (offset & 0xffu));
+}
+
+int pkt_reg(int which, int index) {
+  switch (which) {
+    case PKT_REG_ID: return (int)RSF_ADDR_GLOBAL(RSF_ID);
+    case PKT_REG_CLASS_MAP: return (int)RSF_ADDR_GLOBAL(RSF_CLASS_MAP);
+    case PKT_REG_SLOT: return (int)RSF_ADDR_GLOBAL(RSF_SLOT);
+    case PKT_REG_MC_LOW: return (int)RSF_ADDR_MC((unsigned)index, 0u);
+    case PKT_REG_MC_HIGH: return (int)RSF_ADDR_MC((unsigned)index, 1u);
+    case PKT_REG_INJ_TARGET: return (int)RSF_ADDR_INJ(RSF_INJ_TARGET);
+    case PKT_REG_INJ_INTERVAL: return (int)RSF_ADDR_INJ(RSF_INJ_INTERVAL);
+    case PKT_REG_INJ_COUNT: return (int)RSF_ADDR_INJ(RSF_INJ_COUNT);
+    case PKT_REG_INJ_DONE: return (int)RSF_ADDR_INJ(RSF_INJ_DONE);
+    case PKT_REG_INJ_IM_DOUBLE:
+      return (int)RSF_INJ_TARGET_VALUE(RSF_INJ_KIND_IM_RAM, (unsigned)index, RSF_INJ_RAM_ROW_DOUBLE, 0u, 0u, 0u);
+    case PKT_REG_RA_TIMEOUT: return packet_unit(index, PKT_UNIT_REASSEMBLY, PKT_RA_TIMEOUT_OFFSET);
+    case PKT_REG_RA_PARTIAL_MAX: return packet_unit(index, PKT_UNIT_REASSEMBLY, PKT_RA_PARTIAL_MAX_OFFSET);
+    case PKT_REG_RA_STATUS: return packet_unit(index, PKT_UNIT_REASSEMBLY, PKT_RA_STATUS_OFFSET);
+    default: return -1;
+  }
+}
+
+/* Counters by register offset / 4: PKT_PORT_* of the segmenter and PKT_RA_* of reassembly */
+int pkt_segmenter_counter(int port, int which) { return packet_unit(port, PKT_UNIT_SEGMENTER, 4u * (unsigned)which); }
+
+int pkt_reassembly_counter(int port, int which) { return packet_unit(port, PKT_UNIT_REASSEMBLY, 4u * (unsigned)which); }

@@ -1,0 +1,167 @@
+package rsf_pkt_tb_pkg;
+
+  // ---------------------------------------------------------------- TRAFFIC
+  typedef enum int {
+    PATTERN_UNIFORM,
+    PATTERN_TRANS_DIAGONAL,
+    PATTERN_BI_DIAGONAL,
+    PATTERN_SPREAD
+  } pattern_e;
+
+  typedef enum int {
+    FAULT_NONE,
+    FAULT_SHORT,
+    FAULT_LONG,
+    FAULT_NO_LAST,
+    FAULT_DEST,
+    FAULT_KEEP
+  } fault_e;
+
+  typedef enum int {
+    DROP_HEADER,
+    DROP_FRAMING,
+    DROP_SHORT,
+    DROP_LONG,
+    DROP_REASONS
+  } drop_e;
+
+  // Segmenter counters by register offset / 4
+  typedef enum int {
+    SEG_PACKETS,
+    SEG_HEADER_DROPS,
+    SEG_FRAMING_DROPS,
+    SEG_SHORT_DROPS,
+    SEG_LONG_DROPS,
+    SEG_ABORT_CELLS,
+    SEG_COUNTERS
+  } seg_counter_e;
+
+  // Reassembly counters by register offset / 4
+  typedef enum int {
+    RA_PACKETS,
+    RA_MISSING,
+    RA_DUPLICATE,
+    RA_INDEX,
+    RA_ERROR,
+    RA_TIMEOUT,
+    RA_PARTIAL,
+    RA_ABORTED,
+    RA_STALL_DISCARDS,
+    RA_STALLS,
+    RA_COUNTERS
+  } ra_counter_e;
+
+  typedef enum int {
+    COUNT_GENERATED,
+    COUNT_FRAMES,
+    COUNT_ACCEPTED,
+    COUNT_COPIES_EXPECTED,
+    COUNT_COPIES_DELIVERED,
+    COUNT_COPIES_LOST,
+    COUNT_COPIES_ABORTED,
+    COUNT_BYTES_DELIVERED,
+    COUNT_WINDOW_OFFERED,
+    COUNT_WINDOW_DELIVERED
+  } count_e;
+
+  typedef enum int {
+    PKT_REG_ID,
+    PKT_REG_CLASS_MAP,
+    PKT_REG_SLOT,
+    PKT_REG_MC_LOW,
+    PKT_REG_MC_HIGH,
+    PKT_REG_INJ_TARGET,
+    PKT_REG_INJ_INTERVAL,
+    PKT_REG_INJ_COUNT,
+    PKT_REG_INJ_DONE,
+    PKT_REG_INJ_IM_DOUBLE,
+    PKT_REG_RA_TIMEOUT,
+    PKT_REG_RA_PARTIAL_MAX,
+    PKT_REG_RA_STATUS
+  } reg_e;
+
+  // ---------------------------------------------------------------- MODEL
+  import "DPI-C" function int pkt_model_check();
+  import "DPI-C" function void pkt_init(int seed, int modules, int ports_per_module, int max_bytes);
+  import "DPI-C" function void pkt_keep_frames(int keep);
+  import "DPI-C" function void pkt_set_traffic(int pattern, int bursty, real load, int tc_mask,
+                                               int size_min, int size_max);
+  import "DPI-C" function void pkt_set_class_map(int class_map);
+  import "DPI-C" function void pkt_set_window(longint start_cycle, longint end_cycle);
+  import "DPI-C" function void pkt_mc_set_traffic(real fraction, int group_first, int group_count);
+  import "DPI-C" function void pkt_mc_set_map(int group, int low, int high);
+  import "DPI-C" function int pkt_random(int n);
+
+  import "DPI-C" function void pkt_generate(longint cycle);
+  import "DPI-C" function int pkt_send(int src, int dest, int tc, int length, int fault);
+  import "DPI-C" function int pkt_send_mcast(int src, int group, int tc, int length);
+
+  import "DPI-C" function int pkt_line_backlog(int port);
+  import "DPI-C" function int pkt_source_beat(int port, output bit [127:0] data, output int keep,
+                                              output bit last, output int dest, output int tc,
+                                              output bit mcast);
+  import "DPI-C" function int pkt_source_frame(int port);
+  import "DPI-C" function int pkt_source_taken(int port, longint cycle);
+  import "DPI-C" function void pkt_frame_release(int id);
+
+  import "DPI-C" function void pkt_sink_beat(int port, input bit [127:0] data, int keep, bit last,
+                                             int user, longint cycle);
+  import "DPI-C" function int pkt_close_flows();
+  import "DPI-C" function void pkt_restart();
+
+  import "DPI-C" function int pkt_errors();
+  import "DPI-C" function longint pkt_count(int which);
+  import "DPI-C" function longint pkt_drops_expected(int reason);
+  import "DPI-C" function longint pkt_port_count(int port, int which);
+  import "DPI-C" function int pkt_port_out(int port);
+  import "DPI-C" function real pkt_latency_mean();
+  import "DPI-C" function real pkt_latency_max();
+
+  import "DPI-C" function int pkt_seg_cells(int id);
+  import "DPI-C" function void pkt_seg_cell(int id, int index, output bit [1023:0] cell_bits);
+  import "DPI-C" function int pkt_packet_class(int id);
+
+  import "DPI-C" function void pkt_ra_init(int port, int max_cells, int rows);
+  import "DPI-C" function void pkt_ra_settings(int timeout_units, int partial_max);
+  import "DPI-C" function int pkt_ra_desc(int addr, input bit [1023:0] cell_bits, int src, int cls,
+                                          int mcast, int error, int bad_read, longint slot);
+  import "DPI-C" function void pkt_ra_sweep(longint slot);
+  import "DPI-C" function void pkt_ra_read(int addr, longint slot);
+  import "DPI-C" function void pkt_ra_release(int addr);
+  import "DPI-C" function void pkt_ra_line_beat(input bit [127:0] data, int keep, bit last,
+                                                int user);
+  import "DPI-C" function int pkt_ra_row_free(int addr);
+  import "DPI-C" function int pkt_ra_busy();
+  import "DPI-C" function int pkt_ra_partial();
+  import "DPI-C" function longint pkt_ra_counter(int which);
+  import "DPI-C" function int pkt_ra_finish();
+
+  import "DPI-C" function int pkt_crc32(input bit [1087:0] bytes, int count);
+  import "DPI-C" function int pkt_crc32_check_value();
+
+  import "DPI-C" function void pkt_regs_config(int ports);
+  import "DPI-C" function int pkt_reg(int which, int index);
+  import "DPI-C" function int pkt_segmenter_counter(int port, int which);
+  import "DPI-C" function int pkt_reassembly_counter(int port, int which);
+
+  // ---------------------------------------------------------------- RESULTS
+  // verilator lint_off DECLFILENAME
+  class pkt_result;
+    // verilator lint_on DECLFILENAME
+    string name;
+    int failures;
+
+    function new(string test_name);
+      name = test_name;
+      failures = 0;
+    endfunction
+
+    function void check(bit ok, string what);
+      if (!ok) begin
+        failures++;
+        $display("ERROR %s: %s", name, what);
+      end
+    endfunction
+  endclass
+
+endpackage
