@@ -622,6 +622,14 @@ int pkt_packet_number(int id) { return frame(id)->number; }
 
 int pkt_packet_class(int id) { return frame(id)->cls; }
 
+/* One line about a frame, for failure reports */
+void pkt_frame_show(int id) {
+  const frame_t *f = frame(id);
+  printf("  frame %d: source %d, dest %d, tc %d, mcast %d, %d bytes, fault %d, tkeep broken on beat %d, "
+         "verdict %d, %d cells sent, number %d\n",
+         id, f->src, f->dest, f->tc, f->mcast, f->length, f->fault, f->keep_beat, f->verdict, f->seg_cells, f->number);
+}
+
 void pkt_packet_byte_range(int id, int first, int count, svBitVecVal *bytes) {
   const frame_t *f = frame(id);
   for (int w = 0; w < (count + 3) / 4; w++) bytes[w] = 0;

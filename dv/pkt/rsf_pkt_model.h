@@ -109,6 +109,7 @@ void pkt_seg_cell(int id, int index, svBitVecVal *cell);
 int pkt_packet_length(int id);
 int pkt_packet_number(int id);
 int pkt_packet_class(int id);
+void pkt_frame_show(int id);
 void pkt_packet_byte_range(int id, int first, int count, svBitVecVal *bytes);
 
 /* Reassembly reference for one egress port, on the rows of a stand-in output buffer */
