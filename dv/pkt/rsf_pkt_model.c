@@ -433,6 +433,15 @@ int pkt_source_beat(int port, svBitVecVal *data, int *keep, svBit *last, int *de
 
 int pkt_source_frame(int port) { return pm.sending[port]; }
 
+/* Every frame queued at a port through ingress at once. Returns the verdict of the last. */
+int pkt_ingest(int port) {
+  svBitVecVal data[4];
+  int keep, dest, tc, verdict = -1;
+  svBit last, mcast;
+  while (pkt_source_beat(port, data, &keep, &last, &dest, &tc, &mcast)) verdict = pkt_source_taken(port, 0);
+  return verdict;
+}
+
 static void accept_frame(int id, int64_t cycle) {
   frame_t *f = frame(id);
   uint64_t mask = pm.ports < 64 ? (1ull << pm.ports) - 1 : ~0ull;

@@ -84,6 +84,7 @@ int pkt_line_backlog(int port);
 int pkt_source_beat(int port, svBitVecVal *data, int *keep, svBit *last, int *dest, int *tc,
                     svBit *mcast);
 int pkt_source_frame(int port);
+int pkt_ingest(int port);
 int pkt_source_taken(int port, long long cycle);
 void pkt_frame_release(int id);
 

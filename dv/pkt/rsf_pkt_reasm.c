@@ -1,5 +1,6 @@
 #include <stdint.h>
 #include <stdio.h>
+#include <stddef.h>
 #include <string.h>
 
 #include "rsf_pkt_common.h"
@@ -8,7 +9,7 @@
 #define ROWS 2048
 #define SEND_QUEUE 4096
 #define PRIORITY_SLACK_SLOTS 16
-#define POOL 8192
+#define POOL 1024
 
 enum { ROW_FREE, ROW_HELD, ROW_TO_READ, ROW_TO_RELEASE };
 enum { CTX_IDLE, CTX_OPEN, CTX_DROPPING };
@@ -30,6 +31,7 @@ typedef struct {
   int bytes;
   int first_bad;               /* first cell that fails at its read, or -1 */
   int64_t done_slot;
+  uint8_t data[LIMIT_CELLS * PAYLOAD_BYTES];  /* the rows can be reused before the line */
 } packet_t;
 
 typedef struct {
@@ -115,7 +117,7 @@ static void drop_context(context_t *x, int number, int last) {
 
 static void complete(context_t *x, int src, int cls, int mcast, int last_bytes, int64_t slot) {
   packet_t *p = &ra.pool[ra.pool_next++ % POOL];
-  memset(p, 0, sizeof *p);
+  memset(p, 0, offsetof(packet_t, data));
   p->src = src;
   p->cls = cls;
   p->mcast = mcast;
@@ -125,6 +127,7 @@ static void complete(context_t *x, int src, int cls, int mcast, int last_bytes, 
   p->done_slot = slot;
   for (int i = 0; i < x->cells; i++) {
     p->addr[i] = x->addr[i];
+    memcpy(p->data + PAYLOAD_BYTES * i, ra.row[x->addr[i]] + HEADER_BYTES, PAYLOAD_BYTES);
     ra.row_state[x->addr[i]] = ROW_TO_READ;
     if (ra.row_bad[x->addr[i]] && p->first_bad < 0) p->first_bad = i;
   }
@@ -189,9 +192,13 @@ int pkt_ra_desc(int addr, const svBitVecVal *cell, int src, int cls, int mcast, 
   bytes = row[7] >> 1;
   aborted = row[8] & 1;
 
+  /* Inside the sweep window the outcome is known only where the timeout changes nothing */
   switch (timeout_state(x, slot)) {
     case TIMEOUT_SURE: time_out(x); break;
-    case TIMEOUT_MAYBE: pkt_error("test timing: a cell reached a context the timeout may have taken (source, class)", src, cls, 0); break;
+    case TIMEOUT_MAYBE:
+      if (x->state == CTX_OPEN || (x->state == CTX_DROPPING && (row[4] | row[5] << 8) == x->number))
+        pkt_error("test timing: a cell reached a context the timeout may have taken (source, class)", src, cls, 0);
+      break;
     default: break;
   }
   x->last_slot = slot;
@@ -339,7 +346,7 @@ void pkt_ra_line_beat(const svBitVecVal *data, int keep, svBit last, int user) {
   for (int b = 0; b < lanes; b++) {
     int offset = ra.line_bytes + b;
     int seen = (int)((data[b / 4] >> (8 * (b % 4))) & 0xff);
-    int want = offset < length ? ra.row[ra.on_line->addr[offset / PAYLOAD_BYTES]][HEADER_BYTES + offset % PAYLOAD_BYTES] : -1;
+    int want = offset < length ? ra.on_line->data[offset] : -1;
     if (seen != want) {
       pkt_error("line byte (offset, seen, expected)", offset, seen, want);
       break;

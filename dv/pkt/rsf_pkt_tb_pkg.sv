@@ -101,6 +101,7 @@ package rsf_pkt_tb_pkg;
                                               output bit last, output int dest, output int tc,
                                               output bit mcast);
   import "DPI-C" function int pkt_source_frame(int port);
+  import "DPI-C" function int pkt_ingest(int port);
   import "DPI-C" function int pkt_source_taken(int port, longint cycle);
   import "DPI-C" function void pkt_frame_release(int id);
 

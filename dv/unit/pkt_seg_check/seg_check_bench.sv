@@ -273,13 +273,13 @@ module seg_check_bench
 
   // ---------------------------------------------------------------- MAIN
   initial begin
-    string build = "full";
-    string sizes = "random";
-    int seed = 1;
-    int packets = 200;
-    int error_percent = 0;
-    int reset_run = 0;
-    int class_map = 0;
+    automatic string build = "full";
+    automatic string sizes = "random";
+    automatic int seed = 1;
+    automatic int packets = 200;
+    automatic int error_percent = 0;
+    automatic int reset_run = 0;
+    automatic int class_map = 0;
     void'($value$plusargs("build=%s", build));
     if (build == BUILD) begin
       void'($value$plusargs("seed=%d", seed));
