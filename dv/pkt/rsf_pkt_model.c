@@ -83,7 +83,7 @@ static struct {
   int sending[PORTS];          /* frame on the wire at each source, or NO_ID */
   int sent_bytes[PORTS];
   source_t source[PORTS];
-  int number[PORTS][CLASSES];
+  int number[PORTS];           /* packet number per source port, shared by both classes */
   fifo_t flow[PORTS][PORTS][CLASSES];
   sink_t sink[PORTS];
 
@@ -409,8 +409,8 @@ int pkt_source_beat(int port, svBitVecVal *data, int *keep, svBit *last, int *de
     f->state = FRAME_SENDING;
     ingress_verdict(f);
     if (f->seg_cells > 0) {
-      f->number = pm.number[f->src][f->cls];
-      pm.number[f->src][f->cls] = (f->number + 1) & 0xffff;
+      f->number = pm.number[f->src];
+      pm.number[f->src] = (f->number + 1) & 0xffff;
     }
   }
 

@@ -143,7 +143,7 @@ static void broken_then_clean(int how, int counter, int which, const char *what)
   ingress(3);
   completed = feed(first, 3, how, which, slot);
   if (how == FEED_STOP) {
-    slot += 16 * 3 + 44 + 10;
+    slot += 16 * 3 + 129 + 10;
     pkt_ra_sweep(slot);
   }
   if (how == FEED_BAD_READ) {
@@ -176,7 +176,7 @@ static void partial_bound(void) {
   expect(pkt_ra_partial() == 6, "partial count at the bound", pkt_ra_partial());
   expect(pkt_ra_counter(PKT_RA_PARTIAL) == before + 1, "third packet discarded at the bound",
          (int)(pkt_ra_counter(PKT_RA_PARTIAL) - before));
-  pkt_ra_sweep(200000 + 16 * 3 + 44 + 10);
+  pkt_ra_sweep(200000 + 16 * 3 + 129 + 10);
   expect(pkt_ra_partial() == 0, "open packets timed out", pkt_ra_partial());
   release_all();
   pkt_ra_settings(1024, 2 * 8 * 83);

@@ -152,7 +152,7 @@ enum { TIMEOUT_NO, TIMEOUT_MAYBE, TIMEOUT_SURE };
 static int timeout_state(const context_t *x, int64_t slot) {
   int64_t age = slot - x->last_slot;
   if (ra.timeout == 0 || x->state == CTX_IDLE) return TIMEOUT_NO;
-  if (age > 16 * (int64_t)(ra.timeout + 1) + 43) return TIMEOUT_SURE;
+  if (age > 16 * (int64_t)(ra.timeout + 1) + 128) return TIMEOUT_SURE;
   if (age > 16 * (int64_t)ra.timeout) return TIMEOUT_MAYBE;
   return TIMEOUT_NO;
 }
@@ -177,7 +177,7 @@ int pkt_ra_desc(int addr, const svBitVecVal *cell, int src, int cls, int mcast, 
                 long long slot) {
   context_t *x = &ra.context[src & (PORTS - 1)][cls & 1];
   uint8_t *row;
-  int q, i, last, bytes, aborted;
+  int q, i, last, bytes, aborted, bad, partial_before;
 
   addr %= ROWS;
   if (ra.row_state[addr] != ROW_FREE) pkt_error("descriptor for a row in use (addr, state)", addr, ra.row_state[addr], 0);
@@ -191,6 +191,7 @@ int pkt_ra_desc(int addr, const svBitVecVal *cell, int src, int cls, int mcast, 
   last = row[7] & 1;
   bytes = row[7] >> 1;
   aborted = row[8] & 1;
+  bad = i >= ra.max_cells || (last && (bytes == 0 || bytes > PAYLOAD_BYTES)) || (last && i == 0 && bytes < MIN_BYTES);
 
   /* Inside the sweep window the outcome is known only where the timeout changes nothing */
   switch (timeout_state(x, slot)) {
@@ -203,20 +204,9 @@ int pkt_ra_desc(int addr, const svBitVecVal *cell, int src, int cls, int mcast, 
   }
   x->last_slot = slot;
 
-  if (error || aborted) {
-    release_cell(addr);
-    release_open(x);
-    ra.counter[PKT_RA_ERROR]++;
-    drop_context(x, q, last);
-    return 0;
-  }
-  if (i >= ra.max_cells || (last && (bytes == 0 || bytes > PAYLOAD_BYTES)) || (last && i == 0 && bytes < MIN_BYTES)) {
-    release_cell(addr);
-    release_open(x);
-    ra.counter[PKT_RA_INDEX]++;
-    drop_context(x, q, last);
-    return 0;
-  }
+  /* Rows in table order. The partial bound looks at the count before the cell, which still
+   * holds an open packet that this cell releases. */
+  partial_before = ra.partial;
   if (x->state == CTX_OPEN && q != x->number) {
     release_open(x);
     ra.counter[PKT_RA_MISSING]++;
@@ -228,6 +218,14 @@ int pkt_ra_desc(int addr, const svBitVecVal *cell, int src, int cls, int mcast, 
     return 0;
   }
 
+  if (error || aborted || bad) {
+    release_cell(addr);
+    release_open(x);
+    ra.counter[(error || aborted) ? PKT_RA_ERROR : PKT_RA_INDEX]++;
+    drop_context(x, q, last);
+    return 0;
+  }
+
   if (x->state == CTX_IDLE) {
     if (i > 0) {
       release_cell(addr);
@@ -235,7 +233,7 @@ int pkt_ra_desc(int addr, const svBitVecVal *cell, int src, int cls, int mcast, 
       drop_context(x, q, last);
       return 0;
     }
-    if (!last && ra.partial >= ra.partial_max) {
+    if (!last && partial_before >= ra.partial_max) {
       release_cell(addr);
       ra.counter[PKT_RA_PARTIAL]++;
       drop_context(x, q, last);
@@ -246,14 +244,13 @@ int pkt_ra_desc(int addr, const svBitVecVal *cell, int src, int cls, int mcast, 
     x->next = 1;
     x->cells = 1;
     x->addr[0] = addr;
-    ra.row_state[addr] = ROW_HELD;
     ra.partial++;
     if (last) complete(x, src, cls, mcast, bytes, slot);
     return last;
   }
 
   if (i == x->next) {
-    if (ra.partial >= ra.partial_max) {
+    if (!last && partial_before >= ra.partial_max) {
       release_cell(addr);
       release_open(x);
       ra.counter[PKT_RA_PARTIAL]++;

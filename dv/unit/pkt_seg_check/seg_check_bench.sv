@@ -146,13 +146,7 @@ module seg_check_bench
     pkt_seg_cell(id, cell_index, want);
     aborted = want[64];
 
-    // last_bytes of an abort cell is not defined
-    if (aborted) begin
-      seen[63:57] = '0;
-      seen[127:120] = '0;
-      want[127:120] = '0;
-      aborts_seen++;
-    end
+    if (aborted) aborts_seen++;
     if (seen[127:0] != want[127:0]) begin
       fail($sformatf("packet %0d cell %0d header %h, expected %h", id, cell_index, seen[127:0],
                      want[127:0]));
