@@ -46,6 +46,7 @@ static struct {
   int timeout;                 /* units of 16 slots, 0 off */
   int partial_max;
   int partial;
+  int64_t now;                 /* slot of the last sweep */
   context_t context[PORTS][CLASSES];
   uint8_t row[ROWS][CELL_BYTES];
   uint8_t row_state[ROWS];
@@ -166,6 +167,7 @@ static void time_out(context_t *x) {
 }
 
 void pkt_ra_sweep(long long slot) {
+  ra.now = slot;
   for (int q = 0; q < PORTS; q++)
     for (int c = 0; c < CLASSES; c++)
       if (timeout_state(&ra.context[q][c], slot) == TIMEOUT_SURE) time_out(&ra.context[q][c]);
@@ -305,8 +307,24 @@ void pkt_ra_read(int addr, long long slot) {
   if (ra.read_cells == ra.reading->cells) ra.reading = NULL;
 }
 
+/* The sweep may take an open context at any slot of its window, and its release is the first
+ * sign of it. */
+static void timeout_by_release(int addr) {
+  for (int q = 0; q < PORTS; q++)
+    for (int c = 0; c < CLASSES; c++) {
+      context_t *x = &ra.context[q][c];
+      if (x->state != CTX_OPEN || timeout_state(x, ra.now) == TIMEOUT_NO) continue;
+      for (int k = 0; k < x->cells; k++)
+        if (x->addr[k] == addr) {
+          time_out(x);
+          return;
+        }
+    }
+}
+
 void pkt_ra_release(int addr) {
   addr %= ROWS;
+  if (ra.row_state[addr] == ROW_HELD) timeout_by_release(addr);
   if (ra.row_state[addr] != ROW_TO_RELEASE)
     pkt_error("release of a row that is not to be released (addr, state)", addr, ra.row_state[addr], 0);
   else

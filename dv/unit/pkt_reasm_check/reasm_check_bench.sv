@@ -1,0 +1,528 @@
+// Reassembly against the packet reference model, behind a stand-in output buffer.
+// verilator lint_off BLKSEQ
+module reasm_check_bench
+  import rsf_pkg::*;
+  import rsf_pkt_tb_pkg::*;
+#(
+    parameter rsf_cfg_t CFG = RSF_CFG_FULL,
+    parameter int PORT = 21,
+    parameter string BUILD = "full"
+);
+
+  localparam int N = CFG.ports_per_module;
+  localparam int ROWS = CFG.ob_cells;
+  localparam int ADDR_W = $clog2(CFG.ob_cells);
+  localparam int MAX_BYTES = pkt_max_bytes(CFG);
+  localparam int PACKET_CELLS = pkt_max_cells(CFG);
+  localparam int STREAMS = 12;
+  localparam int CLASS_MAP = 'haa;
+
+  // ---------------------------------------------------------------- CLOCK AND DUT
+  logic clk = 1'b0;
+  logic rst_n = 1'b1;
+  logic [1:0] phase = '0;
+  longint cycle = 0;
+  bit active = 1'b0;
+
+  always #1 clk = !clk;
+
+  always_ff @(posedge clk) begin
+    phase <= phase + 1'b1;
+    cycle <= cycle + 1;
+  end
+
+  function automatic longint slot_now();
+    return cycle >> 2;
+  endfunction
+
+  rsf_ctrl_t ctrl = '0;
+  logic desc_valid = 1'b0;
+  logic desc_ready;
+  rsf_pkt_desc_t desc;
+  logic read_valid;
+  logic read_ready = 1'b0;
+  logic [CELL_ADDR_W-1:0] read_addr;
+  logic release_valid;
+  logic release_ready = 1'b0;
+  logic [CELL_ADDR_W-1:0] release_addr;
+  logic beat_valid = 1'b0;
+  logic beat_ready;
+  logic [BEAT_W-1:0] beat_data;
+  logic [SIDE_W-1:0] beat_side;
+  logic beat_last;
+  logic [PKT_BEAT_W-1:0] tdata;
+  logic [PKT_KEEP_W-1:0] tkeep;
+  logic tvalid;
+  logic tlast;
+  logic [PKT_TUSER_OUT_W-1:0] tuser;
+  logic tready = 1'b0;
+  logic stalled;
+  rsf_reg_req_t reg_req = '0;
+  rsf_reg_rsp_t reg_rsp;
+
+  rsf_pkt_reassembly #(
+      .CFG(CFG)
+  ) u_reassembly (
+      .clk_i          (clk),
+      .rst_ni         (rst_n),
+      .port_index_i   (PORT_W'(PORT)),
+      .phase_i        (phase),
+      .ctrl_i         (ctrl),
+      .desc_valid_i   (desc_valid),
+      .desc_ready_o   (desc_ready),
+      .desc_i         (desc),
+      .read_valid_o   (read_valid),
+      .read_ready_i   (read_ready),
+      .read_addr_o    (read_addr),
+      .release_valid_o(release_valid),
+      .release_ready_i(release_ready),
+      .release_addr_o (release_addr),
+      .beat_valid_i   (beat_valid),
+      .beat_ready_o   (beat_ready),
+      .beat_data_i    (beat_data),
+      .beat_side_i    (beat_side),
+      .beat_last_i    (beat_last),
+      .m_axis_tdata_o (tdata),
+      .m_axis_tkeep_o (tkeep),
+      .m_axis_tvalid_o(tvalid),
+      .m_axis_tlast_o (tlast),
+      .m_axis_tuser_o (tuser),
+      .m_axis_tready_i(tready),
+      .stalled_o      (stalled),
+      .reg_req_i      (reg_req),
+      .reg_rsp_o      (reg_rsp)
+  );
+
+  // ---------------------------------------------------------------- FAILURES
+  int errors = 0;
+
+  function automatic void fail(string message);
+    errors++;
+    if (errors <= 20) $display("ERROR %s at cycle %0d: %s", BUILD, cycle, message);
+  endfunction
+
+  // ---------------------------------------------------------------- ROW STORE
+  logic [1023:0] row_cell[ROWS];
+  logic [SIDE_W-1:0] row_tag[ROWS];
+  bit row_bad[ROWS];
+  int free_rows[$];
+
+  function automatic logic [SIDE_W-1:0] make_tag(int src, int cls, bit mcast);
+    rsf_tag_t tag = '0;
+    tag.src_port = PORT_W'(src);
+    tag.dest_om = MOD_W'(PORT / N);
+    tag.dest_ports = MAX_PORTS_PER_MODULE'(1 << (PORT % N));
+    if (mcast) tag.dest_ports |= MAX_PORTS_PER_MODULE'(pkt_random(256)) & ((1 << N) - 1);
+    tag.cls = cls[0];
+    tag.mcast = mcast;
+    tag.seq = SEQ_W'(pkt_random(65536));
+    tag.group = GROUP_W'(pkt_random(MCAST_GROUPS));
+    return SIDE_W'(tag);
+  endfunction
+
+  function automatic logic [31:0] cell_crc(logic [SIDE_W-1:0] tag, logic [1023:0] cell_bits);
+    return 32'(pkt_crc32({cell_bits, tag}, 136));
+  endfunction
+
+  // ---------------------------------------------------------------- STREAMS
+  typedef enum int {
+    CUT_NONE,
+    CUT_SKIP,
+    CUT_TWICE,
+    CUT_INDEX,
+    CUT_ERROR,
+    CUT_ABORTED,
+    CUT_BAD_READ,
+    CUT_STOP,
+    CUTS
+  } cut_e;
+
+  typedef struct {
+    bit   busy;
+    int   id;
+    int   src;
+    int   cls;
+    bit   mcast;
+    int   cells;
+    int   next;
+    bit   repeat_pending;
+    cut_e cut;
+    int   cut_cell;
+    longint resume_slot;  // a stopped context gets no cell before this slot
+  } stream_t;
+
+  stream_t streams[STREAMS];
+  int cut_percent = 0;
+  bit stop_cuts = 1'b0;  // the timeout run also stops packets halfway
+  bit generating = 1'b0;
+  int packets_left = 0;
+  int turn = 0;
+  longint cut_count[CUTS];
+
+  // A context is a source port and class. Stream s owns sources 4s to 4s + 3, so no two
+  // streams share a context.
+  task automatic start_packet(int s);
+    int tc = pkt_random(8);
+    int src = 4 * s + pkt_random(4);
+    int length = 64 + pkt_random(MAX_BYTES - 63);
+    int id;
+    bit mcast = pkt_random(100) < 15;
+    id = pkt_send(src, 0, tc, length, FAULT_NONE);
+    void'(pkt_ingest(src));
+    streams[s].busy = 1'b1;
+    streams[s].id = id;
+    streams[s].src = src;
+    streams[s].cls = pkt_packet_class(id);
+    streams[s].mcast = mcast;
+    streams[s].cells = pkt_seg_cells(id);
+    streams[s].next = 0;
+    streams[s].repeat_pending = 1'b0;
+    streams[s].cut = CUT_NONE;
+    streams[s].cut_cell = pkt_random(streams[s].cells);
+    if (pkt_random(100) < cut_percent) begin
+      streams[s].cut = stop_cuts ? CUT_STOP : cut_e'(1 + pkt_random(CUT_STOP - 1));
+      cut_count[streams[s].cut]++;
+    end
+    packets_left--;
+  endtask
+
+  // The next descriptor, round robin over the streams
+  task automatic next_descriptor(output bit found, output rsf_pkt_desc_t item, output bit bad_read);
+    found = 1'b0;
+    item = '0;
+    bad_read = 1'b0;
+    for (int k = 0; k < STREAMS; k++) begin
+      int s = (turn + k) % STREAMS;
+      bit [1023:0] cell_bits;
+      int row;
+      int index;
+      if (!streams[s].busy && packets_left > 0 && generating && slot_now() >= streams[s].resume_slot)
+        start_packet(s);
+      if (!streams[s].busy || free_rows.size() == 0) continue;
+
+      index = streams[s].next;
+      if (streams[s].repeat_pending) index = streams[s].next - 1;
+      if (streams[s].cut == CUT_SKIP && index == streams[s].cut_cell && !streams[s].repeat_pending) begin
+        streams[s].next++;
+        index++;
+      end
+      if (streams[s].cut == CUT_STOP && index == streams[s].cut_cell && streams[s].cut_cell > 0) begin
+        streams[s].busy = 1'b0;
+        streams[s].resume_slot = slot_now() + longint'(16 * (ctrl_timeout + 1) + 140);
+        continue;
+      end
+      if (index >= streams[s].cells) begin
+        streams[s].busy = 1'b0;
+        continue;
+      end
+
+      pkt_seg_cell(streams[s].id, index, cell_bits);
+      bad_read = 1'b0;
+      item = '0;
+      if (index == streams[s].cut_cell && !streams[s].repeat_pending)
+        case (streams[s].cut)
+          CUT_INDEX: cell_bits[55:48] = 8'(PACKET_CELLS + pkt_random(256 - PACKET_CELLS));
+          CUT_ERROR: item.error = 1'b1;
+          CUT_ABORTED: cell_bits[64] = 1'b1;
+          CUT_BAD_READ: bad_read = 1'b1;
+          default: ;
+        endcase
+
+      row = free_rows.pop_front();
+      row_cell[row] = cell_bits;
+      row_tag[row] = make_tag(streams[s].src, streams[s].cls, streams[s].mcast);
+      row_bad[row] = bad_read;
+      item.addr = CELL_ADDR_W'(row);
+      item.tag = rsf_tag_t'(row_tag[row]);
+      item.seg = rsf_seg_info_t'(cell_bits[111:32]);
+
+      if (streams[s].repeat_pending) begin
+        streams[s].repeat_pending = 1'b0;
+      end else begin
+        streams[s].next = index + 1;
+        if (streams[s].cut == CUT_TWICE && index == streams[s].cut_cell) streams[s].repeat_pending = 1'b1;
+      end
+      if (streams[s].next >= streams[s].cells && !streams[s].repeat_pending) streams[s].busy = 1'b0;
+      turn = (s + 1) % STREAMS;
+      found = 1'b1;
+      break;
+    end
+  endtask
+
+  function automatic bit streams_idle();
+    for (int s = 0; s < STREAMS; s++) if (streams[s].busy) return 1'b0;
+    return packets_left == 0;
+  endfunction
+
+  // ---------------------------------------------------------------- OUTPUT BUFFER SIDE
+  int ctrl_timeout = 1024;
+  int read_percent = 100;
+  int ready_percent = 100;
+  bit desc_bad_read;
+
+  typedef struct {
+    logic [BEAT_W-1:0] data;
+    logic [SIDE_W-1:0] side;
+    bit last;
+    longint due;
+  } beat_t;
+
+  beat_t beats[$];
+  longint descriptors = 0;
+  longint reads = 0;
+  longint releases = 0;
+  longint line_beats = 0;
+
+  always @(posedge clk) begin
+    if (active && !rst_n) begin
+      desc_valid <= 1'b0;
+      beat_valid <= 1'b0;
+      read_ready <= 1'b0;
+      release_ready <= 1'b0;
+    end else if (active) begin
+      if (desc_valid && desc_ready) begin
+        void'(pkt_ra_desc(int'(desc.addr), row_cell[desc.addr], int'(desc.tag.src_port),
+                          int'(desc.tag.cls), int'(desc.tag.mcast), int'(desc.error),
+                          int'(desc_bad_read), slot_now()));
+        descriptors++;
+      end
+      if (!desc_valid || desc_ready) begin
+        // verilator lint_off UNUSEDSIGNAL
+        rsf_pkt_desc_t item;
+        // verilator lint_on UNUSEDSIGNAL
+        bit bad_read;
+        bit found;
+        next_descriptor(found, item, bad_read);
+        if (found) begin
+          desc_valid <= 1'b1;
+          desc <= item;
+          desc_bad_read = bad_read;
+        end else begin
+          desc_valid <= 1'b0;
+          desc <= rsf_pkt_desc_t'($bits(rsf_pkt_desc_t)'({5{$urandom()}}));
+        end
+      end
+
+      // One read and one release a slot at most, as the output buffer takes them
+      if (read_valid && read_ready) begin
+        int row;
+        logic [31:0] crc;
+        longint due;
+        row = int'(read_addr[ADDR_W-1:0]);
+        crc = cell_crc(row_tag[row], row_cell[row]);
+        if (row_bad[row]) crc = ~crc;
+        due = cycle + 6 + longint'(pkt_random(6));
+        pkt_ra_read(row, slot_now());
+        for (int b = 0; b < 4; b++) begin
+          beat_t beat;
+          beat.data = row_cell[row][256*b+:256];
+          beat.side = b == 0 ? row_tag[row] : b == 3 ? SIDE_W'(crc) : '0;
+          beat.last = b == 3;
+          beat.due = due;
+          beats.push_back(beat);
+        end
+        free_rows.push_back(row);
+        reads++;
+      end
+      if (release_valid && release_ready) begin
+        pkt_ra_release(int'(release_addr[ADDR_W-1:0]));
+        free_rows.push_back(int'(release_addr[ADDR_W-1:0]));
+        releases++;
+      end
+      read_ready <= phase == 2'd0 && pkt_random(100) < read_percent;
+      release_ready <= phase == 2'd2 && pkt_random(100) < read_percent;
+
+      if (beat_valid && beat_ready) void'(beats.pop_front());
+      if (beats.size() > 0 && beats[0].due <= cycle + 1) begin
+        beat_valid <= 1'b1;
+        beat_data  <= beats[0].data;
+        beat_side  <= beats[0].side;
+        beat_last  <= beats[0].last;
+      end else begin
+        beat_valid <= 1'b0;
+        beat_data  <= {8{$urandom()}};
+        beat_side  <= {$urandom(), $urandom()};
+        beat_last  <= 1'($urandom());
+      end
+
+      if (phase == 2'd0) pkt_ra_sweep(slot_now());
+    end
+  end
+
+  // ---------------------------------------------------------------- LINE CARD
+  logic [PKT_BEAT_W-1:0] held_data;
+  logic [PKT_KEEP_W-1:0] held_keep;
+  logic [PKT_TUSER_OUT_W-1:0] held_user;
+  logic held_last;
+  bit held = 1'b0;
+
+  always @(posedge clk) begin
+    if (active) begin
+      if (!rst_n && (tvalid || desc_ready || read_valid || release_valid))
+        fail("a handshake output high in reset");
+      if (rst_n && held && (!tvalid || tdata != held_data || tkeep != held_keep || tuser != held_user ||
+                            tlast != held_last))
+        fail("line beat changed before it was taken");
+      held = rst_n && tvalid && !tready;
+      held_data = tdata;
+      held_keep = tkeep;
+      held_user = tuser;
+      held_last = tlast;
+      if (rst_n && tvalid && tready) begin
+        pkt_ra_line_beat(tdata, int'(tkeep), tlast, int'(tuser));
+        line_beats++;
+      end
+      if (rst_n && stalled) fail("stalled with the stall limit off");
+      tready <= ready_percent >= 100 || pkt_random(100) < ready_percent;
+    end
+  end
+
+  // ---------------------------------------------------------------- REGISTERS
+  task automatic access(bit write, int offset, logic [31:0] wdata, output logic [31:0] data,
+                        output bit error);
+    @(posedge clk);
+    reg_req <= '{valid: 1'b1, write: write, addr: 16'(offset), wdata: wdata};
+    @(posedge clk);
+    reg_req <= '0;
+    @(posedge clk);
+    if (!reg_rsp.ready) fail($sformatf("no register answer at offset %0h", offset));
+    data  = reg_rsp.rdata;
+    error = reg_rsp.error;
+  endtask
+
+  task automatic write_settings(int timeout_units, int partial_max);
+    logic [31:0] value;
+    bit error;
+    access(1'b1, 'h40, 32'(timeout_units), value, error);
+    access(1'b1, 'h44, 32'(partial_max), value, error);
+    access(1'b0, 'h40, 32'h0, value, error);
+    if (error || value != 32'(timeout_units)) fail($sformatf("TIMEOUT reads %0d", value));
+    access(1'b0, 'h44, 32'h0, value, error);
+    if (error || value != 32'(partial_max)) fail($sformatf("PARTIAL_MAX reads %0d", value));
+    pkt_ra_settings(timeout_units, partial_max);
+    ctrl_timeout = timeout_units;
+  endtask
+
+  task automatic check_counters();
+    logic [31:0] value;
+    bit error;
+    for (int c = 0; c < RA_COUNTERS; c++) begin
+      access(1'b0, 4 * c, 32'h0, value, error);
+      if (error) fail($sformatf("%s answered error", ra_counter_e'(c)));
+      if (longint'(value) != pkt_ra_counter(c))
+        fail($sformatf("%s reads %0d, expected %0d", ra_counter_e'(c), value, pkt_ra_counter(c)));
+    end
+    access(1'b0, 'h28, 32'h0, value, error);
+    if (error || int'(value[27:16]) != pkt_ra_partial())
+      fail($sformatf("STATUS partial count %0d, expected %0d", value[27:16], pkt_ra_partial()));
+    access(1'b0, 'h30, 32'h0, value, error);
+    if (!error) fail("unmapped offset 0x30 did not answer error");
+    $display("  %s: %0d descriptors, %0d reads, %0d releases, %0d line beats", BUILD, descriptors,
+             reads, releases, line_beats);
+    $display("  %s: packets %0d, missing %0d, duplicate %0d, index %0d, error %0d, timeout %0d, partial %0d, aborted %0d",
+             BUILD, pkt_ra_counter(RA_PACKETS), pkt_ra_counter(RA_MISSING),
+             pkt_ra_counter(RA_DUPLICATE), pkt_ra_counter(RA_INDEX), pkt_ra_counter(RA_ERROR),
+             pkt_ra_counter(RA_TIMEOUT), pkt_ra_counter(RA_PARTIAL), pkt_ra_counter(RA_ABORTED));
+  endtask
+
+  // ---------------------------------------------------------------- SEQUENCE
+  task automatic clear_rows();
+    free_rows.delete();
+    for (int r = 0; r < ROWS; r++) free_rows.push_back(r);
+    beats.delete();
+    for (int s = 0; s < STREAMS; s++) begin
+      streams[s].busy = 1'b0;
+      streams[s].resume_slot = 0;
+    end
+  endtask
+
+  task automatic run_packets(int count);
+    int waited = 0;
+    packets_left = count;
+    generating = 1'b1;
+    while (!streams_idle() && waited < 400 * count + 20000) begin
+      @(posedge clk);
+      waited++;
+    end
+    generating = 1'b0;
+
+    // Rows of packets left open stay held, so the unit owes nothing once all else is out
+    waited = 0;
+    while ((pkt_ra_busy() != 0 || desc_valid) && waited < 20000 + 40 * PACKET_CELLS * count) begin
+      @(posedge clk);
+      waited++;
+    end
+    repeat (64) @(posedge clk);
+    if (pkt_ra_busy() != 0) fail($sformatf("unit still owes %0d reads, releases or packets", pkt_ra_busy()));
+  endtask
+
+  task automatic reset_for(int cycles);
+    #0.3 rst_n = 1'b0;
+    repeat (cycles) @(posedge clk);
+    @(negedge clk);
+    clear_rows();
+    pkt_ra_init(PORT, PACKET_CELLS, ROWS);
+    ctrl_timeout = 1024;
+    rst_n = 1'b1;
+  endtask
+
+  initial begin
+    automatic string build = "full";
+    automatic string mode = "clean";
+    automatic int seed = 1;
+    automatic int packets = 200;
+    void'($value$plusargs("build=%s", build));
+    if (build == BUILD) begin
+      void'($value$plusargs("seed=%d", seed));
+      void'($value$plusargs("packets=%d", packets));
+      void'($value$plusargs("cuts=%d", cut_percent));
+      void'($value$plusargs("ready=%d", ready_percent));
+      void'($value$plusargs("reads=%d", read_percent));
+      void'($value$plusargs("mode=%s", mode));
+      active = 1'b1;
+      if (pkt_model_check() != 0) fail("packet model self-check");
+      pkt_init(seed, CFG.modules, CFG.ports_per_module, MAX_BYTES);
+      pkt_keep_frames(1);
+      pkt_set_class_map(CLASS_MAP);
+      reset_for(5);
+
+      case (mode)
+        "timeout": begin
+          write_settings(4, pkt_partial_max(CFG));
+          stop_cuts = 1'b1;
+          run_packets(packets);
+          repeat (4 * (16 * 5 + 140)) @(posedge clk);
+          pkt_ra_sweep(slot_now());
+          run_packets(0);
+        end
+        "partial": begin
+          write_settings(1024, 3 * PACKET_CELLS / 2);
+          run_packets(packets);
+        end
+        "reset": begin
+          run_packets(packets / 2);
+          packets_left = packets / 2;
+          generating = 1'b1;
+          repeat (300 + pkt_random(300)) @(posedge clk);
+          generating = 1'b0;
+          reset_for(4);
+          run_packets(packets / 2);
+        end
+        default: run_packets(packets);
+      endcase
+
+      check_counters();
+      if (pkt_ra_finish() != 0) fail("rows left without a read or release");
+      if (pkt_errors() != 0) fail($sformatf("%0d model errors", pkt_errors()));
+      if (pkt_ra_counter(RA_PACKETS) == 0) fail("no packet left on the line");
+      for (int c = 1; c < CUTS; c++)
+        if (cut_count[c] != 0) $display("  %s: %0d packets cut by %s", BUILD, cut_count[c], cut_e'(c));
+      if (errors == 0) $display("TEST PASSED");
+      else $display("TEST FAILED: %0d errors", errors);
+      $finish;
+    end else begin
+      #0.1 rst_n = 1'b0;
+    end
+  end
+
+endmodule
