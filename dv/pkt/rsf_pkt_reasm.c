@@ -57,6 +57,7 @@ static struct {
   int read_cells;
   packet_t *on_line;
   int line_bytes;
+  int stall_tolerant;          /* a stall may drop packets or end them early */
   packet_t pool[POOL];         /* packets are taken in turn and never outlive the pool */
   unsigned pool_next;
   long long counter[PKT_RA_COUNTS];
@@ -333,6 +334,23 @@ void pkt_ra_release(int addr) {
 
 /* LINE */
 
+void pkt_ra_stall_tolerant(int tolerant) { ra.stall_tolerant = tolerant; }
+
+void pkt_ra_count_stall(void) { ra.counter[PKT_RA_STALLS]++; }
+
+/* A packet dropped by a stall never reaches the line */
+static void stall_skip(packet_t *p) {
+  ra.counter[PKT_RA_STALL_DISCARDS]++;
+  if (p->first_bad > 0) ra.counter[PKT_RA_ABORTED]--;
+}
+
+static int first_beat_matches(const packet_t *p, const svBitVecVal *data, int lanes, int user) {
+  if ((user & 0xff) != (p->src | p->cls << 6 | p->mcast << 7)) return 0;
+  for (int b = 0; b < lanes; b++)
+    if (((data[b / 4] >> (8 * (b % 4))) & 0xff) != p->data[b]) return 0;
+  return 1;
+}
+
 /* Packets of one class leave in the order they completed. A packet with a failing cell ends
  * after the cells before it, with tlast and the error bit on its last beat. */
 void pkt_ra_line_beat(const svBitVecVal *data, int keep, svBit last, int user) {
@@ -345,13 +363,22 @@ void pkt_ra_line_beat(const svBitVecVal *data, int keep, svBit last, int user) {
     pkt_error("line tkeep not a run from byte 0, or partial before tlast (keep, last)", keep, last, 0);
 
   if (!ra.on_line) {
-    int cls = (user >> 6) & 1;
-    ra.on_line = queue_head(&ra.line_list[cls]);
+    packet_queue_t *list = &ra.line_list[(user >> 6) & 1];
+    if (ra.stall_tolerant) {
+      unsigned k = list->head;
+      while (k != list->tail && !first_beat_matches(list->items[k % SEND_QUEUE], data, lanes, user)) k++;
+      if (k != list->tail)
+        while (list->head != k) {
+          stall_skip(queue_head(list));
+          queue_pop(list);
+        }
+    }
+    ra.on_line = queue_head(list);
     if (!ra.on_line) {
       pkt_error("packet on the line with none complete in its class (user)", user, 0, 0);
       return;
     }
-    queue_pop(&ra.line_list[cls]);
+    queue_pop(list);
     ra.line_bytes = 0;
   }
   if ((user & 0xff) != (ra.on_line->src | ra.on_line->cls << 6 | ra.on_line->mcast << 7))
@@ -370,6 +397,17 @@ void pkt_ra_line_beat(const svBitVecVal *data, int keep, svBit last, int user) {
   ra.line_bytes += lanes;
 
   if (!last) return;
+
+  /* A stall ends a stored packet at a cell boundary with the error bit */
+  if (ra.stall_tolerant && error_bit && ra.on_line->first_bad < 0 && ra.line_bytes % PAYLOAD_BYTES == 0 &&
+      ra.line_bytes < length) {
+    ra.counter[PKT_RA_ABORTED]++;
+    ra.on_line = NULL;
+    return;
+  }
+  if (ra.stall_tolerant && error_bit && ra.on_line->first_bad > 0 && ra.line_bytes % PAYLOAD_BYTES == 0 &&
+      ra.line_bytes < length)
+    length = ra.line_bytes;
   if (ra.line_bytes != length) pkt_error("line packet length (seen, expected, source)", ra.line_bytes, length, ra.on_line->src);
   if (error_bit != (ra.on_line->first_bad > 0))
     pkt_error("line error bit (seen, source, first failing cell)", error_bit, ra.on_line->src, ra.on_line->first_bad);
@@ -377,13 +415,24 @@ void pkt_ra_line_beat(const svBitVecVal *data, int keep, svBit last, int user) {
   ra.on_line = NULL;
 }
 
+/* Packets a stall dropped at the end of a run, once the line has been idle long enough */
+void pkt_ra_stall_flush(void) {
+  for (int c = 0; c < CLASSES; c++)
+    while (queue_head(&ra.line_list[c])) {
+      stall_skip(queue_head(&ra.line_list[c]));
+      queue_pop(&ra.line_list[c]);
+    }
+}
+
 /* END */
 
 /* Rows and packets the unit still owes: reads, releases and packets for the line */
 int pkt_ra_busy(void) {
   int busy = ra.reading != NULL || ra.on_line != NULL;
-  for (int c = 0; c < CLASSES; c++)
-    busy += (int)(ra.read_list[c].tail - ra.read_list[c].head) + (int)(ra.line_list[c].tail - ra.line_list[c].head);
+  for (int c = 0; c < CLASSES; c++) {
+    busy += (int)(ra.read_list[c].tail - ra.read_list[c].head);
+    if (!ra.stall_tolerant) busy += (int)(ra.line_list[c].tail - ra.line_list[c].head);
+  }
   for (int r = 0; r < ra.rows; r++) busy += ra.row_state[r] == ROW_TO_RELEASE;
   return busy;
 }

@@ -132,6 +132,9 @@ package rsf_pkt_tb_pkg;
   import "DPI-C" function void pkt_ra_release(int addr);
   import "DPI-C" function void pkt_ra_line_beat(input bit [127:0] data, int keep, bit last,
                                                 int user);
+  import "DPI-C" function void pkt_ra_stall_tolerant(int tolerant);
+  import "DPI-C" function void pkt_ra_count_stall();
+  import "DPI-C" function void pkt_ra_stall_flush();
   import "DPI-C" function int pkt_ra_row_free(int addr);
   import "DPI-C" function int pkt_ra_busy();
   import "DPI-C" function int pkt_ra_partial();

@@ -356,8 +356,32 @@ module reasm_check_bench
   logic held_last;
   bit held = 1'b0;
 
+  // Stall reference: phase 0 cycles of one unbroken wait, declared in the (S + 1)th
+  int stall_slots = 0;
+  int stall_count = 0;
+  bit stall_ref = 1'b0;
+  int hold_left = 0;
+  bit line_open = 1'b0;  // the end of a run keeps tready high
+
   always @(posedge clk) begin
     if (active) begin
+      if (rst_n && stalled !== stall_ref)
+        fail($sformatf("stalled_o is %0d, the stall rule gives %0d", stalled, stall_ref));
+      if (!rst_n || tready) begin
+        stall_ref = 1'b0;
+        stall_count = 0;
+      end else if (tvalid) begin
+        if (phase == 2'd0) begin
+          stall_count++;
+          if (stall_slots != 0 && stall_count == stall_slots + 1 && !stall_ref) begin
+            stall_ref = 1'b1;
+            pkt_ra_count_stall();
+          end
+        end
+      end else begin
+        stall_count = 0;
+      end
+
       if (!rst_n && (tvalid || desc_ready || read_valid || release_valid))
         fail("a handshake output high in reset");
       if (rst_n && held && (!tvalid || tdata != held_data || tkeep != held_keep || tuser != held_user ||
@@ -372,8 +396,10 @@ module reasm_check_bench
         pkt_ra_line_beat(tdata, int'(tkeep), tlast, int'(tuser));
         line_beats++;
       end
-      if (rst_n && stalled) fail("stalled with the stall limit off");
-      tready <= ready_percent >= 100 || pkt_random(100) < ready_percent;
+      if (hold_left > 0) hold_left--;
+      else if (stall_slots != 0 && !line_open && pkt_random(3000) == 0)
+        hold_left = 4 * stall_slots * (1 + pkt_random(6));
+      tready <= line_open || (hold_left == 0 && (ready_percent >= 100 || pkt_random(100) < ready_percent));
     end
   end
 
@@ -423,6 +449,8 @@ module reasm_check_bench
              BUILD, pkt_ra_counter(RA_PACKETS), pkt_ra_counter(RA_MISSING),
              pkt_ra_counter(RA_DUPLICATE), pkt_ra_counter(RA_INDEX), pkt_ra_counter(RA_ERROR),
              pkt_ra_counter(RA_TIMEOUT), pkt_ra_counter(RA_PARTIAL), pkt_ra_counter(RA_ABORTED));
+    $display("  %s: stall discards %0d, stalls %0d", BUILD, pkt_ra_counter(RA_STALL_DISCARDS),
+             pkt_ra_counter(RA_STALLS));
   endtask
 
   // ---------------------------------------------------------------- SEQUENCE
@@ -453,6 +481,12 @@ module reasm_check_bench
       waited++;
     end
     repeat (64) @(posedge clk);
+    if (stall_slots != 0) begin
+      line_open = 1'b1;
+      repeat (4000) @(posedge clk);
+      pkt_ra_stall_flush();
+      line_open = 1'b0;
+    end
     if (pkt_ra_busy() != 0) fail($sformatf("unit still owes %0d reads, releases or packets", pkt_ra_busy()));
   endtask
 
@@ -494,6 +528,12 @@ module reasm_check_bench
           repeat (4 * (16 * 5 + 140)) @(posedge clk);
           pkt_ra_sweep(slot_now());
           run_packets(0);
+        end
+        "stall": begin
+          stall_slots = 6;
+          ctrl.stall_slots = 16'(stall_slots);
+          pkt_ra_stall_tolerant(1);
+          run_packets(packets);
         end
         "partial": begin
           write_settings(1024, 3 * PACKET_CELLS / 2);
