@@ -4,6 +4,7 @@ rtl/common/rsf_counter.sv
 rtl/common/rsf_crc32.sv
 rtl/common/rsf_ram_1r1w.sv
 rtl/pkt/rsf_pkt_send.sv
+rtl/pkt/rsf_pkt_reassembly_regs.sv
 rtl/pkt/rsf_pkt_reassembly.sv
 dv/pkt/rsf_pkt_tb_pkg.sv
 dv/unit/pkt_reasm_check/reasm_check_bench.sv

@@ -152,6 +152,8 @@ module reasm_check_bench
   } stream_t;
 
   stream_t streams[STREAMS];
+  int size_min = 64;
+  int size_max = MAX_BYTES;
   int cut_percent = 0;
   bit stop_cuts = 1'b0;  // the timeout run also stops packets halfway
   bit generating = 1'b0;
@@ -164,7 +166,7 @@ module reasm_check_bench
   task automatic start_packet(int s);
     int tc = pkt_random(8);
     int src = 4 * s + pkt_random(4);
-    int length = 64 + pkt_random(MAX_BYTES - 63);
+    int length = size_min + pkt_random(size_max - size_min + 1);
     int id;
     bit mcast = pkt_random(100) < 15;
     id = pkt_send(src, 0, tc, length, FAULT_NONE);
@@ -268,6 +270,8 @@ module reasm_check_bench
   } beat_t;
 
   beat_t beats[$];
+  bit read_slot_used = 1'b0;
+  int read_phase = PORT % 4;
   longint descriptors = 0;
   longint reads = 0;
   longint releases = 0;
@@ -329,7 +333,13 @@ module reasm_check_bench
         free_rows.push_back(int'(release_addr[ADDR_W-1:0]));
         releases++;
       end
-      read_ready <= phase == 2'd0 && pkt_random(100) < read_percent;
+      // The output buffer takes one read a slot, in the port's own phase or, with
+      // +read_phase=-1, in any phase
+      if (phase == 2'd3) read_slot_used = 1'b0;
+      if (read_valid && read_ready) read_slot_used = 1'b1;
+      if (read_phase < 0)
+        read_ready <= !read_slot_used && !(read_valid && read_ready) && pkt_random(100) < read_percent;
+      else read_ready <= int'(phase + 2'd1) == read_phase && pkt_random(100) < read_percent;
       release_ready <= phase == 2'd2 && pkt_random(100) < read_percent;
 
       if (beat_valid && beat_ready) void'(beats.pop_front());
@@ -362,6 +372,13 @@ module reasm_check_bench
   bit stall_ref = 1'b0;
   int hold_left = 0;
   bit line_open = 1'b0;  // the end of a run keeps tready high
+  bit measuring = 1'b0;
+  longint rate_cycles = 0;
+  longint rate_beats = 0;
+  longint rate_descriptors = 0;
+  longint rate_refused = 0;  // descriptors waiting in a phase 0
+  longint rate_reads = 0;
+  longint rate_read_waits = 0;
 
   always @(posedge clk) begin
     if (active) begin
@@ -395,6 +412,14 @@ module reasm_check_bench
       if (rst_n && tvalid && tready) begin
         pkt_ra_line_beat(tdata, int'(tkeep), tlast, int'(tuser));
         line_beats++;
+      end
+      if (measuring) begin
+        rate_cycles++;
+        if (rst_n && tvalid && tready) rate_beats++;
+        if (desc_valid && desc_ready) rate_descriptors++;
+        if (desc_valid && !desc_ready && phase == 2'd0) rate_refused++;
+        if (read_valid && read_ready) rate_reads++;
+        if (read_valid && !read_ready) rate_read_waits++;
       end
       if (hold_left > 0) hold_left--;
       else if (stall_slots != 0 && !line_open && pkt_random(3000) == 0)
@@ -513,6 +538,9 @@ module reasm_check_bench
       void'($value$plusargs("ready=%d", ready_percent));
       void'($value$plusargs("reads=%d", read_percent));
       void'($value$plusargs("mode=%s", mode));
+      void'($value$plusargs("min=%d", size_min));
+      void'($value$plusargs("read_phase=%d", read_phase));
+      void'($value$plusargs("max=%d", size_max));
       active = 1'b1;
       if (pkt_model_check() != 0) fail("packet model self-check");
       pkt_init(seed, CFG.modules, CFG.ports_per_module, MAX_BYTES);
@@ -528,6 +556,23 @@ module reasm_check_bench
           repeat (4 * (16 * 5 + 140)) @(posedge clk);
           pkt_ra_sweep(slot_now());
           run_packets(0);
+        end
+        // One beat a cycle on the line carries 57.6 Gb/s, so 50 Gb/s needs 50 / 57.6 of the
+        // cycles once the first packets are out.
+        "rate": begin
+          packets_left = packets;
+          generating = 1'b1;
+          wait (line_beats >= 200);
+          measuring = 1'b1;
+          wait (packets_left == 0);
+          measuring = 1'b0;
+          run_packets(0);
+          $display("  %s: %0d beats in %0d cycles for packets of %0d to %0d bytes", BUILD, rate_beats,
+                   rate_cycles, size_min, size_max);
+          $display("  %s: %0d descriptors (%0d waited in phase 0), %0d reads (%0d cycles waited)", BUILD,
+                   rate_descriptors, rate_refused, rate_reads, rate_read_waits);
+          if (rate_cycles == 0 || real'(rate_beats) / real'(rate_cycles) < 50.0 / 57.6)
+            fail($sformatf("line carries %0d beats in %0d cycles, below 50 Gb/s", rate_beats, rate_cycles));
         end
         "stall": begin
           stall_slots = 6;
