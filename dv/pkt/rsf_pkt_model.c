@@ -35,9 +35,7 @@ typedef struct {
   int number;                  /* packet number, when a cell was sent */
   uint64_t map;                /* ports expected to deliver */
   uint64_t pending;            /* ports not yet delivered or written off */
-  int64_t gen_cycle;
   int64_t accept_cycle;
-  int measured;
 } frame_t;
 
 typedef struct {
@@ -71,7 +69,6 @@ static struct {
   int tc_mask;
   int size_min, size_max;
   int class_of_tc[8];
-  int64_t window_start, window_end;
 
   double mc_fraction;
   int mc_group_first, mc_group_count;
@@ -186,7 +183,7 @@ static int packet_length(int fault, int length) {
 }
 
 /* A packet after one sent without tlast joins that frame, which keeps the first header. */
-static int queue_packet(int src, int dest, int tc, int mcast, int length, int fault, int64_t cycle) {
+static int queue_packet(int src, int dest, int tc, int mcast, int length, int fault) {
   fifo_t *line = &pm.line[src];
   int last = fifo_count(line) ? fifo_at(line, fifo_count(line) - 1) : NO_ID;
   int id;
@@ -215,8 +212,6 @@ static int queue_packet(int src, int dest, int tc, int mcast, int length, int fa
   f->fault = fault;
   f->open = fault == PKT_FAULT_NO_LAST;
   f->verdict = -1;
-  f->gen_cycle = cycle;
-  f->measured = cycle >= pm.window_start && cycle < pm.window_end;
   frame_append(f, length, id);
   if (fault == PKT_FAULT_KEEP) f->keep_beat = 1 + below((length + BEAT_BYTES - 1) / BEAT_BYTES);
   fifo_push(line, id);
@@ -244,7 +239,6 @@ void pkt_init(int seed, int modules, int ports_per_module, int max_bytes) {
   pm.tc_mask = 1;
   pm.size_min = MIN_BYTES;
   pm.size_max = pm.max_bytes;
-  pm.window_end = -1;
   for (int p = 0; p < PORTS; p++) pm.sending[p] = NO_ID;
 }
 
@@ -263,11 +257,6 @@ void pkt_set_traffic(int pattern, int bursty, double load, int tc_mask, int size
 
 void pkt_set_class_map(int class_map) {
   for (int t = 0; t < 8; t++) pm.class_of_tc[t] = (class_map >> t) & 1;
-}
-
-void pkt_set_window(long long start_cycle, long long end_cycle) {
-  pm.window_start = start_cycle;
-  pm.window_end = end_cycle;
 }
 
 void pkt_mc_set_traffic(double fraction, int group_first, int group_count) {
@@ -304,15 +293,13 @@ static int draw_tc(void) {
   return tc;
 }
 
-static void generate_one(int src, int dest, int64_t cycle) {
+static void generate_one(int src, int dest) {
   int tc = draw_tc();
   int length = draw_length();
-  int id;
   if (pm.mc_group_count > 0 && uniform01() < pm.mc_fraction)
-    id = queue_packet(src, pm.mc_group_first + below(pm.mc_group_count), tc, 1, length, PKT_FAULT_NONE, cycle);
+    queue_packet(src, pm.mc_group_first + below(pm.mc_group_count), tc, 1, length, PKT_FAULT_NONE);
   else
-    id = queue_packet(src, dest, tc, 0, length, PKT_FAULT_NONE, cycle);
-  if (frame(id)->measured) pm.count[PKT_WINDOW_OFFERED] += length;
+    queue_packet(src, dest, tc, 0, length, PKT_FAULT_NONE);
 }
 
 /* Bernoulli arrivals per cycle at the mean packet size, or bursts of mean 16 packets to one
@@ -325,7 +312,7 @@ void pkt_generate(long long cycle) {
   for (int p = 0; p < pm.ports; p++) {
     source_t *s = &pm.source[p];
     if (!pm.bursty) {
-      if (uniform01() < pm.load / cycles_per_packet) generate_one(p, draw_dest(p), cycle);
+      if (uniform01() < pm.load / cycles_per_packet) generate_one(p, draw_dest(p));
       continue;
     }
 
@@ -334,7 +321,7 @@ void pkt_generate(long long cycle) {
       s->burst_left = 1 + geometric(15.0);
       s->dest = draw_dest(p);
     }
-    generate_one(p, s->dest, cycle);
+    generate_one(p, s->dest);
     s->burst_left--;
     s->next_cycle = cycle + (int64_t)(cycles_per_packet + 0.5);
     if (s->burst_left == 0)
@@ -345,12 +332,11 @@ void pkt_generate(long long cycle) {
 int pkt_send(int src, int dest, int tc, int length, int fault) {
   length = packet_length(fault, length);
   if (fault == PKT_FAULT_DEST) dest = pm.ports + below(1024 - pm.ports);
-  return queue_packet(src, dest, tc, 0, length, fault, 0);
+  return queue_packet(src, dest, tc, 0, length, fault);
 }
 
 int pkt_send_mcast(int src, int group, int tc, int length) {
-  return queue_packet(src, group & (GROUPS - 1), tc, 1, packet_length(PKT_FAULT_NONE, length),
-                      PKT_FAULT_NONE, 0);
+  return queue_packet(src, group & (GROUPS - 1), tc, 1, packet_length(PKT_FAULT_NONE, length), PKT_FAULT_NONE);
 }
 
 /* INGRESS */
@@ -527,7 +513,6 @@ static void deliver(int port, int src, int cls) {
     double latency = (double)(s->first_cycle - f->accept_cycle);
     pm.count[PKT_COPIES_DELIVERED]++;
     pm.count[PKT_BYTES_DELIVERED] += s->bytes;
-    if (f->measured) pm.count[PKT_WINDOW_DELIVERED] += s->bytes;
     pm.per_port_out[port]++;
     pm.latency_sum += latency;
     if (latency > pm.latency_max) pm.latency_max = latency;

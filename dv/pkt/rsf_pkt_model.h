@@ -57,8 +57,6 @@ enum {
   PKT_COPIES_LOST,      /* expected copies that never arrived */
   PKT_COPIES_ABORTED,   /* ended on the line with the error bit */
   PKT_BYTES_DELIVERED,
-  PKT_WINDOW_OFFERED,   /* bytes generated inside the window */
-  PKT_WINDOW_DELIVERED,
   PKT_COUNTS
 };
 
@@ -70,7 +68,6 @@ void pkt_init(int seed, int modules, int ports_per_module, int max_bytes);
 void pkt_keep_frames(int keep);
 void pkt_set_traffic(int pattern, int bursty, double load, int tc_mask, int size_min, int size_max);
 void pkt_set_class_map(int class_map);
-void pkt_set_window(long long start_cycle, long long end_cycle);
 void pkt_mc_set_traffic(double fraction, int group_first, int group_count);
 void pkt_mc_set_map(int group, int low, int high);
 int pkt_random(int n);
@@ -125,7 +122,6 @@ void pkt_ra_line_beat(const svBitVecVal *data, int keep, svBit last, int user);
 void pkt_ra_stall_tolerant(int tolerant);
 void pkt_ra_count_stall(void);
 void pkt_ra_stall_flush(void);
-int pkt_ra_row_free(int addr);
 int pkt_ra_row_due(int addr);
 int pkt_ra_busy(void);
 int pkt_ra_partial(void);

@@ -91,8 +91,6 @@ void pkt_ra_settings(int timeout_units, int partial_max) {
   ra.partial_max = partial_max;
 }
 
-int pkt_ra_row_free(int addr) { return ra.row_state[addr % ROWS] == ROW_FREE; }
-
 int pkt_ra_row_due(int addr) { return ra.row_state[addr % ROWS] == ROW_TO_RELEASE; }
 
 int pkt_ra_partial(void) { return ra.partial; }

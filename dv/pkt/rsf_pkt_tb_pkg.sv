@@ -59,9 +59,7 @@ package rsf_pkt_tb_pkg;
     COUNT_COPIES_DELIVERED,
     COUNT_COPIES_LOST,
     COUNT_COPIES_ABORTED,
-    COUNT_BYTES_DELIVERED,
-    COUNT_WINDOW_OFFERED,
-    COUNT_WINDOW_DELIVERED
+    COUNT_BYTES_DELIVERED
   } count_e;
 
   typedef enum int {
@@ -87,7 +85,6 @@ package rsf_pkt_tb_pkg;
   import "DPI-C" function void pkt_set_traffic(int pattern, int bursty, real load, int tc_mask,
                                                int size_min, int size_max);
   import "DPI-C" function void pkt_set_class_map(int class_map);
-  import "DPI-C" function void pkt_set_window(longint start_cycle, longint end_cycle);
   import "DPI-C" function void pkt_mc_set_traffic(real fraction, int group_first, int group_count);
   import "DPI-C" function void pkt_mc_set_map(int group, int low, int high);
   import "DPI-C" function int pkt_random(int n);
@@ -103,7 +100,6 @@ package rsf_pkt_tb_pkg;
   import "DPI-C" function int pkt_source_frame(int port);
   import "DPI-C" function int pkt_ingest(int port);
   import "DPI-C" function int pkt_source_taken(int port, longint cycle);
-  import "DPI-C" function void pkt_frame_release(int id);
 
   import "DPI-C" function void pkt_sink_beat(int port, input bit [127:0] data, int keep, bit last,
                                              int user, longint cycle);
@@ -135,14 +131,12 @@ package rsf_pkt_tb_pkg;
   import "DPI-C" function void pkt_ra_stall_tolerant(int tolerant);
   import "DPI-C" function void pkt_ra_count_stall();
   import "DPI-C" function void pkt_ra_stall_flush();
-  import "DPI-C" function int pkt_ra_row_free(int addr);
   import "DPI-C" function int pkt_ra_busy();
   import "DPI-C" function int pkt_ra_partial();
   import "DPI-C" function longint pkt_ra_counter(int which);
   import "DPI-C" function int pkt_ra_finish();
 
   import "DPI-C" function int pkt_crc32(input bit [1087:0] bytes, int count);
-  import "DPI-C" function int pkt_crc32_check_value();
 
   import "DPI-C" function void pkt_regs_config(int ports);
   import "DPI-C" function int pkt_reg(int which, int index);
