@@ -44,6 +44,8 @@ enum {
   PKT_RA_ABORTED,
   PKT_RA_STALL_DISCARDS,
   PKT_RA_STALLS,
+  PKT_RA_LOST = 12,
+  PKT_RA_REORDERED,
   PKT_RA_COUNTS
 };
 
@@ -114,7 +116,7 @@ void pkt_packet_byte_range(int id, int first, int count, svBitVecVal *bytes);
 void pkt_ra_init(int port, int max_cells, int rows);
 void pkt_ra_settings(int timeout_units, int partial_max);
 int pkt_ra_desc(int addr, const svBitVecVal *cell, int src, int cls, int mcast, int error, int bad_read,
-                long long slot);
+                int seq, long long slot);
 void pkt_ra_sweep(long long slot);
 void pkt_ra_read(int addr, long long slot);
 void pkt_ra_release(int addr);

@@ -43,6 +43,7 @@ static void sink_packet(int id, int port, int src, int cls) {
 enum { FEED_ALL, FEED_SKIP, FEED_TWICE, FEED_INDEX, FEED_ERROR, FEED_STOP, FEED_BAD_READ };
 
 static int rows_of[LIMIT_CELLS + 1];
+static int stamp;
 
 static int feed(int id, int src, int how, int which, long long slot) {
   int cells = pkt_seg_cells(id);
@@ -56,10 +57,10 @@ static int feed(int id, int src, int how, int which, long long slot) {
     if (c == which && how == FEED_INDEX) cell[1] = (cell[1] & ~0x00ff0000u) | 90u << 16;
     rows_of[c] = row;
     done += pkt_ra_desc(row, cell, src, pkt_packet_class(id), 0, c == which && how == FEED_ERROR,
-                        c == which && how == FEED_BAD_READ, slot + c);
+                        c == which && how == FEED_BAD_READ, stamp++, slot + c);
     if (c == which && how == FEED_TWICE) {
       row = next_row++ % 2048;
-      done += pkt_ra_desc(row, cell, src, pkt_packet_class(id), 0, 0, 0, slot + c);
+      done += pkt_ra_desc(row, cell, src, pkt_packet_class(id), 0, 0, 0, stamp - 1, slot + c);
     }
   }
   return done;
@@ -182,6 +183,27 @@ static void partial_bound(void) {
   pkt_ra_settings(1024, 2 * 8 * 83);
 }
 
+/* Single-cell packets of one context with stamps 500, 502 and 501 */
+static void stamps(void) {
+  static const int seq[3] = {500, 502, 501};
+  long long lost = pkt_ra_counter(PKT_RA_LOST);
+  long long reordered = pkt_ra_counter(PKT_RA_REORDERED);
+  for (int k = 0; k < 3; k++) {
+    int id = pkt_send(20, 9, 0, 64 + 10 * k, PKT_FAULT_NONE);
+    svBitVecVal cell[CELL_WORDS];
+    ingress(20);
+    pkt_seg_cell(id, 0, cell);
+    rows_of[0] = next_row++ % 2048;
+    expect(pkt_ra_desc(rows_of[0], cell, 20, 0, 0, 0, 0, seq[k], 300000 + k) == 1, "single-cell packet", k);
+    read_all(id);
+    line_packet(id, 20, pkt_packet_length(id), 0);
+    sink_packet(id, 9, 20, 0);
+  }
+  expect(pkt_ra_counter(PKT_RA_LOST) == lost + 1, "stamp gap of one", (int)(pkt_ra_counter(PKT_RA_LOST) - lost));
+  expect(pkt_ra_counter(PKT_RA_REORDERED) == reordered + 1, "stamp behind",
+         (int)(pkt_ra_counter(PKT_RA_REORDERED) - reordered));
+}
+
 /* INGRESS */
 
 static void ingress_faults(void) {
@@ -239,6 +261,7 @@ int pkt_model_check(void) {
   broken_then_clean(FEED_STOP, PKT_RA_TIMEOUT, 3, "packet timed out");
   pkt_ra_settings(1024, 2 * 8 * 83);
   partial_bound();
+  stamps();
   expect(pkt_ra_finish() == 0, "every row read or released", 0);
 
   ingress_faults();

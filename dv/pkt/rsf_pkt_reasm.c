@@ -47,6 +47,8 @@ static struct {
   int partial_max;
   int partial;
   int64_t now;                 /* slot of the last sweep */
+  int stamp_valid[PORTS][CLASSES];
+  int stamp_expected[PORTS][CLASSES];
   context_t context[PORTS][CLASSES];
   uint8_t row[ROWS][CELL_BYTES];
   uint8_t row_state[ROWS];
@@ -174,8 +176,25 @@ void pkt_ra_sweep(long long slot) {
 
 /* One descriptor, handled by the first rule of the context table that applies. Returns 1
  * when it completed a packet. */
+/* Unicast stamps as at the cell egress port, whatever the context rules do with the cell */
+static void check_stamp(int src, int cls, int seq) {
+  int d;
+  if (!ra.stamp_valid[src][cls]) {
+    ra.stamp_valid[src][cls] = 1;
+    ra.stamp_expected[src][cls] = (seq + 1) & 0xffff;
+    return;
+  }
+  d = (seq - ra.stamp_expected[src][cls]) & 0xffff;
+  if (d >= 0x8000) {
+    ra.counter[PKT_RA_REORDERED]++;
+    return;
+  }
+  ra.counter[PKT_RA_LOST] += d;
+  ra.stamp_expected[src][cls] = (seq + 1) & 0xffff;
+}
+
 int pkt_ra_desc(int addr, const svBitVecVal *cell, int src, int cls, int mcast, int error, int bad_read,
-                long long slot) {
+                int seq, long long slot) {
   context_t *x = &ra.context[src & (PORTS - 1)][cls & 1];
   uint8_t *row;
   int q, i, last, bytes, aborted, bad, partial_before;
@@ -193,6 +212,8 @@ int pkt_ra_desc(int addr, const svBitVecVal *cell, int src, int cls, int mcast, 
   bytes = row[7] >> 1;
   aborted = row[8] & 1;
   bad = i >= ra.max_cells || (last && (bytes == 0 || bytes > PAYLOAD_BYTES)) || (last && i == 0 && bytes < MIN_BYTES);
+
+  if (!mcast && !error) check_stamp(src & (PORTS - 1), cls & 1, seq);
 
   /* Inside the sweep window the outcome is known only where the timeout changes nothing */
   switch (timeout_state(x, slot)) {

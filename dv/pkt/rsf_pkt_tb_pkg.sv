@@ -48,6 +48,9 @@ package rsf_pkt_tb_pkg;
     RA_ABORTED,
     RA_STALL_DISCARDS,
     RA_STALLS,
+    RA_STATUS,
+    RA_LOST = 12,
+    RA_REORDERED,
     RA_COUNTERS
   } ra_counter_e;
 
@@ -122,7 +125,8 @@ package rsf_pkt_tb_pkg;
   import "DPI-C" function void pkt_ra_init(int port, int max_cells, int rows);
   import "DPI-C" function void pkt_ra_settings(int timeout_units, int partial_max);
   import "DPI-C" function int pkt_ra_desc(int addr, input bit [1023:0] cell_bits, int src, int cls,
-                                          int mcast, int error, int bad_read, longint slot);
+                                          int mcast, int error, int bad_read, int seq,
+                                          longint slot);
   import "DPI-C" function void pkt_ra_sweep(longint slot);
   import "DPI-C" function void pkt_ra_read(int addr, longint slot);
   import "DPI-C" function void pkt_ra_release(int addr);

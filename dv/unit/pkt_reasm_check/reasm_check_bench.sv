@@ -107,7 +107,10 @@ module reasm_check_bench
   bit row_bad[ROWS];
   int free_rows[$];
 
-  function automatic logic [SIDE_W-1:0] make_tag(int src, int cls, bit mcast);
+  // Unicast stamps run per source and class; a skipped cell still used its stamp
+  int stamp_next[64][2];
+
+  function automatic logic [SIDE_W-1:0] make_tag(int src, int cls, bit mcast, int seq);
     rsf_tag_t tag = '0;
     tag.src_port = PORT_W'(src);
     tag.dest_om = MOD_W'(PORT / N);
@@ -115,7 +118,7 @@ module reasm_check_bench
     if (mcast) tag.dest_ports |= MAX_PORTS_PER_MODULE'(pkt_random(256)) & ((1 << N) - 1);
     tag.cls = cls[0];
     tag.mcast = mcast;
-    tag.seq = SEQ_W'(pkt_random(65536));
+    tag.seq = SEQ_W'(seq);
     tag.group = GROUP_W'(pkt_random(MCAST_GROUPS));
     return SIDE_W'(tag);
   endfunction
@@ -198,6 +201,7 @@ module reasm_check_bench
       bit [1023:0] cell_bits;
       int row;
       int index;
+      int seq;
       if (!streams[s].busy && packets_left > 0 && generating && slot_now() >= streams[s].resume_slot)
         start_packet(s);
       if (!streams[s].busy || free_rows.size() == 0) continue;
@@ -207,6 +211,7 @@ module reasm_check_bench
       if (streams[s].cut == CUT_SKIP && index == streams[s].cut_cell && !streams[s].repeat_pending) begin
         streams[s].next++;
         index++;
+        if (!streams[s].mcast) stamp_next[streams[s].src][streams[s].cls]++;
       end
       if (streams[s].cut == CUT_STOP && index == streams[s].cut_cell && streams[s].cut_cell > 0) begin
         streams[s].busy = 1'b0;
@@ -232,7 +237,13 @@ module reasm_check_bench
 
       row = free_rows.pop_front();
       row_cell[row] = cell_bits;
-      row_tag[row] = make_tag(streams[s].src, streams[s].cls, streams[s].mcast);
+      if (streams[s].mcast) begin
+        seq = pkt_random(65536);
+      end else begin
+        if (!streams[s].repeat_pending) stamp_next[streams[s].src][streams[s].cls]++;
+        seq = stamp_next[streams[s].src][streams[s].cls] - 1;
+      end
+      row_tag[row] = make_tag(streams[s].src, streams[s].cls, streams[s].mcast, seq);
       row_bad[row] = bad_read;
       item.addr = CELL_ADDR_W'(row);
       item.tag = rsf_tag_t'(row_tag[row]);
@@ -287,7 +298,7 @@ module reasm_check_bench
       if (desc_valid && desc_ready) begin
         void'(pkt_ra_desc(int'(desc.addr), row_cell[desc.addr], int'(desc.tag.src_port),
                           int'(desc.tag.cls), int'(desc.tag.mcast), int'(desc.error),
-                          int'(desc_bad_read), slot_now()));
+                          int'(desc_bad_read), int'(desc.tag.seq), slot_now()));
         descriptors++;
       end
       if (!desc_valid || desc_ready) begin
@@ -458,6 +469,7 @@ module reasm_check_bench
     logic [31:0] value;
     bit error;
     for (int c = 0; c < RA_COUNTERS; c++) begin
+      if (c == RA_STATUS || c == RA_STATUS + 1) continue;
       access(1'b0, 4 * c, 32'h0, value, error);
       if (error) fail($sformatf("%s answered error", ra_counter_e'(c)));
       if (longint'(value) != pkt_ra_counter(c))
@@ -466,16 +478,17 @@ module reasm_check_bench
     access(1'b0, 'h28, 32'h0, value, error);
     if (error || int'(value[27:16]) != pkt_ra_partial())
       fail($sformatf("STATUS partial count %0d, expected %0d", value[27:16], pkt_ra_partial()));
-    access(1'b0, 'h30, 32'h0, value, error);
-    if (!error) fail("unmapped offset 0x30 did not answer error");
+    access(1'b0, 'h38, 32'h0, value, error);
+    if (!error) fail("unmapped offset 0x38 did not answer error");
     $display("  %s: %0d descriptors, %0d reads, %0d releases, %0d line beats", BUILD, descriptors,
              reads, releases, line_beats);
     $display("  %s: packets %0d, missing %0d, duplicate %0d, index %0d, error %0d, timeout %0d, partial %0d, aborted %0d",
              BUILD, pkt_ra_counter(RA_PACKETS), pkt_ra_counter(RA_MISSING),
              pkt_ra_counter(RA_DUPLICATE), pkt_ra_counter(RA_INDEX), pkt_ra_counter(RA_ERROR),
              pkt_ra_counter(RA_TIMEOUT), pkt_ra_counter(RA_PARTIAL), pkt_ra_counter(RA_ABORTED));
-    $display("  %s: stall discards %0d, stalls %0d", BUILD, pkt_ra_counter(RA_STALL_DISCARDS),
-             pkt_ra_counter(RA_STALLS));
+    $display("  %s: stall discards %0d, stalls %0d, lost %0d, reordered %0d", BUILD,
+             pkt_ra_counter(RA_STALL_DISCARDS), pkt_ra_counter(RA_STALLS), pkt_ra_counter(RA_LOST),
+             pkt_ra_counter(RA_REORDERED));
   endtask
 
   // ---------------------------------------------------------------- SEQUENCE
