@@ -348,6 +348,11 @@ module tb_rsf_fabric_pkt;
         if (c == RA_ABORTED) aborted += longint'(value);
         else discards += longint'(value);
       end
+      // No test loses a cell after its stamp, so no egress port may see a gap
+      for (int c = RA_LOST; c <= RA_REORDERED; c++) begin
+        apb_read(pkt_reassembly_counter(p, c), value);
+        result.check(value == 0, $sformatf("port %0d reassembly %s reads %0d", p, ra_counter_e'(c), value));
+      end
       apb_read(pkt_reassembly_counter(p, RA_PACKETS), value);
       result.check(longint'(value) == longint'(pkt_port_out(p)), $sformatf(
                    "port %0d reassembly PACKETS reads %0d, monitor saw %0d", p, value,
