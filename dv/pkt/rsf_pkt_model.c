@@ -32,6 +32,7 @@ typedef struct {
   uint8_t *bytes;
   int verdict;                 /* drop reason at ingress, or -1 */
   int seg_cells;               /* cells the segmenter sends, an abort cell included */
+  int found_beat;              /* beat of the drop, from 1 */
   int number;                  /* packet number, when a cell was sent */
   uint64_t map;                /* ports expected to deliver */
   uint64_t pending;            /* ports not yet delivered or written off */
@@ -371,6 +372,7 @@ static void ingress_verdict(frame_t *f) {
     found = limit_beats + 1;
   }
 
+  f->found_beat = found;
   if (f->verdict < 0) {
     f->seg_cells = (f->length + PAYLOAD_BYTES - 1) / PAYLOAD_BYTES;
     return;
@@ -609,6 +611,15 @@ double pkt_latency_max(void) { return pm.latency_max; }
 int pkt_cells_of(int length) { return (length + PAYLOAD_BYTES - 1) / PAYLOAD_BYTES; }
 
 int pkt_seg_cells(int id) { return frame(id)->seg_cells; }
+
+/* Cells of a frame that are complete once its beat b (from 1) is in */
+int pkt_seg_cells_by_beat(int id, int beat) {
+  const frame_t *f = frame(id);
+  int beats = beats_of(f->length);
+  if (f->seg_cells == 0) return 0;
+  if (f->verdict >= 0) return beat >= f->found_beat ? f->seg_cells : beat / CELL_BEATS;
+  return beat >= beats ? f->seg_cells : beat / CELL_BEATS;
+}
 
 int pkt_packet_length(int id) { return frame(id)->length; }
 

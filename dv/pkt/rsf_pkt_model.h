@@ -105,6 +105,7 @@ double pkt_latency_max(void);
 /* Segmentation reference */
 int pkt_cells_of(int length);
 int pkt_seg_cells(int id);
+int pkt_seg_cells_by_beat(int id, int beat);
 void pkt_seg_cell(int id, int index, svBitVecVal *cell);
 int pkt_packet_length(int id);
 int pkt_packet_number(int id);

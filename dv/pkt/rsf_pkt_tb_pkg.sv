@@ -118,6 +118,7 @@ package rsf_pkt_tb_pkg;
   import "DPI-C" function real pkt_latency_max();
 
   import "DPI-C" function int pkt_seg_cells(int id);
+  import "DPI-C" function int pkt_seg_cells_by_beat(int id, int beat);
   import "DPI-C" function void pkt_seg_cell(int id, int index, output bit [1023:0] cell_bits);
   import "DPI-C" function int pkt_packet_class(int id);
   import "DPI-C" function void pkt_frame_show(int id);

@@ -75,6 +75,9 @@ module seg_check_bench
   longint released = 0;
   int expected_ids[$];  // frames that send cells, in order
   longint frames_done = 0;
+  int frame_beat = 0;
+  longint cells_made = 0;
+  longint cells_left = 0;
 
   always @(posedge clk) begin
     if (active) begin
@@ -90,10 +93,14 @@ module seg_check_bench
       if (rate_check && cycle > released + 4 && s_tvalid && !s_tready) fail("tready low at line rate");
 
       if (s_tvalid && s_tready && !in_reset) begin
+        frame_beat++;
+        cells_made += pkt_seg_cells_by_beat(pkt_source_frame(PORT), frame_beat) -
+            pkt_seg_cells_by_beat(pkt_source_frame(PORT), frame_beat - 1);
         verdict = pkt_source_taken(PORT, cycle);
         if (verdict != -1) begin
           sending = 1'b0;
           frames_done++;
+          frame_beat = 0;
         end
       end
 
@@ -165,6 +172,11 @@ module seg_check_bench
   always @(posedge clk) begin
     if (active) begin
       if (!rst_n && cell_tvalid) fail("cell_tvalid high in reset");
+
+      // Cells held full: made from the beats taken, less those whose last beat has left. A
+      // beat is taken at this edge only with tready high, so the count is the one before it.
+      if (rst_n && cycle > released + 4 && !s_tready && cells_made - cells_left < 3)
+        fail($sformatf("tready low with %0d of three cells full", cells_made - cells_left));
       if (!in_reset && held && (!cell_tvalid || cell_tdata != held_data || cell_tlast != held_last))
         fail("cell beat changed before it was taken");
       held = cell_tvalid && !cell_tready && !in_reset;
@@ -175,7 +187,10 @@ module seg_check_bench
         cell_beats[cell_beat] = cell_tdata;
         if (cell_tlast != (cell_beat == 3)) fail($sformatf("cell_tlast on beat %0d", cell_beat));
         cell_beat = (cell_beat + 1) % 4;
-        if (cell_beat == 0) check_cell();
+        if (cell_beat == 0) begin
+          cells_left++;
+          check_cell();
+        end
       end
       cell_tready <= ready_percent >= 100 || pkt_random(100) < ready_percent;
     end
@@ -256,6 +271,9 @@ module seg_check_bench
     sending = 1'b0;
     cell_beat = 0;
     cell_index = 0;
+    frame_beat = 0;
+    cells_made = 0;
+    cells_left = 0;
     pkt_restart();
     expected_ids.delete();
     repeat (cycles) @(posedge clk);
