@@ -104,7 +104,7 @@ module reasm_check_bench
   // ---------------------------------------------------------------- ROW STORE
   logic [1023:0] row_cell[ROWS];
   logic [SIDE_W-1:0] row_tag[ROWS];
-  bit row_bad[ROWS];
+  int row_bad[ROWS];  // 0 good, 1 CRC fails at the read, 2 the tag at the read misses this port
   int free_rows[$];
 
   // Unicast stamps run per source and class; a skipped cell still used its stamp
@@ -202,6 +202,7 @@ module reasm_check_bench
       int row;
       int index;
       int seq;
+      int bad_kind;
       if (!streams[s].busy && packets_left > 0 && generating && slot_now() >= streams[s].resume_slot)
         start_packet(s);
       if (!streams[s].busy || free_rows.size() == 0) continue;
@@ -231,7 +232,10 @@ module reasm_check_bench
           CUT_INDEX: cell_bits[55:48] = 8'(PACKET_CELLS + pkt_random(256 - PACKET_CELLS));
           CUT_ERROR: item.error = 1'b1;
           CUT_ABORTED: cell_bits[64] = 1'b1;
-          CUT_BAD_READ: bad_read = 1'b1;
+          CUT_BAD_READ: begin
+            bad_read = 1'b1;
+            bad_kind = 1 + pkt_random(2);
+          end
           default: ;
         endcase
 
@@ -244,7 +248,7 @@ module reasm_check_bench
         seq = stamp_next[streams[s].src][streams[s].cls] - 1;
       end
       row_tag[row] = make_tag(streams[s].src, streams[s].cls, streams[s].mcast, seq);
-      row_bad[row] = bad_read;
+      row_bad[row] = bad_read ? bad_kind : 0;
       item.addr = CELL_ADDR_W'(row);
       item.tag = rsf_tag_t'(row_tag[row]);
       item.seg = rsf_seg_info_t'(cell_bits[111:32]);
@@ -322,16 +326,19 @@ module reasm_check_bench
       if (read_valid && read_ready) begin
         int row;
         logic [31:0] crc;
+        rsf_tag_t read_tag;
         longint due;
         row = int'(read_addr[ADDR_W-1:0]);
-        crc = cell_crc(row_tag[row], row_cell[row]);
-        if (row_bad[row]) crc = ~crc;
+        read_tag = rsf_tag_t'(row_tag[row]);
+        if (row_bad[row] == 2) read_tag.dest_ports[PORT%N] = 1'b0;
+        crc = cell_crc(SIDE_W'(read_tag), row_cell[row]);
+        if (row_bad[row] == 1) crc = ~crc;
         due = cycle + 6 + longint'(pkt_random(6));
         pkt_ra_read(row, slot_now());
         for (int b = 0; b < 4; b++) begin
           beat_t beat;
           beat.data = row_cell[row][256*b+:256];
-          beat.side = b == 0 ? row_tag[row] : b == 3 ? SIDE_W'(crc) : '0;
+          beat.side = b == 0 ? SIDE_W'(read_tag) : b == 3 ? SIDE_W'(crc) : '0;
           beat.last = b == 3;
           beat.due = due;
           beats.push_back(beat);
