@@ -114,7 +114,7 @@ void pkt_frame_show(int id);
 void pkt_packet_byte_range(int id, int first, int count, svBitVecVal *bytes);
 
 /* Reassembly reference for one egress port, on the rows of a stand-in output buffer */
-void pkt_ra_init(int port, int max_cells, int rows);
+void pkt_ra_init(int port, int modules, int max_cells, int rows);
 void pkt_ra_settings(int timeout_units, int partial_max);
 int pkt_ra_desc(int addr, const svBitVecVal *cell, int src, int cls, int mcast, int error, int bad_read,
                 int seq, long long slot);

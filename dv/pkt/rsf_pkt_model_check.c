@@ -247,7 +247,7 @@ int pkt_model_check(void) {
   pkt_init(7, 8, 8, 9216);
   pkt_keep_frames(1);
   pkt_set_class_map(0xaa);
-  pkt_ra_init(9, 83, 2048);
+  pkt_ra_init(9, 8, 83, 2048);
   for (unsigned i = 0; i < sizeof sizes / sizeof sizes[0]; i++) round_trip(sizes[i], 2, 9, 0);
   for (int i = 0; i < 60; i++) round_trip(64 + pkt_random(9216 - 64 + 1), pkt_random(64), 9, pkt_random(2));
 

@@ -79,13 +79,13 @@ static packet_t *queue_head(const packet_queue_t *q) {
 
 static void queue_pop(packet_queue_t *q) { q->head++; }
 
-void pkt_ra_init(int port, int max_cells, int rows) {
+void pkt_ra_init(int port, int modules, int max_cells, int rows) {
   memset(&ra, 0, sizeof ra);
   ra.port = port;
   ra.max_cells = max_cells > LIMIT_CELLS ? LIMIT_CELLS : max_cells;
   ra.rows = rows > ROWS ? ROWS : rows;
   ra.timeout = 1024;
-  ra.partial_max = 2 * 8 * ra.max_cells;
+  ra.partial_max = 2 * modules * ra.max_cells;
 }
 
 void pkt_ra_settings(int timeout_units, int partial_max) {

@@ -123,7 +123,7 @@ package rsf_pkt_tb_pkg;
   import "DPI-C" function int pkt_packet_class(int id);
   import "DPI-C" function void pkt_frame_show(int id);
 
-  import "DPI-C" function void pkt_ra_init(int port, int max_cells, int rows);
+  import "DPI-C" function void pkt_ra_init(int port, int modules, int max_cells, int rows);
   import "DPI-C" function void pkt_ra_settings(int timeout_units, int partial_max);
   import "DPI-C" function int pkt_ra_desc(int addr, input bit [1023:0] cell_bits, int src, int cls,
                                           int mcast, int error, int bad_read, int seq,

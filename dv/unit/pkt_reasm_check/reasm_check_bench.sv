@@ -287,6 +287,8 @@ module reasm_check_bench
   beat_t beats[$];
   bit read_slot_used = 1'b0;
   int read_phase = PORT % 4;
+  // A read takes 9 to 12 cycles to its first beat, as a queue-head read of the output buffer
+  int read_latency = 9;
   longint descriptors = 0;
   longint reads = 0;
   longint releases = 0;
@@ -333,7 +335,7 @@ module reasm_check_bench
         if (row_bad[row] == 2) read_tag.dest_ports[PORT%N] = 1'b0;
         crc = cell_crc(SIDE_W'(read_tag), row_cell[row]);
         if (row_bad[row] == 1) crc = ~crc;
-        due = cycle + 6 + longint'(pkt_random(6));
+        due = cycle + longint'(read_latency + pkt_random(4));
         pkt_ra_read(row, slot_now());
         for (int b = 0; b < 4; b++) begin
           beat_t beat;
@@ -540,7 +542,7 @@ module reasm_check_bench
     repeat (cycles) @(posedge clk);
     @(negedge clk);
     clear_rows();
-    pkt_ra_init(PORT, PACKET_CELLS, ROWS);
+    pkt_ra_init(PORT, CFG.modules, PACKET_CELLS, ROWS);
     ctrl_timeout = 1024;
     rst_n = 1'b1;
   endtask
@@ -560,6 +562,7 @@ module reasm_check_bench
       void'($value$plusargs("mode=%s", mode));
       void'($value$plusargs("min=%d", size_min));
       void'($value$plusargs("read_phase=%d", read_phase));
+      void'($value$plusargs("read_latency=%d", read_latency));
       void'($value$plusargs("max=%d", size_max));
       active = 1'b1;
       if (pkt_model_check() != 0) fail("packet model self-check");
