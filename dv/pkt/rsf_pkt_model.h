@@ -117,7 +117,7 @@ void pkt_packet_byte_range(int id, int first, int count, svBitVecVal *bytes);
 void pkt_ra_init(int port, int modules, int max_cells, int rows);
 void pkt_ra_settings(int timeout_units, int partial_max);
 int pkt_ra_desc(int addr, const svBitVecVal *cell, int src, int cls, int mcast, int error, int bad_read,
-                int seq, long long slot);
+                int seq, int epoch, long long slot);
 void pkt_ra_sweep(long long slot);
 void pkt_ra_read(int addr, long long slot);
 void pkt_ra_release(int addr);

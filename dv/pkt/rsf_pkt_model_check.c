@@ -57,10 +57,10 @@ static int feed(int id, int src, int how, int which, long long slot) {
     if (c == which && how == FEED_INDEX) cell[1] = (cell[1] & ~0x00ff0000u) | 90u << 16;
     rows_of[c] = row;
     done += pkt_ra_desc(row, cell, src, pkt_packet_class(id), 0, c == which && how == FEED_ERROR,
-                        c == which && how == FEED_BAD_READ, stamp++, slot + c);
+                        c == which && how == FEED_BAD_READ, stamp++, 0, slot + c);
     if (c == which && how == FEED_TWICE) {
       row = next_row++ % 2048;
-      done += pkt_ra_desc(row, cell, src, pkt_packet_class(id), 0, 0, 0, stamp - 1, slot + c);
+      done += pkt_ra_desc(row, cell, src, pkt_packet_class(id), 0, 0, 0, stamp - 1, 0, slot + c);
     }
   }
   return done;
@@ -183,18 +183,18 @@ static void partial_bound(void) {
   pkt_ra_settings(1024, 2 * 8 * 83);
 }
 
-/* Single-cell packets of one context with stamps 500, 502 and 501 */
+/* Single-cell packets of one context with stamps 500, 502, 501, and 9 under a new epoch */
 static void stamps(void) {
-  static const int seq[3] = {500, 502, 501};
+  static const int seq[4] = {500, 502, 501, 9};
   long long lost = pkt_ra_counter(PKT_RA_LOST);
   long long reordered = pkt_ra_counter(PKT_RA_REORDERED);
-  for (int k = 0; k < 3; k++) {
+  for (int k = 0; k < 4; k++) {
     int id = pkt_send(20, 9, 0, 64 + 10 * k, PKT_FAULT_NONE);
     svBitVecVal cell[CELL_WORDS];
     ingress(20);
     pkt_seg_cell(id, 0, cell);
     rows_of[0] = next_row++ % 2048;
-    expect(pkt_ra_desc(rows_of[0], cell, 20, 0, 0, 0, 0, seq[k], 300000 + k) == 1, "single-cell packet", k);
+    expect(pkt_ra_desc(rows_of[0], cell, 20, 0, 0, 0, 0, seq[k], k == 3, 300000 + k) == 1, "single-cell packet", k);
     read_all(id);
     line_packet(id, 20, pkt_packet_length(id), 0);
     sink_packet(id, 9, 20, 0);

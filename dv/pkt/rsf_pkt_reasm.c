@@ -49,6 +49,7 @@ static struct {
   int64_t now;                 /* slot of the last sweep */
   int stamp_valid[PORTS][CLASSES];
   int stamp_expected[PORTS][CLASSES];
+  int stamp_epoch[PORTS][CLASSES];
   context_t context[PORTS][CLASSES];
   uint8_t row[ROWS][CELL_BYTES];
   uint8_t row_state[ROWS];
@@ -177,10 +178,11 @@ void pkt_ra_sweep(long long slot) {
 /* One descriptor, handled by the first rule of the context table that applies. Returns 1
  * when it completed a packet. */
 /* Unicast stamps as at the cell egress port, whatever the context rules do with the cell */
-static void check_stamp(int src, int cls, int seq) {
+static void check_stamp(int src, int cls, int seq, int epoch) {
   int d;
-  if (!ra.stamp_valid[src][cls]) {
+  if (!ra.stamp_valid[src][cls] || ra.stamp_epoch[src][cls] != epoch) {
     ra.stamp_valid[src][cls] = 1;
+    ra.stamp_epoch[src][cls] = epoch;
     ra.stamp_expected[src][cls] = (seq + 1) & 0xffff;
     return;
   }
@@ -194,7 +196,7 @@ static void check_stamp(int src, int cls, int seq) {
 }
 
 int pkt_ra_desc(int addr, const svBitVecVal *cell, int src, int cls, int mcast, int error, int bad_read,
-                int seq, long long slot) {
+                int seq, int epoch, long long slot) {
   context_t *x = &ra.context[src & (PORTS - 1)][cls & 1];
   uint8_t *row;
   int q, i, last, bytes, aborted, bad, partial_before;
@@ -213,7 +215,7 @@ int pkt_ra_desc(int addr, const svBitVecVal *cell, int src, int cls, int mcast, 
   aborted = row[8] & 1;
   bad = i >= ra.max_cells || (last && (bytes == 0 || bytes > PAYLOAD_BYTES)) || (last && i == 0 && bytes < MIN_BYTES);
 
-  if (!mcast && !error) check_stamp(src & (PORTS - 1), cls & 1, seq);
+  if (!mcast && !error) check_stamp(src & (PORTS - 1), cls & 1, seq, epoch);
 
   /* Inside the sweep window the outcome is known only where the timeout changes nothing */
   switch (timeout_state(x, slot)) {

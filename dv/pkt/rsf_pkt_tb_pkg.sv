@@ -127,7 +127,7 @@ package rsf_pkt_tb_pkg;
   import "DPI-C" function void pkt_ra_settings(int timeout_units, int partial_max);
   import "DPI-C" function int pkt_ra_desc(int addr, input bit [1023:0] cell_bits, int src, int cls,
                                           int mcast, int error, int bad_read, int seq,
-                                          longint slot);
+                                          int epoch, longint slot);
   import "DPI-C" function void pkt_ra_sweep(longint slot);
   import "DPI-C" function void pkt_ra_read(int addr, longint slot);
   import "DPI-C" function void pkt_ra_release(int addr);

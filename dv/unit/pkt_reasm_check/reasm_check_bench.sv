@@ -107,8 +107,10 @@ module reasm_check_bench
   int row_bad[ROWS];  // 0 good, 1 CRC fails at the read, 2 the tag at the read misses this port
   int free_rows[$];
 
-  // Unicast stamps run per source and class; a skipped cell still used its stamp
+  // Unicast stamps run per source and class; a skipped cell still used its stamp. An IM
+  // restart would change the epoch and start the stamps anywhere.
   int stamp_next[64][2];
+  int epoch_of[64];
 
   function automatic logic [SIDE_W-1:0] make_tag(int src, int cls, bit mcast, int seq);
     rsf_tag_t tag = '0;
@@ -119,6 +121,7 @@ module reasm_check_bench
     tag.cls = cls[0];
     tag.mcast = mcast;
     tag.seq = SEQ_W'(seq);
+    tag.epoch = EPOCH_W'(epoch_of[src]);
     tag.group = GROUP_W'(pkt_random(MCAST_GROUPS));
     return SIDE_W'(tag);
   endfunction
@@ -172,6 +175,10 @@ module reasm_check_bench
     int length = size_min + pkt_random(size_max - size_min + 1);
     int id;
     bit mcast = pkt_random(100) < 15;
+    if (pkt_random(100) < 2) begin
+      epoch_of[src] = (epoch_of[src] + 1) % 16;
+      stamp_next[src] = '{pkt_random(65536), pkt_random(65536)};
+    end
     id = pkt_send(src, 0, tc, length, FAULT_NONE);
     void'(pkt_ingest(src));
     streams[s].busy = 1'b1;
@@ -304,7 +311,7 @@ module reasm_check_bench
       if (desc_valid && desc_ready) begin
         void'(pkt_ra_desc(int'(desc.addr), row_cell[desc.addr], int'(desc.tag.src_port),
                           int'(desc.tag.cls), int'(desc.tag.mcast), int'(desc.error),
-                          int'(desc_bad_read), int'(desc.tag.seq), slot_now()));
+                          int'(desc_bad_read), int'(desc.tag.seq), int'(desc.tag.epoch), slot_now()));
         descriptors++;
       end
       if (!desc_valid || desc_ready) begin
