@@ -47,6 +47,23 @@
     finish(result);
   endtask
 
+  // A line card that stops taking beats for longer than STALL_SLOTS. Its port drops or ends
+  // packets with the error bit, and every copy it loses must be counted there.
+  task automatic test_stall(pkt_result result);
+    set_class_map(8'b1010_1010);
+    apb_write(pkt_reg(PKT_REG_STALL_SLOTS, 0), 32'd64);
+    start_traffic(PATTERN_UNIFORM, 1'b0, 0.6, 64, MAX_BYTES);
+    repeat (scaled(10000)) @(posedge clk);
+    held_low_ports = P'(1) << 3;
+    repeat (4 * 64 * 6) @(posedge clk);
+    held_low_ports = '0;
+    repeat (scaled(10000)) @(posedge clk);
+    drain();
+    void'(pkt_close_flows());
+    result.check(pkt_count(COUNT_COPIES_LOST) > 0, "the stall lost nothing");
+    finish(result, 1'b0);
+  endtask
+
   task automatic test_multicast(pkt_result result);
     for (int g = 0; g < 16; g++) write_group(g, random_map(1 + pkt_random(P / 2)));
     pkt_mc_set_traffic(0.3, 0, 16);
@@ -191,6 +208,7 @@
       "traffic": test_traffic(result);
       "backpressure": test_backpressure(result);
       "multicast": test_multicast(result);
+      "stall": test_stall(result);
       "ingress_errors": test_ingress_errors(result);
       "size_min": test_size_min(result);
       "size_max": test_size_max(result);

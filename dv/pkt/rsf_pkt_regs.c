@@ -24,7 +24,8 @@ enum {
   PKT_REG_INJ_IM_DOUBLE, /* value of INJ_TARGET for a double-bit row error in IM index */
   PKT_REG_RA_TIMEOUT,    /* index: port */
   PKT_REG_RA_PARTIAL_MAX,
-  PKT_REG_RA_STATUS
+  PKT_REG_RA_STATUS,
+  PKT_REG_STALL_SLOTS
 };
 
 static int ports_per_module = 8;
@@ -53,6 +54,7 @@ int pkt_reg(int which, int index) {
     case PKT_REG_RA_TIMEOUT: return packet_unit(index, PKT_UNIT_REASSEMBLY, PKT_RA_TIMEOUT_OFFSET);
     case PKT_REG_RA_PARTIAL_MAX: return packet_unit(index, PKT_UNIT_REASSEMBLY, PKT_RA_PARTIAL_MAX_OFFSET);
     case PKT_REG_RA_STATUS: return packet_unit(index, PKT_UNIT_REASSEMBLY, PKT_RA_STATUS_OFFSET);
+    case PKT_REG_STALL_SLOTS: return (int)RSF_ADDR_GLOBAL(RSF_STALL_SLOTS);
     default: return -1;
   }
 }

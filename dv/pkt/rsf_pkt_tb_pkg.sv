@@ -78,7 +78,8 @@ package rsf_pkt_tb_pkg;
     PKT_REG_INJ_IM_DOUBLE,
     PKT_REG_RA_TIMEOUT,
     PKT_REG_RA_PARTIAL_MAX,
-    PKT_REG_RA_STATUS
+    PKT_REG_RA_STATUS,
+    PKT_REG_STALL_SLOTS
   } reg_e;
 
   // ---------------------------------------------------------------- MODEL
