@@ -72,7 +72,8 @@
 
   // ---------------------------------------------------------------- INGRESS ERRORS
   // Good packets between frames the ingress must drop: too short, too long, a unicast
-  // destination beyond the ports, and a missing tlast that joins two packets into one frame.
+  // destination beyond the ports and a broken tkeep. A missing tlast joins two packets into
+  // one frame, which passes when it fits the largest packet.
   task automatic test_ingress_errors(pkt_result result);
     set_class_map(8'b1010_1010);
     for (int round = 0; round < 4; round++)
