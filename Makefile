@@ -39,11 +39,12 @@ TOPS  := rsf_fabric rsf_fabric_layout
 all: lint test elab
 
 # The command CI runs.
+# Elab is one Yosys process and mutants run one at a time on a two-core machine, so the two
+# share the machine.
 ci:
 	$(MAKE) lint
 	$(MAKE) test
-	$(MAKE) elab
-	$(MAKE) mutants
+	$(MAKE) -j 2 elab mutants
 
 # ---------------------------------------------------------------- unit tests
 # Each dv/unit/NAME folder holds tb_NAME.sv, files.f and optionally runs
