@@ -305,11 +305,13 @@ module rsf_transfer
 
   assign stamp_take = send & ~copy_link;
 
-  always_comb begin
-    for (int unsigned om = 0; om < K; om++) begin
-      for (int unsigned source = 0; source < N; source++) begin
-        for (int unsigned dest = 0; dest < N; dest++) begin
-          for (int unsigned cls = 0; cls < NUM_CLASSES; cls++) begin
+  // One block per counter, because a single loop nest over every key and link is longer
+  // than the unroll limit of the synthesis frontend.
+  for (genvar om = 0; om < K; om++) begin : g_stamp_om
+    for (genvar source = 0; source < N; source++) begin : g_source
+      for (genvar dest = 0; dest < N; dest++) begin : g_dest
+        for (genvar cls = 0; cls < NUM_CLASSES; cls++) begin : g_class
+          always_comb begin
             stamp_step[om][source][dest][cls] = '0;
             for (int unsigned link = 0; link < L; link++) begin
               if ((link == om || link >= K) && stamp_take[link]
