@@ -221,6 +221,12 @@ read of an unlisted offset, or of a PV offset not aligned to four bytes,
 answers ``error``. A write to a read-only register is ignored. Offsets are
 bits 11:0 of ``addr``.
 
+Each of the three units decodes its offsets into a counter index or another
+readable word and leaves the rest to ``rsf_reg_window``, which the central
+module and the output buffer use as well. The window clears the counter named
+by a write, selects the read data, and registers ``ready``, ``error`` and
+``rdata`` one cycle after ``valid``.
+
 Input arbiter (IM window, unit 1):
 
 .. list-table::

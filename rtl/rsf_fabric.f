@@ -12,6 +12,7 @@ rtl/port/rsf_egress_port.sv
 rtl/port/rsf_ingress_port.sv
 rtl/port/rsf_mcast_table.sv
 rtl/common/rsf_counter.sv
+rtl/common/rsf_reg_window.sv
 rtl/im/rsf_input_buffer.sv
 rtl/im/rsf_input_buffer_banks.sv
 rtl/im/rsf_input_buffer_plan.sv

@@ -142,16 +142,16 @@ module rsf_control_network
   end
 
   // ---------------------------------------------------------------- REGISTERS
-  localparam logic [11:0] REG_INJECTED_BASE = 12'h000;
   localparam logic [11:0] REG_INJECT_REMAINING = 12'h014;
 
   logic [11:0] reg_offset;
-  logic reg_write;
+  logic counter_hit;
   logic [KINDS-1:0] kind_hit_q;
+  logic [KINDS-1:0] counter_clear;
   logic [KINDS-1:0][31:0] injected;
 
-  assign reg_offset = reg_req_i.addr[11:0];
-  assign reg_write  = reg_req_i.valid && reg_req_i.write;
+  assign reg_offset  = reg_req_i.addr[11:0];
+  assign counter_hit = reg_offset < 12'(4 * KINDS) && reg_offset[1:0] == 2'b00;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -167,36 +167,28 @@ module rsf_control_network
     ) u_injected (
         .clk_i  (clk_i),
         .rst_ni (rst_ni),
-        .clear_i(reg_write && reg_offset == REG_INJECTED_BASE + 12'(4 * n)),
+        .clear_i(counter_clear[n]),
         .step_i (kind_hit_q[n]),
         .value_o(injected[n])
     );
   end
 
-  logic [31:0] read_data;
-  logic read_error;
-
-  always_comb begin
-    read_data  = '0;
-    read_error = 1'b0;
-    if (reg_offset < REG_INJECTED_BASE + 12'(4 * KINDS) && reg_offset[1:0] == 2'b00) begin
-      read_data = injected[reg_offset[4:2]];
-    end else if (reg_offset == REG_INJECT_REMAINING) begin
-      read_data = 32'(remaining);
-    end else begin
-      read_error = 1'b1;
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      reg_rsp_o <= '0;
-    end else begin
-      reg_rsp_o.ready <= reg_req_i.valid;
-      reg_rsp_o.error <= reg_req_i.valid && read_error;
-      reg_rsp_o.rdata <= reg_req_i.valid && !reg_req_i.write ? read_data : '0;
-    end
-  end
+  rsf_reg_window #(
+      .reg_req_t(reg_req_t),
+      .reg_rsp_t(reg_rsp_t),
+      .COUNTERS (KINDS)
+  ) u_reg_window (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .reg_req_i      (reg_req_i),
+      .counter_hit_i  (counter_hit),
+      .counter_index_i(32'(reg_offset[4:2])),
+      .counter_value_i(injected),
+      .status_hit_i   (reg_offset == REG_INJECT_REMAINING),
+      .status_data_i  (32'(remaining)),
+      .counter_clear_o(counter_clear),
+      .reg_rsp_o      (reg_rsp_o)
+  );
 
   // ---------------------------------------------------------------- ASSERTIONS
 `ifndef SYNTHESIS

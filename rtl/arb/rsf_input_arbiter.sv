@@ -558,12 +558,9 @@ module rsf_input_arbiter
   end
 
   // ---------------------------------------------------------------- REGISTERS
-  localparam logic [11:0] REG_LANE0_MATCHES = 12'h000;
-  localparam logic [11:0] REG_LANE1_MATCHES = 12'h004;
-  localparam logic [11:0] REG_DECLINED_GRANTS = 12'h008;
-  localparam logic [11:0] REG_MSG_PARITY_ERRORS = 12'h00c;
   localparam logic [11:0] REG_ACCEPT_PTR = 12'h010;
   localparam logic [11:0] REG_PV_BASE = 12'h100;
+  localparam logic [11:0] REG_PV_LAST = REG_PV_BASE + 12'(4 * (IM_QUEUES - 1));
 
   localparam int unsigned COUNTERS = 4;
 
@@ -571,15 +568,19 @@ module rsf_input_arbiter
   logic [COUNTERS-1:0][31:0] counter_value;
   logic [11:0] reg_offset;
   logic [4:0] pv_index;
-  logic reg_write;
+  logic counter_hit;
+  logic pv_hit;
+  logic status_hit;
+  logic [31:0] status_data;
 
   assign reg_offset = reg_req_i.addr[11:0];
-  assign reg_write  = reg_req_i.valid && reg_req_i.write;
-  assign pv_index   = reg_offset[6:2];
+  assign pv_index = reg_offset[6:2];
 
-  for (genvar n = 0; n < COUNTERS; n++) begin : g_counter_clear
-    assign counter_clear[n] = reg_write && reg_offset == 12'(n * 4);
-  end
+  // Counters sit at the first four words, so the word index is the counter index.
+  assign counter_hit = reg_offset < 12'(4 * COUNTERS) && reg_offset[1:0] == 2'b00;
+  assign pv_hit = reg_offset >= REG_PV_BASE && reg_offset <= REG_PV_LAST && reg_offset[1:0] == 2'b00;
+  assign status_hit = reg_offset == REG_ACCEPT_PTR || pv_hit;
+  assign status_data = pv_hit ? 32'(pv[pv_index]) : 32'(accept_ptr);
 
   rsf_counter #(
       .STEP_W(1)
@@ -621,35 +622,22 @@ module rsf_input_arbiter
       .value_o(counter_value[3])
   );
 
-  logic [31:0] read_data;
-  logic read_error;
-
-  always_comb begin
-    read_data  = '0;
-    read_error = 1'b0;
-    unique case (reg_offset) inside
-      REG_LANE0_MATCHES: read_data = counter_value[0];
-      REG_LANE1_MATCHES: read_data = counter_value[1];
-      REG_DECLINED_GRANTS: read_data = counter_value[2];
-      REG_MSG_PARITY_ERRORS: read_data = counter_value[3];
-      REG_ACCEPT_PTR: read_data = 32'(accept_ptr);
-      [REG_PV_BASE : REG_PV_BASE + 12'(4 * IM_QUEUES - 1)]: begin
-        read_data  = 32'(pv[pv_index]);
-        read_error = reg_offset[1:0] != 2'b00;
-      end
-      default: read_error = 1'b1;
-    endcase
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      reg_rsp_o <= '0;
-    end else begin
-      reg_rsp_o.ready <= reg_req_i.valid;
-      reg_rsp_o.error <= reg_req_i.valid && read_error;
-      reg_rsp_o.rdata <= reg_req_i.valid && !reg_req_i.write ? read_data : '0;
-    end
-  end
+  rsf_reg_window #(
+      .reg_req_t(reg_req_t),
+      .reg_rsp_t(reg_rsp_t),
+      .COUNTERS (COUNTERS)
+  ) u_reg_window (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .reg_req_i      (reg_req_i),
+      .counter_hit_i  (counter_hit),
+      .counter_index_i(32'(reg_offset[3:2])),
+      .counter_value_i(counter_value),
+      .status_hit_i   (status_hit),
+      .status_data_i  (status_data),
+      .counter_clear_o(counter_clear),
+      .reg_rsp_o      (reg_rsp_o)
+  );
 
   // ---------------------------------------------------------------- ASSERTIONS
 `ifndef SYNTHESIS

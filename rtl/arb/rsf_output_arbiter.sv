@@ -267,26 +267,27 @@ module rsf_output_arbiter
   end
 
   // ---------------------------------------------------------------- REGISTERS
-  localparam logic [11:0] REG_GRANTS = 12'h000;
-  localparam logic [11:0] REG_CONFIRMS = 12'h004;
-  localparam logic [11:0] REG_MSG_PARITY_ERRORS = 12'h008;
   localparam logic [11:0] REG_GRANT_PTR = 12'h00c;
 
+  localparam int unsigned COUNTERS = 3;
+
   logic [11:0] reg_offset;
-  logic reg_write;
+  logic counter_hit;
+  logic [COUNTERS-1:0] counter_clear;
+  logic [COUNTERS-1:0][31:0] counter_value;
   logic [31:0] grants_value;
   logic [31:0] confirms_value;
   logic [31:0] parity_errors_value;
 
-  assign reg_offset = reg_req_i.addr[11:0];
-  assign reg_write  = reg_req_i.valid && reg_req_i.write;
+  assign reg_offset  = reg_req_i.addr[11:0];
+  assign counter_hit = reg_offset < 12'(4 * COUNTERS) && reg_offset[1:0] == 2'b00;
 
   rsf_counter #(
       .STEP_W(EVENT_W)
   ) u_grants (
       .clk_i  (clk_i),
       .rst_ni (rst_ni),
-      .clear_i(reg_write && reg_offset == REG_GRANTS),
+      .clear_i(counter_clear[0]),
       .step_i (grants_q),
       .value_o(grants_value)
   );
@@ -296,7 +297,7 @@ module rsf_output_arbiter
   ) u_confirms (
       .clk_i  (clk_i),
       .rst_ni (rst_ni),
-      .clear_i(reg_write && reg_offset == REG_CONFIRMS),
+      .clear_i(counter_clear[1]),
       .step_i (confirms_q),
       .value_o(confirms_value)
   );
@@ -306,35 +307,29 @@ module rsf_output_arbiter
   ) u_msg_parity_errors (
       .clk_i  (clk_i),
       .rst_ni (rst_ni),
-      .clear_i(reg_write && reg_offset == REG_MSG_PARITY_ERRORS),
+      .clear_i(counter_clear[2]),
       .step_i (parity_errors_q),
       .value_o(parity_errors_value)
   );
 
-  logic [31:0] read_data;
-  logic read_error;
+  assign counter_value = {parity_errors_value, confirms_value, grants_value};
 
-  always_comb begin
-    read_data  = '0;
-    read_error = 1'b0;
-    unique case (reg_offset)
-      REG_GRANTS: read_data = grants_value;
-      REG_CONFIRMS: read_data = confirms_value;
-      REG_MSG_PARITY_ERRORS: read_data = parity_errors_value;
-      REG_GRANT_PTR: read_data = 32'(grant_ptr);
-      default: read_error = 1'b1;
-    endcase
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      reg_rsp_o <= '0;
-    end else begin
-      reg_rsp_o.ready <= reg_req_i.valid;
-      reg_rsp_o.error <= reg_req_i.valid && read_error;
-      reg_rsp_o.rdata <= reg_req_i.valid && !reg_req_i.write ? read_data : '0;
-    end
-  end
+  rsf_reg_window #(
+      .reg_req_t(reg_req_t),
+      .reg_rsp_t(reg_rsp_t),
+      .COUNTERS (COUNTERS)
+  ) u_reg_window (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .reg_req_i      (reg_req_i),
+      .counter_hit_i  (counter_hit),
+      .counter_index_i(32'(reg_offset[3:2])),
+      .counter_value_i(counter_value),
+      .status_hit_i   (reg_offset == REG_GRANT_PTR),
+      .status_data_i  (32'(grant_ptr)),
+      .counter_clear_o(counter_clear),
+      .reg_rsp_o      (reg_rsp_o)
+  );
 
   // ---------------------------------------------------------------- ASSERTIONS
 `ifndef SYNTHESIS

@@ -274,8 +274,8 @@ module rsf_central_module
   logic [7:0] offset;
   logic counter_hit;
   int unsigned counter_index;
-  logic read_error;
-  logic [31:0] read_data;
+  logic status_hit;
+  logic [31:0] status_data;
 
   logic unused_inputs;
 
@@ -298,20 +298,10 @@ module rsf_central_module
         counter_index = LINK_COUNTERS + 32'(offset[7:2] - LINK_OFFSET[7:2]);
       end
     end
-    counter_clear = '0;
-    if (reg_req_i.valid && reg_req_i.write && counter_hit) begin
-      counter_clear[counter_index] = 1'b1;
-    end
-    read_error = 1'b0;
-    read_data  = '0;
-    if (counter_hit) begin
-      read_data = counter_q[counter_index];
-    end else if (reg_req_i.addr[15:8] == '0 && offset == STATUS_OFFSET) begin
-      read_data = 32'(in_service);
-    end else begin
-      read_error = 1'b1;
-    end
   end
+
+  assign status_hit  = reg_req_i.addr[15:8] == '0 && offset == STATUS_OFFSET;
+  assign status_data = 32'(in_service);
 
   for (genvar c = 0; c < COUNTERS; c++) begin : g_counter
     rsf_counter #(
@@ -325,15 +315,22 @@ module rsf_central_module
     );
   end
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      reg_rsp_o <= '0;
-    end else begin
-      reg_rsp_o.ready <= reg_req_i.valid;
-      reg_rsp_o.error <= reg_req_i.valid && read_error;
-      reg_rsp_o.rdata <= (reg_req_i.valid && !reg_req_i.write) ? read_data : '0;
-    end
-  end
+  rsf_reg_window #(
+      .reg_req_t(reg_req_t),
+      .reg_rsp_t(reg_rsp_t),
+      .COUNTERS (COUNTERS)
+  ) u_reg_window (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .reg_req_i      (reg_req_i),
+      .counter_hit_i  (counter_hit),
+      .counter_index_i(counter_index),
+      .counter_value_i(counter_q),
+      .status_hit_i   (status_hit),
+      .status_data_i  (status_data),
+      .counter_clear_o(counter_clear),
+      .reg_rsp_o      (reg_rsp_o)
+  );
 
   // ---------------------------------------------------------------- ASSERTIONS
 `ifndef SYNTHESIS
@@ -364,8 +361,6 @@ module rsf_central_module
 
   a_no_drop_and_route :
   assert property ((forwarded & (dropped_parity | dropped_collision | dropped_no_setup)) == '0);
-  a_response_timing :
-  assert property (reg_req_i.valid |=> reg_rsp_o.ready);
   // verilator lint_on SYNCASYNCNET
 `endif
 

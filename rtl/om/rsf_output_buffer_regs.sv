@@ -41,8 +41,8 @@ module rsf_output_buffer_regs
   logic in_window;
   logic counter_hit;
   int unsigned counter_index;
-  logic read_error;
-  logic [31:0] read_data;
+  logic status_hit;
+  logic [31:0] status_data;
   logic unused_write_data;
 
   assign offset = reg_req_i.addr[7:0];
@@ -68,27 +68,16 @@ module rsf_output_buffer_regs
         counter_index = LINK_BASE + 32'(offset[7:2] - LINK_OFFSET[7:2]);
       end
     end
-    counter_clear = '0;
-    if (reg_req_i.valid && reg_req_i.write && counter_hit) begin
-      counter_clear[counter_index] = 1'b1;
-    end
-    read_error = 1'b0;
-    read_data  = '0;
-    if (counter_hit) begin
-      read_data = counter_q[counter_index];
-    end else if (in_window && offset == FREE_OFFSET) begin
-      read_data = free_rows_i;
-    end else if (in_window && offset == QUEUED_OFFSET) begin
-      read_data = queued_i;
-    end else if (in_window && offset == XOFF_OFFSET) begin
-      read_data = xoff_i;
-    end else if (in_window && offset == ACCOUNTED_OFFSET) begin
-      read_data = accounted_i;
-    end else if (in_window && offset == TX_OFFSET) begin
-      read_data = transmit_i;
-    end else begin
-      read_error = 1'b1;
-    end
+    status_hit  = in_window;
+    status_data = '0;
+    unique case (offset)
+      FREE_OFFSET: status_data = free_rows_i;
+      QUEUED_OFFSET: status_data = queued_i;
+      XOFF_OFFSET: status_data = xoff_i;
+      ACCOUNTED_OFFSET: status_data = accounted_i;
+      TX_OFFSET: status_data = transmit_i;
+      default: status_hit = 1'b0;
+    endcase
   end
 
   // ---------------------------------------------------------------- COUNTERS
@@ -105,24 +94,21 @@ module rsf_output_buffer_regs
   end
 
   // ---------------------------------------------------------------- RESPONSE
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      reg_rsp_o <= '0;
-    end else begin
-      reg_rsp_o.ready <= reg_req_i.valid;
-      reg_rsp_o.error <= reg_req_i.valid && read_error;
-      reg_rsp_o.rdata <= (reg_req_i.valid && !reg_req_i.write) ? read_data : '0;
-    end
-  end
-
-  // ---------------------------------------------------------------- ASSERTIONS
-`ifndef SYNTHESIS
-  // verilator lint_off SYNCASYNCNET
-  a_response_timing :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) reg_req_i.valid |=> reg_rsp_o.ready);
-  a_one_clear :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(counter_clear));
-  // verilator lint_on SYNCASYNCNET
-`endif
+  rsf_reg_window #(
+      .reg_req_t(reg_req_t),
+      .reg_rsp_t(reg_rsp_t),
+      .COUNTERS (COUNTERS)
+  ) u_reg_window (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .reg_req_i      (reg_req_i),
+      .counter_hit_i  (counter_hit),
+      .counter_index_i(counter_index),
+      .counter_value_i(counter_q),
+      .status_hit_i   (status_hit),
+      .status_data_i  (status_data),
+      .counter_clear_o(counter_clear),
+      .reg_rsp_o      (reg_rsp_o)
+  );
 
 endmodule

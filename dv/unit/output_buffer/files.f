@@ -1,5 +1,6 @@
 rtl/rsf_pkg.sv
 rtl/common/rsf_counter.sv
+rtl/common/rsf_reg_window.sv
 rtl/common/rsf_crc32.sv
 rtl/common/rsf_ram_sp.sv
 rtl/common/rsf_ram_1r1w.sv
