@@ -372,6 +372,40 @@ A message whose parity fails is discarded and counted by its receiver.
      - both classes of that OM in xoff for the slot
      -
 
+Parity errors to the fault manager
+----------------------------------
+
+Each arbiter also reports what it discards on ``parity_error_o``, five bits in
+the order of the injection kinds, so bit k-1 stands for kind k. A bit is set
+for one cycle, the cycle after at least one message of that kind failed parity
+at the arbiter's input. Several bad messages of one kind in one cycle give one
+pulse, while ``MSG_PARITY_ERRORS`` counts each of them. The IM and the OM pass
+the OR of the bits to the fault manager as a message event.
+
+.. list-table::
+   :header-rows: 1
+
+   * - bit
+     - message
+     - driven by
+   * - 0
+     - request
+     - output arbiter
+   * - 1
+     - grant
+     - input arbiter
+   * - 2
+     - accept
+     - output arbiter
+   * - 3
+     - confirm
+     - input arbiter
+   * - 4
+     - xoff
+     - input arbiter
+
+The bits an arbiter does not drive are zero.
+
 Assertions
 ----------
 

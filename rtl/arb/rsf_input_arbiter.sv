@@ -4,7 +4,8 @@ module rsf_input_arbiter
 #(
     parameter rsf_cfg_t CFG = RSF_CFG_FULL,
     parameter type reg_req_t = rsf_reg_req_t,
-    parameter type reg_rsp_t = rsf_reg_rsp_t
+    parameter type reg_rsp_t = rsf_reg_rsp_t,
+    localparam int unsigned MSG_KINDS = 5
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -37,7 +38,8 @@ module rsf_input_arbiter
     // A write of any value clears a counter, and the upper address bits are decoded outside.
     input reg_req_t reg_req_i,
     // verilator lint_on UNUSEDSIGNAL
-    output reg_rsp_t reg_rsp_o
+    output reg_rsp_t reg_rsp_o,
+    output logic [MSG_KINDS-1:0] parity_error_o  // by message kind, request in bit 0
 );
 
   localparam int unsigned K = CFG.modules;
@@ -72,7 +74,7 @@ module rsf_input_arbiter
   typedef struct packed {
     logic [MAX_MODULES-1:0] valid;
     logic [MAX_MODULES-1:0] cls;
-    logic [MAX_MODULES-1:0] drop;  // head discarded toward an OM out of service
+    logic [MAX_MODULES-1:0] drop;   // head discarded toward an OM out of service
   } fill_t;
 
   // ---------------------------------------------------------------- PHASES
@@ -173,27 +175,27 @@ module rsf_input_arbiter
     for (int j = 0; j < K; j++) begin
       open_returned[j] = '0;
       for (int c = 0; c < NUM_CLASSES; c++) begin
-        waiting[j][c] = pv[uq_index(j, c)] != '0 || return_inc0[uq_index(j, c)] != '0
-            || return_inc1[uq_index(j, c)] != '0;
+        waiting[j][c] = pv[uq_index(j, c)] != '0 || return_inc0[uq_index(j, c)] != '0 ||
+            return_inc1[uq_index(j, c)] != '0;
         open_waiting[j][c] = waiting[j][c] && !xoff_now[j][c];
         if (!xoff_now[j][c]) begin
-          open_returned[j] = open_returned[j] + AVAIL_W'(return_inc0[uq_index(j, c)])
-              + AVAIL_W'(return_inc1[uq_index(j, c)]);
+          open_returned[j] = open_returned[j] + AVAIL_W'(return_inc0[uq_index(j, c)]) +
+              AVAIL_W'(return_inc1[uq_index(j, c)]);
         end
       end
       unique case (xoff_now[j])
-        2'b00: open_base[j] = sum_q[j];
-        2'b01: open_base[j] = AVAIL_W'(pv[uq_index(j, 1)]);
-        2'b10: open_base[j] = AVAIL_W'(pv[uq_index(j, 0)]);
+        2'b00:   open_base[j] = sum_q[j];
+        2'b01:   open_base[j] = AVAIL_W'(pv[uq_index(j, 1)]);
+        2'b10:   open_base[j] = AVAIL_W'(pv[uq_index(j, 0)]);
         default: open_base[j] = '0;
       endcase
       if (now_settings.om[j]) begin
         fill_now.valid[j] = now_settings.direct[j] && open_waiting[j] != '0;
-        fill_now.cls[j] = fill_now.valid[j] && !open_waiting[j][0];
+        fill_now.cls[j]   = fill_now.valid[j] && !open_waiting[j][0];
       end else begin
         fill_now.valid[j] = waiting[j] != '0;
-        fill_now.cls[j] = fill_now.valid[j] && !waiting[j][0];
-        fill_now.drop[j] = fill_now.valid[j];
+        fill_now.cls[j]   = fill_now.valid[j] && !waiting[j][0];
+        fill_now.drop[j]  = fill_now.valid[j];
       end
       after_fill[j] = open_base[j] + open_returned[j] - AVAIL_W'(fill_now.valid[j]);
     end
@@ -204,8 +206,8 @@ module rsf_input_arbiter
       sum_q <= '0;
     end else if (phase3) begin
       for (int j = 0; j < K; j++) begin
-        sum_q[j] <= AVAIL_W'(pv[uq_index(j, 0)] + added[uq_index(j, 0)])
-            + AVAIL_W'(pv[uq_index(j, 1)] + added[uq_index(j, 1)]);
+        sum_q[j] <= AVAIL_W'(pv[uq_index(j, 0)] + added[uq_index(j, 0)]) +
+            AVAIL_W'(pv[uq_index(j, 1)] + added[uq_index(j, 1)]);
       end
     end
   end
@@ -534,6 +536,7 @@ module rsf_input_arbiter
   logic [ERR_W-1:0] parity_errors_q;
   logic [LANES-1:0] match_q;
   logic declined_q;
+  logic [MSG_KINDS-1:0] parity_kinds;
 
   always_comb begin
     parity_errors = '0;
@@ -545,13 +548,23 @@ module rsf_input_arbiter
     end
   end
 
+  // Bit k - 1 stands for message kind k of the network's injection.
+  always_comb begin
+    parity_kinds = '0;
+    parity_kinds[1] = gnt_bad != '0;
+    parity_kinds[3] = cnf_bad != '0;
+    parity_kinds[4] = xoff_bad != '0;
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       parity_errors_q <= '0;
+      parity_error_o <= '0;
       match_q <= '0;
       declined_q <= 1'b0;
     end else begin
       parity_errors_q <= parity_errors;
+      parity_error_o <= parity_kinds;
       match_q <= commit;
       declined_q <= declined;
     end

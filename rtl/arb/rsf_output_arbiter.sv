@@ -4,7 +4,8 @@ module rsf_output_arbiter
 #(
     parameter rsf_cfg_t CFG = RSF_CFG_FULL,
     parameter type reg_req_t = rsf_reg_req_t,
-    parameter type reg_rsp_t = rsf_reg_rsp_t
+    parameter type reg_rsp_t = rsf_reg_rsp_t,
+    localparam int unsigned MSG_KINDS = 5
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -24,7 +25,8 @@ module rsf_output_arbiter
     // A write of any value clears a counter, and the upper address bits are decoded outside.
     input reg_req_t reg_req_i,
     // verilator lint_on UNUSEDSIGNAL
-    output reg_rsp_t reg_rsp_o
+    output reg_rsp_t reg_rsp_o,
+    output logic [MSG_KINDS-1:0] parity_error_o  // by message kind, request in bit 0
 );
 
   localparam int unsigned K = CFG.modules;
@@ -242,8 +244,9 @@ module rsf_output_arbiter
   // ---------------------------------------------------------------- EVENT COUNTERS
   logic [EVENT_W-1:0] grants_q;
   logic [EVENT_W-1:0] confirms_q;
-  logic [  ERR_W-1:0] parity_errors;
-  logic [  ERR_W-1:0] parity_errors_q;
+  logic [ERR_W-1:0] parity_errors;
+  logic [ERR_W-1:0] parity_errors_q;
+  logic [MSG_KINDS-1:0] parity_kinds;
 
   always_comb begin
     parity_errors = '0;
@@ -254,12 +257,21 @@ module rsf_output_arbiter
     end
   end
 
+  // Bit k - 1 stands for message kind k of the network's injection.
+  always_comb begin
+    parity_kinds = '0;
+    parity_kinds[0] = req_bad != '0;
+    parity_kinds[2] = acc_bad != '0;
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       grants_q <= '0;
       confirms_q <= '0;
       parity_errors_q <= '0;
+      parity_error_o <= '0;
     end else begin
+      parity_error_o <= parity_kinds;
       grants_q <= EVENT_W'(grant_now[LANE0].valid) + EVENT_W'(grant_now[LANE1].valid);
       confirms_q <= EVENT_W'(confirm[LANE0]) + EVENT_W'(confirm[LANE1]);
       parity_errors_q <= parity_errors;

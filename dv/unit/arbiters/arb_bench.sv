@@ -122,6 +122,10 @@ module arb_bench
   logic [MOD_W-1:0] grant_ptr_tap[K];
   logic [31:0] ia_counter_tap[K][4];
   logic [31:0] oa_counter_tap[K][3];
+  logic [4:0] ia_parity[K];
+  logic [4:0] oa_parity[K];
+  int ia_parity_pulses[K][5];  // cycles with each bit of parity_error_o set
+  int oa_parity_pulses[K][5];
 
   assign mc_head_valid = '{default: 1'b0};
   assign mc_head_oms   = '{default: 8'h00};
@@ -157,7 +161,8 @@ module arb_bench
         .mc_head_valid_i(mc_head_valid),
         .mc_head_oms_i  (mc_head_oms),
         .reg_req_i      (ia_reg_req[i]),
-        .reg_rsp_o      (ia_reg_rsp[i])
+        .reg_rsp_o      (ia_reg_rsp[i]),
+        .parity_error_o (ia_parity[i])
     );
 
     assign pv_tap[i] = u_ia.pv;
@@ -189,7 +194,8 @@ module arb_bench
         .cnf_o     (om_cnf[j]),
         .xoff_i    (xoff),
         .reg_req_i (oa_reg_req[j]),
-        .reg_rsp_o (oa_reg_rsp[j])
+        .reg_rsp_o (oa_reg_rsp[j]),
+        .parity_error_o(oa_parity[j])
     );
 
     assign grant_ptr_tap[j] = MOD_W'(u_oa.grant_ptr);
@@ -317,7 +323,20 @@ module arb_bench
   endtask
 
   // ---------------------------------------------------------------- RESET
+  always @(posedge clk) begin
+    if (rst_n) begin
+      for (int m = 0; m < K; m++) begin
+        for (int b = 0; b < 5; b++) begin
+          ia_parity_pulses[m][b] += int'(ia_parity[m][b]);
+          oa_parity_pulses[m][b] += int'(oa_parity[m][b]);
+        end
+      end
+    end
+  end
+
   task automatic reset_bench();
+    ia_parity_pulses = '{default: '{default: 0}};
+    oa_parity_pulses = '{default: '{default: 0}};
     rst_n = 1'b0;
     inject = '0;
     next_inject = '0;

@@ -58,6 +58,8 @@ module tb_protocol_replay;
 
   logic mc_head_valid[NUM_CLASSES];
   logic [7:0] mc_head_oms[NUM_CLASSES];
+  logic [4:0] ia_parity[K];
+  logic [4:0] oa_parity[K];
 
   assign mc_head_valid = '{default: 1'b0};
   assign mc_head_oms   = '{default: 8'h00};
@@ -90,7 +92,8 @@ module tb_protocol_replay;
         .mc_head_valid_i(mc_head_valid),
         .mc_head_oms_i  (mc_head_oms),
         .reg_req_i      (ia_reg_req[i]),
-        .reg_rsp_o      (ia_reg_rsp[i])
+        .reg_rsp_o      (ia_reg_rsp[i]),
+        .parity_error_o (ia_parity[i])
     );
   end
 
@@ -115,7 +118,8 @@ module tb_protocol_replay;
         .cnf_o     (oa_cnf[j]),
         .xoff_i    (xoff),
         .reg_req_i (oa_reg_req[j]),
-        .reg_rsp_o (oa_reg_rsp[j])
+        .reg_rsp_o (oa_reg_rsp[j]),
+        .parity_error_o(oa_parity[j])
     );
   end
 
