@@ -204,6 +204,11 @@ head in the front is credited like a cut cell.
 - With y = 0 nobody requests.
 - An OM with every class in xoff grants nothing.
 
+A lane 2 match for slot T is made one slot after the fill for T, so its OM may
+have no direct cell in T (the fill found nothing open in T-5). Its cells still
+go on the CMs only, and the direct link carries only what ``direct_valid``
+plans.
+
 The OM grants one request per iteration from its grant pointer, the IM accepts
 one grant from its accept pointer, and the OM confirms the accepted grant. The
 IM transfers only on a valid confirm. Both pointers move one beyond the partner
