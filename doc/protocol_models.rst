@@ -24,17 +24,20 @@ complete. With ``--counterexamples`` it also rebuilds each model with every
 rejected rule in turn and requires the checker to report the failure recorded
 below. rumur is the Debian package of that name.
 
-The last run, on an 8-thread machine, gave these results.
+The last run, on an 8-thread machine shared with other builds (load about
+20), gave these results.
 
 =================  =========  ===========  ======
 model              states     state bits   time
 =================  =========  ===========  ======
-``rsf_exchange``   55,240     143          27 s
-``rsf_counters``   430,411    84           70 s
+``rsf_exchange``   55,240     143          56 s
+``rsf_counters``   410,561    88           133 s
 =================  =========  ===========  ======
 
-About half of the counter model's time goes to its liveness property. Each of
-the five counterexample runs stops within seconds.
+About half of the counter model's time goes to its liveness property. Four of
+the five counterexample runs stop within seconds, and ``READ_PLAN_PHASE`` stops
+after 17 s on one thread (96,338 states), because its shortest failure is in
+eager mode, which the breadth-first search reaches after threshold mode.
 
 Exchange model
 --------------
