@@ -435,10 +435,10 @@ directed cases check values worked out by hand: a single bulk, two accepts of
 one queue in one cycle with lane 0 declined and supported, both lanes of one
 OM busy for two IMs, the eager full load, largest count and tie, y moving and
 y = 0, a direct link out of service, xoff of one class and of both, class 0
-first, credit, lost request, grant, accept and confirm, a corrupt xoff, an OM
-out of service, and register reads and clears. The random runs change mode,
-iteration count, CM and direct masks and xoff, cut 5% of the runs, and reset
-once in mid-traffic. Each ends with a drain in which every queued cell must be
+first, credit, lost request, grant, accept and confirm, a corrupt xoff (each
+with its ``parity_error_o`` pulses), an OM out of service, and register reads
+and clears. The random runs change mode, iteration count, CM and direct masks
+and xoff, cut 5% of the runs, and reset once in mid-traffic. Each ends with a drain in which every queued cell must be
 planned and every PV must return to zero. The loss runs corrupt a random
 message about every 20 slots and are judged by the buffer checks, the
 assertions and the drain, because the model does not lose messages.
