@@ -591,7 +591,8 @@ module rsf_input_arbiter
 
   // Counters sit at the first four words, so the word index is the counter index.
   assign counter_hit = reg_offset < 12'(4 * COUNTERS) && reg_offset[1:0] == 2'b00;
-  assign pv_hit = reg_offset >= REG_PV_BASE && reg_offset <= REG_PV_LAST && reg_offset[1:0] == 2'b00;
+  assign pv_hit = reg_offset >= REG_PV_BASE && reg_offset <= REG_PV_LAST
+      && reg_offset[1:0] == 2'b00;
   assign status_hit = reg_offset == REG_ACCEPT_PTR || pv_hit;
   assign status_data = pv_hit ? 32'(pv[pv_index]) : 32'(accept_ptr);
 
