@@ -115,12 +115,16 @@ module rsf_input_buffer_queue
   end
 
   // TAIL UPDATE
+  // A kept entry moves down by tail_removed and never from beyond the tail, so the source
+  // index needs no wrap. The compare only keeps the unselected sums inside the array.
   rsf_queue_entry_t tail_next[TAIL_CELLS];
 
   always_comb begin
+    logic [TAIL_W:0] source;
     for (int unsigned index = 0; index < TAIL_CELLS; index++) begin
-      if (TAIL_W'(index) < tail_kept) begin
-        tail_next[index] = tail_q[(index+32'(tail_removed))%TAIL_CELLS];
+      source = (TAIL_W + 1)'(index) + (TAIL_W + 1)'(tail_removed);
+      if (TAIL_W'(index) < tail_kept && 32'(source) < TAIL_CELLS) begin
+        tail_next[index] = tail_q[TAIL_W'(source)];
       end else if (32'(index) < 32'(tail_kept) + 32'(enq_count_i)) begin
         tail_next[index] = enq_entry_i[(index-32'(tail_kept))%WRITES_PER_CYCLE];
       end else begin
