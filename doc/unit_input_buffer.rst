@@ -180,11 +180,12 @@ Bulk OM
 
 When ``bulk_valid`` is set, the bulk OM b has two runs: class 0, then class 1.
 The run of class c is the direct cell, when ``direct_valid[b]`` is set with
-``direct_cls[b]`` = c and ``direct_mcast[b]`` clear, followed by
-``bulk_count[c]`` cells. The cells of both runs, class 0 first, are bound in
-order to the link sequence of b: direct link b when
-``mask.direct[IM][b]`` is set (and no multicast copy was planned on it), then
-the CMs with ``mask.cm`` set, by index. A cell with no link left is cut.
+``direct_cls[b]`` = c and ``direct_drop[b]`` clear, followed by
+``bulk_count[c]`` cells. The direct cell is bound to direct link b when
+``mask.direct[IM][b]`` is set. Every other cell of both runs, class 0 first,
+takes the next CM with ``mask.cm`` set, by index, and the direct cell takes
+the first CM when its link is out of service. A cell with no link left is cut.
+Without a direct cell in the plan no unicast cell of b goes on the direct link.
 
 Other OMs
 ~~~~~~~~~

@@ -151,9 +151,13 @@ module rsf_input_buffer_plan
     end
   end
 
-  // Links of the bulk OM in order: its direct link when in service, then the CMs in service.
+  // Items of the bulk OM in order: the direct cell of the fill, then the CM cells of class 0
+  // and of class 1. The direct cell takes the direct link when it is in service, and every
+  // other item takes the next CM in service.
   always_comb begin
     logic direct_link;
+    logic direct_used;
+    logic [RUN_W-1:0] cm_item;
     logic [RUN_W-1:0] position;
     logic [QUEUE_W-1:0] queue_index;
     logic [DEQ_W-1:0] index;
@@ -162,22 +166,33 @@ module rsf_input_buffer_plan
     logic link_ok;
     logic [LINK_W-1:0] link;
     direct_link = mask_i.direct[im_index_i][bulk_om];
+    direct_used = bulk_direct && direct_link;
     bulk_parity_error = '0;
     for (int unsigned item = 0; item < BULK_ITEMS; item++) begin
-      bulk_class[item] = RUN_W'(item) >= run_length[0];
-      position = bulk_class[item] ? RUN_W'(item) - run_length[0] : RUN_W'(item);
+      cm_item = RUN_W'(item) - RUN_W'(bulk_direct);
+      if (bulk_direct && item == 0) begin
+        bulk_class[item] = plan_i.direct_cls[bulk_om];
+        position = '0;
+      end else if (cm_item < RUN_W'(plan_i.bulk_count[0])) begin
+        bulk_class[item] = 1'b0;
+        position = cm_item + RUN_W'(bulk_direct && !plan_i.direct_cls[bulk_om]);
+      end else begin
+        bulk_class[item] = 1'b1;
+        position = cm_item - RUN_W'(plan_i.bulk_count[0])
+                 + RUN_W'(bulk_direct && plan_i.direct_cls[bulk_om]);
+      end
       queue_index = QUEUE_W'(uq_index(32'(bulk_om), 32'(bulk_class[item])));
       index = DEQ_W'(position);
       entry = front_i[queue_index][32'(index)%PAGE_CELLS];
       present = FRONT_W'(position) < front_count_i[queue_index];
       link_ok = 1'b0;
       link = '0;
-      if (direct_link && item == 0) begin
+      if (direct_used && item == 0) begin
         link_ok = 1'b1;
         link = LINK_W'(bulk_om);
       end else begin
         for (int unsigned cm = 0; cm < C; cm++) begin
-          if (cm_in_service[cm] && 32'(cm_rank[cm]) + 32'(direct_link) == item) begin
+          if (cm_in_service[cm] && 32'(cm_rank[cm]) + 32'(direct_used) == item) begin
             link_ok = 1'b1;
             link = LINK_W'(K + cm);
           end

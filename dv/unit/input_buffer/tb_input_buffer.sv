@@ -551,9 +551,10 @@ module tb_input_buffer;
     seen_mask = plan_mask_of[target];
     foreach (delivered[queue_index]) delivered[queue_index] = 0;
 
+    // Only the direct cell of the fill goes on the direct link of the bulk OM.
     if (value.bulk_valid) begin
-      if (seen_mask.direct[IM][value.bulk_om]
-          && !(value.direct_valid[value.bulk_om] && value.direct_mcast[value.bulk_om]))
+      if (seen_mask.direct[IM][value.bulk_om] && value.direct_valid[value.bulk_om]
+          && !value.direct_drop[value.bulk_om] && !value.direct_mcast[value.bulk_om])
         link_sequence.push_back(int'(value.bulk_om));
       for (int cm_index = 0; cm_index < C; cm_index++)
       if (seen_mask.cm[cm_index]) link_sequence.push_back(K + cm_index);
@@ -602,8 +603,8 @@ module tb_input_buffer;
           while (bulk_position < link_sequence.size() && link_sequence[bulk_position] != link)
           bulk_position++;
           if (bulk_position == link_sequence.size()) fail("bulk cell off its link sequence");
-          if (int'(tag.cls) < last_class) fail("class 1 run before class 0 run");
-          last_class = int'(tag.cls);
+          if (link >= K && int'(tag.cls) < last_class) fail("class 1 run before class 0 run");
+          if (link >= K) last_class = int'(tag.cls);
         end
         if (source < 0 || source >= N || expected[queue_index][source].size() == 0) begin
           fail($sformatf(
