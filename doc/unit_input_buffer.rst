@@ -386,7 +386,11 @@ checks the data, tag, stamp and zlib CRC of every cell, order per queue and
 source port, that no cell leaves ahead of an older one of its queue, the link
 binding of bulk runs, the CM setups, exact idles, credits against links out of
 service, conservation against its own count at every slot, and the registers
-after a drain. SECDED errors are injected into the bank models after the
+after a drain. The drain plans every slot and lasts at least 400 slots and
+until the buffer is empty, for at most one slot per row (``CFG.ib_cells``).
+A buffer held at the multicast admission limit needs more than 400 slots,
+because each multicast queue sends at most one head a slot and a head leaves
+only when the marker of each of its OMs has reached the front. SECDED errors are injected into the bank models after the
 write.
 
 For multicast the scoreboard expects one copy per OM of the cell's map, in
@@ -450,28 +454,24 @@ because the model does not know which planned entries are markers.
      - pass
    * - mcast
      - 30 % multicast cells, each OM of the map with probability 1/4 per port
-     - copies delivered with data, tags, stamps and order correct, but
-       cells are left queued at the end of the drain (queue 1 first)
+     - 5,475 unicast cells and 5,624 copies, drained in 533 slots
      -
-     - fail
+     - pass
    * - mcast_ecc
      - multicast with single- and double-bit errors
-     - copies delivered with data, tags, stamps and order correct, but
-       cells are left queued at the end of the drain (queue 1 first)
+     - 3,856 unicast cells and 4,119 copies (309 dropped for ECC), drained in 545 slots
      -
-     - fail
+     - pass
    * - mcast_masks
      - multicast while a CM or direct link changes service every 7 slots
-     - copies delivered with data, tags, stamps and order correct, but
-       cells are left queued at the end of the drain (queue 1 first)
+     - 4,259 unicast cells and 4,603 copies (652 given up), drained in 700 slots
      -
-     - fail
+     - pass
    * - om_down
      - one OM out of service for 50 of every 100 slots, 20 % multicast
-     - copies delivered with data, tags, stamps and order correct, but
-       cells are left queued at the end of the drain (queue 1 first)
+     - 5,659 unicast cells and 5,274 copies (128 given up, 92 cells discarded), drained in 556 slots
      -
-     - fail
+     - pass
 
 In the sustained run 1,651 of the 1,941 plans that asked for 15 cells were
 read in full. Without mask changes a plan loses cells when more than four of

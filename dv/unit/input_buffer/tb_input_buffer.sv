@@ -173,6 +173,7 @@ module tb_input_buffer;
   rsf_mask_t mask_history[4];
   int slot_index = 0;
   bit draining = 1'b0;
+  bit final_drain = 1'b0;
 
   // statistics and event counts
   longint cells_taken = 0;
@@ -797,7 +798,7 @@ module tb_input_buffer;
           end
           mask <= next;
         end
-        if (slot_index % (fill_slots + drain_slots) == 0) draining = 1'b0;
+        if (slot_index % (fill_slots + drain_slots) == 0 && !final_drain) draining = 1'b0;
         if (slot_index % (fill_slots + drain_slots) == fill_slots) draining = 1'b1;
       end
       default: ;
@@ -918,10 +919,21 @@ module tb_input_buffer;
           end
         end
         // drain: stop intake and let the plans empty the queues
+        // The multicast path sends at most one head per class a slot, so a buffer full of
+        // multicast cells needs far longer than unicast. The limit is one slot per row.
         load_percent = 0;
         draining = 1'b1;
+        final_drain = 1'b1;
         slow_every = 1;
-        repeat (4 * 400) @(posedge clk);
+        begin
+          int drain_slot = 0;
+          while (drain_slot < 400 || (occupancy.used != 0 && drain_slot < CELLS)) begin
+            repeat (4) @(posedge clk);
+            drain_slot++;
+          end
+          repeat (4 * 8) @(posedge clk);
+          $display("drained in %0d slots", drain_slot);
+        end
         check_leftovers();
         expect_reg(0, 12'h00c, CELLS, "free rows");
         expect_reg(0, 12'h010, 0, "queued cells");
