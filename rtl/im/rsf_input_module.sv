@@ -13,6 +13,7 @@ module rsf_input_module
 ) (
     input  logic                          clk_i,
     input  logic                          rst_ni,
+    input  logic                          keep_rst_ni,   // fabric reset, kept through an IM reset
     input  logic            [  MOD_W-1:0] im_index_i,
     // verilator lint_off UNUSEDSIGNAL
     input  rsf_ram_inject_t               ram_inject_i,
@@ -174,7 +175,7 @@ module rsf_input_module
       .reg_rsp_t(reg_rsp_t)
   ) u_mcast_table (
       .clk_i         (clk_i),
-      .rst_ni        (rst_ni),
+      .rst_ni        (keep_rst_ni),
       .lookup_valid_i(lookup_valid),
       .lookup_group_i(lookup_group),
       .lookup_map_o  (lookup_map),
@@ -280,6 +281,7 @@ module rsf_input_module
   ) u_transfer (
       .clk_i          (clk_i),
       .rst_ni         (rst_ni),
+      .keep_rst_ni    (keep_rst_ni),
       .epoch_i        (epoch_i),
       .phase_i        (phase_i),
       .return_tag_i   (return_tag),

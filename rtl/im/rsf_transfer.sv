@@ -12,6 +12,7 @@ module rsf_transfer
 ) (
     input  logic                                                         clk_i,
     input  logic                                                         rst_ni,
+    input  logic                                                         keep_rst_ni,
     input  logic           [EPOCH_W-1:0]                                 epoch_i,
     input  logic           [        1:0]                                 phase_i,
     // input buffer
@@ -324,8 +325,9 @@ module rsf_transfer
     end
   end
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
+  // The stamps are kept through a reset of the IM alone, so its flows go on without a gap.
+  always_ff @(posedge clk_i or negedge keep_rst_ni) begin
+    if (!keep_rst_ni) begin
       for (int unsigned om = 0; om < K; om++) begin
         for (int unsigned source = 0; source < N; source++) begin
           for (int unsigned dest = 0; dest < N; dest++) begin

@@ -324,6 +324,7 @@ module rsf_fabric
     ) u_input_module (
         .clk_i          (clk_i),
         .rst_ni         (rst_n),
+        .keep_rst_ni    (rst_n),
         .im_index_i     (MOD_W'(im)),
         .ram_inject_i   (im_ram_inject[im]),
         .epoch_i        ('0),

@@ -95,6 +95,7 @@ module tb_input_buffer;
   ) xfer (
       .clk_i          (clk),
       .rst_ni         (rst_n),
+      .keep_rst_ni    (rst_n),
       .epoch_i        ('0),
       .phase_i        (phase),
       .return_tag_i   (return_tag),
