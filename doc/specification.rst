@@ -502,6 +502,18 @@ set becomes empty this way leaves with a read that only frees its row. So a
 head waits only for copies toward OMs in service, and each of those is sent
 once its marker reaches the head of that OM's class queue.
 
+Paths that leave service are counted in one of two places, never both.
+
+- At the ingress lookup, OMs and direct links out of service are taken out of
+  the map without a count. Only a cell whose map becomes empty is counted, once
+  per cell, in the ingress port's ``NO_PATH``.
+- At the read plan, ``MC_NO_PATH`` counts one per cell and OM removed from a
+  head's set, whatever the number of that OM's ports in the map.
+
+A scoreboard that follows copies per output port must therefore count a
+removed copy once per cell and OM. Both counters are reason counters for the
+no-path drops of the fabric.
+
 A copy toward an OM in xoff for its class waits, because its marker is not
 taken while that class is in xoff, like unicast. Copies of the same cell to
 other OMs go on in their own slots, and unicast to other OMs is not held back.
@@ -519,7 +531,9 @@ Loss accounting
 ---------------
 
 Cells dropped before the stamp (header, destination, framing, no path,
-uncorrectable ECC in the IM) are counted only by their reason counters. A cell
+uncorrectable ECC in the IM, a discard toward an OM out of service) are counted
+only by their reason counters. The multicast copies removed at the read plan
+(``MC_NO_PATH``) are counted the same way. A cell
 lost after the stamp shows as a gap at its checker, and the gap count is the
 single count of such losses. The per-hop counters (CM CRC, OM CRC, link
 errors) say where a loss happened and are not added to it.
