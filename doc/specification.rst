@@ -544,9 +544,33 @@ says how many hits were made, and for a link hit each one shows in exactly one
 per-hop counter.
 
 A gap is seen only when a later stamp of the flow arrives. To count a trailing
-loss, the transfer stage sends a sync marker with a flow's next stamp on an
-idle direct link after the flow's last cell went through a CM, and the stamp
-counters are kept through an IM restart. This is not built yet.
+loss, the transfer stage sends a sync marker with the flow's next stamp on the
+idle direct link, and the stamp counters are kept through an IM restart
+(``keep_rst_ni``).
+
+- A unicast flow (source port, output port, class) is pending from the slot
+  in which one of its cells is sent on a CM link until one of its cells is
+  sent on the direct link or its sync marker is sent.
+- In a slot in which direct link j carries no cell and no copy, the IM sends
+  one sync marker for a pending flow toward OM j, taken round-robin over
+  source local port, destination local port and class.
+- A sync marker is four beats of kind ``LINK_SYNC`` (``2'b11``) with
+  ``data`` = ``IDLE_DATA``. Beat 0 carries the flow's tag in ``side`` with
+  ``seq`` = the stamp its next cell will take (the counter is not advanced),
+  ``mcast`` = 0 and ``group`` = 0. Beats 1 and 2 carry zero side, and beat 3
+  carries the CRC-32 over the tag and the four data beats, as for a cell.
+- The OM drops a sync marker with a bad CRC or a bad route like a cell and
+  counts it by the same reason. A good one takes no row. It is linked, as an
+  entry without a cell, into the queue of its port and class behind the cells
+  already there, and leaves nothing on the egress stream.
+- When it reaches the egress port, a stamp ahead of the expected one counts
+  the gap as lost and sets the expected stamp, and any other stamp changes
+  nothing.
+
+A marker follows every CM cell of its flow in the OM queue, because it is sent
+in a later slot and the OM links each slot's arrivals in order. The transfer
+side and the egress side are not built yet, and a marker must not be sent
+before the OM accepts ``LINK_SYNC``.
 
 Resets
 ------
