@@ -288,6 +288,26 @@ Note that a stale marker is recognised by its 14-bit number. A marker that
 stays unread while 8,192 later cells of its class leave (a direct link out of
 service with no CM in service for that long) could be taken for a live one.
 
+Error injection
+---------------
+
+``ram_inject_i`` (``rsf_ram_inject_t``) carries one-cycle requests from the
+injector. Each request is held until the next cell it can hit.
+
+- ``row_single`` flips bit 0 of the bank 0 row of the next write start, in the
+  lowest group that starts a write in that cycle. The transfer stage corrects
+  it and counts it in ``ECC_CORRECTED``.
+- ``row_double`` flips bits 0 and 1 of that row. The cell is dropped at the
+  transfer stage before its stamp and counted in ``ECC_DROPS``, once per copy
+  for a multicast cell.
+- ``pointer`` inverts the parity of the first queue entry linked after the
+  request. The read plan finds it when the entry is planned (unicast) or heads
+  its multicast queue, so the buffer freezes then, counts one parity error
+  and raises ``err_o`` bit 17.
+
+A double request and a single request taken by the same write leave the
+single pending for the next write.
+
 Test input
 ----------
 
@@ -390,8 +410,12 @@ after a drain. The drain plans every slot and lasts at least 400 slots and
 until the buffer is empty, for at most one slot per row (``CFG.ib_cells``).
 A buffer held at the multicast admission limit needs more than 400 slots,
 because each multicast queue sends at most one head a slot and a head leaves
-only when the marker of each of its OMs has reached the front. SECDED errors are injected into the bank models after the
-write.
+only when the marker of each of its OMs has reached the front.
+
+SECDED errors are injected into the bank models after the write. Requests on
+``ram_inject_i`` are checked against a model of the rule under "Error
+injection", which finds the hit cell from the write start and the cell number
+in its first beat.
 
 For multicast the scoreboard expects one copy per OM of the cell's map, in
 the order of that OM's class queue together with its unicast cells, each
@@ -471,6 +495,21 @@ because the model does not know which planned entries are markers.
      - one OM out of service for 50 of every 100 slots, 20 % multicast
      - 5,659 unicast cells and 5,274 copies (128 given up, 92 cells discarded), drained in 556 slots
      -
+     - pass
+   * - ram_single
+     - a single-bit request every 9 slots
+     - 12,000, 167 rows corrected and counted
+     - 149
+     - pass
+   * - ram_double
+     - a double-bit request every 11 slots
+     - 11,863 (137 dropped and counted in ``ECC_DROPS``)
+     - 149
+     - pass
+   * - ram_pointer
+     - a pointer request at slot 400, freeze, counter, status, reset
+     - 9,396, frozen 64 slots after the request
+     - 100
      - pass
 
 In the sustained run 1,651 of the 1,941 plans that asked for 15 cells were

@@ -13,6 +13,7 @@ module rsf_input_buffer
     input  logic              [      MOD_W-1:0]                                 im_index_i,
     input  logic              [            1:0]                                 phase_i,
     input  rsf_mask_t                                                           mask_i,
+    input  rsf_ram_inject_t                                                     ram_inject_i,
     // ingress ports
     input  logic              [          N-1:0]                                 cell_valid_i,
     output logic              [          N-1:0]                                 cell_ready_o,
@@ -177,6 +178,82 @@ module rsf_input_buffer
       .parity_error_o(write_parity_error)
   );
 
+  // ERROR INJECTION
+  // Each request waits for the next cell. A row error goes to bank 0 of the lowest group that
+  // starts a write, and a pointer error to the parity of the first queue entry linked.
+  localparam logic [ROW_W-1:0] FLIP_SINGLE = ROW_W'(1);
+  localparam logic [ROW_W-1:0] FLIP_DOUBLE = ROW_W'(3);
+
+  logic inject_single_q;
+  logic inject_double_q;
+  logic inject_pointer_q;
+  logic [N-1:0] row_target;
+  logic [WRITES_PER_CYCLE-1:0] entry_target;
+  logic row_taken;
+  logic entry_taken;
+  logic [N-1:0][ROW_W-1:0] row_flip;
+  rsf_queue_entry_t [WRITES_PER_CYCLE-1:0] link_entry;
+
+  always_comb begin
+    row_target = '0;
+    for (int unsigned group = 0; group < N; group++) begin
+      if (write_valid[group] && row_target == '0) begin
+        row_target[group] = 1'b1;
+      end
+    end
+    entry_target = '0;
+    for (int unsigned slot = 0; slot < WRITES_PER_CYCLE; slot++) begin
+      if (enq_valid[slot] && entry_target == '0) begin
+        entry_target[slot] = 1'b1;
+      end
+    end
+  end
+
+  assign row_taken   = write_valid != '0;
+  assign entry_taken = enq_valid != '0;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      inject_single_q  <= 1'b0;
+      inject_double_q  <= 1'b0;
+      inject_pointer_q <= 1'b0;
+    end else begin
+      if (ram_inject_i.row_double) begin
+        inject_double_q <= 1'b1;
+      end else if (row_taken) begin
+        inject_double_q <= 1'b0;
+      end
+      // A double taken by the same write leaves the single for the next one.
+      if (ram_inject_i.row_single) begin
+        inject_single_q <= 1'b1;
+      end else if (row_taken && !inject_double_q) begin
+        inject_single_q <= 1'b0;
+      end
+      if (ram_inject_i.pointer) begin
+        inject_pointer_q <= 1'b1;
+      end else if (entry_taken) begin
+        inject_pointer_q <= 1'b0;
+      end
+    end
+  end
+
+  always_comb begin
+    for (int unsigned group = 0; group < N; group++) begin
+      row_flip[group] = '0;
+      if (row_target[group]) begin
+        row_flip[group] = inject_double_q ? FLIP_DOUBLE : inject_single_q ? FLIP_SINGLE : '0;
+      end
+    end
+  end
+
+  always_comb begin
+    link_entry = enq_entry;
+    for (int unsigned slot = 0; slot < WRITES_PER_CYCLE; slot++) begin
+      link_entry[slot].parity = enq_entry[slot].parity
+                             ^ (inject_pointer_q && entry_target[slot]);
+    end
+  end
+
   // QUEUES
   logic [CELLS_W-1:0] queue_cells;
   logic [NUM_CLASSES-1:0][WRITES_W-1:0] mc_enq;
@@ -190,7 +267,7 @@ module rsf_input_buffer
       .enable_i       (!frozen_q),
       .enq_valid_i    (enq_valid),
       .enq_queue_i    (enq_queue),
-      .enq_entry_i    (enq_entry),
+      .enq_entry_i    (link_entry),
       .deq_count_i    (deq_count),
       .deq_markers_i  (deq_markers),
       .front_o        (front),
@@ -213,6 +290,7 @@ module rsf_input_buffer
       .write_valid_i(write_valid),
       .write_port_i (write_port),
       .write_row_i  (write_row),
+      .write_flip_i (row_flip),
       .read_valid_i (read_valid),
       .read_send_i  (read_send),
       .read_row_i   (read_row),
@@ -469,6 +547,12 @@ module rsf_input_buffer
   assert property (frozen_q |=> frozen_q);
   a_register_answer :
   assert property (reg_req_i.valid |=> reg_rsp_o.ready);
+  a_one_row_flip :
+  assert property ($onehot0(row_target) && row_taken == (row_target != '0));
+  a_one_entry_flip :
+  assert property ($onehot0(entry_target) && entry_taken == (entry_target != '0));
+  a_pointer_taken :
+  assert property (entry_taken && !ram_inject_i.pointer |=> !inject_pointer_q);
   // verilator lint_on SYNCASYNCNET
 `endif
 

@@ -14,6 +14,7 @@ module rsf_input_buffer_banks
     input  logic          [N-1:0]                                 write_valid_i,
     input  logic          [N-1:0][        LPORT_W-1:0]            write_port_i,
     input  logic          [N-1:0][         ROW_AW-1:0]            write_row_i,
+    input  logic          [N-1:0][          ROW_W-1:0]            write_flip_i,
     input  logic          [N-1:0]                                 read_valid_i,
     input  logic          [N-1:0]                                 read_send_i,
     input  logic          [N-1:0][         ROW_AW-1:0]            read_row_i,
@@ -108,6 +109,10 @@ module rsf_input_buffer_banks
           .check_o(check)
       );
 
+      logic [ROW_W-1:0] flip;
+
+      assign flip = (bank == 0) ? write_flip_i[group] : '0;
+
       rsf_ram_sp #(
           .WIDTH(ROW_W),
           .DEPTH(ROWS)
@@ -116,7 +121,7 @@ module rsf_input_buffer_banks
           .req_i  (access[bank].valid),
           .we_i   (access[bank].write),
           .addr_i (access[bank].row),
-          .wdata_i({check, write_data[bank]}),
+          .wdata_i({check, write_data[bank]} ^ flip),
           .rdata_o(return_row_o[group][bank])
       );
 

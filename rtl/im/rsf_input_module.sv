@@ -15,9 +15,7 @@ module rsf_input_module
     input  logic                          rst_ni,
     input  logic                          keep_rst_ni,   // fabric reset, kept through an IM reset
     input  logic            [  MOD_W-1:0] im_index_i,
-    // verilator lint_off UNUSEDSIGNAL
     input  rsf_ram_inject_t               ram_inject_i,
-    // verilator lint_on UNUSEDSIGNAL
     input  logic            [EPOCH_W-1:0] epoch_i,
     input  logic            [        1:0] phase_i,
     // verilator lint_off UNUSEDSIGNAL
@@ -208,6 +206,7 @@ module rsf_input_module
       .im_index_i     (im_index_i),
       .phase_i        (phase_i),
       .mask_i         (mask_i),
+      .ram_inject_i   (ram_inject_i),
       .cell_valid_i   (cell_valid),
       .cell_ready_o   (cell_ready),
       .cell_i         (cell_data),

@@ -35,6 +35,7 @@ module tb_input_buffer;
   rsf_ib_cell_t [N-1:0] cells_in;
   logic [N-1:0] admit;
   logic [N-1:0] write_hold = '0;
+  rsf_ram_inject_t ram_inject = '0;
   rsf_ib_occupancy_t occupancy;
   rsf_queue_counts_t enq_counts;
   logic plan_valid;
@@ -67,6 +68,7 @@ module tb_input_buffer;
       .im_index_i     (MOD_W'(IM)),
       .phase_i        (phase),
       .mask_i         (mask),
+      .ram_inject_i   (ram_inject),
       .cell_valid_i   (cell_valid),
       .cell_ready_o   (cell_ready),
       .cell_i         (cells_in),
@@ -126,6 +128,9 @@ module tb_input_buffer;
   int mcast_percent = 0;
   int min_full = 0;
   int om_down_every = 0;
+  int ram_single_every = 0;
+  int ram_double_every = 0;
+  int ram_pointer_at = -1;
 
   // ---------------------------------------------------------------- CHECK BOOKKEEPING
   int errors = 0;
@@ -232,6 +237,49 @@ module tb_input_buffer;
           inject_done[group][bank] = inject_seq[group][bank];
         end
       end
+    end
+  end
+
+  // ---------------------------------------------------------------- RAM INJECTION REQUESTS
+  // A row request hits the cell of the lowest group that starts a write after the request was
+  // taken, and a double taken in the same write leaves a pending single for the next one.
+  bit ram_single_pending = 1'b0;
+  bit ram_double_pending = 1'b0;
+  longint ram_singles_hit = 0;
+  longint ram_doubles_hit = 0;
+
+  // requests are one-cycle pulses
+  always @(posedge clk) if (ram_inject != '0) ram_inject <= '0;
+
+  always @(negedge clk) begin
+    if (!rst_n) begin
+      ram_single_pending = 1'b0;
+      ram_double_pending = 1'b0;
+    end else begin
+      bit hit_double;
+      bit hit_single;
+      hit_double = ram_double_pending && bank0_write != '0;
+      hit_single = ram_single_pending && !ram_double_pending && bank0_write != '0;
+      if (hit_double || hit_single) begin
+        int group;
+        group = 0;
+        while (!bank0_write[group]) group++;
+        if (records.exists(bank0_id[group])) begin
+          if (hit_double) begin
+            records[bank0_id[group]].double = 1'b1;
+            doubles_injected++;
+            ram_doubles_hit++;
+          end else begin
+            records[bank0_id[group]].single = 1'b1;
+            singles_injected++;
+            ram_singles_hit++;
+          end
+        end else fail("RAM injection hit a write with no cell record");
+      end
+      if (ram_inject.row_double) ram_double_pending = 1'b1;
+      else if (hit_double) ram_double_pending = 1'b0;
+      if (ram_inject.row_single) ram_single_pending = 1'b1;
+      else if (hit_single) ram_single_pending = 1'b0;
     end
   end
 
@@ -859,6 +907,9 @@ module tb_input_buffer;
     void'($value$plusargs("mcast=%d", mcast_percent));
     void'($value$plusargs("min_full=%d", min_full));
     void'($value$plusargs("om_down_every=%d", om_down_every));
+    void'($value$plusargs("ram_single_every=%d", ram_single_every));
+    void'($value$plusargs("ram_double_every=%d", ram_double_every));
+    void'($value$plusargs("ram_pointer_at=%d", ram_pointer_at));
 
     mask = '0;
     mask.cm[C-1:0] = '1;
@@ -913,6 +964,21 @@ module tb_input_buffer;
             parity_fired = 1'b1;
             do_reset(3);
           end
+          if (ram_single_every > 0 && slot % ram_single_every == 0) ram_inject.row_single <= 1'b1;
+          if (ram_double_every > 0 && slot % ram_double_every == 0) ram_inject.row_double <= 1'b1;
+          if (slot == ram_pointer_at) begin
+            $display("pointer injection request at slot %0d", slot);
+            ram_inject.pointer <= 1'b1;
+          end
+          if (ram_pointer_at >= 0 && slot > ram_pointer_at && !parity_fired
+              && (frozen || slot == ram_pointer_at + 400)) begin
+            if (!frozen) fail("buffer not frozen 400 slots after a pointer injection");
+            expect_reg(0, 12'h008, 1, "parity errors");
+            expect_reg(0, 12'h014, 1, "status");
+            $display("frozen %0d slots after the pointer injection", slot - ram_pointer_at);
+            parity_fired = 1'b1;
+            do_reset(3);
+          end
           if (slot == reset_at) begin
             $display("reset in mid-traffic at slot %0d", slot);
             do_reset(7);
@@ -939,7 +1005,7 @@ module tb_input_buffer;
         expect_reg(0, 12'h00c, CELLS, "free rows");
         expect_reg(0, 12'h010, 0, "queued cells");
         if (occupancy.used != 0) fail($sformatf("occupancy %0d after drain", occupancy.used));
-        if (reset_at < 0 && parity_at < 0) begin
+        if (reset_at < 0 && parity_at < 0 && ram_pointer_at < 0) begin
           expect_reg(0, 12'h000, cells_written, "cells written");
           expect_reg(0, 12'h004, cells_dropped, "write drops");
           expect_reg(1, 12'h000, direct_sent, "direct cells");
@@ -967,6 +1033,7 @@ module tb_input_buffer;
         $display("admission blocked %0d port-cycles, injected %0d single %0d double",
                  admission_blocked, singles_injected, doubles_injected);
         $display("cells cut by links out of service %0d", mask_cuts);
+        $display("RAM injections hit %0d single %0d double", ram_singles_hit, ram_doubles_hit);
         $display("multicast copies delivered %0d, given up %0d, cells discarded %0d",
                  copies_delivered, copies_no_path, cells_om_dropped);
         if (mcast_percent > 0 && copies_delivered == 0) fail("no multicast copy delivered");
@@ -994,6 +1061,9 @@ module tb_input_buffer;
                cells_planned
                ));
         if (parity_at >= 0 && !parity_fired) fail("parity case did not run");
+        if (ram_pointer_at >= 0 && !parity_fired) fail("pointer injection case did not run");
+        if (ram_single_every > 0 && ram_singles_hit == 0) fail("no single-bit RAM injection hit a cell");
+        if (ram_double_every > 0 && ram_doubles_hit == 0) fail("no double-bit RAM injection hit a cell");
         if (errors == 0) $display("TEST PASSED");
         else $display("TEST FAILED with %0d errors", errors);
         $finish;
