@@ -359,10 +359,10 @@ Settings and masks
 Both change only at phase 0. Units sample them where their step runs. The fill
 and requests use the mask of slot T-5, the read plan the mask of slot T-3.
 The fault manager clears a mask bit on its own for a link trip and for the
-length of a CM or OM restart. ``mask.im`` is 0 for an IM that is being
-restarted, and only that IM's ingress ports use it. An IM out of service is
-given its own copy of the mask with no OM, direct link or CM in service, and
-every other unit gets the mask as it is.
+length of a CM or OM restart. It also drives one service bit per IM
+(``im_active``), which is 0 while that IM is being restarted. An IM out of
+service is given its own copy of the mask with no OM, direct link or CM in
+service, and every other unit gets the mask as it is.
 
 Register bus
 ~~~~~~~~~~~~
@@ -575,7 +575,7 @@ IM restart
 
 An IM restart discards the cells the IM holds and counts each of them.
 
-- From the first slot boundary the IM is out of service (``mask_o.im``). Its
+- From the first slot boundary the IM is out of service (``IM_ACTIVE``). Its
   ingress ports take no new cell, so ``s_axis_tready_o`` goes low once the
   cell in progress has ended, and it stays low until the IM is back in
   service. The IM itself sees a mask with no OM, direct link or CM in
@@ -620,8 +620,10 @@ everything it holds before its reset.
   The OM is empty in a cycle when no link brings it a cell beat, its buffer
   holds no row and no read, and its transmit FIFOs and egress ports hold no
   cell. An egress port stalled by its line card drops its cells after
-  ``STALL_SLOTS``, as in normal operation. With ``STALL_SLOTS`` at 0 and a
-  port held by its line card, the drain does not end. A slot in which the
+  ``STALL_SLOTS``, as in normal operation, and counts as empty once declared
+  stalled. The one cell it still offers on the line is lost in the reset.
+  With ``STALL_SLOTS`` at 0 and a port held by its line card, the drain does
+  not end. A slot in which the
   buffer is frozen by a pointer parity error also ends the drain, and the
   cells still in the OM are then lost.
 - The OM is held in its own reset for two slots.

@@ -294,8 +294,9 @@ the thresholds leave them. A 1 is in service. Bits of CMs, IMs or OMs that are
 not built read 0 and cannot be set, so a CM that is not built is never in
 service. The ``*_ACTIVE`` registers read ``mask_o``, the masks that the units
 use in the current slot. All masks reset to every built link in service.
-``mask_o.im`` has no software register. Its bit is 0 only while that IM is
-being restarted.
+``im_active_o`` has no software mask. Its bit is 0 only while that IM is
+being restarted, and ``IM_ACTIVE`` reads it. It changes at phase 0 like the
+masks.
 
 Link error rate
 ~~~~~~~~~~~~~~~
@@ -415,7 +416,7 @@ build, 288 in the layout build).
    * - slot
      - step
    * - w + 1 (s)
-     - ``mask_o.im[i]`` is 0, and IM i gets a mask with every OM, direct link
+     - ``im_active_o[i]`` is 0, and IM i gets a mask with every OM, direct link
        and CM out of service. Its ingress ports lower ``s_axis_tready_o``
        after the cell in progress
    * - s + D, s + D + 1
@@ -425,7 +426,7 @@ build, 288 in the layout build).
      - the reset is released, ``RESTART_IM`` bit i reads 0 again and
        ``RESTART_DONE`` is raised
    * - s + D + 3
-     - ``mask_o.im[i]`` is 1, IM i gets the mask as it is, and its ingress
+     - ``im_active_o[i]`` is 1, IM i gets the mask as it is, and its ingress
        ports take cells again
 
 The epoch of every IM is four bits, zero after the fabric reset, and kept by
@@ -437,8 +438,8 @@ OM restart
 A write of 1 to bit j of ``RESTART_OM`` starts a restart of OM j, unless one
 is already running. The OM drives ``drained_o`` high in every cycle in which it
 is empty (no cell beat on any of its links, no row or read in its buffer, no
-cell in its transmit FIFOs and egress ports) and in every cycle in which its
-buffer is frozen. The fault manager ANDs it over the four cycles of each slot.
+cell in its transmit FIFOs and egress ports, where a port declared stalled
+counts as empty) and in every cycle in which its buffer is frozen. The fault manager ANDs it over the four cycles of each slot.
 
 .. list-table::
    :header-rows: 1
@@ -469,6 +470,14 @@ Each IM, OM and CM runs on the synchronized fabric reset ANDed with its run
 bit from the fault manager (``im_rst_no``, ``om_rst_no``, ``cm_rst_no``). The
 multicast table and the stamp counters of an IM stay on the fabric reset
 (``keep_rst_ni``). ``epoch_i`` of IM i is its epoch in the fault manager.
+
+The top holds the line cards of an IM out of service. For each ingress port
+it follows the line card's cells by ``tlast``, and once the line card is
+between cells and no beat waits at the port, it holds ``s_axis_tready_o``
+low and shows the port ``tvalid`` low until ``im_active_o`` returns. The port
+therefore never sees ``tvalid`` fall without a transfer. A line card that
+stops inside a cell for the whole drain is not held, and its cell is cut by
+the IM's reset.
 
 Registers (area 1)
 ~~~~~~~~~~~~~~~~~~
@@ -596,7 +605,7 @@ Registers (area 1)
      - ``IM_ACTIVE``
      - RO
      - built IMs
-     - ``mask_o.im``, IM i in service
+     - ``im_active_o``, IM i in service
 
 A trip sets a ``*_TRIPPED`` bit in the same cycle as a clearing write leaves it
 set.

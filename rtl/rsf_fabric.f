@@ -38,6 +38,7 @@ rtl/om/rsf_output_module.sv
 rtl/top/rsf_slot_timer.sv
 rtl/top/rsf_link_delay.sv
 rtl/top/rsf_regs.sv
+rtl/top/rsf_module_restart.sv
 rtl/top/rsf_fault_manager.sv
 rtl/top/rsf_fault_inject.sv
 rtl/top/rsf_link_inject.sv

@@ -24,7 +24,8 @@ module rsf_output_buffer
     output logic                              beat_last_o [N],
     input  reg_req_t                          reg_req_i,
     output reg_rsp_t                          reg_rsp_o,
-    output logic            [      ERR_W-1:0] err_o
+    output logic            [      ERR_W-1:0] err_o,
+    output logic                              drained_o
 );
 
   // ---------------------------------------------------------------- SIZES
@@ -788,6 +789,30 @@ module rsf_output_buffer
       .reg_req_i  (reg_req_i),
       .reg_rsp_o  (reg_rsp_o)
   );
+
+  // ---------------------------------------------------------------- DRAINED
+  // Nothing arrives, is stored, read or waits for its port. A frozen buffer never moves again,
+  // so it counts as drained too.
+  logic links_idle;
+  logic drained_q;
+
+  always_comb begin
+    links_idle = present == '0;
+    for (int l = 0; l < L; l++) begin
+      if (link_i[l].kind != LINK_IDLE) links_idle = 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      drained_q <= 1'b0;
+    end else begin
+      drained_q <= frozen_q || (links_idle && 32'(free_rows) == CAPACITY
+          && reads_pending_q == '0 && transmit_cells == '0);
+    end
+  end
+
+  assign drained_o = drained_q;
 
   // ---------------------------------------------------------------- ASSERTIONS
 `ifndef SYNTHESIS

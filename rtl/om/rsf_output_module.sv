@@ -31,7 +31,8 @@ module rsf_output_module
     input  logic                              m_axis_tready_i[    N],
     input  reg_req_t                          reg_req_i,
     output reg_rsp_t                          reg_rsp_o,
-    output logic            [      ERR_W-1:0] err_o
+    output logic            [      ERR_W-1:0] err_o,
+    output logic                              drained_o
 );
 
   localparam int unsigned PORT_IW = $clog2(N);
@@ -131,6 +132,7 @@ module rsf_output_module
   logic beat_last[N];
   logic [NUM_CLASSES-1:0] xoff;
   logic arbiter_xoff[NUM_CLASSES];
+  logic buffer_drained;
 
   rsf_output_buffer #(
       .CFG      (CFG),
@@ -152,7 +154,8 @@ module rsf_output_module
       .beat_last_o (beat_last),
       .reg_req_i   (buffer_req),
       .reg_rsp_o   (buffer_rsp),
-      .err_o       (err_o)
+      .err_o       (err_o),
+      .drained_o   (buffer_drained)
   );
 
   assign xoff_o = xoff;
@@ -183,6 +186,8 @@ module rsf_output_module
   );
 
   // ---------------------------------------------------------------- EGRESS PORTS
+  logic [N-1:0] egress_idle;
+
   for (genvar p = 0; p < N; p++) begin : g_egress
     logic unused_stalled;
 
@@ -207,10 +212,14 @@ module rsf_output_module
         .m_axis_tuser_o (m_axis_tuser_o[p]),
         .m_axis_tready_i(m_axis_tready_i[p]),
         .stalled_o      (unused_stalled),
+        .idle_o         (egress_idle[p]),
         .reg_req_i      (egress_req[p]),
         .reg_rsp_o      (egress_rsp[p])
     );
   end
+
+  // A frozen buffer counts as drained, because it will not move again.
+  assign drained_o = buffer_drained && egress_idle == '1;
 
   // ---------------------------------------------------------------- ASSERTIONS
 `ifndef SYNTHESIS

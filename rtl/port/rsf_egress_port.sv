@@ -24,6 +24,7 @@ module rsf_egress_port
     output logic      [       7:0] m_axis_tuser_o,
     input  logic                   m_axis_tready_i,
     output logic                   stalled_o,
+    output logic                   idle_o,
     input  reg_req_t               reg_req_i,
     // verilator lint_on UNUSEDSIGNAL
     output reg_rsp_t               reg_rsp_o
@@ -331,6 +332,11 @@ module rsf_egress_port
   end
 
   assign stalled_o = stalled_q;
+
+  // A stalled port drops what reaches it, so only the cell it offers can stay, and that one is
+  // given up when the module restarts.
+  assign idle_o = stalled_q || (!receive_active_q && !verdict_q && !slot_ready_q[0]
+      && !slot_ready_q[1]);
 
   // ---------------------------------------------------------------- COUNTERS
   logic [COUNTERS-1:0] counter_inc;

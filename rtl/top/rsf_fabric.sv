@@ -81,6 +81,11 @@ module rsf_fabric
   reg_req_t inj_req;
   reg_rsp_t inj_rsp;
   logic [C-1:0] cm_run;
+  logic [K-1:0] im_run;
+  logic [K-1:0] im_active;
+  logic [K-1:0] om_run;
+  logic [K-1:0] om_drained;
+  logic [EPOCH_W-1:0] im_epoch[K];
 
   logic [ERR_W-1:0] im_err[K];
   logic [ERR_W-1:0] om_err[K];
@@ -130,18 +135,23 @@ module rsf_fabric
       .reg_req_t(reg_req_t),
       .reg_rsp_t(reg_rsp_t)
   ) u_fault_manager (
-      .clk_i    (clk_i),
-      .rst_ni   (rst_n),
-      .phase_i  (phase),
-      .slot_i   (slot),
-      .im_err_i (im_err),
-      .om_err_i (om_err),
-      .cm_err_i (cm_err),
-      .mask_o   (mask),
-      .cm_rst_no(cm_run),
-      .irq_o    (irq_cause),
-      .reg_req_i(fm_req),
-      .reg_rsp_o(fm_rsp)
+      .clk_i       (clk_i),
+      .rst_ni      (rst_n),
+      .phase_i     (phase),
+      .slot_i      (slot),
+      .im_err_i    (im_err),
+      .om_err_i    (om_err),
+      .cm_err_i    (cm_err),
+      .om_drained_i(om_drained),
+      .mask_o      (mask),
+      .im_active_o (im_active),
+      .cm_rst_no   (cm_run),
+      .im_rst_no   (im_run),
+      .om_rst_no   (om_run),
+      .epoch_o     (im_epoch),
+      .irq_o       (irq_cause),
+      .reg_req_i   (fm_req),
+      .reg_rsp_o   (fm_rsp)
   );
 
   // ---------------------------------------------------------------- ERROR INJECTION
@@ -309,12 +319,50 @@ module rsf_fabric
     logic tvalid[N];
     logic tlast[N];
     logic tready[N];
+    logic im_rst_n;
+    rsf_mask_t im_mask;
 
+    // The IM's own reset, held by the fault manager during a restart
+    assign im_rst_n = rst_n && im_run[im];
+
+    // An IM being restarted sees nothing in service, so it requests nothing and discards what it
+    // holds. The other units keep the mask as it is.
+    always_comb begin
+      im_mask = mask;
+      if (!im_active[im]) begin
+        im_mask.cm = '0;
+        im_mask.direct = '0;
+        im_mask.om = '0;
+      end
+    end
+
+    // An IM out of service takes no new cell. The line card is held once it is between cells and
+    // no beat is left waiting at the port, so the port never sees tvalid fall without a transfer.
     for (genvar port = 0; port < N; port++) begin : g_port
+      logic inside_q;  // the line card is inside a cell
+      logic hold_q;
+      logic taken;
+      logic inside_next;
+      logic waiting;
+
+      assign taken = s_axis_tvalid_i[im*N+port] && s_axis_tready_o[im*N+port];
+      assign inside_next = taken ? !s_axis_tlast_i[im*N+port] : inside_q;
+      assign waiting = tvalid[port] && !tready[port];
+
+      always_ff @(posedge clk_i or negedge rst_n) begin
+        if (!rst_n) begin
+          inside_q <= 1'b0;
+          hold_q   <= 1'b0;
+        end else begin
+          inside_q <= inside_next;
+          hold_q   <= !im_active[im] && (hold_q || (!inside_next && !waiting));
+        end
+      end
+
       assign tdata[port] = s_axis_tdata_i[im*N+port];
-      assign tvalid[port] = s_axis_tvalid_i[im*N+port];
+      assign tvalid[port] = s_axis_tvalid_i[im*N+port] && !hold_q;
       assign tlast[port] = s_axis_tlast_i[im*N+port];
-      assign s_axis_tready_o[im*N+port] = tready[port];
+      assign s_axis_tready_o[im*N+port] = tready[port] && !hold_q;
     end
 
     rsf_input_module #(
@@ -323,14 +371,14 @@ module rsf_fabric
         .reg_rsp_t(reg_rsp_t)
     ) u_input_module (
         .clk_i          (clk_i),
-        .rst_ni         (rst_n),
+        .rst_ni         (im_rst_n),
         .im_index_i     (MOD_W'(im)),
         .ram_inject_i   (im_ram_inject[im]),
-        .epoch_i        ('0),
+        .epoch_i        (im_epoch[im]),
         .phase_i        (phase),
         .slot_i         (slot),
         .ctrl_i         (ctrl),
-        .mask_i         (mask),
+        .mask_i         (im_mask),
         .s_axis_tdata_i (tdata),
         .s_axis_tvalid_i(tvalid),
         .s_axis_tlast_i (tlast),
@@ -389,6 +437,10 @@ module rsf_fabric
     logic tlast[N];
     logic [7:0] tuser[N];
     logic tready[N];
+    logic om_rst_n;
+
+    // The OM's own reset, held by the fault manager during a restart
+    assign om_rst_n = rst_n && om_run[om];
 
     for (genvar port = 0; port < N; port++) begin : g_port
       assign m_axis_tdata_o[om*N+port] = tdata[port];
@@ -404,7 +456,7 @@ module rsf_fabric
         .reg_rsp_t(reg_rsp_t)
     ) u_output_module (
         .clk_i          (clk_i),
-        .rst_ni         (rst_n),
+        .rst_ni         (om_rst_n),
         .om_index_i     (MOD_W'(om)),
         .ram_inject_i   (om_ram_inject[om]),
         .phase_i        (phase),
@@ -424,7 +476,8 @@ module rsf_fabric
         .m_axis_tready_i(tready),
         .reg_req_i      (om_req[om]),
         .reg_rsp_o      (om_rsp[om]),
-        .err_o          (om_err[om])
+        .err_o          (om_err[om]),
+        .drained_o      (om_drained[om])
     );
   end
 
@@ -441,6 +494,26 @@ module rsf_fabric
   a_quiet_in_reset :
   assert property (@(posedge clk_i)
       !rst_n |-> s_axis_tready_o == '0 && m_axis_tvalid_o == '0 && !pready_o);
+
+  for (genvar index = 0; index < K; index++) begin : g_module_checks
+    a_im_ports_quiet :
+    assert property (@(posedge clk_i) disable iff (!rst_n)
+        !im_run[index] |-> s_axis_tready_o[index*N+:N] == '0);
+    a_om_ports_quiet :
+    assert property (@(posedge clk_i) disable iff (!rst_n)
+        !om_run[index] |-> m_axis_tvalid_o[index*N+:N] == '0);
+    for (genvar om = 0; om < K; om++) begin : g_idle_links
+      a_im_links_idle :
+      assert property (@(posedge clk_i) disable iff (!rst_n)
+          !im_run[index] |-> direct_tx[index][om].kind == LINK_IDLE && !im_req_msg[index][0][om].valid
+          && !im_acc_msg[index][0][om].valid);
+    end
+    for (genvar cm = 0; cm < C; cm++) begin : g_idle_setups
+      a_im_setups_quiet :
+      assert property (@(posedge clk_i) disable iff (!rst_n)
+          !im_run[index] |-> !im_cm_setup[index][cm].valid && im_cm_tx[index][cm].kind == LINK_IDLE);
+    end
+  end
   // verilator lint_on SYNCASYNCNET
 `endif
 

@@ -1,4 +1,4 @@
-// Service masks, link error-rate thresholds, first-error capture, the error log and CM restarts.
+// Service masks, link error-rate thresholds, first-error capture, the error log and restarts.
 module rsf_fault_manager
   import rsf_pkg::*;
 #(
@@ -11,18 +11,23 @@ module rsf_fault_manager
     localparam int unsigned ERR_W = MAX_LINKS + ERR_KINDS,
     localparam int unsigned IRQ_W = 8
 ) (
-    input  logic                   clk_i,
-    input  logic                   rst_ni,
-    input  logic      [       1:0] phase_i,
-    input  logic      [SLOT_W-1:0] slot_i,
-    input  logic      [ ERR_W-1:0] im_err_i [K],
-    input  logic      [ ERR_W-1:0] om_err_i [K],
-    input  logic      [ ERR_W-1:0] cm_err_i [C],
-    output rsf_mask_t              mask_o,
-    output logic      [     C-1:0] cm_rst_no,
-    output logic      [ IRQ_W-1:0] irq_o,
-    input  reg_req_t               reg_req_i,
-    output reg_rsp_t               reg_rsp_o
+    input  logic                    clk_i,
+    input  logic                    rst_ni,
+    input  logic      [        1:0] phase_i,
+    input  logic      [ SLOT_W-1:0] slot_i,
+    input  logic      [  ERR_W-1:0] im_err_i    [K],
+    input  logic      [  ERR_W-1:0] om_err_i    [K],
+    input  logic      [  ERR_W-1:0] cm_err_i    [C],
+    input  logic      [      K-1:0] om_drained_i,
+    output rsf_mask_t               mask_o,
+    output logic      [      K-1:0] im_active_o,
+    output logic      [      C-1:0] cm_rst_no,
+    output logic      [      K-1:0] im_rst_no,
+    output logic      [      K-1:0] om_rst_no,
+    output logic      [EPOCH_W-1:0] epoch_o     [K],
+    output logic      [  IRQ_W-1:0] irq_o,
+    input  reg_req_t                reg_req_i,
+    output reg_rsp_t                reg_rsp_o
 );
 
   // ---------------------------------------------------------------- EVENT FORMAT
@@ -100,15 +105,22 @@ module rsf_fault_manager
   localparam logic [15:0] REG_LOG_BASE = 16'h040;
   localparam logic [15:0] REG_EVENTS_BASE = 16'h060;
   localparam logic [15:0] REG_RESTART_CM = 16'h080;
+  localparam logic [15:0] REG_RESTART_IM = 16'h084;
+  localparam logic [15:0] REG_RESTART_OM = 16'h088;
+  localparam logic [15:0] REG_MODULE_RESET = 16'h08C;
+  localparam logic [15:0] REG_IM_EPOCH = 16'h090;
+  localparam logic [15:0] REG_IM_ACTIVE = 16'h094;
 
   // Event kinds counted in EVENTS, in log-kind order
   localparam int unsigned EVENT_KINDS = ERR_KINDS + 1;
 
-  // CM restart, in slot boundaries seen since the restart began: the first takes the CM out of
-  // service. Four slots let every cell bound to it pass before its reset.
-  localparam int unsigned RESTART_STEP_W = 3;
-  localparam logic [RESTART_STEP_W-1:0] RESTART_RESET_STEP = 3'd5;
-  localparam logic [RESTART_STEP_W-1:0] RESTART_DONE_STEP = 3'd7;
+  // Slots out of service before a module's reset. Four let every cell bound to a CM pass. An IM
+  // discards one cell a slot toward each OM, so a full buffer toward one OM needs ib_cells, and
+  // an eighth more is margin. An OM waits at least until its last arrivals are written and then
+  // for a slot in which it was drained.
+  localparam int unsigned CM_DRAIN_SLOTS = 4;
+  localparam int unsigned IM_DRAIN_SLOTS = CFG.ib_cells + CFG.ib_cells / 8;
+  localparam int unsigned OM_DRAIN_SLOTS = 8;
 
   localparam logic [15:0] WINDOW_RESET = 16'd256;
   localparam logic [LINK_COUNT_W-1:0] THRESHOLD_RESET = LINK_COUNT_W'(4);
@@ -275,6 +287,7 @@ module rsf_fault_manager
   logic [MAX_CMS-1:0] cm_tripped_q;
   logic [MAX_MODULES-1:0][MAX_MODULES-1:0] direct_tripped_q;
   rsf_mask_t mask_q;
+  logic [K-1:0] im_active_q;
 
   logic [MAX_CMS-1:0] cm_mask_write;
   logic [MAX_MODULES-1:0][MAX_MODULES-1:0] direct_mask_write;
@@ -306,61 +319,108 @@ module rsf_fault_manager
     end
   end
 
-  // ---------------------------------------------------------------- CM RESTART
-  logic [MAX_CMS-1:0] restart_q;
-  logic [MAX_CMS-1:0] restart_next;
-  logic [MAX_CMS-1:0] restart_done;
-  logic [RESTART_STEP_W-1:0] restart_step_q[C];
-  logic [C-1:0] cm_run_q;
-  logic restart_boundary;
-
+  // ---------------------------------------------------------------- RESTARTS
   // The mask copy and the restart steps use the same edge into phase 0. A restart written in
-  // that cycle already takes the CM out at that edge.
+  // that cycle already takes the module out at that edge.
+  logic restart_boundary;
+  logic [MAX_CMS-1:0] cm_restart;
+  logic [MAX_CMS-1:0] cm_restarting;
+  logic [MAX_CMS-1:0] restart_done;
+  logic [K-1:0] im_restart;
+  logic [K-1:0] im_restarting;
+  logic [K-1:0] im_run;
+  logic [K-1:0] im_reset_start;
+  logic [K-1:0] im_done;
+  logic [K-1:0] om_restart;
+  logic [K-1:0] om_restarting;
+  logic [K-1:0] om_run;
+  logic [K-1:0] om_done;
+  logic [K-1:0] unused_reset_start;
+  logic [C-1:0] cm_run;
+  logic [C-1:0] unused_cm_reset_start;
+  logic [MAX_MODULES-1:0] om_done_mask;
+  logic [MAX_MODULES-1:0] om_restart_mask;
+
   assign restart_boundary = phase_i == 2'd3;
-  assign restart_next = restart_q | (write_to(
-      REG_RESTART_CM
-  ) ? reg_wdata[MAX_CMS-1:0] & CM_BUILT : '0);
 
-  for (genvar cm = 0; cm < C; cm++) begin : g_restart
-    logic [RESTART_STEP_W-1:0] step_next;
+  rsf_module_restart #(
+      .MODULES    (C),
+      .DRAIN_SLOTS(CM_DRAIN_SLOTS)
+  ) u_cm_restart (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .boundary_i   (restart_boundary),
+      .start_i      (write_to(REG_RESTART_CM) ? reg_wdata[C-1:0] : '0),
+      .drained_i    ('1),
+      .restart_o    (cm_restart[C-1:0]),
+      .active_o     (cm_restarting[C-1:0]),
+      .run_o        (cm_run),
+      .reset_start_o(unused_cm_reset_start),
+      .done_o       (restart_done[C-1:0])
+  );
 
-    assign step_next = restart_step_q[cm] + 1'b1;
-    assign restart_done[cm] = restart_boundary && restart_q[cm] && step_next == RESTART_DONE_STEP;
+  rsf_module_restart #(
+      .MODULES    (K),
+      .DRAIN_SLOTS(IM_DRAIN_SLOTS)
+  ) u_im_restart (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .boundary_i   (restart_boundary),
+      .start_i      (write_to(REG_RESTART_IM) ? reg_wdata[K-1:0] : '0),
+      .drained_i    ('1),
+      .restart_o    (im_restart),
+      .active_o     (im_restarting),
+      .run_o        (im_run),
+      .reset_start_o(im_reset_start),
+      .done_o       (im_done)
+  );
 
-    always_ff @(posedge clk_i or negedge rst_ni) begin
-      if (!rst_ni) begin
-        restart_step_q[cm] <= '0;
-        cm_run_q[cm] <= 1'b1;
-      end else if (!restart_next[cm]) begin
-        restart_step_q[cm] <= '0;
-      end else if (restart_boundary) begin
-        restart_step_q[cm] <= step_next;
-        if (step_next == RESTART_RESET_STEP) begin
-          cm_run_q[cm] <= 1'b0;
-        end
-        if (step_next == RESTART_DONE_STEP) begin
-          cm_run_q[cm] <= 1'b1;
-        end
-      end
-    end
-  end
+  rsf_module_restart #(
+      .MODULES     (K),
+      .DRAIN_SLOTS (OM_DRAIN_SLOTS),
+      .WAIT_DRAINED(1'b1)
+  ) u_om_restart (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .boundary_i   (restart_boundary),
+      .start_i      (write_to(REG_RESTART_OM) ? reg_wdata[K-1:0] : '0),
+      .drained_i    (om_drained_i),
+      .restart_o    (om_restart),
+      .active_o     (om_restarting),
+      .run_o        (om_run),
+      .reset_start_o(unused_reset_start),
+      .done_o       (om_done)
+  );
 
   for (genvar cm = C; cm < MAX_CMS; cm++) begin : g_unbuilt
+    assign cm_restart[cm] = 1'b0;
+    assign cm_restarting[cm] = 1'b0;
     assign restart_done[cm] = 1'b0;
   end
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      restart_q <= '0;
-    end else begin
-      restart_q <= restart_next & ~restart_done;
+  assign cm_rst_no = cm_run;
+  assign im_rst_no = im_run;
+  assign om_rst_no = om_run;
+  assign om_done_mask = MAX_MODULES'(om_done);
+  assign om_restart_mask = MAX_MODULES'(om_restart);
+
+  // The epoch lives here, outside the IM's reset, and advances as the reset starts.
+  logic [EPOCH_W-1:0] epoch_q[K];
+
+  for (genvar im = 0; im < K; im++) begin : g_epoch
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        epoch_q[im] <= '0;
+      end else if (im_reset_start[im]) begin
+        epoch_q[im] <= epoch_q[im] + 1'b1;
+      end
     end
+
+    assign epoch_o[im] = epoch_q[im];
   end
 
-  assign cm_rst_no = cm_run_q;
-
   // A trip clears the mask bit in the same cycle as a software write, and the trip wins. The end
-  // of a restart puts its CM back in service.
+  // of a restart puts its CM or OM back in service.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       cm_mask_q <= CM_BUILT;
@@ -371,7 +431,7 @@ module rsf_fault_manager
     end else begin
       cm_mask_q <= (cm_mask_write | restart_done) & ~trip_cm & CM_BUILT;
       direct_mask_q <= direct_mask_write & ~trip_direct & DIRECT_BUILT;
-      om_mask_q <= om_mask_write & MODULE_BUILT;
+      om_mask_q <= (om_mask_write | om_done_mask) & MODULE_BUILT;
       cm_tripped_q <= (cm_tripped_q & ~(write_to(
           REG_CM_TRIPPED
       ) ? reg_wdata[MAX_CMS-1:0] : '0)) | trip_cm;
@@ -382,17 +442,20 @@ module rsf_fault_manager
   // Masks move to the units on the edge into phase 0, so they hold for a whole slot.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
+      im_active_q <= '1;
       mask_q.cm <= CM_BUILT;
       mask_q.direct <= DIRECT_BUILT;
       mask_q.om <= MODULE_BUILT;
     end else if (phase_i == 2'd3) begin
-      mask_q.cm <= cm_mask_q & ~restart_next;
+      im_active_q <= ~im_restart;
+      mask_q.cm <= cm_mask_q & ~cm_restart;
       mask_q.direct <= direct_mask_q;
-      mask_q.om <= om_mask_q;
+      mask_q.om <= om_mask_q & ~om_restart_mask;
     end
   end
 
   assign mask_o = mask_q;
+  assign im_active_o = im_active_q;
 
   // ---------------------------------------------------------------- EVENT SELECT
   // One event a cycle goes to capture and log: lowest source, then lowest bit. Link bits are
@@ -577,13 +640,26 @@ module rsf_fault_manager
       irq_o[IRQ_ECC_CORRECTED] <= kind_any[ERR_ECC_CORRECTED-MAX_LINKS];
       irq_o[IRQ_ECC_UNCORRECTABLE] <= kind_any[ERR_ECC_UNCORRECTABLE-MAX_LINKS];
       irq_o[IRQ_MESSAGE] <= kind_any[ERR_MESSAGE-MAX_LINKS];
-      irq_o[IRQ_RESTART_DONE] <= restart_done != '0;
+      irq_o[IRQ_RESTART_DONE] <= restart_done != '0 || im_done != '0 || om_done != '0;
     end
   end
 
   // ---------------------------------------------------------------- READ
   logic [31:0] read_data;
   logic read_error;
+  logic [31:0] im_epochs;
+  logic [K-1:0] im_held;
+  logic [K-1:0] om_held;
+  logic [C-1:0] cm_held;
+
+  assign im_held = ~im_run;
+  assign om_held = ~om_run;
+  assign cm_held = ~cm_run;
+
+  always_comb begin
+    im_epochs = '0;
+    for (int im = 0; im < K; im++) im_epochs[EPOCH_W*im+:EPOCH_W] = epoch_q[im];
+  end
 
   always_comb begin
     read_data  = '0;
@@ -610,7 +686,12 @@ module rsf_fault_manager
         REG_DIRECT_TRIPPED_HI: read_data = direct_tripped_q[7:4];
         REG_FIRST_ERROR: read_data = first_q;
         REG_LOG_COUNT: read_data = log_count_q;
-        REG_RESTART_CM: read_data = 32'(restart_q);
+        REG_RESTART_CM: read_data = 32'(cm_restarting);
+        REG_RESTART_IM: read_data = 32'(im_restarting);
+        REG_RESTART_OM: read_data = 32'(om_restarting);
+        REG_MODULE_RESET: read_data = {8'd0, 8'(om_held), 8'(im_held), 8'(cm_held)};
+        REG_IM_EPOCH: read_data = im_epochs;
+        REG_IM_ACTIVE: read_data = 32'(im_active_q);
         default: read_error = 1'b1;
       endcase
     end
@@ -646,13 +727,12 @@ module rsf_fault_manager
   assert property (@(posedge clk_i) disable iff (!rst_ni) reg_rsp_o.ready == $past(
       reg_req_i.valid
   ));
-  for (genvar cm = 0; cm < C; cm++) begin : g_restart_checks
-    a_restart_mask_out :
-    assert property (@(posedge clk_i) disable iff (!rst_ni)
-        restart_q[cm] && restart_step_q[cm] != '0 |-> !mask_o.cm[cm]);
-  end
-  a_reset_only_in_restart :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) (~cm_rst_no & ~restart_q[C-1:0]) == '0);
+  a_cm_out_in_reset :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (mask_o.cm[C-1:0] & ~cm_rst_no) == '0);
+  a_im_out_in_reset :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (im_active_o & ~im_rst_no) == '0);
+  a_om_out_in_reset :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (mask_o.om[K-1:0] & ~om_rst_no) == '0);
   a_trip_only_at_slot_end :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       (trip_cm != '0 || trip_direct != '0) |-> slot_end);

@@ -46,6 +46,7 @@ module egress_bench
   logic [7:0] tuser;
   logic tready;
   logic stalled;
+  logic port_idle;
   rsf_reg_req_t reg_req;
   rsf_reg_rsp_t reg_rsp;
 
@@ -68,6 +69,7 @@ module egress_bench
       .m_axis_tuser_o (tuser),
       .m_axis_tready_i(tready),
       .stalled_o      (stalled),
+      .idle_o         (port_idle),
       .reg_req_i      (reg_req),
       .reg_rsp_o      (reg_rsp)
   );
@@ -285,6 +287,7 @@ module egress_bench
       automatic bit stall_now = stall_ref;
       if (stalled !== stall_ref)
         fail($sformatf("stalled is %0d, reference %0d", stalled, stall_ref));
+      if (tvalid && !stalled && port_idle) fail("idle while a cell is offered");
       if (tready) begin
         stall_ref = 1'b0;
       end else if (tvalid && phase == 2'd0 && ctrl.stall_slots != 0
@@ -407,6 +410,7 @@ module egress_bench
     end
     repeat (16) @(posedge clk);
     if (!idle()) fail($sformatf("%s did not drain, %0d expected left", label, expected.size()));
+    else if (!port_idle) fail($sformatf("%s drained but the port is not idle", label));
   endtask
 
   task automatic set_stall_slots(int slots);

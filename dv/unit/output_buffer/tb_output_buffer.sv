@@ -67,6 +67,7 @@ module tb_output_buffer;
   rsf_reg_req_t reg_req;
   rsf_reg_rsp_t reg_rsp;
   logic [ERR_W-1:0] err;
+  logic drained;
   rsf_ram_inject_t ram_inject = '0;
 
   always #(CLOCK_PERIOD / 2) clk = ~clk;
@@ -89,8 +90,10 @@ module tb_output_buffer;
       .beat_last_o (beat_last),
       .reg_req_i   (reg_req),
       .reg_rsp_o   (reg_rsp),
-      .err_o       (err)
+      .err_o       (err),
+      .drained_o   (drained)
   );
+
 
   // ---------------------------------------------------------------- TEST STATE
   string mode;
@@ -225,6 +228,17 @@ module tb_output_buffer;
     mcast_seq[src][cls] = seq + 1'b1;
     return seq;
   endfunction
+
+  // Drained never shows while a cell beat arrives or the cycle after.
+  bit link_busy_q = 1'b0;
+  int unsigned drained_busy = 0;
+
+  always @(posedge clk) begin
+    bit busy = 1'b0;
+    for (int l = 0; l < L; l++) if (links[l].kind != LINK_IDLE) busy = 1'b1;
+    if (rst_n && drained && link_busy_q && !u_dut.frozen_q) drained_busy++;
+    link_busy_q <= busy;
+  end
 
   // ---------------------------------------------------------------- SOURCE
   rsf_link_beat_t plan[L][BEATS];
@@ -708,6 +722,8 @@ module tb_output_buffer;
       expect_reg(REG_ACCOUNTED, CAPACITY, "rows accounted");
     end
     expect_reg(REG_TX, 0, "transmit cells");
+    if (left == 0 && !drained) fail("drained low with nothing left in the buffer");
+    if (drained_busy != 0) fail($sformatf("drained high in %0d cycles after a cell beat", drained_busy));
     expect_reg(REG_WRONG_OM, expect_wrong, "wrong OM drops");
     expect_reg(REG_PARITY, expect_parity, "parity errors");
     if (seen_fatal_pulses != expect_parity) fail($sformatf("%0d fatal pulses", seen_fatal_pulses));

@@ -146,6 +146,135 @@
     write_mask(F_CM_MASK, CM_BUILT);
   endtask
 
+  // ---------------------------------------------------------------- IM AND OM RESTART
+  // IM: out of service from s, reset in s + D and s + D + 1, back in service from s + D + 3, the
+  // epoch one higher from s + D. OM: out of service from s, reset in b and b + 1, where b is the
+  // first boundary from s + 8 on that ends a slot drained in every cycle, back from b + 3.
+  localparam int IM_DRAIN = CFG.ib_cells + CFG.ib_cells / 8;
+
+  task automatic im_restart_round(int im);
+    int first_slot;
+    logic [31:0] value;
+    logic [3:0] epoch_before;
+    read_value(FM + F_IM_EPOCH, value);
+    epoch_before = value[4*im+:4];
+    write_ok(GLOBAL + G_IRQ_STATUS, IRQ_ALL);
+    cycles($urandom_range(0, 3));
+    write_ok(FM + F_RESTART_IM, 1 << im);
+    first_slot = (ready_cycle - 2) / 4 + 1;
+    fork
+      while (model_slot() < first_slot + IM_DRAIN + 6) begin
+        int now = model_slot();
+        bit expect_active = now < first_slot || now >= first_slot + IM_DRAIN + 3;
+        bit expect_run = !(now == first_slot + IM_DRAIN || now == first_slot + IM_DRAIN + 1);
+        logic [3:0] expect_epoch = now >= first_slot + IM_DRAIN ? epoch_before + 1 : epoch_before;
+        check(im_active[im] == expect_active, $sformatf(
+              "IM %0d active %0b in slot %0d, restart from slot %0d", im, im_active[im], now,
+              first_slot));
+        check(im_rst_n[im] == expect_run, $sformatf(
+              "IM %0d reset %0b in slot %0d, restart from slot %0d", im, !im_rst_n[im], now,
+              first_slot));
+        check(epoch[im] == expect_epoch, $sformatf(
+              "IM %0d epoch %0d in slot %0d, expected %0d", im, epoch[im], now, expect_epoch));
+        for (int other = 0; other < K; other++) begin
+          if (other != im) check(im_rst_n[other] && im_active[other] && om_rst_n[other],
+                                 $sformatf("IM %0d restart touched module %0d", im, other));
+        end
+        check(mask.om == MODULE_BUILT && cm_rst_n == '1, "IM restart changed the masks");
+        @(negedge clk_i);
+      end
+      begin
+        read_expect(FM + F_RESTART_IM, 1 << im, "RESTART_IM while restarting");
+        write_ok(FM + F_RESTART_IM, 1 << im);
+        while (model_slot() < first_slot + IM_DRAIN - 1) @(negedge clk_i);
+        read_value(GLOBAL + G_IRQ_STATUS, value);
+        check(value[IRQ_RESTART_DONE] == 1'b0, "RESTART_DONE early");
+        while (model_slot() < first_slot + IM_DRAIN) @(negedge clk_i);
+        cycles(2);
+        read_expect(FM + F_MODULE_RESET, 1 << (8 + im), "MODULE_RESET in the IM reset");
+        read_expect(FM + F_IM_ACTIVE, 32'(MODULE_BUILT) & ~(1 << im), "IM_ACTIVE in the restart");
+      end
+    join
+    read_expect(FM + F_RESTART_IM, 0, "RESTART_IM after the restart");
+    read_expect(FM + F_MODULE_RESET, 0, "MODULE_RESET after the restart");
+    read_value(FM + F_IM_EPOCH, value);
+    check(value[4*im+:4] == 4'(epoch_before + 1), $sformatf("IM_EPOCH %08h after restart", value));
+    read_value(GLOBAL + G_IRQ_STATUS, value);
+    check(value[IRQ_RESTART_DONE], "RESTART_DONE not raised after an IM restart");
+    write_ok(GLOBAL + G_IRQ_STATUS, IRQ_ALL);
+  endtask
+
+  task automatic om_restart_round(int om, bit in_service_before);
+    int first_slot;
+    int drained_from;
+    int glitch_slot;
+    int glitch_phase;
+    int reset_slot;
+    logic [31:0] value;
+    bit slot_ok[int];
+    write_ok(GLOBAL + G_IRQ_STATUS, IRQ_ALL);
+    if (!in_service_before) write_mask(F_OM_MASK, MODULE_BUILT & ~(1 << om));
+    om_drained[om] = 1'b0;
+    cycles($urandom_range(0, 3));
+    write_ok(FM + F_RESTART_OM, 1 << om);
+    first_slot = (ready_cycle - 2) / 4 + 1;
+    drained_from = first_slot + $urandom_range(0, 14);
+    glitch_slot = drained_from + $urandom_range(0, 10);
+    glitch_phase = $urandom_range(0, 3);
+    for (int slot_index = first_slot; slot_index < first_slot + 40; slot_index++) begin
+      slot_ok[slot_index] = slot_index >= drained_from && slot_index != glitch_slot;
+    end
+    reset_slot = first_slot + 8;
+    while (!slot_ok[reset_slot-1]) reset_slot++;
+    fork
+      while (model_slot() < reset_slot + 6) begin
+        int now = model_slot();
+        bit expect_mask = now < first_slot ? in_service_before : now >= reset_slot + 3;
+        bit expect_run = !(now == reset_slot || now == reset_slot + 1);
+        om_drained[om] = now >= drained_from
+            && !(now == glitch_slot && model_phase() == glitch_phase);
+        check(mask.om[om] == expect_mask, $sformatf(
+              "OM %0d mask %0b in slot %0d, restart from slot %0d, reset expected in %0d", om,
+              mask.om[om], now, first_slot, reset_slot));
+        check(om_rst_n[om] == expect_run, $sformatf(
+              "OM %0d reset %0b in slot %0d, restart from slot %0d, reset expected in %0d", om,
+              !om_rst_n[om], now, first_slot, reset_slot));
+        for (int other = 0; other < K; other++) begin
+          if (other != om) check(om_rst_n[other] && im_rst_n[other] && im_active[other],
+                                 $sformatf("OM %0d restart touched module %0d", om, other));
+        end
+        @(negedge clk_i);
+      end
+      begin
+        read_expect(FM + F_RESTART_OM, 1 << om, "RESTART_OM while restarting");
+        write_ok(FM + F_OM_MASK, MODULE_BUILT);
+        write_ok(FM + F_RESTART_OM, 1 << om);
+      end
+    join
+    om_drained[om] = 1'b1;
+    read_expect(FM + F_RESTART_OM, 0, "RESTART_OM after the restart");
+    read_expect(FM + F_OM_MASK, MODULE_BUILT, "OM_MASK after the restart");
+    read_value(GLOBAL + G_IRQ_STATUS, value);
+    check(value[IRQ_RESTART_DONE], "RESTART_DONE not raised after an OM restart");
+    write_ok(GLOBAL + G_IRQ_STATUS, IRQ_ALL);
+  endtask
+
+  task automatic test_module_restart();
+    read_expect(FM + F_RESTART_IM, 0, "RESTART_IM reset value");
+    read_expect(FM + F_RESTART_OM, 0, "RESTART_OM reset value");
+    read_expect(FM + F_MODULE_RESET, 0, "MODULE_RESET reset value");
+    read_expect(FM + F_IM_ACTIVE, 32'(MODULE_BUILT), "IM_ACTIVE reset value");
+    for (int round = 0; round < 2; round++) begin
+      im_restart_round($urandom_range(0, K - 1));
+      cycles(8);
+    end
+    for (int round = 0; round < 3; round++) begin
+      om_restart_round($urandom_range(0, K - 1), round != 1);
+      cycles(8);
+    end
+    write_mask(F_OM_MASK, MODULE_BUILT);
+  endtask
+
   // ---------------------------------------------------------------- INJECTION SCHEDULE
   // Every hit the injector drives, one record per cycle and target, against a model of the
   // injection slots in the interface document.

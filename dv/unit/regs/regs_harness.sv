@@ -85,6 +85,11 @@ module regs_harness
   localparam int F_LOG = 'h040;
   localparam int F_EVENTS = 'h060;
   localparam int F_RESTART_CM = 'h080;
+  localparam int F_RESTART_IM = 'h084;
+  localparam int F_RESTART_OM = 'h088;
+  localparam int F_MODULE_RESET = 'h08C;
+  localparam int F_IM_EPOCH = 'h090;
+  localparam int F_IM_ACTIVE = 'h094;
 
   localparam int I_TARGET = 'h000;
   localparam int I_INTERVAL = 'h004;
@@ -146,6 +151,11 @@ module regs_harness
   rsf_reg_req_t inj_req;
   rsf_reg_rsp_t inj_rsp;
   logic [C-1:0] cm_rst_n;
+  logic [K-1:0] im_rst_n;
+  logic [K-1:0] om_rst_n;
+  logic [K-1:0] im_active;
+  logic [K-1:0] om_drained;
+  logic [EPOCH_W-1:0] epoch[K];
 
   rsf_slot_timer #(
       .CFG(CFG)
@@ -195,18 +205,23 @@ module regs_harness
   rsf_fault_manager #(
       .CFG(CFG)
   ) u_fault (
-      .clk_i    (clk_i),
-      .rst_ni   (rst_n),
-      .phase_i  (phase),
-      .slot_i   (slot),
-      .im_err_i (im_err),
-      .om_err_i (om_err),
-      .cm_err_i (cm_err),
-      .mask_o   (mask),
-      .cm_rst_no(cm_rst_n),
-      .irq_o    (irq_cause),
-      .reg_req_i(fm_req),
-      .reg_rsp_o(fm_rsp)
+      .clk_i       (clk_i),
+      .rst_ni      (rst_n),
+      .phase_i     (phase),
+      .slot_i      (slot),
+      .im_err_i    (im_err),
+      .om_err_i    (om_err),
+      .cm_err_i    (cm_err),
+      .om_drained_i(om_drained),
+      .mask_o      (mask),
+      .im_active_o (im_active),
+      .cm_rst_no   (cm_rst_n),
+      .im_rst_no   (im_rst_n),
+      .om_rst_no   (om_rst_n),
+      .epoch_o     (epoch),
+      .irq_o       (irq_cause),
+      .reg_req_i   (fm_req),
+      .reg_rsp_o   (fm_rsp)
   );
 
   // ---------------------------------------------------------------- INJECTOR
@@ -628,7 +643,7 @@ module regs_harness
     expect_slverr(1'b0, area_address(3, 0, 'h1002), "unaligned IM");
     expect_slverr(1'b0, FM + 32'h03C, "fault manager gap");
     expect_slverr(1'b1, FM + 32'h074, "fault manager gap after the event counters");
-    expect_slverr(1'b0, FM + 32'h084, "fault manager top");
+    expect_slverr(1'b0, FM + 32'h098, "fault manager top");
     expect_slverr(1'b0, INJ + 32'h018, "injector top");
     expect_slverr(1'b1, INJ + 32'h002, "unaligned injector");
     expect_slverr(1'b0, area_address(7, 1, 0), "injector module 1");
@@ -741,8 +756,10 @@ module regs_harness
     mc_latency[K-1] = MCAST_GROUPS + 5;
     expect_slverr(1'b1, MC + 32'h0008, "multicast copy answering too late");
     check(ready_cycle - setup_cycle == unit_timeout + MCAST_GROUPS, $sformatf(
-          "multicast timeout after %0d cycles, other units after %0d", ready_cycle - setup_cycle,
-          unit_timeout));
+          "multicast timeout after %0d cycles, other units after %0d",
+          ready_cycle - setup_cycle,
+          unit_timeout
+          ));
     cycles(8);
     mc_latency[K-1] = 0;
     expect_slverr(1'b1, MC + 32'h0008, "multicast copy not answering");
@@ -920,8 +937,9 @@ module regs_harness
     check(irq, "irq not raised by the trip");
     direct = '0;
     direct[im*8+om] = 1'b1;
-    read_expect(GLOBAL + G_IRQ_STATUS, (1 << IRQ_LINK_TRIP) | (1 << IRQ_CAPTURE) |
-                (1 << IRQ_LINK_ERROR), "IRQ_STATUS after the trip");
+    read_expect(GLOBAL + G_IRQ_STATUS,
+                (1 << IRQ_LINK_TRIP) | (1 << IRQ_CAPTURE) | (1 << IRQ_LINK_ERROR),
+                "IRQ_STATUS after the trip");
     read_expect(FM + (im < 4 ? F_DIRECT_TRIPPED_LO : F_DIRECT_TRIPPED_HI),
                 im < 4 ? direct[31:0] : direct[63:32], "DIRECT_TRIPPED after the trip");
     read_expect(FM + (im < 4 ? F_DIRECT_MASK_LO : F_DIRECT_MASK_HI),
@@ -1002,8 +1020,9 @@ module regs_harness
     expected.push_back(entry(event_slot, UNIT_OM, 1, 0, KIND_FATAL));
     cycles(2);
     read_expect(FM + F_FIRST_ERROR, expected[0], "FIRST_ERROR");
-    read_expect(GLOBAL + G_IRQ_STATUS, (1 << IRQ_CAPTURE) | (1 << IRQ_FATAL) |
-                (1 << IRQ_UNCORRECTABLE), "IRQ_STATUS after capture and fatal");
+    read_expect(GLOBAL + G_IRQ_STATUS,
+                (1 << IRQ_CAPTURE) | (1 << IRQ_FATAL) | (1 << IRQ_UNCORRECTABLE),
+                "IRQ_STATUS after capture and fatal");
 
     // Same cycle: the lowest source wins capture and log, links once per slot
     write_ok(FM + F_FIRST_ERROR, 0);
@@ -1069,7 +1088,7 @@ module regs_harness
     write_ok(GLOBAL + G_IRQ_STATUS, IRQ_ALL);
   endtask
 
-`include "regs_fault_tests.svh"
+  `include "regs_fault_tests.svh"
 
   // ---------------------------------------------------------------- RESET IN AN ACCESS
   task automatic test_reset_in_access();
@@ -1102,6 +1121,7 @@ module regs_harness
     idle_bus();
     rst_n = 1'b0;
     set_latency(1);
+    om_drained = '1;
     for (int im = 0; im < K; im++) begin
       im_err[im] = '0;
       om_err[im] = '0;
@@ -1120,6 +1140,7 @@ module regs_harness
     test_capture();
     test_events();
     test_restart();
+    test_module_restart();
     test_inject_schedule();
     test_inject_xor();
     test_reset_in_access();
