@@ -621,7 +621,8 @@ everything it holds before its reset.
   holds no row and no read, and its transmit FIFOs and egress ports hold no
   cell. An egress port stalled by its line card drops its cells after
   ``STALL_SLOTS``, as in normal operation, and counts as empty once declared
-  stalled. The one cell it still offers on the line is lost in the reset.
+  stalled. The cells it still holds for the line (at most two) are lost in
+  the reset.
   With ``STALL_SLOTS`` at 0 and a port held by its line card, the drain does
   not end. A slot in which the
   buffer is frozen by a pointer parity error also ends the drain, and the

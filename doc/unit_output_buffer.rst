@@ -10,7 +10,13 @@ per class toward its own output arbiter and, through the control network,
 toward every input arbiter.
 
 ``rsf_output_module`` wraps the buffer, ``rsf_output_arbiter`` and the n
-egress ports and decodes the OM register window.
+egress ports and decodes the OM register window. It also drives
+``drained_o`` for an OM restart (see the fault manager section). The output is
+high when the buffer is drained and every egress port is idle or declared
+stalled. The buffer is drained in a cycle, one cycle late, when no link shows
+a cell beat, no cell is assembled or waits for its write window, every row is
+free, no read is planned and not started, and every transmit FIFO is empty,
+or when the buffer is frozen.
 
 The RTL is split by job:
 
@@ -20,8 +26,13 @@ The RTL is split by job:
    * - module
      - job
    * - ``rsf_output_buffer``
-     - read plan, group starts and banks, enqueue, occupancy, xoff, freeze,
-       counter events
+     - group starts and banks, enqueue, freeze, counter events
+   * - ``rsf_output_buffer_read_plan``
+     - head requests in phase 0, the four reads per group in phase 1, the plan
+       and active read windows, reads planned and not yet started
+   * - ``rsf_output_buffer_occupancy``
+     - rows per class, extra copies, free rows, queued copies, xoff and the
+       reserve, the rows-accounted sum and the drained flag
    * - ``rsf_output_buffer_link``
      - one input link: capture, SECDED encode, CRC, link monitor, verdict
    * - ``rsf_output_buffer_order``
@@ -523,7 +534,8 @@ and checks on every cycle that each queue holds between count / 8 + 2 and
 (count + 7) / 8 + 2 pages and writes at most two pages a slot. Its sources obey xoff with the worst-case delay of the
 specification: a cell on the links in slot T is sent only if xoff was low in
 phase 2 of slot T - 6. Runs start from random state. ``ROWS_ACCOUNTED`` is
-read every 37 slots.
+read every 37 slots. ``drained_o`` must stay low while cell beats arrive and
+must be high once every cell has left.
 
 .. list-table::
    :header-rows: 1

@@ -335,6 +335,11 @@ every beat from the output buffer and drops the cells, and a cell that was
 being received when the stall began is dropped too. The cells already in the
 slots are kept and sent when the line card takes beats again.
 
+``idle_o`` is high when the port holds no cell, none is arriving and none
+waits for its verdict, and also while the port is declared stalled, because a
+stalled port drops what reaches it. The OM uses it to end the drain of a
+restart.
+
 Egress registers
 ~~~~~~~~~~~~~~~~
 

@@ -33,12 +33,15 @@ rtl/om/rsf_output_buffer_regs.sv
 rtl/om/rsf_output_buffer_inject.sv
 rtl/om/rsf_output_buffer_queue.sv
 rtl/om/rsf_output_buffer_tx.sv
+rtl/om/rsf_output_buffer_read_plan.sv
+rtl/om/rsf_output_buffer_occupancy.sv
 rtl/om/rsf_output_buffer.sv
 rtl/om/rsf_output_module.sv
 rtl/top/rsf_slot_timer.sv
 rtl/top/rsf_link_delay.sv
 rtl/top/rsf_regs.sv
 rtl/top/rsf_module_restart.sv
+rtl/top/rsf_fault_link_rate.sv
 rtl/top/rsf_fault_manager.sv
 rtl/top/rsf_fault_inject.sv
 rtl/top/rsf_link_inject.sv

@@ -41,18 +41,9 @@ module rsf_output_buffer
   localparam int unsigned TX_CELLS = 4;
   localparam int unsigned TX_W = $clog2(TX_CELLS);
   localparam int unsigned BANKS = G * BANKS_PER_GROUP;
-  localparam int unsigned READS_PER_GROUP = SLOT_CYCLES;
   localparam int unsigned LINK_SLOTS = 2 ** LINK_W;  // link numbers as the schedule carries them
-  localparam int unsigned THRESHOLD_W = CELL_ADDR_W + 1;
   localparam int unsigned K = CFG.modules;
   localparam int unsigned REF_W = $clog2(MAX_PORTS_PER_MODULE + 1);
-
-  // Up to nine slots of arrivals can still be linked after xoff rises, since the decisions that
-  // miss it reach five slots ahead and a cell is counted two slots after its link slot. The
-  // reserve holds one slot of arrivals and four rows per group for each of those slots.
-  localparam int unsigned HEADROOM_SLOTS = 9;
-  localparam int unsigned HEADROOM_CELLS = HEADROOM_SLOTS * L;
-  localparam int unsigned GROUP_RESERVE = HEADROOM_SLOTS * BANKS_PER_GROUP;
 
   if (CAPACITY % (G * PAGE_CELLS) != 0 || N > MAX_PORTS_PER_MODULE) begin : g_size_check
     $error("rsf_output_buffer needs ob_cells a multiple of 8 * ports_per_module");
@@ -250,77 +241,8 @@ module rsf_output_buffer
   end
 
   // ---------------------------------------------------------------- READ PLAN
-  // Phase 0 picks each port's head, class 0 first, when its transmit FIFO has room. Phase 1
-  // gives every group at most four reads, in port order from a rotating start, and dequeues.
-  logic [N-1:0] request_q;
-  logic [N-1:0] request_cls_q;
-  logic [N-1:0][ADDR_W-1:0] request_addr_q;
-  logic [PORT_IW-1:0] rotate_q;
   logic head_parity_error;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      request_q      <= '0;
-      request_cls_q  <= '0;
-      request_addr_q <= '0;
-    end else if (phase_i == 2'd0) begin
-      for (int p = 0; p < N; p++) begin
-        request_q[p]      <= tx_room[p] && !frozen_q && (head_ready[p][0] || head_ready[p][1]);
-        request_cls_q[p]  <= !head_ready[p][0];
-        request_addr_q[p] <= head_ready[p][0] ? head_addr[p][0] : head_addr[p][1];
-      end
-    end
-  end
-
-  always_comb begin
-    head_parity_error = 1'b0;
-    for (int p = 0; p < N; p++) begin
-      for (int c = 0; c < NUM_CLASSES; c++) begin
-        if (dequeue[p][c] && !head_parity_ok[p][c]) head_parity_error = 1'b1;
-      end
-    end
-  end
-
-  logic [N-1:0] accept;
-  logic [N-1:0][1:0] read_phase;
-  logic [N-1:0][GROUP_IW-1:0] request_group;
-
-  always_comb begin
-    for (int p = 0; p < N; p++) begin
-      request_group[p] = request_addr_q[p][ADDR_W-1-:GROUP_IW];
-    end
-    for (int p = 0; p < N; p++) begin
-      int unsigned ahead;
-      logic [PORT_IW-1:0] my_turn;
-      ahead   = 0;
-      my_turn = PORT_IW'(p) - rotate_q;
-      for (int o = 0; o < N; o++) begin
-        if (request_q[o] && request_group[o] == request_group[p]
-            && PORT_IW'(o) - rotate_q < my_turn) begin
-          ahead++;
-        end
-      end
-      accept[p]     = phase_i == 2'd1 && request_q[p] && ahead < READS_PER_GROUP;
-      read_phase[p] = 2'(ahead);
-    end
-    for (int p = 0; p < N; p++) begin
-      dequeue[p][0] = accept[p] && !request_cls_q[p];
-      dequeue[p][1] = accept[p] && request_cls_q[p];
-    end
-  end
-
-  // A head whose address fails parity is dequeued but not read, and the buffer freezes.
   logic [N-1:0] planned;
-
-  always_comb begin
-    for (int p = 0; p < N; p++) begin
-      planned[p] = accept[p] && head_parity_ok[p][request_cls_q[p]];
-    end
-  end
-
-  assign reserve = planned;
-
-  // Plan for the next window, then the one in use
   logic [G-1:0][SLOT_CYCLES-1:0] plan_busy_q;
   start_t [G-1:0][SLOT_CYCLES-1:0] plan_read_q;
   logic [G-1:0][SLOT_CYCLES-1:0] active_busy_q;
@@ -328,46 +250,32 @@ module rsf_output_buffer
   logic [CELL_COUNT_W-1:0] reads_pending_q;
   logic [G-1:0] read_start;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      plan_busy_q     <= '0;
-      plan_read_q     <= '0;
-      active_busy_q   <= '0;
-      active_read_q   <= '0;
-      rotate_q        <= '0;
-      reads_pending_q <= '0;
-    end else begin
-      if (phase_i == 2'd1) begin
-        plan_busy_q <= '0;
-        plan_read_q <= '0;
-        for (int p = 0; p < N; p++) begin
-          if (planned[p]) begin
-            plan_busy_q[request_group[p]][read_phase[p]] <= 1'b1;
-            plan_read_q[request_group[p]][read_phase[p]] <= '{
-                valid: 1'b1,
-                write: 1'b0,
-                row: request_addr_q[p][ROW_ADDR_W-1:0],
-                link: '0,
-                buffer: 1'b0,
-                port: PORT_IW'(p),
-                slot: tx_slot[p],
-                cls: request_cls_q[p]
-            };
-          end
-        end
-        rotate_q <= rotate_q + 1'b1;
-      end
-      if (phase_i == 2'd3) begin
-        active_busy_q <= plan_busy_q;
-        active_read_q <= plan_read_q;
-      end
-      reads_pending_q <= reads_pending_q + CELL_COUNT_W'($countones(
-          planned
-      )) - CELL_COUNT_W'($countones(
-          read_start
-      ));
-    end
-  end
+  rsf_output_buffer_read_plan #(
+      .CFG     (CFG),
+      .start_t (start_t),
+      .TX_CELLS(TX_CELLS)
+  ) u_read_plan (
+      .clk_i              (clk_i),
+      .rst_ni             (rst_ni),
+      .phase_i            (phase_i),
+      .frozen_i           (frozen_q),
+      .tx_room_i          (tx_room),
+      .tx_slot_i          (tx_slot),
+      .head_ready_i       (head_ready),
+      .head_addr_i        (head_addr),
+      .head_parity_ok_i   (head_parity_ok),
+      .read_start_i       (read_start),
+      .dequeue_o          (dequeue),
+      .planned_o          (planned),
+      .head_parity_error_o(head_parity_error),
+      .plan_busy_o        (plan_busy_q),
+      .plan_read_o        (plan_read_q),
+      .active_busy_o      (active_busy_q),
+      .active_read_o      (active_read_q),
+      .reads_pending_o    (reads_pending_q)
+  );
+
+  assign reserve = planned;
 
   // ---------------------------------------------------------------- FREE ROWS
   logic [G-1:0] row_pop;
@@ -565,47 +473,6 @@ module rsf_output_buffer
 
   assign row_free = read_last;
 
-  // Rows in use per class, and the copies beyond the first of every row in use. The changes of a
-  // cycle are counted as population counts and one small sum, not as a chain of additions.
-  localparam int unsigned COPY_SUM_W = $clog2(G * MAX_PORTS_PER_MODULE + 1);
-
-  logic [NUM_CLASSES-1:0][CELL_COUNT_W-1:0] class_rows_q;
-  logic [CELL_COUNT_W+2:0] extra_copies_q;
-  logic [NUM_CLASSES-1:0][G-1:0] class_written;
-  logic [NUM_CLASSES-1:0][G-1:0] class_freed;
-  logic [G-1:0] read_shared;
-  logic [COPY_SUM_W-1:0] copies_written;
-
-  always_comb begin
-    copies_written = '0;
-    for (int g = 0; g < G; g++) begin
-      for (int c = 0; c < NUM_CLASSES; c++) begin
-        class_written[c][g] = write_start[g] && write_cls[g] == 1'(c);
-        class_freed[c][g]   = read_last[g] && active_read_q[g][phase_i].cls == 1'(c);
-      end
-      read_shared[g] = read_start[g] && !read_last[g];
-      if (write_start[g]) copies_written += COPY_SUM_W'(write_copies[g]);
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      class_rows_q   <= '0;
-      extra_copies_q <= '0;
-    end else begin
-      for (int c = 0; c < NUM_CLASSES; c++) begin
-        class_rows_q[c] <= class_rows_q[c] + CELL_COUNT_W'($countones(class_written[c])) -
-            CELL_COUNT_W'($countones(class_freed[c]));
-      end
-      extra_copies_q <= extra_copies_q + (CELL_COUNT_W + 3)'(copies_written)
-          - (CELL_COUNT_W + 3)'($countones(
-          write_start
-      )) - (CELL_COUNT_W + 3)'($countones(
-          read_shared
-      ));
-    end
-  end
-
   // ---------------------------------------------------------------- ERROR INJECTION
   rsf_output_buffer_inject #(
       .CFG(CFG)
@@ -621,51 +488,53 @@ module rsf_output_buffer
   );
 
   // ---------------------------------------------------------------- OCCUPANCY AND XOFF
-  logic [NUM_CLASSES-1:0][CELL_COUNT_W-1:0] class_cells;
+  logic [CELL_COUNT_W+2:0] extra_copies;
   logic [CELL_COUNT_W+2:0] queued_cells;  // copies, up to n per row
   logic [CELL_COUNT_W-1:0] free_rows;
-  logic [FREE_W-1:0] min_group_free;
-  logic [N-1:0] port_over;
-  logic guard;
-  logic [NUM_CLASSES-1:0] xoff_q;
-  logic guard_q;
+  logic [G-1:0] read_cls;
+  logic guard_active;
+  logic [CELL_COUNT_W+3:0] rows_accounted;
+  logic [CELL_COUNT_W:0] rows_in_use;
+  logic [CELL_COUNT_W-1:0] transmit_cells;
+  logic links_idle;
 
-  // A class counts rows, so a multicast cell counts once. A port counts its own copies.
   always_comb begin
-    class_cells  = class_rows_q;
-    port_over    = '0;
-    queued_cells = '0;
-    for (int p = 0; p < N; p++) begin
-      for (int c = 0; c < NUM_CLASSES; c++) queued_cells += (CELL_COUNT_W + 3)'(queue_count[p][c]);
-      port_over[p] = THRESHOLD_W'(queue_count[p][0]) + THRESHOLD_W'(queue_count[p][1])
-          >= ctrl_i.ob_port_xoff_on;
-    end
-    free_rows = '0;
-    min_group_free = row_count[0];
-    for (int g = 0; g < G; g++) begin
-      free_rows += CELL_COUNT_W'(row_count[g]);
-      if (row_count[g] < min_group_free) min_group_free = row_count[g];
-    end
-    guard = 32'(free_rows) <= HEADROOM_CELLS || 32'(min_group_free) <= GROUP_RESERVE;
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      xoff_q  <= '0;
-      guard_q <= 1'b0;
-    end else begin
-      guard_q <= guard;
-      for (int c = 0; c < NUM_CLASSES; c++) begin
-        if (THRESHOLD_W'(class_cells[c]) >= ctrl_i.ob_xoff_on || port_over != '0 || guard) begin
-          xoff_q[c] <= 1'b1;
-        end else if (THRESHOLD_W'(class_cells[c]) <= ctrl_i.ob_xoff_off) begin
-          xoff_q[c] <= 1'b0;
-        end
-      end
+    for (int g = 0; g < G; g++) read_cls[g] = active_read_q[g][phase_i].cls;
+    links_idle = present == '0 && good == '0;
+    for (int l = 0; l < L; l++) begin
+      if (link_i[l].kind != LINK_IDLE) links_idle = 1'b0;
     end
   end
 
-  assign xoff_o = xoff_q;
+  rsf_output_buffer_occupancy #(
+      .CFG     (CFG),
+      .TX_CELLS(TX_CELLS)
+  ) u_occupancy (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .ctrl_i          (ctrl_i),
+      .write_start_i   (write_start),
+      .write_cls_i     (write_cls),
+      .write_copies_i  (write_copies),
+      .read_start_i    (read_start),
+      .read_last_i     (read_last),
+      .read_cls_i      (read_cls),
+      .queue_count_i   (queue_count),
+      .row_count_i     (row_count),
+      .tx_cells_i      (tx_cells),
+      .reads_pending_i (reads_pending_q),
+      .frozen_i        (frozen_q),
+      .links_idle_i    (links_idle),
+      .extra_copies_o  (extra_copies),
+      .free_rows_o     (free_rows),
+      .queued_cells_o  (queued_cells),
+      .guard_o         (guard_active),
+      .xoff_o          (xoff_o),
+      .transmit_cells_o(transmit_cells),
+      .rows_accounted_o(rows_accounted),
+      .rows_in_use_o   (rows_in_use),
+      .drained_o       (drained_o)
+  );
 
   // ---------------------------------------------------------------- FATAL ERRORS
   logic parity_error;
@@ -752,24 +621,6 @@ module rsf_output_buffer
   end
 
   // ---------------------------------------------------------------- REGISTERS
-  logic [CELL_COUNT_W+3:0] rows_accounted;
-  logic [CELL_COUNT_W:0] rows_in_use;
-  logic [CELL_COUNT_W-1:0] transmit_cells;
-  logic unused_ctrl;
-
-  always_comb begin
-    transmit_cells = '0;
-    for (int p = 0; p < N; p++) transmit_cells += CELL_COUNT_W'(tx_cells[p]);
-  end
-
-  // Copies queued or on their way to a read, less the extra copies of shared rows, are the rows
-  // in use.
-  assign rows_accounted = (CELL_COUNT_W + 4)'(free_rows) + (CELL_COUNT_W + 4)'(queued_cells)
-      + (CELL_COUNT_W + 4)'(reads_pending_q) - (CELL_COUNT_W + 4)'(extra_copies_q);
-  assign rows_in_use = (CELL_COUNT_W + 1)'(class_rows_q[0]) + (CELL_COUNT_W + 1)'(class_rows_q[1]);
-  assign unused_ctrl = ^{ctrl_i.eager, ctrl_i.two_iter, ctrl_i.class_map, ctrl_i.ib_reserve,
-                         ctrl_i.ib_shift, ctrl_i.stall_slots};
-
   rsf_output_buffer_regs #(
       .CFG            (CFG),
       .reg_req_t      (reg_req_t),
@@ -783,36 +634,12 @@ module rsf_output_buffer
       .increment_i(increment),
       .free_rows_i(32'(free_rows)),
       .queued_i   (32'(queued_cells)),
-      .xoff_i     ({22'b0, guard_q, frozen_q, 6'b0, xoff_q}),
+      .xoff_i     ({22'b0, guard_active, frozen_q, 6'b0, xoff_o}),
       .accounted_i(32'(rows_accounted)),
       .transmit_i (32'(transmit_cells)),
       .reg_req_i  (reg_req_i),
       .reg_rsp_o  (reg_rsp_o)
   );
-
-  // ---------------------------------------------------------------- DRAINED
-  // Nothing arrives, is stored, read or waits for its port. A frozen buffer never moves again,
-  // so it counts as drained too.
-  logic links_idle;
-  logic drained_q;
-
-  always_comb begin
-    links_idle = present == '0;
-    for (int l = 0; l < L; l++) begin
-      if (link_i[l].kind != LINK_IDLE) links_idle = 1'b0;
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      drained_q <= 1'b0;
-    end else begin
-      drained_q <= frozen_q || (links_idle && 32'(free_rows) == CAPACITY
-          && reads_pending_q == '0 && transmit_cells == '0);
-    end
-  end
-
-  assign drained_o = drained_q;
 
   // ---------------------------------------------------------------- ASSERTIONS
 `ifndef SYNTHESIS
@@ -829,7 +656,7 @@ module rsf_output_buffer
   assert property (32'(free_rows) + 32'(rows_in_use) == CAPACITY);
   a_copies :
   assert property (!frozen_q |-> 32'(queued_cells) + 32'(reads_pending_q)
-      == 32'(rows_in_use) + 32'(extra_copies_q));
+      == 32'(rows_in_use) + 32'(extra_copies));
 
   // A planned read always gets its start, and a write never takes a read's start.
   for (genvar g = 0; g < G; g++) begin : g_start_checks
@@ -863,7 +690,7 @@ module rsf_output_buffer
   a_pending_bound :
   assert property (32'(reads_pending_q) <= 2 * N);
   a_extra_bound :
-  assert property (32'(extra_copies_q) <= (N - 1) * 32'(rows_in_use));
+  assert property (32'(extra_copies) <= (N - 1) * 32'(rows_in_use));
 
   // A multicast write joins one queue per port of its tag, a unicast write exactly one.
   for (genvar g = 0; g < G; g++) begin : g_append_checks
@@ -883,8 +710,6 @@ module rsf_output_buffer
     assert property (!write_start[g] |-> joined == '0);
   end
 
-  a_xoff_with_guard :
-  assert property (guard_q |-> xoff_q == '1);
   a_response_timing :
   assert property (reg_req_i.valid |=> reg_rsp_o.ready);
   // verilator lint_on SYNCASYNCNET

@@ -122,8 +122,6 @@ module rsf_fault_manager
   localparam int unsigned IM_DRAIN_SLOTS = CFG.ib_cells + CFG.ib_cells / 8;
   localparam int unsigned OM_DRAIN_SLOTS = 8;
 
-  localparam logic [15:0] WINDOW_RESET = 16'd256;
-  localparam logic [LINK_COUNT_W-1:0] THRESHOLD_RESET = LINK_COUNT_W'(4);
 
   // Log and capture word: [31:16] slot, [15] valid, [12:11] unit, [10:8] module, [7:4] link,
   // [3:0] kind.
@@ -183,102 +181,34 @@ module rsf_fault_manager
     return reg_write && reg_addr == offset;
   endfunction
 
-  // ---------------------------------------------------------------- WINDOW
+  // ---------------------------------------------------------------- LINK ERROR RATE
+  logic [MAX_LINKS-1:0] source_links[SOURCES];
+  logic [MAX_LINKS-1:0] link_new[SOURCES];
   logic [15:0] window_q;
   logic [LINK_COUNT_W-1:0] threshold_q;
-  logic [15:0] window_slots_q;
-  logic window_restart;
-  logic window_end;
-
-  // Writing the window or the threshold starts a new window with every count at zero.
-  assign window_restart = write_to(REG_ERR_WINDOW) || write_to(REG_ERR_THRESHOLD);
-  assign window_end = slot_end && window_q != '0 && (window_slots_q + 1'b1) >= window_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      window_q <= WINDOW_RESET;
-      threshold_q <= THRESHOLD_RESET;
-      window_slots_q <= '0;
-    end else begin
-      if (write_to(REG_ERR_WINDOW)) begin
-        window_q <= reg_wdata[15:0];
-      end
-      if (write_to(REG_ERR_THRESHOLD)) begin
-        threshold_q <= reg_wdata[LINK_COUNT_W-1:0];
-      end
-      if (window_restart || window_end) begin
-        window_slots_q <= '0;
-      end else if (slot_end) begin
-        window_slots_q <= window_slots_q + 1'b1;
-      end
-    end
-  end
-
-  // ---------------------------------------------------------------- LINK COUNTERS
-  // A link counts errored slots, so a unit that flags every beat of a slot counts once.
-  logic [MAX_LINKS-1:0] link_seen_q[SOURCES];
-  logic [MAX_LINKS-1:0] link_new[SOURCES];
-  logic [MAX_LINKS-1:0] link_trip[SOURCES];
-  logic [LINK_COUNT_W-1:0] link_count_q[SOURCES][MAX_LINKS];
-
-  for (genvar source = 0; source < SOURCES; source++) begin : g_source
-    logic [MAX_LINKS-1:0] link_err;
-    logic [MAX_LINKS-1:0] errored;
-
-    assign link_err = source_err_q[source][MAX_LINKS-1:0];
-    assign errored = link_err | link_seen_q[source];
-    assign link_new[source] = link_err & ~link_seen_q[source];
-
-    for (genvar link = 0; link < MAX_LINKS; link++) begin : g_link
-      logic [LINK_COUNT_W:0] sum;
-
-      assign sum = {1'b0, link_count_q[source][link]} + (LINK_COUNT_W + 1)'(errored[link]);
-      assign link_trip[source][link] = slot_end && !window_restart && errored[link] &&
-          threshold_q != '0 && sum == {1'b0, threshold_q};
-
-      always_ff @(posedge clk_i or negedge rst_ni) begin
-        if (!rst_ni) begin
-          link_count_q[source][link] <= '0;
-        end else if (window_restart || window_end) begin
-          link_count_q[source][link] <= '0;
-        end else if (slot_end && errored[link] && !sum[LINK_COUNT_W]) begin
-          link_count_q[source][link] <= sum[LINK_COUNT_W-1:0];
-        end
-      end
-    end
-
-    always_ff @(posedge clk_i or negedge rst_ni) begin
-      if (!rst_ni) begin
-        link_seen_q[source] <= '0;
-      end else if (slot_end || window_restart) begin
-        link_seen_q[source] <= '0;
-      end else begin
-        link_seen_q[source] <= errored;
-      end
-    end
-  end
-
-  // ---------------------------------------------------------------- TRIP TARGETS
-  // OM links below K are direct links from IM link. OM link K + c and every input of CM c trip
-  // CM c.
   logic [MAX_MODULES-1:0][MAX_MODULES-1:0] trip_direct;  // [im][om]
   logic [MAX_CMS-1:0] trip_cm;
 
-  always_comb begin
-    trip_direct = '0;
-    trip_cm = '0;
-    for (int unsigned om = 0; om < K; om++) begin
-      for (int unsigned im = 0; im < K; im++) begin
-        trip_direct[im][om] = link_trip[K+om][im];
-      end
-      for (int unsigned cm = 0; cm < C; cm++) begin
-        trip_cm[cm] |= link_trip[K+om][K+cm];
-      end
-    end
-    for (int unsigned cm = 0; cm < C; cm++) begin
-      trip_cm[cm] |= |link_trip[2*K+cm];
-    end
+  for (genvar source = 0; source < SOURCES; source++) begin : g_source_links
+    assign source_links[source] = source_err_q[source][MAX_LINKS-1:0];
   end
+
+  rsf_fault_link_rate #(
+      .CFG(CFG)
+  ) u_link_rate (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .slot_end_i    (slot_end),
+      .window_write_i(write_to(REG_ERR_WINDOW)),
+      .limit_write_i (write_to(REG_ERR_THRESHOLD)),
+      .wdata_i       (reg_wdata),
+      .link_err_i    (source_links),
+      .link_new_o    (link_new),
+      .window_o      (window_q),
+      .threshold_o   (threshold_q),
+      .trip_direct_o (trip_direct),
+      .trip_cm_o     (trip_cm)
+  );
 
   // ---------------------------------------------------------------- SERVICE MASKS
   logic [MAX_CMS-1:0] cm_mask_q;

@@ -14,6 +14,8 @@ rtl/om/rsf_output_buffer_refs.sv
 rtl/om/rsf_output_buffer_regs.sv
 rtl/om/rsf_output_buffer_inject.sv
 rtl/om/rsf_output_buffer_tx.sv
+rtl/om/rsf_output_buffer_read_plan.sv
+rtl/om/rsf_output_buffer_occupancy.sv
 rtl/om/rsf_output_buffer.sv
 dv/unit/output_buffer/tb_output_buffer.sv
 dv/unit/output_buffer/cell_crc.c

@@ -230,14 +230,18 @@ module tb_output_buffer;
   endfunction
 
   // Drained never shows while a cell beat arrives or the cycle after.
+  // The bench drives the links on the same edge, so a beat is taken as seen once it was on the
+  // links at two samples in a row.
   bit link_busy_q = 1'b0;
+  bit link_busy_qq = 1'b0;
   int unsigned drained_busy = 0;
 
   always @(posedge clk) begin
-    bit busy = 1'b0;
+    automatic bit busy = 1'b0;
     for (int l = 0; l < L; l++) if (links[l].kind != LINK_IDLE) busy = 1'b1;
-    if (rst_n && drained && link_busy_q && !u_dut.frozen_q) drained_busy++;
-    link_busy_q <= busy;
+    if (rst_n && drained && link_busy_q && link_busy_qq && !u_dut.frozen_q) drained_busy++;
+    link_busy_qq <= link_busy_q;
+    link_busy_q  <= busy;
   end
 
   // ---------------------------------------------------------------- SOURCE
