@@ -45,6 +45,7 @@ typedef struct {
   uint64_t map;                /* ports looked up at ingress, masked by the paths in service */
   uint64_t pending;            /* copies not yet seen and not yet written off */
   uint64_t delivered;
+  uint8_t removed_oms;
   int32_t shadow[PORTS];       /* departure slot less the arrival slot, per copy */
 } mc_copies_t;
 
@@ -91,7 +92,7 @@ static struct {
   uint32_t direct_down_id[MODULES][MODULES]; /* first cell id generated after the link left */
   int ports_per_module;
   long mc_cells, mc_copies_expected, mc_copies_delivered, mc_copies_lost, mc_copies_removed;
-  long mc_nopath_cells, mc_cells_pending;
+  long mc_nopath_cells, mc_cells_pending, mc_om_copies_removed;
 
   /* faults */
   int failed_cm;               /* losses are expected only among cells that entered it, -1 none */
@@ -316,7 +317,10 @@ static void mc_write_off(cell_t *c, int port) {
   if (!((m->pending >> port) & 1)) return;
   m->pending &= ~(1ull << port);
   if (copy_removable(c, port)) {
+    int om = port / tb.ports_per_module;
     tb.mc_copies_removed++;
+    if (!((m->removed_oms >> om) & 1)) tb.mc_om_copies_removed++;
+    m->removed_oms |= (uint8_t)(1u << om);
   } else {
     tb.mc_copies_lost++;
     tb.lost++;
@@ -499,6 +503,7 @@ int tb_mc_count(int which) {
     case TB_MC_COPIES_REMOVED: return (int)tb.mc_copies_removed;
     case TB_MC_NO_PATH_CELLS: return (int)tb.mc_nopath_cells;
     case TB_MC_CELLS_PENDING: return (int)tb.mc_cells_pending;
+    case TB_MC_OM_COPIES_REMOVED: return (int)tb.mc_om_copies_removed;
     default: return -1;
   }
 }
@@ -514,6 +519,14 @@ int tb_mc_looked_up(int id, int word) {
   cell_t *c = cell_of((uint32_t)id);
   if (!c || !c->mcast || c->pool < 0) return 0;
   return (int)(uint32_t)(tb.pool[c->pool].map >> (32 * (word & 1)));
+}
+
+/* A cell at its line card or inside the fabric, or a multicast cell with copies owed */
+int tb_cell_in_flight(int id) {
+  cell_t *c = cell_of((uint32_t)id);
+  if (!c) return 0;
+  if (c->mcast && c->pool >= 0) return tb.pool[c->pool].pending != 0;
+  return c->state == CELL_QUEUED || c->state == CELL_ACCEPTED;
 }
 
 /* INGRESS SIDE */
@@ -779,7 +792,7 @@ void tb_restart(void) {
   pool_reset();
   reset_paths();
   tb.mc_cells = tb.mc_copies_expected = tb.mc_copies_delivered = tb.mc_copies_lost = 0;
-  tb.mc_copies_removed = tb.mc_nopath_cells = 0;
+  tb.mc_copies_removed = tb.mc_nopath_cells = tb.mc_om_copies_removed = 0;
   tb.lost_in_failed_cm = tb.lost_elsewhere = 0;
   tb.generated = tb.accepted = tb.delivered = tb.lost = tb.expected_drops = 0;
   memset(tb.fault_sent, 0, sizeof tb.fault_sent);
@@ -823,6 +836,93 @@ double tb_delay(int which) {
 void tb_clear_delay(void) {
   tb.delay_sum = tb.shadow_sum = tb.delay_min = tb.delay_max = 0.0;
   tb.delay_cells = 0;
+}
+
+/* CLASS PRIORITY MODEL */
+
+/* One OM fed by every IM under the class test traffic: class 0 at rate0 cells a slot and
+ * output port, class 1 backlogged in every IM and held only by xoff. It follows the
+ * pipeline of the specification: the fill and the bulk decided in slot S are on the
+ * links in S + 5 and counted in the occupancy from S + 8, xoff follows the class 1 count
+ * of phase 1 and reaches the decisions two slots later, and each port reads class 0
+ * first into a four-cell FIFO whose reads take three slots. Returns the busy fraction
+ * of the OM's ports after the warm-up. */
+#define BUSY_PORTS 8
+#define BUSY_FIFO 4
+#define BUSY_READ_SLOTS 3
+#define BUSY_FLIGHT 8
+#define BUSY_ARRIVALS 16
+
+double tb_class_busy_model(int modules, int ports, int y, int xoff_on, int xoff_off, double rate0, int warm,
+                           int slots, int seed) {
+  uint64_t rng = (uint64_t)seed * 0x9e3779b97f4a7c15ull + 7;
+  int backlog0[MODULES] = {0};
+  int queued[BUSY_PORTS][CLASSES] = {{0}};
+  int fifo_ready[BUSY_PORTS][BUSY_FIFO];
+  int fifo_count[BUSY_PORTS] = {0};
+  int flight[BUSY_FLIGHT][BUSY_ARRIVALS][2];  /* class and port, by decision slot modulo BUSY_FLIGHT */
+  int flight_count[BUSY_FLIGHT] = {0};
+  int xoff_seen[3] = {0, 0, 0};            /* xoff of slots S, S-1 and S-2 */
+  int occupancy1 = 0;
+  int xoff = 0;
+  int bulk_im = 0;
+  long busy = 0;
+
+  if (ports > BUSY_PORTS || modules > MODULES || modules + y > BUSY_ARRIVALS) return -1.0;
+  for (int s = 0; s < slots; s++) {
+    /* arrivals decided in S - 8 are counted */
+    int *count = &flight_count[s % BUSY_FLIGHT];
+    if (s >= 8) {
+      for (int k = 0; k < *count; k++) {
+        queued[flight[s % BUSY_FLIGHT][k][1]][flight[s % BUSY_FLIGHT][k][0]]++;
+        if (flight[s % BUSY_FLIGHT][k][0]) occupancy1++;
+      }
+    }
+    *count = 0;
+
+    if (occupancy1 >= xoff_on) xoff = 1;
+    else if (occupancy1 <= xoff_off) xoff = 0;
+    xoff_seen[2] = xoff_seen[1];
+    xoff_seen[1] = xoff_seen[0];
+    xoff_seen[0] = xoff;
+
+    /* class 0 line arrivals and the decisions of this slot */
+    for (int i = 0; i < modules; i++)
+      for (int l = 0; l < ports; l++)
+        if ((double)(splitmix(&rng) >> 11) * (1.0 / 9007199254740992.0) < rate0 / modules) backlog0[i]++;
+    for (int i = 0; i < modules; i++) {
+      int cls = backlog0[i] > 0 ? 0 : xoff_seen[2] ? -1 : 1;
+      if (cls == 0) backlog0[i]--;
+      if (cls < 0) continue;
+      flight[s % BUSY_FLIGHT][*count][0] = cls;
+      flight[s % BUSY_FLIGHT][(*count)++][1] = (int)(splitmix(&rng) % (uint64_t)ports);
+    }
+    if (!xoff_seen[2] || backlog0[bulk_im] >= y) {
+      for (int k = 0; k < y; k++) {
+        int cls = backlog0[bulk_im] > 0 ? 0 : 1;
+        if (cls == 0) backlog0[bulk_im]--;
+        flight[s % BUSY_FLIGHT][*count][0] = cls;
+        flight[s % BUSY_FLIGHT][(*count)++][1] = (int)(splitmix(&rng) % (uint64_t)ports);
+      }
+      bulk_im = (bulk_im + 1) % modules;
+    }
+
+    /* egress: send one cell, then read ahead */
+    for (int l = 0; l < ports; l++) {
+      if (fifo_count[l] > 0 && fifo_ready[l][0] <= s) {
+        if (s >= warm) busy++;
+        fifo_count[l]--;
+        memmove(fifo_ready[l], fifo_ready[l] + 1, (size_t)fifo_count[l] * sizeof fifo_ready[l][0]);
+      }
+      while (fifo_count[l] < BUSY_FIFO && (queued[l][0] > 0 || queued[l][1] > 0)) {
+        int cls = queued[l][0] > 0 ? 0 : 1;
+        queued[l][cls]--;
+        if (cls) occupancy1--;
+        fifo_ready[l][fifo_count[l]++] = s + BUSY_READ_SLOTS;
+      }
+    }
+  }
+  return slots > warm ? (double)busy / ((double)ports * (slots - warm)) : -1.0;
 }
 
 /* LINK CRC */
@@ -880,6 +980,7 @@ int tb_fx_reg(int which, int index) {
     case TB_REG_CM_MASK: return (int)RSF_ADDR_FM(RSF_FM_CM_MASK);
     case TB_REG_DIRECT_ACTIVE:
       return (int)RSF_ADDR_FM(index < 4 ? RSF_FM_DIRECT_ACTIVE_LO : RSF_FM_DIRECT_ACTIVE_HI);
+    case TB_REG_IB_MC_NO_PATH: return (int)RSF_ADDR_IM((unsigned)index, RSF_IM_UNIT_IB, RSF_IB_MC_NO_PATH);
     default: return -1;
   }
 }

@@ -42,7 +42,8 @@ enum {
   TB_MC_COPIES_LOST,
   TB_MC_COPIES_REMOVED,   /* toward an OM whose direct link left service after the lookup */
   TB_MC_NO_PATH_CELLS,    /* empty map after the paths out of service were removed */
-  TB_MC_CELLS_PENDING
+  TB_MC_CELLS_PENDING,
+  TB_MC_OM_COPIES_REMOVED /* removed copies by OM, as the input buffer counts them */
 };
 
 int arb_model_check(void);
@@ -65,6 +66,7 @@ int tb_mc_line_cells(int group);
 int tb_mc_count(int which);
 int tb_mc_pending(int id, int word);
 int tb_mc_looked_up(int id, int word);
+int tb_cell_in_flight(int id);
 int tb_random(int n);
 
 int tb_line_backlog(int port);
@@ -84,6 +86,9 @@ int tb_port_out(int port);
 int tb_port_in(int port);
 double tb_delay(int which);
 void tb_clear_delay(void);
+
+double tb_class_busy_model(int modules, int ports, int y, int xoff_on, int xoff_off, double rate0, int warm,
+                           int slots, int seed);
 
 int tb_link_crc(const svBitVecVal *tag, const svBitVecVal *data);
 
@@ -121,7 +126,8 @@ enum {
   TB_REG_LOG_COUNT,
   TB_REG_LOG,
   TB_REG_CM_MASK,
-  TB_REG_DIRECT_ACTIVE  /* index IM */
+  TB_REG_DIRECT_ACTIVE, /* index IM */
+  TB_REG_IB_MC_NO_PATH
 };
 
 int tb_fx_reg(int which, int index);

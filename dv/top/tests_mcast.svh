@@ -10,6 +10,7 @@
   import "DPI-C" function int tb_mc_count(int which);
   import "DPI-C" function int tb_mc_pending(int id, int word);
   import "DPI-C" function int tb_mc_looked_up(int id, int word);
+  import "DPI-C" function int tb_cell_in_flight(int id);
   import "DPI-C" function int tb_fx_reg(int which, int index);
 
   // Shared with rsf_tb_model.h
@@ -20,7 +21,8 @@
     MC_COPIES_LOST,
     MC_COPIES_REMOVED,
     MC_NO_PATH_CELLS,
-    MC_CELLS_PENDING
+    MC_CELLS_PENDING,
+    MC_OM_COPIES_REMOVED
   } mc_count_e;
 
   typedef enum int {
@@ -55,7 +57,8 @@
     FX_LOG_COUNT,
     FX_LOG,
     FX_CM_MASK,
-    FX_DIRECT_ACTIVE
+    FX_DIRECT_ACTIVE,
+    FX_IB_MC_NO_PATH
   } fx_reg_e;
 
   // The table clears itself for 1,024 cycles after reset.
@@ -286,6 +289,7 @@
     int om = (im + 1) % K;
     int sent_before;
     int delivered_before;
+    int mc_no_path = 0;
     logic [31:0] mask;
     wait_slots(MC_CLEAR_SLOTS);
     for (int g = 0; g < 4; g++) begin
@@ -321,72 +325,259 @@
     result.check(tb_mc_count(MC_COPIES_DELIVERED) > delivered_before,
                  "no multicast copy left after the mask");
     drain();
-    result.check(tb_mc_count(MC_NO_PATH_CELLS) == N, $sformatf(
-                 "%0d of %0d multicast cells without a path were taken at ingress", tb_mc_count(MC_NO_PATH_CELLS), N));
-    $display("RESULT name=%s figure=removed_copies value=%0d", result.name, tb_mc_count(MC_COPIES_REMOVED));
+    // Cells of the single-OM group from the backlog that were still at their line
+    // cards when the link left have no path either, so N is a lower bound.
+    result.check(tb_mc_count(MC_NO_PATH_CELLS) >= N, $sformatf(
+                 "%0d multicast cells without a path were taken at ingress, %0d sent after the mask",
+                 tb_mc_count(MC_NO_PATH_CELLS), N));
+    // The input buffer counts one removed copy per cell and OM, however many
+    // ports of that OM the map holds. Those removals are not ingress drops, so
+    // only the cells without a path at ingress are summed as no-path drops.
+    for (int i = 0; i < K; i++) begin
+      logic [31:0] value;
+      apb_read(fx_addr(FX_IB_MC_NO_PATH, i), value);
+      mc_no_path += int'(value);
+    end
+    result.check(mc_no_path == tb_mc_count(MC_OM_COPIES_REMOVED), $sformatf(
+                 "MC_NO_PATH sums to %0d, scoreboard removed %0d copies by OM (%0d by port)", mc_no_path,
+                 tb_mc_count(MC_OM_COPIES_REMOVED), tb_mc_count(MC_COPIES_REMOVED)));
+    result.check(mc_no_path > 0, "no queued multicast copy was removed");
+    result_line(result, $sformatf("removed_copies_by_port=%0d removed_copies_by_om=%0d mc_no_path=%0d no_path_cells=%0d",
+                                  tb_mc_count(MC_COPIES_REMOVED), tb_mc_count(MC_OM_COPIES_REMOVED), mc_no_path,
+                                  tb_mc_count(MC_NO_PATH_CELLS)));
     mc_check_copies(result, 1);
     no_drops(expected);
-    expected[DROP_NO_PATH] = tb_mc_count(MC_COPIES_REMOVED) + tb_mc_count(MC_NO_PATH_CELLS);
+    expected[DROP_NO_PATH] = tb_mc_count(MC_NO_PATH_CELLS);
     finish(result, expected);
   endtask
 
-  // The egress ports of one OM stop long enough for xoff, with multicast into it.
+  function automatic logic [63:0] mc_pending_ports(int id);
+    return {32'(tb_mc_pending(id, 1)), 32'(tb_mc_pending(id, 0))};
+  endfunction
+
+  function automatic logic [63:0] mc_om_ports(int om);
+    logic [63:0] ports = '0;
+    for (int l = 0; l < N; l++) ports[om*N+l] = 1'b1;
+    return ports;
+  endfunction
+
+  task automatic mc_add_port(int group, int port);
+    tb_mc_set_map(group, tb_mc_map_word(group, 0) | (port < 32 ? 32'h1 << port : 0),
+                  tb_mc_map_word(group, 1) | (port >= 32 ? 32'h1 << (port - 32) : 0));
+  endtask
+
+  // The ports of one OM stall until its class 0 is in xoff with nothing of that
+  // class left queued toward it. Each IM then sends one multicast cell to that
+  // OM and to others, followed by unicast to the other OMs.
   task automatic test_mcast_xoff(test_result result);
     int expected[DROP_REASONS];
     int om = K - 1;
-    int stall = 400;
-    int offered = 0;
-    int delivered_before = 0;
-    int delivered_after = 0;
-    logic [31:0] xoff;
-    bit seen_xoff = 1'b0;
-    real ratio;
+    int fill = 24 + 8 * N;  // every port holds about five cells downstream of the count
+    int window = 300;
+    // The arbiters see the fall within two slots and a copy at the head of its
+    // queue then needs no more than the zero-load latency limit.
+    int wait_limit = 16;
+    int mc_id[K];
+    int unicast_id[$];
+    logic [63:0] om_ports = mc_om_ports(om);
+    logic [31:0] value;
+    int empty_wait = -1;
+    int xoff_low = 0;
+    int samples = 0;
+    int unicast_held = 0;
+    int copies_held = 0;
+    int om_copies_sent = 0;
+    longint fall = -1;
+    longint done = -1;
     wait_slots(MC_CLEAR_SLOTS);
-    // each group holds one port of the stalled OM and ports of others
-    for (int g = 0; g < 4; g++) begin
-      tb_mc_random_map(500 + g, 1 + tb_random(P / 2), -1);
-      tb_mc_set_map(500 + g, tb_mc_map_word(500 + g, 0) | (om * N + g % N < 32 ? 32'h1 << (om * N + g % N) : 0),
-                    tb_mc_map_word(500 + g, 1) | (om * N + g % N >= 32 ? 32'h1 << (om * N + g % N - 32) : 0));
-      mc_program(500 + g);
-    end
+    apb_write(24'(tb_reg(REG_OB_XOFF_ON, 0)), 24);
+    apb_write(24'(tb_reg(REG_OB_XOFF_OFF, 0)), 8);
     for (int l = 0; l < N; l++) stalled_ports[om*N+l] = 1'b1;
     ready_mode = 2;
 
-    // fill the OM past its xoff threshold, then multicast into it
-    for (int k = 0; k < 64; k++)
-      for (int p = 0; p < P; p++) if (k < 16 || p % 2 == 0) void'(tb_send_cell(p, om * N + tb_random(N), 0, FAULT_NONE));
-    wait_slots(80);
-    for (int k = 0; k < 4; k++) for (int p = 0; p < P; p++) void'(tb_send_mcast(p, 500 + tb_random(4), 0));
-    wait_slots(40);
+    // fill the stalled OM past xoff with cells that all fit in it
+    for (int k = 0; k < fill; k++) void'(tb_send_cell((k * 5) % P, om * N + k % N, 0, FAULT_NONE));
+    for (int t = 0; t < 400 && empty_wait < 0; t++) begin
+      int queued = 0;
+      wait_slots(1);
+      for (int i = 0; i < K; i++) begin
+        apb_read(24'(tb_reg(REG_IB_QUEUED_CELLS, i)), value);
+        queued += int'(value);
+      end
+      if (queued == 0 && tb_count(COUNT_ACCEPTED) == fill) empty_wait = t;
+    end
+    result.check(empty_wait >= 0, "the unicast fill did not leave the IMs");
+    apb_read(fx_addr(FX_OB_XOFF, om), value);
+    result.check(value[0], $sformatf("OM %0d XOFF reads %0x with %0d cells in its stalled ports", om, value, fill));
 
-    // unicast to the other OMs must not wait behind them
-    for (int l = 0; l < P; l++) if (l / N != om) delivered_before += tb_port_out(l);
-    for (int t = 0; t < stall - 200; t++) begin
+    // one multicast cell per IM toward the stalled OM and at least one other OM
+    for (int i = 0; i < K; i++) begin
+      tb_mc_random_map(500 + i, 1 + tb_random(P / 2), -1);
+      mc_add_port(500 + i, om * N + i % N);
+      mc_add_port(500 + i, (i % (K - 1)) * N + i % N);
+      mc_program(500 + i);
+    end
+    for (int i = 0; i < K; i++) mc_id[i] = tb_send_mcast(i * N, 500 + i, 0);
+
+    // unicast of the same class toward the other OMs
+    for (int t = 0; t < window; t++) begin
       for (int p = 0; p < P; p++)
-        if (tb_random(100) < 30) begin
-          void'(tb_send_cell(p, ((om + 1 + tb_random(K - 1)) % K) * N + tb_random(N), 0, FAULT_NONE));
-          offered++;
-        end
-      if (t % 40 == 0) begin
-        apb_read(fx_addr(FX_OB_XOFF, om), xoff);
-        if (xoff[1:0] != 0) seen_xoff = 1'b1;
+        if (tb_random(100) < 30)
+          unicast_id.push_back(tb_send_cell(p, ((om + 1 + tb_random(K - 1)) % K) * N + tb_random(N), 0, FAULT_NONE));
+      if (t % 20 == 0) begin
+        apb_read(fx_addr(FX_OB_XOFF, om), value);
+        samples++;
+        if (!value[0]) xoff_low++;
       end
       wait_slots(1);
     end
     wait_slots(40);
-    for (int l = 0; l < P; l++) if (l / N != om) delivered_after += tb_port_out(l);
-    ratio = real'(delivered_after - delivered_before) / real'(offered);
-    $display("RESULT name=%s figure=other_om_delivered_over_offered value=%0.4f offered=%0d", result.name,
-             ratio, offered);
-    result.check(seen_xoff, $sformatf("OM %0d never showed xoff while its ports were stalled", om));
-    // multicast copies toward the other OMs also leave in this window
-    result.check(ratio >= 0.98, $sformatf(
-                 "unicast to the other OMs held back during xoff: %0.4f of offered left", ratio));
-    ready_mode = 0;
+
+    foreach (unicast_id[k]) if (tb_cell_in_flight(unicast_id[k]) != 0) unicast_held++;
+    for (int i = 0; i < K; i++) begin
+      logic [63:0] pending = mc_pending_ports(mc_id[i]);
+      if ((pending & ~om_ports) != 0) copies_held++;
+      if ((pending & om_ports) == 0) om_copies_sent++;
+    end
+    result.check(xoff_low == 0, $sformatf("class 0 xoff of OM %0d was low in %0d of %0d samples with its ports stalled",
+                                          om, xoff_low, samples));
+    result.check(unicast_held == 0, $sformatf(
+                 "%0d of %0d unicast cells toward the other OMs were held back while OM %0d was in xoff", unicast_held,
+                 unicast_id.size(), om));
+    result.check(copies_held == 0, $sformatf(
+                 "%0d of %0d multicast cells still owed copies to OMs out of xoff", copies_held, K));
+    result.check(om_copies_sent == 0, $sformatf("%0d multicast copies reached OM %0d in xoff", om_copies_sent, om));
+
+    // release and time the copies from the xoff fall
     stalled_ports = '0;
+    for (int t = 0; t < 2000 && done < 0; t++) begin
+      bit owed = 1'b0;
+      wait_slots(1);
+      if (fall < 0) begin
+        apb_read(fx_addr(FX_OB_XOFF, om), value);
+        if (value[1:0] == 0) fall = slot_now();
+      end
+      for (int i = 0; i < K; i++) if (mc_pending_ports(mc_id[i]) != 0) owed = 1'b1;
+      if (!owed) done = slot_now();
+    end
+    ready_mode = 0;
+    result.check(fall >= 0, $sformatf("xoff of OM %0d never fell after its ports were released", om));
+    result.check(done >= 0, "the multicast copies toward the released OM never left");
+    result.check(fall < 0 || done < 0 || done - fall <= longint'(wait_limit), $sformatf(
+                 "the last multicast copy left %0d slots after the xoff fall, limit %0d", done - fall, wait_limit));
+    result_line(result, $sformatf(
+                "om=%0d unicast_window=%0d unicast_held=%0d copies_held=%0d xoff_samples=%0d xoff_low=%0d fall_to_last_copy=%0d",
+                om, unicast_id.size(), unicast_held, copies_held, samples, xoff_low, done - fall));
+
     drain(2000);
     mc_check_copies(result, 0);
     mc_check_reorder(result);
+    mc_check_om_empty(result);
+    no_drops(expected);
+    finish(result, expected);
+  endtask
+
+  // One IM floods multicast cells whose heads wait for an OM in xoff. Admission
+  // must stop at the multicast limit and hold the line cards back, with every
+  // refused cycle counted in STALL_CYCLES and no drop, while a unicast port of
+  // the same IM is never held back.
+  task automatic test_mcast_admission(test_result result);
+    int expected[DROP_REASONS];
+    int im = 0;
+    int om = K - 1;
+    int other_om = (om + 1) % K;
+    int unicast_port = im * N + N - 1;
+    int limit = CFG.ib_cells / 8 - 2 * N - 8;
+    int per_port = CFG.ib_cells / 8 / (N - 1) + 4;  // more than the bound over the n - 1 ports
+    int unicast_sent = 0;
+    int admitted_before[N];
+    int admitted = 0;
+    int admitted_later = 0;
+    int queued;
+    int unicast_id[$];
+    int unicast_held = 0;
+    logic [31:0] value;
+    wait_slots(MC_CLEAR_SLOTS);
+    apb_write(24'(tb_reg(REG_CLASS_MAP, 0)), 32'h2);
+    tb_set_class_map(2);
+    apb_write(24'(tb_reg(REG_OB_XOFF_ON, 0)), 16);
+    apb_write(24'(tb_reg(REG_OB_XOFF_OFF, 0)), 8);
+    for (int l = 0; l < N; l++) stalled_ports[om*N+l] = 1'b1;
+    ready_mode = 2;
+
+    // class 0 xoff at the stalled OM from other IMs' unicast
+    for (int k = 0; k < 16 + 8 * N; k++) void'(tb_send_cell(N + k % (P - N), om * N + k % N, 0, FAULT_NONE));
+    for (int t = 0; t < 200; t++) begin
+      wait_slots(1);
+      apb_read(fx_addr(FX_OB_XOFF, om), value);
+      if (value[0]) break;
+    end
+    result.check(value[0], $sformatf("OM %0d never went into xoff", om));
+
+    // A marker toward every OM but one, so every cell puts k - 1 markers in the page
+    // RAM. The OM left out takes the unicast, because a waiting class 0 marker at
+    // the head of an OM's queue holds back class 1 toward that OM as well.
+    tb_mc_set_map(700, 0, 0);
+    for (int j = 0; j < K; j++) if (j != other_om) mc_add_port(700, j * N + j % N);
+    mc_program(700);
+    for (int p = 0; p < P; p++) begin
+      apb_write(24'(tb_reg(REG_IN_STALL_CYCLES, p)), 0);
+      stall_seen[p] = 0;
+    end
+    for (int l = 0; l < N - 1; l++) begin
+      read_reg(REG_INGRESS_CELLS, im * N + l, admitted_before[l]);
+      for (int k = 0; k < per_port; k++) void'(tb_send_mcast(im * N + l, 700, 0));
+    end
+
+    // class 1 unicast from the last port of the IM to another OM
+    for (int t = 0; t < 200; t++) begin
+      if (t % 2 == 0) begin
+        unicast_id.push_back(tb_send_cell(unicast_port, other_om * N + tb_random(N), 1, FAULT_NONE));
+        unicast_sent++;
+      end
+      wait_slots(1);
+    end
+    for (int l = 0; l < N - 1; l++) begin
+      read_reg(REG_INGRESS_CELLS, im * N + l, value);
+      admitted += value - admitted_before[l];
+    end
+    read_reg(REG_IB_QUEUED_CELLS, im, queued);
+    wait_slots(50);
+    for (int l = 0; l < N - 1; l++) begin
+      read_reg(REG_INGRESS_CELLS, im * N + l, value);
+      admitted_later += value - admitted_before[l];
+    end
+    foreach (unicast_id[k]) if (tb_cell_in_flight(unicast_id[k]) != 0) unicast_held++;
+
+    result.check(admitted >= limit && admitted <= CFG.ib_cells / 8, $sformatf(
+                 "IM %0d admitted %0d multicast cells behind xoff, expected %0d to %0d", im, admitted, limit,
+                 CFG.ib_cells / 8));
+    result.check(admitted_later == admitted, $sformatf(
+                 "IM %0d admitted %0d more multicast cells while none could leave", im, admitted_later - admitted));
+    for (int l = 0; l < N - 1; l++)
+      result.check(stall_seen[im*N+l] > 0, $sformatf("multicast port %0d was never held back", im * N + l));
+    result.check(stall_seen[unicast_port] == 0, $sformatf(
+                 "unicast port %0d was held back for %0d cycles by the multicast limit", unicast_port,
+                 stall_seen[unicast_port]));
+    result.check(unicast_held == 0, $sformatf(
+                 "%0d of %0d class 1 unicast cells to OM %0d did not leave while the multicast cells waited",
+                 unicast_held, unicast_sent, other_om));
+    result_line(result, $sformatf(
+                "im=%0d limit=%0d bound=%0d admitted=%0d ib_queued=%0d stall_cycles=%0d unicast_sent=%0d unicast_held=%0d",
+                im, limit, CFG.ib_cells / 8, admitted, queued, stall_seen[im*N], unicast_sent, unicast_held));
+
+    // STALL_CYCLES is compared once the ports run again, so no stall goes on during the read
+    stalled_ports = '0;
+    ready_mode = 0;
+    drain(3000);
+    for (int p = 0; p < P; p++) begin
+      read_reg(REG_IN_STALL_CYCLES, p, value);
+      result.check(value == stall_seen[p], $sformatf(
+                   "port %0d STALL_CYCLES reads %0d, tvalid waited on tready for %0d cycles", p, value, stall_seen[p]));
+    end
+    mc_check_copies(result, 0);
+    mc_check_reorder(result);
+    mc_check_om_empty(result);
     no_drops(expected);
     finish(result, expected);
   endtask
@@ -516,6 +707,7 @@
       "mcast_overload": test_mcast_overload(result);
       "mcast_direct_mask": test_mcast_direct_mask(result);
       "mcast_xoff": test_mcast_xoff(result);
+      "mcast_admission": test_mcast_admission(result);
       "mcast_rewrite": test_mcast_rewrite(result);
       "mcast_table_access": test_mcast_table_access(result);
       default: found = 1'b0;
