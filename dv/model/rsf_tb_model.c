@@ -895,16 +895,3 @@ void tb_fx_cm_cell(int id, int cm) {
 void tb_fx_fail_cm(int cm) { tb.failed_cm = cm; }
 
 int tb_fx_loss(int inside) { return (int)(inside ? tb.lost_in_failed_cm : tb.lost_elsewhere); }
-
-/* Register writes that start an injection. The interface defines no
- * error-injection registers yet, so every kind answers -2 (no register). Step
- * counts the writes of one injection, and -1 ends it. */
-int tb_inject_addr(int kind, int module, int index, int count, int step, int *data) {
-  (void)kind;
-  (void)module;
-  (void)index;
-  (void)count;
-  (void)step;
-  *data = 0;
-  return -2;
-}

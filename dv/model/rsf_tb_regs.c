@@ -171,3 +171,231 @@ int tb_drop_counter(int index, int *reason, int *unit) {
   }
   return -1;
 }
+
+/* ERROR INJECTION */
+
+/* Injection kinds shared with inject_e of the fault tests. Index a and b are
+ * as in the target table of the interface: IM and OM, IM and CM, CM and OM,
+ * or IM and RAM request. */
+enum {
+  INJECT_DIRECT,
+  INJECT_CM_IN,
+  INJECT_CM_OUT,
+  INJECT_SETUP,
+  INJECT_REQUEST,
+  INJECT_GRANT,
+  INJECT_ACCEPT,
+  INJECT_CONFIRM,
+  INJECT_XOFF,
+  INJECT_IM_RAM,
+  INJECT_OM_RAM,
+  INJECT_CM_FAIL,
+  INJECT_CM_SILENT,
+  INJECT_STOP
+};
+
+static const unsigned target_kind[] = {
+    RSF_INJ_KIND_DIRECT, RSF_INJ_KIND_CM_IN, RSF_INJ_KIND_CM_OUT, RSF_INJ_KIND_SETUP,
+    RSF_INJ_KIND_REQ,    RSF_INJ_KIND_GNT,   RSF_INJ_KIND_ACC,    RSF_INJ_KIND_CNF,
+    RSF_INJ_KIND_XOFF,   RSF_INJ_KIND_IM_RAM, RSF_INJ_KIND_OM_RAM,
+};
+
+static struct {
+  unsigned lane, phase, bit, interval;
+} inject_fields = {0u, 0u, RSF_INJ_BIT_DATA_LOW, 1u};
+
+/* Lane, phase, bit and interval of the injections that follow */
+void tb_inject_fields(int lane, int phase, int bit, int interval) {
+  inject_fields.lane = (unsigned)lane;
+  inject_fields.phase = (unsigned)phase;
+  inject_fields.bit = (unsigned)bit;
+  inject_fields.interval = (unsigned)interval;
+}
+
+/* Register writes of one injection, one per step, with -1 after the last.
+ * A count below zero repeats until the next write of INJ_COUNT. For the CM
+ * modes a nonzero count sets CM a alone and zero clears every CM. */
+int tb_inject_addr(int kind, int module, int index, int count, int step, int *data) {
+  unsigned a = (unsigned)module;
+  unsigned b = (unsigned)index;
+  unsigned hits = count < 0 ? RSF_INJ_COUNT_REPEAT : ((unsigned)count & RSF_INJ_COUNT_MASK);
+
+  *data = 0;
+  if (kind == INJECT_CM_FAIL || kind == INJECT_CM_SILENT) {
+    if (step > 0) return -1;
+    *data = count != 0 ? (int)(1u << a) : 0;
+    return (int)RSF_ADDR_INJ(kind == INJECT_CM_FAIL ? RSF_INJ_CM_FAIL : RSF_INJ_CM_SILENT);
+  }
+  if (kind == INJECT_STOP) {
+    if (step > 0) return -1;
+    return (int)RSF_ADDR_INJ(RSF_INJ_COUNT);
+  }
+  if (kind < 0 || kind >= COUNT(target_kind)) return -2;
+
+  switch (step) {
+    case 0:
+      *data = (int)RSF_INJ_TARGET_VALUE(target_kind[kind], a, b, inject_fields.lane, inject_fields.phase,
+                                        inject_fields.bit);
+      return (int)RSF_ADDR_INJ(RSF_INJ_TARGET);
+    case 1:
+      *data = (int)(inject_fields.interval & 0xFFFFu);
+      return (int)RSF_ADDR_INJ(RSF_INJ_INTERVAL);
+    case 2:
+      *data = (int)hits;
+      return (int)RSF_ADDR_INJ(RSF_INJ_COUNT);
+    default: return -1;
+  }
+}
+
+/* ERROR COUNTERS AND FAULT MANAGER */
+
+/* Register numbers shared with fault_reg_e of the fault tests */
+enum {
+  FR_INJ_DONE,
+  FR_INJ_COUNT,
+  FR_CN_INJECTED,           /* index: message kind, 0 request to 4 xoff */
+  FR_CN_INJECT_REMAINING,
+  FR_CM_FORWARDED,          /* index: CM */
+  FR_CM_SETUP_PARITY_DROPS,
+  FR_CM_COLLISION_DROPS,
+  FR_CM_NO_SETUP_DROPS,
+  FR_CM_CHECK_FAILS,
+  FR_CM_SETUP_PARITY_ERRORS,
+  FR_CM_LINK_ERRORS,        /* index: CM * 16 + input IM */
+  FR_OB_WRONG_OM_DROPS,     /* index: OM */
+  FR_OB_PLACEMENT_DROPS,
+  FR_OB_ECC_CORRECTED,
+  FR_OB_ECC_DROPS,
+  FR_OB_PARITY_ERRORS,
+  FR_OB_XOFF,
+  FR_OB_MCAST_LOST,
+  FR_OB_CRC_DROPS,          /* index: OM * 16 + input link */
+  FR_OB_LINK_ERRORS,
+  FR_IB_WRITE_DROPS,        /* index: IM */
+  FR_IB_PARITY_ERRORS,
+  FR_IB_STATUS,
+  FR_IB_QUEUED_CELLS,
+  FR_TX_ECC_CORRECTED,
+  FR_TX_ECC_DROPS,
+  FR_IA_MSG_PARITY_ERRORS,  /* index: IM */
+  FR_OA_MSG_PARITY_ERRORS,  /* index: OM */
+  FR_EG_CRC_DROPS,          /* index: port */
+  FR_EG_MISROUTE_DROPS,
+  FR_EG_LOST,
+  FR_EG_REORDERED,
+  FR_EG_STALL_DROPS,
+  FR_CM_MASK,
+  FR_CM_ACTIVE,
+  FR_CM_TRIPPED,
+  FR_DIRECT_MASK,           /* index: IM, the word holding its links */
+  FR_DIRECT_ACTIVE,
+  FR_DIRECT_TRIPPED,
+  FR_DIRECT_BIT,            /* index: IM * 8 + OM */
+  FR_OM_MASK,
+  FR_OM_ACTIVE,
+  FR_ERR_WINDOW,
+  FR_ERR_THRESHOLD,
+  FR_FIRST_ERROR,
+  FR_LOG_COUNT,
+  FR_LOG,                   /* index: entry */
+  FR_EVENTS,                /* index: event kind */
+  FR_RESTART_CM,
+  FR_IRQ_STATUS,
+  FR_IRQ_ENABLE,
+  FR_SLOT,
+  FR_OB_XOFF_ON,
+  FR_OB_XOFF_OFF,
+  FR_OB_PORT_XOFF_ON,
+  FR_RESTART_IM,
+  FR_RESTART_OM,
+  FR_MODULE_RESET,
+  FR_IM_EPOCH,
+  FR_IM_ACTIVE,
+  FR_IB_OM_DROPS,           /* index: IM */
+  FR_IB_MC_NO_PATH,
+  FR_IN_NO_PATH,            /* index: port */
+  FR_IN_CELLS,
+  FR_OB_FREE_ROWS           /* index: OM */
+};
+
+/* Module restart registers of the fault manager section */
+#define FM_RESTART_IM 0x084u
+#define FM_RESTART_OM 0x088u
+#define FM_MODULE_RESET 0x08Cu
+#define FM_IM_EPOCH 0x090u
+#define FM_IM_ACTIVE 0x094u
+
+int tb_fault_reg(int which, int index) {
+  unsigned u = (unsigned)index;
+  unsigned module = u / ports_per_module;
+  unsigned lport = u % ports_per_module;
+  switch (which) {
+    case FR_INJ_DONE: return (int)RSF_ADDR_INJ(RSF_INJ_DONE);
+    case FR_INJ_COUNT: return (int)RSF_ADDR_INJ(RSF_INJ_COUNT);
+    case FR_CN_INJECTED: return u <= 4u ? (int)RSF_ADDR_CN(RSF_CN_INJECTED_REQ + 4u * u) : -1;
+    case FR_CN_INJECT_REMAINING: return (int)RSF_ADDR_CN(RSF_CN_INJECT_REMAINING);
+    case FR_CM_FORWARDED: return (int)RSF_ADDR_CM(u, RSF_CM_CELLS_FORWARDED);
+    case FR_CM_SETUP_PARITY_DROPS: return (int)RSF_ADDR_CM(u, RSF_CM_SETUP_PARITY_DROPS);
+    case FR_CM_COLLISION_DROPS: return (int)RSF_ADDR_CM(u, RSF_CM_COLLISION_DROPS);
+    case FR_CM_NO_SETUP_DROPS: return (int)RSF_ADDR_CM(u, RSF_CM_NO_SETUP_DROPS);
+    case FR_CM_CHECK_FAILS: return (int)RSF_ADDR_CM(u, RSF_CM_CHECK_FAILS);
+    case FR_CM_SETUP_PARITY_ERRORS: return (int)RSF_ADDR_CM(u, RSF_CM_SETUP_PARITY_ERRORS);
+    case FR_CM_LINK_ERRORS: return (int)RSF_ADDR_CM(u / 16u, RSF_CM_LINK_ERRORS(u % 16u));
+    case FR_OB_WRONG_OM_DROPS: return (int)RSF_ADDR_OM(u, RSF_OM_UNIT_OB, RSF_OB_WRONG_OM_DROPS);
+    case FR_OB_PLACEMENT_DROPS: return (int)RSF_ADDR_OM(u, RSF_OM_UNIT_OB, RSF_OB_PLACEMENT_DROPS);
+    case FR_OB_ECC_CORRECTED: return (int)RSF_ADDR_OM(u, RSF_OM_UNIT_OB, RSF_OB_ECC_CORRECTED);
+    case FR_OB_ECC_DROPS: return (int)RSF_ADDR_OM(u, RSF_OM_UNIT_OB, RSF_OB_ECC_DROPS);
+    case FR_OB_PARITY_ERRORS: return (int)RSF_ADDR_OM(u, RSF_OM_UNIT_OB, RSF_OB_PARITY_ERRORS);
+    case FR_OB_XOFF: return (int)RSF_ADDR_OM(u, RSF_OM_UNIT_OB, RSF_OB_XOFF);
+    case FR_OB_MCAST_LOST: return (int)RSF_ADDR_OM(u, RSF_OM_UNIT_OB, RSF_OB_MCAST_LOST);
+    case FR_OB_CRC_DROPS: return (int)RSF_ADDR_OM(u / 16u, RSF_OM_UNIT_OB, RSF_OB_CRC_DROPS(u % 16u));
+    case FR_OB_LINK_ERRORS: return (int)RSF_ADDR_OM(u / 16u, RSF_OM_UNIT_OB, RSF_OB_LINK_ERRORS(u % 16u));
+    case FR_IB_WRITE_DROPS: return (int)RSF_ADDR_IM(u, RSF_IM_UNIT_IB, RSF_IB_WRITE_DROPS);
+    case FR_IB_PARITY_ERRORS: return (int)RSF_ADDR_IM(u, RSF_IM_UNIT_IB, RSF_IB_PARITY_ERRORS);
+    case FR_IB_STATUS: return (int)RSF_ADDR_IM(u, RSF_IM_UNIT_IB, RSF_IB_STATUS);
+    case FR_IB_QUEUED_CELLS: return (int)RSF_ADDR_IM(u, RSF_IM_UNIT_IB, RSF_IB_QUEUED_CELLS);
+    case FR_TX_ECC_CORRECTED: return (int)RSF_ADDR_IM(u, RSF_IM_UNIT_TX, RSF_TX_ECC_CORRECTED);
+    case FR_TX_ECC_DROPS: return (int)RSF_ADDR_IM(u, RSF_IM_UNIT_TX, RSF_TX_ECC_DROPS);
+    case FR_IA_MSG_PARITY_ERRORS: return (int)RSF_ADDR_IM(u, RSF_IM_UNIT_IA, RSF_IA_MSG_PARITY_ERRORS);
+    case FR_OA_MSG_PARITY_ERRORS: return (int)RSF_ADDR_OM(u, RSF_OM_UNIT_OA, RSF_OA_MSG_PARITY_ERRORS);
+    case FR_EG_CRC_DROPS: return (int)RSF_ADDR_EGRESS(module, lport, RSF_EG_CRC_DROPS);
+    case FR_EG_MISROUTE_DROPS: return (int)RSF_ADDR_EGRESS(module, lport, RSF_EG_MISROUTE_DROPS);
+    case FR_EG_LOST: return (int)RSF_ADDR_EGRESS(module, lport, RSF_EG_LOST);
+    case FR_EG_REORDERED: return (int)RSF_ADDR_EGRESS(module, lport, RSF_EG_REORDERED);
+    case FR_EG_STALL_DROPS: return (int)RSF_ADDR_EGRESS(module, lport, RSF_EG_STALL_DROPS);
+    case FR_CM_MASK: return (int)RSF_ADDR_FM(RSF_FM_CM_MASK);
+    case FR_CM_ACTIVE: return (int)RSF_ADDR_FM(RSF_FM_CM_ACTIVE);
+    case FR_CM_TRIPPED: return (int)RSF_ADDR_FM(RSF_FM_CM_TRIPPED);
+    case FR_DIRECT_MASK: return (int)RSF_ADDR_FM(u < 4u ? RSF_FM_DIRECT_MASK_LO : RSF_FM_DIRECT_MASK_HI);
+    case FR_DIRECT_ACTIVE: return (int)RSF_ADDR_FM(u < 4u ? RSF_FM_DIRECT_ACTIVE_LO : RSF_FM_DIRECT_ACTIVE_HI);
+    case FR_DIRECT_TRIPPED:
+      return (int)RSF_ADDR_FM(u < 4u ? RSF_FM_DIRECT_TRIPPED_LO : RSF_FM_DIRECT_TRIPPED_HI);
+    case FR_DIRECT_BIT: return (int)RSF_FM_DIRECT_BIT(u / 8u, u % 8u);
+    case FR_OM_MASK: return (int)RSF_ADDR_FM(RSF_FM_OM_MASK);
+    case FR_OM_ACTIVE: return (int)RSF_ADDR_FM(RSF_FM_OM_ACTIVE);
+    case FR_ERR_WINDOW: return (int)RSF_ADDR_FM(RSF_FM_ERR_WINDOW);
+    case FR_ERR_THRESHOLD: return (int)RSF_ADDR_FM(RSF_FM_ERR_THRESHOLD);
+    case FR_FIRST_ERROR: return (int)RSF_ADDR_FM(RSF_FM_FIRST_ERROR);
+    case FR_LOG_COUNT: return (int)RSF_ADDR_FM(RSF_FM_LOG_COUNT);
+    case FR_LOG: return (int)RSF_ADDR_FM(RSF_FM_LOG(u));
+    case FR_EVENTS: return (int)RSF_ADDR_FM(RSF_FM_EVENTS(u));
+    case FR_RESTART_CM: return (int)RSF_ADDR_FM(RSF_FM_RESTART_CM);
+    case FR_IRQ_STATUS: return (int)RSF_ADDR_GLOBAL(RSF_IRQ_STATUS);
+    case FR_IRQ_ENABLE: return (int)RSF_ADDR_GLOBAL(RSF_IRQ_ENABLE);
+    case FR_SLOT: return (int)RSF_ADDR_GLOBAL(RSF_SLOT);
+    case FR_OB_XOFF_ON: return (int)RSF_ADDR_GLOBAL(RSF_OB_XOFF_ON);
+    case FR_OB_XOFF_OFF: return (int)RSF_ADDR_GLOBAL(RSF_OB_XOFF_OFF);
+    case FR_OB_PORT_XOFF_ON: return (int)RSF_ADDR_GLOBAL(RSF_OB_PORT_XOFF_ON);
+    case FR_RESTART_IM: return (int)RSF_ADDR_FM(FM_RESTART_IM);
+    case FR_RESTART_OM: return (int)RSF_ADDR_FM(FM_RESTART_OM);
+    case FR_MODULE_RESET: return (int)RSF_ADDR_FM(FM_MODULE_RESET);
+    case FR_IM_EPOCH: return (int)RSF_ADDR_FM(FM_IM_EPOCH);
+    case FR_IM_ACTIVE: return (int)RSF_ADDR_FM(FM_IM_ACTIVE);
+    case FR_IB_OM_DROPS: return (int)RSF_ADDR_IM(u, RSF_IM_UNIT_IB, RSF_IB_OM_DROPS);
+    case FR_IB_MC_NO_PATH: return (int)RSF_ADDR_IM(u, RSF_IM_UNIT_IB, RSF_IB_MC_NO_PATH);
+    case FR_IN_NO_PATH: return (int)RSF_ADDR_INGRESS(module, lport, RSF_IN_NO_PATH);
+    case FR_IN_CELLS: return (int)RSF_ADDR_INGRESS(module, lport, RSF_IN_CELLS);
+    case FR_OB_FREE_ROWS: return (int)RSF_ADDR_OM(u, RSF_OM_UNIT_OB, RSF_OB_FREE_ROWS);
+    default: return -1;
+  }
+}

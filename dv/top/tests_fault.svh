@@ -2,26 +2,139 @@
   import "DPI-C" function void tb_fx_cm_cell(int id, int cm);
   import "DPI-C" function void tb_fx_fail_cm(int cm);
   import "DPI-C" function int tb_fx_loss(int in_cm);
+  import "DPI-C" function void tb_inject_fields(int lane, int phase, int bit_index, int interval);
   import "DPI-C" function int tb_inject_addr(int kind, int module_index, int index, int count, int step,
                                              output int data);
+  import "DPI-C" function int tb_fault_reg(int which, int index);
 
-  // Shared with rsf_tb_model.h
+  // Shared with rsf_tb_regs.c
   typedef enum int {
-    INJ_CM_LINK,
-    INJ_DIRECT_LINK,
-    INJ_CM_SETUP,
-    INJ_MSG,
-    INJ_IM_ECC1,
-    INJ_IM_ECC2,
-    INJ_OM_ECC1,
-    INJ_OM_ECC2,
-    INJ_IM_POINTER,
-    INJ_OM_POINTER,
-    INJ_KINDS
+    INJ_DIRECT,
+    INJ_CM_IN,
+    INJ_CM_OUT,
+    INJ_SETUP,
+    INJ_REQUEST,
+    INJ_GRANT,
+    INJ_ACCEPT,
+    INJ_CONFIRM,
+    INJ_XOFF,
+    INJ_IM_RAM,
+    INJ_OM_RAM,
+    INJ_CM_FAIL,
+    INJ_CM_SILENT,
+    INJ_STOP
   } inject_e;
 
+  // Shared with rsf_tb_regs.c
+  typedef enum int {
+    FR_INJ_DONE,
+    FR_INJ_COUNT,
+    FR_CN_INJECTED,
+    FR_CN_INJECT_REMAINING,
+    FR_CM_FORWARDED,
+    FR_CM_SETUP_PARITY_DROPS,
+    FR_CM_COLLISION_DROPS,
+    FR_CM_NO_SETUP_DROPS,
+    FR_CM_CHECK_FAILS,
+    FR_CM_SETUP_PARITY_ERRORS,
+    FR_CM_LINK_ERRORS,  // index: CM * 16 + input
+    FR_OB_WRONG_OM_DROPS,
+    FR_OB_PLACEMENT_DROPS,
+    FR_OB_ECC_CORRECTED,
+    FR_OB_ECC_DROPS,
+    FR_OB_PARITY_ERRORS,
+    FR_OB_XOFF,
+    FR_OB_MCAST_LOST,
+    FR_OB_CRC_DROPS,  // index: OM * 16 + link
+    FR_OB_LINK_ERRORS,  // index: OM * 16 + link
+    FR_IB_WRITE_DROPS,
+    FR_IB_PARITY_ERRORS,
+    FR_IB_STATUS,
+    FR_IB_QUEUED_CELLS,
+    FR_TX_ECC_CORRECTED,
+    FR_TX_ECC_DROPS,
+    FR_IA_MSG_PARITY_ERRORS,
+    FR_OA_MSG_PARITY_ERRORS,
+    FR_EG_CRC_DROPS,
+    FR_EG_MISROUTE_DROPS,
+    FR_EG_LOST,
+    FR_EG_REORDERED,
+    FR_EG_STALL_DROPS,
+    FR_CM_MASK,
+    FR_CM_ACTIVE,
+    FR_CM_TRIPPED,
+    FR_DIRECT_MASK,
+    FR_DIRECT_ACTIVE,
+    FR_DIRECT_TRIPPED,
+    FR_DIRECT_BIT,  // index: IM * 8 + OM
+    FR_OM_MASK,
+    FR_OM_ACTIVE,
+    FR_ERR_WINDOW,
+    FR_ERR_THRESHOLD,
+    FR_FIRST_ERROR,
+    FR_LOG_COUNT,
+    FR_LOG,
+    FR_EVENTS,
+    FR_RESTART_CM,
+    FR_IRQ_STATUS,
+    FR_IRQ_ENABLE,
+    FR_SLOT,
+    FR_OB_XOFF_ON,
+    FR_OB_XOFF_OFF,
+    FR_OB_PORT_XOFF_ON,
+    FR_RESTART_IM,
+    FR_RESTART_OM,
+    FR_MODULE_RESET,
+    FR_IM_EPOCH,
+    FR_IM_ACTIVE,
+    FR_IB_OM_DROPS,
+    FR_IB_MC_NO_PATH,
+    FR_IN_NO_PATH,
+    FR_IN_CELLS,
+    FR_OB_FREE_ROWS
+  } fault_reg_e;
+
+  localparam int RAM_ROW_SINGLE = 0;
+  localparam int RAM_ROW_DOUBLE = 1;
+  localparam int RAM_POINTER = 2;
+  localparam int BIT_DATA_LOW = 0;
+  localparam int BIT_DATA_HIGH = 3;
+
   localparam int IRQ_LINK_TRIP = 0;
+  localparam int IRQ_FATAL = 1;
   localparam int IRQ_CAPTURE = 2;
+  localparam int IRQ_LINK_ERROR = 3;
+  localparam int IRQ_ECC_CORRECTED = 4;
+  localparam int IRQ_ECC_UNCORRECTABLE = 5;
+  localparam int IRQ_MESSAGE = 6;
+
+  localparam int EVENT_LINK = 0;
+  localparam int EVENT_ECC_CORRECTED = 1;
+  localparam int EVENT_ECC_UNCORRECTABLE = 2;
+  localparam int EVENT_FATAL = 3;
+  localparam int EVENT_MESSAGE = 4;
+  localparam int EVENT_KINDS = 5;
+
+  localparam int UNIT_IM = 0;
+  localparam int UNIT_OM = 1;
+  localparam int UNIT_CM = 2;
+
+  localparam int OM_LINKS = K + C;
+  localparam int MESSAGE_KINDS = 5;  // request, grant, accept, confirm, xoff
+
+  function automatic logic [23:0] fr_addr(fault_reg_e which, int index);
+    return 24'(tb_fault_reg(int'(which), index));
+  endfunction
+
+  function automatic int event_cause(int kind);
+    case (kind)
+      EVENT_LINK: return IRQ_LINK_ERROR;
+      EVENT_ECC_CORRECTED: return IRQ_ECC_CORRECTED;
+      EVENT_ECC_UNCORRECTABLE: return IRQ_ECC_UNCORRECTABLE;
+      EVENT_FATAL: return IRQ_FATAL;
+      default: return IRQ_MESSAGE;
+    endcase
+  endfunction
 
   // ---------------------------------------------------------------- LINK WATCH
   // Per slot and IM, the CMs carrying one of its cells, from beat 0 on cm_in.
@@ -65,28 +178,294 @@
     fx_bulk_over = 0;
   endfunction
 
-  // ---------------------------------------------------------------- FAULT HELPERS
-  function automatic string inject_name(inject_e kind);
-    return kind.name();
+  // ---------------------------------------------------------------- RECEIVER CHECK
+  // The link rules of the receiving units applied to the beats they see, which
+  // gives the link-error, CRC and setup counts every OM and CM must show.
+  // Arrays are indexed like link_beat, and only receiving links are used.
+  bit fx_checking = 1'b0;
+  rsf_link_beat_t fx_im_cm_tx[C*K];  // CM * K + IM
+  rsf_link_beat_t fx_cm_tx[C*K];  // CM * K + OM
+  rsf_cm_setup_t fx_setup[C*K];  // CM * K + IM
+
+  for (genvar c = 0; c < C; c++) begin : g_fx_cm
+    for (genvar i = 0; i < K; i++) begin : g_fx_port
+      assign fx_im_cm_tx[c*K+i] = dut.im_cm_tx[i][c];
+      assign fx_cm_tx[c*K+i] = dut.cm_tx[c][i];
+      assign fx_setup[c*K+i] = dut.cm_setup[c][i];
+    end
+  end
+
+  int rx_link_errors[LINKS];
+  int rx_crc_fails[LINKS];  // OM: CRC drops, CM: failed checks of forwarded cells
+  int rx_setup_drops[LINKS];  // CM inputs only
+  int rx_setup_errors[C];
+  bit rx_setup_bad[C*K];
+  bit rx_cell[LINKS];  // beat 0 of this slot was a cell beat
+  bit rx_synced[LINKS];  // a beat 0 was seen since the check started
+  bit rx_broken[LINKS];
+  bit rx_dropped[LINKS];
+  logic [SIDE_W-1:0] rx_tag[LINKS];
+  logic [BEAT_W-1:0] rx_data[LINKS][4];
+
+  // Beats that differ between sender and receiver, by receiving link
+  int hit_beats[LINKS];
+  int hit_cells[LINKS];  // cells with at least one hit beat
+  int hit_phase[LINKS];  // phase of the last hit at the sender
+  bit hit_in_cell[LINKS];
+  rsf_link_beat_t direct_sent[2][K*K];  // direct_tx one and two cycles back
+  longint last_cell_cycle[LINKS];  // cycle of the last beat 0 of a cell
+
+  // The shared link monitor run again on the receiving links, so the errors it
+  // reports on links under injection can be told from the others.
+  bit fx_excused[LINKS];
+  int shadow_errors[LINKS];
+  int shadow_pos[LINKS];
+  logic [SIDE_W-1:0] shadow_tag[LINKS];
+  logic [BEAT_W-1:0] shadow_data[LINKS][4];
+
+  function automatic int link_offset(int l);
+    return (l >= RX_FIRST && l < CM_IN_FIRST) || l >= CM_OUT_FIRST ? CM_LATENCY : 0;
   endfunction
 
-  // Writes the registers of one injection. ok is 0 when the register map has none.
-  task automatic inject(test_result result, inject_e kind, int module_index, int index, int count,
-                        output bit ok);
+  function automatic rsf_link_beat_t sent_beat(int l);
+    if (l < RX_FIRST) return link_beat[l];
+    if (l < CM_IN_FIRST) return direct_sent[1][((l-RX_FIRST)%K)*K+(l-RX_FIRST)/K];
+    if (l < CM_OUT_FIRST) return fx_im_cm_tx[l-CM_IN_FIRST];
+    return fx_cm_tx[l-CM_OUT_FIRST];
+  endfunction
+
+  function automatic int dut_phase(longint at_cycle);
+    return int'((at_cycle - longint'(link_phase)) & 3);
+  endfunction
+
+  always @(posedge clk) begin
+    if (in_reset || !started || link_phase < 0) begin
+      for (int l = 0; l < LINKS; l++) begin
+        rx_cell[l] = 1'b0;
+        rx_synced[l] = 1'b0;
+        hit_in_cell[l] = 1'b0;
+        shadow_pos[l] = 0;
+      end
+      for (int s = 0; s < C * K; s++) rx_setup_bad[s] = 1'b0;
+    end else if (fx_checking) begin
+      for (int l = RX_FIRST; l < LINKS; l++) begin
+        rsf_link_beat_t b;
+        rsf_link_beat_t sent;
+        int beat;
+        bit error;
+        b = link_beat[l];
+        sent = sent_beat(l);
+        beat = dut_phase(cycle - longint'(link_offset(l)));
+        if (beat == 0) rx_synced[l] = 1'b1;
+
+        // link errors by the receiver's rule
+        error = 1'b0;
+        if (b.kind != LINK_IDLE && b.kind != LINK_CELL) error = 1'b1;
+        else if (b.kind == LINK_IDLE && (b.data != IDLE_DATA || b.side != IDLE_SIDE)) error = 1'b1;
+        if (beat != 0 && b.kind == LINK_IDLE && rx_cell[l]) error = 1'b1;
+        if (beat != 0 && b.kind == LINK_CELL && !rx_cell[l]) error = 1'b1;
+        if (error && rx_synced[l]) rx_link_errors[l]++;
+
+        // cell verdict
+        if (beat == 0) begin
+          rx_cell[l] = b.kind == LINK_CELL;
+          rx_broken[l] = 1'b0;
+          rx_tag[l] = b.side;
+          rx_dropped[l] = 1'b0;
+          if (rx_cell[l]) last_cell_cycle[l] = cycle;
+          if (rx_cell[l] && l >= CM_IN_FIRST && l < CM_OUT_FIRST && rx_setup_bad[l-CM_IN_FIRST]) begin
+            rx_setup_drops[l]++;
+            rx_dropped[l] = 1'b1;
+          end
+        end else if (rx_cell[l] && b.kind != LINK_CELL) begin
+          rx_broken[l] = 1'b1;
+        end
+        if (rx_cell[l]) rx_data[l][beat] = b.data;
+        if (beat == 3 && rx_cell[l] && !rx_dropped[l] && rx_synced[l]) begin
+          logic [31:0] crc;
+          crc = tb_link_crc(rx_tag[l], {rx_data[l][3], rx_data[l][2], rx_data[l][1], rx_data[l][0]});
+          if (rx_broken[l] || b.side[31:0] != crc) rx_crc_fails[l]++;
+        end
+
+        // hits, from the beat as its sender drove it
+        if (beat == 0) hit_in_cell[l] = 1'b0;
+        if (b != sent) begin
+          hit_beats[l]++;
+          hit_phase[l] = dut_phase(l < CM_IN_FIRST ? cycle - 2 : cycle);
+          if (sent.kind == LINK_CELL && !hit_in_cell[l]) begin
+            hit_cells[l]++;
+            hit_in_cell[l] = 1'b1;
+          end
+        end
+
+        // the shared monitor's own rules, counted per link
+        if (b.kind == LINK_IDLE) begin
+          if (b.data != IDLE_DATA || b.side != IDLE_SIDE) shadow_errors[l]++;
+          if (shadow_pos[l] != 0) shadow_errors[l]++;
+          shadow_pos[l] = 0;
+        end else if (b.kind == LINK_CELL) begin
+          if (shadow_pos[l] == 0) begin
+            if (int'(cycle[1:0]) != (link_phase + link_offset(l)) % 4) shadow_errors[l]++;
+            shadow_tag[l] = b.side;
+          end else if (shadow_pos[l] < 3 && b.side != '0) begin
+            shadow_errors[l]++;
+          end
+          shadow_data[l][shadow_pos[l]] = b.data;
+          if (shadow_pos[l] == 3) begin
+            logic [31:0] crc;
+            rsf_tag_t tag;
+            crc = tb_link_crc(shadow_tag[l], {shadow_data[l][3], shadow_data[l][2], shadow_data[l][1],
+                                              shadow_data[l][0]});
+            if (b.side[31:0] != crc) shadow_errors[l]++;
+            tag = rsf_tag_t'(shadow_tag[l]);
+            if (l >= CM_IN_FIRST && l < CM_OUT_FIRST && int'(tag.src_port) / N != (l - CM_IN_FIRST) % K)
+              shadow_errors[l]++;
+            shadow_pos[l] = 0;
+          end else begin
+            shadow_pos[l]++;
+          end
+        end else begin
+          shadow_errors[l]++;
+        end
+      end
+
+      // cells starting on the sending side of the direct links
+      for (int l = 0; l < RX_FIRST; l++)
+        if (link_beat[l].kind == LINK_CELL && dut_phase(cycle) == 0) last_cell_cycle[l] = cycle;
+
+      // setup parity in phase 3, for the cells of the next slot
+      if (dut_phase(cycle) == 3)
+        for (int s = 0; s < C * K; s++) begin
+          rsf_cm_setup_t setup;
+          setup = fx_setup[s];
+          rx_setup_bad[s] = ^{setup.valid, setup.dest_om, setup.parity};
+          if (rx_setup_bad[s]) rx_setup_errors[s/K]++;
+        end
+    end
+    for (int l = 0; l < RX_FIRST; l++) begin
+      direct_sent[1][l] <= direct_sent[0][l];
+      direct_sent[0][l] <= link_beat[l];
+    end
+  end
+
+  // The shadow monitor starts from the shared monitor's state, copied between
+  // clock edges so that both take the next beat from the same place.
+  task automatic fx_start_checks();
+    @(negedge clk);
+    for (int l = 0; l < LINKS; l++) begin
+      rx_synced[l] = 1'b0;
+      shadow_pos[l] = link_pos[l];
+      shadow_tag[l] = link_tag[l];
+      shadow_data[l] = link_data[l];
+      rx_link_errors[l] = 0;
+      rx_crc_fails[l] = 0;
+      rx_setup_drops[l] = 0;
+      hit_beats[l] = 0;
+      hit_cells[l] = 0;
+      hit_phase[l] = -1;
+      shadow_errors[l] = 0;
+      fx_excused[l] = 1'b0;
+      last_cell_cycle[l] = -1;
+    end
+    for (int c = 0; c < C; c++) rx_setup_errors[c] = 0;
+    fx_checking = 1'b1;
+  endtask
+
+  function automatic int direct_rx_link(int im, int om);
+    return RX_FIRST + om * K + im;
+  endfunction
+
+  function automatic int cm_in_link(int cm, int im);
+    return CM_IN_FIRST + cm * K + im;
+  endfunction
+
+  function automatic int cm_out_link(int cm, int om);
+    return CM_OUT_FIRST + cm * K + om;
+  endfunction
+
+  // The OM input link l of OM om, as a receiving link
+  function automatic int om_link(int om, int l);
+    return l < K ? direct_rx_link(l, om) : cm_out_link(l - K, om);
+  endfunction
+
+  function automatic void fx_excuse_cm(int cm);
+    for (int k = 0; k < K; k++) begin
+      fx_excused[cm_in_link(cm, k)] = 1'b1;
+      fx_excused[cm_out_link(cm, k)] = 1'b1;
+    end
+  endfunction
+
+  // Takes back the shared monitor's reports on links under injection. Their
+  // beats are checked by the unit counters against the receiver check instead.
+  task automatic fx_release_excused();
+    int total = 0;
+    for (int l = RX_FIRST; l < LINKS; l++) if (fx_excused[l]) total += shadow_errors[l];
+    $display("link monitor reports on links under injection: %0d", total);
+    monitor_errors -= total;
+    fx_checking = 1'b0;
+  endtask
+
+  function automatic int hits_total();
+    int total = 0;
+    for (int l = RX_FIRST; l < LINKS; l++) total += hit_beats[l];
+    return total;
+  endfunction
+
+  // Cells dropped on the links, as the OMs and CMs must count them
+  function automatic int link_losses();
+    int total = 0;
+    for (int l = RX_FIRST; l < LINKS; l++) begin
+      if (l < CM_IN_FIRST || l >= CM_OUT_FIRST) total += rx_crc_fails[l];
+      else total += rx_setup_drops[l];
+    end
+    return total;
+  endfunction
+
+  // ---------------------------------------------------------------- SLOT NUMBERS
+  int slot_base;  // fabric slot number less the testbench's, both from phase 0
+
+  // The SLOT read starts in phase 1, clear of a slot boundary.
+  task automatic fx_calibrate_slot(test_result result);
+    logic [31:0] value;
+    longint setup_cycle;
+    @(negedge clk);
+    result.check(link_phase >= 0, "slot numbers: no cell has set the link phase");
+    while (dut_phase(cycle) != 0) @(negedge clk);
+    setup_cycle = cycle + 1;
+    apb_read(fr_addr(FR_SLOT, 0), value);
+    slot_base = int'(value[15:0]) - int'((setup_cycle - longint'(link_phase)) >>> 2);
+  endtask
+
+  function automatic int dut_slot(longint at_cycle);
+    return (slot_base + int'((at_cycle - longint'(link_phase)) >>> 2)) & 32'hffff;
+  endfunction
+
+  function automatic int slot_after(int later, int earlier);
+    return int'($signed(16'(later - earlier)));
+  endfunction
+
+  // ---------------------------------------------------------------- INJECTION
+  int inject_slots_expected = 0;
+
+  task automatic inject(test_result result, inject_e kind, int a, int b, int count);
     int data;
     int addr;
-    ok = 1'b1;
-    for (int step = 0; step < 16; step++) begin
-      addr = tb_inject_addr(int'(kind), module_index, index, count, step, data);
+    for (int step = 0; step < 8; step++) begin
+      addr = tb_inject_addr(int'(kind), a, b, count, step, data);
       if (addr == -1) break;
       if (addr < -1) begin
-        ok = 1'b0;
-        result.check(1'b0, $sformatf("no error-injection register for %s in the register map",
-                                     inject_name(kind)));
+        result.check(1'b0, $sformatf("no error-injection register for %s", kind.name()));
         break;
       end
       apb_write(24'(addr), 32'(data));
     end
+    if (kind < INJ_CM_FAIL && count > 0) inject_slots_expected += count;
+  endtask
+
+  task automatic fx_expect(test_result result, fault_reg_e which, int index, int expected, string what);
+    logic [31:0] value;
+    apb_read(fr_addr(which, index), value);
+    result.check(value == expected, $sformatf("%s reads %0d, expected %0d", what, value, expected));
   endtask
 
   function automatic logic [31:0] cms_built();
@@ -109,71 +488,315 @@
                  "%s: delivered/offered %0.5f outside %0.3f..%0.3f", figure, ratio, low, high));
   endtask
 
-  // The first error, the log and the interrupt show an event of this kind and unit.
-  task automatic fx_check_capture(test_result result, string what, int kind, int unit, int module_index);
-    logic [31:0] first;
-    logic [31:0] status;
-    logic [31:0] count;
-    apb_read(fx_addr(FX_FIRST_ERROR, 0), first);
-    apb_read(fx_addr(FX_LOG_COUNT, 0), count);
-    apb_read(fx_addr(FX_IRQ_STATUS, 0), status);
-    result.check(first[15] && int'(first[3:0]) == kind && int'(first[12:11]) == unit &&
-                 int'(first[10:8]) == module_index, $sformatf(
-                 "%s: FIRST_ERROR %08x, expected kind %0d unit %0d module %0d", what, first, kind, unit,
-                 module_index));
-    result.check(count > 0, $sformatf("%s: LOG_COUNT is zero", what));
-    result.check(status[IRQ_CAPTURE] && irq, $sformatf("%s: IRQ_STATUS %08x, irq_o %0d", what, status, irq));
-    // clear the cause and the capture, the line drops
-    apb_write(fx_addr(FX_IRQ_STATUS, 0), status);
-    apb_write(fx_addr(FX_FIRST_ERROR, 0), 0);
-    apb_write(fx_addr(FX_LOG_COUNT, 0), 0);
-    @(negedge clk);
-    result.check(!irq, $sformatf("%s: irq_o still high after IRQ_STATUS was cleared", what));
+  // One cell on every source and destination pair, so that a cell lost last
+  // in its flow is followed by another and shows as a gap at the egress.
+  task automatic fx_close_gaps();
+    for (int s = 0; s < P; s++) for (int d = 0; d < P; d++) void'(tb_send_cell(s, d, 0, FAULT_NONE));
   endtask
 
+  task automatic fx_burst(int im, int om, int rounds);
+    for (int r = 0; r < rounds; r++)
+      for (int l = 0; l < N; l++) void'(tb_send_cell(im * N + l, om * N + (l + r) % N, 0, FAULT_NONE));
+  endtask
+
+  task automatic fx_wait_cell(int l, int limit);
+    longint seen = last_cell_cycle[l];
+    for (int t = 0; t < limit && last_cell_cycle[l] == seen; t++) @(posedge clk);
+  endtask
+
+  // ---------------------------------------------------------------- EVENTS AND CAPTURE
+  task automatic fx_clear_events();
+    apb_write(fr_addr(FR_FIRST_ERROR, 0), 0);
+    apb_write(fr_addr(FR_LOG_COUNT, 0), 0);
+    for (int k = 0; k < EVENT_KINDS; k++) apb_write(fr_addr(FR_EVENTS, k), 0);
+    apb_write(fr_addr(FR_IRQ_STATUS, 0), 32'hff);
+  endtask
+
+  // First error, log, event counts and interrupt causes after one injection,
+  // then the causes are cleared and the line must drop. A link of -1 is not checked.
+  task automatic fx_check_events(test_result result, string what, int kind, int unit, int module_index,
+                                 int link, int events[EVENT_KINDS], bit exact_links);
+    logic [31:0] first;
+    logic [31:0] entry;
+    logic [31:0] count;
+    logic [31:0] status;
+    logic [31:0] enable;
+    logic [7:0] causes;
+    int total = 0;
+    apb_read(fr_addr(FR_FIRST_ERROR, 0), first);
+    result.check(first[15] && int'(first[3:0]) == kind && int'(first[12:11]) == unit &&
+                 int'(first[10:8]) == module_index && (link < 0 || int'(first[7:4]) == link), $sformatf(
+                 "%s: FIRST_ERROR %08x, expected kind %0d unit %0d module %0d link %0d", what, first, kind,
+                 unit, module_index, link));
+    apb_read(fr_addr(FR_LOG_COUNT, 0), count);
+    apb_read(fr_addr(FR_LOG, 0), entry);
+    result.check(count > 0 && entry == first, $sformatf("%s: LOG_COUNT %0d, LOG[0] %08x", what, count, entry));
+    causes = 8'h1 << IRQ_CAPTURE;
+    for (int k = 0; k < EVENT_KINDS; k++) begin
+      logic [31:0] value;
+      apb_read(fr_addr(FR_EVENTS, k), value);
+      if (k != EVENT_LINK || exact_links)
+        result.check(value == events[k], $sformatf("%s: EVENTS[%0d] reads %0d, expected %0d", what, k, value,
+                                                   events[k]));
+      else
+        result.check(value >= events[k], $sformatf("%s: EVENTS[%0d] reads %0d, expected at least %0d", what,
+                                                   k, value, events[k]));
+      if (events[k] > 0) causes |= 8'h1 << event_cause(k);
+      total += events[k];
+    end
+    if (exact_links)
+      result.check(count == total, $sformatf("%s: LOG_COUNT %0d for %0d events", what, count, total));
+    apb_read(fr_addr(FR_IRQ_STATUS, 0), status);
+    apb_read(fr_addr(FR_IRQ_ENABLE, 0), enable);
+    result.check(status[7:0] == causes, $sformatf("%s: IRQ_STATUS %02x, expected %02x", what, status[7:0],
+                                                  causes));
+    result.check(irq == ((status & enable) != 0), $sformatf("%s: irq_o %0d with IRQ_STATUS %02x", what, irq,
+                                                             status[7:0]));
+    apb_write(fr_addr(FR_IRQ_STATUS, 0), status);
+    apb_read(fr_addr(FR_IRQ_STATUS, 0), status);
+    @(negedge clk);
+    result.check(status[7:0] == 0 && !irq, $sformatf("%s: IRQ_STATUS %02x and irq_o %0d after the clear", what,
+                                                     status[7:0], irq));
+    apb_write(fr_addr(FR_FIRST_ERROR, 0), 0);
+    apb_write(fr_addr(FR_LOG_COUNT, 0), 0);
+    for (int k = 0; k < EVENT_KINDS; k++) apb_write(fr_addr(FR_EVENTS, k), 0);
+  endtask
+
+  // ---------------------------------------------------------------- RECONCILIATION
+  // Expected unit counts that the receiver check cannot see
+  int want_ob_corrected[K];
+  int want_ob_ecc_drops[K];
+  int want_ob_parity[K];
+  int want_tx_corrected[K];
+  int want_tx_ecc_drops[K];
+  int want_ib_parity[K];
+  int want_ia_parity[K];
+  int want_oa_parity[K];
+  int want_cn_injected[MESSAGE_KINDS];
+
+  task automatic fx_clear_wants();
+    for (int m = 0; m < K; m++) begin
+      want_ob_corrected[m] = 0;
+      want_ob_ecc_drops[m] = 0;
+      want_ob_parity[m] = 0;
+      want_tx_corrected[m] = 0;
+      want_tx_ecc_drops[m] = 0;
+      want_ib_parity[m] = 0;
+      want_ia_parity[m] = 0;
+      want_oa_parity[m] = 0;
+    end
+    for (int k = 0; k < MESSAGE_KINDS; k++) want_cn_injected[k] = 0;
+    inject_slots_expected = 0;
+  endtask
+
+  // Every per-hop drop and error counter against the receiver check and the
+  // injections made, and the scoreboard's losses against the drops that lose a cell.
+  task automatic fx_reconcile(test_result result);
+    int losses = link_losses();
+    for (int j = 0; j < K; j++) begin
+      for (int l = 0; l < OM_LINKS; l++) begin
+        fx_expect(result, FR_OB_CRC_DROPS, j * 16 + l, rx_crc_fails[om_link(j, l)],
+                  $sformatf("OM %0d CRC_DROPS[%0d]", j, l));
+        fx_expect(result, FR_OB_LINK_ERRORS, j * 16 + l, rx_link_errors[om_link(j, l)],
+                  $sformatf("OM %0d LINK_ERRORS[%0d]", j, l));
+      end
+      fx_expect(result, FR_OB_WRONG_OM_DROPS, j, 0, $sformatf("OM %0d WRONG_OM_DROPS", j));
+      fx_expect(result, FR_OB_PLACEMENT_DROPS, j, 0, $sformatf("OM %0d PLACEMENT_DROPS", j));
+      fx_expect(result, FR_OB_ECC_CORRECTED, j, want_ob_corrected[j], $sformatf("OM %0d ECC_CORRECTED", j));
+      fx_expect(result, FR_OB_ECC_DROPS, j, want_ob_ecc_drops[j], $sformatf("OM %0d ECC_DROPS", j));
+      fx_expect(result, FR_OB_PARITY_ERRORS, j, want_ob_parity[j], $sformatf("OM %0d PARITY_ERRORS", j));
+      fx_expect(result, FR_OA_MSG_PARITY_ERRORS, j, want_oa_parity[j], $sformatf("OM %0d MSG_PARITY_ERRORS", j));
+      losses += want_ob_ecc_drops[j];
+    end
+    for (int c = 0; c < C; c++) begin
+      int checks = 0;
+      int setup_drops = 0;
+      for (int i = 0; i < K; i++) begin
+        fx_expect(result, FR_CM_LINK_ERRORS, c * 16 + i, rx_link_errors[cm_in_link(c, i)],
+                  $sformatf("CM %0d LINK_ERRORS[%0d]", c, i));
+        checks += rx_crc_fails[cm_in_link(c, i)];
+        setup_drops += rx_setup_drops[cm_in_link(c, i)];
+      end
+      fx_expect(result, FR_CM_CHECK_FAILS, c, checks, $sformatf("CM %0d CHECK_FAILS", c));
+      fx_expect(result, FR_CM_SETUP_PARITY_DROPS, c, setup_drops, $sformatf("CM %0d SETUP_PARITY_DROPS", c));
+      fx_expect(result, FR_CM_SETUP_PARITY_ERRORS, c, rx_setup_errors[c],
+                $sformatf("CM %0d SETUP_PARITY_ERRORS", c));
+      fx_expect(result, FR_CM_COLLISION_DROPS, c, 0, $sformatf("CM %0d COLLISION_DROPS", c));
+      fx_expect(result, FR_CM_NO_SETUP_DROPS, c, 0, $sformatf("CM %0d NO_SETUP_DROPS", c));
+    end
+    for (int i = 0; i < K; i++) begin
+      fx_expect(result, FR_IB_WRITE_DROPS, i, 0, $sformatf("IM %0d WRITE_DROPS", i));
+      fx_expect(result, FR_IB_PARITY_ERRORS, i, want_ib_parity[i], $sformatf("IM %0d PARITY_ERRORS", i));
+      fx_expect(result, FR_TX_ECC_CORRECTED, i, want_tx_corrected[i], $sformatf("IM %0d ECC_CORRECTED", i));
+      fx_expect(result, FR_TX_ECC_DROPS, i, want_tx_ecc_drops[i], $sformatf("IM %0d ECC_DROPS", i));
+      fx_expect(result, FR_IA_MSG_PARITY_ERRORS, i, want_ia_parity[i], $sformatf("IM %0d MSG_PARITY_ERRORS", i));
+      losses += want_tx_ecc_drops[i];
+    end
+    for (int p = 0; p < P; p++) begin
+      fx_expect(result, FR_EG_CRC_DROPS, p, 0, $sformatf("egress %0d CRC_DROPS", p));
+      fx_expect(result, FR_EG_MISROUTE_DROPS, p, 0, $sformatf("egress %0d MISROUTE_DROPS", p));
+      fx_expect(result, FR_EG_REORDERED, p, 0, $sformatf("egress %0d REORDERED", p));
+      fx_expect(result, FR_EG_STALL_DROPS, p, 0, $sformatf("egress %0d STALL_DROPS", p));
+    end
+    for (int k = 0; k < MESSAGE_KINDS; k++)
+      fx_expect(result, FR_CN_INJECTED, k, want_cn_injected[k], $sformatf("control network INJECTED[%0d]", k));
+    fx_expect(result, FR_INJ_DONE, 0, inject_slots_expected, "INJ_DONE");
+    result.check(tb_count(COUNT_LOST) == losses, $sformatf(
+                 "scoreboard lost %0d cells, the drops that lose one add up to %0d", tb_count(COUNT_LOST), losses));
+    $display("RESULT name=%s figure=losses scoreboard=%0d counted=%0d hit_beats=%0d", result.name,
+             tb_count(COUNT_LOST), losses, hits_total());
+  endtask
+
+  // ---------------------------------------------------------------- MASK TIMING
+  // Back-to-back reads that start in phase 0 of consecutive slots, so each one
+  // returns the value of exactly one slot. The testbench driver leaves a cycle
+  // between accesses, which would let the reads drift across slot boundaries.
+  task automatic fx_read_each_slot(logic [23:0] addr, logic [31:0] bit_mask, int slots, ref bit values[$],
+                                   ref int value_slots[$]);
+    logic [31:0] data;
+    int waited;
+    values.delete();
+    value_slots.delete();
+    @(negedge clk);
+    while (dut_phase(cycle) != 0) @(negedge clk);
+    for (int k = 0; k < slots; k++) begin
+      value_slots.push_back(dut_slot(cycle));
+      psel = 1'b1;
+      penable = 1'b0;
+      pwrite = 1'b0;
+      paddr = addr;
+      @(negedge clk);
+      penable = 1'b1;
+      waited = 0;
+      #0.9;
+      while (!pready && waited < 16) begin
+        @(negedge clk);
+        #0.9;
+        waited++;
+      end
+      data = prdata;
+      if (!pready || pslverr) monitor_error($sformatf("APB read of %06x failed", addr));
+      values.push_back((data & bit_mask) != 0);
+      @(negedge clk);
+      penable = 1'b0;
+      while (dut_phase(cycle) != 0) begin
+        psel = 1'b0;
+        @(negedge clk);
+      end
+    end
+    psel = 1'b0;
+    penable = 1'b0;
+  endtask
+
+  // The slot in which a bit first read 0, after which it must stay 0, or -1
+  function automatic int fx_first_clear(test_result result, string what, bit values[$], int value_slots[$]);
+    int removed = -1;
+    foreach (values[k]) begin
+      if (removed < 0 && !values[k]) removed = value_slots[k];
+      if (removed >= 0 && values[k])
+        result.check(1'b0, $sformatf("%s back in service in slot %0d after leaving in slot %0d", what,
+                                     value_slots[k], removed));
+    end
+    return removed;
+  endfunction
+
   // ---------------------------------------------------------------- FAULT TESTS
-  // A CM fails on its links under uniform 0.9 and its error rate takes it out of service.
+  // A CM fails on every link under uniform 0.9 and its error rate takes it out of service.
   task automatic test_fault_failover(test_result result);
     int expected[DROP_REASONS];
     int cm = C / 2;
+    int warm = scaled(2000);
     int window = scaled(2000);
-    int removed = -1;
-    bit ok;
-    logic [31:0] active;
-    logic [31:0] tripped;
+    int threshold;
+    int err_window;
+    int removed;
+    int error_slot;
+    int entered = 0;
+    int dropped = 0;
+    int last_cell = -1;
+    bit values[$];
+    int value_slots[$];
+    logic [31:0] value;
+    logic [31:0] first;
+    no_drops(expected);
+    fx_clear_wants();
     set_ctrl(1'b0, 1'b0);
     fx_watch = 1'b1;
-    irq_enabled = 1'b1;
-    apb_write(fx_addr(FX_IRQ_ENABLE, 0), 32'h1 << IRQ_LINK_TRIP);
     start_traffic(PATTERN_UNIFORM, 1'b0, 0.9);
-    wait_slots(scaled(2000));
+    wait_slots(warm);
+    fx_start_checks();
+    fx_excuse_cm(cm);
+    fx_calibrate_slot(result);
+
+    // fresh error window, then every link of the CM fails
+    apb_read(fr_addr(FR_ERR_THRESHOLD, 0), value);
+    threshold = int'(value[7:0]);
+    apb_read(fr_addr(FR_ERR_WINDOW, 0), value);
+    err_window = int'(value[15:0]);
+    result.check(threshold > 0 && (err_window == 0 || err_window > threshold + 2), $sformatf(
+                 "ERR_THRESHOLD %0d and ERR_WINDOW %0d cannot trip a failing CM", threshold, err_window));
+    apb_write(fr_addr(FR_ERR_WINDOW, 0), err_window);
+    irq_enabled = 1'b1;
+    apb_write(fr_addr(FR_IRQ_ENABLE, 0), 32'h1 << IRQ_LINK_TRIP);
+    fx_clear_events();
     tb_fx_fail_cm(cm);
+    inject(result, INJ_CM_FAIL, cm, 0, 1);
+    fx_read_each_slot(fr_addr(FR_CM_ACTIVE, 0), 32'h1 << cm, threshold + 16, values, value_slots);
+    removed = fx_first_clear(result, $sformatf("CM %0d", cm), values, value_slots);
+
+    // trip timing against the first error
+    apb_read(fr_addr(FR_FIRST_ERROR, 0), first);
+    error_slot = int'(first[31:16]);
+    result.check(first[15] && int'(first[3:0]) == EVENT_LINK &&
+                 ((int'(first[12:11]) == UNIT_CM && int'(first[10:8]) == cm) ||
+                  (int'(first[12:11]) == UNIT_OM && int'(first[7:4]) == K + cm)), $sformatf(
+                 "FIRST_ERROR %08x is not a link error of CM %0d", first, cm));
+    result.check(removed >= 0, $sformatf("CM %0d still in service %0d slots after it failed", cm,
+                                         threshold + 16));
+    result.check(removed < 0 || slot_after(removed, error_slot) == threshold + 1, $sformatf(
+                 "CM %0d left service in slot %0d, first error in slot %0d, threshold %0d", cm, removed,
+                 error_slot, threshold));
+    $display("RESULT name=%s figure=trip first_error_slot=%0d out_of_service_slot=%0d threshold=%0d",
+             result.name, error_slot, removed, threshold);
+    apb_read(fr_addr(FR_CM_TRIPPED, 0), value);
+    result.check(value[cm], $sformatf("CM_TRIPPED %08x lacks CM %0d", value, cm));
+    apb_read(fr_addr(FR_IRQ_STATUS, 0), value);
+    result.check(value[IRQ_LINK_TRIP] && irq, $sformatf("IRQ_STATUS %02x, irq_o %0d after the trip", value[7:0],
+                                                        irq));
+
+    // throughput with the CM out of service, and its links quiet again
+    tb_set_window(int'(slot_now()) + 64, int'(slot_now()) + 64 + window);
+    wait_slots(8);
+    inject(result, INJ_CM_FAIL, cm, 0, 0);
+    wait_slots(64 + window + 1);
     for (int i = 0; i < K; i++) begin
-      inject(result, INJ_CM_LINK, cm, i, 1000, ok);
-      if (!ok) break;
+      entered += hit_cells[cm_in_link(cm, i)];
+      if (last_cell_cycle[cm_in_link(cm, i)] >= 0 &&
+          (last_cell < 0 || slot_after(dut_slot(last_cell_cycle[cm_in_link(cm, i)]), last_cell) > 0))
+        last_cell = dut_slot(last_cell_cycle[cm_in_link(cm, i)]);
     end
-    for (int t = 0; ok && t < 400 && removed < 0; t++) begin
-      apb_read(fx_addr(FX_CM_ACTIVE, 0), active);
-      if (!active[cm]) removed = int'(slot_now());
-      else wait_slots(1);
-    end
-    if (ok) begin
-      result.check(removed >= 0, $sformatf("CM %0d never left service", cm));
-      apb_read(fx_addr(FX_CM_TRIPPED, 0), tripped);
-      result.check(tripped[cm], $sformatf("CM_TRIPPED %08x lacks CM %0d", tripped, cm));
-      result.check(irq, "no interrupt for the trip");
-      tb_set_window(removed + 64, removed + 64 + window);
-      wait_slots(64 + window + 1);
-    end
+    for (int j = 0; j < K; j++) dropped += rx_crc_fails[cm_out_link(cm, j)];
+    result.check(removed < 0 || slot_after(last_cell, removed) <= 2, $sformatf(
+                 "CM %0d carried a cell in slot %0d, out of service from slot %0d", cm, last_cell, removed));
+    fx_close_gaps();
     drain();
+    fx_ratio(result, "failover", 0.98, 1.02);
+
+    // losses only inside the failed CM, each one counted
+    void'(tb_close_flows());
+    $display("RESULT name=%s figure=failover_lost inside=%0d elsewhere=%0d entered_failing=%0d om_crc_drops=%0d",
+             result.name, tb_fx_loss(1), tb_fx_loss(0), entered, dropped);
+    result.check(entered > 0, $sformatf("no cell entered CM %0d while it failed", cm));
+    result.check(tb_fx_loss(0) == 0, $sformatf("%0d cells lost that never entered CM %0d", tb_fx_loss(0), cm));
+    result.check(tb_fx_loss(1) == dropped && dropped >= entered, $sformatf(
+                 "%0d cells lost in CM %0d, %0d dropped by the OMs on its links, %0d entered it failing",
+                 tb_fx_loss(1), cm, dropped, entered));
+    fx_reconcile(result);
+    apb_write(fr_addr(FR_IRQ_STATUS, 0), 32'hff);
+    apb_write(fr_addr(FR_IRQ_ENABLE, 0), 0);
     irq_enabled = 1'b0;
-    apb_write(fx_addr(FX_IRQ_ENABLE, 0), 0);
-    if (ok) fx_ratio(result, "failover", 0.98, 1.02);
-    $display("RESULT name=%s figure=failover_lost inside=%0d elsewhere=%0d", result.name, tb_fx_loss(1),
-             tb_fx_loss(0));
-    result.check(tb_fx_loss(0) == 0, $sformatf("%0d cells lost that never entered CM %0d", tb_fx_loss(0),
-                                                cm));
-    no_drops(expected);
+    fx_watch = 1'b0;
+    fx_release_excused();
     finish(result, expected, 1'b0);
   endtask
 
@@ -238,97 +861,911 @@
     int expected[DROP_REASONS];
     int im = K > 2 ? 2 : 0;
     int om = (im + 3) % K;
+    int link = direct_rx_link(im, om);
+    int threshold;
+    int removed;
+    int error_slot;
     int sent_after;
-    int tripped_slot = -1;
-    bit ok;
-    logic [31:0] active;
+    int pair_after;
+    int bulk_after = 0;
+    int bulk_now = 0;
+    int last_cell;
+    bit values[$];
+    int value_slots[$];
+    logic [31:0] value;
+    logic [31:0] first;
+    no_drops(expected);
+    fx_clear_wants();
     set_ctrl(1'b0, 1'b0);
     start_traffic(PATTERN_UNIFORM, 1'b0, 0.8);
     wait_slots(300);
-    inject(result, INJ_DIRECT_LINK, im, om, 1000, ok);
-    for (int t = 0; ok && t < 400 && tripped_slot < 0; t++) begin
-      apb_read(fx_addr(FX_DIRECT_ACTIVE, im), active);
-      if ((active & tb_reg(REG_DIRECT_BIT, im * 8 + om)) == 0) tripped_slot = int'(slot_now());
-      else wait_slots(1);
-    end
-    if (ok) begin
-      result.check(tripped_slot >= 0, $sformatf("direct link %0d to %0d never left service", im, om));
-      wait_slots(8);
-      sent_after = direct_tx_cells(im, om);
-      wait_slots(scaled(3000));
-      result.check(direct_tx_cells(im, om) == sent_after, "the tripped direct link still carried cells");
-      result.check(cm_pair_cells[im][om] > 0, "no bulk from the pair crossed the CMs");
-    end
+    fx_start_checks();
+    fx_excused[link] = 1'b1;
+    fx_calibrate_slot(result);
+
+    // fresh error window, then a hit on the link in every slot
+    apb_read(fr_addr(FR_ERR_THRESHOLD, 0), value);
+    threshold = int'(value[7:0]);
+    result.check(threshold > 0, "ERR_THRESHOLD 0 never trips");
+    apb_read(fr_addr(FR_ERR_WINDOW, 0), value);
+    apb_write(fr_addr(FR_ERR_WINDOW, 0), value);
+    irq_enabled = 1'b1;
+    apb_write(fr_addr(FR_IRQ_ENABLE, 0), 32'h1 << IRQ_LINK_TRIP);
+    fx_clear_events();
+    tb_inject_fields(0, 1, BIT_DATA_LOW, 1);
+    inject(result, INJ_DIRECT, im, om, -1);
+    fx_read_each_slot(fr_addr(FR_DIRECT_ACTIVE, im), 32'(tb_fault_reg(int'(FR_DIRECT_BIT), im * 8 + om)),
+                      2 * threshold + 16, values, value_slots);
+    removed = fx_first_clear(result, $sformatf("direct link %0d to %0d", im, om), values, value_slots);
+    inject(result, INJ_STOP, 0, 0, 0);
+    direct_down[im][om] = 1'b1;
+    settings_slot = slot_now();
+    wait_slots(2);
+    inject_slots_expected = hit_beats[link];
+
+    // A hit on a cell is seen at the CRC check a slot later than a hit on an
+    // idle beat, so errored slots can merge and the trip can come later than
+    // threshold slots after the first error.
+    apb_read(fr_addr(FR_FIRST_ERROR, 0), first);
+    error_slot = int'(first[31:16]);
+    result.check(first[15] && int'(first[3:0]) == EVENT_LINK && int'(first[12:11]) == UNIT_OM &&
+                 int'(first[10:8]) == om && int'(first[7:4]) == im, $sformatf(
+                 "FIRST_ERROR %08x is not the direct link from IM %0d at OM %0d", first, im, om));
+    result.check(removed >= 0, $sformatf("direct link %0d to %0d never left service", im, om));
+    result.check(removed < 0 || (slot_after(removed, error_slot) >= threshold + 1 &&
+                 slot_after(removed, error_slot) <= 2 * threshold + 2), $sformatf(
+                 "direct link left service in slot %0d, first error in slot %0d, threshold %0d", removed,
+                 error_slot, threshold));
+    $display("RESULT name=%s figure=trip first_error_slot=%0d out_of_service_slot=%0d threshold=%0d hits=%0d",
+             result.name, error_slot, removed, threshold, hit_beats[link]);
+    apb_read(fr_addr(FR_DIRECT_TRIPPED, im), value);
+    result.check((value & tb_fault_reg(int'(FR_DIRECT_BIT), im * 8 + om)) != 0, $sformatf(
+                 "DIRECT_TRIPPED %08x lacks the link from IM %0d to OM %0d", value, im, om));
+    apb_read(fr_addr(FR_IRQ_STATUS, 0), value);
+    result.check(value[IRQ_LINK_TRIP] && irq, $sformatf("IRQ_STATUS %02x, irq_o %0d after the trip", value[7:0],
+                                                        irq));
+
+    // the pair and every other IM keep unloading to the OM over the CMs
+    sent_after = direct_tx_cells(im, om);
+    pair_after = cm_pair_cells[im][om];
+    for (int i = 0; i < K; i++) bulk_after += cm_pair_cells[i][om];
+    wait_slots(scaled(3000));
+    for (int i = 0; i < K; i++) bulk_now += cm_pair_cells[i][om];
+    last_cell = dut_slot(last_cell_cycle[im * K + om]);
+    result.check(removed < 0 || slot_after(last_cell, removed) <= 2, $sformatf(
+                 "direct link carried a cell in slot %0d, out of service from slot %0d", last_cell, removed));
+    result.check(direct_tx_cells(im, om) == sent_after, "the tripped direct link still carried cells");
+    result.check(cm_pair_cells[im][om] > pair_after, "no bulk from the pair crossed the CMs after the trip");
+    result.check(bulk_now > bulk_after, "no bulk reached the OM after the trip");
+    $display("RESULT name=%s figure=after_trip pair_cells_over_cms=%0d om_cells_over_cms=%0d", result.name,
+             cm_pair_cells[im][om] - pair_after, bulk_now - bulk_after);
+    fx_close_gaps();
     drain();
-    no_drops(expected);
+    void'(tb_close_flows());
+    result.check(tb_count(COUNT_LOST) == hit_cells[link], $sformatf(
+                 "%0d cells lost, %0d cells were hit on the link", tb_count(COUNT_LOST), hit_cells[link]));
+    fx_reconcile(result);
+    apb_write(fr_addr(FR_IRQ_STATUS, 0), 32'hff);
+    apb_write(fr_addr(FR_IRQ_ENABLE, 0), 0);
+    irq_enabled = 1'b0;
+    fx_release_excused();
     finish(result, expected, 1'b0);
   endtask
 
-  // An uncorrectable row under the head cell of a bulk: that cell only is dropped and counted.
+  // ---------------------------------------------------------------- HEAD OF A BULK
+  int head_id = -1;
+  int head_im = -1;
+  int head_om = -1;
+  bit head_seen;
+  int head_bulk_slot;
+  logic [C-1:0] head_bulk_cms;  // CMs that carried a cell of the first bulk
+
+  always @(posedge clk) begin
+    if (fx_checking && !in_reset && link_phase >= 0 && head_id >= 0 && dut_phase(cycle) == 0) begin
+      automatic logic [C-1:0] used = '0;
+      for (int l = 0; l < RX_FIRST; l++)
+        if (link_beat[l].kind == LINK_CELL && int'(link_beat[l].data[159:128]) == head_id) head_seen = 1'b1;
+      for (int c = 0; c < C; c++) begin
+        rsf_link_beat_t b;
+        rsf_tag_t tag;
+        b = fx_im_cm_tx[c*K+head_im];
+        tag = rsf_tag_t'(b.side);
+        if (b.kind == LINK_CELL && int'(b.data[159:128]) == head_id) head_seen = 1'b1;
+        if (b.kind == LINK_CELL && int'(tag.dest_om) == head_om) used[c] = 1'b1;
+      end
+      if (used != '0 && head_bulk_slot < 0) begin
+        head_bulk_slot = dut_slot(cycle);
+        head_bulk_cms = used;
+      end
+    end
+  end
+
+  // An uncorrectable row under the head cell of a bulk: that cell alone is
+  // dropped and counted, and the rest of its run still goes on the CMs.
   task automatic test_fault_ecc_head(test_result result);
     int expected[DROP_REASONS];
     int im = 1 % K;
     int om = (im + 1) % K;
-    bit ok;
-    logic [31:0] drops;
+    int blocker = (im + 2) % K;
+    int blocked_port = om * N + N - 1;
+    int queued = 1 + 3 * N;
+    int events[EVENT_KINDS];
+    logic [31:0] xoff_on;
+    logic [31:0] xoff_off;
+    logic [31:0] port_xoff_on;
+    logic [31:0] value;
     logic [31:0] mask;
+    no_drops(expected);
+    fx_clear_wants();
     set_ctrl(1'b0, 1'b0);
-    // with the direct link out of service every cell of the pair goes in a bulk
-    apb_read(24'(tb_reg(REG_DIRECT_MASK, im * 8 + om)), mask);
-    apb_write(24'(tb_reg(REG_DIRECT_MASK, im * 8 + om)), mask & ~tb_reg(REG_DIRECT_BIT, im * 8 + om));
-    wait_slots(4);
-    // the next row written in the idle IM is the head of the first bulk
-    inject(result, INJ_IM_ECC2, im, 0, 1, ok);
-    for (int k = 0; k < 8; k++)
-      for (int l = 0; l < N; l++) void'(tb_send_cell(im * N + l, om * N + k % N, 0, FAULT_NONE));
+    for (int p = 0; p < P; p++) void'(tb_send_cell(p, (p + 5) % P, 0, FAULT_NONE));
     drain();
-    if (ok) begin
-      apb_read(fx_addr(FX_TX_ECC_DROPS, im), drops);
-      result.check(drops == 1, $sformatf("IM %0d ECC_DROPS reads %0d, expected 1", im, drops));
-      void'(tb_close_flows());
-      result.check(tb_count(COUNT_LOST) == 1, $sformatf("%0d cells lost, expected 1", tb_count(COUNT_LOST)));
-      result.check(cm_pair_cells[im][om] > 0, "no bulk from the pair crossed the CMs");
+    fx_start_checks();
+    fx_calibrate_slot(result);
+
+    // every cell of the pair goes over the CMs
+    apb_read(fr_addr(FR_DIRECT_MASK, im), mask);
+    apb_write(fr_addr(FR_DIRECT_MASK, im), mask & ~tb_fault_reg(int'(FR_DIRECT_BIT), im * 8 + om));
+    direct_down[im][om] = 1'b1;
+    settings_slot = slot_now();
+
+    // Class 0 of the OM is held in xoff by one cell at a stalled port, so the
+    // pair's cells queue up behind the head and leave as one full bulk.
+    apb_read(fr_addr(FR_OB_XOFF_ON, 0), xoff_on);
+    apb_read(fr_addr(FR_OB_XOFF_OFF, 0), xoff_off);
+    apb_read(fr_addr(FR_OB_PORT_XOFF_ON, 0), port_xoff_on);
+    apb_write(fr_addr(FR_OB_XOFF_ON, 0), 1);
+    apb_write(fr_addr(FR_OB_XOFF_OFF, 0), 0);
+    apb_write(fr_addr(FR_OB_PORT_XOFF_ON, 0), 1);
+    stalled_ports = '0;
+    stalled_ports[blocked_port] = 1'b1;
+    ready_mode = 2;
+    void'(tb_send_cell(blocker * N, blocked_port, 0, FAULT_NONE));
+    value = 0;
+    for (int t = 0; t < 100 && !value[0]; t++) begin
+      wait_slots(1);
+      apb_read(fr_addr(FR_OB_XOFF, om), value);
     end
+    result.check(value[0], $sformatf("OM %0d never asserted xoff on class 0, OB_XOFF %08x", om, value));
+
+    // the next row written in the IM is the head
+    irq_enabled = 1'b1;
+    apb_write(fr_addr(FR_IRQ_ENABLE, 0), 32'hff);
+    fx_clear_events();
+    inject(result, INJ_IM_RAM, im, RAM_ROW_DOUBLE, 1);
+    wait_slots(2);
+    head_seen = 1'b0;
+    head_bulk_slot = -1;
+    head_im = im;
+    head_om = om;
+    head_id = tb_send_cell(im * N, om * N, 0, FAULT_NONE);
+    wait_slots(4);
+    for (int r = 0; r < 3; r++)
+      for (int l = 0; l < N; l++) void'(tb_send_cell(im * N + l, om * N + l % (N - 1), 0, FAULT_NONE));
+    value = 0;
+    for (int t = 0; t < 100 && value != queued; t++) begin
+      wait_slots(1);
+      apb_read(fr_addr(FR_IB_QUEUED_CELLS, im), value);
+    end
+    result.check(value == queued, $sformatf("IM %0d queued %0d cells, expected %0d before the release", im,
+                                            value, queued));
+
+    // release the xoff
+    apb_write(fr_addr(FR_OB_XOFF_ON, 0), xoff_on);
+    apb_write(fr_addr(FR_OB_XOFF_OFF, 0), xoff_off);
+    apb_write(fr_addr(FR_OB_PORT_XOFF_ON, 0), port_xoff_on);
+    ready_mode = 0;
+    stalled_ports = '0;
+    drain();
+
+    // the head alone is gone, the first CM of the run idled and the others carried the rest
+    want_tx_ecc_drops[im] = 1;
+    result.check(!head_seen, $sformatf("the head cell %0d went on a link", head_id));
+    result.check(head_bulk_slot >= 0 && head_bulk_cms == C'(cms_built() & ~32'h1), $sformatf(
+                 "first bulk of IM %0d to OM %0d in slot %0d on CMs %b, expected %b", im, om, head_bulk_slot,
+                 head_bulk_cms, C'(cms_built() & ~32'h1)));
+    for (int k = 0; k < EVENT_KINDS; k++) events[k] = 0;
+    events[EVENT_ECC_UNCORRECTABLE] = 1;
+    fx_check_events(result, "uncorrectable head", EVENT_ECC_UNCORRECTABLE, UNIT_IM, im, -1, events, 1'b1);
+    head_id = -1;
+    fx_close_gaps();
+    drain();
+    void'(tb_close_flows());
+    result.check(tb_count(COUNT_LOST) == 1, $sformatf("%0d cells lost, expected the head only",
+                                                      tb_count(COUNT_LOST)));
+    fx_reconcile(result);
+    apb_write(fr_addr(FR_IRQ_ENABLE, 0), 0);
+    irq_enabled = 1'b0;
+    fx_release_excused();
+    finish(result, expected, 1'b0);
+  endtask
+
+  // ---------------------------------------------------------------- INJECTION CLASSES
+  int step_errors[LINKS];  // link errors, CRC or check fails and setup drops before the step
+  int step_hits[LINKS];
+
+  function automatic void fx_step_start();
+    for (int l = RX_FIRST; l < LINKS; l++) begin
+      step_errors[l] = rx_link_errors[l] + rx_crc_fails[l] + rx_setup_drops[l];
+      step_hits[l] = hit_beats[l];
+    end
+  endfunction
+
+  // Receiving links with an error since the step started
+  function automatic int fx_step_links();
+    int links = 0;
+    for (int l = RX_FIRST; l < LINKS; l++)
+      if (rx_link_errors[l] + rx_crc_fails[l] + rx_setup_drops[l] != step_errors[l]) links++;
+    return links;
+  endfunction
+
+  function automatic void fx_no_events(output int events[EVENT_KINDS]);
+    for (int k = 0; k < EVENT_KINDS; k++) events[k] = 0;
+  endfunction
+
+  // One hit on a link that carries a burst: it lands on that link alone, in
+  // the chosen phase, and each receiver that sees an error raises one link event.
+  task automatic fx_link_step(test_result result, inject_e kind, int a, int b, int phase, int bit_index,
+                              int burst_im, int burst_om);
+    int link;
+    int unit;
+    int module_index;
+    int event_link;
+    int other_hits = 0;
+    int events[EVENT_KINDS];
+    case (kind)
+      INJ_DIRECT: begin
+        link = direct_rx_link(a, b);
+        unit = UNIT_OM;
+        module_index = b;
+        event_link = a;
+      end
+      INJ_CM_IN: begin
+        link = cm_in_link(b, a);
+        unit = UNIT_CM;
+        module_index = b;
+        event_link = a;
+      end
+      default: begin
+        link = cm_out_link(a, b);
+        unit = UNIT_OM;
+        module_index = b;
+        event_link = K + a;
+      end
+    endcase
+    fx_excused[link] = 1'b1;
+    if (kind == INJ_CM_IN) fx_excuse_cm(b);
+    fx_burst(burst_im, burst_om, 4);
+    fx_wait_cell(kind == INJ_DIRECT ? a * K + b : link, 400);
+    fx_step_start();
+    tb_inject_fields(0, phase, bit_index, 1);
+    inject(result, kind, a, b, 1);
+    wait_slots(40);
+    for (int l = RX_FIRST; l < LINKS; l++) if (l != link) other_hits += hit_beats[l] - step_hits[l];
+    result.check(hit_beats[link] - step_hits[link] == 1 && other_hits == 0 && hit_phase[link] == phase,
+                 $sformatf("%s: %0d hits on %s in phase %0d and %0d elsewhere, expected one in phase %0d",
+                           kind.name(), hit_beats[link] - step_hits[link], link_name(link), hit_phase[link],
+                           other_hits, phase));
+    $display("%s on %s: %0d cell hit so far, %0d receivers saw an error", kind.name(), link_name(link),
+             hit_cells[link], fx_step_links());
+    fx_no_events(events);
+    events[EVENT_LINK] = fx_step_links();
+    fx_check_events(result, kind.name(), EVENT_LINK, unit, module_index, event_link, events, 1'b1);
+  endtask
+
+  // One control message of a kind between a pair, lost to its parity
+  task automatic fx_message_step(test_result result, inject_e kind, int im, int om);
+    int message = int'(kind) - int'(INJ_REQUEST);
+    bit at_om = kind == INJ_REQUEST || kind == INJ_ACCEPT;
+    int events[EVENT_KINDS];
+    logic [31:0] waiting;
+    fx_step_start();
+    tb_inject_fields(0, 0, BIT_DATA_LOW, 1);
+    inject(result, kind, im, om, 1);
+    if (kind != INJ_XOFF) fx_burst(im, om, 4);
+    waiting = 1;
+    for (int t = 0; t < 400 && waiting != 0; t++) begin
+      wait_slots(1);
+      apb_read(fr_addr(FR_CN_INJECT_REMAINING, 0), waiting);
+    end
+    result.check(waiting == 0, $sformatf("%s: no message from IM %0d to OM %0d in 400 slots", kind.name(), im,
+                                         om));
+    wait_slots(20);
+    result.check(fx_step_links() == 0, $sformatf("%s: %0d links saw errors", kind.name(), fx_step_links()));
+    want_cn_injected[message]++;
+    if (at_om) want_oa_parity[om]++;
+    else want_ia_parity[im]++;
+    fx_no_events(events);
+    events[EVENT_MESSAGE] = 1;
+    fx_check_events(result, kind.name(), EVENT_MESSAGE, at_om ? UNIT_OM : UNIT_IM, at_om ? om : im, -1, events,
+                    1'b1);
+  endtask
+
+  // One RAM request into an IM or an OM that is writing a burst
+  task automatic fx_ram_step(test_result result, inject_e kind, int module_index, int request);
+    bit at_om = kind == INJ_OM_RAM;
+    int kinds[3] = '{EVENT_ECC_CORRECTED, EVENT_ECC_UNCORRECTABLE, EVENT_FATAL};
+    int events[EVENT_KINDS];
+    string what;
+    what = $sformatf("%s request %0d", kind.name(), request);
+    fx_step_start();
+    inject(result, kind, module_index, request, 1);
+    wait_slots(2);
+    if (at_om) fx_burst((module_index + 1) % K, module_index, 2);
+    else fx_burst(module_index, (module_index + 1) % K, 2);
+    wait_slots(40);
+    result.check(fx_step_links() == 0, $sformatf("%s: %0d links saw errors", what, fx_step_links()));
+    if (request == RAM_ROW_SINGLE && at_om) want_ob_corrected[module_index]++;
+    if (request == RAM_ROW_SINGLE && !at_om) want_tx_corrected[module_index]++;
+    if (request == RAM_ROW_DOUBLE && at_om) want_ob_ecc_drops[module_index]++;
+    if (request == RAM_ROW_DOUBLE && !at_om) want_tx_ecc_drops[module_index]++;
+    if (request == RAM_POINTER && at_om) want_ob_parity[module_index]++;
+    if (request == RAM_POINTER && !at_om) want_ib_parity[module_index]++;
+    fx_no_events(events);
+    events[kinds[request]] = 1;
+    fx_check_events(result, what, kinds[request], at_om ? UNIT_OM : UNIT_IM, module_index, -1, events, 1'b1);
+  endtask
+
+  // A CM out of service failing or silent for a few slots: every link of it
+  // shows errors and nothing is lost, because no cell is bound to it.
+  task automatic fx_cm_step(test_result result, inject_e kind, int cm);
+    int events[EVENT_KINDS];
+    logic [31:0] first;
+    fx_excuse_cm(cm);
+    fx_step_start();
+    inject(result, kind, cm, 0, 1);
+    wait_slots(2);
+    inject(result, kind, cm, 0, 0);
+    wait_slots(20);
+    apb_read(fr_addr(FR_FIRST_ERROR, 0), first);
+    result.check(first[15] && int'(first[3:0]) == EVENT_LINK &&
+                 ((int'(first[12:11]) == UNIT_CM && int'(first[10:8]) == cm) ||
+                  (int'(first[12:11]) == UNIT_OM && int'(first[7:4]) == K + cm)), $sformatf(
+                 "%s: FIRST_ERROR %08x is not a link error of CM %0d", kind.name(), first, cm));
+    result.check(fx_step_links() == 2 * K, $sformatf("%s: %0d of the %0d links of CM %0d saw errors",
+                                                     kind.name(), fx_step_links(), 2 * K, cm));
+    fx_no_events(events);
+    events[EVENT_LINK] = fx_step_links();
+    fx_check_events(result, kind.name(), EVENT_LINK, int'(first[12:11]), int'(first[10:8]), -1, events, 1'b0);
+  endtask
+
+  // Every injection class once under traffic, each counted where it is detected
+  task automatic test_fault_classes(test_result result);
+    int expected[DROP_REASONS];
+    int events[EVENT_KINDS];
+    int cm = C - 1;
+    logic [31:0] value;
+    no_drops(expected);
+    fx_clear_wants();
+    set_ctrl(1'b1, 1'b0);
+    start_traffic(PATTERN_UNIFORM, 1'b0, 0.3);
+    wait_slots(100);
+    fx_start_checks();
+    fx_calibrate_slot(result);
+    apb_write(fr_addr(FR_ERR_THRESHOLD, 0), 0);
+    apb_write(fr_addr(FR_INJ_DONE, 0), 0);
+    irq_enabled = 1'b1;
+    apb_write(fr_addr(FR_IRQ_ENABLE, 0), 32'hff);
+    fx_clear_events();
+
+    // links
+    fx_link_step(result, INJ_DIRECT, 1 % K, 2 % K, 1, BIT_DATA_LOW, 1 % K, 2 % K);
+    fx_link_step(result, INJ_CM_IN, 2 % K, 0, 2, BIT_DATA_LOW, 2 % K, 3 % K);
+    fx_link_step(result, INJ_CM_OUT, 0, 3 % K, 1, BIT_DATA_HIGH, 0, 3 % K);
+
+    // control messages on lane 0
+    fx_message_step(result, INJ_REQUEST, 0, 1 % K);
+    fx_message_step(result, INJ_GRANT, 1 % K, 2 % K);
+    fx_message_step(result, INJ_ACCEPT, 2 % K, 3 % K);
+    fx_message_step(result, INJ_CONFIRM, 3 % K, 0);
+    fx_message_step(result, INJ_XOFF, 0, 2 % K);
+
+    // buffer rows
+    fx_ram_step(result, INJ_OM_RAM, 1 % K, RAM_ROW_SINGLE);
+    fx_ram_step(result, INJ_OM_RAM, 2 % K, RAM_ROW_DOUBLE);
+    fx_ram_step(result, INJ_IM_RAM, 3 % K, RAM_ROW_SINGLE);
+    fx_ram_step(result, INJ_IM_RAM, 0, RAM_ROW_DOUBLE);
+
+    // a CM out of service: an unsent setup, then failing and silent links
+    set_cm_mask(cms_built() & ~(32'h1 << cm));
+    wait_slots(8);
+    fx_step_start();
+    tb_inject_fields(0, 3, BIT_DATA_LOW, 1);
+    inject(result, INJ_SETUP, 1 % K, cm, 1);
+    wait_slots(20);
+    result.check(fx_step_links() == 0, $sformatf("INJ_SETUP: %0d links saw errors", fx_step_links()));
+    fx_no_events(events);
+    events[EVENT_MESSAGE] = 1;
+    fx_check_events(result, "INJ_SETUP", EVENT_MESSAGE, UNIT_CM, cm, -1, events, 1'b1);
+    fx_cm_step(result, INJ_CM_FAIL, cm);
+    fx_cm_step(result, INJ_CM_SILENT, cm);
+    set_cm_mask(cms_built());
+
+    // counts of every part so far
+    fx_close_gaps();
+    drain();
+    fx_reconcile(result);
+    fx_release_excused();
+    begin
+      void'(tb_close_flows());
+      expected[DROP_LOST] = tb_count(COUNT_LOST);
+      reconcile_drops(result, expected);
+      check_link_counts(result);
+      check_unit_counters(result);
+    end
+
+    // pointer parity freezes a buffer until the fabric reset
+    fx_clear_wants();
+    apb_write(fr_addr(FR_INJ_DONE, 0), 0);
+    start_traffic(PATTERN_UNIFORM, 1'b0, 0.3);
+    fx_start_checks();
+    fx_ram_step(result, INJ_OM_RAM, 1 % K, RAM_POINTER);
+    apb_read(fr_addr(FR_OB_XOFF, 1 % K), value);
+    result.check(value[8], $sformatf("OM %0d not frozen after a pointer parity error, OB_XOFF %08x", 1 % K,
+                                     value));
+    fx_expect(result, FR_OB_PARITY_ERRORS, 1 % K, 1, $sformatf("OM %0d PARITY_ERRORS", 1 % K));
+    fx_ram_step(result, INJ_IM_RAM, 2 % K, RAM_POINTER);
+    apb_read(fr_addr(FR_IB_STATUS, 2 % K), value);
+    result.check(value[0], $sformatf("IM %0d not frozen after a pointer parity error, STATUS %08x", 2 % K,
+                                     value));
+    fx_expect(result, FR_IB_PARITY_ERRORS, 2 % K, 1, $sformatf("IM %0d PARITY_ERRORS", 2 % K));
+    fx_expect(result, FR_INJ_DONE, 0, 2, "INJ_DONE after the pointer requests");
+    fx_checking = 1'b0;
+
+    // a clean run after the reset
+    traffic_on = 1'b0;
+    assert_reset();
+    drop_sources();
+    tb_restart();
+    clear_link_counts();
+    repeat (12) @(posedge clk);
+    release_reset();
+    fx_clear_wants();
+    start_traffic(PATTERN_UNIFORM, 1'b0, 0.3);
+    wait_slots(50);
+    fx_start_checks();
+    wait_slots(scaled(1000));
+    fx_close_gaps();
+    drain();
+    fx_reconcile(result);
+    fx_checking = 1'b0;
+    irq_enabled = 1'b0;
     no_drops(expected);
     finish(result, expected, 1'b0);
   endtask
 
-  // Each injection class once under light traffic.
-  task automatic test_fault_classes(test_result result);
-    int expected[DROP_REASONS];
-    bit ok;
-    int injected_losses = 0;
-    // kind, target module and index, then the expected log entry
-    inject_e kinds[8] = '{INJ_CM_LINK, INJ_DIRECT_LINK, INJ_CM_SETUP, INJ_MSG, INJ_IM_ECC1, INJ_IM_ECC2,
-                          INJ_OM_ECC1, INJ_OM_ECC2};
-    int target[8] = '{1, 1, 1, 1, 1, 1, 1, 1};
-    int index[8] = '{0, 0, 0, 1, 0, 0, 0, 0};
-    int log_kind[8] = '{0, 0, 4, 4, 1, 2, 1, 2};
-    int log_unit[8] = '{2, 1, 2, 1, 0, 0, 1, 1};
-    int log_module[8] = '{1, 0, 1, 1, 1, 1, 1, 1};
-    bit loses[8] = '{1, 1, 1, 0, 0, 1, 0, 1};
-    irq_enabled = 1'b1;
-    apb_write(fx_addr(FX_IRQ_ENABLE, 0), 32'h1 << IRQ_CAPTURE);
-    apb_write(fx_addr(FX_ERR_THRESHOLD, 0), 0);  // no trip
-    start_traffic(PATTERN_UNIFORM, 1'b0, 0.3);
-    wait_slots(100);
-    foreach (kinds[k]) begin
-      apb_write(fx_addr(FX_FIRST_ERROR, 0), 0);
-      apb_write(fx_addr(FX_LOG_COUNT, 0), 0);
-      inject(result, kinds[k], target[k] % K, index[k], 1, ok);
-      if (!ok) continue;
-      if (loses[k]) injected_losses++;
-      wait_slots(40);
-      fx_check_capture(result, inject_name(kinds[k]), log_kind[k], log_unit[k], log_module[k] % K);
+  // ---------------------------------------------------------------- MODULE RESTART
+  localparam int IRQ_RESTART_DONE = 7;
+
+  // Slots in which the ports and links of a restarting module moved
+  int watch_im = -1;
+  int watch_om = -1;
+  int im_ready_slots[$];  // a port of the IM raised tready
+  int im_taken_slots[$];  // a port of the IM took a beat
+  int im_link_slots[$];  // the IM sent a cell beat
+  int om_valid_slots[$];  // a port of the OM raised tvalid
+  int om_link_slots[$];  // a link into the OM carried a cell beat
+  int om_intake_slots[$];  // a unicast cell toward the OM completed at ingress
+  int in_beat[P];
+  logic [9:0] in_dest[P];
+  bit in_mcast[P];
+
+  function automatic void push_slot(ref int slots[$], input int slot);
+    if (slots.size() == 0 || slots[$] != slot) slots.push_back(slot);
+  endfunction
+
+  always @(posedge clk) begin
+    if (in_reset || !started) begin
+      for (int p = 0; p < P; p++) in_beat[p] = 0;
+    end else if (link_phase >= 0) begin
+      int slot;
+      slot = dut_slot(cycle);
+      for (int p = 0; p < P; p++)
+        if (s_tvalid[p] && s_tready[p]) begin
+          if (in_beat[p] == 0) begin
+            in_dest[p] = s_tdata[p][17:8];
+            in_mcast[p] = s_tdata[p][4];
+          end
+          if (s_tlast[p]) begin
+            if (!in_mcast[p] && int'(in_dest[p]) / N == watch_om) om_intake_slots.push_back(slot);
+            in_beat[p] = 0;
+          end else begin
+            in_beat[p]++;
+          end
+        end
+      if (watch_im >= 0) begin
+        for (int l = 0; l < N; l++) begin
+          if (s_tready[watch_im*N+l]) push_slot(im_ready_slots, slot);
+          if (s_tready[watch_im*N+l] && s_tvalid[watch_im*N+l]) push_slot(im_taken_slots, slot);
+        end
+        for (int j = 0; j < K; j++) if (link_beat[watch_im*K+j].kind == LINK_CELL) push_slot(im_link_slots, slot);
+        for (int c = 0; c < C; c++) if (fx_im_cm_tx[c*K+watch_im].kind == LINK_CELL) push_slot(im_link_slots, slot);
+      end
+      if (watch_om >= 0) begin
+        for (int l = 0; l < N; l++) if (m_tvalid[watch_om*N+l]) push_slot(om_valid_slots, slot);
+        for (int i = 0; i < K; i++)
+          if (link_beat[direct_rx_link(i, watch_om)].kind == LINK_CELL) push_slot(om_link_slots, slot);
+        for (int c = 0; c < C; c++)
+          if (link_beat[cm_out_link(c, watch_om)].kind == LINK_CELL) push_slot(om_link_slots, slot);
+      end
     end
-    drain();
-    irq_enabled = 1'b0;
-    apb_write(fx_addr(FX_IRQ_ENABLE, 0), 0);
+  end
+
+  function automatic int slots_within(int slots[$], int first, int last);
+    int count = 0;
+    foreach (slots[k]) if (slot_after(slots[k], first) >= 0 && slot_after(last, slots[k]) >= 0) count++;
+    return count;
+  endfunction
+
+  function automatic int first_slot_from(int slots[$], int first);
+    foreach (slots[k]) if (slot_after(slots[k], first) >= 0) return slots[k];
+    return -1;
+  endfunction
+
+  task automatic fx_wait_slot(int slot);
+    @(negedge clk);
+    while (slot_after(slot, dut_slot(cycle)) > 0) @(negedge clk);
+  endtask
+
+  // Reads that start in phase 0 of consecutive slots from the slot given.
+  // A read that takes longer moves the next one to the following slot, and
+  // every read keeps the slot it started in.
+  task automatic fx_read_slots(logic [23:0] addrs[$], int first, ref logic [31:0] values[$], ref bit errors[$],
+                               ref int slots[$]);
+    int waited;
+    values.delete();
+    errors.delete();
+    slots.delete();
+    fx_wait_slot(first - 1);
+    while (dut_phase(cycle) != 0) @(negedge clk);
+    foreach (addrs[k]) begin
+      slots.push_back(dut_slot(cycle));
+      psel = 1'b1;
+      penable = 1'b0;
+      pwrite = 1'b0;
+      paddr = addrs[k];
+      @(negedge clk);
+      penable = 1'b1;
+      waited = 0;
+      #0.9;
+      while (!pready && waited < 64) begin
+        @(negedge clk);
+        #0.9;
+        waited++;
+      end
+      values.push_back(prdata);
+      errors.push_back(pslverr || !pready);
+      @(negedge clk);
+      penable = 1'b0;
+      while (dut_phase(cycle) != 0) begin
+        psel = 1'b0;
+        @(negedge clk);
+      end
+    end
+    psel = 1'b0;
+    penable = 1'b0;
+  endtask
+
+  // The first slot in which a bit of a fault-manager register reads as wanted
+  task automatic fx_slot_of_bit(logic [23:0] addr, logic [31:0] bit_mask, bit wanted, int limit, output int slot);
+    bit values[$];
+    int value_slots[$];
+    slot = -1;
+    for (int t = 0; t < limit && slot < 0; t += 16) begin
+      fx_read_each_slot(addr, bit_mask, 16, values, value_slots);
+      foreach (values[k]) if (slot < 0 && values[k] == wanted) slot = value_slots[k];
+    end
+  endtask
+
+  // Cell counters of every port and IM against the scoreboard, from the base
+  // each had when its own reset or a no-path drop left it behind.
+  task automatic fx_check_unit_counters(test_result result, int in_base[P], int direct_base[K], int central_base[K]);
+    logic [31:0] value;
+    logic [31:0] queued;
+    for (int p = 0; p < P; p++) begin
+      apb_read(fr_addr(FR_IN_CELLS, p), value);
+      result.check(value == tb_port_in(p) - in_base[p], $sformatf(
+                   "ingress %0d CELLS reads %0d, expected %0d", p, value, tb_port_in(p) - in_base[p]));
+      apb_read(24'(tb_reg(REG_EGRESS_CELLS, p)), value);
+      result.check(value == tb_port_out(p), $sformatf(
+                   "egress %0d CELLS reads %0d, monitor saw %0d", p, value, tb_port_out(p)));
+    end
+    for (int i = 0; i < K; i++) begin
+      int direct = -direct_base[i];
+      int central = -central_base[i];
+      for (int j = 0; j < K; j++) direct += link_cells[i*K+j];
+      for (int c = 0; c < C; c++) central += link_cells[CM_IN_FIRST+c*K+i];
+      fx_expect(result, FR_IB_QUEUED_CELLS, i, 0, $sformatf("IM %0d QUEUED_CELLS after the drain", i));
+      apb_read(24'(tb_reg(REG_TX_DIRECT_CELLS, i)), value);
+      result.check(value == direct, $sformatf("IM %0d DIRECT_CELLS reads %0d, links carried %0d", i, value,
+                                              direct));
+      apb_read(24'(tb_reg(REG_TX_CM_CELLS, i)), value);
+      result.check(value == central, $sformatf("IM %0d CM_CELLS reads %0d, links carried %0d", i, value,
+                                               central));
+      apb_read(24'(tb_reg(REG_IB_FREE_ROWS, i)), value);
+      apb_read(24'(tb_reg(REG_IB_QUEUED_CELLS, i)), queued);
+      result.check(value == CFG.ib_cells && queued == 0, $sformatf(
+                   "IM %0d buffer after drain: %0d free rows, %0d queued", i, value, queued));
+    end
+  endtask
+
+  // The end of finish, with the unit counters taken from their bases
+  task automatic fx_finish(test_result result, int expected[DROP_REASONS], int in_base[P], int direct_base[K],
+                           int central_base[K]);
     void'(tb_close_flows());
-    result.check(tb_count(COUNT_LOST) <= injected_losses, $sformatf(
-                 "%0d cells lost for %0d injections that can lose one", tb_count(COUNT_LOST), injected_losses));
+    result.check(tb_count(COUNT_ACCEPTED) > 0, "no cell was accepted");
+    expected[DROP_LOST] += tb_count(COUNT_LOST);
+    reconcile_drops(result, expected);
+    check_link_counts(result);
+    fx_check_unit_counters(result, in_base, direct_base, central_base);
+    result.check(tb_errors() == 0, $sformatf("%0d scoreboard errors", tb_errors()));
+    result.check(monitor_errors == 0, $sformatf("%0d monitor errors", monitor_errors));
+    $display("cells: generated %0d, accepted %0d, delivered %0d, lost %0d", tb_count(COUNT_GENERATED),
+             tb_count(COUNT_ACCEPTED), tb_count(COUNT_DELIVERED), tb_count(COUNT_LOST));
+    if (result.failures == 0) $display("TEST PASSED %s", result.name);
+    else $display("TEST FAILED: %s, %0d checks failed", result.name, result.failures);
+  endtask
+
+  // IM 0 is restarted twice under traffic. Its held cells are discarded and
+  // counted, its epoch advances, and its ports stay closed while it is out.
+  task automatic test_fault_im_restart(test_result result);
+    int expected[DROP_REASONS];
+    int im = 0;
+    int drain_slots = CFG.ib_cells + CFG.ib_cells / 8;
+    int discards = 0;
+    int in_base[P];
+    int direct_base[K];
+    int central_base[K];
+    logic [31:0] epoch;
+    logic [31:0] value;
+    logic [23:0] addrs[$];
+    logic [31:0] values[$];
+    bit errors[$];
+    int slots[$];
     no_drops(expected);
-    finish(result, expected, 1'b0);
+    fx_clear_wants();
+    for (int p = 0; p < P; p++) in_base[p] = 0;
+    for (int i = 0; i < K; i++) begin
+      direct_base[i] = 0;
+      central_base[i] = 0;
+    end
+    set_ctrl(1'b0, 1'b0);
+    start_traffic(PATTERN_UNIFORM, 1'b0, 0.6);
+    wait_slots(MC_CLEAR_SLOTS);
+    tb_mc_random_map(7, 3, -1);
+    mc_program(7);
+    fx_start_checks();
+    fx_calibrate_slot(result);
+    irq_enabled = 1'b1;
+    apb_write(fr_addr(FR_IRQ_ENABLE, 0), 32'h1 << IRQ_RESTART_DONE);
+    apb_write(fr_addr(FR_IRQ_STATUS, 0), 32'hff);
+    watch_im = im;
+
+    for (int round = 0; round < 2; round++) begin
+      int out;
+      int closed;
+      apb_read(fr_addr(FR_IM_EPOCH, 0), epoch);
+      im_ready_slots.delete();
+      im_taken_slots.delete();
+      im_link_slots.delete();
+      apb_write(fr_addr(FR_RESTART_IM, 0), 32'h1 << im);
+      fx_slot_of_bit(fr_addr(FR_IM_ACTIVE, 0), 32'h1 << im, 1'b0, 16, out);
+      result.check(out >= 0, $sformatf("round %0d: IM %0d still in service after the restart write", round, im));
+      if (out < 0) break;
+      apb_read(fr_addr(FR_RESTART_IM, 0), value);
+      result.check(value[im], $sformatf("round %0d: RESTART_IM %02x while IM %0d restarts", round, value[7:0],
+                                        im));
+
+      // discard counts before the reset clears them
+      fx_wait_slot(out + drain_slots - 12 - 2 * N);
+      fx_expect(result, FR_IB_QUEUED_CELLS, im, 0, $sformatf("round %0d: IM %0d QUEUED_CELLS before its reset",
+                                                             round, im));
+      apb_read(fr_addr(FR_IB_OM_DROPS, im), value);
+      discards += int'(value);
+      apb_read(fr_addr(FR_IB_MC_NO_PATH, im), value);
+      discards += int'(value);
+      for (int l = 0; l < N; l++) begin
+        apb_read(fr_addr(FR_IN_NO_PATH, im * N + l), value);
+        discards += int'(value);
+        in_base[im*N+l] = tb_port_in(im * N + l);
+      end
+      direct_base[im] = 0;
+      central_base[im] = 0;
+      for (int j = 0; j < K; j++) direct_base[im] += link_cells[im*K+j];
+      for (int c = 0; c < C; c++) central_base[im] += link_cells[CM_IN_FIRST+c*K+im];
+
+      // around the reset: status, a table read, the first cycle after it
+      addrs.delete();
+      if (round == 0) begin
+        addrs.push_back(fr_addr(FR_MODULE_RESET, 0));
+        addrs.push_back(fx_addr(FX_MC_LOW, 7));
+        addrs.push_back(fr_addr(FR_MODULE_RESET, 0));
+        addrs.push_back(fr_addr(FR_IN_CELLS, im * N));
+        addrs.push_back(fr_addr(FR_IM_ACTIVE, 0));
+        fx_read_slots(addrs, out + drain_slots - 1, values, errors, slots);
+        foreach (slots[k]) begin
+          int after = slot_after(slots[k], out + drain_slots);  // 0 and 1 are the reset slots
+          if (k == 0 || k == 2)
+            result.check(!errors[k] && values[k][8+im] == (after == 0 || after == 1), $sformatf(
+                         "MODULE_RESET %08x in slot %0d, IM %0d held in reset from slot %0d", values[k],
+                         slots[k], im, out + drain_slots));
+          if (k == 1)
+            result.check((after == 0 || after == 1) && !errors[k] && values[k] == tb_mc_map_word(7, 0),
+                         $sformatf("multicast table read in slot %0d, IM %0d in reset from slot %0d: pslverr %0d, %08x",
+                                   slots[k], im, out + drain_slots, errors[k], values[k]));
+          if (k == 3)
+            result.check(after == 2 && !errors[k] && values[k] == 0, $sformatf(
+                         "ingress CELLS of IM %0d read in slot %0d, released in slot %0d: pslverr %0d, %0d", im,
+                         slots[k], out + drain_slots + 2, errors[k], values[k]));
+          if (k == 4)
+            result.check(!errors[k] && values[k][im] == (after >= 3), $sformatf(
+                         "IM_ACTIVE %08x in slot %0d, back in service from slot %0d", values[k], slots[k],
+                         out + drain_slots + 3));
+        end
+      end else begin
+        addrs.push_back(fr_addr(FR_IB_QUEUED_CELLS, im));
+        addrs.push_back(fr_addr(FR_MODULE_RESET, 0));
+        fx_read_slots(addrs, out + drain_slots, values, errors, slots);
+        result.check(errors[0], $sformatf("IM %0d answered in its own reset, slot %0d", im, slots[0]));
+        result.check(!errors[1] && !values[1][8+im] && slot_after(slots[1], out + drain_slots) >= 2, $sformatf(
+                     "MODULE_RESET %08x in slot %0d, reset from slot %0d", values[1], slots[1],
+                     out + drain_slots));
+      end
+      wait_slots(8);
+
+      // ports closed from the slot after the boundary until back in service
+      closed = slots_within(im_ready_slots, out + 1, out + drain_slots + 2);
+      result.check(closed == 0, $sformatf("round %0d: ports of IM %0d ready in %0d slots while out of service",
+                                          round, im, closed));
+      result.check(first_slot_from(im_taken_slots, out + 1) == ((out + drain_slots + 3) & 32'hffff), $sformatf(
+                   "round %0d: IM %0d took its first beat in slot %0d, back in service in slot %0d", round, im,
+                   first_slot_from(im_taken_slots, out + 1), out + drain_slots + 3));
+      result.check(slots_within(im_link_slots, out + drain_slots, out + drain_slots + 1) == 0, $sformatf(
+                   "round %0d: IM %0d sent a cell during its reset", round, im));
+      apb_read(fr_addr(FR_IM_EPOCH, 0), value);
+      result.check(value[4*im+:4] == 4'(epoch[4*im+:4] + 1), $sformatf("round %0d: IM_EPOCH %08x after %08x",
+                                                                       round, value, epoch));
+      apb_read(fr_addr(FR_RESTART_IM, 0), value);
+      result.check(!value[im], $sformatf("round %0d: RESTART_IM %02x after the restart", round, value[7:0]));
+      apb_read(fr_addr(FR_IRQ_STATUS, 0), value);
+      result.check(value[IRQ_RESTART_DONE] && irq, $sformatf("round %0d: IRQ_STATUS %02x, irq_o %0d", round,
+                                                             value[7:0], irq));
+      apb_write(fr_addr(FR_IRQ_STATUS, 0), value);
+      $display("RESULT name=%s figure=im_restart round=%0d out_of_service=%0d reset=%0d discards=%0d", result.name,
+               round, out, out + drain_slots, discards);
+      wait_slots(scaled(1000));
+    end
+    watch_im = -1;
+
+    // cells of the restarted IM flow on without loss or reorder at the egress
+    fx_close_gaps();
+    drain();
+    void'(tb_close_flows());
+    result.check(tb_count(COUNT_LOST) == discards, $sformatf(
+                 "%0d cells lost, the IM counted %0d discards before its resets", tb_count(COUNT_LOST), discards));
+    fx_reconcile(result);
+    apb_write(fr_addr(FR_IRQ_ENABLE, 0), 0);
+    irq_enabled = 1'b0;
+    fx_checking = 1'b0;
+    // the scoreboard's losses were counted by the IM counters its reset cleared
+    expected[DROP_LOST] = -discards;
+    fx_finish(result, expected, in_base, direct_base, central_base);
+  endtask
+
+  // OM 2 is restarted under traffic. Cells queued toward it are discarded and
+  // counted, new ones are no-path drops, and what it holds still leaves.
+  task automatic test_fault_om_restart(test_result result);
+    int expected[DROP_REASONS];
+    int om = 2 % K;
+    int out;
+    int reset_slot = -1;
+    int definite;
+    int unsure;
+    int om_drops = 0;
+    int no_path = 0;
+    int in_base[P];
+    int direct_base[K];
+    int central_base[K];
+    logic [31:0] value;
+    logic [23:0] addrs[$];
+    logic [31:0] values[$];
+    bit errors[$];
+    int slots[$];
+    no_drops(expected);
+    fx_clear_wants();
+    for (int i = 0; i < K; i++) begin
+      direct_base[i] = 0;
+      central_base[i] = 0;
+    end
+    set_ctrl(1'b0, 1'b0);
+    start_traffic(PATTERN_UNIFORM, 1'b0, 0.6);
+    wait_slots(200);
+    fx_start_checks();
+    fx_calibrate_slot(result);
+    irq_enabled = 1'b1;
+    apb_write(fr_addr(FR_IRQ_ENABLE, 0), 32'h1 << IRQ_RESTART_DONE);
+    apb_write(fr_addr(FR_IRQ_STATUS, 0), 32'hff);
+    watch_om = om;
+    om_valid_slots.delete();
+    om_link_slots.delete();
+    om_intake_slots.delete();
+
+    apb_write(fr_addr(FR_RESTART_OM, 0), 32'h1 << om);
+    fx_slot_of_bit(fr_addr(FR_OM_ACTIVE, 0), 32'h1 << om, 1'b0, 16, out);
+    result.check(out >= 0, $sformatf("OM %0d still in service after the restart write", om));
+
+    // A read of the OM in every slot: the one that meets the reset ends with
+    // pslverr, and the next one starts in the first cycle after the reset.
+    for (int t = 0; t < 64 && out >= 0 && reset_slot < 0; t++) begin
+      addrs.delete();
+      for (int k = 0; k < 16; k++) addrs.push_back(fr_addr(FR_OB_FREE_ROWS, om));
+      fx_read_slots(addrs, dut_slot(cycle) + 1, values, errors, slots);
+      foreach (errors[k])
+        if (reset_slot < 0 && errors[k]) begin
+          reset_slot = slots[k];
+          result.check(k + 1 < errors.size() && !errors[k+1] && slots[k+1] == ((reset_slot + 2) & 32'hffff) &&
+                       values[k+1] == CFG.ib_cells, $sformatf(
+                       "OM %0d read after the reset in slot %0d: pslverr %0d, FREE_ROWS %0d", om,
+                       k + 1 < slots.size() ? slots[k+1] : -1, k + 1 < errors.size() ? errors[k+1] : 1,
+                       k + 1 < values.size() ? values[k+1] : 0));
+        end
+    end
+    result.check(reset_slot >= 0, $sformatf("OM %0d was never held in reset", om));
+    result.check(reset_slot < 0 || slot_after(reset_slot, out) >= 8, $sformatf(
+                 "OM %0d reset in slot %0d, out of service from slot %0d", om, reset_slot, out));
+    wait_slots(4);
+    apb_read(fr_addr(FR_OM_ACTIVE, 0), value);
+    result.check(value[om], $sformatf("OM_ACTIVE %02x after the restart", value[7:0]));
+    apb_read(fr_addr(FR_RESTART_OM, 0), value);
+    result.check(!value[om], $sformatf("RESTART_OM %02x after the restart", value[7:0]));
+    apb_read(fr_addr(FR_IRQ_STATUS, 0), value);
+    result.check(value[IRQ_RESTART_DONE] && irq, $sformatf("IRQ_STATUS %02x, irq_o %0d", value[7:0], irq));
+    apb_write(fr_addr(FR_IRQ_STATUS, 0), value);
+
+    // nothing moved into or out of the OM while it was in reset
+    result.check(slots_within(om_valid_slots, reset_slot, reset_slot + 1) == 0, $sformatf(
+                 "OM %0d ports raised tvalid during its reset", om));
+    result.check(slots_within(om_link_slots, reset_slot, reset_slot + 1) == 0, $sformatf(
+                 "a link carried a cell into OM %0d during its reset", om));
+    definite = 0;
+    unsure = 0;
+    foreach (om_intake_slots[k]) begin
+      if (slot_after(om_intake_slots[k], out) >= 0 && slot_after(reset_slot, om_intake_slots[k]) >= 0) definite++;
+      else if (slot_after(om_intake_slots[k], out - 2) >= 0 && slot_after(reset_slot + 2, om_intake_slots[k]) >= 0)
+        unsure++;
+    end
+    $display("RESULT name=%s figure=om_restart out_of_service=%0d reset=%0d", result.name, out, reset_slot);
+    watch_om = -1;
+    wait_slots(scaled(1000));
+
+    // discards and no-path drops are every cell lost, and nothing else is
+    fx_close_gaps();
+    drain();
+    void'(tb_close_flows());
+    for (int i = 0; i < K; i++) begin
+      apb_read(fr_addr(FR_IB_OM_DROPS, i), value);
+      om_drops += int'(value);
+    end
+    for (int p = 0; p < P; p++) begin
+      apb_read(fr_addr(FR_IN_NO_PATH, p), value);
+      no_path += int'(value);
+      in_base[p] = int'(value);
+    end
+    $display("RESULT name=%s figure=om_restart_losses om_drops=%0d no_path=%0d cells_to_om_out=%0d..%0d lost=%0d",
+             result.name, om_drops, no_path, definite, definite + unsure, tb_count(COUNT_LOST));
+    result.check(no_path >= definite && no_path <= definite + unsure, $sformatf(
+                 "NO_PATH %0d, %0d to %0d cells reached ingress for OM %0d while it was out", no_path, definite,
+                 definite + unsure, om));
+    result.check(tb_count(COUNT_LOST) == om_drops + no_path, $sformatf(
+                 "%0d cells lost, OM_DROPS %0d and NO_PATH %0d", tb_count(COUNT_LOST), om_drops, no_path));
+    fx_reconcile(result);
+    apb_write(fr_addr(FR_IRQ_ENABLE, 0), 0);
+    irq_enabled = 1'b0;
+    fx_checking = 1'b0;
+    // no-path drops are not admitted, and the scoreboard cannot tell them from discards
+    expected[DROP_NO_PATH] = no_path;
+    expected[DROP_LOST] = -(om_drops + no_path);
+    fx_finish(result, expected, in_base, direct_base, central_base);
   endtask
 
   // Reset in mid-traffic with multicast, then unit and table access in the first cycles after it.
@@ -381,6 +1818,8 @@
       "fault_ecc_head": test_fault_ecc_head(result);
       "fault_classes": test_fault_classes(result);
       "fault_reset_mcast": test_fault_reset_mcast(result);
+      "fault_im_restart": test_fault_im_restart(result);
+      "fault_om_restart": test_fault_om_restart(result);
       default: found = 1'b0;
     endcase
   endtask
