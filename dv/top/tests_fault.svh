@@ -122,6 +122,39 @@
   localparam int OM_LINKS = K + C;
   localparam int MESSAGE_KINDS = 5;  // request, grant, accept, confirm, xoff
 
+  // ---------------------------------------------------------------- APB SERVER
+  // The fault tests hand their register accesses to one process. Verilator
+  // inlines a task with timing into every call site, and one driver per
+  // access made this file's share of the model several times its size.
+  bit fx_apb_request = 1'b0;
+  bit fx_apb_write;
+  logic [23:0] fx_apb_addr;
+  logic [31:0] fx_apb_data;
+
+  initial
+    forever begin
+      wait (fx_apb_request);
+      if (fx_apb_write) apb_write(fx_apb_addr, fx_apb_data);
+      else apb_read(fx_apb_addr, fx_apb_data);
+      fx_apb_request = 1'b0;
+    end
+
+  task automatic fx_rd(input logic [23:0] addr, output logic [31:0] value);
+    fx_apb_addr = addr;
+    fx_apb_write = 1'b0;
+    fx_apb_request = 1'b1;
+    wait (!fx_apb_request);
+    value = fx_apb_data;
+  endtask
+
+  task automatic fx_wr(input logic [23:0] addr, input logic [31:0] data);
+    fx_apb_addr = addr;
+    fx_apb_data = data;
+    fx_apb_write = 1'b1;
+    fx_apb_request = 1'b1;
+    wait (!fx_apb_request);
+  endtask
+
   function automatic logic [23:0] fr_addr(fault_reg_e which, int index);
     return 24'(tb_fault_reg(int'(which), index));
   endfunction
@@ -223,6 +256,11 @@
   logic [SIDE_W-1:0] shadow_tag[LINKS];
   logic [BEAT_W-1:0] shadow_data[LINKS][4];
 
+  // Loop bounds held in variables, because Verilator unrolls a loop with
+  // constant bounds and this body would then be compiled once per link.
+  int rx_first = RX_FIRST;
+  int rx_end = LINKS;
+
   function automatic int link_offset(int l);
     return (l >= RX_FIRST && l < CM_IN_FIRST) || l >= CM_OUT_FIRST ? CM_LATENCY : 0;
   endfunction
@@ -248,7 +286,7 @@
       end
       for (int s = 0; s < C * K; s++) rx_setup_bad[s] = 1'b0;
     end else if (fx_checking) begin
-      for (int l = RX_FIRST; l < LINKS; l++) begin
+      for (int l = rx_first; l < rx_end; l++) begin
         rsf_link_beat_t b;
         rsf_link_beat_t sent;
         int beat;
@@ -352,6 +390,8 @@
   // clock edges so that both take the next beat from the same place.
   task automatic fx_start_checks();
     @(negedge clk);
+    rx_first = RX_FIRST;
+    rx_end = LINKS;
     for (int l = 0; l < LINKS; l++) begin
       rx_synced[l] = 1'b0;
       shadow_pos[l] = link_pos[l];
@@ -432,7 +472,7 @@
     result.check(link_phase >= 0, "slot numbers: no cell has set the link phase");
     while (dut_phase(cycle) != 0) @(negedge clk);
     setup_cycle = cycle + 1;
-    apb_read(fr_addr(FR_SLOT, 0), value);
+    fx_rd(fr_addr(FR_SLOT, 0), value);
     slot_base = int'(value[15:0]) - int'((setup_cycle - longint'(link_phase)) >>> 2);
   endtask
 
@@ -457,15 +497,32 @@
         result.check(1'b0, $sformatf("no error-injection register for %s", kind.name()));
         break;
       end
-      apb_write(24'(addr), 32'(data));
+      fx_wr(24'(addr), 32'(data));
     end
     if (kind < INJ_CM_FAIL && count > 0) inject_slots_expected += count;
   endtask
 
-  task automatic fx_expect(test_result result, fault_reg_e which, int index, int expected, string what);
+  // Register values to check, read in one loop by fx_run_wants
+  logic [23:0] want_addr[$];
+  int want_value[$];
+  string want_what[$];
+
+  function automatic void want_reg(fault_reg_e which, int index, int expected, string what);
+    want_addr.push_back(fr_addr(which, index));
+    want_value.push_back(expected);
+    want_what.push_back(what);
+  endfunction
+
+  task automatic fx_run_wants(test_result result);
     logic [31:0] value;
-    apb_read(fr_addr(which, index), value);
-    result.check(value == expected, $sformatf("%s reads %0d, expected %0d", what, value, expected));
+    foreach (want_addr[k]) begin
+      fx_rd(want_addr[k], value);
+      result.check(value == want_value[k], $sformatf("%s reads %0d, expected %0d", want_what[k], value,
+                                                     want_value[k]));
+    end
+    want_addr.delete();
+    want_value.delete();
+    want_what.delete();
   endtask
 
   function automatic logic [31:0] cms_built();
@@ -506,10 +563,10 @@
 
   // ---------------------------------------------------------------- EVENTS AND CAPTURE
   task automatic fx_clear_events();
-    apb_write(fr_addr(FR_FIRST_ERROR, 0), 0);
-    apb_write(fr_addr(FR_LOG_COUNT, 0), 0);
-    for (int k = 0; k < EVENT_KINDS; k++) apb_write(fr_addr(FR_EVENTS, k), 0);
-    apb_write(fr_addr(FR_IRQ_STATUS, 0), 32'hff);
+    fx_wr(fr_addr(FR_FIRST_ERROR, 0), 0);
+    fx_wr(fr_addr(FR_LOG_COUNT, 0), 0);
+    for (int k = 0; k < EVENT_KINDS; k++) fx_wr(fr_addr(FR_EVENTS, k), 0);
+    fx_wr(fr_addr(FR_IRQ_STATUS, 0), 32'hff);
   endtask
 
   // First error, log, event counts and interrupt causes after one injection,
@@ -523,18 +580,18 @@
     logic [31:0] enable;
     logic [7:0] causes;
     int total = 0;
-    apb_read(fr_addr(FR_FIRST_ERROR, 0), first);
+    fx_rd(fr_addr(FR_FIRST_ERROR, 0), first);
     result.check(first[15] && int'(first[3:0]) == kind && int'(first[12:11]) == unit &&
                  int'(first[10:8]) == module_index && (link < 0 || int'(first[7:4]) == link), $sformatf(
                  "%s: FIRST_ERROR %08x, expected kind %0d unit %0d module %0d link %0d", what, first, kind,
                  unit, module_index, link));
-    apb_read(fr_addr(FR_LOG_COUNT, 0), count);
-    apb_read(fr_addr(FR_LOG, 0), entry);
+    fx_rd(fr_addr(FR_LOG_COUNT, 0), count);
+    fx_rd(fr_addr(FR_LOG, 0), entry);
     result.check(count > 0 && entry == first, $sformatf("%s: LOG_COUNT %0d, LOG[0] %08x", what, count, entry));
     causes = 8'h1 << IRQ_CAPTURE;
     for (int k = 0; k < EVENT_KINDS; k++) begin
       logic [31:0] value;
-      apb_read(fr_addr(FR_EVENTS, k), value);
+      fx_rd(fr_addr(FR_EVENTS, k), value);
       if (k != EVENT_LINK || exact_links)
         result.check(value == events[k], $sformatf("%s: EVENTS[%0d] reads %0d, expected %0d", what, k, value,
                                                    events[k]));
@@ -546,20 +603,20 @@
     end
     if (exact_links)
       result.check(count == total, $sformatf("%s: LOG_COUNT %0d for %0d events", what, count, total));
-    apb_read(fr_addr(FR_IRQ_STATUS, 0), status);
-    apb_read(fr_addr(FR_IRQ_ENABLE, 0), enable);
+    fx_rd(fr_addr(FR_IRQ_STATUS, 0), status);
+    fx_rd(fr_addr(FR_IRQ_ENABLE, 0), enable);
     result.check(status[7:0] == causes, $sformatf("%s: IRQ_STATUS %02x, expected %02x", what, status[7:0],
                                                   causes));
     result.check(irq == ((status & enable) != 0), $sformatf("%s: irq_o %0d with IRQ_STATUS %02x", what, irq,
                                                              status[7:0]));
-    apb_write(fr_addr(FR_IRQ_STATUS, 0), status);
-    apb_read(fr_addr(FR_IRQ_STATUS, 0), status);
+    fx_wr(fr_addr(FR_IRQ_STATUS, 0), status);
+    fx_rd(fr_addr(FR_IRQ_STATUS, 0), status);
     @(negedge clk);
     result.check(status[7:0] == 0 && !irq, $sformatf("%s: IRQ_STATUS %02x and irq_o %0d after the clear", what,
                                                      status[7:0], irq));
-    apb_write(fr_addr(FR_FIRST_ERROR, 0), 0);
-    apb_write(fr_addr(FR_LOG_COUNT, 0), 0);
-    for (int k = 0; k < EVENT_KINDS; k++) apb_write(fr_addr(FR_EVENTS, k), 0);
+    fx_wr(fr_addr(FR_FIRST_ERROR, 0), 0);
+    fx_wr(fr_addr(FR_LOG_COUNT, 0), 0);
+    for (int k = 0; k < EVENT_KINDS; k++) fx_wr(fr_addr(FR_EVENTS, k), 0);
   endtask
 
   // ---------------------------------------------------------------- RECONCILIATION
@@ -574,6 +631,21 @@
   int want_oa_parity[K];
   int want_cn_injected[MESSAGE_KINDS];
 
+  // Counts each unit counter had when the module's own reset cleared it
+  int in_base[P];
+  int direct_base[K];
+  int central_base[K];
+
+  // The end of every new fault test runs once, from run_fault_tests, so the
+  // counter checks are compiled once.
+  bit fx_end_pending = 1'b0;
+  int fx_expected[DROP_REASONS];
+
+  function automatic void fx_end(int expected[DROP_REASONS]);
+    fx_expected = expected;
+    fx_end_pending = 1'b1;
+  endfunction
+
   task automatic fx_clear_wants();
     for (int m = 0; m < K; m++) begin
       want_ob_corrected[m] = 0;
@@ -586,6 +658,11 @@
       want_oa_parity[m] = 0;
     end
     for (int k = 0; k < MESSAGE_KINDS; k++) want_cn_injected[k] = 0;
+    for (int p = 0; p < P; p++) in_base[p] = 0;
+    for (int i = 0; i < K; i++) begin
+      direct_base[i] = 0;
+      central_base[i] = 0;
+    end
     inject_slots_expected = 0;
   endtask
 
@@ -595,52 +672,53 @@
     int losses = link_losses();
     for (int j = 0; j < K; j++) begin
       for (int l = 0; l < OM_LINKS; l++) begin
-        fx_expect(result, FR_OB_CRC_DROPS, j * 16 + l, rx_crc_fails[om_link(j, l)],
+        want_reg(FR_OB_CRC_DROPS, j * 16 + l, rx_crc_fails[om_link(j, l)],
                   $sformatf("OM %0d CRC_DROPS[%0d]", j, l));
-        fx_expect(result, FR_OB_LINK_ERRORS, j * 16 + l, rx_link_errors[om_link(j, l)],
+        want_reg(FR_OB_LINK_ERRORS, j * 16 + l, rx_link_errors[om_link(j, l)],
                   $sformatf("OM %0d LINK_ERRORS[%0d]", j, l));
       end
-      fx_expect(result, FR_OB_WRONG_OM_DROPS, j, 0, $sformatf("OM %0d WRONG_OM_DROPS", j));
-      fx_expect(result, FR_OB_PLACEMENT_DROPS, j, 0, $sformatf("OM %0d PLACEMENT_DROPS", j));
-      fx_expect(result, FR_OB_ECC_CORRECTED, j, want_ob_corrected[j], $sformatf("OM %0d ECC_CORRECTED", j));
-      fx_expect(result, FR_OB_ECC_DROPS, j, want_ob_ecc_drops[j], $sformatf("OM %0d ECC_DROPS", j));
-      fx_expect(result, FR_OB_PARITY_ERRORS, j, want_ob_parity[j], $sformatf("OM %0d PARITY_ERRORS", j));
-      fx_expect(result, FR_OA_MSG_PARITY_ERRORS, j, want_oa_parity[j], $sformatf("OM %0d MSG_PARITY_ERRORS", j));
+      want_reg(FR_OB_WRONG_OM_DROPS, j, 0, $sformatf("OM %0d WRONG_OM_DROPS", j));
+      want_reg(FR_OB_PLACEMENT_DROPS, j, 0, $sformatf("OM %0d PLACEMENT_DROPS", j));
+      want_reg(FR_OB_ECC_CORRECTED, j, want_ob_corrected[j], $sformatf("OM %0d ECC_CORRECTED", j));
+      want_reg(FR_OB_ECC_DROPS, j, want_ob_ecc_drops[j], $sformatf("OM %0d ECC_DROPS", j));
+      want_reg(FR_OB_PARITY_ERRORS, j, want_ob_parity[j], $sformatf("OM %0d PARITY_ERRORS", j));
+      want_reg(FR_OA_MSG_PARITY_ERRORS, j, want_oa_parity[j], $sformatf("OM %0d MSG_PARITY_ERRORS", j));
       losses += want_ob_ecc_drops[j];
     end
     for (int c = 0; c < C; c++) begin
       int checks = 0;
       int setup_drops = 0;
       for (int i = 0; i < K; i++) begin
-        fx_expect(result, FR_CM_LINK_ERRORS, c * 16 + i, rx_link_errors[cm_in_link(c, i)],
+        want_reg(FR_CM_LINK_ERRORS, c * 16 + i, rx_link_errors[cm_in_link(c, i)],
                   $sformatf("CM %0d LINK_ERRORS[%0d]", c, i));
         checks += rx_crc_fails[cm_in_link(c, i)];
         setup_drops += rx_setup_drops[cm_in_link(c, i)];
       end
-      fx_expect(result, FR_CM_CHECK_FAILS, c, checks, $sformatf("CM %0d CHECK_FAILS", c));
-      fx_expect(result, FR_CM_SETUP_PARITY_DROPS, c, setup_drops, $sformatf("CM %0d SETUP_PARITY_DROPS", c));
-      fx_expect(result, FR_CM_SETUP_PARITY_ERRORS, c, rx_setup_errors[c],
+      want_reg(FR_CM_CHECK_FAILS, c, checks, $sformatf("CM %0d CHECK_FAILS", c));
+      want_reg(FR_CM_SETUP_PARITY_DROPS, c, setup_drops, $sformatf("CM %0d SETUP_PARITY_DROPS", c));
+      want_reg(FR_CM_SETUP_PARITY_ERRORS, c, rx_setup_errors[c],
                 $sformatf("CM %0d SETUP_PARITY_ERRORS", c));
-      fx_expect(result, FR_CM_COLLISION_DROPS, c, 0, $sformatf("CM %0d COLLISION_DROPS", c));
-      fx_expect(result, FR_CM_NO_SETUP_DROPS, c, 0, $sformatf("CM %0d NO_SETUP_DROPS", c));
+      want_reg(FR_CM_COLLISION_DROPS, c, 0, $sformatf("CM %0d COLLISION_DROPS", c));
+      want_reg(FR_CM_NO_SETUP_DROPS, c, 0, $sformatf("CM %0d NO_SETUP_DROPS", c));
     end
     for (int i = 0; i < K; i++) begin
-      fx_expect(result, FR_IB_WRITE_DROPS, i, 0, $sformatf("IM %0d WRITE_DROPS", i));
-      fx_expect(result, FR_IB_PARITY_ERRORS, i, want_ib_parity[i], $sformatf("IM %0d PARITY_ERRORS", i));
-      fx_expect(result, FR_TX_ECC_CORRECTED, i, want_tx_corrected[i], $sformatf("IM %0d ECC_CORRECTED", i));
-      fx_expect(result, FR_TX_ECC_DROPS, i, want_tx_ecc_drops[i], $sformatf("IM %0d ECC_DROPS", i));
-      fx_expect(result, FR_IA_MSG_PARITY_ERRORS, i, want_ia_parity[i], $sformatf("IM %0d MSG_PARITY_ERRORS", i));
+      want_reg(FR_IB_WRITE_DROPS, i, 0, $sformatf("IM %0d WRITE_DROPS", i));
+      want_reg(FR_IB_PARITY_ERRORS, i, want_ib_parity[i], $sformatf("IM %0d PARITY_ERRORS", i));
+      want_reg(FR_TX_ECC_CORRECTED, i, want_tx_corrected[i], $sformatf("IM %0d ECC_CORRECTED", i));
+      want_reg(FR_TX_ECC_DROPS, i, want_tx_ecc_drops[i], $sformatf("IM %0d ECC_DROPS", i));
+      want_reg(FR_IA_MSG_PARITY_ERRORS, i, want_ia_parity[i], $sformatf("IM %0d MSG_PARITY_ERRORS", i));
       losses += want_tx_ecc_drops[i];
     end
     for (int p = 0; p < P; p++) begin
-      fx_expect(result, FR_EG_CRC_DROPS, p, 0, $sformatf("egress %0d CRC_DROPS", p));
-      fx_expect(result, FR_EG_MISROUTE_DROPS, p, 0, $sformatf("egress %0d MISROUTE_DROPS", p));
-      fx_expect(result, FR_EG_REORDERED, p, 0, $sformatf("egress %0d REORDERED", p));
-      fx_expect(result, FR_EG_STALL_DROPS, p, 0, $sformatf("egress %0d STALL_DROPS", p));
+      want_reg(FR_EG_CRC_DROPS, p, 0, $sformatf("egress %0d CRC_DROPS", p));
+      want_reg(FR_EG_MISROUTE_DROPS, p, 0, $sformatf("egress %0d MISROUTE_DROPS", p));
+      want_reg(FR_EG_REORDERED, p, 0, $sformatf("egress %0d REORDERED", p));
+      want_reg(FR_EG_STALL_DROPS, p, 0, $sformatf("egress %0d STALL_DROPS", p));
     end
     for (int k = 0; k < MESSAGE_KINDS; k++)
-      fx_expect(result, FR_CN_INJECTED, k, want_cn_injected[k], $sformatf("control network INJECTED[%0d]", k));
-    fx_expect(result, FR_INJ_DONE, 0, inject_slots_expected, "INJ_DONE");
+      want_reg(FR_CN_INJECTED, k, want_cn_injected[k], $sformatf("control network INJECTED[%0d]", k));
+    want_reg(FR_INJ_DONE, 0, inject_slots_expected, "INJ_DONE");
+    fx_run_wants(result);
     result.check(tb_count(COUNT_LOST) == losses, $sformatf(
                  "scoreboard lost %0d cells, the drops that lose one add up to %0d", tb_count(COUNT_LOST), losses));
     $display("RESULT name=%s figure=losses scoreboard=%0d counted=%0d hit_beats=%0d", result.name,
@@ -729,15 +807,15 @@
     fx_calibrate_slot(result);
 
     // fresh error window, then every link of the CM fails
-    apb_read(fr_addr(FR_ERR_THRESHOLD, 0), value);
+    fx_rd(fr_addr(FR_ERR_THRESHOLD, 0), value);
     threshold = int'(value[7:0]);
-    apb_read(fr_addr(FR_ERR_WINDOW, 0), value);
+    fx_rd(fr_addr(FR_ERR_WINDOW, 0), value);
     err_window = int'(value[15:0]);
     result.check(threshold > 0 && (err_window == 0 || err_window > threshold + 2), $sformatf(
                  "ERR_THRESHOLD %0d and ERR_WINDOW %0d cannot trip a failing CM", threshold, err_window));
-    apb_write(fr_addr(FR_ERR_WINDOW, 0), err_window);
+    fx_wr(fr_addr(FR_ERR_WINDOW, 0), err_window);
     irq_enabled = 1'b1;
-    apb_write(fr_addr(FR_IRQ_ENABLE, 0), 32'h1 << IRQ_LINK_TRIP);
+    fx_wr(fr_addr(FR_IRQ_ENABLE, 0), 32'h1 << IRQ_LINK_TRIP);
     fx_clear_events();
     tb_fx_fail_cm(cm);
     inject(result, INJ_CM_FAIL, cm, 0, 1);
@@ -745,7 +823,7 @@
     removed = fx_first_clear(result, $sformatf("CM %0d", cm), values, value_slots);
 
     // trip timing against the first error
-    apb_read(fr_addr(FR_FIRST_ERROR, 0), first);
+    fx_rd(fr_addr(FR_FIRST_ERROR, 0), first);
     error_slot = int'(first[31:16]);
     result.check(first[15] && int'(first[3:0]) == EVENT_LINK &&
                  ((int'(first[12:11]) == UNIT_CM && int'(first[10:8]) == cm) ||
@@ -758,9 +836,9 @@
                  error_slot, threshold));
     $display("RESULT name=%s figure=trip first_error_slot=%0d out_of_service_slot=%0d threshold=%0d",
              result.name, error_slot, removed, threshold);
-    apb_read(fr_addr(FR_CM_TRIPPED, 0), value);
+    fx_rd(fr_addr(FR_CM_TRIPPED, 0), value);
     result.check(value[cm], $sformatf("CM_TRIPPED %08x lacks CM %0d", value, cm));
-    apb_read(fr_addr(FR_IRQ_STATUS, 0), value);
+    fx_rd(fr_addr(FR_IRQ_STATUS, 0), value);
     result.check(value[IRQ_LINK_TRIP] && irq, $sformatf("IRQ_STATUS %02x, irq_o %0d after the trip", value[7:0],
                                                         irq));
 
@@ -791,13 +869,11 @@
     result.check(tb_fx_loss(1) == dropped && dropped >= entered, $sformatf(
                  "%0d cells lost in CM %0d, %0d dropped by the OMs on its links, %0d entered it failing",
                  tb_fx_loss(1), cm, dropped, entered));
-    fx_reconcile(result);
-    apb_write(fr_addr(FR_IRQ_STATUS, 0), 32'hff);
-    apb_write(fr_addr(FR_IRQ_ENABLE, 0), 0);
+    fx_wr(fr_addr(FR_IRQ_STATUS, 0), 32'hff);
+    fx_wr(fr_addr(FR_IRQ_ENABLE, 0), 0);
     irq_enabled = 1'b0;
     fx_watch = 1'b0;
-    fx_release_excused();
-    finish(result, expected, 1'b0);
+    fx_end(expected);
   endtask
 
   // CM mask writes at random phases under load, so removals meet accepted matches.
@@ -884,13 +960,13 @@
     fx_calibrate_slot(result);
 
     // fresh error window, then a hit on the link in every slot
-    apb_read(fr_addr(FR_ERR_THRESHOLD, 0), value);
+    fx_rd(fr_addr(FR_ERR_THRESHOLD, 0), value);
     threshold = int'(value[7:0]);
     result.check(threshold > 0, "ERR_THRESHOLD 0 never trips");
-    apb_read(fr_addr(FR_ERR_WINDOW, 0), value);
-    apb_write(fr_addr(FR_ERR_WINDOW, 0), value);
+    fx_rd(fr_addr(FR_ERR_WINDOW, 0), value);
+    fx_wr(fr_addr(FR_ERR_WINDOW, 0), value);
     irq_enabled = 1'b1;
-    apb_write(fr_addr(FR_IRQ_ENABLE, 0), 32'h1 << IRQ_LINK_TRIP);
+    fx_wr(fr_addr(FR_IRQ_ENABLE, 0), 32'h1 << IRQ_LINK_TRIP);
     fx_clear_events();
     tb_inject_fields(0, 1, BIT_DATA_LOW, 1);
     inject(result, INJ_DIRECT, im, om, -1);
@@ -906,7 +982,7 @@
     // A hit on a cell is seen at the CRC check a slot later than a hit on an
     // idle beat, so errored slots can merge and the trip can come later than
     // threshold slots after the first error.
-    apb_read(fr_addr(FR_FIRST_ERROR, 0), first);
+    fx_rd(fr_addr(FR_FIRST_ERROR, 0), first);
     error_slot = int'(first[31:16]);
     result.check(first[15] && int'(first[3:0]) == EVENT_LINK && int'(first[12:11]) == UNIT_OM &&
                  int'(first[10:8]) == om && int'(first[7:4]) == im, $sformatf(
@@ -918,10 +994,10 @@
                  error_slot, threshold));
     $display("RESULT name=%s figure=trip first_error_slot=%0d out_of_service_slot=%0d threshold=%0d hits=%0d",
              result.name, error_slot, removed, threshold, hit_beats[link]);
-    apb_read(fr_addr(FR_DIRECT_TRIPPED, im), value);
+    fx_rd(fr_addr(FR_DIRECT_TRIPPED, im), value);
     result.check((value & tb_fault_reg(int'(FR_DIRECT_BIT), im * 8 + om)) != 0, $sformatf(
                  "DIRECT_TRIPPED %08x lacks the link from IM %0d to OM %0d", value, im, om));
-    apb_read(fr_addr(FR_IRQ_STATUS, 0), value);
+    fx_rd(fr_addr(FR_IRQ_STATUS, 0), value);
     result.check(value[IRQ_LINK_TRIP] && irq, $sformatf("IRQ_STATUS %02x, irq_o %0d after the trip", value[7:0],
                                                         irq));
 
@@ -944,12 +1020,10 @@
     void'(tb_close_flows());
     result.check(tb_count(COUNT_LOST) == hit_cells[link], $sformatf(
                  "%0d cells lost, %0d cells were hit on the link", tb_count(COUNT_LOST), hit_cells[link]));
-    fx_reconcile(result);
-    apb_write(fr_addr(FR_IRQ_STATUS, 0), 32'hff);
-    apb_write(fr_addr(FR_IRQ_ENABLE, 0), 0);
+    fx_wr(fr_addr(FR_IRQ_STATUS, 0), 32'hff);
+    fx_wr(fr_addr(FR_IRQ_ENABLE, 0), 0);
     irq_enabled = 1'b0;
-    fx_release_excused();
-    finish(result, expected, 1'b0);
+    fx_end(expected);
   endtask
 
   // ---------------------------------------------------------------- HEAD OF A BULK
@@ -1004,19 +1078,19 @@
     fx_calibrate_slot(result);
 
     // every cell of the pair goes over the CMs
-    apb_read(fr_addr(FR_DIRECT_MASK, im), mask);
-    apb_write(fr_addr(FR_DIRECT_MASK, im), mask & ~tb_fault_reg(int'(FR_DIRECT_BIT), im * 8 + om));
+    fx_rd(fr_addr(FR_DIRECT_MASK, im), mask);
+    fx_wr(fr_addr(FR_DIRECT_MASK, im), mask & ~tb_fault_reg(int'(FR_DIRECT_BIT), im * 8 + om));
     direct_down[im][om] = 1'b1;
     settings_slot = slot_now();
 
     // Class 0 of the OM is held in xoff by one cell at a stalled port, so the
     // pair's cells queue up behind the head and leave as one full bulk.
-    apb_read(fr_addr(FR_OB_XOFF_ON, 0), xoff_on);
-    apb_read(fr_addr(FR_OB_XOFF_OFF, 0), xoff_off);
-    apb_read(fr_addr(FR_OB_PORT_XOFF_ON, 0), port_xoff_on);
-    apb_write(fr_addr(FR_OB_XOFF_ON, 0), 1);
-    apb_write(fr_addr(FR_OB_XOFF_OFF, 0), 0);
-    apb_write(fr_addr(FR_OB_PORT_XOFF_ON, 0), 1);
+    fx_rd(fr_addr(FR_OB_XOFF_ON, 0), xoff_on);
+    fx_rd(fr_addr(FR_OB_XOFF_OFF, 0), xoff_off);
+    fx_rd(fr_addr(FR_OB_PORT_XOFF_ON, 0), port_xoff_on);
+    fx_wr(fr_addr(FR_OB_XOFF_ON, 0), 1);
+    fx_wr(fr_addr(FR_OB_XOFF_OFF, 0), 0);
+    fx_wr(fr_addr(FR_OB_PORT_XOFF_ON, 0), 1);
     stalled_ports = '0;
     stalled_ports[blocked_port] = 1'b1;
     ready_mode = 2;
@@ -1024,13 +1098,13 @@
     value = 0;
     for (int t = 0; t < 100 && !value[0]; t++) begin
       wait_slots(1);
-      apb_read(fr_addr(FR_OB_XOFF, om), value);
+      fx_rd(fr_addr(FR_OB_XOFF, om), value);
     end
     result.check(value[0], $sformatf("OM %0d never asserted xoff on class 0, OB_XOFF %08x", om, value));
 
     // the next row written in the IM is the head
     irq_enabled = 1'b1;
-    apb_write(fr_addr(FR_IRQ_ENABLE, 0), 32'hff);
+    fx_wr(fr_addr(FR_IRQ_ENABLE, 0), 32'hff);
     fx_clear_events();
     inject(result, INJ_IM_RAM, im, RAM_ROW_DOUBLE, 1);
     wait_slots(2);
@@ -1045,15 +1119,15 @@
     value = 0;
     for (int t = 0; t < 100 && value != queued; t++) begin
       wait_slots(1);
-      apb_read(fr_addr(FR_IB_QUEUED_CELLS, im), value);
+      fx_rd(fr_addr(FR_IB_QUEUED_CELLS, im), value);
     end
     result.check(value == queued, $sformatf("IM %0d queued %0d cells, expected %0d before the release", im,
                                             value, queued));
 
     // release the xoff
-    apb_write(fr_addr(FR_OB_XOFF_ON, 0), xoff_on);
-    apb_write(fr_addr(FR_OB_XOFF_OFF, 0), xoff_off);
-    apb_write(fr_addr(FR_OB_PORT_XOFF_ON, 0), port_xoff_on);
+    fx_wr(fr_addr(FR_OB_XOFF_ON, 0), xoff_on);
+    fx_wr(fr_addr(FR_OB_XOFF_OFF, 0), xoff_off);
+    fx_wr(fr_addr(FR_OB_PORT_XOFF_ON, 0), port_xoff_on);
     ready_mode = 0;
     stalled_ports = '0;
     drain();
@@ -1073,11 +1147,9 @@
     void'(tb_close_flows());
     result.check(tb_count(COUNT_LOST) == 1, $sformatf("%0d cells lost, expected the head only",
                                                       tb_count(COUNT_LOST)));
-    fx_reconcile(result);
-    apb_write(fr_addr(FR_IRQ_ENABLE, 0), 0);
+    fx_wr(fr_addr(FR_IRQ_ENABLE, 0), 0);
     irq_enabled = 1'b0;
-    fx_release_excused();
-    finish(result, expected, 1'b0);
+    fx_end(expected);
   endtask
 
   // ---------------------------------------------------------------- INJECTION CLASSES
@@ -1166,7 +1238,7 @@
     waiting = 1;
     for (int t = 0; t < 400 && waiting != 0; t++) begin
       wait_slots(1);
-      apb_read(fr_addr(FR_CN_INJECT_REMAINING, 0), waiting);
+      fx_rd(fr_addr(FR_CN_INJECT_REMAINING, 0), waiting);
     end
     result.check(waiting == 0, $sformatf("%s: no message from IM %0d to OM %0d in 400 slots", kind.name(), im,
                                          om));
@@ -1217,7 +1289,7 @@
     wait_slots(2);
     inject(result, kind, cm, 0, 0);
     wait_slots(20);
-    apb_read(fr_addr(FR_FIRST_ERROR, 0), first);
+    fx_rd(fr_addr(FR_FIRST_ERROR, 0), first);
     result.check(first[15] && int'(first[3:0]) == EVENT_LINK &&
                  ((int'(first[12:11]) == UNIT_CM && int'(first[10:8]) == cm) ||
                   (int'(first[12:11]) == UNIT_OM && int'(first[7:4]) == K + cm)), $sformatf(
@@ -1235,6 +1307,13 @@
     int events[EVENT_KINDS];
     int cm = C - 1;
     logic [31:0] value;
+    inject_e steps[$];
+    int step_a[$];
+    int step_b[$];
+    int step_phase[$];
+    int step_bit[$];
+    int burst_im[$];
+    int burst_om[$];
     no_drops(expected);
     fx_clear_wants();
     set_ctrl(1'b1, 1'b0);
@@ -1242,29 +1321,34 @@
     wait_slots(100);
     fx_start_checks();
     fx_calibrate_slot(result);
-    apb_write(fr_addr(FR_ERR_THRESHOLD, 0), 0);
-    apb_write(fr_addr(FR_INJ_DONE, 0), 0);
+    fx_wr(fr_addr(FR_ERR_THRESHOLD, 0), 0);
+    fx_wr(fr_addr(FR_INJ_DONE, 0), 0);
     irq_enabled = 1'b1;
-    apb_write(fr_addr(FR_IRQ_ENABLE, 0), 32'hff);
+    fx_wr(fr_addr(FR_IRQ_ENABLE, 0), 32'hff);
     fx_clear_events();
 
-    // links
-    fx_link_step(result, INJ_DIRECT, 1 % K, 2 % K, 1, BIT_DATA_LOW, 1 % K, 2 % K);
-    fx_link_step(result, INJ_CM_IN, 2 % K, 0, 2, BIT_DATA_LOW, 2 % K, 3 % K);
-    fx_link_step(result, INJ_CM_OUT, 0, 3 % K, 1, BIT_DATA_HIGH, 0, 3 % K);
+    // links: kind, a, b, phase, bit, then the burst that puts cells on the link
+    steps = '{INJ_DIRECT, INJ_CM_IN, INJ_CM_OUT};
+    step_a = '{1 % K, 2 % K, 0};
+    step_b = '{2 % K, 0, 3 % K};
+    step_phase = '{1, 2, 1};
+    step_bit = '{BIT_DATA_LOW, BIT_DATA_LOW, BIT_DATA_HIGH};
+    burst_im = '{1 % K, 2 % K, 0};
+    burst_om = '{2 % K, 3 % K, 3 % K};
+    foreach (steps[k])
+      fx_link_step(result, steps[k], step_a[k], step_b[k], step_phase[k], step_bit[k], burst_im[k], burst_om[k]);
 
-    // control messages on lane 0
-    fx_message_step(result, INJ_REQUEST, 0, 1 % K);
-    fx_message_step(result, INJ_GRANT, 1 % K, 2 % K);
-    fx_message_step(result, INJ_ACCEPT, 2 % K, 3 % K);
-    fx_message_step(result, INJ_CONFIRM, 3 % K, 0);
-    fx_message_step(result, INJ_XOFF, 0, 2 % K);
+    // control messages on lane 0, between IM a and OM b
+    steps = '{INJ_REQUEST, INJ_GRANT, INJ_ACCEPT, INJ_CONFIRM, INJ_XOFF};
+    step_a = '{0, 1 % K, 2 % K, 3 % K, 0};
+    step_b = '{1 % K, 2 % K, 3 % K, 0, 2 % K};
+    foreach (steps[k]) fx_message_step(result, steps[k], step_a[k], step_b[k]);
 
     // buffer rows
-    fx_ram_step(result, INJ_OM_RAM, 1 % K, RAM_ROW_SINGLE);
-    fx_ram_step(result, INJ_OM_RAM, 2 % K, RAM_ROW_DOUBLE);
-    fx_ram_step(result, INJ_IM_RAM, 3 % K, RAM_ROW_SINGLE);
-    fx_ram_step(result, INJ_IM_RAM, 0, RAM_ROW_DOUBLE);
+    steps = '{INJ_OM_RAM, INJ_OM_RAM, INJ_IM_RAM, INJ_IM_RAM};
+    step_a = '{1 % K, 2 % K, 3 % K, 0};
+    step_b = '{RAM_ROW_SINGLE, RAM_ROW_DOUBLE, RAM_ROW_SINGLE, RAM_ROW_DOUBLE};
+    foreach (steps[k]) fx_ram_step(result, steps[k], step_a[k], step_b[k]);
 
     // a CM out of service: an unsent setup, then failing and silent links
     set_cm_mask(cms_built() & ~(32'h1 << cm));
@@ -1277,8 +1361,8 @@
     fx_no_events(events);
     events[EVENT_MESSAGE] = 1;
     fx_check_events(result, "INJ_SETUP", EVENT_MESSAGE, UNIT_CM, cm, -1, events, 1'b1);
-    fx_cm_step(result, INJ_CM_FAIL, cm);
-    fx_cm_step(result, INJ_CM_SILENT, cm);
+    steps = '{INJ_CM_FAIL, INJ_CM_SILENT};
+    foreach (steps[k]) fx_cm_step(result, steps[k], cm);
     set_cm_mask(cms_built());
 
     // counts of every part so far
@@ -1296,20 +1380,22 @@
 
     // pointer parity freezes a buffer until the fabric reset
     fx_clear_wants();
-    apb_write(fr_addr(FR_INJ_DONE, 0), 0);
+    fx_wr(fr_addr(FR_INJ_DONE, 0), 0);
     start_traffic(PATTERN_UNIFORM, 1'b0, 0.3);
     fx_start_checks();
-    fx_ram_step(result, INJ_OM_RAM, 1 % K, RAM_POINTER);
-    apb_read(fr_addr(FR_OB_XOFF, 1 % K), value);
+    steps = '{INJ_OM_RAM, INJ_IM_RAM};
+    step_a = '{1 % K, 2 % K};
+    foreach (steps[k]) fx_ram_step(result, steps[k], step_a[k], RAM_POINTER);
+    fx_rd(fr_addr(FR_OB_XOFF, 1 % K), value);
     result.check(value[8], $sformatf("OM %0d not frozen after a pointer parity error, OB_XOFF %08x", 1 % K,
                                      value));
-    fx_expect(result, FR_OB_PARITY_ERRORS, 1 % K, 1, $sformatf("OM %0d PARITY_ERRORS", 1 % K));
-    fx_ram_step(result, INJ_IM_RAM, 2 % K, RAM_POINTER);
-    apb_read(fr_addr(FR_IB_STATUS, 2 % K), value);
+    want_reg(FR_OB_PARITY_ERRORS, 1 % K, 1, $sformatf("OM %0d PARITY_ERRORS", 1 % K));
+    fx_rd(fr_addr(FR_IB_STATUS, 2 % K), value);
     result.check(value[0], $sformatf("IM %0d not frozen after a pointer parity error, STATUS %08x", 2 % K,
                                      value));
-    fx_expect(result, FR_IB_PARITY_ERRORS, 2 % K, 1, $sformatf("IM %0d PARITY_ERRORS", 2 % K));
-    fx_expect(result, FR_INJ_DONE, 0, 2, "INJ_DONE after the pointer requests");
+    want_reg(FR_IB_PARITY_ERRORS, 2 % K, 1, $sformatf("IM %0d PARITY_ERRORS", 2 % K));
+    want_reg(FR_INJ_DONE, 0, 2, "INJ_DONE after the pointer requests");
+    fx_run_wants(result);
     fx_checking = 1'b0;
 
     // a clean run after the reset
@@ -1327,11 +1413,10 @@
     wait_slots(scaled(1000));
     fx_close_gaps();
     drain();
-    fx_reconcile(result);
-    fx_checking = 1'b0;
+    void'(tb_close_flows());
     irq_enabled = 1'b0;
     no_drops(expected);
-    finish(result, expected, 1'b0);
+    fx_end(expected);
   endtask
 
   // ---------------------------------------------------------------- MODULE RESTART
@@ -1459,14 +1544,14 @@
 
   // Cell counters of every port and IM against the scoreboard, from the base
   // each had when its own reset or a no-path drop left it behind.
-  task automatic fx_check_unit_counters(test_result result, int in_base[P], int direct_base[K], int central_base[K]);
+  task automatic fx_check_unit_counters(test_result result);
     logic [31:0] value;
     logic [31:0] queued;
     for (int p = 0; p < P; p++) begin
-      apb_read(fr_addr(FR_IN_CELLS, p), value);
+      fx_rd(fr_addr(FR_IN_CELLS, p), value);
       result.check(value == tb_port_in(p) - in_base[p], $sformatf(
                    "ingress %0d CELLS reads %0d, expected %0d", p, value, tb_port_in(p) - in_base[p]));
-      apb_read(24'(tb_reg(REG_EGRESS_CELLS, p)), value);
+      fx_rd(24'(tb_reg(REG_EGRESS_CELLS, p)), value);
       result.check(value == tb_port_out(p), $sformatf(
                    "egress %0d CELLS reads %0d, monitor saw %0d", p, value, tb_port_out(p)));
     end
@@ -1475,29 +1560,27 @@
       int central = -central_base[i];
       for (int j = 0; j < K; j++) direct += link_cells[i*K+j];
       for (int c = 0; c < C; c++) central += link_cells[CM_IN_FIRST+c*K+i];
-      fx_expect(result, FR_IB_QUEUED_CELLS, i, 0, $sformatf("IM %0d QUEUED_CELLS after the drain", i));
-      apb_read(24'(tb_reg(REG_TX_DIRECT_CELLS, i)), value);
+      fx_rd(24'(tb_reg(REG_TX_DIRECT_CELLS, i)), value);
       result.check(value == direct, $sformatf("IM %0d DIRECT_CELLS reads %0d, links carried %0d", i, value,
                                               direct));
-      apb_read(24'(tb_reg(REG_TX_CM_CELLS, i)), value);
+      fx_rd(24'(tb_reg(REG_TX_CM_CELLS, i)), value);
       result.check(value == central, $sformatf("IM %0d CM_CELLS reads %0d, links carried %0d", i, value,
                                                central));
-      apb_read(24'(tb_reg(REG_IB_FREE_ROWS, i)), value);
-      apb_read(24'(tb_reg(REG_IB_QUEUED_CELLS, i)), queued);
+      fx_rd(24'(tb_reg(REG_IB_FREE_ROWS, i)), value);
+      fx_rd(24'(tb_reg(REG_IB_QUEUED_CELLS, i)), queued);
       result.check(value == CFG.ib_cells && queued == 0, $sformatf(
                    "IM %0d buffer after drain: %0d free rows, %0d queued", i, value, queued));
     end
   endtask
 
   // The end of finish, with the unit counters taken from their bases
-  task automatic fx_finish(test_result result, int expected[DROP_REASONS], int in_base[P], int direct_base[K],
-                           int central_base[K]);
+  task automatic fx_finish(test_result result, int expected[DROP_REASONS]);
     void'(tb_close_flows());
     result.check(tb_count(COUNT_ACCEPTED) > 0, "no cell was accepted");
     expected[DROP_LOST] += tb_count(COUNT_LOST);
     reconcile_drops(result, expected);
     check_link_counts(result);
-    fx_check_unit_counters(result, in_base, direct_base, central_base);
+    fx_check_unit_counters(result);
     result.check(tb_errors() == 0, $sformatf("%0d scoreboard errors", tb_errors()));
     result.check(monitor_errors == 0, $sformatf("%0d monitor errors", monitor_errors));
     $display("cells: generated %0d, accepted %0d, delivered %0d, lost %0d", tb_count(COUNT_GENERATED),
@@ -1513,9 +1596,6 @@
     int im = 0;
     int drain_slots = CFG.ib_cells + CFG.ib_cells / 8;
     int discards = 0;
-    int in_base[P];
-    int direct_base[K];
-    int central_base[K];
     logic [31:0] epoch;
     logic [31:0] value;
     logic [23:0] addrs[$];
@@ -1524,11 +1604,6 @@
     int slots[$];
     no_drops(expected);
     fx_clear_wants();
-    for (int p = 0; p < P; p++) in_base[p] = 0;
-    for (int i = 0; i < K; i++) begin
-      direct_base[i] = 0;
-      central_base[i] = 0;
-    end
     set_ctrl(1'b0, 1'b0);
     start_traffic(PATTERN_UNIFORM, 1'b0, 0.6);
     wait_slots(MC_CLEAR_SLOTS);
@@ -1537,35 +1612,36 @@
     fx_start_checks();
     fx_calibrate_slot(result);
     irq_enabled = 1'b1;
-    apb_write(fr_addr(FR_IRQ_ENABLE, 0), 32'h1 << IRQ_RESTART_DONE);
-    apb_write(fr_addr(FR_IRQ_STATUS, 0), 32'hff);
+    fx_wr(fr_addr(FR_IRQ_ENABLE, 0), 32'h1 << IRQ_RESTART_DONE);
+    fx_wr(fr_addr(FR_IRQ_STATUS, 0), 32'hff);
     watch_im = im;
 
     for (int round = 0; round < 2; round++) begin
       int out;
       int closed;
-      apb_read(fr_addr(FR_IM_EPOCH, 0), epoch);
+      fx_rd(fr_addr(FR_IM_EPOCH, 0), epoch);
       im_ready_slots.delete();
       im_taken_slots.delete();
       im_link_slots.delete();
-      apb_write(fr_addr(FR_RESTART_IM, 0), 32'h1 << im);
+      fx_wr(fr_addr(FR_RESTART_IM, 0), 32'h1 << im);
       fx_slot_of_bit(fr_addr(FR_IM_ACTIVE, 0), 32'h1 << im, 1'b0, 16, out);
       result.check(out >= 0, $sformatf("round %0d: IM %0d still in service after the restart write", round, im));
       if (out < 0) break;
-      apb_read(fr_addr(FR_RESTART_IM, 0), value);
+      fx_rd(fr_addr(FR_RESTART_IM, 0), value);
       result.check(value[im], $sformatf("round %0d: RESTART_IM %02x while IM %0d restarts", round, value[7:0],
                                         im));
 
       // discard counts before the reset clears them
       fx_wait_slot(out + drain_slots - 12 - 2 * N);
-      fx_expect(result, FR_IB_QUEUED_CELLS, im, 0, $sformatf("round %0d: IM %0d QUEUED_CELLS before its reset",
-                                                             round, im));
-      apb_read(fr_addr(FR_IB_OM_DROPS, im), value);
+      want_reg(FR_IB_QUEUED_CELLS, im, 0, $sformatf("round %0d: IM %0d QUEUED_CELLS before its reset", round,
+                                                    im));
+      fx_run_wants(result);
+      fx_rd(fr_addr(FR_IB_OM_DROPS, im), value);
       discards += int'(value);
-      apb_read(fr_addr(FR_IB_MC_NO_PATH, im), value);
+      fx_rd(fr_addr(FR_IB_MC_NO_PATH, im), value);
       discards += int'(value);
       for (int l = 0; l < N; l++) begin
-        apb_read(fr_addr(FR_IN_NO_PATH, im * N + l), value);
+        fx_rd(fr_addr(FR_IN_NO_PATH, im * N + l), value);
         discards += int'(value);
         in_base[im*N+l] = tb_port_in(im * N + l);
       end
@@ -1622,15 +1698,15 @@
                    first_slot_from(im_taken_slots, out + 1), out + drain_slots + 3));
       result.check(slots_within(im_link_slots, out + drain_slots, out + drain_slots + 1) == 0, $sformatf(
                    "round %0d: IM %0d sent a cell during its reset", round, im));
-      apb_read(fr_addr(FR_IM_EPOCH, 0), value);
+      fx_rd(fr_addr(FR_IM_EPOCH, 0), value);
       result.check(value[4*im+:4] == 4'(epoch[4*im+:4] + 1), $sformatf("round %0d: IM_EPOCH %08x after %08x",
                                                                        round, value, epoch));
-      apb_read(fr_addr(FR_RESTART_IM, 0), value);
+      fx_rd(fr_addr(FR_RESTART_IM, 0), value);
       result.check(!value[im], $sformatf("round %0d: RESTART_IM %02x after the restart", round, value[7:0]));
-      apb_read(fr_addr(FR_IRQ_STATUS, 0), value);
+      fx_rd(fr_addr(FR_IRQ_STATUS, 0), value);
       result.check(value[IRQ_RESTART_DONE] && irq, $sformatf("round %0d: IRQ_STATUS %02x, irq_o %0d", round,
                                                              value[7:0], irq));
-      apb_write(fr_addr(FR_IRQ_STATUS, 0), value);
+      fx_wr(fr_addr(FR_IRQ_STATUS, 0), value);
       $display("RESULT name=%s figure=im_restart round=%0d out_of_service=%0d reset=%0d discards=%0d", result.name,
                round, out, out + drain_slots, discards);
       wait_slots(scaled(1000));
@@ -1643,13 +1719,11 @@
     void'(tb_close_flows());
     result.check(tb_count(COUNT_LOST) == discards, $sformatf(
                  "%0d cells lost, the IM counted %0d discards before its resets", tb_count(COUNT_LOST), discards));
-    fx_reconcile(result);
-    apb_write(fr_addr(FR_IRQ_ENABLE, 0), 0);
+    fx_wr(fr_addr(FR_IRQ_ENABLE, 0), 0);
     irq_enabled = 1'b0;
-    fx_checking = 1'b0;
     // the scoreboard's losses were counted by the IM counters its reset cleared
     expected[DROP_LOST] = -discards;
-    fx_finish(result, expected, in_base, direct_base, central_base);
+    fx_end(expected);
   endtask
 
   // OM 2 is restarted under traffic. Cells queued toward it are discarded and
@@ -1663,9 +1737,6 @@
     int unsure;
     int om_drops = 0;
     int no_path = 0;
-    int in_base[P];
-    int direct_base[K];
-    int central_base[K];
     logic [31:0] value;
     logic [23:0] addrs[$];
     logic [31:0] values[$];
@@ -1673,24 +1744,20 @@
     int slots[$];
     no_drops(expected);
     fx_clear_wants();
-    for (int i = 0; i < K; i++) begin
-      direct_base[i] = 0;
-      central_base[i] = 0;
-    end
     set_ctrl(1'b0, 1'b0);
     start_traffic(PATTERN_UNIFORM, 1'b0, 0.6);
     wait_slots(200);
     fx_start_checks();
     fx_calibrate_slot(result);
     irq_enabled = 1'b1;
-    apb_write(fr_addr(FR_IRQ_ENABLE, 0), 32'h1 << IRQ_RESTART_DONE);
-    apb_write(fr_addr(FR_IRQ_STATUS, 0), 32'hff);
+    fx_wr(fr_addr(FR_IRQ_ENABLE, 0), 32'h1 << IRQ_RESTART_DONE);
+    fx_wr(fr_addr(FR_IRQ_STATUS, 0), 32'hff);
     watch_om = om;
     om_valid_slots.delete();
     om_link_slots.delete();
     om_intake_slots.delete();
 
-    apb_write(fr_addr(FR_RESTART_OM, 0), 32'h1 << om);
+    fx_wr(fr_addr(FR_RESTART_OM, 0), 32'h1 << om);
     fx_slot_of_bit(fr_addr(FR_OM_ACTIVE, 0), 32'h1 << om, 1'b0, 16, out);
     result.check(out >= 0, $sformatf("OM %0d still in service after the restart write", om));
 
@@ -1714,13 +1781,13 @@
     result.check(reset_slot < 0 || slot_after(reset_slot, out) >= 8, $sformatf(
                  "OM %0d reset in slot %0d, out of service from slot %0d", om, reset_slot, out));
     wait_slots(4);
-    apb_read(fr_addr(FR_OM_ACTIVE, 0), value);
+    fx_rd(fr_addr(FR_OM_ACTIVE, 0), value);
     result.check(value[om], $sformatf("OM_ACTIVE %02x after the restart", value[7:0]));
-    apb_read(fr_addr(FR_RESTART_OM, 0), value);
+    fx_rd(fr_addr(FR_RESTART_OM, 0), value);
     result.check(!value[om], $sformatf("RESTART_OM %02x after the restart", value[7:0]));
-    apb_read(fr_addr(FR_IRQ_STATUS, 0), value);
+    fx_rd(fr_addr(FR_IRQ_STATUS, 0), value);
     result.check(value[IRQ_RESTART_DONE] && irq, $sformatf("IRQ_STATUS %02x, irq_o %0d", value[7:0], irq));
-    apb_write(fr_addr(FR_IRQ_STATUS, 0), value);
+    fx_wr(fr_addr(FR_IRQ_STATUS, 0), value);
 
     // nothing moved into or out of the OM while it was in reset
     result.check(slots_within(om_valid_slots, reset_slot, reset_slot + 1) == 0, $sformatf(
@@ -1743,11 +1810,11 @@
     drain();
     void'(tb_close_flows());
     for (int i = 0; i < K; i++) begin
-      apb_read(fr_addr(FR_IB_OM_DROPS, i), value);
+      fx_rd(fr_addr(FR_IB_OM_DROPS, i), value);
       om_drops += int'(value);
     end
     for (int p = 0; p < P; p++) begin
-      apb_read(fr_addr(FR_IN_NO_PATH, p), value);
+      fx_rd(fr_addr(FR_IN_NO_PATH, p), value);
       no_path += int'(value);
       in_base[p] = int'(value);
     end
@@ -1758,14 +1825,12 @@
                  definite + unsure, om));
     result.check(tb_count(COUNT_LOST) == om_drops + no_path, $sformatf(
                  "%0d cells lost, OM_DROPS %0d and NO_PATH %0d", tb_count(COUNT_LOST), om_drops, no_path));
-    fx_reconcile(result);
-    apb_write(fr_addr(FR_IRQ_ENABLE, 0), 0);
+    fx_wr(fr_addr(FR_IRQ_ENABLE, 0), 0);
     irq_enabled = 1'b0;
-    fx_checking = 1'b0;
     // no-path drops are not admitted, and the scoreboard cannot tell them from discards
     expected[DROP_NO_PATH] = no_path;
     expected[DROP_LOST] = -(om_drops + no_path);
-    fx_finish(result, expected, in_base, direct_base, central_base);
+    fx_end(expected);
   endtask
 
   // Reset in mid-traffic with multicast, then unit and table access in the first cycles after it.
@@ -1822,4 +1887,9 @@
       "fault_om_restart": test_fault_om_restart(result);
       default: found = 1'b0;
     endcase
+    if (fx_end_pending) begin
+      fx_reconcile(result);
+      fx_release_excused();
+      fx_finish(result, fx_expected);
+    end
   endtask
