@@ -2,12 +2,13 @@
 module rsf_output_buffer_link
   import rsf_pkg::*;
 #(
-    parameter rsf_cfg_t    CFG = RSF_CFG_FULL,
-    parameter int unsigned OM  = 0
+    parameter rsf_cfg_t CFG = RSF_CFG_FULL
 ) (
     input  logic                          clk_i,
     input  logic                          rst_ni,
-    input  logic [1:0]                    phase_i,
+    input  logic [             MOD_W-1:0] om_index_i,
+    input  logic [            LINK_W-1:0] link_index_i,
+    input  logic [                   1:0] phase_i,
     input  logic                          slot_parity_i,
     input  rsf_link_beat_t                link_i,
     output logic [2*BEATS-1:0][ROW_W-1:0] rows_o,
@@ -20,7 +21,7 @@ module rsf_output_buffer_link
 
   // Every row carries the beat and side of this cycle, so the tag read at any time is free.
   for (genvar r = 0; r < 2 * BEATS; r++) begin : g_row
-    assign rows_o[r] = {ROW_CHECK_W'(0), link_i.data, link_i.side};
+    assign rows_o[r] = {ROW_CHECK_W'(0), link_i.side, link_i.data};
   end
 
   assign present_o    = link_i.kind[1];

@@ -1,0 +1,37 @@
+[tasks]
+cells
+drain
+
+[options]
+cells: mode bmc
+drain: mode cover
+cells: depth 16
+drain: depth 24
+
+[engines]
+smtbmc yices
+
+[script]
+read_slang -D SYNTHESIS rsf_pkg.sv rsf_im_pkg.sv rsf_fifo.sv rsf_rr_pick.sv rsf_ram_sp.sv rsf_ram_1r1w.sv rsf_secded_enc.sv rsf_counter.sv rsf_input_buffer_queue.sv rsf_input_buffer_queues.sv rsf_input_buffer_write.sv rsf_input_buffer_plan.sv rsf_input_buffer_banks.sv rsf_input_buffer.sv rsf_slot_timer.sv rsf_input_buffer_sva.sv rsf_input_buffer_fv.sv --top rsf_input_buffer_fv
+prep -top rsf_input_buffer_fv
+memory_map
+opt -fast
+
+[files]
+../rtl/rsf_pkg.sv
+../rtl/im/rsf_im_pkg.sv
+../rtl/common/rsf_fifo.sv
+../rtl/common/rsf_rr_pick.sv
+cut/rsf_ram_sp.sv
+../rtl/common/rsf_ram_1r1w.sv
+../rtl/common/rsf_secded_enc.sv
+../rtl/common/rsf_counter.sv
+../rtl/im/rsf_input_buffer_queue.sv
+../rtl/im/rsf_input_buffer_queues.sv
+../rtl/im/rsf_input_buffer_write.sv
+../rtl/im/rsf_input_buffer_plan.sv
+../rtl/im/rsf_input_buffer_banks.sv
+../rtl/im/rsf_input_buffer.sv
+../rtl/top/rsf_slot_timer.sv
+rsf_input_buffer_sva.sv
+rsf_input_buffer_fv.sv
