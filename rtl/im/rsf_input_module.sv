@@ -51,6 +51,8 @@ module rsf_input_module
   localparam int unsigned ERR_CORRECTED = MAX_LINKS;
   localparam int unsigned ERR_UNCORRECTABLE = MAX_LINKS + 1;
   localparam int unsigned ERR_FATAL = MAX_LINKS + 2;
+  localparam int unsigned ERR_MESSAGE = MAX_LINKS + 3;
+  localparam int unsigned MSG_KINDS = 5;  // request, grant, accept, confirm, xoff
   localparam int unsigned UNIT_W = 4;
   localparam logic [UNIT_W-1:0] UNIT_BUFFER = 4'd0;
   localparam logic [UNIT_W-1:0] UNIT_ARBITER = 4'd1;
@@ -195,6 +197,7 @@ module rsf_input_module
   logic frozen;
   logic parity_error;
   logic write_drop;
+  logic [MSG_KINDS-1:0] arbiter_parity_error;
 
   rsf_input_buffer #(
       .CFG      (CFG),
@@ -263,7 +266,8 @@ module rsf_input_module
       .mc_head_valid_i(mc_head_valid_list),
       .mc_head_oms_i  (mc_head_oms_list),
       .reg_req_i      (arbiter_req),
-      .reg_rsp_o      (arbiter_rsp)
+      .reg_rsp_o      (arbiter_rsp),
+      .parity_error_o (arbiter_parity_error)
   );
 
   // TRANSFER
@@ -315,6 +319,7 @@ module rsf_input_module
     err_o[ERR_CORRECTED] = ecc_corrected;
     err_o[ERR_UNCORRECTABLE] = ecc_drop;
     err_o[ERR_FATAL] = parity_error;
+    err_o[ERR_MESSAGE] = |arbiter_parity_error;
   end
 
 endmodule

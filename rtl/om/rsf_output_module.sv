@@ -133,6 +133,8 @@ module rsf_output_module
   logic [NUM_CLASSES-1:0] xoff;
   logic arbiter_xoff[NUM_CLASSES];
   logic buffer_drained;
+  logic [ERR_W-1:0] buffer_err;
+  logic [4:0] arbiter_parity_error;  // by message kind, request in bit 0
 
   rsf_output_buffer #(
       .CFG      (CFG),
@@ -154,7 +156,7 @@ module rsf_output_module
       .beat_last_o (beat_last),
       .reg_req_i   (buffer_req),
       .reg_rsp_o   (buffer_rsp),
-      .err_o       (err_o),
+      .err_o       (buffer_err),
       .drained_o   (buffer_drained)
   );
 
@@ -170,20 +172,27 @@ module rsf_output_module
       .reg_req_t(reg_req_t),
       .reg_rsp_t(reg_rsp_t)
   ) u_arbiter (
-      .clk_i     (clk_i),
-      .rst_ni    (rst_ni),
-      .om_index_i(om_index_i),
-      .phase_i   (phase_i),
-      .ctrl_i    (ctrl_i),
-      .mask_i    (mask_i),
-      .req_i     (req_i),
-      .gnt_o     (gnt_o),
-      .acc_i     (acc_i),
-      .cnf_o     (cnf_o),
-      .xoff_i    (arbiter_xoff),
-      .reg_req_i (arbiter_req),
-      .reg_rsp_o (arbiter_rsp)
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .om_index_i    (om_index_i),
+      .phase_i       (phase_i),
+      .ctrl_i        (ctrl_i),
+      .mask_i        (mask_i),
+      .req_i         (req_i),
+      .gnt_o         (gnt_o),
+      .acc_i         (acc_i),
+      .cnf_o         (cnf_o),
+      .xoff_i        (arbiter_xoff),
+      .reg_req_i     (arbiter_req),
+      .reg_rsp_o     (arbiter_rsp),
+      .parity_error_o(arbiter_parity_error)
   );
+
+  // The buffer leaves the message bit zero and the arbiter's parity pulses fill it.
+  always_comb begin
+    err_o = buffer_err;
+    err_o[MAX_LINKS+3] = |arbiter_parity_error;
+  end
 
   // ---------------------------------------------------------------- EGRESS PORTS
   logic [N-1:0] egress_idle;
