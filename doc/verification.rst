@@ -395,9 +395,10 @@ Formal
 
 We prove the arbitration rules and the buffer accounting with SymbiYosys on
 small configurations of 4 modules and 3 CMs. The arbiters and the network use
-4 ports per module. The output buffer uses 2 ports per module and 16 cells,
-that is two groups of 8 rows, because its bounded proof does not reach a
-useful depth at 4 ports within the CI time. Each proof has a harness
+4 ports per module. The two buffer proofs use 2 ports per module and 16
+cells, that is two groups of 8 rows, because their bounded proofs do not reach
+a useful depth at 4 ports within the CI time. The output buffer there has its
+four direct links and no CM links. Each proof has a harness
 (``formal/*_fv.sv``) that drives the unit from free inputs, starts in reset
 and states what it assumes of the environment. The properties are in checker
 modules (``formal/*_sva.sv``) that are bound into the RTL, so the unit
@@ -446,19 +447,48 @@ fails, is undecided or did not run.
        held. Run with 8 items, all free (the rows of one group), and with the
        first two taken at reset (the pages of one queue)
      - k-induction, depth 4
+   * - ``output_buffer refs``
+     - ``rsf_output_buffer_refs``
+     - with a buffer that writes only rows with no copies left, gives a row
+       one to n copies and announces each read one cycle ahead for a copy
+       still owed, a read never finds a count of zero, the row is freed by the
+       read of its last copy and by no other, and the stored count of every
+       row in use equals its copies left. Run with 4 ports and 8 rows
+     - k-induction, depth 6
    * - ``output_buffer rows``
      - ``rsf_output_buffer``
-     - free rows plus queued cells plus planned reads equal the capacity, every
-       write start joins exactly one queue, a read starts only where one was
-       planned, and the free lists of rows and pages are given back only items
-       they handed out and never hand out an item twice
-     - bounded, depth 13
-   * - ``output_arbiter cover``, ``input_arbiter cover``, ``output_buffer reuse``
-     - all three
+     - free rows plus rows in use equal the capacity, and free rows plus
+       queued copies plus pending reads, less the copies beyond the first of
+       every row in use, equal the capacity, in every cycle. The same sums
+       hold per group and per port. A write takes a row with no copy left and
+       joins exactly the queues of the ports in its tag, a read takes a copy
+       that its port still holds, and only the read of the last copy frees
+       the row. The free lists of rows and pages take back only items they
+       handed out and never hand out an item twice, and the buffer never
+       freezes
+     - bounded, depth 12
+   * - ``input_buffer cells``
+     - ``rsf_input_buffer``
+     - free rows plus queued cells equal the capacity in every cycle, where
+       queued cells are the queues' own count (entries less markers) plus the
+       cells dequeued whose freeing read has not started. Cells counted as
+       linked less dequeued (markers left out) match the queues' count and,
+       with the pending reads, the rows held. A row is linked only when free,
+       freed only when held, no linked cell is a marker, and the buffer never
+       freezes
+     - bounded, depth 6
+   * - ``output_arbiter cover``, ``input_arbiter cover``
+     - both arbiters
      - the wait of the round-robin bound reaches k - 1 slots, lane 1
        confirms, both lanes grant one IM, both lanes of an IM accept one OM in
-       one cycle, both lanes commit, and a row is read, returned to its free
-       list and written again
+       one cycle, both lanes commit
+     - cover
+   * - ``output_buffer mcast``, ``input_buffer linked``
+     - both buffers
+     - within the depth of the bounded proof, a multicast cell is written
+       once for copies in both port queues and a group takes two writes in
+       one window (output buffer), and a multicast cell and two cells in one
+       cycle are linked (input buffer)
      - cover
 
 The free-list and network harnesses assume what their neighbours do: the
@@ -494,12 +524,38 @@ In the output-buffer proof the input links, the bank RAMs and the transmit
 FIFOs are replaced by cut points (``formal/cut``). A link's arrival, verdicts
 and tag come straight from its free input, a bank returns zero, and a transmit
 FIFO has room whenever its ready input is high. The row accounting does not
-depend on cell data. The counts per group are not inductive without the
-contents of the page RAMs, so this proof is bounded. Its depth of 13 cycles
-covers writes, queueing and read requests but stops before the first read
-start (cycle 14) and the first reuse of a row (cycle 17, shown by the cover).
-The same checkers run in every output-buffer simulation, where rows are
-reused throughout.
+depend on cell data. The harness assumes only the tag rule of a good verdict:
+a unicast cell names one local port, a multicast cell a nonempty set of local
+ports and only on a direct link. Error injection is tied off, which is why the
+buffer must never freeze. The checker keeps its own bit per row and port, set
+when a write joins the row to that port's queue and cleared when that port's
+read of the row starts, and takes every count it compares from these bits or
+from its own count of reads planned and not started.
+
+The counts per group are not inductive without the contents of the page
+RAMs, so the output-buffer proof is bounded. At depth 12 it covers every
+write, multicast join and free-list handout up to cycle 11 (the first writes
+are in cycle 6). The cover task shows that the first read starts and frees a
+row in cycle 14 and that a freed row is first written again in cycle 17, so
+reads are outside the bound. Each further cycle costs well over twice the one
+before (cycle 11 took about 2 minutes, and cycle 12 had not finished after 6
+minutes). Reads and frees are covered instead by the reference-count proof,
+which holds by induction for any sequence of writes and reads that the buffer
+can issue, by the free-list proof, and by simulation. We compiled the three
+buffer checkers into the output-buffer testbench and all twelve of its runs
+passed with them, with rows reused throughout.
+
+The input-buffer proof cuts only the bank RAMs. The ports, the admission
+pulses, the write hold, the mask and the slot plan are free, except that a
+port holds its cell until it is taken, a cell names only ports and OMs of the
+configuration, a multicast cell has a nonempty port map, and a plan comes in
+phase 1 and names only existing OMs. The checker holds a bit per row, set when
+the cell is linked and cleared when its freeing read starts, and counts cells
+linked less cells dequeued, with the markers that the read plan reports
+left out. With 18 queues of registers and the page RAM the model is large
+(about 5 minutes to build), and the bounded proof reaches depth 6, which
+covers the first cells linked but no read. We ran it at 4 modules with 2 ports
+per module and 16 cells, the smallest configuration we tried.
 
 Run one at a time on a shared machine, the proofs took from 3 s (output
 arbiter) to about 100 s (input arbiter) and 210 s (output buffer at depth 14).

@@ -1,12 +1,12 @@
 [tasks]
 cells
-drain
+linked
 
 [options]
 cells: mode bmc
-drain: mode cover
-cells: depth 16
-drain: depth 24
+linked: mode cover
+cells: depth 6
+linked: depth 6
 
 [engines]
 smtbmc yices

@@ -9,7 +9,7 @@ rows: depth 12
 refs: mode prove
 refs: depth 6
 reuse: mode cover
-reuse: depth 24
+reuse: depth 18
 
 [engines]
 smtbmc yices

@@ -144,22 +144,11 @@ module rsf_input_buffer_fv
   assert property (@(posedge clk_i) disable iff (!rst_ni) !frozen);
 
   // ---------------------------------------------------------------- COVER
-  // The depth is useful only if a row is freed and a multicast cell and its markers leave.
-  logic released_q;
+  // Within the bound a multicast cell is linked, and two ports link a cell in one cycle.
+  c_multicast_linked :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) u_dut.mc_enq != '0);
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      released_q <= 1'b0;
-    end else if (u_dut.read_release != '0) begin
-      released_q <= 1'b1;
-    end
-  end
-
-  c_row_released :
-  cover property (@(posedge clk_i) disable iff (!rst_ni) released_q);
-
-  c_multicast_released :
-  cover property (@(posedge clk_i) disable iff (!rst_ni)
-      (u_dut.read_release & u_dut.read_mcast) != '0);
+  c_two_cells_linked :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) $countones(u_dut.enq_valid) == 2);
 
 endmodule

@@ -118,6 +118,10 @@ module rsf_input_buffer_sva
   end
 
   for (genvar g = 0; g < N; g++) begin : g_group
+    a_group_rows_held :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        32'(free_rows_i[g]) + 32'($countones(held_q[g])) == ROWS);
+
     a_release_held_row :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
         !read_release_i[g] || held_q[g][read_row_i[g]]);

@@ -93,28 +93,41 @@ module rsf_output_buffer_fv
   assert property (@(posedge clk_i) disable iff (!rst_ni) !u_dut.frozen_q);
 
   // ---------------------------------------------------------------- COVER
-  // The depth is useful only if a row is freed and written again, and a shared row is read
-  // by two ports before it is freed.
+  // A multicast cell takes one row for copies in both port queues, a group takes writes in two
+  // phases of one window, and a row is read, freed and written again.
   localparam int unsigned ROWS = CFG.ob_cells / PORTS;
 
-  logic [ROWS-1:0] returned_q;
-  logic shared_read_q;
+  logic [PORTS-1:0] written_q;
+  logic [PORTS-1:0][ROWS-1:0] returned_q;
+  logic [PORTS-1:0] reused;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      returned_q    <= '0;
-      shared_read_q <= 1'b0;
+      written_q  <= '0;
+      returned_q <= '0;
     end else begin
-      if (u_dut.row_free[0]) returned_q[u_dut.freed_row[0]] <= 1'b1;
-      if (u_dut.read_start[0] && !u_dut.row_free[0]) shared_read_q <= 1'b1;
+      written_q <= written_q | u_dut.write_start;
+      for (int g = 0; g < PORTS; g++) begin
+        if (u_dut.row_free[g]) returned_q[g][u_dut.freed_row[g]] <= 1'b1;
+      end
     end
   end
 
-  c_row_reused :
-  cover property (@(posedge clk_i) disable iff (!rst_ni)
-      u_dut.row_pop[0] && returned_q[u_dut.row_head[0]]);
+  for (genvar g = 0; g < PORTS; g++) begin : g_reuse
+    assign reused[g] = u_dut.row_pop[g] && returned_q[g][u_dut.row_head[g]];
+  end
 
-  c_shared_row_freed :
-  cover property (@(posedge clk_i) disable iff (!rst_ni) shared_read_q && u_dut.row_free[0]);
+  c_multicast_written :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+      u_dut.write_start[0] && u_dut.write_mcast[0] && u_dut.write_copies[0] == 4'd2);
+
+  c_group_written_twice :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) u_dut.write_start[1] && written_q[1]);
+
+  c_row_freed :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) u_dut.row_free != '0);
+
+  c_row_reused :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) reused != '0);
 
 endmodule

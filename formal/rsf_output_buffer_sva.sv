@@ -40,11 +40,13 @@ module rsf_output_buffer_sva #(
   // of the row starts. A row is in use while any of its bits is set.
   logic [G-1:0][ROWS-1:0][N-1:0] copy_q;
   logic [CELL_COUNT_W-1:0] pending_q;  // reads planned and not yet started
+  logic [N-1:0][CELL_COUNT_W-1:0] port_pending_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      copy_q    <= '0;
-      pending_q <= '0;
+      copy_q         <= '0;
+      pending_q      <= '0;
+      port_pending_q <= '0;
     end else begin
       for (int g = 0; g < G; g++) begin
         for (int p = 0; p < N; p++) begin
@@ -54,6 +56,13 @@ module rsf_output_buffer_sva #(
       end
       pending_q <= pending_q + CELL_COUNT_W'($countones(planned_i))
           - CELL_COUNT_W'($countones(read_start_i));
+      for (int p = 0; p < N; p++) begin
+        int unsigned started;
+        started = 0;
+        for (int g = 0; g < G; g++) started += 32'(read_start_i[g] && 32'(read_port[g]) == p);
+        port_pending_q[p] <= port_pending_q[p] + CELL_COUNT_W'(planned_i[p])
+            - CELL_COUNT_W'(started);
+      end
     end
   end
 
@@ -101,6 +110,23 @@ module rsf_output_buffer_sva #(
   assert property (@(posedge clk_i) disable iff (!rst_ni || frozen_i)
       queued + 32'(pending_q) == copies);
 
+  // The same sums per group and per port, which also keep the bounded proof tractable.
+  for (genvar p = 0; p < N; p++) begin : g_port
+    int unsigned port_copies;
+
+    always_comb begin
+      port_copies = 0;
+      for (int g = 0; g < G; g++) begin
+        for (int r = 0; r < ROWS; r++) port_copies += 32'(copy_q[g][r][p]);
+      end
+    end
+
+    a_port_copies :
+    assert property (@(posedge clk_i) disable iff (!rst_ni || frozen_i)
+        32'(queue_count_i[p][0]) + 32'(queue_count_i[p][1]) + 32'(port_pending_q[p])
+        == port_copies);
+  end
+
   // ---------------------------------------------------------------- PER GROUP
   for (genvar g = 0; g < G; g++) begin : g_group
     logic [N-1:0] joined;
@@ -111,6 +137,10 @@ module rsf_output_buffer_sva #(
     end
 
     assign read_row_copies = copy_q[g][read_row_i[g]];
+
+    a_group_rows :
+    assert property (@(posedge clk_i) disable iff (!rst_ni || frozen_i)
+        32'(row_count_i[g]) + 32'($countones(group_in_use(copy_q[g]))) == ROWS);
 
     // A row is written only when free, and joins one queue per port of its tag.
     a_write_free_row :
@@ -131,6 +161,12 @@ module rsf_output_buffer_sva #(
     assert property (@(posedge clk_i) disable iff (!rst_ni || frozen_i)
         row_free_i[g] == (read_start_i[g] && $countones(read_row_copies) == 1));
   end
+
+  function automatic logic [ROWS-1:0] group_in_use(logic [ROWS-1:0][N-1:0] copies);
+    logic [ROWS-1:0] in_use;
+    for (int r = 0; r < ROWS; r++) in_use[r] = copies[r] != '0;
+    return in_use;
+  endfunction
 
 endmodule
 
