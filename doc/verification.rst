@@ -483,12 +483,12 @@ fails, is undecided or did not run.
        confirms, both lanes grant one IM, both lanes of an IM accept one OM in
        one cycle, both lanes commit
      - cover
-   * - ``output_buffer mcast``, ``input_buffer linked``
+   * - ``output_buffer reuse``, ``input_buffer linked``
      - both buffers
-     - within the depth of the bounded proof, a multicast cell is written
-       once for copies in both port queues and a group takes two writes in
-       one window (output buffer), and a multicast cell and two cells in one
-       cycle are linked (input buffer)
+     - a multicast cell is written once for copies in both port queues, a
+       group takes two writes in one window, a row is freed and a freed row
+       is written again (output buffer, depth 18). A multicast cell is linked
+       with its markers (input buffer, depth 6)
      - cover
 
 The free-list and network harnesses assume what their neighbours do: the
@@ -558,9 +558,13 @@ covers the first cells linked but no read. We ran it at 4 modules with 2 ports
 per module and 16 cells, the smallest configuration we tried.
 
 Run one at a time on a shared machine, the proofs took from 3 s (output
-arbiter) to about 100 s (input arbiter) and 210 s (output buffer at depth 14).
-The full run has not yet been timed on an idle two-core machine.
+arbiter) to about 100 s (input arbiter). The buffer proofs took 2 s
+(``output_buffer refs``), 187 s (``output_buffer rows``) and 221 s
+(``input_buffer cells``), of which building the input-buffer model is about
+half. The full run has not yet been timed on an idle two-core machine.
 
-The checkers are compiled into the unit testbenches as follows: the input
-arbiter, output arbiter and network checkers into ``dv/unit/arbiters``, and
-the output-buffer and free-list checkers into ``dv/unit/output_buffer``.
+The input arbiter, output arbiter and network checkers are compiled into
+``dv/unit/arbiters``. The buffer checkers (``rsf_output_buffer_sva``,
+``rsf_output_buffer_refs_sva``, ``rsf_free_list_sva`` and
+``rsf_input_buffer_sva``) bind themselves into the RTL when their files are
+added to a testbench's file list, which the unit testbenches do not do yet.

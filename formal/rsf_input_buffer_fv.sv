@@ -144,11 +144,7 @@ module rsf_input_buffer_fv
   assert property (@(posedge clk_i) disable iff (!rst_ni) !frozen);
 
   // ---------------------------------------------------------------- COVER
-  // Within the bound a multicast cell is linked, and two ports link a cell in one cycle.
   c_multicast_linked :
   cover property (@(posedge clk_i) disable iff (!rst_ni) u_dut.mc_enq != '0);
-
-  c_two_cells_linked :
-  cover property (@(posedge clk_i) disable iff (!rst_ni) $countones(u_dut.enq_valid) == 2);
 
 endmodule

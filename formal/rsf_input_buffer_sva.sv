@@ -7,7 +7,7 @@ module rsf_input_buffer_sva
     parameter  int unsigned CELLS   = 256,
     localparam int unsigned ROWS    = CELLS / N,
     localparam int unsigned ROW_AW  = $clog2(ROWS),
-    localparam int unsigned GROUP_W = (N > 1) ? $clog2(N) : 1,
+    localparam int unsigned GROUP_IW = (N > 1) ? $clog2(N) : 1,
     localparam int unsigned FREE_W  = $clog2(ROWS + 1),
     localparam int unsigned CELLS_W = CELL_ADDR_W + 2,
     localparam int unsigned DEQ_W   = $clog2(PAGE_CELLS + 1)
@@ -56,7 +56,7 @@ module rsf_input_buffer_sva
       end
       for (int s = 0; s < WRITES_PER_CYCLE; s++) begin
         if (enq_valid_i[s]) begin
-          held_q[enq_entry_i[s].addr[ROW_AW+:GROUP_W]][enq_entry_i[s].addr[ROW_AW-1:0]] <= 1'b1;
+          held_q[enq_entry_i[s].addr[ROW_AW+:GROUP_IW]][enq_entry_i[s].addr[ROW_AW-1:0]] <= 1'b1;
         end
       end
       linked_q  <= linked_q + CELLS_W'(cells_in) - CELLS_W'(cells_out);
@@ -99,11 +99,11 @@ module rsf_input_buffer_sva
 
   // ---------------------------------------------------------------- ROW HANDOUT AND RETURN
   for (genvar s = 0; s < WRITES_PER_CYCLE; s++) begin : g_slot
-    logic [GROUP_W-1:0] group;
+    logic [GROUP_IW-1:0] group;
     logic [ROW_AW-1:0] row;
     logic group_released;
 
-    assign group = enq_entry_i[s].addr[ROW_AW+:GROUP_W];
+    assign group = enq_entry_i[s].addr[ROW_AW+:GROUP_IW];
     assign row = enq_entry_i[s].addr[ROW_AW-1:0];
     assign group_released = read_release_i[group] && read_row_i[group] == row;
 
