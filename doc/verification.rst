@@ -401,8 +401,8 @@ a useful depth at 4 ports within the CI time. The output buffer there has its
 four direct links and no CM links. Each proof has a harness
 (``formal/*_fv.sv``) that drives the unit from free inputs, starts in reset
 and states what it assumes of the environment. The properties are in checker
-modules (``formal/*_sva.sv``) that are bound into the RTL, so the unit
-testbenches compile the same properties and Verilator runs them as
+modules (``formal/*_sva.sv``) that are bound into the RTL, so a unit
+testbench can compile the same properties and Verilator runs them as
 concurrent assertions. Every property is one clocked expression, which is the
 form Yosys proves. ``make formal`` runs ``scripts/formal``, which prints one
 line per proof with its status, method and time, and fails on any proof that
@@ -555,7 +555,10 @@ linked less cells dequeued, with the markers that the read plan reports
 left out. With 18 queues of registers and the page RAM the model is large
 (about 5 minutes to build), and the bounded proof reaches depth 6, which
 covers the first cells linked but no read. We ran it at 4 modules with 2 ports
-per module and 16 cells, the smallest configuration we tried.
+per module and 16 cells, the smallest configuration we tried. We compiled the
+input-buffer checker into the input-buffer testbench and ran its twelve runs.
+No checker assertion fired, also in the four multicast runs that are known to
+fail their own delivery checks.
 
 Run one at a time on a shared machine, the proofs took from 3 s (output
 arbiter) to about 100 s (input arbiter). The buffer proofs took 2 s
