@@ -204,6 +204,11 @@ head in the front is credited like a cut cell.
 - With y = 0 nobody requests.
 - An OM with every class in xoff grants nothing.
 
+A lane 2 match for slot T is made one slot after the fill for T, so its OM may
+have no direct cell in T (the fill found nothing open in T-5). Its cells still
+go on the CMs only, and the direct link carries only what ``direct_valid``
+plans.
+
 The OM grants one request per iteration from its grant pointer, the IM accepts
 one grant from its accept pointer, and the OM confirms the accepted grant. The
 IM transfers only on a valid confirm. Both pointers move one beyond the partner
@@ -359,10 +364,10 @@ Settings and masks
 Both change only at phase 0. Units sample them where their step runs. The fill
 and requests use the mask of slot T-5, the read plan the mask of slot T-3.
 The fault manager clears a mask bit on its own for a link trip and for the
-length of a CM or OM restart. ``mask.im`` is 0 for an IM that is being
-restarted, and only that IM's ingress ports use it. An IM out of service is
-given its own copy of the mask with no OM, direct link or CM in service, and
-every other unit gets the mask as it is.
+length of a CM or OM restart. It also drives one service bit per IM
+(``im_active``), which is 0 while that IM is being restarted. An IM out of
+service is given its own copy of the mask with no OM, direct link or CM in
+service, and every other unit gets the mask as it is.
 
 Register bus
 ~~~~~~~~~~~~
@@ -502,6 +507,18 @@ set becomes empty this way leaves with a read that only frees its row. So a
 head waits only for copies toward OMs in service, and each of those is sent
 once its marker reaches the head of that OM's class queue.
 
+Paths that leave service are counted in one of two places, never both.
+
+- At the ingress lookup, OMs and direct links out of service are taken out of
+  the map without a count. Only a cell whose map becomes empty is counted, once
+  per cell, in the ingress port's ``NO_PATH``.
+- At the read plan, ``MC_NO_PATH`` counts one per cell and OM removed from a
+  head's set, whatever the number of that OM's ports in the map.
+
+A scoreboard that follows copies per output port must therefore count a
+removed copy once per cell and OM. Both counters are reason counters for the
+no-path drops of the fabric.
+
 A copy toward an OM in xoff for its class waits, because its marker is not
 taken while that class is in xoff, like unicast. Copies of the same cell to
 other OMs go on in their own slots, and unicast to other OMs is not held back.
@@ -519,7 +536,9 @@ Loss accounting
 ---------------
 
 Cells dropped before the stamp (header, destination, framing, no path,
-uncorrectable ECC in the IM) are counted only by their reason counters. A cell
+uncorrectable ECC in the IM, a discard toward an OM out of service) are counted
+only by their reason counters. The multicast copies removed at the read plan
+(``MC_NO_PATH``) are counted the same way. A cell
 lost after the stamp shows as a gap at its checker, and the gap count is the
 single count of such losses. The per-hop counters (CM CRC, OM CRC, link
 errors) say where a loss happened and are not added to it.
@@ -530,9 +549,33 @@ says how many hits were made, and for a link hit each one shows in exactly one
 per-hop counter.
 
 A gap is seen only when a later stamp of the flow arrives. To count a trailing
-loss, the transfer stage sends a sync marker with a flow's next stamp on an
-idle direct link after the flow's last cell went through a CM, and the stamp
-counters are kept through an IM restart. This is not built yet.
+loss, the transfer stage sends a sync marker with the flow's next stamp on the
+idle direct link, and the stamp counters are kept through an IM restart
+(``keep_rst_ni``).
+
+- A unicast flow (source port, output port, class) is pending from the slot
+  in which one of its cells is sent on a CM link until one of its cells is
+  sent on the direct link or its sync marker is sent.
+- In a slot in which direct link j carries no cell and no copy, the IM sends
+  one sync marker for a pending flow toward OM j, taken round-robin over
+  source local port, destination local port and class.
+- A sync marker is four beats of kind ``LINK_SYNC`` (``2'b11``) with
+  ``data`` = ``IDLE_DATA``. Beat 0 carries the flow's tag in ``side`` with
+  ``seq`` = the stamp its next cell will take (the counter is not advanced),
+  ``mcast`` = 0 and ``group`` = 0. Beats 1 and 2 carry zero side, and beat 3
+  carries the CRC-32 over the tag and the four data beats, as for a cell.
+- The OM drops a sync marker with a bad CRC or a bad route like a cell and
+  counts it by the same reason. A good one takes no row. It is linked, as an
+  entry without a cell, into the queue of its port and class behind the cells
+  already there, and leaves nothing on the egress stream.
+- When it reaches the egress port, a stamp ahead of the expected one counts
+  the gap as lost and sets the expected stamp, and any other stamp changes
+  nothing.
+
+A marker follows every CM cell of its flow in the OM queue, because it is sent
+in a later slot and the OM links each slot's arrivals in order. The transfer
+side and the egress side are not built yet, and a marker must not be sent
+before the OM accepts ``LINK_SYNC``.
 
 Resets
 ------
@@ -575,7 +618,7 @@ IM restart
 
 An IM restart discards the cells the IM holds and counts each of them.
 
-- From the first slot boundary the IM is out of service (``mask_o.im``). Its
+- From the first slot boundary the IM is out of service (``IM_ACTIVE``). Its
   ingress ports take no new cell, so ``s_axis_tready_o`` goes low once the
   cell in progress has ended, and it stays low until the IM is back in
   service. The IM itself sees a mask with no OM, direct link or CM in
@@ -620,8 +663,11 @@ everything it holds before its reset.
   The OM is empty in a cycle when no link brings it a cell beat, its buffer
   holds no row and no read, and its transmit FIFOs and egress ports hold no
   cell. An egress port stalled by its line card drops its cells after
-  ``STALL_SLOTS``, as in normal operation. With ``STALL_SLOTS`` at 0 and a
-  port held by its line card, the drain does not end. A slot in which the
+  ``STALL_SLOTS``, as in normal operation, and counts as empty once declared
+  stalled. The cells it still holds for the line (at most two) are lost in
+  the reset.
+  With ``STALL_SLOTS`` at 0 and a port held by its line card, the drain does
+  not end. A slot in which the
   buffer is frozen by a pointer parity error also ends the drain, and the
   cells still in the OM are then lost.
 - The OM is held in its own reset for two slots.
@@ -635,15 +681,60 @@ so nothing is counted.
 Packet variant
 --------------
 
-The segmenter puts a packet number, the cell index, a last flag and the
-payload bytes of the last cell into the header user bits
-(``rsf_seg_info_t``). Reassembly checks them for every unicast and multicast
-context and discards and counts a packet with a break, so a missing cell never
-yields a short packet. An IM sends a packet's cells toward an OM only once the
-whole packet is in the IM, with one open packet per IM and class, so packets
-toward one OM do not interleave. The partial-packet bound and the xoff
-thresholds of the packet build sit above 16 x 83 cells. The packet variant is
-not built yet.
+The packet variant (``rsf_fabric_pkt``) is the same core behind 64 packet
+ports of 128 bits each way, carrying packets of 64 to 9,216 bytes at 50 Gb/s.
+A segmenter at each ingress port cuts a packet into cells of 112 payload
+bytes and feeds them to the port's cell ingress logic. Reassembly at each
+egress port rebuilds the packets. The layout build carries packets of up to
+1,024 bytes, so that its small output buffer holds the partial packets below.
+M is the largest packet in cells, 83 in the full build and 10 in the layout
+build.
+
+Every cell header carries the segment fields (``rsf_seg_info_t``): a 16-bit
+packet number per source port, the cell index, a last flag, the
+payload bytes of the last cell and an abort flag. Order per source port,
+output port and class already holds for unicast and multicast together, so
+the cells of one packet reach each of its egress ports in index order unless
+one is lost.
+
+The IM sends a packet toward an OM only once the whole packet is in the IM.
+Its input buffer keeps one open packet per ingress port outside the queues
+and links all of its cells into their queue when the last cell arrives, with
+the cells of one packet contiguous in the queue. A queue toward an OM then
+holds whole packets, so between one IM and one OM at most one packet per
+class is partly sent, unicast and multicast together, and an OM holds at most
+2k partial packets (2kM cells, 1,328 in the full build).
+
+An OM keeps the cells of a partial packet in its buffer. The egress port
+holds them as addresses in 128 contexts (source port and class) and reads
+them by address when the packet is complete. A missing or repeated cell, an
+index or length outside the limits, a cell that failed a check, the partial
+bound or the timeout discards the whole packet, which is counted once with
+its reason, and the next packet of the context starts clean. A cell that
+fails its CRC at the OM input or a CM is dropped there and shows as a missing
+cell. So a lost cell never yields a short packet. The egress port still
+checks unicast stamps, so a cell lost after its stamp is counted as a gap
+there as well, as "Loss accounting" asks.
+
+A held row counts in the class occupancy of the OM until its last copy is
+read or released. The OM xoff cannot then deadlock on partial packets if
+two conditions hold.
+
+- The class occupancy at which xoff clears (``OB_XOFF_OFF``) is above the
+  partial cells of one class (kM). The reset values give 1,785 against 664
+  in the full build and 65 against 40 in the layout build.
+- The occupancy at which the OM's own reserve forces xoff is above the
+  partial cells of both classes (2kM). With the groups filled evenly the
+  group reserve of 36 rows acts first, at about 1,760 rows against 1,328 in
+  the full build and about 112 rows against 80 in the layout build.
+
+Sixty-four sources each sending one packet of M cells to the ports of one OM
+then all deliver, because whenever xoff is on the OM holds complete packets
+that drain.
+
+The unit section (``doc/unit_packet.rst``) gives the segmenter, the
+reassembly, their registers and the interfaces of the input and output
+buffers in the packet build.
 
 Error outcomes
 --------------

@@ -221,6 +221,12 @@ read of an unlisted offset, or of a PV offset not aligned to four bytes,
 answers ``error``. A write to a read-only register is ignored. Offsets are
 bits 11:0 of ``addr``.
 
+Each of the three units decodes its offsets into a counter index or another
+readable word and leaves the rest to ``rsf_reg_window``, which the central
+module and the output buffer use as well. The window clears the counter named
+by a write, selects the read data, and registers ``ready``, ``error`` and
+``rdata`` one cycle after ``valid``.
+
 Input arbiter (IM window, unit 1):
 
 .. list-table::
@@ -366,6 +372,40 @@ A message whose parity fails is discarded and counted by its receiver.
      - both classes of that OM in xoff for the slot
      -
 
+Parity errors to the fault manager
+----------------------------------
+
+Each arbiter also reports what it discards on ``parity_error_o``, five bits in
+the order of the injection kinds, so bit k-1 stands for kind k. A bit is set
+for one cycle, the cycle after at least one message of that kind failed parity
+at the arbiter's input. Several bad messages of one kind in one cycle give one
+pulse, while ``MSG_PARITY_ERRORS`` counts each of them. The IM and the OM pass
+the OR of the bits to the fault manager as a message event.
+
+.. list-table::
+   :header-rows: 1
+
+   * - bit
+     - message
+     - driven by
+   * - 0
+     - request
+     - output arbiter
+   * - 1
+     - grant
+     - input arbiter
+   * - 2
+     - accept
+     - output arbiter
+   * - 3
+     - confirm
+     - input arbiter
+   * - 4
+     - xoff
+     - input arbiter
+
+The bits an arbiter does not drive are zero.
+
 Assertions
 ----------
 
@@ -395,10 +435,10 @@ directed cases check values worked out by hand: a single bulk, two accepts of
 one queue in one cycle with lane 0 declined and supported, both lanes of one
 OM busy for two IMs, the eager full load, largest count and tie, y moving and
 y = 0, a direct link out of service, xoff of one class and of both, class 0
-first, credit, lost request, grant, accept and confirm, a corrupt xoff, an OM
-out of service, and register reads and clears. The random runs change mode,
-iteration count, CM and direct masks and xoff, cut 5% of the runs, and reset
-once in mid-traffic. Each ends with a drain in which every queued cell must be
+first, credit, lost request, grant, accept and confirm, a corrupt xoff (each
+with its ``parity_error_o`` pulses), an OM out of service, and register reads
+and clears. The random runs change mode, iteration count, CM and direct masks
+and xoff, cut 5% of the runs, and reset once in mid-traffic. Each ends with a drain in which every queued cell must be
 planned and every PV must return to zero. The loss runs corrupt a random
 message about every 20 slots and are judged by the buffer checks, the
 assertions and the drain, because the model does not lose messages.
