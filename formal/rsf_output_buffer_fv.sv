@@ -66,6 +66,7 @@ module rsf_output_buffer_fv
   logic beat_last[PORTS];
   rsf_reg_rsp_t reg_rsp;
   logic [MAX_LINKS+3:0] err;
+  logic drained;
 
   rsf_output_buffer #(
       .CFG(CFG)
@@ -85,7 +86,8 @@ module rsf_output_buffer_fv
       .beat_last_o (beat_last),
       .reg_req_i   (reg_req_i),
       .reg_rsp_o   (reg_rsp),
-      .err_o       (err)
+      .err_o       (err),
+      .drained_o   (drained)
   );
 
   // Without injection no pointer fails parity, so the accounting checks never switch off.
