@@ -561,10 +561,12 @@ No checker assertion fired, also in the four multicast runs that are known to
 fail their own delivery checks.
 
 Run one at a time on a shared machine, the proofs took from 3 s (output
-arbiter) to about 100 s (input arbiter). The buffer proofs took 2 s
-(``output_buffer refs``), 187 s (``output_buffer rows``) and 221 s
-(``input_buffer cells``), of which building the input-buffer model is about
-half. The full run has not yet been timed on an idle two-core machine.
+arbiter) to about 100 s (input arbiter). The buffer proofs took 1 s
+(``output_buffer refs``), 182 s (``output_buffer rows``), 41 s
+(``output_buffer reuse``), 293 s (``input_buffer cells``) and 220 s
+(``input_buffer linked``). Building the input-buffer model takes about half
+of each input-buffer run. The full run has not yet been timed on an idle
+two-core machine.
 
 The input arbiter, output arbiter and network checkers are compiled into
 ``dv/unit/arbiters``. The buffer checkers (``rsf_output_buffer_sva``,
