@@ -588,6 +588,13 @@ module arb_bench
       1: expect_int(int'(oa_reg_rsp[index].ready), 1, "OA register ready");
       default: expect_int(int'(cn_reg_rsp.ready), 1, "network register ready");
     endcase
+
+    // Every address the tests read is mapped
+    case (unit)
+      0: expect_int(int'(ia_reg_rsp[index].error), 0, "IA register error");
+      1: expect_int(int'(oa_reg_rsp[index].error), 0, "OA register error");
+      default: expect_int(int'(cn_reg_rsp.error), 0, "network register error");
+    endcase
   endtask
 
   task automatic reg_write(input int unit, input int index, input logic [15:0] addr);
