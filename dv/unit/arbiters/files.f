@@ -6,6 +6,9 @@ rtl/common/rsf_reg_window.sv
 rtl/arb/rsf_input_arbiter.sv
 rtl/arb/rsf_output_arbiter.sv
 rtl/arb/rsf_control_network.sv
+formal/rsf_input_arbiter_sva.sv
+formal/rsf_output_arbiter_sva.sv
+formal/rsf_control_network_sva.sv
 dv/model/rsf_arb_model.c
 dv/unit/arbiters/arb_bench.sv
 dv/unit/arbiters/tb_arbiters.sv
