@@ -667,6 +667,17 @@ random initial state with assertions on.
        and ``cm_rst_no`` every cycle against the slot table above, a mask
        write and a second restart during the restart change nothing,
        ``RESTART_CM``, ``CM_MASK`` and ``RESTART_DONE`` at the end
+   * - IM restart
+     - two restarts of random IMs: ``im_active_o``, ``im_rst_no`` and the
+       epoch of every IM each cycle against the slot table, no other module
+       or mask touched, ``MODULE_RESET`` and ``IM_ACTIVE`` in the reset,
+       ``RESTART_IM``, ``IM_EPOCH`` and ``RESTART_DONE`` at the end
+   * - OM restart
+     - three restarts of random OMs, one of an OM out of service, with
+       ``drained_i`` low until a random slot and one cycle low in a later
+       slot: ``mask_o.om`` and ``om_rst_no`` each cycle against the slot
+       table, a mask write and a second restart change nothing, ``OM_MASK``
+       and ``RESTART_DONE`` at the end
    * - injection schedule
      - reset values and spare bits of area 7. 33 counted runs, three of every
        target kind with random indices, lane, phase, bit, count (1 to 4) and

@@ -489,11 +489,17 @@ module rsf_fabric
   end
 
   // A port takes nothing and offers nothing while the logic behind it is held in reset. The
-  // check samples the internal reset on the clock, which Verilator reports as mixed use.
+  // check samples the internal reset on the clock, which Verilator reports as mixed use. A reset
+  // that is low from time 0 has no falling edge, so the flops keep their power-up values until
+  // the first rising edge, and the check starts after it.
+  bit checks_on = 1'b0;
+
+  always @(posedge clk_i) checks_on <= 1'b1;
+
   // verilator lint_off SYNCASYNCNET
   a_quiet_in_reset :
   assert property (@(posedge clk_i)
-      !rst_n |-> s_axis_tready_o == '0 && m_axis_tvalid_o == '0 && !pready_o);
+      checks_on && !rst_n |-> s_axis_tready_o == '0 && m_axis_tvalid_o == '0 && !pready_o);
 
   for (genvar index = 0; index < K; index++) begin : g_module_checks
     a_im_ports_quiet :
