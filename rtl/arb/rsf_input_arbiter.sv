@@ -4,7 +4,8 @@ module rsf_input_arbiter
 #(
     parameter rsf_cfg_t CFG = RSF_CFG_FULL,
     parameter type reg_req_t = rsf_reg_req_t,
-    parameter type reg_rsp_t = rsf_reg_rsp_t
+    parameter type reg_rsp_t = rsf_reg_rsp_t,
+    localparam int unsigned MSG_KINDS = 5
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -37,7 +38,8 @@ module rsf_input_arbiter
     // A write of any value clears a counter, and the upper address bits are decoded outside.
     input reg_req_t reg_req_i,
     // verilator lint_on UNUSEDSIGNAL
-    output reg_rsp_t reg_rsp_o
+    output reg_rsp_t reg_rsp_o,
+    output logic [MSG_KINDS-1:0] parity_error_o  // by message kind, request in bit 0
 );
 
   localparam int unsigned K = CFG.modules;
@@ -72,7 +74,7 @@ module rsf_input_arbiter
   typedef struct packed {
     logic [MAX_MODULES-1:0] valid;
     logic [MAX_MODULES-1:0] cls;
-    logic [MAX_MODULES-1:0] drop;  // head discarded toward an OM out of service
+    logic [MAX_MODULES-1:0] drop;   // head discarded toward an OM out of service
   } fill_t;
 
   // ---------------------------------------------------------------- PHASES
@@ -173,27 +175,27 @@ module rsf_input_arbiter
     for (int j = 0; j < K; j++) begin
       open_returned[j] = '0;
       for (int c = 0; c < NUM_CLASSES; c++) begin
-        waiting[j][c] = pv[uq_index(j, c)] != '0 || return_inc0[uq_index(j, c)] != '0
-            || return_inc1[uq_index(j, c)] != '0;
+        waiting[j][c] = pv[uq_index(j, c)] != '0 || return_inc0[uq_index(j, c)] != '0 ||
+            return_inc1[uq_index(j, c)] != '0;
         open_waiting[j][c] = waiting[j][c] && !xoff_now[j][c];
         if (!xoff_now[j][c]) begin
-          open_returned[j] = open_returned[j] + AVAIL_W'(return_inc0[uq_index(j, c)])
-              + AVAIL_W'(return_inc1[uq_index(j, c)]);
+          open_returned[j] = open_returned[j] + AVAIL_W'(return_inc0[uq_index(j, c)]) +
+              AVAIL_W'(return_inc1[uq_index(j, c)]);
         end
       end
       unique case (xoff_now[j])
-        2'b00: open_base[j] = sum_q[j];
-        2'b01: open_base[j] = AVAIL_W'(pv[uq_index(j, 1)]);
-        2'b10: open_base[j] = AVAIL_W'(pv[uq_index(j, 0)]);
+        2'b00:   open_base[j] = sum_q[j];
+        2'b01:   open_base[j] = AVAIL_W'(pv[uq_index(j, 1)]);
+        2'b10:   open_base[j] = AVAIL_W'(pv[uq_index(j, 0)]);
         default: open_base[j] = '0;
       endcase
       if (now_settings.om[j]) begin
         fill_now.valid[j] = now_settings.direct[j] && open_waiting[j] != '0;
-        fill_now.cls[j] = fill_now.valid[j] && !open_waiting[j][0];
+        fill_now.cls[j]   = fill_now.valid[j] && !open_waiting[j][0];
       end else begin
         fill_now.valid[j] = waiting[j] != '0;
-        fill_now.cls[j] = fill_now.valid[j] && !waiting[j][0];
-        fill_now.drop[j] = fill_now.valid[j];
+        fill_now.cls[j]   = fill_now.valid[j] && !waiting[j][0];
+        fill_now.drop[j]  = fill_now.valid[j];
       end
       after_fill[j] = open_base[j] + open_returned[j] - AVAIL_W'(fill_now.valid[j]);
     end
@@ -204,8 +206,8 @@ module rsf_input_arbiter
       sum_q <= '0;
     end else if (phase3) begin
       for (int j = 0; j < K; j++) begin
-        sum_q[j] <= AVAIL_W'(pv[uq_index(j, 0)] + added[uq_index(j, 0)])
-            + AVAIL_W'(pv[uq_index(j, 1)] + added[uq_index(j, 1)]);
+        sum_q[j] <= AVAIL_W'(pv[uq_index(j, 0)] + added[uq_index(j, 0)]) +
+            AVAIL_W'(pv[uq_index(j, 1)] + added[uq_index(j, 1)]);
       end
     end
   end
@@ -534,6 +536,7 @@ module rsf_input_arbiter
   logic [ERR_W-1:0] parity_errors_q;
   logic [LANES-1:0] match_q;
   logic declined_q;
+  logic [MSG_KINDS-1:0] parity_kinds;
 
   always_comb begin
     parity_errors = '0;
@@ -545,25 +548,32 @@ module rsf_input_arbiter
     end
   end
 
+  // Bit k - 1 stands for message kind k of the network's injection.
+  always_comb begin
+    parity_kinds = '0;
+    parity_kinds[1] = gnt_bad != '0;
+    parity_kinds[3] = cnf_bad != '0;
+    parity_kinds[4] = xoff_bad != '0;
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       parity_errors_q <= '0;
+      parity_error_o <= '0;
       match_q <= '0;
       declined_q <= 1'b0;
     end else begin
       parity_errors_q <= parity_errors;
+      parity_error_o <= parity_kinds;
       match_q <= commit;
       declined_q <= declined;
     end
   end
 
   // ---------------------------------------------------------------- REGISTERS
-  localparam logic [11:0] REG_LANE0_MATCHES = 12'h000;
-  localparam logic [11:0] REG_LANE1_MATCHES = 12'h004;
-  localparam logic [11:0] REG_DECLINED_GRANTS = 12'h008;
-  localparam logic [11:0] REG_MSG_PARITY_ERRORS = 12'h00c;
   localparam logic [11:0] REG_ACCEPT_PTR = 12'h010;
   localparam logic [11:0] REG_PV_BASE = 12'h100;
+  localparam logic [11:0] REG_PV_LAST = REG_PV_BASE + 12'(4 * (IM_QUEUES - 1));
 
   localparam int unsigned COUNTERS = 4;
 
@@ -571,15 +581,20 @@ module rsf_input_arbiter
   logic [COUNTERS-1:0][31:0] counter_value;
   logic [11:0] reg_offset;
   logic [4:0] pv_index;
-  logic reg_write;
+  logic counter_hit;
+  logic pv_hit;
+  logic status_hit;
+  logic [31:0] status_data;
 
   assign reg_offset = reg_req_i.addr[11:0];
-  assign reg_write  = reg_req_i.valid && reg_req_i.write;
-  assign pv_index   = reg_offset[6:2];
+  assign pv_index = reg_offset[6:2];
 
-  for (genvar n = 0; n < COUNTERS; n++) begin : g_counter_clear
-    assign counter_clear[n] = reg_write && reg_offset == 12'(n * 4);
-  end
+  // Counters sit at the first four words, so the word index is the counter index.
+  assign counter_hit = reg_offset < 12'(4 * COUNTERS) && reg_offset[1:0] == 2'b00;
+  assign pv_hit = reg_offset >= REG_PV_BASE && reg_offset <= REG_PV_LAST
+      && reg_offset[1:0] == 2'b00;
+  assign status_hit = reg_offset == REG_ACCEPT_PTR || pv_hit;
+  assign status_data = pv_hit ? 32'(pv[pv_index]) : 32'(accept_ptr);
 
   rsf_counter #(
       .STEP_W(1)
@@ -621,35 +636,22 @@ module rsf_input_arbiter
       .value_o(counter_value[3])
   );
 
-  logic [31:0] read_data;
-  logic read_error;
-
-  always_comb begin
-    read_data  = '0;
-    read_error = 1'b0;
-    unique case (reg_offset) inside
-      REG_LANE0_MATCHES: read_data = counter_value[0];
-      REG_LANE1_MATCHES: read_data = counter_value[1];
-      REG_DECLINED_GRANTS: read_data = counter_value[2];
-      REG_MSG_PARITY_ERRORS: read_data = counter_value[3];
-      REG_ACCEPT_PTR: read_data = 32'(accept_ptr);
-      [REG_PV_BASE : REG_PV_BASE + 12'(4 * IM_QUEUES - 1)]: begin
-        read_data  = 32'(pv[pv_index]);
-        read_error = reg_offset[1:0] != 2'b00;
-      end
-      default: read_error = 1'b1;
-    endcase
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      reg_rsp_o <= '0;
-    end else begin
-      reg_rsp_o.ready <= reg_req_i.valid;
-      reg_rsp_o.error <= reg_req_i.valid && read_error;
-      reg_rsp_o.rdata <= reg_req_i.valid && !reg_req_i.write ? read_data : '0;
-    end
-  end
+  rsf_reg_window #(
+      .reg_req_t(reg_req_t),
+      .reg_rsp_t(reg_rsp_t),
+      .COUNTERS (COUNTERS)
+  ) u_reg_window (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .reg_req_i      (reg_req_i),
+      .counter_hit_i  (counter_hit),
+      .counter_index_i(32'(reg_offset[3:2])),
+      .counter_value_i(counter_value),
+      .status_hit_i   (status_hit),
+      .status_data_i  (status_data),
+      .counter_clear_o(counter_clear),
+      .reg_rsp_o      (reg_rsp_o)
+  );
 
   // ---------------------------------------------------------------- ASSERTIONS
 `ifndef SYNTHESIS
