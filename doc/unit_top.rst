@@ -281,7 +281,10 @@ cycle.
      - a control message or CM setup failed its parity check
 
 A link error is any beat that is neither a valid cell beat nor the idle code, a
-cell whose CRC fails, or a CM cell whose tag does not match its setup. The CM's
+cell whose CRC fails, or a CM cell whose tag does not match its setup. An IM
+raises its message bit for a grant, confirm or xoff that failed parity at its
+input arbiter, and an OM for a request or accept that failed parity at its
+output arbiter, one pulse a cycle whatever the number of bad messages. The CM's
 own ``err_o`` has a link-error bit and a check-failed bit per input and one bit
 for a setup with bad parity. The top ORs the first two into the link bits of
 the CM's vector and drives the last as its message bit.

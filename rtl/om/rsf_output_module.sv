@@ -39,6 +39,8 @@ module rsf_output_module
   localparam logic [3:0] UNIT_BUFFER = 4'd0;
   localparam logic [3:0] UNIT_ARBITER = 4'd1;
   localparam logic [3:0] UNIT_EGRESS = 4'd3;
+  localparam int unsigned ERR_MESSAGE = MAX_LINKS + 3;
+  localparam int unsigned MSG_KINDS = 5;
 
   typedef enum logic [1:0] {
     TARGET_NONE,
@@ -133,6 +135,7 @@ module rsf_output_module
   logic [NUM_CLASSES-1:0] xoff;
   logic arbiter_xoff[NUM_CLASSES];
   logic buffer_drained;
+  logic [ERR_W-1:0] buffer_err;
 
   rsf_output_buffer #(
       .CFG      (CFG),
@@ -154,7 +157,7 @@ module rsf_output_module
       .beat_last_o (beat_last),
       .reg_req_i   (buffer_req),
       .reg_rsp_o   (buffer_rsp),
-      .err_o       (err_o),
+      .err_o       (buffer_err),
       .drained_o   (buffer_drained)
   );
 
@@ -165,25 +168,33 @@ module rsf_output_module
   end
 
   // ---------------------------------------------------------------- OUTPUT ARBITER
+  logic [MSG_KINDS-1:0] arbiter_parity_error;  // by message kind, request in bit 0
   rsf_output_arbiter #(
       .CFG      (CFG),
       .reg_req_t(reg_req_t),
       .reg_rsp_t(reg_rsp_t)
   ) u_arbiter (
-      .clk_i     (clk_i),
-      .rst_ni    (rst_ni),
-      .om_index_i(om_index_i),
-      .phase_i   (phase_i),
-      .ctrl_i    (ctrl_i),
-      .mask_i    (mask_i),
-      .req_i     (req_i),
-      .gnt_o     (gnt_o),
-      .acc_i     (acc_i),
-      .cnf_o     (cnf_o),
-      .xoff_i    (arbiter_xoff),
-      .reg_req_i (arbiter_req),
-      .reg_rsp_o (arbiter_rsp)
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .om_index_i    (om_index_i),
+      .phase_i       (phase_i),
+      .ctrl_i        (ctrl_i),
+      .mask_i        (mask_i),
+      .req_i         (req_i),
+      .gnt_o         (gnt_o),
+      .acc_i         (acc_i),
+      .cnf_o         (cnf_o),
+      .xoff_i        (arbiter_xoff),
+      .reg_req_i     (arbiter_req),
+      .reg_rsp_o     (arbiter_rsp),
+      .parity_error_o(arbiter_parity_error)
   );
+
+  // A request or accept that failed parity at the arbiter is the OM's message event.
+  always_comb begin
+    err_o = buffer_err;
+    err_o[ERR_MESSAGE] = |arbiter_parity_error;
+  end
 
   // ---------------------------------------------------------------- EGRESS PORTS
   logic [N-1:0] egress_idle;
