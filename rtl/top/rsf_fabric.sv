@@ -493,9 +493,13 @@ module rsf_fabric
   // check samples the internal reset on the clock, which Verilator reports as mixed use. A reset
   // that is low from time 0 has no falling edge, so the flops keep their power-up values until
   // the first rising edge, and the check starts after it.
-  bit checks_on = 1'b0;
+  bit checks_on;
 
-  always @(posedge clk_i) checks_on <= 1'b1;
+  initial checks_on = 1'b0;
+
+  always @(posedge clk_i) begin
+    checks_on <= 1'b1;
+  end
 
   // verilator lint_off SYNCASYNCNET
   a_quiet_in_reset :

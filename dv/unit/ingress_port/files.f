@@ -1,5 +1,6 @@
 rtl/rsf_pkg.sv
 rtl/common/rsf_ram_1r1w.sv
+rtl/common/rsf_ram_sp.sv
 rtl/port/rsf_mcast_table.sv
 rtl/port/rsf_ingress_port.sv
 dv/unit/ingress_port/ingress_bench.sv
