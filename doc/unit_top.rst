@@ -281,7 +281,10 @@ cycle.
      - a control message or CM setup failed its parity check
 
 A link error is any beat that is neither a valid cell beat nor the idle code, a
-cell whose CRC fails, or a CM cell whose tag does not match its setup. The CM's
+cell whose CRC fails, or a CM cell whose tag does not match its setup. An IM
+raises its message bit for a grant, confirm or xoff that failed parity at its
+input arbiter, and an OM for a request or accept that failed parity at its
+output arbiter, one pulse a cycle whatever the number of bad messages. The CM's
 own ``err_o`` has a link-error bit and a check-failed bit per input and one bit
 for a setup with bad parity. The top ORs the first two into the link bits of
 the CM's vector and drives the last as its message bit.
@@ -667,6 +670,17 @@ random initial state with assertions on.
        and ``cm_rst_no`` every cycle against the slot table above, a mask
        write and a second restart during the restart change nothing,
        ``RESTART_CM``, ``CM_MASK`` and ``RESTART_DONE`` at the end
+   * - IM restart
+     - two restarts of random IMs: ``im_active_o``, ``im_rst_no`` and the
+       epoch of every IM each cycle against the slot table, no other module
+       or mask touched, ``MODULE_RESET`` and ``IM_ACTIVE`` in the reset,
+       ``RESTART_IM``, ``IM_EPOCH`` and ``RESTART_DONE`` at the end
+   * - OM restart
+     - three restarts of random OMs, one of an OM out of service, with
+       ``drained_i`` low until a random slot and one cycle low in a later
+       slot: ``mask_o.om`` and ``om_rst_no`` each cycle against the slot
+       table, a mask write and a second restart change nothing, ``OM_MASK``
+       and ``RESTART_DONE`` at the end
    * - injection schedule
      - reset values and spare bits of area 7. 33 counted runs, three of every
        target kind with random indices, lane, phase, bit, count (1 to 4) and

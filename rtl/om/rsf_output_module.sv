@@ -39,6 +39,8 @@ module rsf_output_module
   localparam logic [3:0] UNIT_BUFFER = 4'd0;
   localparam logic [3:0] UNIT_ARBITER = 4'd1;
   localparam logic [3:0] UNIT_EGRESS = 4'd3;
+  localparam int unsigned ERR_MESSAGE = MAX_LINKS + 3;
+  localparam int unsigned MSG_KINDS = 5;
 
   typedef enum logic [1:0] {
     TARGET_NONE,
@@ -134,7 +136,6 @@ module rsf_output_module
   logic arbiter_xoff[NUM_CLASSES];
   logic buffer_drained;
   logic [ERR_W-1:0] buffer_err;
-  logic [4:0] arbiter_parity_error;  // by message kind, request in bit 0
 
   rsf_output_buffer #(
       .CFG      (CFG),
@@ -167,6 +168,7 @@ module rsf_output_module
   end
 
   // ---------------------------------------------------------------- OUTPUT ARBITER
+  logic [MSG_KINDS-1:0] arbiter_parity_error;  // by message kind, request in bit 0
   rsf_output_arbiter #(
       .CFG      (CFG),
       .reg_req_t(reg_req_t),
@@ -188,10 +190,10 @@ module rsf_output_module
       .parity_error_o(arbiter_parity_error)
   );
 
-  // The buffer leaves the message bit zero and the arbiter's parity pulses fill it.
+  // A request or accept that failed parity at the arbiter is the OM's message event.
   always_comb begin
     err_o = buffer_err;
-    err_o[MAX_LINKS+3] = |arbiter_parity_error;
+    err_o[ERR_MESSAGE] = |arbiter_parity_error;
   end
 
   // ---------------------------------------------------------------- EGRESS PORTS
