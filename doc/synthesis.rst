@@ -4,19 +4,20 @@ Synthesis
 The full-size fabric is too large for one flat synthesis run on our build
 machines, so we synthesize each distinct module once with its full-size
 parameters (``RSF_CFG_FULL``) and time it on its own. The fabric figure is the
-sum over the instances of each module. A unit that is too large for one run is
-split into its own submodules, which are synthesized the same way and summed
-by their instance counts inside the unit.
+sum over the instances of each module. The input buffer, the transfer stage
+and the output buffer keep their submodules during synthesis, so ABC maps
+them in smaller pieces, and each of them is still timed as a whole.
 
 Flow
 ----
 
 ``make synth`` runs ``scripts/synth build/syn``, and
-``scripts/synth BUILD MODULE...`` runs a chosen set. For each module the
-script runs the synthesis step of the stock OpenROAD flow scripts on ASAP7
-with ``syn/config.mk``, then times the netlist in OpenSTA with
-``syn/sta.tcl`` and ``syn/constraint.sdc``. The same configuration and SDC
-serve the layout runs, where the top and file list are set by the caller.
+``scripts/synth BUILD MODULE...`` runs a chosen set, which may also name a
+submodule. For each module the script runs the synthesis step of the stock
+OpenROAD flow scripts on ASAP7 with ``syn/config.mk``, then times the netlist
+in OpenSTA with ``syn/sta.tcl`` and ``syn/constraint.sdc``. The same
+configuration and SDC serve the layout runs, where the top and file list are
+set by the caller.
 
 - The frontend is slang (``SYNTH_HDL_FRONTEND = slang``) and synthesis runs
   with ``SYNTH_ARGS = -noabc -noshare``, so the only ABC pass is the flow's
@@ -30,11 +31,20 @@ serve the layout runs, where the top and file list are set by the caller.
   result and of its non-constant dividend bits. The stock mapping builds a
   divider as wide as the widest port, so ``index % 24`` with a 32-bit index
   became a full 32-bit divider. In one input queue its 24 remainders mapped
-  to 1,030,146 cells before optimization, against 40,015 with the narrow map,
-  and the queue's run went from 107 s and 2.5 GB to 15 s and 0.4 GB.
+  to 1,030,146 cells before optimization, against 40,015 with the narrow map.
 - ``RSF_ASAP7_MACROS`` is defined, so every RAM wrapper over 4,096 bits is
   tiled onto fakeram macros (``rsf_ram_sp_asap7``, ``rsf_ram_1r1w_asap7``).
   Smaller arrays stay in flops.
+- The input buffer, transfer stage and output buffer run with
+  ``SYNTH_HIERARCHICAL=1`` and ``ABC_AREA=1``. Flat, the output buffer
+  reached 1,252,316 gates before mapping and used 16 minutes of CPU before
+  ABC started, and the speed script spent more than 16 minutes of ABC on one
+  56,000-gate transmit FIFO (``rsf_output_buffer_tx``) without finishing.
+  The area script maps once with a delay target and then sizes gates for the
+  clock, so its slack is a little pessimistic against the speed script.
+  slang elaborates every instance as its own module, so a repeated submodule
+  is still mapped once per instance. Submodules under 1,000 NAND2
+  equivalents are flattened into their parent (``SYNTH_MINIMUM_KEEP_SIZE``).
 - The libraries are RVT. Setup is timed at the slow corner (WC) and hold at
   the fast corner (BC).
 
@@ -47,7 +57,7 @@ Runs are scheduled by the script:
      - default
      - meaning
    * - ``SYNTH_JOBS``
-     - 2
+     - 1
      - runs at a time
    * - ``SYNTH_MEMORY_GB``
      - 8
@@ -68,15 +78,21 @@ Runs are scheduled by the script:
      - 100
      - setup slack below which every endpoint is listed
 
-The input buffer, transfer stage, output buffer and the input and output
-module wrappers run one at a time, because each needs several GB. The script
-prints one line per module with cells, macros, area in square microns (macros
-included), worst setup and hold slack in picoseconds, wall time and peak
-memory. It writes the same with the worst paths' start and end to
-``build/syn/summary.txt``, and the tight endpoints to ``build/syn/tight.txt``.
-A run that fails, times out, is killed or leaves a report section missing is
-printed with its reason and the last Yosys pass, and the script exits
-non-zero. Negative slack is printed, not treated as a failure of the run.
+The build machines are shared, so one run at a time is the default. With
+``SYNTH_JOBS`` above 1 the input buffer, transfer stage, output buffer and the
+input and output module wrappers still run one at a time, because each needs
+several GB. The script prints one line per module with cells, macros, area in
+square microns (macros included), worst setup and hold slack in picoseconds,
+wall time and peak memory. It writes the same with the worst paths' start and
+end to ``build/syn/summary.txt``, and the tight endpoints to
+``build/syn/tight.txt``. A run that fails, times out, is killed or leaves a
+report section missing is printed with its reason and the last Yosys pass,
+and the script exits non-zero. Negative slack is printed, not treated as a
+failure of the run.
+
+Note that the script is read by bash as it runs, so it must not be edited
+while a run is in progress. We run from a copy of the tree when the working
+copy is being changed.
 
 Constraints
 -----------
@@ -102,7 +118,7 @@ Every module port faces another module of the fabric, so we give each side
 ``rst_ni`` carries the same input delays as any port. Before placement the
 reset net is one unbuffered net to every flop, so ``syn/sta.tcl`` leaves the
 asynchronous pins and ``rst_ni`` untimed and times data pins only. Layout
-times them once the reset tree is built.
+times them once the reset tree is built. There are no other exceptions.
 
 Timing is taken without wire parasitics, because the netlist is not placed.
 Slack below about 300 ps here is at risk after placement. Hold uses ideal
@@ -112,13 +128,11 @@ that is faster than the hold time.
 Results
 -------
 
-The figures below come from
-``SYNTH_JOBS=2 SYNTH_MEMORY_GB=2 scripts/synth build/syn rsf_input_arbiter
-rsf_central_module rsf_output_arbiter rsf_regs rsf_slot_timer
-rsf_control_network ...`` with the flow settings above, on the RTL where
-module and port indices are input ports. Slack is in
-picoseconds, setup at WC and hold at BC. Wall time includes timing and
-depends strongly on the load of the machine.
+Slack is in picoseconds, setup at WC and hold at BC. Cells and area include
+the macros (area in square microns). Every row comes from
+``scripts/synth BUILD MODULE...`` with the defaults above, except where the
+command column gives a setting. Wall time depends strongly on the load of the
+machine and is not given.
 
 .. list-table::
    :header-rows: 1
@@ -128,158 +142,235 @@ depends strongly on the load of the machine.
      - area (um2)
      - setup slack
      - hold slack
-     - wall time (s)
-     - worst setup path
+     - command
+   * - ``rsf_egress_port``
+     - 30,862
+     - 4,381.1
+     - +1,013.8
+     - +35.1
+     - ``scripts/synth BUILD rsf_egress_port``
+   * - ``rsf_fault_manager``
+     - 25,919
+     - 3,496.0
+     - +873.3
+     - +36.8
+     - ``scripts/synth BUILD rsf_fault_manager``
+   * - ``rsf_ingress_port``
+     - 12,732
+     - 1,824.8
+     - +787.7
+     - +39.9
+     - ``scripts/synth BUILD rsf_ingress_port``
    * - ``rsf_input_arbiter``
-     - 14,016
-     - 1,631.2
-     - 76.5
-     - 36.5
-     - 153
-     - ``phase_i`` to ``req_o``, see the tight paths
-   * - ``rsf_output_arbiter``
-     - 2,674
-     - 308.7
-     - 461.3
-     - 36.5
-     - 47
-     - ``req_i`` to ``gnt_o`` (grant is combinational from the request)
-   * - ``rsf_regs``
-     - 3,549
-     - 403.3
-     - 1,291.1
-     - 32.9
-     - 37
-     - ``paddr_i`` to ``ctrl_q``
-   * - ``rsf_slot_timer``
-     - 74
-     - 12.0
-     - 1,601.7
-     - 38.1
-     - 27
-     - ``count_q`` to ``phase_o``
+     - 15,263
+     - 1,806.4
+     - +55.3
+     - +36.5
+     - ``scripts/synth BUILD rsf_input_arbiter``
    * - ``rsf_central_module``
-     - 73,943
-     - 9,873.5
-     - 388.5
-     - 35.8
-     - 501
-     - ``phase_i`` to a counter of ``g_counter[3]``
+     - 74,082
+     - 9,887.7
+     - +361.7
+     - +35.8
+     - ``scripts/synth BUILD rsf_central_module``
+   * - ``rsf_control_network``
+     - 6,821
+     - 1,081.3
+     - +1,207.5
+     - +41.4
+     - ``scripts/synth BUILD rsf_control_network``
+   * - ``rsf_mcast_table``
+     - 4,106
+     - 11,957.8
+     - +871.5
+     - +34.4
+     - ``scripts/synth BUILD rsf_mcast_table``
+   * - ``rsf_regs``
+     - 3,821
+     - 430.3
+     - +1,296.2
+     - +32.9
+     - ``scripts/synth BUILD rsf_regs``
+   * - ``rsf_output_arbiter``
+     - 2,649
+     - 304.9
+     - +450.1
+     - +36.5
+     - ``scripts/synth BUILD rsf_output_arbiter``
+   * - ``rsf_fault_inject``
+     - 1,067
+     - 146.7
+     - +1,130.1
+     - +42.8
+     - ``scripts/synth BUILD rsf_fault_inject``
    * - ``rsf_link_delay``
      - 1,611
      - 295.8
-     - 1,628.2
-     - 30.8
-     - 38
-     - last stage to ``beat_o``
-   * - ``rsf_control_network``
-     - 6,839
-     - 1,082.6
-     - 1,203.2
-     - 41.4
-     - 60
-     - ``im_acc_i`` to ``remaining``
+     - +1,628.2
+     - +30.8
+     - earlier run, see below
+   * - ``rsf_slot_timer``
+     - 74
+     - 12.0
+     - +1,601.7
+     - +38.1
+     - earlier run, see below
+   * - ``rsf_reset_sync``
+     - 5
+     - 0.9
+     - +1,643.6
+     - +34.3
+     - ``scripts/synth BUILD rsf_reset_sync``
 
-No module has a hold violation. The worst hold paths are flops that feed
-themselves back through one gate (for example ``matched0`` in the output
-arbiter and ``state_q`` in the register block).
+The figures of ``rsf_link_delay`` and ``rsf_slot_timer`` come from an
+earlier run of the same flow (``SYNTH_JOBS=2 SYNTH_MEMORY_GB=2``), and their
+RTL has not changed since.
 
-The central module elaborates again now that its one-hot checks no longer
-use ``$onehot``. The run was stopped before ``rsf_mcast_table``,
-``rsf_fault_manager``, ``rsf_ingress_port`` and the submodules of the
-buffers. Earlier figures for the first three came from the former flow
-settings and the slow corner only, and are not repeated here.
+No module or submodule has a hold violation, and every run has at least
+30 ps of hold slack.
 
-Tight paths
------------
-
-Every endpoint with less than 100 ps of setup slack is listed in
-``build/syn/tight.txt``. The fixes below keep the cycle behaviour of each
-unit.
-
-- ``rsf_input_arbiter``, +76.5 ps, from ``phase_i`` to ``req_o``, with 22
-  outputs under 100 ps (+28.8 ps before the index became a port, when
-  ``cnf_i`` to ``req_o`` also had +34.7 ps). This is a path from input to
-  output with 1,320 ps for about 1,220 ps of logic: the phase decode gates the returned
-  reservations (``return_inc0``, ``return_inc1``), which are added to the
-  queue counts (``pv_returned``), masked by xoff (``open_cells``), summed over
-  both classes less the fill (``after_fill``) and compared in
-  ``make_request``. The fix is to register the class sum of ``pv`` with xoff
-  applied at phase 3, so phase 0 adds only the returned cells to a
-  registered total, and to take ``phase0`` from a flop loaded with
-  ``phase_i == 3``.
-- ``rsf_transfer`` (not yet timed, see below). The stamp of each link is the
-  stored stamp plus one for every earlier link with the same key
-  (``seq[link] = seq[link] + 1'b1`` in a loop over up to 14 links), which
-  builds a chain of 14 incrementers behind a 1,024-entry read of
-  ``stamp_q``. Counting the matching earlier links first and adding the
-  count once gives one adder, and the keys are known from phase 2, so the
-  count can be registered there.
-
-Modules that did not finish
----------------------------
-
-These runs were made on a machine shared with other builds and short of
-memory, where the kernel stopped runs when the machine ran out, and where a
-run got as little as 8% of a core. They used a 2,400 s wall time limit, which
-is why the limit is now on CPU time.
+The submodules below were run on their own, flat and with the speed script.
+They stand in for the units that did not finish (see below), and each is
+timed against the port budgets above, as if it were a unit.
 
 .. list-table::
    :header-rows: 1
 
    * - module
-     - outcome
-   * - ``rsf_input_buffer``
-     - Killed at 6.3 GB in the optimization after technology mapping, when
-       the machine ran out of memory. The queues (18 per buffer) dominate,
-       see below.
-   * - ``rsf_output_buffer``
-     - Killed at 6.3 GB in the same pass, for the same reason.
-   * - ``rsf_transfer``
-     - Stopped after 23 minutes still in slang elaboration. With memory
-       inference it elaborates in 78 s to 5.2 million wire bits, and the
-       first check pass then ran for more than 8 minutes. The 32 bank returns write
-       ``beat_q`` (2 slots, 15 links, 4 banks of 320 bits, 38,400 bits) at a
-       variable link index, so every write is a demultiplexer over the whole
-       array, and ``stamp_q`` (16,384 bits) is written and read at variable
-       indices by every link.
-   * - ``rsf_input_buffer_queues``
-     - Killed at 3.6 GB in technology mapping, when the machine ran out of
-       memory.
-   * - ``rsf_input_buffer_banks``
-     - Timed out at 2,400 s after ABC mapping, in the final passes.
-   * - ``rsf_egress_port``
-     - Timed out at 2,400 s in the database step after synthesis, having used
-       126 s of CPU in 32 minutes. Alone on the machine an earlier run of the
-       same unit took 128 s.
+     - cells
+     - area (um2)
+     - setup slack
+     - hold slack
+     - command
+   * - ``rsf_output_buffer_order``
+     - 2,163
+     - 304.5
+     - +1,224.0
+     - +37.2
+     - ``scripts/synth BUILD rsf_output_buffer_order``
+   * - ``rsf_output_buffer_free_list``
+     - 12,727
+     - 1,801.1
+     - +1,363.9
+     - +49.3
+     - ``scripts/synth BUILD rsf_output_buffer_free_list``
+   * - ``rsf_output_buffer_refs``
+     - 5,874
+     - 799.1
+     - +1,192.5
+     - +50.9
+     - ``scripts/synth BUILD rsf_output_buffer_refs``
+   * - ``rsf_output_buffer_place``
+     - 17,801
+     - 2,313.1
+     - +377.8
+     - +35.3
+     - ``scripts/synth BUILD rsf_output_buffer_place``
+   * - ``rsf_output_buffer_inject``
+     - 2,920
+     - 218.4
+     - +1,025.7
+     - +48.1
+     - ``scripts/synth BUILD rsf_output_buffer_inject``
+   * - ``rsf_output_buffer_regs``
+     - 13,255
+     - 1,740.3
+     - +929.8
+     - +39.4
+     - ``scripts/synth BUILD rsf_output_buffer_regs``
+   * - ``rsf_output_buffer_occupancy``
+     - 3,403
+     - 417.0
+     - -51.1
+     - +53.3
+     - ``scripts/synth BUILD rsf_output_buffer_occupancy``
+   * - ``rsf_input_buffer_plan``
+     - 40,386
+     - 4,409.3
+     - -651.9
+     - +36.9
+     - ``scripts/synth BUILD rsf_input_buffer_plan``
 
-Why the input buffer is large. By the wrappers' tiling rule its 32 banks of
-256 rows of 330 bits map to macros (one ``fakeram7_256x256`` and three
-``fakeram7_256x32`` each, 128 in all), and its page RAM of 292 rows of 194
-bits to 12 ``fakeregfile_128x64`` tiles, so the RAMs are not the cause. The cost is in the 18 queues. Each moves its 16 front and 24 tail
-entries of 23 bits with a variable shift every cycle, and it computed each
-tail index as ``(index + tail_removed) % TAIL_CELLS`` with a 32-bit sum and
-``TAIL_CELLS = 24``, 432 remainders by 24 in one buffer. The narrow map takes
-care of the remainders in synthesis. In the RTL the sum never reaches 24
-(``index < tail_kept`` implies ``index + tail_removed < tail_count_q``), so the
-fix is to index ``tail_q`` with the 5-bit sum and drop the remainder.
+Two of them do not stand alone:
 
-Fixes for the transfer stage, to make it synthesizable in one run:
+- ``rsf_output_buffer_occupancy`` fails by 51.1 ps from ``row_count_i`` to
+  ``rows_accounted_o``, a path from input to output through the sum of the
+  free rows and queued cells. Both ends carry the 440 ps port budgets here.
+  Inside the output buffer the counts come from the free-list flops and the
+  sum goes to the status read of the register block, so the path has most of
+  those 880 ps back. It is not confirmed until the output buffer is timed as
+  a whole.
+- ``rsf_output_buffer_read_plan`` does not elaborate on its own, because
+  its ``start_t`` type parameter has no usable default (``logic``). It is
+  timed only inside the output buffer.
 
-- Write ``beat_q`` through one multiplexer per link and bank. For link ``l``
-  and bank ``b`` a one-hot select over the 8 groups
-  (``return_tag_i[group][b].valid`` and ``.link == l``) picks the decoded row
-  with an AND-OR, and the slot bit picks which of the two buffers loads it.
-  This replaces 32 array-wide writes by 60 selects of 8 rows.
-- Replace ``% L`` and ``% K`` on link and OM numbers by a range check and
-  the narrow index, as the assertions already require ``link < L``.
+``rsf_link_inject`` is not in the list. It is an XOR on a link beat with no
+clock, between the IM's output flops and the link delay, and it has no
+``clk_i`` for the SDC to constrain.
+
+Failing and tight paths
+-----------------------
+
+Every endpoint with less than 100 ps of setup slack is listed in
+``build/syn/tight.txt``.
+
+- ``rsf_input_buffer_plan`` fails by 651.9 ps, with 895 endpoints failing.
+  The worst paths run from ``plan_i`` (the arbiter's plan, behind the 440 ps
+  input budget) through the bulk acceptance to ``bulk_used_q``,
+  ``bulk_accept_q``, ``bulk_slot_q`` and ``parity_error_o`` (-613 to
+  -652 ps). The next group runs from the registered items (``bulk_item_q``,
+  ``single_item_q``) to the queue outputs ``deq_markers_o``, ``deq_count_o``
+  and ``om_drops_o`` (-400 to -490 ps), and ``starts_o`` has 86 endpoints
+  under 100 ps. Registering ``plan_i`` on arrival moves the plan by one
+  cycle, so the fix needs a slot in the plan timing of the input buffer
+  first. It is not fixed yet.
+
+- ``rsf_input_arbiter``, +55.3 ps, from ``phase_i`` to ``req_o``, with 15
+  outputs under 100 ps. This is a path from input to output with 1,320 ps
+  for about 1,220 ps of logic: the phase decode gates the returned
+  reservations (``return_inc0``, ``return_inc1``), which are added to the
+  queue counts (``pv_returned``), masked by xoff (``open_cells``), summed
+  over both classes less the fill (``after_fill``) and compared in
+  ``make_request``. If placement takes the margin, the fix is to register the
+  class sum of ``pv`` with xoff applied at phase 3, so phase 0 adds only the
+  returned cells to a registered total, and to take ``phase0`` from a flop
+  loaded with ``phase_i == 3``.
+
+RTL changes for synthesis and timing
+------------------------------------
+
+None of these changes moves a cycle at the ports, so no latency in the
+specification changes.
+
+- ``rsf_transfer``, stamps. The stamp of a link was the stored counter plus
+  one for every earlier link with the same key, a chain of up to 14
+  incrementers behind a 1,024-entry read of ``stamp_q``. The earlier links
+  with the same key are now counted first and the count is added once. Each
+  counter adds the number of cells sent on its key in phase 3, which equals
+  the last stamp plus one, so the update no longer passes through the read.
+  A direct link reads the bank of its own OM and every CM link reads the bank
+  of the bulk OM, selected once, so each read is 128 entries instead of
+  1,024. The assertions ``a_direct_bank`` and ``a_bulk_bank`` hold every
+  stamped key to that bank.
+- ``rsf_transfer``, transmit buffers. A returned row was written into
+  ``beat_q`` through a priority chain over the eight groups. At most one
+  group loads a given slot, link and beat in a cycle (``a_one_row``), so the
+  rows are now merged with an AND-OR.
+- ``rsf_transfer``, counter updates. The per-counter step is computed in one
+  block per counter. A single loop nest over the 1,024 keys and 15 links
+  exceeds the unroll limit of 4,000 in the slang frontend.
+- ``rsf_input_buffer_queue``. Each tail index was
+  ``(index + tail_removed) % TAIL_CELLS`` with a 32-bit sum and
+  ``TAIL_CELLS = 24``, 432 remainders by 24 in one buffer. The sum never
+  reaches 24 where it is used, so the queue now indexes ``tail_q`` with the
+  narrow sum.
 
 Full-size figure
 ----------------
 
 The fabric sum multiplies each module's cells and area by its instance count
 and adds them. Glue logic in ``rsf_input_module``, ``rsf_output_module`` and
-``rsf_fabric`` is not included, and neither is the reset synchronizer.
+``rsf_fabric`` is not included.
 
 .. list-table::
    :header-rows: 1
@@ -294,30 +385,62 @@ and adds them. Glue logic in ``rsf_input_module``, ``rsf_output_module`` and
    * - ``rsf_central_module``
      - 7
    * - ``rsf_control_network``, ``rsf_regs``, ``rsf_fault_manager``,
-       ``rsf_slot_timer``
+       ``rsf_fault_inject``, ``rsf_slot_timer``, ``rsf_reset_sync``
      - 1 each
 
-Inside the units the submodules count as follows.
+Inside the output buffer the submodules count as follows.
 
 .. list-table::
    :header-rows: 1
 
    * - submodule
-     - per unit
-   * - ``rsf_input_buffer_queues``, ``rsf_input_buffer_banks``,
-       ``rsf_input_buffer_write``, ``rsf_input_buffer_plan``
-     - 1 per input buffer
+     - per output buffer
    * - ``rsf_output_buffer_link``
-     - 15 per output buffer (one per link)
+     - 15 (one per link)
    * - ``rsf_output_buffer_queue``
-     - 16 per output buffer (port and class)
-   * - ``rsf_output_buffer_tx``, ``rsf_output_buffer_free_list``
-     - 8 per output buffer
-   * - ``rsf_output_buffer_place``
-     - 1 per output buffer
+     - 16 (port and class)
+   * - ``rsf_output_buffer_order``, ``rsf_output_buffer_tx``,
+       ``rsf_output_buffer_free_list``, ``rsf_output_buffer_refs``
+     - 8 each
+   * - ``rsf_output_buffer_place``, ``rsf_output_buffer_inject``,
+       ``rsf_output_buffer_regs``
+     - 1 each
 
-The script prints the fabric sum only when every unit has finished, so no
-fabric figure is given yet.
+No fabric figure is given yet, because three units have no full-size figure.
+
+Units not timed
+---------------
+
+Three units have no full-size figure yet. The machine was shared with seven
+other builds, and a run got between a third of a core and one core.
+
+.. list-table::
+   :header-rows: 1
+
+   * - unit
+     - outcome
+   * - ``rsf_transfer``
+     - Elaboration alone took 11 minutes (495 s of CPU, 2.6 GB) and gives
+       117,810 coarse cells on 10.7 million wire bits. Synthesis was stopped
+       after 10 minutes (553 s of CPU, 4.0 GB) still in the first
+       optimization of the coarse pass, which puts the whole run well past an
+       hour.
+   * - ``rsf_input_buffer``
+     - Stopped after 15 minutes (7.5 minutes of CPU, 2.5 GB) in the coarse
+       pass of the kept hierarchy. Of its submodules, the plan stage is
+       timed above and fails (see the failing paths), the write stage
+       (``rsf_input_buffer_write``) was stopped after 8 minutes in ABC with
+       the speed script, and the queues and banks were not run.
+   * - ``rsf_output_buffer``
+     - The flat run with the speed script reached 1,252,316 gates before
+       mapping and was stopped after 36 minutes (16 minutes of CPU, 5.8 GB),
+       still before ABC. The hierarchical run with the area script was not
+       reached. Every submodule except
+       the transmit FIFO is timed above. ``rsf_output_buffer_tx`` was stopped
+       after 16 minutes in ABC with the speed script.
+
+The transfer stage is the one where the RTL changes above matter most, so it
+is the next run to make, alone on the machine with ``SYNTH_TIMEOUT=7200``.
 
 Not run
 -------
