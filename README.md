@@ -52,7 +52,7 @@ A cell is 128 bytes (16-byte header, 112 bytes of payload) moved as four
 | `make formal` | the SymbiYosys proofs (not in CI) |
 | `make synth` | synthesis and timing of each module on ASAP7 at full size, one module at a time |
 | `make model` | the Murphi protocol models (needs the rumur package, outside CI) |
-| `make ci` | lint, test, elab and mutants; this is the test command that `.ci/run` calls |
+| `make ci` | lint, test, then elab and mutants side by side; this is the test command that `.ci/run` calls |
 
 Tools: Verilator 5, slang, Yosys with read_slang, SymbiYosys with yices and
 bitwuzla, gcc, ccache and zlib (Debian packages ccache and zlib1g-dev).
@@ -88,10 +88,21 @@ and not fatal), `FULL` (full build only) or `LONG` (only in `make top`).
   detection.
 - Fault manager with service masks applied at slot boundaries, per-link error
   thresholds, event counts, interrupt causes per event kind, first-error
-  capture, an error log and central-module restart.
+  capture, an error log, and restart of a CM, IM or OM through its own reset
+  (an IM restart advances that IM's four-bit epoch). Control messages that
+  fail parity are reported as message events.
 - Error injection from the registers on every direct, central and setup link,
-  every control-message kind on both lanes, xoff messages and the buffer RAMs,
-  one-shot, counted or repeating.
+  every control-message kind on both lanes, xoff messages and the IM and OM
+  buffer RAMs (single-bit and double-bit row flips, pointer parity), one-shot,
+  counted or repeating.
+- Multicast group table read by software from a copy of its own, so a read
+  never waits on lookups; an access during the clear after reset is held
+  until the clear ends.
+- Packet units (not yet in a top): the segmenter (`rtl/pkt/rsf_pkt_segmenter.sv`)
+  and the reassembly with 128 contexts a port (`rtl/pkt/rsf_pkt_reassembly.sv`),
+  each with a bring-up bench and a check bench written from the packet section
+  of the specification. The packet model and top-level testbench are in
+  `dv/pkt` and wait for `rsf_fabric_pkt`.
 
 ## Measured results
 
@@ -109,13 +120,32 @@ doc/synthesis.rst for how the figures are put together):
 
 | module | cells | setup slack | hold slack |
 |---|---|---|---|
-| rsf_input_arbiter | 14,016 | +76.5 ps | +36.5 ps |
-| rsf_output_arbiter | 2,674 | +461.3 ps | +36.5 ps |
-| rsf_central_module | 73,943 | +388.5 ps | +35.8 ps |
-| rsf_control_network | 6,839 | +1,203.2 ps | +41.4 ps |
-| rsf_regs | 3,549 | +1,291.1 ps | +32.9 ps |
+| rsf_input_arbiter | 15,263 | +55.3 ps | +36.5 ps |
+| rsf_output_arbiter | 2,649 | +450.1 ps | +36.5 ps |
+| rsf_control_network | 6,821 | +1,207.5 ps | +41.4 ps |
+| rsf_central_module | 74,082 | +361.7 ps | +35.8 ps |
+| rsf_ingress_port | 12,732 | +787.7 ps | +39.9 ps |
+| rsf_mcast_table (40 macros) | 4,106 | +871.5 ps | +34.4 ps |
+| rsf_egress_port | 30,862 | +1,013.8 ps | +35.1 ps |
+| rsf_fault_manager | 25,919 | +873.3 ps | +36.8 ps |
+| rsf_fault_inject | 1,067 | +1,130.1 ps | +42.8 ps |
+| rsf_regs | 3,821 | +1,296.2 ps | +32.9 ps |
+| rsf_reset_sync | 5 | +1,643.6 ps | +34.3 ps |
 | rsf_link_delay | 1,611 | +1,628.2 ps | +30.8 ps |
 | rsf_slot_timer | 74 | +1,601.7 ps | +38.1 ps |
+| rsf_input_buffer_plan (part of the input buffer) | 40,386 | -651.9 ps | +36.9 ps |
+| rsf_output_buffer_place (part of the output buffer) | 17,801 | +377.8 ps | +35.3 ps |
+| rsf_output_buffer_free_list | 12,727 | +1,363.9 ps | +49.3 ps |
+| rsf_output_buffer_refs | 5,874 | +1,192.5 ps | +50.9 ps |
+| rsf_output_buffer_regs | 13,255 | +929.8 ps | +39.4 ps |
+| rsf_output_buffer_inject | 2,920 | +1,025.7 ps | +48.1 ps |
+| rsf_output_buffer_order | 2,163 | +1,224.0 ps | +37.2 ps |
+| rsf_output_buffer_occupancy (alone, ports at budget) | 3,403 | -51.1 ps | +53.3 ps |
+
+The input buffer, transfer stage and output buffer did not finish as whole
+units, and the output buffer's read plan cannot be synthesized alone (see the
+known issues). The figures for rsf_link_delay and rsf_slot_timer are from an
+earlier run on unchanged RTL.
 
 The fabric targets were measured on the full build (8 modules of 8 ports, 7
 central modules, 2,048-cell buffers) with the binary that `make top` builds,
