@@ -19,7 +19,10 @@ internal reset is asserted and for the two cycles of its release, every
 is low, so no port accepts a transfer while the logic behind it is in reset.
 The first cycle in which they can be high is the third rising edge after
 ``rst_ni`` rises. A reset clears every queue, counter, pointer and register to
-the reset values below, and the multicast table to empty.
+the reset values below, and the multicast table to empty. The table is
+cleared one group a cycle in the first 1,024 cycles after the internal reset
+is released. A table access in that time waits (``pready_o`` low) until the
+clear has ended, and then completes normally, so a write made then is kept.
 
 Cell ports
 ----------
@@ -177,7 +180,9 @@ arbiter, 2 transfer, 3 ingress ports), and for the ports bits 10:8 select the
 local port. Inside an OM, bits 15:12 select 0 output buffer, 1 output arbiter,
 3 egress ports, and bits 10:8 the local port. The multicast table uses offset
 bits 12:3 for the group and bit 2 for the word (0 for ports 31:0, 1 for ports
-63:32). A write goes to every IM's copy, and a read returns IM 0's copy.
+63:32). A write goes to every IM's copy, and a read returns IM 0's copy. A
+table access never ends with ``pslverr_o`` at a valid offset. Lookups by the
+ingress ports never delay it, and only the clear after reset makes it wait.
 ``include/rsf_regs.h`` gives every address as a macro.
 
 Counters are 32 bits, saturate at all ones, and are cleared by a write of any
@@ -408,13 +413,31 @@ count of each hit are listed under error outcomes in the specification.
 Module restart
 ~~~~~~~~~~~~~~
 
-A write of 1 to bit c of ``RESTART_CM`` (fault manager) takes CM c out of
-service, lets the slots already committed to it pass, holds it in its own
-reset, and puts it back in service. The timing is in the fault manager
-section (``doc/unit_top.rst``). While a CM is in reset its register window
-does not answer, so an access to it ends with ``pslverr``, and its counters
-restart from zero. The quiesce and restart of an IM or an OM, and the IM
-epoch that a restart changes, are not built yet.
+A write of 1 to bit c of ``RESTART_CM``, bit i of ``RESTART_IM`` or bit j of
+``RESTART_OM`` (fault manager) restarts that module. The fault manager takes
+the module out of service at a slot boundary, lets what is committed to it
+pass, drains or discards what it holds, holds it in its own reset for two
+slots, and puts it back in service. The rules are under Resets in the
+specification and the slot timing in the fault manager section
+(``doc/unit_top.rst``).
+
+- While a module is in its own reset its register window does not answer, so
+  an access to it ends with ``pslverr_o``, and its counters restart from zero.
+- IM restart: the ports of the IM lower ``s_axis_tready_o`` after the cell in
+  progress and keep it low until the IM is back in service, about
+  ``ib_cells + ib_cells / 8`` slots later. The cells the IM held are
+  discarded and counted in its ``OM_DROPS``, ``MC_NO_PATH`` and ingress
+  ``NO_PATH`` counters, which software reads before the reset. The IM's
+  epoch (``IM_EPOCH``) advances by one, and cells from the IM carry the new
+  epoch from then on. The multicast table copy of the IM is kept.
+- OM restart: the OM is out of service (``OM_ACTIVE``), so unicast cells to
+  its ports are dropped at ingress as no path and the IMs discard the cells
+  queued toward it. The OM sends the cells it already holds on its ports, and
+  its reset starts once it is empty. During the reset its ports hold
+  ``m_axis_tvalid_o`` low.
+- ``MODULE_RESET`` shows which modules are held in reset, and
+  ``RESTART_DONE`` in ``IRQ_STATUS`` is raised at the end of every
+  restart.
 
 Where two requests meet
 -----------------------
@@ -426,6 +449,10 @@ Where two requests meet
      - outcome
    * - APB write to a multicast group and a lookup of that group in one cycle
      - the lookup returns the old map
+   * - APB access to the multicast table and lookups on every ingress port
+     - the access is answered without delay and the lookups are served
+   * - APB access to the multicast table during its clear after reset
+     - the access waits for the clear to end and then completes
    * - mask write and a match in flight
      - the match finishes. Read plans from the next slot boundary bind only
        to links in service, and cut cells stay queued
@@ -436,6 +463,16 @@ Where two requests meet
        after it
    * - link trip and the end of a CM restart in one cycle
      - the trip wins and the CM stays out of service
+   * - mask write during an OM restart
+     - the OM stays out of service until the restart ends, and is in service
+       after it
+   * - restart write to a module already restarting
+     - ignored, the running restart goes on
+   * - APB access to an IM, OM or CM in its own reset
+     - ``pslverr_o``
+   * - multicast table access while an IM is in its own reset
+     - answered as usual, because the table copy is kept through the IM's
+       reset
    * - hit from the injector and a failing CM on data bit 0
      - the two flips cancel
    * - counter read and increment in one cycle
@@ -446,3 +483,130 @@ Where two requests meet
      - the order between them is free
    * - unicast and multicast of one source, output port and class
      - they leave in ingress order
+
+Packet ports
+------------
+
+The packet variant (``rsf_fabric_pkt``) replaces the cell ports with the
+packet ports below and keeps clock, reset, the APB4 port and the interrupt.
+All port signals are packed arrays indexed by port, for example
+``s_axis_tdata_i[63:0][127:0]``, and follow AXI4-Stream. Byte 0 of a packet is
+bits 7:0 of its first beat.
+
+.. list-table::
+   :header-rows: 1
+
+   * - port
+     - width
+     - direction
+     - meaning
+   * - ``s_axis_tdata_i[p]``
+     - 128
+     - in
+     - packet beat from the line card of port p
+   * - ``s_axis_tkeep_i[p]``
+     - 16
+     - in
+     - byte valid. All ones on every beat but the last, and a run of ones
+       from bit 0 on the last
+   * - ``s_axis_tvalid_i[p]``
+     - 1
+     - in
+     - beat valid
+   * - ``s_axis_tlast_i[p]``
+     - 1
+     - in
+     - last beat of a packet
+   * - ``s_axis_tdest_i[p]``
+     - 10
+     - in
+     - output port for unicast, multicast group otherwise. Read on the first
+       beat of a packet
+   * - ``s_axis_tuser_i[p]``
+     - 4
+     - in
+     - bit 0 mcast, bits 3:1 traffic class (mapped by ``CLASS_MAP``). Read on
+       the first beat of a packet
+   * - ``s_axis_tready_o[p]``
+     - 1
+     - out
+     - beat taken when high with ``tvalid``
+   * - ``m_axis_tdata_o[p]``
+     - 128
+     - out
+     - packet beat to the line card of port p
+   * - ``m_axis_tkeep_o[p]``
+     - 16
+     - out
+     - byte valid, as on the input
+   * - ``m_axis_tvalid_o[p]``
+     - 1
+     - out
+     - beat valid
+   * - ``m_axis_tlast_o[p]``
+     - 1
+     - out
+     - last beat of a packet
+   * - ``m_axis_tuser_o[p]``
+     - 9
+     - out
+     - bits 5:0 source port, bit 6 class, bit 7 mcast, the same on every beat
+       of a packet. Bit 8 (error) can be set only with ``tlast``
+   * - ``m_axis_tready_i[p]``
+     - 1
+     - in
+     - line card takes the beat
+
+A packet is 64 to 9,216 bytes in the full build and 64 to 1,024 bytes in the
+layout build. Each port takes and sends one beat a cycle (57.6 Gb/s at
+450 MHz), and the fabric moves at least 50.8 Gb/s of packets per port (two
+cells for a packet of 113 bytes). A packet of L bytes takes (L + 15) / 16
+beats, so the bus carries 50 Gb/s for every length except 65 to 69, 81 to 83
+and 97 bytes, whose last beat is mostly empty. ``s_axis_tready_o`` can go low
+inside a packet. Reset holds the ports as for the cell ports.
+
+A packet is dropped at ingress and counted, per port, for these reasons, and
+a dropped packet still takes all its beats up to its ``tlast``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - reason
+     - condition
+   * - header
+     - unicast ``tdest`` not below the port count
+   * - framing
+     - ``tkeep`` breaks the rule above
+   * - short
+     - fewer than 64 bytes
+   * - long
+     - more bytes than the largest packet. A missing ``tlast`` shows as a
+       long packet, and the beats after the limit are discarded up to the
+       next ``tlast``
+
+The packet is cut into cells that pass the cell checks of ingress one by one
+(no path, admission), so a packet can lose a cell there. Such a packet, and
+any packet with a cell lost inside the fabric, is discarded whole at every
+egress port it reaches and counted there with its reason. No short or
+reordered packet leaves the fabric. Packets from one source port to one
+output port in one class leave in the order they entered, unicast and
+multicast together, and a multicast packet leaves whole on every port of its
+group's map.
+
+A packet leaves with the error bit only when the rest of it is lost after it
+went on the line. That happens when a cell turns bad inside the output
+buffer after it was checked, or when the port is declared stalled while the
+packet is being sent (see ``STALL_SLOTS``). The packet ends with ``tlast``
+and ``m_axis_tuser_o[8]`` set after a whole number of cells, and the line
+card must drop it.
+
+Packet registers (area 8)
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Area 8 holds the packet units of the packet variant. Bits 19:16 give the
+module (p / n), offset bits 15:12 the unit (0 ingress, 1 egress), bits 10:8
+the local port and bits 7:0 the register. In the cell variant area 8 answers
+with ``pslverr_o``. The registers of each unit are in its section
+(``doc/unit_packet.rst``). The ingress port counters of the IM window count
+cells in the packet variant. The OM has no egress port window there, because
+reassembly takes the place of the cell egress port.

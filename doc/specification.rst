@@ -204,6 +204,11 @@ head in the front is credited like a cut cell.
 - With y = 0 nobody requests.
 - An OM with every class in xoff grants nothing.
 
+A lane 2 match for slot T is made one slot after the fill for T, so its OM may
+have no direct cell in T (the fill found nothing open in T-5). Its cells still
+go on the CMs only, and the direct link carries only what ``direct_valid``
+plans.
+
 The OM grants one request per iteration from its grant pointer, the IM accepts
 one grant from its accept pointer, and the OM confirms the accepted grant. The
 IM transfers only on a valid confirm. Both pointers move one beyond the partner
@@ -359,7 +364,10 @@ Settings and masks
 Both change only at phase 0. Units sample them where their step runs. The fill
 and requests use the mask of slot T-5, the read plan the mask of slot T-3.
 The fault manager clears a mask bit on its own for a link trip and for the
-length of a CM restart.
+length of a CM or OM restart. It also drives one service bit per IM
+(``im_active``), which is 0 while that IM is being restarted. An IM out of
+service is given its own copy of the mask with no OM, direct link or CM in
+service, and every other unit gets the mask as it is.
 
 Register bus
 ~~~~~~~~~~~~
@@ -367,7 +375,9 @@ Register bus
 Each unit with registers has a slave port of type parameters ``reg_req_t``
 and ``reg_rsp_t`` (default ``rsf_reg_req_t`` and ``rsf_reg_rsp_t``).
 ``rsf_regs`` raises ``valid`` for one cycle and the unit answers with
-``ready`` exactly one cycle later. A unit held in its own reset does not
+``ready`` exactly one cycle later. The multicast table is the one exception.
+It holds an access that arrives during its clear after reset and answers in
+the cycle after the clear ends. A unit held in its own reset does not
 answer, so the access ends with ``pslverr``. A counter is 32 bits, saturates at all
 ones, and is cleared by a write of any value. A read returns the value before
 any increment in the same cycle. A clear and an increment in the same cycle
@@ -497,6 +507,18 @@ set becomes empty this way leaves with a read that only frees its row. So a
 head waits only for copies toward OMs in service, and each of those is sent
 once its marker reaches the head of that OM's class queue.
 
+Paths that leave service are counted in one of two places, never both.
+
+- At the ingress lookup, OMs and direct links out of service are taken out of
+  the map without a count. Only a cell whose map becomes empty is counted, once
+  per cell, in the ingress port's ``NO_PATH``.
+- At the read plan, ``MC_NO_PATH`` counts one per cell and OM removed from a
+  head's set, whatever the number of that OM's ports in the map.
+
+A scoreboard that follows copies per output port must therefore count a
+removed copy once per cell and OM. Both counters are reason counters for the
+no-path drops of the fabric.
+
 A copy toward an OM in xoff for its class waits, because its marker is not
 taken while that class is in xoff, like unicast. Copies of the same cell to
 other OMs go on in their own slots, and unicast to other OMs is not held back.
@@ -514,7 +536,9 @@ Loss accounting
 ---------------
 
 Cells dropped before the stamp (header, destination, framing, no path,
-uncorrectable ECC in the IM) are counted only by their reason counters. A cell
+uncorrectable ECC in the IM, a discard toward an OM out of service) are counted
+only by their reason counters. The multicast copies removed at the read plan
+(``MC_NO_PATH``) are counted the same way. A cell
 lost after the stamp shows as a gap at its checker, and the gap count is the
 single count of such losses. The per-hop counters (CM CRC, OM CRC, link
 errors) say where a loss happened and are not added to it.
@@ -525,19 +549,56 @@ says how many hits were made, and for a link hit each one shows in exactly one
 per-hop counter.
 
 A gap is seen only when a later stamp of the flow arrives. To count a trailing
-loss, the transfer stage sends a sync marker with a flow's next stamp on an
-idle direct link after the flow's last cell went through a CM, and the stamp
-counters are kept through an IM restart. This is not built yet.
+loss, the transfer stage sends a sync marker with the flow's next stamp on the
+idle direct link, and the stamp counters are kept through an IM restart
+(``keep_rst_ni``).
+
+- A unicast flow (source port, output port, class) is pending from the slot
+  in which one of its cells is sent on a CM link until one of its cells is
+  sent on the direct link or its sync marker is sent.
+- In a slot in which direct link j carries no cell and no copy, the IM sends
+  one sync marker for a pending flow toward OM j, taken round-robin over
+  source local port, destination local port and class.
+- A sync marker is four beats of kind ``LINK_SYNC`` (``2'b11``) with
+  ``data`` = ``IDLE_DATA``. Beat 0 carries the flow's tag in ``side`` with
+  ``seq`` = the stamp its next cell will take (the counter is not advanced),
+  ``mcast`` = 0 and ``group`` = 0. Beats 1 and 2 carry zero side, and beat 3
+  carries the CRC-32 over the tag and the four data beats, as for a cell.
+- The OM drops a sync marker with a bad CRC or a bad route like a cell and
+  counts it by the same reason. A good one takes no row. It is linked, as an
+  entry without a cell, into the queue of its port and class behind the cells
+  already there, and leaves nothing on the egress stream.
+- When it reaches the egress port, a stamp ahead of the expected one counts
+  the gap as lost and sets the expected stamp, and any other stamp changes
+  nothing.
+
+A marker follows every CM cell of its flow in the OM queue, because it is sent
+in a later slot and the OM links each slot's arrivals in order. The transfer
+side and the egress side are not built yet, and a marker must not be sent
+before the OM accepts ``LINK_SYNC``.
 
 Resets
 ------
 
 The fabric reset (``rst_ni``, synchronized once) clears every unit. Besides
-it, each CM has its own reset, held by the fault manager during a restart.
-The IMs and OMs have no reset of their own yet.
+it, every CM, IM and OM has its own reset, which the fault manager holds
+during a restart of that module. A module's own reset clears everything in
+it, including its counters. The multicast table copy and the stamp counters
+of an IM are kept through the IM's own reset, and so is the IM's epoch, which
+the fault manager holds. Each restart takes the module out of service at a
+slot boundary, lets what is committed to it pass, drains or discards what it
+holds with counting, holds it in reset for two slots, releases it and puts it
+back in service at the next slot boundary. The slot tables are in the fault
+manager section (``doc/unit_top.rst``).
 
-A CM restart follows these steps, with the slot numbers of the fault manager
-section (``doc/unit_top.rst``).
+No port accepts a transfer while the logic behind it is in reset. While an IM
+is in its own reset its ingress ports hold ``s_axis_tready_o`` low. While an
+OM is in its own reset it takes no link beat and its egress ports hold
+``m_axis_tvalid_o`` low. A register access to a unit of a module held in
+reset ends with ``pslverr``.
+
+CM restart
+~~~~~~~~~~
 
 - The CM leaves the service mask at the next slot boundary, so no read plan
   binds a cell to it from then on.
@@ -550,22 +611,130 @@ section (``doc/unit_top.rst``).
 
 A CM reset acts on the CM alone. The IMs see only the mask change, exactly as
 for a software mask write, and the OMs see idle beats on the CM's links, which
-are not link errors. The CM has no port to the line cards. While it is in reset
-its register window does not answer, so an access to it ends with
-``pslverr``.
+are not link errors. The CM has no port to the line cards.
+
+IM restart
+~~~~~~~~~~
+
+An IM restart discards the cells the IM holds and counts each of them.
+
+- From the first slot boundary the IM is out of service (``IM_ACTIVE``). Its
+  ingress ports take no new cell, so ``s_axis_tready_o`` goes low once the
+  cell in progress has ended, and it stays low until the IM is back in
+  service. The IM itself sees a mask with no OM, direct link or CM in
+  service. The rest of the fabric sees the usual masks.
+- The IM then works by the existing rules for an OM out of service. It makes
+  no requests, and cells already bound to its links still go out. Every fill
+  takes a discard, one cell a slot per OM, counted in ``OM_DROPS``.
+  Multicast copies are removed from their cells and counted in
+  ``MC_NO_PATH``. Cells that wait in the ingress ports are dropped as no path
+  and counted in ``NO_PATH``.
+- This drain lasts ``ib_cells + ib_cells / 8`` slots (2,304 in the full
+  build, 288 in the layout build). A full buffer of cells toward one OM
+  needs ``ib_cells`` slots, and the rest is margin, so the IM holds no cell
+  when its reset starts.
+- The IM is held in its own reset for two slots. Its links carry idles, it
+  sends no control message and no CM setup, and its epoch advances by one
+  (modulo 16) when the reset starts.
+- It is released, and it is back in service at the slot boundary after the
+  release.
+
+Software must read the IM's counters before its reset if it needs the
+discard counts, because the reset clears them. The OMs and the egress ports
+take the first cell of each flow from the restarted IM with its new epoch and
+resynchronize their stamp contexts without a count, so the restart is never
+seen as loss or reordering. Cells the IM discarded never got a stamp and show
+no gap.
+
+OM restart
+~~~~~~~~~~
+
+An OM restart loses no cell unless its buffer is frozen. The OM sends
+everything it holds before its reset.
+
+- From the first slot boundary ``mask_o.om`` of the OM is 0, whatever
+  software writes. The IMs then discard the cells queued toward it (counted
+  in ``OM_DROPS`` per IM), the ingress ports drop new unicast cells to it as
+  no path, and multicast copies toward it are removed (``MC_NO_PATH``).
+  Cells already filled or matched for it are sent up to four slots later.
+- The OM keeps writing what arrives and sending its queued cells to its
+  egress ports. The drain ends at the first slot boundary, eight slots or
+  more after the first, that follows a whole slot in which the OM was empty.
+  The OM is empty in a cycle when no link brings it a cell beat, its buffer
+  holds no row and no read, and its transmit FIFOs and egress ports hold no
+  cell. An egress port stalled by its line card drops its cells after
+  ``STALL_SLOTS``, as in normal operation, and counts as empty once declared
+  stalled. The cells it still holds for the line (at most two) are lost in
+  the reset.
+  With ``STALL_SLOTS`` at 0 and a port held by its line card, the drain does
+  not end. A slot in which the
+  buffer is frozen by a pointer parity error also ends the drain, and the
+  cells still in the OM are then lost.
+- The OM is held in its own reset for two slots.
+- It is released, and it is back in service at the slot boundary after the
+  release.
+
+The reset clears the OM's multicast stamp contexts and the egress stamp
+contexts. The first cell of every context after the reset sets the context,
+so nothing is counted.
 
 Packet variant
 --------------
 
-The segmenter puts a packet number, the cell index, a last flag and the
-payload bytes of the last cell into the header user bits
-(``rsf_seg_info_t``). Reassembly checks them for every unicast and multicast
-context and discards and counts a packet with a break, so a missing cell never
-yields a short packet. An IM sends a packet's cells toward an OM only once the
-whole packet is in the IM, with one open packet per IM and class, so packets
-toward one OM do not interleave. The partial-packet bound and the xoff
-thresholds of the packet build sit above 16 x 83 cells. The packet variant is
-not built yet.
+The packet variant (``rsf_fabric_pkt``) is the same core behind 64 packet
+ports of 128 bits each way, carrying packets of 64 to 9,216 bytes at 50 Gb/s.
+A segmenter at each ingress port cuts a packet into cells of 112 payload
+bytes and feeds them to the port's cell ingress logic. Reassembly at each
+egress port rebuilds the packets. The layout build carries packets of up to
+1,024 bytes, so that its small output buffer holds the partial packets below.
+M is the largest packet in cells, 83 in the full build and 10 in the layout
+build.
+
+Every cell header carries the segment fields (``rsf_seg_info_t``): a 16-bit
+packet number per source port, the cell index, a last flag, the
+payload bytes of the last cell and an abort flag. Order per source port,
+output port and class already holds for unicast and multicast together, so
+the cells of one packet reach each of its egress ports in index order unless
+one is lost.
+
+The IM sends a packet toward an OM only once the whole packet is in the IM.
+Its input buffer keeps one open packet per ingress port outside the queues
+and links all of its cells into their queue when the last cell arrives, with
+the cells of one packet contiguous in the queue. A queue toward an OM then
+holds whole packets, so between one IM and one OM at most one packet per
+class is partly sent, unicast and multicast together, and an OM holds at most
+2k partial packets (2kM cells, 1,328 in the full build).
+
+An OM keeps the cells of a partial packet in its buffer. The egress port
+holds them as addresses in 128 contexts (source port and class) and reads
+them by address when the packet is complete. A missing or repeated cell, an
+index or length outside the limits, a cell that failed a check, the partial
+bound or the timeout discards the whole packet, which is counted once with
+its reason, and the next packet of the context starts clean. A cell that
+fails its CRC at the OM input or a CM is dropped there and shows as a missing
+cell. So a lost cell never yields a short packet. The egress port still
+checks unicast stamps, so a cell lost after its stamp is counted as a gap
+there as well, as "Loss accounting" asks.
+
+A held row counts in the class occupancy of the OM until its last copy is
+read or released. The OM xoff cannot then deadlock on partial packets if
+two conditions hold.
+
+- The class occupancy at which xoff clears (``OB_XOFF_OFF``) is above the
+  partial cells of one class (kM). The reset values give 1,785 against 664
+  in the full build and 65 against 40 in the layout build.
+- The occupancy at which the OM's own reserve forces xoff is above the
+  partial cells of both classes (2kM). With the groups filled evenly the
+  group reserve of 36 rows acts first, at about 1,760 rows against 1,328 in
+  the full build and about 112 rows against 80 in the layout build.
+
+Sixty-four sources each sending one packet of M cells to the ports of one OM
+then all deliver, because whenever xoff is on the OM holds complete packets
+that drain.
+
+The unit section (``doc/unit_packet.rst``) gives the segmenter, the
+reassembly, their registers and the interfaces of the input and output
+buffers in the packet build.
 
 Error outcomes
 --------------
@@ -594,11 +763,14 @@ Error outcomes
        counter
    * - pointer parity error in either buffer
      - the buffer freezes, raises a fatal error and counts it. Recovery is a
-       restart of that module, which is not built yet for IMs and OMs, so
-       the fabric reset is needed
+       restart of that module (see "Resets"). An IM restart discards and
+       counts what the IM holds. A frozen OM cannot drain, so its restart
+       resets it without waiting, and the cells still in it are lost without
+       a count of their own (the fatal event stands for them)
    * - control message with bad parity
-     - discarded and counted by the receiving arbiter. A bad xoff reads as
-       xoff on every class
+     - discarded and counted by the receiving arbiter, and reported to the
+       fault manager as a message event. A bad xoff reads as xoff on every
+       class
    * - CM setup with bad parity, or two setups for one output
      - the CM drops the cells concerned and counts them. A bad setup is also
        counted with or without a cell and logged as a message event
@@ -627,6 +799,12 @@ Error outcomes
    * - CM restarted by software
      - taken out of service first and reset only after its last committed
        slot, so nothing is lost
+   * - IM restarted by software
+     - intake stops, the cells it holds are discarded and counted by reason
+       (``OM_DROPS``, ``MC_NO_PATH``, ``NO_PATH``), and its epoch advances
+   * - OM restarted by software
+     - the IMs discard and count the cells queued toward it, and the OM sends
+       everything it holds before its reset, so nothing already in it is lost
    * - direct link taken out of service while its OM still gets bulk unloads
      - the pair requests with any backlog and its cells go over the CMs.
        Cells already bound to the link are sent

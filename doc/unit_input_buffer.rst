@@ -180,11 +180,12 @@ Bulk OM
 
 When ``bulk_valid`` is set, the bulk OM b has two runs: class 0, then class 1.
 The run of class c is the direct cell, when ``direct_valid[b]`` is set with
-``direct_cls[b]`` = c and ``direct_mcast[b]`` clear, followed by
-``bulk_count[c]`` cells. The cells of both runs, class 0 first, are bound in
-order to the link sequence of b: direct link b when
-``mask.direct[IM][b]`` is set (and no multicast copy was planned on it), then
-the CMs with ``mask.cm`` set, by index. A cell with no link left is cut.
+``direct_cls[b]`` = c and ``direct_drop[b]`` clear, followed by
+``bulk_count[c]`` cells. The direct cell is bound to direct link b when
+``mask.direct[IM][b]`` is set. Every other cell of both runs, class 0 first,
+takes the next CM with ``mask.cm`` set, by index, and the direct cell takes
+the first CM when its link is out of service. A cell with no link left is cut.
+Without a direct cell in the plan no unicast cell of b goes on the direct link.
 
 Other OMs
 ~~~~~~~~~
@@ -287,6 +288,26 @@ Note that a stale marker is recognised by its 14-bit number. A marker that
 stays unread while 8,192 later cells of its class leave (a direct link out of
 service with no CM in service for that long) could be taken for a live one.
 
+Error injection
+---------------
+
+``ram_inject_i`` (``rsf_ram_inject_t``) carries one-cycle requests from the
+injector. Each request is held until the next cell it can hit.
+
+- ``row_single`` flips bit 0 of the bank 0 row of the next write start, in the
+  lowest group that starts a write in that cycle. The transfer stage corrects
+  it and counts it in ``ECC_CORRECTED``.
+- ``row_double`` flips bits 0 and 1 of that row. The cell is dropped at the
+  transfer stage before its stamp and counted in ``ECC_DROPS``, once per copy
+  for a multicast cell.
+- ``pointer`` inverts the parity of the first queue entry linked after the
+  request. The read plan finds it when the entry is planned (unicast) or heads
+  its multicast queue, so the buffer freezes then, counts one parity error
+  and raises ``err_o`` bit 17.
+
+A double request and a single request taken by the same write leave the
+single pending for the next write.
+
 Test input
 ----------
 
@@ -385,8 +406,16 @@ checks the data, tag, stamp and zlib CRC of every cell, order per queue and
 source port, that no cell leaves ahead of an older one of its queue, the link
 binding of bulk runs, the CM setups, exact idles, credits against links out of
 service, conservation against its own count at every slot, and the registers
-after a drain. SECDED errors are injected into the bank models after the
-write.
+after a drain. The drain plans every slot and lasts at least 400 slots and
+until the buffer is empty, for at most one slot per row (``CFG.ib_cells``).
+A buffer held at the multicast admission limit needs more than 400 slots,
+because each multicast queue sends at most one head a slot and a head leaves
+only when the marker of each of its OMs has reached the front.
+
+SECDED errors are injected into the bank models after the write. Requests on
+``ram_inject_i`` are checked against a model of the rule under "Error
+injection", which finds the hit cell from the write start and the cell number
+in its first beat.
 
 For multicast the scoreboard expects one copy per OM of the cell's map, in
 the order of that OM's class queue together with its unicast cells, each
@@ -449,28 +478,39 @@ because the model does not know which planned entries are markers.
      - pass
    * - mcast
      - 30 % multicast cells, each OM of the map with probability 1/4 per port
-     - copies delivered with data, tags, stamps and order correct, but
-       cells are left queued at the end of the drain (queue 1 first)
+     - 5,475 unicast cells and 5,624 copies, drained in 533 slots
      -
-     - fail
+     - pass
    * - mcast_ecc
      - multicast with single- and double-bit errors
-     - copies delivered with data, tags, stamps and order correct, but
-       cells are left queued at the end of the drain (queue 1 first)
+     - 3,856 unicast cells and 4,119 copies (309 dropped for ECC), drained in 545 slots
      -
-     - fail
+     - pass
    * - mcast_masks
      - multicast while a CM or direct link changes service every 7 slots
-     - copies delivered with data, tags, stamps and order correct, but
-       cells are left queued at the end of the drain (queue 1 first)
+     - 4,259 unicast cells and 4,603 copies (652 given up), drained in 700 slots
      -
-     - fail
+     - pass
    * - om_down
      - one OM out of service for 50 of every 100 slots, 20 % multicast
-     - copies delivered with data, tags, stamps and order correct, but
-       cells are left queued at the end of the drain (queue 1 first)
+     - 5,659 unicast cells and 5,274 copies (128 given up, 92 cells discarded), drained in 556 slots
      -
-     - fail
+     - pass
+   * - ram_single
+     - a single-bit request every 9 slots
+     - 12,000, 167 rows corrected and counted
+     - 149
+     - pass
+   * - ram_double
+     - a double-bit request every 11 slots
+     - 11,863 (137 dropped and counted in ``ECC_DROPS``)
+     - 149
+     - pass
+   * - ram_pointer
+     - a pointer request at slot 400, freeze, counter, status, reset
+     - 9,396, frozen 64 slots after the request
+     - 100
+     - pass
 
 In the sustained run 1,651 of the 1,941 plans that asked for 15 cells were
 read in full. Without mask changes a plan loses cells when more than four of

@@ -1,5 +1,6 @@
 rtl/rsf_pkg.sv
 rtl/common/rsf_counter.sv
+rtl/common/rsf_reg_window.sv
 rtl/common/rsf_crc32.sv
 rtl/common/rsf_ram_sp.sv
 rtl/common/rsf_ram_1r1w.sv
@@ -14,6 +15,8 @@ rtl/om/rsf_output_buffer_refs.sv
 rtl/om/rsf_output_buffer_regs.sv
 rtl/om/rsf_output_buffer_inject.sv
 rtl/om/rsf_output_buffer_tx.sv
+rtl/om/rsf_output_buffer_read_plan.sv
+rtl/om/rsf_output_buffer_occupancy.sv
 rtl/om/rsf_output_buffer.sv
 dv/unit/output_buffer/tb_output_buffer.sv
 dv/unit/output_buffer/cell_crc.c
