@@ -318,13 +318,6 @@ enum {
   FR_OB_FREE_ROWS           /* index: OM */
 };
 
-/* Module restart registers of the fault manager section */
-#define FM_RESTART_IM 0x084u
-#define FM_RESTART_OM 0x088u
-#define FM_MODULE_RESET 0x08Cu
-#define FM_IM_EPOCH 0x090u
-#define FM_IM_ACTIVE 0x094u
-
 int tb_fault_reg(int which, int index) {
   unsigned u = (unsigned)index;
   unsigned module = u / ports_per_module;
@@ -386,11 +379,11 @@ int tb_fault_reg(int which, int index) {
     case FR_OB_XOFF_ON: return (int)RSF_ADDR_GLOBAL(RSF_OB_XOFF_ON);
     case FR_OB_XOFF_OFF: return (int)RSF_ADDR_GLOBAL(RSF_OB_XOFF_OFF);
     case FR_OB_PORT_XOFF_ON: return (int)RSF_ADDR_GLOBAL(RSF_OB_PORT_XOFF_ON);
-    case FR_RESTART_IM: return (int)RSF_ADDR_FM(FM_RESTART_IM);
-    case FR_RESTART_OM: return (int)RSF_ADDR_FM(FM_RESTART_OM);
-    case FR_MODULE_RESET: return (int)RSF_ADDR_FM(FM_MODULE_RESET);
-    case FR_IM_EPOCH: return (int)RSF_ADDR_FM(FM_IM_EPOCH);
-    case FR_IM_ACTIVE: return (int)RSF_ADDR_FM(FM_IM_ACTIVE);
+    case FR_RESTART_IM: return (int)RSF_ADDR_FM(RSF_FM_RESTART_IM);
+    case FR_RESTART_OM: return (int)RSF_ADDR_FM(RSF_FM_RESTART_OM);
+    case FR_MODULE_RESET: return (int)RSF_ADDR_FM(RSF_FM_MODULE_RESET);
+    case FR_IM_EPOCH: return (int)RSF_ADDR_FM(RSF_FM_IM_EPOCH);
+    case FR_IM_ACTIVE: return (int)RSF_ADDR_FM(RSF_FM_IM_ACTIVE);
     case FR_IB_OM_DROPS: return (int)RSF_ADDR_IM(u, RSF_IM_UNIT_IB, RSF_IB_OM_DROPS);
     case FR_IB_MC_NO_PATH: return (int)RSF_ADDR_IM(u, RSF_IM_UNIT_IB, RSF_IB_MC_NO_PATH);
     case FR_IN_NO_PATH: return (int)RSF_ADDR_INGRESS(module, lport, RSF_IN_NO_PATH);
