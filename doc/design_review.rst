@@ -35,9 +35,9 @@ First review
      - serious
      - A masked direct link removes its OM from every queued multicast set
        and from new lookups, each removed copy counted as a no-path drop
-     - ``mcast_direct_mask`` on the layout build, a listed known failure (the
-       no-path count disagrees with the scoreboard), and the input-buffer
-       ``mcast_masks`` run, also a listed known failure
+     - ``mcast_direct_mask`` on the layout build (removed copies counted in
+       ``MC_NO_PATH`` once per cell and OM) and the input-buffer
+       ``mcast_masks`` and ``om_down`` runs
    * - R3
      - OM 5 with groups 0 to 4 full and free rows only in 5 to 7. Reads take
        their starts and 9 of 15 arrivals have no group
@@ -109,8 +109,8 @@ First review
        only locate the loss
      - ``cm_out`` on the layout build reconciles the counters with the
        scoreboard for a CM removed by software. Injection is built, and
-       ``fault_failover``, which fails a CM by injection, does not drive the
-       injection registers yet (listed known failure)
+       ``fault_failover``, which fails a CM by injection through the
+       injection registers, is a listed known failure
    * - R12
      - Eight multicast lookups a slot against four on one single-port table
      - minor
@@ -122,8 +122,9 @@ First review
        eight of them on one counter
      - minor
      - A flop array banked by OM with a prefix count, 16-bit stamps, and an
-       IM epoch bit
-     - ``unit-input_buffer`` stamp checks. Restart not built yet
+       four-bit IM epoch that the fault manager advances on each IM restart
+     - ``unit-input_buffer`` stamp checks and the register bench's IM restart.
+       The top-level ``fault_im_restart`` is a listed known failure
    * - R14
      - The eager grant (a 3-bit maximum of eight with round-robin tie-break)
        is deep for one cycle
@@ -154,7 +155,9 @@ Second review
        last-cell length in its header (``rsf_seg_info_t``). Reassembly checks
        them for unicast and multicast and discards and counts a packet with a
        break
-     - not built yet (packet variant)
+     - specified in doc/unit_packet.rst; the segmenter and reassembly units
+       pass their own benches (``unit-pkt_seg_check``,
+       ``unit-pkt_reasm_check``); the packet top is not built yet
    * - S2
      - A multicast cell overtakes earlier unicast cells of the same source,
        output and class, because the two have separate queues and stamps
@@ -179,7 +182,9 @@ Second review
      - An IM sends a packet toward an OM only once the packet is complete in
        the IM, one open packet per IM and class, and the partial-packet bound
        and xoff thresholds sit above 16 x 83 cells
-     - not built yet (packet variant)
+     - specified in doc/unit_packet.rst; the segmenter and reassembly units
+       pass their own benches (``unit-pkt_seg_check``,
+       ``unit-pkt_reasm_check``); the packet top is not built yet
    * - S5
      - A cell lost in a failed CM is never counted if its flow sends nothing
        afterwards, because only a later stamp reveals the gap
@@ -188,7 +193,9 @@ Second review
        idle direct link after the flow's last cell went through a CM, so the
        egress counts a trailing gap. Stamp counters stay outside the IM
        restart
-     - not built yet (listed as a known issue)
+     - specified, not built yet (listed as a known issue). The stamp counters
+       and the group table sit on the fabric reset, kept through an IM
+       restart
    * - S6
      - A flipped destination bit in a CM link tag makes two inputs ask for one
        output, and the good cell of another flow is destroyed

@@ -556,9 +556,8 @@ left out. With 18 queues of registers and the page RAM the model is large
 (about 5 minutes to build), and the bounded proof reaches depth 6, which
 covers the first cells linked but no read. We ran it at 4 modules with 2 ports
 per module and 16 cells, the smallest configuration we tried. We compiled the
-input-buffer checker into the input-buffer testbench and ran its twelve runs.
-No checker assertion fired, also in the four multicast runs that are known to
-fail their own delivery checks.
+input-buffer checker into the input-buffer testbench, and all fifteen of its
+runs pass with it.
 
 Run one at a time on a shared machine, the proofs took from 3 s (output
 arbiter) to about 100 s (input arbiter). The buffer proofs took 1 s
@@ -571,5 +570,6 @@ two-core machine.
 The input arbiter, output arbiter and network checkers are compiled into
 ``dv/unit/arbiters``. The buffer checkers (``rsf_output_buffer_sva``,
 ``rsf_output_buffer_refs_sva``, ``rsf_free_list_sva`` and
-``rsf_input_buffer_sva``) bind themselves into the RTL when their files are
-added to a testbench's file list, which the unit testbenches do not do yet.
+``rsf_input_buffer_sva``) bind themselves into the RTL from the file lists of
+``dv/unit/output_buffer`` and ``dv/unit/input_buffer``, so every run of those
+benches checks them.

@@ -109,10 +109,10 @@ and not fatal), `FULL` (full build only) or `LONG` (only in `make top`).
 | what | figure | make target |
 |---|---|---|
 | unit and top-level runs | the count is printed as `test: N passed, N failed` | `make test` |
-| formal proofs | control network, both free lists, output arbiter and its cover pass; the input-arbiter induction and both output-buffer tasks fail on the current RTL (see the known issues) | `make formal` |
+| formal proofs | 12 of 12 tasks pass: arbiters and control network by induction, both free lists and the output buffer's reference counts by induction, output-buffer conservation bounded at 12 cycles, input-buffer conservation bounded at 6, covers | `make formal` |
 | line / branch coverage of rtl/, partial data | 95.6% / 94.1% (from an earlier revision, runs incomplete) | `make coverage` |
-| Murphi exchange model | 55,240 states, about 30 s | `make model` |
-| Murphi counter-pipeline model | 430,411 states, about 72 s | `make model` |
+| Murphi exchange model | 55,240 states, 56 s on a loaded machine | `make model` |
+| Murphi counter-pipeline model | 410,561 states, 133 s on a loaded machine | `make model` |
 
 Synthesis on ASAP7, slow corner for setup and fast corner for hold, before
 placement, at 2.2 ns (`make synth`, module by module at full size, see
@@ -182,81 +182,60 @@ None yet.
 
 ## Known issues
 
-- The full-size top-level suite is not in `make test`. Its build compiles
-  (568 MB of generated C++, 4.5 GB peak in Verilator, 24 minutes of C++
-  compile on two cores), `smoke` passes at about 190 cycles a second, and a
-  20,000-slot target run takes about 8 minutes. The build and the target runs
-  together do not fit the CI budget yet, so the targets are measured with
-  `make top` and not by `make test`, the delay target with eager mode and two
-  iterations has not been run on the full build, and the failover target is
-  not measured at all. Verilator 5.052 stops
-  with an internal error when a hierarchical block has a struct type
-  parameter, so the IM, OM and CM cannot be compiled once each.
-- Multicast on the layout build: replication, order with unicast, a burst
-  from one IM, a sparse group, overload toward one OM and a rewritten group
-  pass. These fail and are listed in `dv/top/runs`: `mcast_direct_mask` (the
-  no-path count of copies removed after a direct link leaves service differs
-  from the scoreboard), `mcast_xoff` (unicast to other OMs is held back while
-  a multicast copy waits for an OM in xoff), `mcast_table_access` and
-  `fault_reset_mcast` (a table access during lookups or during the clear
-  after reset answers `pslverr` instead of waiting).
-- The input-buffer bench runs `mcast`, `mcast_ecc`, `mcast_masks` and
-  `om_down` leave cells queued after their drain and are listed known
-  failures. No ingress-port test drives the multicast admission limit yet.
-- The fault tests `fault_failover`, `fault_direct`, `fault_ecc_head` and
-  `fault_classes` do not yet drive the error-injection registers, so the
-  failover target and end-to-end detection of each injected error class are
-  not measured. RAM injection is built in the output buffer only; the input
-  buffer ignores its requests.
-- IM and OM quiesce and restart, the epoch update on an IM restart and the
-  trailing-loss sync marker are not built. The epoch input of each IM is
-  tied to zero. Parity errors on control messages are counted by the arbiters
-  but not reported to the fault manager.
-- The packet variant is not built.
-- The two-iteration model comparison (`arb_match_thr2`, `arb_match_eag2`)
-  finds three mismatches in the slot after the release, and `class_priority`
-  keeps the overloaded OM's ports busy 92% of the time against the 98% it
-  checks. With two iterations almost every match is made on lane 2, and a few
-  threshold-mode bulks carry fewer than y cells; the cause is not found.
-- Three of the five Murphi counterexample traces (`cut_order`,
-  `read_plan_phase`, `two_lane_accept`) fail in `unit-protocol_replay`,
-  because the traces take a lane-2 request under the mask of its own slot
-  while the specification uses the mask of slot T-5. The traces or the
-  models must be brought to the specification's rule.
-- Formal: the input-arbiter induction fails its cell-conservation invariant
-  since the discard and marker logic was added, and the output-buffer harness
-  no longer elaborates since the buffer was split into new modules. The
-  output-buffer proof was bounded (13 cycles, two ports per module) and the
-  input-buffer conservation proof was not written. `make formal` is not in
-  CI for these reasons.
+- The full-size top-level suite is not in `make test`. Its build generates
+  466 MB of C++ (4.2 GB peak in Verilator, about 5 CPU-minutes of Verilator
+  and 28 CPU-minutes of C++ compile, so about 20 minutes on two cores), and
+  a 20,000-slot target run takes several minutes at about 200 to 300
+  cycles a second. Verilator scopes the logic of every IM and OM instance
+  separately, so the code grows with the instance count. The build and the
+  target runs do not fit the CI budget next to lint, the unit benches, elab
+  and mutants, so the targets are measured with `make top` and not by
+  `make test`. Verilator 5.052 stops with an internal error when a
+  hierarchical block has a struct type parameter, so the IM, OM and CM cannot
+  be compiled once each.
+- `class_priority` keeps the overloaded OM's ports busy 91% of the time
+  against the 93.1% that the OM model derived from the specification gives
+  (layout build); its xoff duty matches the model. The cause is not found.
+- `mcast_xoff` passes, but it does not cover multicast cells queued behind a
+  head that waits for an OM in xoff. Their markers in the other OMs' unicast
+  queues are neither live nor stale, so they cut every run there, and unicast
+  toward those OMs waits as long as the xoff lasts. The specification says
+  unicast to other OMs is not held back, so the input buffer must change
+  (a set of owed OMs per multicast cell, each copy read when its marker
+  reaches the front).
+- The fault tests `fault_failover`, `fault_direct`, `fault_ecc_head`,
+  `fault_classes`, `fault_im_restart` and `fault_om_restart` are listed known
+  failures (see `dv/top/runs`), so the failover target and end-to-end
+  detection of each injected error class are not measured yet.
+- IM and OM restart are built and covered by the register bench only. The
+  trailing-loss sync marker is specified but not built.
+- The packet variant top (`rsf_fabric_pkt`) is not built. It needs the input
+  buffer's complete-packet queueing and the output buffer's reads by address,
+  both specified in doc/unit_packet.rst. The packet units and their benches
+  are in `make test`; the packet top-level testbench in `dv/pkt` has no make
+  target until the top exists.
+- Synthesis: `rsf_input_buffer`, `rsf_transfer` and `rsf_output_buffer` did
+  not finish as whole units on the shared machine, and `rsf_link_inject` has
+  no clock for the SDC. Inside the input buffer, `rsf_input_buffer_plan`
+  fails setup by 651.9 ps (from `plan_i` to the bulk state flops, and from
+  the item flops to the dequeue outputs); registering `plan_i` moves the plan
+  by a cycle, which the specification must allow first. The output buffer's
+  occupancy block fails by 51.1 ps only when timed alone with port budgets at
+  both ends. No fabric total and no timing across module boundaries exist.
+- Formal: every task of `make formal` passes, but the output-buffer
+  conservation proof is bounded at 12 cycles (before the first read) and the
+  input-buffer one at 6, so reads and frees are proved only by the
+  reference-count and free-list inductions. `make formal` is not in CI.
 - Coverage is not in CI. Built with Verilator's coverage counters, the
   arbiter bench fails an `rsf_rr_pick` assertion that passes without them.
-- `make synth` did not finish rsf_input_buffer, rsf_output_buffer,
-  rsf_transfer, rsf_egress_port, rsf_ingress_port, rsf_mcast_table and
-  rsf_fault_manager on a loaded machine. doc/synthesis.rst names the RTL
-  changes that cut their size (the remainder by 24 in the input-buffer queue,
-  the variable-index writes in the transfer stage).
 - `make elab` reads the design at the layout sizes only. Flattening the full
   build in Yosys ran out of the machine's memory.
 - Mutants 8 and 19 are waived with the reasons in `dv/mutants_waived.txt`.
   Mutant 12 is proved equivalent on every run by `scripts/mutant_equiv`.
-  Rows 32 and 33 left the table with their lines, and rows 34 and 35 were
-  drawn in their places.
+  Rows 7, 9, 11, 32 and 33 left the table with their lines, and rows 34,
+  35, 38, 39 and 40 were drawn in their places. Rows 36 and 37 joined for the
+  packet units.
 - In the layout build the output buffer's group reserve (36 of 64 rows) makes
   xoff start near 112 cells.
-- `rsf_output_buffer.sv` holds about 670 lines of logic, above the 600 at
-  which a module is split.
-- The register-response flops (ready one cycle after valid, error, read data)
-  and the counter decode are still repeated in the output buffer's register
-  block and the central module. The saturating counter is one common block
-  (`rtl/common/rsf_counter.sv`).
-- The property checkers in `formal/` are not yet compiled into the unit
-  benches, so Verilator does not run them there.
-- `.ci/run` in a clean clone passed in 54 minutes under two cores
-  (`taskset -c 0,1`) and in 35 minutes on six, both while other builds ran on
-  the machine. That is under the 60-minute ceiling and over the aim of half
-  an hour. elab takes about 15 of those minutes.
-- Every generated-code figure above is for the plain (not hierarchical)
-  Verilator build. The transmit FIFO's local-port parameter (eight copies per
-  OM) and the transfer stage's CRC network on a variably indexed buffer are the
-  largest parts left to shrink.
+- A slang warning (`-Wseq-no-match`) is reported on an assertion in
+  `rsf_transfer.sv`.
