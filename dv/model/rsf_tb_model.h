@@ -155,6 +155,8 @@ int tb_inject_addr(int kind, int module, int index, int count, int step, int *da
 void tb_regs_config(int module_count, int ports);
 int tb_reg(int which, int index);
 int tb_drop_counter(int index, int *reason, int *unit);
+void tb_inject_fields(int lane, int phase, int bit, int interval);
+int tb_fault_reg(int which, int index);
 
 #ifdef __cplusplus
 }
