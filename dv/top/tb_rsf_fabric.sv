@@ -181,11 +181,13 @@ module tb_rsf_fabric;
       if (in_reset && m_tvalid[p]) monitor_error($sformatf("port %0d m_tvalid high in reset", p));
       if (p == 0 && !in_reset && !irq_enabled && irq) monitor_error("irq_o high with every cause disabled");
 
-      if (!in_reset && held_valid[p] && (!m_tvalid[p] || m_tdata[p] != held_data[p] ||
+      if (cycle != 0 && !in_reset && held_valid[p] && (!m_tvalid[p] || m_tdata[p] != held_data[p] ||
           m_tuser[p] != held_user[p] || m_tlast[p] != held_last[p]))
         monitor_error($sformatf("port %0d changed a beat before tready", p));
 
-      if (m_tvalid[p] && m_tready[p]) begin
+      // An IM or OM reset gated by the fault manager is low from time 0 without a falling edge,
+      // so its flops take the reset only at the first rising edge, and that edge is not sampled.
+      if (cycle != 0 && m_tvalid[p] && m_tready[p]) begin
         if (snk_beat[p] == 0) begin
           snk_first[p] = cycle;
           snk_user[p]  = m_tuser[p];
