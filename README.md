@@ -149,8 +149,10 @@ earlier run on unchanged RTL.
 
 The fabric targets were measured on the full build (8 modules of 8 ports, 7
 central modules, 2,048-cell buffers) with the binary that `make top` builds,
-running these lines of `dv/top/runs` at full length. `make test` does not run
-them yet (see the known issues).
+running these lines of `dv/top/runs` at full length, on an earlier revision
+(before the IM/OM restart, the read-plan change for bulks without a fill and
+the register window). They have not been measured again on this revision.
+`make test` does not run them (see the known issues).
 
 | full-build check, `make top` | figure | target |
 |---|---|---|
@@ -193,6 +195,13 @@ None yet.
   `make test`. Verilator 5.052 stops with an internal error when a
   hierarchical block has a struct type parameter, so the IM, OM and CM cannot
   be compiled once each.
+- The two-iteration model comparisons `arb_match_thr2` and `arb_match_eag2`
+  find one mismatch each in slot 4 after the release from xoff: the model
+  plans one direct and two CM cells for IM 0 to OM 0, and the links carry no
+  direct cell and three CM cells. They passed with the test's release-slot
+  alignment before the read plan was changed so that a bulk without a fill
+  goes on the CMs only; the two sides disagree on which cells of that slot
+  are the fill's.
 - `class_priority` keeps the overloaded OM's ports busy 91% of the time
   against the 93.1% that the OM model derived from the specification gives
   (layout build); its xoff duty matches the model. The cause is not found.
@@ -203,10 +212,10 @@ None yet.
   unicast to other OMs is not held back, so the input buffer must change
   (a set of owed OMs per multicast cell, each copy read when its marker
   reaches the front).
-- The fault tests `fault_failover`, `fault_direct`, `fault_ecc_head`,
-  `fault_classes`, `fault_im_restart` and `fault_om_restart` are listed known
-  failures (see `dv/top/runs`), so the failover target and end-to-end
-  detection of each injected error class are not measured yet.
+- The fault tests `fault_ecc_head`, `fault_classes`, `fault_im_restart` and
+  `fault_om_restart` fail and are listed known failures, so end-to-end
+  detection of every injected error class and the IM and OM restarts under
+  traffic are not shown yet. `fault_failover` and `fault_direct` pass.
 - IM and OM restart are built and covered by the register bench only. The
   trailing-loss sync marker is specified but not built.
 - The packet variant top (`rsf_fabric_pkt`) is not built. It needs the input
