@@ -148,19 +148,20 @@ known issues). The figures for rsf_link_delay and rsf_slot_timer are from an
 earlier run on unchanged RTL.
 
 The fabric targets were measured on the full build (8 modules of 8 ports, 7
-central modules, 2,048-cell buffers) with the binary that `make top` builds,
-running these lines of `dv/top/runs` at full length, on an earlier revision
-(before the IM/OM restart, the read-plan change for bulks without a fill and
-the register window). They have not been measured again on this revision.
-`make test` does not run them (see the known issues).
+central modules, 2,048-cell buffers) with the binary that `make top` builds
+from this revision's RTL and testbench, running these lines of
+`dv/top/runs` at full length. `make test` does not run them (see the known
+issues), and the other lines of the suite were not run on the full build
+for this revision.
 
 | full-build check, `make top` | figure | target |
 |---|---|---|
-| zero-load latency, ingress last beat to egress first beat | max 13.00, mean 13.00 slots | at most 16 slots |
+| zero-load latency, ingress last beat to egress first beat, threshold / eager with two iterations | max 13.00, mean 13.00 slots in both | at most 16 slots |
 | delivered / offered, Bernoulli 0.9, uniform, 20,000 slots after 2,000, threshold / eager with two iterations | 0.99995 / 0.99996, no drop | within 0.5%, no drop |
 | delivered / offered, Bernoulli 0.9, trans-diagonal | 1.00000 / 1.00001, no drop | within 0.5%, no drop |
 | delivered / offered, Bernoulli 0.9, bi-diagonal | 0.99996 / 0.99997, no drop | within 0.5%, no drop |
-| mean delay over the shadow switch, uniform 0.8, less pipeline latency (12.98 slots), threshold | 1.66 slots | within 3 slots |
+| mean delay over the shadow switch, uniform 0.8, less pipeline latency (12.98 slots), threshold / eager with two iterations | 1.66 / 0.61 slots | within 3 slots |
+| CM failed by injection (`fault_failover`) under uniform 0.9: out of service 5 slots after its first error, delivered / offered from 64 slots after removal | 0.99962, 2 cells lost, both inside the CM and counted | within 2% |
 | CM masked under uniform 0.9, delivered / offered from 64 slots on | 1.00007 | within 2% |
 
 The top-level suite runs in `make test` on the layout build (4 modules of 4
@@ -172,11 +173,12 @@ slots (see the known issues).
 | layout-build check, `make top-layout` | figure | target on the full build |
 |---|---|---|
 | zero-load latency, ingress last beat to egress first beat, both modes | max 13.00, mean 13.00 slots | at most 16 slots |
-| delivered / offered, Bernoulli 0.9, uniform, threshold / eager with two iterations | 0.99951 / 0.99948, no drop | within 0.5%, no drop |
-| delivered / offered, Bernoulli 0.9, trans-diagonal | 0.99993 / 1.00000, no drop | within 0.5%, no drop |
+| delivered / offered, Bernoulli 0.9, uniform, threshold / eager with two iterations | 0.99951 / 0.99951, no drop | within 0.5%, no drop |
+| delivered / offered, Bernoulli 0.9, trans-diagonal | 0.99993 / 0.99997, no drop | within 0.5%, no drop |
 | delivered / offered, Bernoulli 0.9, bi-diagonal | 0.99979 / 0.99993, no drop | within 0.5%, no drop |
-| mean delay over the shadow switch, uniform 0.8, less pipeline latency, threshold / eager with two iterations | 0.51 / -0.11 slots | within 3 slots |
-| CM masked under uniform 0.9, delivered / offered from 64 slots on | 1.0007 | within 2% |
+| mean delay over the shadow switch, uniform 0.8, less pipeline latency, threshold / eager with two iterations | 0.51 / -0.10 slots | within 3 slots |
+| CM failed by injection, delivered / offered from 64 slots after removal | 1.00070 | within 2% |
+| CM masked under uniform 0.9, delivered / offered from 64 slots on | 1.00070 | within 2% |
 
 ## Releases
 
