@@ -189,8 +189,8 @@ None yet.
 - The full-size top-level suite is not in `make test`. Its build generates
   466 MB of C++ (4.2 GB peak in Verilator, about 5 CPU-minutes of Verilator
   and 28 CPU-minutes of C++ compile, so about 20 minutes on two cores), and
-  a 20,000-slot target run takes several minutes at about 200 to 300
-  cycles a second. Verilator scopes the logic of every IM and OM instance
+  a 22,000-slot target run took 591 s (about 150 cycles a second, six runs
+  side by side). Verilator scopes the logic of every IM and OM instance
   separately, so the code grows with the instance count. The build and the
   target runs do not fit the CI budget next to lint, the unit benches, elab
   and mutants, so the targets are measured with `make top` and not by
