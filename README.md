@@ -248,5 +248,13 @@ None yet.
   packet units.
 - In the layout build the output buffer's group reserve (36 of 64 rows) makes
   xoff start near 112 cells.
+- `.ci/run` under two cores (`taskset -c 0,1`) runs well past the 60-minute
+  ceiling on this revision: in a clean clone, lint took 5 minutes, the unit
+  benches 16, and the layout build of the top-level testbench had not
+  finished after 66 minutes. The testbench's test process became one
+  generated C++ coroutine of about 151,000 lines when the fault tests grew,
+  and gcc spends over 40 CPU-minutes on the file that holds it. Splitting
+  the tests into separate processes, or compiling that class without
+  optimization, is the fix. The earlier revision passed in 54 minutes there.
 - A slang warning (`-Wseq-no-match`) is reported on an assertion in
   `rsf_transfer.sv`.
