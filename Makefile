@@ -28,6 +28,11 @@ VFLAGS := --main --exe --timing --assert -Wall -Wno-fatal --x-assign unique --x-
 # The C++ is compiled in a second step, so Verilator's own memory is free by then. The settle
 # and initialization code runs once and is compiled without optimization.
 VMAKE := $(MAKE) --no-print-directory -j $(JOBS) OPT_FAST=-O1 OPT_GLOBAL=-O1 OPT_SLOW=-O0 -C
+# The testbench's tests are coroutines that gcc takes a long time to optimize (one function of
+# over 100,000 lines), so the files that hold them compile without optimization.
+define tests_O0
+grep -l '^VlCoroutine .*Vtiming.*{$$' $(1)/*.cpp | sed 's#.*/\(.*\)\.cpp$$#\1.o: override OPT_FAST=-O0#' > $(1)/tests_O0.mk
+endef
 # Independent simulations run side by side, one per core.
 export SIM_JOBS ?= $(JOBS)
 
@@ -67,7 +72,7 @@ TOP_SOURCES := $(wildcard rtl/*.sv rtl/*/*.sv dv/top/*.sv dv/top/*.svh dv/top/*.
 $(BUILD)/top/Vtb_rsf_fabric: $(TOP_SOURCES)
 	@mkdir -p $(BUILD)/top
 	@($(VERILATOR) $(VFLAGS) -Mdir $(BUILD)/top --top-module tb_rsf_fabric -f dv/top/files.f \
-	  && $(VMAKE) $(BUILD)/top -f Vtb_rsf_fabric.mk) > $(BUILD)/top/build.log 2>&1 || (tail -40 $(BUILD)/top/build.log; echo "FAIL top/build" >> $(RESULTS); exit 1)
+	  && $(call tests_O0,$(BUILD)/top) && $(VMAKE) $(BUILD)/top -f Vtb_rsf_fabric.mk -f tests_O0.mk) > $(BUILD)/top/build.log 2>&1 || (tail -40 $(BUILD)/top/build.log; echo "FAIL top/build" >> $(RESULTS); exit 1)
 
 # Runs marked LONG in dv/top/runs are left out of make test and run here.
 top: $(BUILD)/top/Vtb_rsf_fabric
@@ -78,7 +83,7 @@ top: $(BUILD)/top/Vtb_rsf_fabric
 $(BUILD)/top_layout/Vtb_rsf_fabric: $(TOP_SOURCES)
 	@mkdir -p $(BUILD)/top_layout
 	@($(VERILATOR) $(VFLAGS) +define+RSF_TB_LAYOUT -Mdir $(BUILD)/top_layout --top-module tb_rsf_fabric -f dv/top/files.f \
-	  && $(VMAKE) $(BUILD)/top_layout -f Vtb_rsf_fabric.mk) > $(BUILD)/top_layout/build.log 2>&1 || (tail -40 $(BUILD)/top_layout/build.log; echo "FAIL top_layout/build" >> $(RESULTS); exit 1)
+	  && $(call tests_O0,$(BUILD)/top_layout) && $(VMAKE) $(BUILD)/top_layout -f Vtb_rsf_fabric.mk -f tests_O0.mk) > $(BUILD)/top_layout/build.log 2>&1 || (tail -40 $(BUILD)/top_layout/build.log; echo "FAIL top_layout/build" >> $(RESULTS); exit 1)
 
 top-layout: $(BUILD)/top_layout/Vtb_rsf_fabric
 	@RUN_SCOPE=layout SIM_ARGS=+quick scripts/run_sims $< dv/top/runs $(BUILD)/top_layout
