@@ -39,7 +39,7 @@ export SIM_JOBS ?= $(JOBS)
 UNITS := $(sort $(notdir $(wildcard dv/unit/*)))
 TOPS  := rsf_fabric rsf_fabric_layout
 
-.PHONY: all ci lint test coverage elab formal model mutants synth clean $(addprefix unit-,$(UNITS)) top top-layout
+.PHONY: all ci lint test targets coverage elab formal model mutants synth clean $(addprefix unit-,$(UNITS)) top top-layout
 
 all: lint test elab
 
@@ -88,10 +88,22 @@ $(BUILD)/top_layout/Vtb_rsf_fabric: $(TOP_SOURCES)
 top-layout: $(BUILD)/top_layout/Vtb_rsf_fabric
 	@RUN_SCOPE=layout SIM_ARGS=+quick scripts/run_sims $< dv/top/runs $(BUILD)/top_layout
 
+# The fabric targets: these lines of dv/top/runs at full length on the full build.
+TARGET_RUNS := zero_load zero_load_eager2 throughput_uniform throughput_uniform_eager2 \
+               throughput_trans_diagonal throughput_trans_diagonal_eager2 throughput_bi_diagonal \
+               throughput_bi_diagonal_eager2 delay_shadow delay_shadow_eager2 fault_failover cm_out
+empty :=
+space := $(empty) $(empty)
+
+targets: $(BUILD)/top/Vtb_rsf_fabric
+	@grep -E '^(KNOWN |FULL |LONG )*($(subst $(space),|,$(TARGET_RUNS))) ' dv/top/runs > $(BUILD)/top/targets.runs
+	@[ $$(wc -l < $(BUILD)/top/targets.runs) -eq $(words $(TARGET_RUNS)) ] || { echo "FAIL top/targets (a target line is missing from dv/top/runs)" | tee -a $(RESULTS); exit 1; }
+	@scripts/run_sims $< $(BUILD)/top/targets.runs $(BUILD)/top
+
 # Unit benches are built side by side first, then run in turn, each with its runs side by side.
-# The top-level suite runs on the layout build. The full build joins with WITH_TOP=1 once its
-# Verilator build fits the CI budget (see the README).
-WITH_TOP ?=
+# The top-level suite runs on the layout build. FULL=1 adds the fabric targets on the full build,
+# which CI leaves out because the full build does not fit its time budget (see the README).
+FULL ?=
 
 test:
 	@rm -f $(BUILD)/results.txt
@@ -101,7 +113,7 @@ test:
 	@rm -f $(BUILD)/results.txt
 	@fail=0; for u in $(UNITS); do $(MAKE) --no-print-directory unit-$$u || fail=1; done; \
 	  $(MAKE) --no-print-directory top-layout || fail=1; \
-	  if [ -n "$(WITH_TOP)" ]; then RUN_SCOPE=test $(MAKE) --no-print-directory top || fail=1; fi; \
+	  if [ -n "$(FULL)" ]; then $(MAKE) --no-print-directory targets || fail=1; fi; \
 	  scripts/summary $(BUILD)/results.txt; exit $$fail
 
 # ---------------------------------------------------------------- coverage

@@ -44,7 +44,8 @@ A cell is 128 bytes (16-byte header, 112 bytes of payload) moved as four
 | target | what it does |
 |---|---|
 | `make lint` | Verilator -Wall and slang on each shipped build |
-| `make test` | every unit test, then the top-level suite on the layout build (`make top-layout`) |
+| `make test` | every unit test, then the top-level suite on the layout build (`make top-layout`); `make test FULL=1` adds the fabric targets on the full build (`make targets`) |
+| `make targets` | the target lines of `dv/top/runs` at full length on the full build |
 | `make top` | the top-level suite on the full build, including the runs marked `LONG` (not in `make test`, see the known issues) |
 | `make elab` | Yosys reads the whole design, flattened at the layout sizes, and fails on latches, loops, undriven or multiply driven nets |
 | `make mutants` | runs every row of `dv/mutants.tsv` against its test |
