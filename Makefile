@@ -29,9 +29,11 @@ VFLAGS := --main --exe --timing --assert -Wall -Wno-fatal --x-assign unique --x-
 # and initialization code runs once and is compiled without optimization.
 VMAKE := $(MAKE) --no-print-directory -j $(JOBS) OPT_FAST=-O1 OPT_GLOBAL=-O1 OPT_SLOW=-O0 -C
 # The testbench's tests are coroutines that gcc takes a long time to optimize (one function of
-# over 100,000 lines), so the files that hold them compile without optimization.
+# over 100,000 lines), so the files that hold them compile without optimization. The top builds
+# therefore compile every generated file on its own (--output-groups 0).
+# They take the precompiled header of the slow files, which is built with the same flags.
 define tests_O0
-grep -l '^VlCoroutine .*Vtiming.*{$$' $(1)/*.cpp | sed 's#.*/\(.*\)\.cpp$$#\1.o: override OPT_FAST=-O0#' > $(1)/tests_O0.mk
+grep -l '^VlCoroutine .*Vtiming.*{$$' $(1)/*.cpp | sed 's#.*/\(.*\)\.cpp$$#\1.o: override private OPT_FAST = $$(OPT_SLOW)\n\1.o: override private VK_PCH_I_FAST = $$(VK_PCH_I_SLOW)\n\1.o: $$(VK_PCH_H).slow.gch#' > $(1)/tests_O0.mk
 endef
 # Independent simulations run side by side, one per core.
 export SIM_JOBS ?= $(JOBS)
@@ -71,7 +73,7 @@ $(foreach u,$(UNITS),$(eval $(call unit_rule,$(u))))
 TOP_SOURCES := $(wildcard rtl/*.sv rtl/*/*.sv dv/top/*.sv dv/top/*.svh dv/top/*.vlt dv/model/*.c dv/model/*.h) dv/top/files.f
 $(BUILD)/top/Vtb_rsf_fabric: $(TOP_SOURCES)
 	@mkdir -p $(BUILD)/top
-	@($(VERILATOR) $(VFLAGS) -Mdir $(BUILD)/top --top-module tb_rsf_fabric -f dv/top/files.f \
+	@($(VERILATOR) $(VFLAGS) --output-groups 0 -Mdir $(BUILD)/top --top-module tb_rsf_fabric -f dv/top/files.f \
 	  && $(call tests_O0,$(BUILD)/top) && $(VMAKE) $(BUILD)/top -f Vtb_rsf_fabric.mk -f tests_O0.mk) > $(BUILD)/top/build.log 2>&1 || (tail -40 $(BUILD)/top/build.log; echo "FAIL top/build" >> $(RESULTS); exit 1)
 
 # Runs marked LONG in dv/top/runs are left out of make test and run here.
@@ -82,7 +84,7 @@ top: $(BUILD)/top/Vtb_rsf_fabric
 # or LONG. It is a bring-up check: the fabric targets are defined on the full build.
 $(BUILD)/top_layout/Vtb_rsf_fabric: $(TOP_SOURCES)
 	@mkdir -p $(BUILD)/top_layout
-	@($(VERILATOR) $(VFLAGS) +define+RSF_TB_LAYOUT -Mdir $(BUILD)/top_layout --top-module tb_rsf_fabric -f dv/top/files.f \
+	@($(VERILATOR) $(VFLAGS) --output-groups 0 +define+RSF_TB_LAYOUT -Mdir $(BUILD)/top_layout --top-module tb_rsf_fabric -f dv/top/files.f \
 	  && $(call tests_O0,$(BUILD)/top_layout) && $(VMAKE) $(BUILD)/top_layout -f Vtb_rsf_fabric.mk -f tests_O0.mk) > $(BUILD)/top_layout/build.log 2>&1 || (tail -40 $(BUILD)/top_layout/build.log; echo "FAIL top_layout/build" >> $(RESULTS); exit 1)
 
 top-layout: $(BUILD)/top_layout/Vtb_rsf_fabric
