@@ -166,6 +166,21 @@ module rsf_transfer
     end
   end
 
+  // Slot views
+  // Both slots are read through a select on constant indices. Indexing beat_q by the slot
+  // parity made the synthesis frontend select a whole slot of every link for each read.
+  row_data_t current_beat[L][BEATS];
+  row_data_t next_beat[L][BEATS];
+
+  always_comb begin
+    for (int unsigned link = 0; link < L; link++) begin
+      for (int unsigned beat = 0; beat < BEATS; beat++) begin
+        current_beat[link][beat] = slot_q ? beat_q[1][link][beat] : beat_q[0][link][beat];
+        next_beat[link][beat]    = slot_q ? beat_q[0][link][beat] : beat_q[1][link][beat];
+      end
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       bound_q   <= '0;
@@ -239,8 +254,8 @@ module rsf_transfer
     for (int unsigned link = 0; link < L; link++) begin
       send[link] = bound_q[next_slot][link] && !bad_q[next_slot][link];
       meta[link] = {
-        meta_bits_t'(beat_q[next_slot][link][0][ROW_DATA_W-1:BEAT_W]),
-        beat_q[next_slot][link][1][ROW_DATA_W-1:BEAT_W]
+        meta_bits_t'(next_beat[link][0][ROW_DATA_W-1:BEAT_W]),
+        next_beat[link][1][ROW_DATA_W-1:BEAT_W]
       };
       copy_link[link] = link < K && meta[link].mcast;
       key_source[link] = LPORT_BITS'(meta[link].src_port);
@@ -371,10 +386,10 @@ module rsf_transfer
     ) u_crc (
         .crc_i(32'hffff_ffff),
         .data_i({
-          beat_q[slot_q][link][3][BEAT_W-1:0],
-          beat_q[slot_q][link][2][BEAT_W-1:0],
-          beat_q[slot_q][link][1][BEAT_W-1:0],
-          beat_q[slot_q][link][0][BEAT_W-1:0],
+          current_beat[link][3][BEAT_W-1:0],
+          current_beat[link][2][BEAT_W-1:0],
+          current_beat[link][1][BEAT_W-1:0],
+          current_beat[link][0][BEAT_W-1:0],
           tx_tag_q[link]
         }),
         .crc_o(crc_raw[link])
@@ -399,25 +414,25 @@ module rsf_transfer
             tx_send_q[link] <= send[link];
             tx_tag_q[link] <= tag[link];
             out_q[link] <= send[link] ?
-            '{kind: LINK_CELL, data: beat_q[next_slot][link][0][BEAT_W-1:0], side: tag[link]}
+            '{kind: LINK_CELL, data: next_beat[link][0][BEAT_W-1:0], side: tag[link]}
             : IDLE_BEAT;
           end
           2'd0: begin
             crc_q[link] <= ~crc_raw[link];
             out_q[link] <= tx_send_q[link] ?
-            '{kind: LINK_CELL, data: beat_q[slot_q][link][1][BEAT_W-1:0], side: '0}
+            '{kind: LINK_CELL, data: current_beat[link][1][BEAT_W-1:0], side: '0}
             : IDLE_BEAT;
           end
           2'd1: begin
             out_q[link] <= tx_send_q[link] ?
-            '{kind: LINK_CELL, data: beat_q[slot_q][link][2][BEAT_W-1:0], side: '0}
+            '{kind: LINK_CELL, data: current_beat[link][2][BEAT_W-1:0], side: '0}
             : IDLE_BEAT;
           end
           default: begin
             out_q[link] <= tx_send_q[link] ?
             '{
                 kind: LINK_CELL,
-                data: beat_q[slot_q][link][3][BEAT_W-1:0],
+                data: current_beat[link][3][BEAT_W-1:0],
                 side: SIDE_W'(crc_q[link])
             }
             : IDLE_BEAT;
