@@ -381,10 +381,24 @@ module rsf_output_buffer
     end
   end
 
+  // Each bank takes one beat of one link. The beat is sliced out of every link before the link
+  // select, because selecting whole links first left synthesis with 32 selects of eight rows
+  // each, most of them thrown away.
+  logic [2*BEATS-1:0][L-1:0][ROW_W-1:0] beat_rows;
+
+  always_comb begin
+    for (int l = 0; l < L; l++) begin
+      for (int r = 0; r < 2 * BEATS; r++) begin
+        beat_rows[r][l] = link_rows[l][r];
+      end
+    end
+  end
+
   for (genvar g = 0; g < G; g++) begin : g_group
     for (genvar b = 0; b < BANKS_PER_GROUP; b++) begin : g_bank
-      start_t access;
-      logic   unused_access;
+      start_t             access;
+      logic               unused_access;
+      logic   [ROW_W-1:0] write_row;
 
       if (b == 0) begin : g_first
         assign access = start[g];
@@ -393,6 +407,7 @@ module rsf_output_buffer
       end
 
       assign unused_access = ^{access.port, access.slot, access.cls};
+      assign write_row = access.buffer ? beat_rows[BEATS+b][access.link] : beat_rows[b][access.link];
 
       rsf_ram_sp #(
           .WIDTH(ROW_W),
@@ -402,7 +417,7 @@ module rsf_output_buffer
           .req_i  (access.valid),
           .we_i   (access.write),
           .addr_i (access.row),
-          .wdata_i(link_rows[access.link][{access.buffer, 2'(b)}] ^ ((b == 0) ? row_flip[g] : '0)),
+          .wdata_i(write_row ^ ((b == 0) ? row_flip[g] : '0)),
           .rdata_o(back_word[g*BANKS_PER_GROUP+b])
       );
 
