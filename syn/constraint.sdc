@@ -8,7 +8,14 @@ set output_delay_min 50
 set port_load 4
 
 # CLOCK
-create_clock -name clk -period $clk_period [get_ports clk_i]
+# A module without clk_i (the link error injection) is timed against a virtual clock of the same
+# period, so its ports keep the budgets of the registers around it.
+set clock_ports [get_ports -quiet clk_i]
+if { [llength $clock_ports] > 0 } {
+  create_clock -name clk -period $clk_period $clock_ports
+} else {
+  create_clock -name clk -period $clk_period
+}
 
 # PORTS
 set data_inputs [all_inputs -no_clocks]

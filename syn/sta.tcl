@@ -15,7 +15,10 @@ set async_pins [all_registers -async_pins]
 if { [llength $async_pins] > 0 } {
   set_false_path -to $async_pins
 }
-set_false_path -from [get_ports rst_ni]
+set reset_ports [get_ports -quiet rst_ni]
+if { [llength $reset_ports] > 0 } {
+  set_false_path -from $reset_ports
+}
 
 # A path's pins run from its endpoint back to its source. A register launch starts at the
 # clock port, so the launching flop is the pin before it.
