@@ -106,19 +106,19 @@ module tb_protocol_replay;
     rsf_output_arbiter #(
         .CFG(CFG)
     ) u_oa (
-        .clk_i     (clk),
-        .rst_ni    (rst_n),
-        .om_index_i(MOD_W'(j)),
-        .phase_i   (phase),
-        .ctrl_i    (ctrl),
-        .mask_i    (mask),
-        .req_i     (om_req[j]),
-        .gnt_o     (oa_gnt[j]),
-        .acc_i     (om_acc[j]),
-        .cnf_o     (oa_cnf[j]),
-        .xoff_i    (xoff),
-        .reg_req_i (oa_reg_req[j]),
-        .reg_rsp_o (oa_reg_rsp[j]),
+        .clk_i         (clk),
+        .rst_ni        (rst_n),
+        .om_index_i    (MOD_W'(j)),
+        .phase_i       (phase),
+        .ctrl_i        (ctrl),
+        .mask_i        (mask),
+        .req_i         (om_req[j]),
+        .gnt_o         (oa_gnt[j]),
+        .acc_i         (om_acc[j]),
+        .cnf_o         (oa_cnf[j]),
+        .xoff_i        (xoff),
+        .reg_req_i     (oa_reg_req[j]),
+        .reg_rsp_o     (oa_reg_rsp[j]),
         .parity_error_o(oa_parity[j])
     );
   end
@@ -156,6 +156,7 @@ module tb_protocol_replay;
     int    om;
     int    number;  // value as a number, -1 when it is a word
     int    line;
+    bit    flipped;  // expected value changed on purpose
   } event_t;
 
   event_t events[MAX_EVENTS];
@@ -164,10 +165,43 @@ module tb_protocol_replay;
   string trace_name;
   int errors;
   int checks;
+  bit evaluated[MAX_EVENTS];
+  int flip_line;
+  int flip_failures;
+
+  import "DPI-C" function int trace_files(input string pattern);
+  import "DPI-C" function string trace_file(input int index);
 
   function automatic void fail(string what);
     errors++;
     $display("ERROR %s: %s", trace_name, what);
+  endfunction
+
+  // Every check of a trace line goes through here. A line whose expected value was changed with
+  // +flip must fail, which shows that its check can fail at all.
+  function automatic void judge(int k, bit ok, string what);
+    checks++;
+    evaluated[k] = 1'b1;
+    if (ok) return;
+    if (events[k].flipped) begin
+      flip_failures++;
+      $display("flipped %s: %s", trace_name, what);
+    end else begin
+      fail(what);
+    end
+  endfunction
+
+  function automatic bit checked_message(string message);
+    return message inside {"request", "grant", "accept", "confirm", "commit", "fill", "reserve", "read",
+                           "credit", "pv"};
+  endfunction
+
+  function automatic int wanted_count(int k);
+    return events[k].number + int'(events[k].flipped);
+  endfunction
+
+  function automatic bit wanted_bit(bit value, int k);
+    return value ^ events[k].flipped;
   endfunction
 
   function automatic int digit_after(string text, string key);
@@ -202,8 +236,9 @@ module tb_protocol_replay;
       end
       e.lane = lane == "-" ? 0 : lane.atoi();
       e.line = number;
-      e.im   = digit_after(e.who, "IM");
-      e.om   = digit_after(e.who, "OM");
+      e.flipped = 1'b0;
+      e.im = digit_after(e.who, "IM");
+      e.om = digit_after(e.who, "OM");
       if (e.om < 0) e.om = digit_after(e.who, ".Q");
       if (e.value.len() > 2 && e.value.substr(0, 1) == "OM") e.om = e.value.getc(2) - "0";
       e.number = (e.value.getc(0) >= "0" && e.value.getc(0) <= "9") ? e.value.atoi() : -1;
@@ -371,9 +406,9 @@ module tb_protocol_replay;
   endtask
 
   // ---------------------------------------------------------------- CHECKS
-  task automatic expect_bit(event_t e, logic seen);
-    checks++;
-    if (e.number != int'(seen)) fail($sformatf("%s: %s", where(e), seen ? "sent" : "not sent"));
+  task automatic expect_bit(int k, logic seen);
+    judge(k, seen == wanted_bit(events[k].number != 0, k), $sformatf(
+          "%s: %s", where(events[k]), seen ? "sent" : "not sent"));
   endtask
 
   // The output side is driven as the trace lists it, and every driven grant
@@ -398,13 +433,11 @@ module tb_protocol_replay;
       event_t e = events[k];
       if (e.slot != slot || e.phase != phase_now || e.lane == 0) continue;
       case (e.message)
-        "request": if (phase_now == 0) expect_bit(e, im_req[e.im][e.lane-1][e.om].valid);
-        "grant":
-        if (phase_now == 1 && e.number == 1) expect_bit(e, oa_gnt[e.om][e.lane-1][e.im].valid);
-        "accept": if (phase_now == 2) expect_bit(e, im_acc[e.im][e.lane-1][e.om].valid);
-        "confirm":
-        if (phase_now == 3 && e.number == 1) expect_bit(e, oa_cnf[e.om][e.lane-1][e.im].valid);
-        default: ;
+        "request": if (phase_now == 0) expect_bit(k, im_req[e.im][e.lane-1][e.om].valid);
+        "grant":   if (phase_now == 1) expect_bit(k, oa_gnt[e.om][e.lane-1][e.im].valid);
+        "accept":  if (phase_now == 2) expect_bit(k, im_acc[e.im][e.lane-1][e.om].valid);
+        "confirm": if (phase_now == 3) expect_bit(k, oa_cnf[e.om][e.lane-1][e.im].valid);
+        default:   ;
       endcase
       if ((e.message == "request" && phase_now != 0) || (e.message == "grant" && phase_now != 1) ||
           (e.message == "accept" && phase_now != 2) || (e.message == "confirm" && phase_now != 3))
@@ -420,48 +453,41 @@ module tb_protocol_replay;
     for (int k = 0; k < event_count; k++) begin
       event_t e = events[k];
       bit bulk_here = plan_valid[TRACE_IM] && plan[TRACE_IM].bulk_valid && int'(plan[TRACE_IM].bulk_om) == e.om;
+      int due = e.slot + (e.lane == 1 ? 1 : 0);
       case (e.message)
         "fill":
         if (e.slot + 2 == slot) begin
           bit direct = plan_valid[TRACE_IM] && plan[TRACE_IM].direct_valid[e.om];
-          checks++;
-          if (int'(direct) != e.number)
-            fail($sformatf("%s: plan for slot %0d has direct cell %0d", where(e), slot + 3, direct
-                 ));
+          judge(k, int'(direct) == wanted_count(k), $sformatf(
+                "%s: plan for slot %0d has direct cell %0d", where(e), slot + 3, direct));
         end
         "commit":
-        if (e.slot + (e.lane == 1 ? 1 : 0) == slot && e.who.len() > 3) begin
+        if (due == slot && e.who.len() > 3) begin
           int cells = bulk_here ? int'(plan[TRACE_IM].bulk_count[0]) : 0;
-          checks++;
-          if (cells != e.number)
-            fail($sformatf("%s: plan for slot %0d carries %0d cells", where(e), slot + 3, cells));
-        end else if (e.slot + (e.lane == 1 ? 1 : 0) == slot && e.om >= 0) begin
-          checks++;
-          if (!bulk_here)
-            fail($sformatf("%s: plan for slot %0d has no bulk to OM %0d", where(e), slot + 3, e.om
-                 ));
+          judge(k, cells == wanted_count(k), $sformatf(
+                "%s: plan for slot %0d carries %0d cells", where(e), slot + 3, cells));
+        end else if (due == slot && e.om >= 0) begin
+          judge(k, bulk_here == wanted_bit(1'b1, k), $sformatf(
+                "%s: plan for slot %0d has bulk %0d to OM %0d", where(e), slot + 3, bulk_here, e.om
+                ));
         end
         "read":
         if (e.slot == slot) begin
-          int expected = e.value == "none" ? 0 : e.number;
-          checks++;
-          if (read_of_slot[e.om] != expected)
-            fail($sformatf(
-                 "%s: the plan for slot %0d reads %0d cells", where(e), slot + 3, read_of_slot[e.om]
-                 ));
+          int expected = (e.value == "none" ? 0 : e.number) + int'(e.flipped);
+          judge(k, read_of_slot[e.om] == expected, $sformatf(
+                "%s: the plan for slot %0d reads %0d cells", where(e), slot + 3, read_of_slot[e.om]
+                ));
         end
         "credit":
         if (e.slot == slot) begin
-          checks++;
-          if (credit_of_slot[e.om] != e.number)
-            fail($sformatf(
-                 "%s: the plan for slot %0d leaves %0d cells to credit",
-                 where(
-                     e
-                 ),
-                 slot + 3,
-                 credit_of_slot[e.om]
-                 ));
+          judge(k, credit_of_slot[e.om] == wanted_count(k), $sformatf(
+                "%s: the plan for slot %0d leaves %0d cells to credit",
+                where(
+                    e
+                ),
+                slot + 3,
+                credit_of_slot[e.om]
+                ));
         end
         default: ;
       endcase
@@ -478,45 +504,74 @@ module tb_protocol_replay;
         fail({"register probe never ran: ", where(e)});
         continue;
       end
-      checks++;
       case (e.message)
         "pv":
-        if (probes[last_read].value != e.number)
-          fail($sformatf("%s: PV reads %0d", where(e), probes[last_read].value));
+        judge(k, probes[last_read].value == wanted_count(k), $sformatf(
+              "%s: PV reads %0d", where(e), probes[last_read].value));
         "reserve": begin
-          int reserved = 0;
+          int reserved = int'(e.flipped);
           for (int n = 0; n < event_count; n++)
           if (events[n].message == "reserve" && events[n].slot == e.slot && events[n].om == e.om)
             reserved += events[n].number;
-          if (probes[first_read].value - probes[last_read].value != reserved)
-            fail($sformatf(
-                 "%s: PV went from %0d to %0d in phase 2",
-                 where(
-                     e
-                 ),
-                 probes[first_read].value,
-                 probes[last_read].value
-                 ));
+          judge(k, probes[first_read].value - probes[last_read].value == reserved, $sformatf(
+                "%s: PV went from %0d to %0d in phase 2",
+                where(
+                    e
+                ),
+                probes[first_read].value,
+                probes[last_read].value
+                ));
         end
         "commit": begin
-          int expected = e.value == "none" ? 0 : 1;
-          if (probes[last_read].value - probes[first_read].value != expected)
-            fail($sformatf(
-                 "%s: lane %0d commits counted %0d",
-                 where(
-                     e
-                 ),
-                 e.lane,
-                 probes[last_read].value - probes[first_read].value
-                 ));
+          int counted = probes[last_read].value - probes[first_read].value;
+          judge(k, counted == int'(wanted_bit(e.value != "none", k)), $sformatf(
+                "%s: lane %0d commits counted %0d", where(e), e.lane, counted));
         end
         default: ;
       endcase
     end
   endtask
 
-  // ---------------------------------------------------------------- RUN
-  initial begin
+  // Each trace file must have its own line in the runs file, so that a new trace is never
+  // left out of the replay.
+  task automatic check_runs(string runs_path, string pattern);
+    string listed[$];
+    string line;
+    int found;
+    int fd = $fopen(runs_path, "r");
+    if (fd == 0) begin
+      fail({"cannot open ", runs_path});
+      return;
+    end
+    while ($fgets(
+        line, fd
+    ) > 0) begin
+      int at = -1;
+      int stop;
+      if (line.len() == 0 || line.getc(0) == "#") continue;
+      for (int n = 0; n + 7 <= line.len() && at < 0; n++)
+      if (line.substr(n, n + 6) == "+trace=") at = n + 7;
+      if (at < 0) continue;
+      stop = at;
+      while (stop < line.len() && !(line.getc(stop) inside {" ", "\t", "\n"})) stop++;
+      listed.push_back(line.substr(at, stop - 1));
+    end
+    $fclose(fd);
+
+    found = trace_files(pattern);
+    if (found == 0) fail({"no trace matches ", pattern});
+    for (int n = 0; n < found; n++) begin
+      string path = trace_file(n);
+      bit replayed = 1'b0;
+      foreach (listed[m]) if (listed[m] == path) replayed = 1'b1;
+      checks++;
+      if (!replayed) fail({path, " is not replayed by any line of ", runs_path});
+    end
+    $display("%0d traces match %s, %0d lines of %s replay one", found, pattern, listed.size(),
+             runs_path);
+  endtask
+
+  task automatic replay();
     int cycle;
     int valid_now;
     int answer_now;
@@ -524,13 +579,24 @@ module tb_protocol_replay;
     int phase_now;
     rsf_queue_counts_t counts;
     rsf_queue_counts_t credits;
-    errors = 0;
-    checks = 0;
+
+    // TRACE AND FLIPPED LINE
     if (!$value$plusargs("trace=%s", trace_name)) begin
       trace_name = "none";
       fail("no +trace given");
     end else begin
       read_trace(trace_name);
+    end
+    for (int k = 0; k < MAX_EVENTS; k++) evaluated[k] = 1'b0;
+    if (!$value$plusargs("flip=%d", flip_line)) flip_line = 0;
+    if (flip_line > 0) begin
+      int hits = 0;
+      for (int k = 0; k < event_count; k++)
+      if (events[k].line == flip_line && checked_message(events[k].message)) begin
+        events[k].flipped = 1'b1;
+        hits++;
+      end
+      if (hits == 0) fail($sformatf("line %0d is not a checked line", flip_line));
     end
     plan_probes();
 
@@ -544,11 +610,11 @@ module tb_protocol_replay;
     mask = '0;
     cn_reg_req = '0;
     for (int j = 0; j < K; j++)
-    for (int l = 0; l < LANES; l++)
-    for (int i = 0; i < K; i++) begin
-      om_gnt[j][l][i] = '0;
-      om_cnf[j][l][i] = '0;
-    end
+      for (int l = 0; l < LANES; l++)
+        for (int i = 0; i < K; i++) begin
+          om_gnt[j][l][i] = '0;
+          om_cnf[j][l][i] = '0;
+        end
     for (int i = 0; i < K; i++) begin
       enq_counts[i] = '0;
       credit[i] = '0;
@@ -648,20 +714,55 @@ module tb_protocol_replay;
     end
     if ($test$plusargs("show"))
       for (int k = 0; k < probe_count; k++)
-      $display(
-          "probe %0d: cycle %0d (%0d/%0d) offset %03x value %0d",
-          k,
-          probes[k].cycle,
-          probes[k].cycle / 4,
-          probes[k].cycle % 4,
-          probes[k].offset,
-          probes[k].value
-      );
+        $display(
+            "probe %0d: cycle %0d (%0d/%0d) offset %03x value %0d",
+            k,
+            probes[k].cycle,
+            probes[k].cycle / 4,
+            probes[k].cycle % 4,
+            probes[k].offset,
+            probes[k].value
+        );
     check_probes();
 
+    // Lines sent by the arbiter under test that no check reached
+    for (int k = 0; k < event_count; k++)
+      if (checked_message(events[k].message) && !evaluated[k])
+        fail($sformatf("%s was never checked", where(events[k])));
     if (checks == 0) fail("no line of the trace was checked");
-    if (errors == 0) $display("TEST PASSED %s, %0d checks", trace_name, checks);
-    else $display("TEST FAILED: %s, %0d of %0d checks failed", trace_name, errors, checks);
+    if (flip_line > 0 && flip_failures == 0)
+      fail($sformatf("line %0d still passes with its value changed", flip_line));
+
+    if (errors > 0)
+      $display("TEST FAILED: %s, %0d of %0d checks failed", trace_name, errors, checks);
+    else if (flip_line > 0)
+      $display(
+          "TEST PASSED %s, line %0d fails with its value changed, %0d checks",
+          trace_name,
+          flip_line,
+          checks
+      );
+    else $display("TEST PASSED %s, %0d checks", trace_name, checks);
+  endtask
+
+  // ---------------------------------------------------------------- RUN
+  initial begin
+    string runs_path;
+    string pattern;
+    errors = 0;
+    checks = 0;
+    flip_failures = 0;
+
+    // TRACE LIST
+    if ($value$plusargs("runs=%s", runs_path)) begin
+      trace_name = runs_path;
+      if (!$value$plusargs("pattern=%s", pattern)) pattern = "dv/tests/cases/protocol_*.txt";
+      check_runs(runs_path, pattern);
+      if (errors == 0) $display("TEST PASSED every trace has a replay, %0d checks", checks);
+      else $display("TEST FAILED: %0d of %0d traces have no replay", errors, checks);
+    end else begin
+      replay();
+    end
     $finish;
   end
 
