@@ -271,3 +271,66 @@ value      1 for a message sent and 0 for one that must not be sent, a cell
            the run position whose bank group is full (``full``), the partner
            (``commit`` on an IM), or the setting
 =========  ================================================================
+
+Replay bench
+------------
+
+``dv/unit/protocol_replay`` replays each test case against the RTL. It holds
+the four input arbiters, four output arbiters and the control network of the
+layout build, and IM 0 is the arbiter under test. ``make unit-protocol_replay``
+runs it, one simulation per line of its runs file.
+
+A trace event is mapped onto the cycle of the design step that carries it.
+
+* Arrivals and credits are reported to IM 0 in phase 3 of their slot, as the
+  input buffer reports them. Reservations are read in phase 2, and fills and
+  commits in phase 0.
+* Settings apply at the slot boundary of their line. y is the number of CMs in
+  service, and a ``direct`` line sets one bit of the direct-link mask.
+* Grants and confirms with value 1 are driven from the trace into IM 0. The
+  same lines are also checked against what the output arbiters send on their
+  own, so the driven exchange is one the RTL can make.
+* The bench binds every plan of IM 0 as the read plan does (direct cell, then
+  the CM cells on the CMs in service, cut at the run position of a ``full``
+  line), and credits the cut cells back in phase 3. ``read`` and ``credit``
+  lines are compared with that binding.
+* PV, ``LANE0_MATCHES`` and ``LANE1_MATCHES`` are read through the register
+  port of IM 0 in the cycle after the step they check.
+
+Every line that IM 0 or an output arbiter sends (``request``, ``grant``,
+``accept``, ``confirm``, ``commit``, ``fill``, ``reserve``, ``read``,
+``credit``, ``pv``) must be reached by a check, and a trace whose line was
+never checked fails. A line that has no place on the arbiter ports, or a
+message in a phase the arbiters never use, also fails the trace.
+
+Two kinds of runs guard the bench itself.
+
+* ``every_trace`` lists ``dv/tests/cases/protocol_*.txt`` and fails if a trace
+  file has no line in the runs file, so a new trace cannot be left out.
+* A run with ``+flip=LINE`` changes the expected value of that line (a message
+  sent becomes one not sent, a count grows by one). It passes only if that
+  line's check then fails and every other check still passes. Each trace has
+  a flipped run on the line that shows its failure.
+
+The cut itself (rule R5) happens in the input buffer, which is not in this
+bench. Here the ``read`` line of ``protocol_cut_order.txt`` follows from the
+``full`` line, and the design is checked through the commit, the credit and
+the PV that the arbiter ends with. The input buffer bench checks that cells leave in
+queue order when its read plan cuts runs.
+
+=============================  ==================================  ======  ======
+run                            trace                               checks  result
+=============================  ==================================  ======  ======
+``every_trace``                every ``protocol_*.txt`` (5 files)  5       pass
+``cut_order``                  ``protocol_cut_order.txt``          9       pass
+``lane2_after_accept``         ``protocol_lane2_after_accept.txt`` 9       pass
+``read_plan_phase``            ``protocol_read_plan_phase.txt``    9       pass
+``request_at_y0``              ``protocol_request_at_y0.txt``      3       pass
+``two_lane_accept``            ``protocol_two_lane_accept.txt``    9       pass
+``cut_order_flip23``           line 23, credit 2                   9       pass
+``lane2_after_accept_flip21``  line 21, lane-2 request to OM1      9       pass
+``lane2_after_accept_flip23``  line 23, no lane-2 commit           9       pass
+``read_plan_phase_flip17``     line 17, plan carries 1 cell        9       pass
+``request_at_y0_flip10``       line 10, no request at y = 0        3       pass
+``two_lane_accept_flip19``     line 19, lane-1 accept declined     9       pass
+=============================  ==================================  ======  ======
