@@ -232,6 +232,7 @@ module rsf_input_arbiter
 
   // An IM joins iteration 2 of a slot only when it accepted nothing in
   // iteration 1 of that slot. A lost confirm therefore costs the slot.
+  logic [LANES-1:0] confirmed;
   logic [LANES-1:0] commit;
   logic lane1_join;
   reservation_t [LANES-1:0] reservation;
@@ -434,7 +435,8 @@ module rsf_input_arbiter
   end
 
   for (genvar l = 0; l < LANES; l++) begin : g_commit
-    assign commit[l] = phase0 && reservation[l].valid && cnf_ok[l][reservation[l].om[PTR_W-1:0]];
+    assign confirmed[l] = reservation[l].valid && cnf_ok[l][reservation[l].om[PTR_W-1:0]];
+    assign commit[l] = phase0 && confirmed[l];
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -447,6 +449,9 @@ module rsf_input_arbiter
   end
 
   // ---------------------------------------------------------------- COUNTER UPDATES
+  // Returns are not gated by the phase, which keeps the phase decode and its fanout off the path
+  // from the confirm to the request. A reservation is held only in phases 3 and 0, and every
+  // reader of a return acts in phase 0 alone.
   always_comb begin
     fill_dec = '0;
     return_inc0 = '0;
@@ -456,10 +461,10 @@ module rsf_input_arbiter
     for (int j = 0; j < K; j++) begin
       for (int c = 0; c < NUM_CLASSES; c++) begin
         fill_dec[uq_index(j, c)] = fill_now.valid[j] && fill_now.cls[j] == c[0];
-        if (reservation[LANE0].valid && !commit[LANE0] && reservation[LANE0].om == MOD_W'(j)) begin
+        if (reservation[LANE0].valid && !confirmed[LANE0] && reservation[LANE0].om == MOD_W'(j)) begin
           return_inc0[uq_index(j, c)] = reservation[LANE0].take[c];
         end
-        if (reservation[LANE1].valid && !commit[LANE1] && reservation[LANE1].om == MOD_W'(j)) begin
+        if (reservation[LANE1].valid && !confirmed[LANE1] && reservation[LANE1].om == MOD_W'(j)) begin
           return_inc1[uq_index(j, c)] = reservation[LANE1].take[c];
         end
         if (pick_onehot[LANE0][j]) begin
