@@ -79,6 +79,10 @@ The sum of both classes' PV of each OM is registered at the end of phase 3
 (``sum_q``). The phase 0 request selects it, one class or zero by the xoff of
 that cycle, and adds the returned reservations of the classes not in xoff.
 This keeps the class-sum adder off the path from the confirm to the request.
+Each count is clipped at 8 before the select, because the request only
+compares it with y, so the add of the returns and the fill is six bits wide.
+A returned reservation is worked out whenever a reservation is held (phases 3
+and 0) without waiting for the phase decode, and only phase 0 reads it.
 
 The open count of OM j is the PV of its classes not in xoff, less the fill.
 Requests are made on it as below, and none is made with y = 0 or toward an OM

@@ -46,6 +46,7 @@ module rsf_input_arbiter
   localparam int unsigned PTR_W = $clog2(K);
   localparam int unsigned PV_W = 12;
   localparam int unsigned AVAIL_W = PV_W + 1;
+  localparam int unsigned NEAR_W = 6;  // clipped open count, returns and fill
   localparam int unsigned TAKE_W = COUNT_W;
   localparam int unsigned ERR_W = $clog2(2 * LANES * K + K + 1);
   localparam int unsigned LANE1 = 1;
@@ -162,13 +163,21 @@ module rsf_input_arbiter
   // The class sums of PV are registered at phase 3, so the phase 0 request adds only the
   // returned reservations to a selected sum. An OM out of service gets a discard instead of
   // a fill, class 0 first and whatever its xoff.
+  //
+  // A request only compares the open count with y (at most 7), so each registered count is
+  // clipped at 8 before the xoff select, and the add of the returns and the fill is six bits
+  // wide. A clipped 8 still leaves at least 7 after the fill.
   logic [K-1:0][AVAIL_W-1:0] sum_q;
   logic [K-1:0][NUM_CLASSES-1:0] waiting;
   logic [K-1:0][NUM_CLASSES-1:0] open_waiting;
-  logic [K-1:0][AVAIL_W-1:0] open_base;
-  logic [K-1:0][AVAIL_W-1:0] open_returned;
-  logic [K-1:0][AVAIL_W-1:0] after_fill;
+  logic [K-1:0][NEAR_W-1:0] open_base;
+  logic [K-1:0][NEAR_W-1:0] open_returned;
+  logic [K-1:0][NEAR_W-1:0] after_fill;
   fill_t fill_now;
+
+  function automatic logic [NEAR_W-1:0] clip(logic [AVAIL_W-1:0] cells);
+    return cells[AVAIL_W-1:COUNT_W] != '0 ? NEAR_W'(2 ** COUNT_W) : NEAR_W'(cells[COUNT_W-1:0]);
+  endfunction
 
   always_comb begin
     fill_now = '0;
@@ -179,14 +188,14 @@ module rsf_input_arbiter
             return_inc1[uq_index(j, c)] != '0;
         open_waiting[j][c] = waiting[j][c] && !xoff_now[j][c];
         if (!xoff_now[j][c]) begin
-          open_returned[j] = open_returned[j] + AVAIL_W'(return_inc0[uq_index(j, c)]) +
-              AVAIL_W'(return_inc1[uq_index(j, c)]);
+          open_returned[j] = open_returned[j] + NEAR_W'(return_inc0[uq_index(j, c)]) +
+              NEAR_W'(return_inc1[uq_index(j, c)]);
         end
       end
       unique case (xoff_now[j])
-        2'b00:   open_base[j] = sum_q[j];
-        2'b01:   open_base[j] = AVAIL_W'(pv[uq_index(j, 1)]);
-        2'b10:   open_base[j] = AVAIL_W'(pv[uq_index(j, 0)]);
+        2'b00:   open_base[j] = clip(sum_q[j]);
+        2'b01:   open_base[j] = clip(AVAIL_W'(pv[uq_index(j, 1)]));
+        2'b10:   open_base[j] = clip(AVAIL_W'(pv[uq_index(j, 0)]));
         default: open_base[j] = '0;
       endcase
       if (now_settings.om[j]) begin
@@ -197,7 +206,7 @@ module rsf_input_arbiter
         fill_now.cls[j]   = fill_now.valid[j] && !waiting[j][0];
         fill_now.drop[j]  = fill_now.valid[j];
       end
-      after_fill[j] = open_base[j] + open_returned[j] - AVAIL_W'(fill_now.valid[j]);
+      after_fill[j] = open_base[j] + open_returned[j] - NEAR_W'(fill_now.valid[j]);
     end
   end
 
@@ -244,14 +253,14 @@ module rsf_input_arbiter
   always_comb begin
     for (int j = 0; j < K; j++) begin
       request_now[LANE0][j] = make_request(
-        after_fill[j],
+        AVAIL_W'(after_fill[j]),
         now_settings.eager,
         now_settings.y,
         now_settings.direct[j],
         now_settings.om[j]
       );
       request_now[LANE1][j] = make_request(
-        after_fill[j],
+        AVAIL_W'(after_fill[j]),
         cur_settings.eager,
         cur_settings.y,
         cur_settings.direct[j],
