@@ -40,7 +40,9 @@ The RTL is split by job:
    * - ``rsf_output_buffer_refs``
      - reference counts of the rows of one group
    * - ``rsf_output_buffer_inject``
-     - RAM error injection requests and where they land
+     - where RAM error injection requests land
+   * - ``rsf_ram_inject`` (common)
+     - pending RAM error injection requests, shared with the input buffer
    * - ``rsf_output_buffer_regs``
      - counters, status words and the register response
    * - ``rsf_output_buffer_place``
@@ -252,7 +254,10 @@ Error injection
 
 ``ram_inject_i`` carries one-cycle requests. Each request is held until the
 next write start, which takes all requests pending in that cycle, and is
-applied to the lowest group with a write start in that cycle.
+applied to the lowest group with a write start in that cycle. The pending
+requests are kept by ``rsf_ram_inject``, which the input buffer uses as well.
+There a pointer request waits for the next queue entry linked rather than the
+next row written.
 
 .. list-table::
    :header-rows: 1
