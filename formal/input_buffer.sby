@@ -12,7 +12,7 @@ linked: depth 6
 smtbmc yices
 
 [script]
-read_slang -D SYNTHESIS rsf_pkg.sv rsf_im_pkg.sv rsf_fifo.sv rsf_rr_pick.sv rsf_ram_sp.sv rsf_ram_1r1w.sv rsf_secded_enc.sv rsf_counter.sv rsf_input_buffer_queue.sv rsf_input_buffer_queues.sv rsf_input_buffer_write.sv rsf_input_buffer_plan.sv rsf_input_buffer_banks.sv rsf_input_buffer.sv rsf_slot_timer.sv rsf_input_buffer_sva.sv rsf_input_buffer_fv.sv --top rsf_input_buffer_fv
+read_slang -D SYNTHESIS rsf_pkg.sv rsf_im_pkg.sv rsf_fifo.sv rsf_rr_pick.sv rsf_ram_sp.sv rsf_ram_1r1w.sv rsf_secded_enc.sv rsf_ram_inject.sv rsf_counter.sv rsf_input_buffer_queue.sv rsf_input_buffer_queues.sv rsf_input_buffer_write.sv rsf_input_buffer_plan.sv rsf_input_buffer_banks.sv rsf_input_buffer.sv rsf_slot_timer.sv rsf_input_buffer_sva.sv rsf_input_buffer_fv.sv --top rsf_input_buffer_fv
 prep -top rsf_input_buffer_fv
 memory_map
 opt -fast
@@ -25,6 +25,7 @@ opt -fast
 cut/rsf_ram_sp.sv
 ../rtl/common/rsf_ram_1r1w.sv
 ../rtl/common/rsf_secded_enc.sv
+../rtl/common/rsf_ram_inject.sv
 ../rtl/common/rsf_counter.sv
 ../rtl/im/rsf_input_buffer_queue.sv
 ../rtl/im/rsf_input_buffer_queues.sv

@@ -181,12 +181,8 @@ module rsf_input_buffer
   // ERROR INJECTION
   // Each request waits for the next cell. A row error goes to bank 0 of the lowest group that
   // starts a write, and a pointer error to the parity of the first queue entry linked.
-  localparam logic [ROW_W-1:0] FLIP_SINGLE = ROW_W'(1);
-  localparam logic [ROW_W-1:0] FLIP_DOUBLE = ROW_W'(3);
-
-  logic inject_single_q;
-  logic inject_double_q;
-  logic inject_pointer_q;
+  logic [ROW_W-1:0] inject_row_flip;
+  logic inject_pointer;
   logic [N-1:0] row_target;
   logic [WRITES_PER_CYCLE-1:0] entry_target;
   logic row_taken;
@@ -212,36 +208,21 @@ module rsf_input_buffer
   assign row_taken   = write_valid != '0;
   assign entry_taken = enq_valid != '0;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      inject_single_q  <= 1'b0;
-      inject_double_q  <= 1'b0;
-      inject_pointer_q <= 1'b0;
-    end else begin
-      if (ram_inject_i.row_double) begin
-        inject_double_q <= 1'b1;
-      end else if (row_taken) begin
-        inject_double_q <= 1'b0;
-      end
-      // A double taken by the same write leaves the single for the next one.
-      if (ram_inject_i.row_single) begin
-        inject_single_q <= 1'b1;
-      end else if (row_taken && !inject_double_q) begin
-        inject_single_q <= 1'b0;
-      end
-      if (ram_inject_i.pointer) begin
-        inject_pointer_q <= 1'b1;
-      end else if (entry_taken) begin
-        inject_pointer_q <= 1'b0;
-      end
-    end
-  end
+  rsf_ram_inject u_inject (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .ram_inject_i  (ram_inject_i),
+      .row_taken_i   (row_taken),
+      .entry_taken_i (entry_taken),
+      .row_flip_o    (inject_row_flip),
+      .pointer_flip_o(inject_pointer)
+  );
 
   always_comb begin
     for (int unsigned group = 0; group < N; group++) begin
       row_flip[group] = '0;
       if (row_target[group]) begin
-        row_flip[group] = inject_double_q ? FLIP_DOUBLE : inject_single_q ? FLIP_SINGLE : '0;
+        row_flip[group] = inject_row_flip;
       end
     end
   end
@@ -250,7 +231,7 @@ module rsf_input_buffer
     link_entry = enq_entry;
     for (int unsigned slot = 0; slot < WRITES_PER_CYCLE; slot++) begin
       link_entry[slot].parity = enq_entry[slot].parity
-                             ^ (inject_pointer_q && entry_target[slot]);
+                             ^ (inject_pointer && entry_target[slot]);
     end
   end
 
@@ -551,8 +532,6 @@ module rsf_input_buffer
   assert property ($onehot0(row_target) && row_taken == (row_target != '0));
   a_one_entry_flip :
   assert property ($onehot0(entry_target) && entry_taken == (entry_target != '0));
-  a_pointer_taken :
-  assert property (entry_taken && !ram_inject_i.pointer |=> !inject_pointer_q);
   // verilator lint_on SYNCASYNCNET
 `endif
 

@@ -18,14 +18,21 @@ module rsf_output_buffer_inject
 
   // Each request waits for the next write start. A row error goes to bank 0 of the lowest
   // group that starts a write, and a pointer error to that cell's entry in its lowest port queue.
-  localparam logic [ROW_W-1:0] FLIP_SINGLE = ROW_W'(1);
-  localparam logic [ROW_W-1:0] FLIP_DOUBLE = ROW_W'(3);
-
-  logic single_q;
-  logic double_q;
-  logic pointer_q;
   logic [G-1:0] target;
   logic taken;
+  logic [ROW_W-1:0] row_flip;
+  logic pointer_flip;
+
+  // ---------------------------------------------------------------- PENDING REQUESTS
+  rsf_ram_inject u_pending (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .ram_inject_i  (ram_inject_i),
+      .row_taken_i   (taken),
+      .entry_taken_i (taken),
+      .row_flip_o    (row_flip),
+      .pointer_flip_o(pointer_flip)
+  );
 
   // ---------------------------------------------------------------- TARGET
   always_comb begin
@@ -44,40 +51,14 @@ module rsf_output_buffer_inject
       logic port_found;
       row_flip_o[g] = '0;
       if (target[g]) begin
-        row_flip_o[g] = double_q ? FLIP_DOUBLE : single_q ? FLIP_SINGLE : '0;
+        row_flip_o[g] = row_flip;
       end
       port_found = 1'b0;
       for (int p = 0; p < N; p++) begin
-        if (target[g] && pointer_q && write_ports_i[g][p] && !port_found) begin
+        if (target[g] && pointer_flip && write_ports_i[g][p] && !port_found) begin
           append_flip_o[p][write_cls_i[g]][g] = 1'b1;
           port_found = 1'b1;
         end
-      end
-    end
-  end
-
-  // ---------------------------------------------------------------- PENDING REQUESTS
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      single_q  <= 1'b0;
-      double_q  <= 1'b0;
-      pointer_q <= 1'b0;
-    end else begin
-      if (ram_inject_i.row_double) begin
-        double_q <= 1'b1;
-      end else if (taken) begin
-        double_q <= 1'b0;
-      end
-      // A double taken in the same write leaves the single for the next one.
-      if (ram_inject_i.row_single) begin
-        single_q <= 1'b1;
-      end else if (taken && !double_q) begin
-        single_q <= 1'b0;
-      end
-      if (ram_inject_i.pointer) begin
-        pointer_q <= 1'b1;
-      end else if (taken) begin
-        pointer_q <= 1'b0;
       end
     end
   end
@@ -87,10 +68,8 @@ module rsf_output_buffer_inject
   // verilator lint_off SYNCASYNCNET
   default clocking cb @(posedge clk_i);
   endclocking
-  default disable iff (!rst_ni); a_pointer_taken :
-  assert property (taken && !ram_inject_i.pointer |=> !pointer_q);
-  a_flip_on_write :
-  assert property (append_flip_o != '0 |-> taken && pointer_q);
+  default disable iff (!rst_ni); a_flip_on_write :
+  assert property (append_flip_o != '0 |-> taken && pointer_flip);
   a_one_row_flip :
   assert property ($onehot0(target) && (taken == (write_start_i != '0)));
   // verilator lint_on SYNCASYNCNET

@@ -6,6 +6,7 @@ rtl/common/rsf_rr_pick.sv
 rtl/common/rsf_ram_sp.sv
 rtl/common/rsf_ram_1r1w.sv
 rtl/common/rsf_secded_enc.sv
+rtl/common/rsf_ram_inject.sv
 rtl/common/rsf_secded_dec.sv
 rtl/common/rsf_crc32.sv
 rtl/common/rsf_counter.sv

@@ -970,7 +970,7 @@ module tb_output_buffer;
         // and every cell sent after it is dropped.
         stop_ports_until = cycle + 30 * SLOT_CYCLES;
         inject(1'b0, 1'b0, 1'b1);
-        for (int wait_cycles = 0; wait_cycles < 4000 && u_dut.u_inject.pointer_q; wait_cycles++) begin
+        for (int wait_cycles = 0; wait_cycles < 4000 && u_dut.u_inject.u_pending.pointer_q; wait_cycles++) begin
           @(posedge clk);
         end
         sending = 1'b0;
