@@ -141,11 +141,25 @@ A cell starts with a beat 0 of kind ``LINK_CELL``. Its verdict is one of:
 - wrong-OM drop, when the CRC holds but the tag check fails, counted once for
   the buffer
 
-A beat is a link error when its kind is neither ``LINK_IDLE`` nor
-``LINK_CELL``, when an idle beat does not carry ``IDLE_DATA`` and
-``IDLE_SIDE``, when beat 1, 2 or 3 is an idle inside a cell, or when beat 1, 2
-or 3 is a cell beat after an idle beat 0. Link errors are counted per link and
-pulsed on ``err_o``. They do not change the verdict rule above.
+A sync marker starts with a beat 0 of kind ``LINK_SYNC`` that carries
+``IDLE_DATA``, on a direct link. It gets the verdict of a unicast cell, and
+it is broken when a later beat is not a ``LINK_SYNC`` beat with
+``IDLE_DATA``. A good marker is placed, written, linked and read exactly like
+a unicast cell, so it keeps its place behind the cells of its flow. It takes a
+row from its write to its read, which the headroom allows for, because a
+direct link carries a marker only in a slot without a cell. The link module
+stores beats 1 and 2 with a zero side, since the links carry none there, and
+sets bit ``SIDE_SYNC_BIT`` of beat 1 for a marker. The egress port takes the
+marker from that bit and sends nothing for it.
+
+A beat is a link error when its kind is ``LINK_CELL`` at beat 1, 2 or 3
+outside a cell, ``LINK_SYNC`` without ``IDLE_DATA``, on a CM link, or at beat
+1, 2 or 3 outside a marker, ``LINK_IDLE`` without ``IDLE_DATA`` and
+``IDLE_SIDE`` or at beat 1, 2 or 3 inside a cell or marker, or any other
+kind. Link errors are counted per link and pulsed on ``err_o``. They do not
+change the verdict rules above. A ``LINK_SYNC`` beat 0 that carries cell data
+(a cell beat with its kind bit flipped) starts no marker, so such a cell is
+lost with link errors only, as before.
 
 Write placement
 ---------------

@@ -315,6 +315,33 @@ port sees only the copies that name it, so its stamps can jump by 2^15 or
 more, and the OM input checks them instead, where every stamp of the
 sequence arrives. The CRC and route checks apply to every cell.
 
+Sync markers
+~~~~~~~~~~~~
+
+A sync marker reaches the port as a four-beat item with bit
+``SIDE_SYNC_BIT`` of beat 1 side set by the output buffer. Its CRC and route
+are checked and counted like a cell, and it is never sent or counted as a
+stall drop. Its stamp is the one the next cell of the flow will take, so a
+good unicast marker acts on the context as follows.
+
+.. list-table::
+   :header-rows: 1
+
+   * - case
+     - count
+     - context after
+   * - context not valid, or tag epoch differs from the context
+     - none
+     - unchanged
+   * - d = 0, or d >= 2^15
+     - none
+     - unchanged
+   * - 1 <= d < 2^15 (ahead)
+     - ``LOST`` += d
+     - stamp
+
+The marker takes a cell slot while it is checked, as a cell does.
+
 Transmit and stall
 ~~~~~~~~~~~~~~~~~~
 
@@ -429,10 +456,12 @@ with assertions on.
      - CRC errors in data, tag and CRC word, misroute by OM and by port bit,
        gaps, late cells and wrap of the stamp, epoch change, multicast not
        checked, random ``m_axis_tready``, short holds and stalls with drops,
-       line rate both sides, reset in mid-traffic, counters and clear, and a
+       line rate both sides, reset in mid-traffic, counters and clear, a
        run of 85% multicast copies with random stamps and 15% faults, whose
-       CRC and route are counted and whose stamps are not
-     - 8 full, 3 layout
+       CRC and route are counted and whose stamps are not, and sync markers
+       between cells (ahead of, at and behind the expected stamp, damaged,
+       multicast, new epoch)
+     - 9 full, 4 layout
      - pass
    * - ``unit-mcast_table``
      - clearing sweep and its length, a write and a read held through the
