@@ -166,6 +166,7 @@ package rsf_pkg;
   // ---------------------------------------------------------------- LINK FORMAT
   localparam logic [1:0] LINK_IDLE = 2'b01;
   localparam logic [1:0] LINK_CELL = 2'b10;
+  localparam logic [1:0] LINK_SYNC = 2'b11;  // trailing-loss sync marker, direct links only
   localparam logic [BEAT_W-1:0] IDLE_DATA = {(BEAT_W / 8) {8'h5a}};
   localparam logic [SIDE_W-1:0] IDLE_SIDE = {(SIDE_W / 8) {8'ha5}};
 
@@ -181,7 +182,10 @@ package rsf_pkg;
     logic [PORT_W-1:0]               src_port;
   } rsf_tag_t;
 
-  // Beat 0 side carries the tag, beat 3 side carries the CRC-32 in its low word.
+  // Beat 0 side carries the tag, beat 3 side carries the CRC-32 in its low word. Inside the output
+  // module a sync marker is stored and sent to its egress port with this bit set in beat 1 side.
+  localparam int unsigned SIDE_SYNC_BIT = 0;
+
   typedef struct packed {
     logic [1:0]        kind;
     logic [BEAT_W-1:0] data;

@@ -67,6 +67,7 @@ module rsf_egress_port
   logic receive_slot_q;  // slot of the cell being received
   logic next_slot_q;  // slot of the next cell, alternates per cell
   logic receive_drop_q;  // cell dropped because the port is stalled
+  logic receive_sync_q;  // the item is a sync marker, flagged in beat 1 side
   rsf_tag_t receive_tag_q;
   logic [CRC_W-1:0] receive_crc_q;
   logic misroute_q;
@@ -80,6 +81,7 @@ module rsf_egress_port
   logic verdict_slot_q;
   logic verdict_drop_q;
   logic verdict_misroute_q;
+  logic verdict_sync_q;
   // verilator lint_off UNUSEDSIGNAL
   rsf_tag_t verdict_tag_q;  // routing fields were checked at beat 0
   // verilator lint_on UNUSEDSIGNAL
@@ -157,14 +159,19 @@ module rsf_egress_port
   logic stamp_ahead;
   logic stamp_behind;
   logic crc_good;
+  logic item_good;
   logic cell_good;
+  logic sync_good;
   logic sequence_checked;
+  logic sync_ahead;
 
   assign read_index = {beat_tag.cls, beat_tag.src_port};
   assign verdict_index = {verdict_tag_q.cls, verdict_tag_q.src_port};
 
   assign crc_good = ~verdict_crc_q == verdict_expected_q;
-  assign cell_good = verdict_q && crc_good && !verdict_misroute_q;
+  assign item_good = verdict_q && crc_good && !verdict_misroute_q;
+  assign cell_good = item_good && !verdict_sync_q;
+  assign sync_good = item_good && verdict_sync_q;
   assign sequence_checked = cell_good && !verdict_tag_q.mcast;
   assign context_known = context_valid_q[verdict_index]
       && (verdict_context_q.epoch == verdict_tag_q.epoch);
@@ -173,10 +180,12 @@ module rsf_egress_port
   assign stamp_ahead = !in_order && !stamp_distance[SEQ_W-1];
   assign stamp_behind = stamp_distance[SEQ_W-1];
 
-  // A late stamp leaves the context where it is
-  assign context_write = sequence_checked && !(context_known && stamp_behind);
+  // A late stamp leaves the context where it is. A sync marker carries the stamp of the next
+  // cell, so it only moves a known context forward to that stamp.
+  assign sync_ahead = sync_good && !verdict_tag_q.mcast && context_known && stamp_ahead;
+  assign context_write = (sequence_checked && !(context_known && stamp_behind)) || sync_ahead;
   assign context_wdata.epoch = verdict_tag_q.epoch;
-  assign context_wdata.expected = verdict_tag_q.seq + 1'b1;
+  assign context_wdata.expected = verdict_sync_q ? verdict_tag_q.seq : verdict_tag_q.seq + 1'b1;
 
   rsf_ram_1r1w #(
       .WIDTH(ENTRY_W),
@@ -228,6 +237,7 @@ module rsf_egress_port
       receive_slot_q <= 1'b0;
       next_slot_q <= 1'b0;
       receive_drop_q <= 1'b0;
+      receive_sync_q <= 1'b0;
       context_load_q <= 1'b0;
       context_forward_q <= 1'b0;
       verdict_q <= 1'b0;
@@ -255,8 +265,12 @@ module rsf_egress_port
           receive_slot_q <= next_slot_q;
           next_slot_q <= !next_slot_q;
           receive_drop_q <= stalled_q;
+          receive_sync_q <= 1'b0;
         end else if (stalled_q) begin
           receive_drop_q <= 1'b1;
+        end
+        if (receive_active_q && receive_beat_q == 2'd1) begin
+          receive_sync_q <= beat_side_i[SIDE_SYNC_BIT];
         end
         if (receive_beat_q == 2'd3) begin
           receive_active_q <= 1'b0;
@@ -282,7 +296,7 @@ module rsf_egress_port
       if (context_write) begin
         context_valid_q[verdict_index] <= 1'b1;
       end
-      lost_gap_valid_q <= sequence_checked && context_known && stamp_ahead;
+      lost_gap_valid_q <= (sequence_checked && context_known && stamp_ahead) || sync_ahead;
       lost_gap_q <= stamp_distance;
 
       // Stall
@@ -320,6 +334,7 @@ module rsf_egress_port
       verdict_slot_q <= receive_slot_q;
       verdict_drop_q <= dropping;
       verdict_misroute_q <= misroute_q;
+      verdict_sync_q <= receive_sync_q;
       verdict_tag_q <= receive_tag_q;
       verdict_crc_q <= crc_step;
       verdict_expected_q <= beat_side_i[CRC_W-1:0];

@@ -110,6 +110,7 @@ module egress_bench
     logic [BEATS-1:0][BEAT_W-1:0] beats;
     logic [SIDE_W-1:0] tag;
     logic [31:0] crc;
+    bit sync;
   endclass
 
   // Tag fields by bit position, low to high
@@ -134,6 +135,7 @@ module egress_bench
     for (int w = 0; w < BEATS * BEAT_W / 32; w++) tx.beats[w/8][32*(w%8)+:32] = rand32();
     tx.tag = tag;
     tx.crc = 32'(tb_crc32(tx.tag, tx.beats));
+    tx.sync = 1'b0;
     beat = below(BEATS);
     position = below(BEAT_W);
     case (fault)
@@ -142,6 +144,19 @@ module egress_bench
       FAULT_TAG: tx.tag[position%SIDE_W] = !tx.tag[position%SIDE_W];
       default: ;
     endcase
+    return tx;
+  endfunction
+
+  // A sync marker as the output buffer hands it on: idle data, the flow's tag, the marker bit in
+  // beat 1 side and the CRC over the tag and the idle beats.
+  function automatic cell_tx make_marker(logic [SIDE_W-1:0] tag, fault_e fault);
+    cell_tx tx = new();
+    for (int b = 0; b < BEATS; b++) tx.beats[b] = IDLE_DATA;
+    tx.tag  = tag;
+    tx.crc  = 32'(tb_crc32(tx.tag, tx.beats));
+    tx.sync = 1'b1;
+    if (fault == FAULT_CRC) tx.crc[below(32)] ^= 1'b1;
+    if (fault == FAULT_TAG) tx.tag[below(SIDE_W)] ^= 1'b1;
     return tx;
   endfunction
 
@@ -212,8 +227,11 @@ module egress_bench
   bit context_epoch[128];
   int context_expected[128];
 
+  longint sync_lost;  // gaps counted by markers
+
   function automatic void reference_cell(logic [BEATS-1:0][BEAT_W-1:0] beats,
-                                         logic [SIDE_W-1:0] tag, logic [31:0] crc, bit stall_drop);
+                                         logic [SIDE_W-1:0] tag, logic [31:0] crc, bit stall_drop,
+                                         bit sync);
     int src = int'(tag[5:0]);
     int om = int'(tag[8:6]);
     bit cls = tag[17];
@@ -227,6 +245,18 @@ module egress_bench
     end
     if (om != OM_UT || !tag[9+LPORT_UT]) begin
       want_count[CNT_MISROUTE]++;
+      return;
+    end
+    // A marker moves a known context forward to its stamp and is never sent
+    if (sync) begin
+      if (!mcast && context_valid[index] && context_epoch[index] == epoch) begin
+        int distance = (seq - context_expected[index] + SEQ_MOD) % SEQ_MOD;
+        if (distance != 0 && distance < SEQ_MOD / 2) begin
+          want_count[CNT_LOST] += distance;
+          sync_lost += distance;
+          context_expected[index] = seq;
+        end
+      end
       return;
     end
     if (!mcast) begin
@@ -330,7 +360,7 @@ module egress_bench
         if (stall_now) current_stall_drop = 1'b1;
         current_beat++;
         if (current_beat == BEATS) begin
-          reference_cell(current.beats, current.tag, current.crc, current_stall_drop);
+          reference_cell(current.beats, current.tag, current.crc, current_stall_drop, current.sync);
           current = null;
         end
       end
@@ -348,7 +378,7 @@ module egress_bench
           beat_valid <= 1'b1;
           beat_data <= current.beats[current_beat];
           beat_side <= (current_beat == 0) ? current.tag : (current_beat == BEATS - 1)
-              ? SIDE_W'(current.crc) : '0;
+              ? SIDE_W'(current.crc) : SIDE_W'(current.sync && current_beat == 1) << SIDE_SYNC_BIT;
           beat_last <= current_beat == BEATS - 1;
         end else begin
           beat_valid <= 1'b0;
@@ -542,6 +572,47 @@ module egress_bench
     check_counters("line rate");
   endtask
 
+  // Markers between cells of the same flows: ahead of the expected stamp after a trailing loss,
+  // at it, behind it, damaged, multicast or for a context not yet known.
+  task automatic section_sync(int cells);
+    longint markers = 0;
+    $display("section sync");
+    set_stall_slots(0);
+    ready_percent = 80;
+    gap_percent   = 10;
+    sync_lost     = 0;
+    for (int c = 0; c < cells; c++) begin
+      if (below(100) < 35) begin
+        int src = below(SOURCES);
+        bit cls = below(2) == 1;
+        int seq;
+        bit mcast = 1'b0;
+        fault_e fault = FAULT_NONE;
+        int choice = below(10);
+        if (choice < 4) next_seq[src][cls] = (next_seq[src][cls] + 1 + below(5)) % SEQ_MOD;
+        seq = next_seq[src][cls];
+        if (choice == 6) seq = (seq - 1 - below(10) + SEQ_MOD) % SEQ_MOD;
+        if (choice == 7) fault = below(2) == 1 ? FAULT_CRC : FAULT_TAG;
+        if (choice == 8) mcast = 1'b1;
+        if (choice == 9) begin
+          epoch_of[src] = !epoch_of[src];
+          next_seq[src][cls] = (seq + 1 + below(5)) % SEQ_MOD;
+        end
+        send_queue.push_back(
+            make_marker(
+            make_tag(SOURCES * 5 + src, OM_UT, port_bit(), cls, mcast, epoch_of[src], seq, 0), fault
+            ));
+        markers++;
+      end else begin
+        send_queue.push_back(stream_cell(10, 5, 0, 10, 5));
+      end
+    end
+    wait_idle("sync", 100000);
+    $display("  sync: %0d markers, %0d cells counted lost by markers", markers, sync_lost);
+    if (sync_lost == 0) fail("no marker counted a trailing loss");
+    check_counters("sync");
+  endtask
+
   task automatic section_reset(int cells);
     $display("section reset");
     set_stall_slots(0);
@@ -623,6 +694,7 @@ module egress_bench
     if (sections == "all" || sections == "stall") section_stall(cells);
     if (sections == "all" || sections == "linerate") section_line_rate(cells);
     if (sections == "all" || sections == "reset") section_reset(cells);
+    if (sections == "all" || sections == "sync") section_sync(cells);
 
     if (errors == 0) $display("TEST PASSED");
     else $display("TEST FAILED with %0d errors", errors);
