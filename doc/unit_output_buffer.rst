@@ -370,7 +370,9 @@ A row is free or in use. A row in use has as many copies as its reference
 count, each in a queue or in a read that has been dequeued and has not
 started yet. So free rows plus queued copies plus pending reads, less the
 copies beyond the first of every row in use, equal ``CFG.ob_cells``.
-``ROWS_ACCOUNTED`` shows that sum. Assertions check every cycle that the sum
+``ROWS_ACCOUNTED`` shows that sum as it was one cycle before, because the sum
+is registered to keep the free-row counts off a path to the register block.
+Assertions check every cycle that the sum
 is the capacity, that free rows plus the rows in use per class are the
 capacity, that a count is never zero at a read, and, on a shadow bit per
 row, that a row is written only when free and freed exactly once. Cells in
