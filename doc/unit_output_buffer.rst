@@ -576,8 +576,9 @@ must be high once every cell has left.
      - pass, no loss
    * - ``errors``
      - CRC-bad, wrong-OM and two-port cells, multicast copies on a CM link or
-       from another IM, damaged idles, single and double bit flips in bank
-       rows, 30% multicast on the direct links
+       from another IM, damaged idles (one of them a marker start followed
+       by idles), single and double bit flips in bank rows, 30% multicast on
+       the direct links
      - pass, per-link counters exact, lost copies equal ``ECC_DROPS``
    * - ``overflow``
      - sources ignore xoff and all ports stop for half the run
@@ -611,6 +612,11 @@ must be high once every cell has left.
      - pass, frozen, one parity error and one fatal pulse, every row sent
        before the freeze written, 765 placement drops for the 765 rows sent
        after it
+   * - ``sync``
+     - 30% of the good unicast items on the direct links sent as sync
+       markers, ports ready 30% to 100%
+     - pass, 2,503 markers delivered in their flows with the marker bit, no
+       loss, ``CELLS_WRITTEN`` exact
 
 The unit test does not build the layout configuration, which is only linted.
 Free rows bunched in a few groups arise in the overflow run, where groups fill
