@@ -586,7 +586,7 @@ module rsf_output_buffer
     increment[CNT_PLACEMENT] = window_start ? INC_W'($countones(good & ~placed)) : '0;
     for (int p = 0; p < N; p++) increment[CNT_CORRECTED] += INC_W'(tx_corrected[p]);
     increment[CNT_ECC_DROP] = INC_W'($countones(tx_drop));
-    increment[CNT_PARITY]   = INC_W'(parity_error);
+    increment[CNT_PARITY]   = INC_W'(parity_error && !frozen_q);
     for (int g = 0; g < G; g++) begin
       if (write_start[g] && write_mcast[g]) begin
         increment[CNT_MCAST_CELLS] += INC_W'(1);

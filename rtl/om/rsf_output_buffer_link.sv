@@ -12,7 +12,7 @@ module rsf_output_buffer_link
     input logic slot_parity_i,  // parity of the current slot
     input rsf_link_beat_t link_i,
     output logic [2*BEATS-1:0][ROW_W-1:0] rows_o,  // [buffer*BEATS + beat]
-    output logic present_o,  // beat 0 of the latest slot was a cell
+    output logic present_o,  // beat 0 of the latest slot was a cell or a sync marker
     output logic good_o,  // verdicts, held for the write window
     output logic crc_drop_o,
     output logic wrong_om_o,
@@ -38,9 +38,21 @@ module rsf_output_buffer_link
   logic buffer_index;
   logic [ROW_CHECK_W-1:0] check;
   logic [2*BEATS-1:0][ROW_W-1:0] rows_q;
+  logic [SIDE_W-1:0] stored_side;
+  logic sync_q;  // the item in assembly is a sync marker
 
   assign beat = phase_i + 2'd1;
   assign buffer_index = (beat == '0) ? slot_parity_i : !slot_parity_i;
+
+  // Beats 1 and 2 carry no side on the link and none is checked, so they are stored as zero,
+  // except for the bit in beat 1 that tells the egress port the row holds a sync marker.
+  always_comb begin
+    stored_side = link_q.side;
+    if (beat == 2'd1 || beat == 2'd2) begin
+      stored_side = '0;
+      stored_side[SIDE_SYNC_BIT] = beat == 2'd1 && sync_q;
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -53,13 +65,13 @@ module rsf_output_buffer_link
   rsf_secded_enc #(
       .DATA_W(ROW_DATA_W)
   ) u_encode (
-      .data_i ({link_q.side, link_q.data}),
+      .data_i ({stored_side, link_q.data}),
       .check_o(check)
   );
 
   // Row storage only, read under the write schedule.
   always_ff @(posedge clk_i) begin
-    rows_q[{buffer_index, beat}] <= {check, link_q.side, link_q.data};
+    rows_q[{buffer_index, beat}] <= {check, stored_side, link_q.data};
   end
 
   assign rows_o = rows_q;
@@ -87,10 +99,12 @@ module rsf_output_buffer_link
 
   // ---------------------------------------------------------------- LINK MONITOR
   logic cell_q;  // the cell in assembly started with a cell beat 0
-  logic broken_q;  // a later beat of that cell was not a cell beat
+  logic broken_q;  // a later beat of that item was of another kind
   logic tag_ok_q;
   logic [31:0] crc_sent_q;
   logic link_error;
+  logic direct;
+  logic sync_start;
   rsf_tag_t tag;
   logic unused_tag;
 
@@ -107,16 +121,22 @@ module rsf_output_buffer_link
 
   assign ports_local = tag.dest_ports != '0 && 32'(tag.dest_ports) < (1 << N);
   assign ports_one = (tag.dest_ports & (tag.dest_ports - 1'b1)) == '0;
-  assign source_direct = 32'(link_index_i) < CFG.modules
-      && 32'(tag.src_port >> LPORT_IW) == 32'(link_index_i);
+  assign direct = 32'(link_index_i) < CFG.modules;
+  assign source_direct = direct && 32'(tag.src_port >> LPORT_IW) == 32'(link_index_i);
   assign tag_ok = tag.dest_om == om_index_i && ports_local
       && (tag.mcast ? source_direct : ports_one);
+
+  // A sync marker is a unicast tag from the IM of its source port, so it also needs the direct
+  // link of that IM. A marker beat 0 with cell data is taken as a damaged cell, not as a marker.
+  assign sync_start = link_q.kind == LINK_SYNC && link_q.data == IDLE_DATA && direct;
 
   always_comb begin
     unique case (link_q.kind)
       LINK_CELL: link_error = beat != '0 && !cell_q;
+      LINK_SYNC: link_error = link_q.data != IDLE_DATA || !direct || (beat != '0 && !sync_q);
       LINK_IDLE: begin
-        link_error = link_q.data != IDLE_DATA || link_q.side != IDLE_SIDE || (beat != '0 && cell_q);
+        link_error = link_q.data != IDLE_DATA || link_q.side != IDLE_SIDE
+            || (beat != '0 && (cell_q || sync_q));
       end
       default:   link_error = 1'b1;
     endcase
@@ -130,12 +150,17 @@ module rsf_output_buffer_link
   logic crc_drop_q;
   logic wrong_om_q;
   logic link_error_q;
+  logic item_q;
+  logic [1:0] item_kind;
 
+  assign item_q = cell_q || sync_q;
+  assign item_kind = sync_q ? LINK_SYNC : LINK_CELL;
   assign crc_ok = (crc_q ^ CRC_INVERT) == crc_sent_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       cell_q       <= 1'b0;
+      sync_q       <= 1'b0;
       broken_q     <= 1'b0;
       tag_ok_q     <= 1'b0;
       crc_sent_q   <= '0;
@@ -147,16 +172,17 @@ module rsf_output_buffer_link
     end else begin
       link_error_q <= link_error;
       if (beat == '0) begin
-        good_q <= cell_q && !broken_q && crc_ok && tag_ok_q;
-        crc_drop_q <= cell_q && (broken_q || !crc_ok);
-        wrong_om_q <= cell_q && !broken_q && crc_ok && !tag_ok_q;
+        good_q <= item_q && !broken_q && crc_ok && tag_ok_q;
+        crc_drop_q <= item_q && (broken_q || !crc_ok);
+        wrong_om_q <= item_q && !broken_q && crc_ok && !tag_ok_q;
         cell_q <= link_q.kind == LINK_CELL;
+        sync_q <= sync_start;
         broken_q <= 1'b0;
-        tag_ok_q <= tag_ok;
+        tag_ok_q <= tag_ok && !(sync_start && tag.mcast);
         crc_q <= crc_first;
       end else begin
         crc_q <= crc_next;
-        if (link_q.kind != LINK_CELL) begin
+        if (link_q.kind != item_kind || (sync_q && link_q.data != IDLE_DATA)) begin
           broken_q <= 1'b1;
         end
         if (beat == 2'(BEATS - 1)) begin
@@ -166,7 +192,7 @@ module rsf_output_buffer_link
     end
   end
 
-  assign present_o    = cell_q;
+  assign present_o    = item_q;
   assign good_o       = good_q;
   assign crc_drop_o   = crc_drop_q;
   assign wrong_om_o   = wrong_om_q;
@@ -175,6 +201,8 @@ module rsf_output_buffer_link
   // ---------------------------------------------------------------- ASSERTIONS
 `ifndef SYNTHESIS
   // verilator lint_off SYNCASYNCNET
+  a_one_item_kind :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !(cell_q && sync_q));
   a_one_verdict :
   assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(
       {good_q, crc_drop_q, wrong_om_q}

@@ -155,9 +155,19 @@ module rsf_output_buffer_occupancy
   end
 
   // Copies queued or on their way to a read, less the extra copies of shared rows, are the rows
-  // in use.
-  assign rows_accounted_o = (CELL_COUNT_W + 4)'(free_rows) + (CELL_COUNT_W + 4)'(queued_cells)
-      + (CELL_COUNT_W + 4)'(reads_pending_i) - (CELL_COUNT_W + 4)'(extra_copies_q);
+  // in use. The sum is registered, so the free-row counts reach no output in the same cycle.
+  logic [CELL_COUNT_W+3:0] rows_accounted_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rows_accounted_q <= (CELL_COUNT_W + 4)'(CFG.ob_cells);
+    end else begin
+      rows_accounted_q <= (CELL_COUNT_W + 4)'(free_rows) + (CELL_COUNT_W + 4)'(queued_cells)
+          + (CELL_COUNT_W + 4)'(reads_pending_i) - (CELL_COUNT_W + 4)'(extra_copies_q);
+    end
+  end
+
+  assign rows_accounted_o = rows_accounted_q;
   assign rows_in_use_o = (CELL_COUNT_W + 1)'(class_rows_q[0])
       + (CELL_COUNT_W + 1)'(class_rows_q[1]);
   assign transmit_cells_o = transmit_cells;

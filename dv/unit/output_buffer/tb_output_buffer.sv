@@ -50,6 +50,7 @@ module tb_output_buffer;
   typedef struct {
     rsf_tag_t          tag;
     logic [CELL_W-1:0] data;
+    bit                sync;
   } cell_t;
 
   // ---------------------------------------------------------------- DUT
@@ -109,6 +110,9 @@ module tb_output_buffer;
   int unsigned hot_percent = 0;
   int unsigned stop_ports_until = 0;
   int unsigned mcast_percent = 0;  // direct-link cells sent as multicast
+  int unsigned sync_percent = 0;  // good direct-link unicast cells sent as sync markers
+  longint unsigned markers_sent = 0;
+  longint unsigned markers_delivered = 0;
   bit fanout_all = 1'b0;  // every multicast cell to all ports
   bit sparse = 1'b0;  // link 0 only, and its last port joins about once per 2^15 stamps
   bit row_flips = 1'b0;  // random bit flips in bank rows
@@ -260,6 +264,19 @@ module tb_output_buffer;
     beats[BEATS-1].side[31:0] = tb_cell_crc(tag, data);
   endfunction
 
+  // A sync marker carries the next stamp of its flow, idle data and the CRC over both.
+  function automatic void build_marker(input rsf_tag_t tag, output rsf_link_beat_t beats[BEATS],
+                                       output logic [CELL_W-1:0] data);
+    data = {BEATS{IDLE_DATA}};
+    for (int b = 0; b < BEATS; b++) begin
+      beats[b].kind = LINK_SYNC;
+      beats[b].data = IDLE_DATA;
+      beats[b].side = '0;
+    end
+    beats[0].side = tag;
+    beats[BEATS-1].side[31:0] = tb_cell_crc(tag, data);
+  endfunction
+
   function automatic int unsigned pick_port();
     if (hot_percent != 0 && $urandom_range(0, 99) < hot_percent) return slow_port;
     return $urandom_range(0, N - 1);
@@ -305,7 +322,7 @@ module tb_output_buffer;
     sent_rows++;
     for (int p = 0; p < N; p++) begin
       if (tag.dest_ports[p]) begin
-        expected[flow_of(tag, p)].push_back('{tag: tag, data: data});
+        expected[flow_of(tag, p)].push_back('{tag: tag, data: data, sync: 1'b0});
         sent_good++;
       end
     end
@@ -325,6 +342,7 @@ module tb_output_buffer;
       int unsigned im;
       int unsigned cls;
       int unsigned fault;
+      bit as_marker;
       rsf_tag_t tag;
       logic [CELL_W-1:0] data;
       for (int b = 0; b < BEATS; b++) plan[l][b] = IDLE_BEAT;
@@ -342,8 +360,17 @@ module tb_output_buffer;
           plan[l][beat].data[bit_index] ^= 1'b1;
           expect_link[l]++;
         end else if (fault == 5) begin
-          plan[l][$urandom_range(0, BEATS-1)].kind = ($urandom_range(0, 1) == 0) ? 2'b00 : 2'b11;
-          expect_link[l]++;
+          int unsigned beat = $urandom_range(0, BEATS - 1);
+          bit sync_kind = $urandom_range(0, 1) == 1;
+          plan[l][beat].kind = sync_kind ? LINK_SYNC : 2'b00;
+          // On a direct link that beat 0 starts a marker, so its three idle beats are the errors
+          // and the marker is dropped as broken.
+          if (sync_kind && beat == 0 && l < K) begin
+            expect_link[l] += BEATS - 1;
+            expect_crc[l]++;
+          end else begin
+            expect_link[l]++;
+          end
         end
         continue;
       end
@@ -356,6 +383,7 @@ module tb_output_buffer;
         make_mcast(l, tag, fault);
         continue;
       end
+      as_marker = fault == 0 && l < K && sync_percent != 0 && $urandom_range(0, 99) < sync_percent;
       if (fault == 2) begin
         // Wrong OM, correct CRC
         tag.dest_om = MOD_W'(OM + 1);
@@ -367,6 +395,14 @@ module tb_output_buffer;
         if (l >= K && mcast_percent != 0 && $urandom_range(0, 1) == 1) tag.mcast = 1'b1;
         build_cell(tag, plan[l], data);
         expect_wrong++;
+      end else if (as_marker) begin
+        int unsigned flow = flow_of(tag, port_of(tag));
+        tag.seq = next_seq[flow];
+        build_marker(tag, plan[l], data);
+        expected[flow].push_back('{tag: tag, data: data, sync: 1'b1});
+        markers_sent++;
+        sent_good++;
+        sent_rows++;
       end else begin
         int unsigned flow = flow_of(tag, port_of(tag));
         tag.seq = next_seq[flow];
@@ -378,7 +414,7 @@ module tb_output_buffer;
           expect_crc[l]++;
         end else begin
           next_seq[flow]++;
-          expected[flow].push_back('{tag: tag, data: data});
+          expected[flow].push_back('{tag: tag, data: data, sync: 1'b0});
           sent_good++;
           sent_rows++;
         end
@@ -413,6 +449,7 @@ module tb_output_buffer;
   // ---------------------------------------------------------------- EGRESS AND SCOREBOARD
   logic [BEATS-1:0][BEAT_W-1:0] rx_data[N];
   logic [SIDE_W-1:0] rx_tag[N];
+  bit rx_sync[N];
   int unsigned rx_beat[N];
 
   int unsigned reset_cycles = 0;
@@ -435,9 +472,12 @@ module tb_output_buffer;
           rx_data[p][b] = beat_data[p];
           if (b == 0) rx_tag[p] = beat_side[p];
           if (beat_last[p] != (b == BEATS - 1)) fail($sformatf("port %0d last on beat %0d", p, b));
-          if ((b == 1 || b == 2) && beat_side[p] != '0) fail($sformatf("port %0d side", p));
+          if (b == 1) rx_sync[p] = beat_side[p][SIDE_SYNC_BIT];
+          if (b == 1 && (beat_side[p] & ~(SIDE_W'(1) << SIDE_SYNC_BIT)) != '0)
+            fail($sformatf("port %0d side", p));
+          if (b == 2 && beat_side[p] != '0) fail($sformatf("port %0d side", p));
           if (b == BEATS - 1) begin
-            check_cell(p, rx_tag[p], rx_data[p], beat_side[p][31:0]);
+            check_cell(p, rx_tag[p], rx_data[p], beat_side[p][31:0], rx_sync[p]);
             rx_beat[p] = 0;
           end else begin
             rx_beat[p] = b + 1;
@@ -478,7 +518,8 @@ module tb_output_buffer;
   // Cells of a flow arrive in order. A cell may be missing only where the design counts a drop,
   // which the final count comparison settles.
   task automatic check_cell(input int unsigned port, input rsf_tag_t tag,
-                            input logic [BEATS-1:0][BEAT_W-1:0] data, input logic [31:0] crc);
+                            input logic [BEATS-1:0][BEAT_W-1:0] data, input logic [31:0] crc,
+                            input bit sync);
     int unsigned flow;
     int unsigned skipped = 0;
     if (tag.mcast ? !tag.dest_ports[port] : tag.dest_ports != 8'(1) << port) begin
@@ -486,9 +527,11 @@ module tb_output_buffer;
       return;
     end
     flow = flow_of(tag, port);
-    // Unicast and multicast stamps are separate sequences in one flow.
+    // Unicast and multicast stamps are separate sequences in one flow, and a marker shares its
+    // stamp with the cell after it.
     while (expected[flow].size() != 0 && (expected[flow][0].tag.seq != tag.seq
-                                          || expected[flow][0].tag.mcast != tag.mcast)) begin
+                                          || expected[flow][0].tag.mcast != tag.mcast
+                                          || expected[flow][0].sync != sync)) begin
       void'(expected[flow].pop_front());
       skipped++;
     end
@@ -502,6 +545,7 @@ module tb_output_buffer;
       fail($sformatf("port %0d cell src %0d seq %0d data mismatch", port, tag.src_port, tag.seq));
     end
     if (crc != tb_cell_crc(tag, data)) fail($sformatf("port %0d CRC side wrong", port));
+    if (sync) markers_delivered++;
     void'(expected[flow].pop_front());
     lost += skipped;
     delivered++;
@@ -970,7 +1014,8 @@ module tb_output_buffer;
         // and every cell sent after it is dropped.
         stop_ports_until = cycle + 30 * SLOT_CYCLES;
         inject(1'b0, 1'b0, 1'b1);
-        for (int wait_cycles = 0; wait_cycles < 4000 && u_dut.u_inject.u_pending.pointer_q; wait_cycles++) begin
+        for (int wait_cycles = 0; wait_cycles < 4000; wait_cycles++) begin
+          if (!u_dut.u_inject.u_pending.pointer_q) break;
           @(posedge clk);
         end
         sending = 1'b0;
@@ -1008,6 +1053,22 @@ module tb_output_buffer;
         run_slots(500);
         drain();
         final_checks(1'b1);
+      end
+      "sync": begin
+        // Markers on the direct links between unicast cells, kept in order behind the cells of
+        // their flows and handed on with the marker bit.
+        sync_percent = 30;
+        random_ready = 1'b1;
+        for (int p = 0; p < N; p++) ready_percent[p] = $urandom_range(30, 100);
+        sending = 1'b1;
+        watch_rows = 1'b1;
+        run_slots(slots);
+        drain();
+        final_checks(1'b1);
+        expect_reg(REG_PLACEMENT, 0, "placement drops");
+        expect_reg(REG_WRITTEN, sent_rows, "cells written");
+        $display("markers sent %0d delivered %0d", markers_sent, markers_delivered);
+        if (markers_sent < 1000 || markers_delivered != markers_sent) fail("markers went missing");
       end
       default: fail($sformatf("unknown mode %s", mode));
     endcase
