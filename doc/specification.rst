@@ -779,7 +779,8 @@ Error outcomes
        CRC error, counted at both hops
    * - CRC failure at the OM or egress
      - dropped and counted per hop. The stamp gap is the loss count
-   * - link beat that is neither a cell beat nor an exact idle
+   * - link beat that is neither a cell beat, a sync marker beat on a direct
+       link, nor an exact idle
      - counted per link and reported to the fault manager, whose error-rate
        threshold can take the CM or direct link out of service
    * - flipped bit in a cell beat on a direct link or a CM to OM link
