@@ -468,25 +468,41 @@ that cell. Multicast copies travel only on direct links.
 Order per source port, output port and class holds for unicast and multicast
 together. A multicast cell is linked into the multicast queue of its class
 (queue 16 + class) and leaves a marker in the unicast queue of every OM in its
-set, in the same cycle and in arrival order. Markers are counted in PV like
-cells, so the fill, xoff and class priority treat a copy exactly like a unicast
-cell of that queue. The read plan handles a marker at a queue head as follows.
+set, in the same cycle and in arrival order. A marker carries the address of
+its cell and the cell's arrival number in its class. Markers are counted in PV
+like cells, so the fill, xoff and class priority treat a copy exactly like a
+unicast cell of that queue.
 
-- Its cell is the head of the multicast queue and still owes the OM a copy
-  (live). When the marker is the first item of the class run on the direct
-  link of that OM (a fill, or the first bulk item with the direct link in
-  service), the copy is sent on that link and the marker leaves the queue.
-- Its copy was given up or its cell has left (stale). As the first item of a
-  run it leaves the queue with nothing sent.
+Every multicast cell owes a copy to each OM of its set until that copy is sent
+or given up. The copy toward OM j is read when its marker reaches the head of
+queue (j, class), whatever the other copies of the cell and the other
+multicast cells of the class are waiting for. The read plan handles a marker
+at a queue head as follows.
+
+- The copy is still owed and the direct link and the OM are in service (live).
+  When the marker is the first item of the class run on the direct link of
+  that OM (a fill, or the first bulk item with the direct link in service),
+  the copy is read from the cell's row and sent on that link, and the marker
+  leaves the queue.
+- The direct link or the OM is out of service at this read plan, or the copy
+  was given up, or its cell has left (stale). As the first item of a run the
+  marker leaves the queue with nothing sent. A copy that was still owed is
+  given up then and counted in ``MC_NO_PATH``.
 - Otherwise, or when it is not the first item of its run, the run is cut
   before it.
 
-A marker that is taken ends its run, and the cells after it are credited. The
-copies of the head of one multicast queue that are sent in a slot share one
-bank read. That read is placed first in the read plan, before any unicast
-read, so it never lacks a start (at most one per class, two per slot). The
-head leaves its queue, and its row is freed, with the read of its last copy.
-The input buffer keeps the set of OMs already served for each head.
+A marker that is taken ends its run, and the cells after it are credited. A
+copy of a cell that does not head its multicast queue is a bank read of its
+own, placed in its run like a unicast cell and cut like one when its group has
+no start left. Its row is not freed.
+
+The multicast queue keeps the cells for their release, in arrival order. Its
+head leaves, and its row is freed, once it owes no copy. The copies that the
+head still owes and sends in a slot share one bank read, which also frees the
+row when they are the last, and a head whose last copies were sent earlier
+takes a read that only frees its row. That read is placed first in the read
+plan, before any other, so it never lacks a start (at most one per class, two
+per slot).
 
 The OM checks multicast stamps per source port and class at its input, on
 every copy with a good CRC and tag, before placement. Every stamp of such a
@@ -501,31 +517,35 @@ OM input (placement, uncorrectable row, egress CRC, stall) is counted only
 by the counter of its reason.
 
 At every read plan the OMs of a head whose direct link or OM is out of service
-(mask of that slot) are removed from its set, each removed copy is counted in
-``MC_NO_PATH`` of the input buffer, and its marker becomes stale. A head whose
-set becomes empty this way leaves with a read that only frees its row. So a
-head waits only for copies toward OMs in service, and each of those is sent
-once its marker reaches the head of that OM's class queue.
+(mask of that slot) are removed from its owed set, each removed copy is counted
+in ``MC_NO_PATH`` of the input buffer, and its marker becomes stale. So a head
+waits only for copies toward OMs in service, and each of those is sent once
+its marker reaches the head of that OM's class queue. A copy is given up and
+counted once, either at its marker or at the head, never both.
 
 Paths that leave service are counted in one of two places, never both.
 
 - At the ingress lookup, OMs and direct links out of service are taken out of
   the map without a count. Only a cell whose map becomes empty is counted, once
   per cell, in the ingress port's ``NO_PATH``.
-- At the read plan, ``MC_NO_PATH`` counts one per cell and OM removed from a
-  head's set, whatever the number of that OM's ports in the map.
+- At the read plan, ``MC_NO_PATH`` counts one per cell and OM whose copy is
+  given up, at its marker or at the head, whatever the number of that OM's
+  ports in the map.
 
 A scoreboard that follows copies per output port must therefore count a
 removed copy once per cell and OM. Both counters are reason counters for the
 no-path drops of the fabric.
 
 A copy toward an OM in xoff for its class waits, because its marker is not
-taken while that class is in xoff, like unicast. Copies of the same cell to
-other OMs go on in their own slots, and unicast to other OMs is not held back.
-The head, and the multicast cells of its class behind it, wait as long as that
-xoff lasts, and no longer: xoff clears when the OM drains, a stalled egress
-port is dropped after ``STALL_SLOTS``, and an OM taken out of service is
-removed from the set.
+taken while that class is in xoff, like unicast. Copies of the same cell and
+of later multicast cells to other OMs go on in their own slots, and unicast to
+other OMs is not held back. Only the rows wait: the cell, and the multicast
+cells of its class behind it in the multicast queue, keep their rows until its
+copy is sent. They count against the multicast admission limit, so a long
+xoff can stop multicast intake at the ingress ports, and it does not stop
+unicast intake. The wait lasts as long as the xoff and no longer, because xoff
+clears when the OM drains, a stalled egress port is dropped after
+``STALL_SLOTS``, and an OM taken out of service is removed from the set.
 
 Stamps of multicast copies are 16 bits per source port, OM and class, in their
 own space. The OM checks multicast stamps per source port and class at its
@@ -812,8 +832,9 @@ Error outcomes
      - the copy toward that OM waits at the head of that OM's class queue,
        like unicast, and copies to other OMs go on (see "Multicast")
    * - multicast copy toward an OM or direct link out of service
-     - removed from the cell's set when the cell heads its queue, counted as
-       a no-path drop (``MC_NO_PATH``)
+     - given up when its marker is taken or when the cell heads its
+       multicast queue, whichever comes first, and counted as a no-path drop
+       (``MC_NO_PATH``)
    * - cells queued toward an OM out of service
      - discarded from the queue head one a slot per IM and OM, counted in
        ``OM_DROPS`` (see "Arbitration")

@@ -129,8 +129,9 @@ Queue q is OM * 2 + class for unicast and 16 + class for multicast. An entry
 is ``rsf_queue_entry_t``: cell address, source local port, multicast OM set
 (zero for unicast), a marker flag and even parity. A multicast cell is linked
 into its multicast queue and, in the same cycle, a marker goes into the unicast
-queue of its class for every OM in its set. A marker holds the arrival number
-of its cell (14 bits, counted per class) in its port and address fields. Up to
+queue of its class for every OM in its set. A marker holds the address of its
+cell in its address field and the arrival number of the cell (11 bits,
+counted per class) in its OM set and port fields. Up to
 four entries enter one queue in a cycle, cells or markers. A queue holds:
 
 - the front, 16 entries in registers (the head page and the prefetched next
@@ -198,23 +199,50 @@ frees its row (OM out of service), whatever the mask.
 Markers and multicast reads
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The head of multicast queue c carries the set of OMs it has served
-(``sent_q``), and its arrival number is the count of class c cells that have
-left (``departed_q``). In phase 1 the OMs of its remaining set whose direct
-link or OM is out of service (``mask_i``) are removed and counted in
-``MC_NO_PATH``. A marker at the front of queue (j, c) is live when its number
-is that of the head and j is still in its remaining set, stale when its
-number is older or j was removed, and waiting otherwise.
+The head of multicast queue c carries the set of OMs it has served or given
+up (``sent_q``), and its arrival number is the count of class c cells that
+have left (``departed_q``). For every OM j and class c, ``passed_q`` holds one
+more than the number of the last marker taken from queue (j, c), and it is
+kept at ``departed_q`` or above, so the head's copy toward j was taken at its
+marker exactly when the two differ. In phase 1 the OMs of the head's remaining
+set whose direct link or OM is out of service (``mask_i``) are removed and
+counted in ``MC_NO_PATH``.
+
+A marker at the front of queue (j, c) with number m is classified against its
+class:
+
+.. list-table::
+   :header-rows: 1
+
+   * - marker
+     - direct link j and OM j in service
+     - either out of service
+   * - m older than the head
+     - stale
+     - stale
+   * - m is the head, j in the remaining set
+     - live, the copy rides the head read
+     - stale (removed at the head)
+   * - m is the head, j not in the remaining set
+     - stale
+     - stale
+   * - m newer than the head
+     - live, a copy read of its own
+     - given up, ``MC_NO_PATH`` + 1
 
 A marker is taken only as the first item of its run, and ends the run. A live
 marker is taken on direct link j (single run, or the first bulk item with the
-direct link in service), and the head's copy goes on that link. A stale marker
-is taken with nothing sent. A waiting marker, or a marker further down a run,
-cuts the run before it. The copies of head c in a slot form one read with a
-set of direct links, placed before every unicast read (``a_mc_read_placed``).
-The head leaves its queue with the read of its last copy, which frees its
-row. A head whose remaining set was emptied by removal takes a start that only
-frees its row.
+direct link in service), and the copy goes on that link. A stale or given-up
+marker is taken with nothing sent. A marker further down a run, or a live one
+without its direct link, cuts the run before it.
+
+The copies of head c in a slot form one read with a set of direct links,
+placed before every other read (``a_mc_read_placed``). The head leaves its
+queue when its remaining set, less the copies taken at their markers and those
+of this slot, is empty. Its read then frees the row, and a head with no copy
+left to send takes a start that only frees its row. A copy of a newer cell is
+a read with one direct link in its copy set, placed with the run like a
+unicast cell, and it frees nothing.
 
 Starts
 ~~~~~~
@@ -284,9 +312,16 @@ multicast with wide sets can outrun the page writes of a backlogged queue.
 ``a_tail_bound`` fails if a tail overflows. A limit on the multicast cells
 taken per slot is not built.
 
-Note that a stale marker is recognised by its 14-bit number. A marker that
-stays unread while 8,192 later cells of its class leave (a direct link out of
-service with no CM in service for that long) could be taken for a live one.
+Note that a stale marker is recognised by its 11-bit number. A marker that
+stays unread while 1,024 later cells of its class leave (a direct link out of
+service with no CM in service for that long) could be taken for a newer one.
+The numbers of the cells in a multicast queue span at most
+``CFG.ib_cells / 8``, well inside that range.
+
+A multicast queue releases its cells in arrival order, so a head that waits
+for an OM in xoff keeps the rows of the multicast cells of its class behind
+it, even when all their copies have been sent. Those rows count against the
+multicast admission limit.
 
 Error injection
 ---------------
