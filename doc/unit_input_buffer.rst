@@ -241,8 +241,10 @@ placed before every other read (``a_mc_read_placed``). The head leaves its
 queue when its remaining set, less the copies taken at their markers and those
 of this slot, is empty. Its read then frees the row, and a head with no copy
 left to send takes a start that only frees its row. A copy of a newer cell is
-a read with one direct link in its copy set, placed with the run like a
-unicast cell, and it frees nothing.
+a read with its direct link in the copy set, placed with the run like a
+unicast cell, and it frees nothing. Copies of one newer cell taken on several
+direct links in a slot share the read of the first of them, so they never
+need a start of their own.
 
 Starts
 ~~~~~~
@@ -444,8 +446,20 @@ service, conservation against its own count at every slot, and the registers
 after a drain. The drain plans every slot and lasts at least 400 slots and
 until the buffer is empty, for at most one slot per row (``CFG.ib_cells``).
 A buffer held at the multicast admission limit needs more than 400 slots,
-because each multicast queue sends at most one head a slot and a head leaves
-only when the marker of each of its OMs has reached the front.
+because each multicast queue releases at most one head a slot and a head
+leaves only when the marker of each of its OMs has reached the front.
+
+A row monitor follows every write and read start. It fails a read of a row
+that is not held and a write into a held row, and in runs without mask
+changes it checks that a multicast row is freed only after a copy has been
+read for every OM of the cell's map.
+
+For the xoff case the arbiter model stops planning one OM (A) for a window of
+slots, as if both its classes were in xoff. During the window the bench
+checks that no queue of another OM is planned for more than 8 slots in a row
+without a cell or marker taken, that at least 100 copies reach other OMs from
+cells that still owe A a copy, and that A and the multicast queues still hold
+a backlog when the window ends.
 
 SECDED errors are injected into the bank models after the write. Requests on
 ``ram_inject_i`` are checked against a model of the rule under "Error
@@ -513,23 +527,29 @@ because the model does not know which planned entries are markers.
      - pass
    * - mcast
      - 30 % multicast cells, each OM of the map with probability 1/4 per port
-     - 5,475 unicast cells and 5,624 copies, drained in 533 slots
-     -
+     - 7,472 unicast cells and 6,685 copies, drained in 402 slots
+     - 9,055 of 23,212 planned entries
      - pass
    * - mcast_ecc
      - multicast with single- and double-bit errors
-     - 3,856 unicast cells and 4,119 copies (309 dropped for ECC), drained in 545 slots
-     -
+     - 5,297 unicast cells and 4,940 copies (803 copies dropped for ECC), drained in 400 slots
+     - 6,903
      - pass
    * - mcast_masks
      - multicast while a CM or direct link changes service every 7 slots
-     - 4,259 unicast cells and 4,603 copies (652 given up), drained in 700 slots
-     -
+     - 7,185 unicast cells and 5,629 copies (400 given up), drained in 430 slots
+     - 8,152
      - pass
    * - om_down
      - one OM out of service for 50 of every 100 slots, 20 % multicast
-     - 5,659 unicast cells and 5,274 copies (128 given up, 92 cells discarded), drained in 556 slots
-     -
+     - 7,177 unicast cells and 6,646 copies (168 given up, 131 cells discarded), drained in 413 slots
+     - 9,788
+     - pass
+   * - mcast_xoff
+     - OM 2 not planned from slot 200 to 699, 10 % multicast at 60 % load
+     - 6,850 unicast cells and 3,169 copies, 339 copies of cells still owing OM 2 sent in the window,
+       232 multicast cells held at its end, longest stuck run of another OM 5 slots
+     - 6,786
      - pass
    * - ram_single
      - a single-bit request every 9 slots
@@ -551,5 +571,6 @@ In the sustained run 1,651 of the 1,941 plans that asked for 15 cells were
 read in full. Without mask changes a plan loses cells when more than four of
 its reads fall in one group, which placement across different queues cannot
 prevent, or when a queue's front has not been refilled in time. The cut cells are credited and read in a later slot, and they were 1.4 %
-of the planned cells. Each run takes under 2 seconds. The build takes several
+of the planned cells. In the multicast runs most credits come from bulk runs
+cut after a marker, because a marker ends its run. Each run takes under 2 seconds. The build takes several
 minutes because every bank has its own SECDED decoder.

@@ -5,7 +5,7 @@ package rsf_im_pkg;
 
   // ---------------------------------------------------------------- QUEUE ENTRY
   // A marker stands for one multicast copy in the unicast queue of its OM and class. It
-  // carries the arrival number of its multicast cell in {lport, addr}.
+  // carries the address of its multicast cell and the cell's arrival number in {oms, lport}.
   typedef struct packed {
     logic                   parity;  // even parity over the other fields
     logic                   marker;
@@ -19,11 +19,11 @@ package rsf_im_pkg;
   localparam int unsigned TAIL_CELLS = 3 * PAGE_CELLS;
   localparam int unsigned WRITES_PER_CYCLE = 4;
   localparam int unsigned WINDOW_W = 2;  // start cycle inside the read window
-  localparam int unsigned MC_NUMBER_W = LPORT_W + CELL_ADDR_W;
+  localparam int unsigned MC_NUMBER_W = MAX_MODULES + LPORT_W;
 
   // verilator lint_off UNUSEDSIGNAL
   function automatic logic [MC_NUMBER_W-1:0] marker_number(rsf_queue_entry_t entry);
-    return {entry.lport, entry.addr};
+    return {entry.oms, entry.lport};
   endfunction
   // verilator lint_on UNUSEDSIGNAL
 

@@ -43,6 +43,10 @@ module rsf_input_buffer_plan
   typedef struct packed {
     logic                   ok;
     logic                   marker;
+    logic                   copy;     // marker of a newer cell, read on its own
+    logic                   give_up;  // marker of a newer cell whose path is out of service
+    logic                   advance;  // marker taken moves the marker count of its queue
+    logic [MC_NUMBER_W-1:0] number;
     logic                   send;
     logic [QUEUE_W-1:0]     queue_index;
     logic [CELL_ADDR_W-1:0] addr;
@@ -68,8 +72,12 @@ module rsf_input_buffer_plan
   // MULTICAST HEADS
   // The head of each multicast queue keeps the set of OMs it has served. Its arrival number is
   // the count of cells of its class that have left, because the queue is in arrival order.
+  // passed_q is one past the last marker taken from each unicast queue, never behind
+  // departed_q, so it differs from departed_q once the head's copy went at its marker.
   logic [NUM_CLASSES-1:0][MAX_MODULES-1:0] sent_q;
   logic [NUM_CLASSES-1:0][MC_NUMBER_W-1:0] departed_q;
+  logic [NUM_CLASSES-1:0][MAX_MODULES-1:0][MC_NUMBER_W-1:0] passed_q;
+  logic [NUM_CLASSES-1:0][MAX_MODULES-1:0] head_marked;
   logic [MAX_MODULES-1:0] usable;
   logic [NUM_CLASSES-1:0] head_ok;
   rsf_queue_entry_t [NUM_CLASSES-1:0] head_entry;
@@ -93,17 +101,27 @@ module rsf_input_buffer_plan
                   && entry_ok(head_entry[cls]);
       head_parity_error[cls] = phase_i == 2'd1 && front_count_i[mq_index(cls)] != '0
                             && !entry_ok(head_entry[cls]);
-      remaining[cls] = head_ok[cls] ? head_entry[cls].oms & ~sent_q[cls] : '0;
+      for (int unsigned om = 0; om < MAX_MODULES; om++) begin
+        head_marked[cls][om] = passed_q[cls][om] != departed_q[cls];
+      end
+      remaining[cls] = head_ok[cls] ? head_entry[cls].oms & ~sent_q[cls] & ~head_marked[cls] : '0;
       removed[cls] = remaining[cls] & ~usable;
       live_oms[cls] = remaining[cls] & usable;
     end
   end
 
   // A marker at a queue head is live when its cell heads the multicast queue and still owes
-  // this OM a copy, and stale when that copy was given up or its cell has left.
+  // this OM a copy, and stale when that copy was given up or its cell has left. A marker of a
+  // newer cell is read on its own, or given up when its path is out of service.
   function automatic logic marker_live(rsf_queue_entry_t entry, logic cls, logic [MOD_W-1:0] om);
     return entry.marker && head_ok[cls] && marker_number(entry) == departed_q[cls]
         && live_oms[cls][om];
+  endfunction
+
+  function automatic logic marker_newer(rsf_queue_entry_t entry, logic cls);
+    logic [MC_NUMBER_W-1:0] age;
+    age = departed_q[cls] - marker_number(entry);
+    return entry.marker && age[MC_NUMBER_W-1];
   endfunction
 
   function automatic logic marker_stale(rsf_queue_entry_t entry, logic cls,
@@ -198,13 +216,23 @@ module rsf_input_buffer_plan
           end
         end
       end
-      // A marker is taken only as the first item of its run, and then ends the run. A live one
-      // needs the direct link, a stale one is only removed.
+      // A marker is taken only as the first item of its run, and then ends the run. A copy
+      // needs the direct link, a stale or given-up one is only removed.
       bulk_item[item].marker = entry.marker;
+      bulk_item[item].copy = marker_newer(entry, bulk_class[item]) && usable[bulk_om];
+      bulk_item[item].give_up = marker_newer(entry, bulk_class[item]) && !usable[bulk_om];
+      bulk_item[item].advance = marker_newer(entry, bulk_class[item])
+          || marker_number(entry) == departed_q[bulk_class[item]];
+      bulk_item[item].number = marker_number(entry);
       bulk_item[item].send = 1'b1;
       if (entry.marker) begin
         link_ok = position == '0 && (marker_stale(entry, bulk_class[item], bulk_om)
-            || (marker_live(entry, bulk_class[item], bulk_om) && direct_link && item == 0));
+            || bulk_item[item].give_up
+            || ((marker_live(entry, bulk_class[item], bulk_om) || bulk_item[item].copy)
+                && direct_link && item == 0));
+        if (bulk_item[item].copy) begin
+          link = LINK_W'(bulk_om);
+        end
       end
       bulk_item[item].ok = enable_i && plan_valid_i
                         && RUN_W'(item) < run_length[0] + run_length[1]
@@ -229,14 +257,18 @@ module rsf_input_buffer_plan
     alive = '1;
     for (int unsigned item = 0; item < BULK_ITEMS; item++) begin
       group = group_of(bulk_item[item].addr);
-      if (alive[bulk_class[item]] && bulk_item[item].ok && bulk_item[item].marker) begin
+      if (alive[bulk_class[item]] && bulk_item[item].ok && bulk_item[item].marker
+          && !bulk_item[item].copy) begin
         bulk_accept[item] = 1'b1;
         alive[bulk_class[item]] = 1'b0;
-      end else if (alive[bulk_class[item]] && bulk_item[item].ok && !bulk_item[item].marker
+      end else if (alive[bulk_class[item]] && bulk_item[item].ok
           && 32'(bulk_used[group]) < BANKS_PER_GROUP) begin
         bulk_accept[item] = 1'b1;
         bulk_slot[item]   = bulk_used[group];
         bulk_used[group]  = bulk_used[group] + 1'b1;
+        if (bulk_item[item].marker) begin
+          alive[bulk_class[item]] = 1'b0;
+        end
       end else begin
         alive[bulk_class[item]] = 1'b0;
       end
@@ -256,10 +288,15 @@ module rsf_input_buffer_plan
       drop = plan_i.direct_drop[om];
       single_request[om] = plan_valid_i && om < K && plan_i.direct_valid[om]
                         && !(plan_i.bulk_valid && 32'(bulk_om) == om);
+      single_item[om].copy = marker_newer(entry, plan_i.direct_cls[om]) && usable[om];
+      single_item[om].give_up = marker_newer(entry, plan_i.direct_cls[om]) && !usable[om];
+      single_item[om].advance = marker_newer(entry, plan_i.direct_cls[om])
+          || marker_number(entry) == departed_q[plan_i.direct_cls[om]];
+      single_item[om].number = marker_number(entry);
       if (entry.marker) begin
-        link_ok = marker_stale(entry, plan_i.direct_cls[om], MOD_W'(om))
-            || (!drop && marker_live(entry, plan_i.direct_cls[om], MOD_W'(om))
-                && mask_i.direct[im_index_i][om]);
+        link_ok = marker_stale(entry, plan_i.direct_cls[om], MOD_W'(om)) || single_item[om].give_up
+            || (!drop && (marker_live(entry, plan_i.direct_cls[om], MOD_W'(om))
+                          || single_item[om].copy) && mask_i.direct[im_index_i][om]);
       end else begin
         link_ok = drop || mask_i.direct[im_index_i][om];
       end
@@ -358,6 +395,7 @@ module rsf_input_buffer_plan
       head_entry_q  <= '0;
       sent_q        <= '0;
       departed_q    <= '0;
+      passed_q      <= '0;
     end else begin
       stage_valid_q <= phase_i == 2'd1;
       if (phase_i == 2'd1) begin
@@ -383,14 +421,23 @@ module rsf_input_buffer_plan
           end else begin
             sent_q[cls] <= sent_q[cls] | copies_q[cls] | removed_q[cls];
           end
+          for (int unsigned om = 0; om < MAX_MODULES; om++) begin
+            if (marker_taken[cls][om]) begin
+              passed_q[cls][om] <= marker_next[cls][om];
+            end else if (mc_leave_q[cls] && passed_q[cls][om] == departed_q[cls]) begin
+              passed_q[cls][om] <= departed_q[cls] + 1'b1;
+            end
+          end
         end
       end
     end
   end
 
   // STAGE 2: DIRECT LINKS OF THE OTHER OMS
-  // Each of these is a run of one cell, so it is cut only by its own group being full.
+  // Each of these is a run of one cell, so it is cut only by its own group being full. A copy
+  // of a cell that another link already reads in this slot joins that read.
   logic [MAX_MODULES-1:0] single_accept;
+  logic [MAX_MODULES-1:0] single_shared;
   logic [MAX_MODULES-1:0][USE_W-1:0] single_slot;
   rsf_read_start_t [N-1:0][BANKS_PER_GROUP-1:0] starts;
   logic [IM_QUEUES-1:0][QCOUNT_W-1:0] accepted;
@@ -398,6 +445,9 @@ module rsf_input_buffer_plan
   logic [MAX_LINKS-1:0] bound;
   logic [MAX_MODULES-1:0] bound_unicast_direct;
   logic [MOD_W:0] om_drops;
+  logic [MOD_W:0] given_up;
+  logic [NUM_CLASSES-1:0][MAX_MODULES-1:0] marker_taken;
+  logic [NUM_CLASSES-1:0][MAX_MODULES-1:0][MC_NUMBER_W-1:0] marker_next;
 
   always_comb begin
     logic [N-1:0][USE_W-1:0] used;
@@ -405,10 +455,27 @@ module rsf_input_buffer_plan
     group = '0;
     used = bulk_used_q;
     single_accept = '0;
+    single_shared = '0;
     single_slot = '0;
     for (int unsigned om = 0; om < MAX_MODULES; om++) begin
       group = group_of(single_item_q[om].addr);
-      if (single_item_q[om].ok && single_item_q[om].marker) begin
+      if (single_item_q[om].ok && single_item_q[om].copy) begin
+        if (bulk_accept_q[0] && bulk_item_q[0].copy
+            && bulk_item_q[0].addr == single_item_q[om].addr) begin
+          single_shared[om] = 1'b1;
+          single_slot[om] = bulk_slot_q[0];
+        end
+        for (int unsigned earlier = 0; earlier < om; earlier++) begin
+          if (single_accept[earlier] && single_item_q[earlier].copy
+              && single_item_q[earlier].addr == single_item_q[om].addr) begin
+            single_shared[om] = 1'b1;
+            single_slot[om] = single_slot[earlier];
+          end
+        end
+      end
+      if (single_shared[om]) begin
+        single_accept[om] = 1'b1;
+      end else if (single_item_q[om].ok && single_item_q[om].marker && !single_item_q[om].copy) begin
         single_accept[om] = 1'b1;
       end else if (single_item_q[om].ok && 32'(used[group]) < BANKS_PER_GROUP) begin
         single_accept[om] = 1'b1;
@@ -427,6 +494,9 @@ module rsf_input_buffer_plan
     bound = '0;
     bound_unicast_direct = '0;
     om_drops = '0;
+    given_up = '0;
+    marker_taken = '0;
+    marker_next = '0;
     for (int unsigned cls = 0; cls < NUM_CLASSES; cls++) begin
       if (mc_read_q[cls]) begin
         group = group_of(head_entry_q[cls].addr);
@@ -462,6 +532,26 @@ module rsf_input_buffer_plan
           if (32'(bulk_item_q[item].link) < MAX_MODULES) begin
             bound_unicast_direct[32'(bulk_item_q[item].link)%MAX_MODULES] = 1'b1;
           end
+        end else begin
+          if (bulk_item_q[item].copy) begin
+            starts[group][32'(bulk_slot_q[item])%BANKS_PER_GROUP] = '{
+                valid: 1'b1,
+                release_row: 1'b0,
+                send: 1'b1,
+                mcast: 1'b1,
+                addr: bulk_item_q[item].addr,
+                link: bulk_item_q[item].link,
+                copies: MAX_MODULES'(1) << bulk_om_q,
+                lport: '0
+            };
+            bound[bulk_item_q[item].link] = 1'b1;
+          end
+          given_up = given_up + (MOD_W + 1)'(bulk_item_q[item].give_up);
+          if (bulk_item_q[item].advance) begin
+            marker_taken[bulk_item_q[item].queue_index[0]][bulk_om_q] = 1'b1;
+            marker_next[bulk_item_q[item].queue_index[0]][bulk_om_q] =
+                bulk_item_q[item].number + 1'b1;
+          end
         end
         accepted[bulk_item_q[item].queue_index] = accepted[bulk_item_q[item].queue_index] + 1'b1;
         accepted_markers[bulk_item_q[item].queue_index] =
@@ -471,7 +561,29 @@ module rsf_input_buffer_plan
     for (int unsigned om = 0; om < MAX_MODULES; om++) begin
       if (single_accept[om]) begin
         group = group_of(single_item_q[om].addr);
-        if (!single_item_q[om].marker) begin
+        if (single_item_q[om].marker) begin
+          if (single_shared[om]) begin
+            starts[group][32'(single_slot[om])%BANKS_PER_GROUP].copies[om] = 1'b1;
+            bound[single_item_q[om].link] = 1'b1;
+          end else if (single_item_q[om].copy) begin
+            starts[group][32'(single_slot[om])%BANKS_PER_GROUP] = '{
+                valid: 1'b1,
+                release_row: 1'b0,
+                send: 1'b1,
+                mcast: 1'b1,
+                addr: single_item_q[om].addr,
+                link: single_item_q[om].link,
+                copies: MAX_MODULES'(1) << om,
+                lport: '0
+            };
+            bound[single_item_q[om].link] = 1'b1;
+          end
+          given_up = given_up + (MOD_W + 1)'(single_item_q[om].give_up);
+          if (single_item_q[om].advance) begin
+            marker_taken[single_item_q[om].queue_index[0]][om] = 1'b1;
+            marker_next[single_item_q[om].queue_index[0]][om] = single_item_q[om].number + 1'b1;
+          end
+        end else begin
           starts[group][32'(single_slot[om])%BANKS_PER_GROUP] = '{
               valid: 1'b1,
               release_row: 1'b1,
@@ -506,6 +618,7 @@ module rsf_input_buffer_plan
   always_comb begin
     mc_no_path_o = '0;
     if (stage_valid_q && phase_i == 2'd2) begin
+      mc_no_path_o = given_up;
       for (int unsigned cls = 0; cls < NUM_CLASSES; cls++) begin
         mc_no_path_o = mc_no_path_o + (MOD_W + 1)'(popcount8(8'(removed_q[cls])));
       end
@@ -583,6 +696,17 @@ module rsf_input_buffer_plan
   a_copy_link_free :
   assert property (phase_i == 2'd2 && stage_valid_q |-> ((copies_q[0] | copies_q[1])
       & bound_unicast_direct) == '0);
+  for (genvar om = 0; om < MAX_MODULES; om++) begin : g_copy_checks
+    a_copy_direct_only :
+    assert property (phase_i == 2'd2 && stage_valid_q && single_accept[om]
+        && single_item_q[om].copy |-> !(copies_q[0][om] || copies_q[1][om])
+        && !bound_unicast_direct[om]);
+    for (genvar cls = 0; cls < NUM_CLASSES; cls++) begin : g_passed
+      a_passed_ahead :
+      assert property (32'(MC_NUMBER_W'(passed_q[cls][om] - departed_q[cls]))
+          <= mcast_limit(CFG));
+    end
+  end
   // verilator lint_on SYNCASYNCNET
 `endif
 

@@ -66,8 +66,9 @@ module rsf_input_buffer_queues
       slot_cls[slot] = enq_queue_i[slot][0];
       marker = '0;
       marker.marker = 1'b1;
-      {marker.lport, marker.addr} = mc_number_q[slot_cls[slot]]
+      {marker.oms, marker.lport} = mc_number_q[slot_cls[slot]]
           + MC_NUMBER_W'(mc_enq[slot_cls[slot]]);
+      marker.addr = enq_entry_i[slot].addr;
       slot_marker[slot] = seal_entry(marker);
       if (slot_mcast[slot]) begin
         mc_enq[slot_cls[slot]] = mc_enq[slot_cls[slot]] + 1'b1;

@@ -131,6 +131,9 @@ module tb_input_buffer;
   int ram_single_every = 0;
   int ram_double_every = 0;
   int ram_pointer_at = -1;
+  int xoff_om = -1;
+  int xoff_at = 0;
+  int xoff_slots = 0;
 
   // ---------------------------------------------------------------- CHECK BOOKKEEPING
   int errors = 0;
@@ -283,6 +286,58 @@ module tb_input_buffer;
     end
   end
 
+  // ---------------------------------------------------------------- ROW MONITOR
+  // A copy must never be read from a freed row, and without masks a multicast row is freed
+  // only once every OM of its map has had its copy read.
+  bit row_held[N][ROWS];
+  int unsigned row_cell[N][ROWS];
+  int row_copies_read[N][ROWS];
+  longint mcast_rows_freed = 0;
+
+  // xoff case: runs toward the other OMs and copies of cells that still owe the OM in xoff
+  int stuck_plans[IM_QUEUES];
+  int longest_stuck = 0;
+  longint copies_past_xoff = 0;
+  int xoff_backlog = -1;
+  int xoff_mcast_held = -1;
+
+  function automatic int map_oms(rsf_ib_cell_t content);
+    int total = 0;
+    for (int om = 0; om < K; om++) total += int'(content.meta.port_map[om*N+:N] != '0);
+    return total;
+  endfunction
+
+  always @(negedge clk) begin
+    if (!rst_n) begin
+      foreach (row_held[group, row]) row_held[group][row] = 1'b0;
+    end else begin
+      for (int group = 0; group < N; group++) begin
+        if (dut.read_valid[group]) begin
+          int row;
+          int unsigned id;
+          row = int'(dut.read_row[group]);
+          id = row_cell[group][row];
+          if (!row_held[group][row]) fail($sformatf("read of free row %0d in group %0d", row, group));
+          if (dut.read_mcast[group]) row_copies_read[group][row] += $countones(dut.read_copies[group]);
+          if (dut.read_release[group]) begin
+            row_held[group][row] = 1'b0;
+            if (dut.read_mcast[group]) mcast_rows_freed++;
+            if (dut.read_mcast[group] && mask_every == 0 && om_down_every == 0
+                && records.exists(id) && row_copies_read[group][row] != map_oms(records[id].content))
+              fail($sformatf("cell %0d freed after %0d of %0d copies", id,
+                   row_copies_read[group][row], map_oms(records[id].content)));
+          end
+        end
+        if (bank0_write[group]) begin
+          if (row_held[group][bank0_row[group]]) fail("write into a held row");
+          row_held[group][bank0_row[group]] = 1'b1;
+          row_cell[group][bank0_row[group]] = bank0_id[group];
+          row_copies_read[group][bank0_row[group]] = 0;
+        end
+      end
+    end
+  end
+
   // ---------------------------------------------------------------- PARITY INJECTION
   int parity_queue = -1;
   for (genvar queue_index = 0; queue_index < IM_QUEUES; queue_index++) begin : g_parity
@@ -339,6 +394,7 @@ module tb_input_buffer;
     records.delete();
     for (int queue_index = 0; queue_index < IM_QUEUES; queue_index++) begin
       pv[queue_index] = 0;
+      stuck_plans[queue_index] = 0;
       last_taken[queue_index] = 0;
       for (int port = 0; port < N; port++) expected[queue_index][port].delete();
     end
@@ -493,7 +549,12 @@ module tb_input_buffer;
 
   // ---------------------------------------------------------------- ARBITER MODEL
   // Plans use the mask of two slots back, so the read plan can find links gone since.
+  function automatic bit xoff_now(int om);
+    return om == xoff_om && slot_index >= xoff_at && slot_index < xoff_at + xoff_slots;
+  endfunction
+
   function automatic bit serve(int queue_index);
+    if (xoff_now(queue_index / 2)) return 1'b0;
     if (queue_index == slow_queue) return $urandom_range(0, slow_every - 1) == 0;
     return 1'b1;
   endfunction
@@ -511,6 +572,7 @@ module tb_input_buffer;
     if (issue && !frozen) begin
       for (int om = 0; om < K; om++) begin
         if (!decided.direct[IM][om] && decided.om[om]) continue;
+        if (xoff_now(om)) continue;
         for (int cls = 0; cls < NUM_CLASSES; cls++) begin
           int queue_index = int'(uq_index(om, cls));
           if (pv[queue_index] > 0 && (serve(queue_index) || !decided.om[om])) begin
@@ -695,6 +757,10 @@ module tb_input_buffer;
                  mc_stamp_next[source][tag.dest_om][tag.cls]));
           mc_stamp_next[source][tag.dest_om][tag.cls] = int'(tag.seq) + 1;
           copies_delivered++;
+          if (xoff_now(xoff_om) && int'(tag.dest_om) != xoff_om
+              && records[id].taken_slot >= xoff_at
+              && records[id].content.meta.port_map[xoff_om*N+:N] != '0)
+            copies_past_xoff++;
         end else begin
           int dest = int'(tag.dest_om) * N + lport;
           if (int'(tag.seq) != (stamp_next[source][dest][tag.cls] & 16'hffff))
@@ -817,6 +883,20 @@ module tb_input_buffer;
           accepted_sum += accepted;
         end
         cells_accepted_total += accepted_sum;
+        if (xoff_om >= 0 && requested_of.exists(slot_index + 3)) begin
+          for (int queue_index = 0; queue_index < 2 * K; queue_index++) begin
+            if (requested_of[slot_index+3][queue_index] == 0) continue;
+            if (accepted_of[slot_index+3][queue_index] != 0) stuck_plans[queue_index] = 0;
+            else stuck_plans[queue_index]++;
+            if (queue_index / 2 != xoff_om && xoff_now(xoff_om) && slot_index >= xoff_at + 8
+                && stuck_plans[queue_index] > longest_stuck)
+              longest_stuck = stuck_plans[queue_index];
+          end
+        end
+        if (xoff_om >= 0 && slot_index == xoff_at + xoff_slots - 1) begin
+          xoff_backlog = pv[uq_index(xoff_om, 0)] + pv[uq_index(xoff_om, 1)];
+          xoff_mcast_held = int'(occupancy.mcast_cells);
+        end
         check_link_cuts(slot_index + 3);
         accepted_pending[slot_index+3] = accepted_sum;
         check_conservation(slot_index);
@@ -910,6 +990,9 @@ module tb_input_buffer;
     void'($value$plusargs("ram_single_every=%d", ram_single_every));
     void'($value$plusargs("ram_double_every=%d", ram_double_every));
     void'($value$plusargs("ram_pointer_at=%d", ram_pointer_at));
+    void'($value$plusargs("xoff_om=%d", xoff_om));
+    void'($value$plusargs("xoff_at=%d", xoff_at));
+    void'($value$plusargs("xoff_slots=%d", xoff_slots));
 
     mask = '0;
     mask.cm[C-1:0] = '1;
@@ -1037,6 +1120,19 @@ module tb_input_buffer;
         $display("multicast copies delivered %0d, given up %0d, cells discarded %0d",
                  copies_delivered, copies_no_path, cells_om_dropped);
         if (mcast_percent > 0 && copies_delivered == 0) fail("no multicast copy delivered");
+        if (xoff_om >= 0) begin
+          $display("xoff on OM %0d: longest stuck run %0d plans, %0d copies past it, backlog %0d",
+                   xoff_om, longest_stuck, copies_past_xoff, xoff_backlog);
+          $display("multicast cells held at the end of the xoff %0d, multicast rows freed %0d",
+                   xoff_mcast_held, mcast_rows_freed);
+          // A cut by a full group is retried next slot, so a run stays stuck only a few slots.
+          if (longest_stuck > 8)
+            fail($sformatf("a queue of another OM was planned %0d slots without a cell taken",
+                 longest_stuck));
+          if (copies_past_xoff < 100) fail("too few copies went past the OM in xoff");
+          if (xoff_backlog <= 0 || xoff_mcast_held <= 0)
+            fail("the xoff held no backlog of multicast cells");
+        end
         if (om_down_every > 0 && cells_om_dropped == 0) fail("no cell discarded for its OM");
         if (mcast_percent > 0 && mask_every > 0 && copies_no_path == 0)
           fail("no multicast copy given up");
