@@ -1,5 +1,5 @@
   // ---------------------------------------------------------------- MODEL
-  task automatic test_model_check(pkt_result result);
+  task automatic test_model_check(test_result result);
     int failures = pkt_model_check();
     result.check(failures == 0, $sformatf("model self-check: %0d failures", failures));
     if (result.failures == 0) $display("TEST PASSED %s", result.name);
@@ -9,7 +9,7 @@
   // ---------------------------------------------------------------- TRAFFIC
   // Random traffic of one pattern, then a drain. Every accepted packet must leave whole and
   // in order on every port of its map.
-  task automatic run_traffic(pkt_result result, pattern_e pattern, bit bursty, real load,
+  task automatic run_traffic(test_result result, pattern_e pattern, bit bursty, real load,
                              int size_min, int size_max, int cycles);
     set_class_map(8'b1010_1010);
     start_traffic(pattern, bursty, load, size_min, size_max);
@@ -18,7 +18,7 @@
     finish(result);
   endtask
 
-  task automatic test_traffic(pkt_result result);
+  task automatic test_traffic(test_result result);
     real load = 0.9;
     int size_min = 64;
     int size_max = MAX_BYTES;
@@ -33,7 +33,7 @@
   endtask
 
   // Line cards take beats at random, and two ports hold tready low for a while.
-  task automatic test_backpressure(pkt_result result);
+  task automatic test_backpressure(test_result result);
     set_class_map(8'b1010_1010);
     ready_percent = 40;
     start_traffic(PATTERN_UNIFORM, 1'b0, 0.7, 64, 4096);
@@ -49,9 +49,9 @@
 
   // A line card that stops taking beats for longer than STALL_SLOTS. Its port drops or ends
   // packets with the error bit, and every copy it loses must be counted there.
-  task automatic test_stall(pkt_result result);
+  task automatic test_stall(test_result result);
     set_class_map(8'b1010_1010);
-    apb_write(pkt_reg(PKT_REG_STALL_SLOTS, 0), 32'd64);
+    apb_write(24'(pkt_reg(PKT_REG_STALL_SLOTS, 0)), 32'd64);
     start_traffic(PATTERN_UNIFORM, 1'b0, 0.6, 64, MAX_BYTES);
     repeat (scaled(10000)) @(posedge clk);
     held_low_ports = P'(1) << 3;
@@ -64,7 +64,7 @@
     finish(result, 1'b0);
   endtask
 
-  task automatic test_multicast(pkt_result result);
+  task automatic test_multicast(test_result result);
     for (int g = 0; g < 16; g++) write_group(g, random_map(1 + pkt_random(P / 2)));
     pkt_mc_set_traffic(0.3, 0, 16);
     run_traffic(result, PATTERN_UNIFORM, $test$plusargs("bursty"), 0.6, 64, 3000, 30000);
@@ -74,7 +74,7 @@
   // Good packets between frames the ingress must drop: too short, too long, a unicast
   // destination beyond the ports and a broken tkeep. A missing tlast joins two packets into
   // one frame, which passes when it fits the largest packet.
-  task automatic test_ingress_errors(pkt_result result);
+  task automatic test_ingress_errors(test_result result);
     set_class_map(8'b1010_1010);
     for (int round = 0; round < 4; round++)
       for (int p = 0; p < P; p++) begin
@@ -98,16 +98,16 @@
   endtask
 
   // ---------------------------------------------------------------- SIZES
-  task automatic test_size_min(pkt_result result);
+  task automatic test_size_min(test_result result);
     run_traffic(result, PATTERN_UNIFORM, 1'b0, 0.9, 64, 64, 20000);
   endtask
 
-  task automatic test_size_max(pkt_result result);
+  task automatic test_size_max(test_result result);
     run_traffic(result, PATTERN_UNIFORM, 1'b0, 0.9, MAX_BYTES, MAX_BYTES, 60000);
   endtask
 
   // Sizes around the cell payload, where the last cell holds 1, 111 or 112 bytes.
-  task automatic test_size_edges(pkt_result result);
+  task automatic test_size_edges(test_result result);
     int sizes[8] = '{64, 111, 112, 113, 224, 225, MAX_BYTES - 1, MAX_BYTES};
     set_class_map(8'b1010_1010);
     for (int round = 0; round < 3; round++)
@@ -120,7 +120,7 @@
   // ---------------------------------------------------------------- RESET
   // A reset while packets are on the wire at both ends. Nothing is expected of what was
   // inside, and traffic after the reset must be clean.
-  task automatic test_reset_traffic(pkt_result result);
+  task automatic test_reset_traffic(test_result result);
     int busy = 0;
     set_class_map(8'b1010_1010);
     start_traffic(PATTERN_UNIFORM, 1'b0, 0.8, 64, MAX_BYTES);
@@ -141,7 +141,7 @@
 
   // Packets wait with tvalid high through the reset. They must not be taken before the
   // third rising edge after rst_ni rises, and must then pass whole.
-  task automatic test_reset_first_cycle(pkt_result result);
+  task automatic test_reset_first_cycle(test_result result);
     longint released;
     traffic_on = 1'b0;
     present_in_reset = 1'b1;
@@ -168,22 +168,22 @@
   // Uncorrectable rows in the input buffers under multi-cell packets. A packet that lost a
   // cell must be discarded and counted, never delivered short. The timeout is shortened to
   // 8 units so that a packet that lost its last cell is discarded before the counters are read.
-  task automatic test_review_uncorrectable(pkt_result result);
+  task automatic test_review_uncorrectable(test_result result);
     logic [31:0] hits;
     set_class_map(8'b1010_1010);
-    for (int p = 0; p < P; p++) apb_write(pkt_reg(PKT_REG_RA_TIMEOUT, p), 32'd8);
+    for (int p = 0; p < P; p++) apb_write(24'(pkt_reg(PKT_REG_RA_TIMEOUT, p)), 32'd8);
     start_traffic(PATTERN_UNIFORM, 1'b0, 0.7, 400, MAX_BYTES);
     repeat (scaled(5000)) @(posedge clk);
     for (int i = 0; i < K; i++) begin
-      apb_write(pkt_reg(PKT_REG_INJ_TARGET, 0), 32'(pkt_reg(PKT_REG_INJ_IM_DOUBLE, i)));
-      apb_write(pkt_reg(PKT_REG_INJ_INTERVAL, 0), 32'd40);
-      apb_write(pkt_reg(PKT_REG_INJ_COUNT, 0), 32'd3);
+      apb_write(24'(pkt_reg(PKT_REG_INJ_TARGET, 0)), 32'(pkt_reg(PKT_REG_INJ_IM_DOUBLE, i)));
+      apb_write(24'(pkt_reg(PKT_REG_INJ_INTERVAL, 0)), 32'd40);
+      apb_write(24'(pkt_reg(PKT_REG_INJ_COUNT, 0)), 32'd3);
       repeat (4 * 40 * 4) @(posedge clk);
     end
     repeat (scaled(5000)) @(posedge clk);
     drain();
     repeat (4 * (16 * 9 + 43)) @(posedge clk);
-    apb_read(pkt_reg(PKT_REG_INJ_DONE, 0), hits);
+    apb_read(24'(pkt_reg(PKT_REG_INJ_DONE, 0)), hits);
     void'(pkt_close_flows());
     result.check(hits == 32'(3 * K), $sformatf("%0d injections made", hits));
     result.check(pkt_count(COUNT_COPIES_LOST) > 0 && pkt_count(COUNT_COPIES_LOST) <= longint'(hits),
@@ -193,7 +193,7 @@
 
   // Every port sends maximum-size packets to the ports of OM 0 at once, so 64 packets are
   // open in the ingress ports together. All must complete and leave.
-  task automatic test_review_interleave(pkt_result result);
+  task automatic test_review_interleave(test_result result);
     set_class_map(8'b1010_1010);
     for (int round = 0; round < 3; round++)
       for (int p = 0; p < P; p++) void'(pkt_send(p, p % N, round % 2, MAX_BYTES, FAULT_NONE));
@@ -202,7 +202,7 @@
   endtask
 
   // ---------------------------------------------------------------- TEST LIST
-  task automatic run_test(string name, pkt_result result);
+  task automatic run_test(string name, test_result result);
     case (name)
       "model_check": test_model_check(result);
       "smoke": run_traffic(result, PATTERN_UNIFORM, 1'b0, 0.3, 64, 1518, 8000);

@@ -6,6 +6,7 @@
 #include <string.h>
 #include <zlib.h>
 
+#include "../model/rsf_tb_common.h"
 #include "rsf_pkt_common.h"
 
 #define GROUPS 1024
@@ -40,11 +41,6 @@ typedef struct {
 } frame_t;
 
 typedef struct {
-  int *ids;
-  unsigned head, tail, size;
-} fifo_t;
-
-typedef struct {
   int burst_left;
   int64_t next_cycle;          /* bursty: next packet of the burst, or end of the idle gap */
   int dest;
@@ -77,12 +73,12 @@ static struct {
 
   int next_id;
   frame_t *frames;
-  fifo_t line[PORTS];
+  rsf_fifo_t line[PORTS];
   int sending[PORTS];          /* frame on the wire at each source, or NO_ID */
   int sent_bytes[PORTS];
   source_t source[PORTS];
   int number[PORTS];           /* packet number per source port, shared by both classes */
-  fifo_t flow[PORTS][PORTS][CLASSES];
+  rsf_fifo_t flow[PORTS][PORTS][CLASSES];
   sink_t sink[PORTS];
 
   long errors;
@@ -102,50 +98,10 @@ void pkt_error(const char *what, int a, int b, int c) {
 
 /* RANDOM NUMBERS */
 
-static uint64_t splitmix(uint64_t *state) {
-  uint64_t z = (*state += 0x9e3779b97f4a7c15ull);
-  z = (z ^ (z >> 30)) * 0xbf58476d1ce4e5b9ull;
-  z = (z ^ (z >> 27)) * 0x94d049bb133111ebull;
-  return z ^ (z >> 31);
-}
-
-static double uniform01(void) { return (double)(splitmix(&pm.rng) >> 11) * (1.0 / 9007199254740992.0); }
-
-static int below(int n) { return n <= 1 ? 0 : (int)(splitmix(&pm.rng) % (uint64_t)n); }
+/* A draw among one value takes no random number */
+static int below(int n) { return n <= 1 ? 0 : rsf_below(&pm.rng, n); }
 
 int pkt_random(int n) { return below(n); }
-
-static int geometric(double mean) {
-  double stay = mean / (1.0 + mean);
-  int count = 0;
-  while (uniform01() < stay) count++;
-  return count;
-}
-
-
-/* FIFOS */
-
-static void fifo_push(fifo_t *f, int id) {
-  if (f->tail - f->head == f->size) {
-    unsigned size = f->size ? 2 * f->size : 16;
-    int *ids = (int *)malloc(size * sizeof *ids);
-    for (unsigned i = 0; i < f->size; i++) ids[i] = f->ids[(f->head + i) & (f->size - 1)];
-    free(f->ids);
-    f->tail -= f->head;
-    f->head = 0;
-    f->ids = ids;
-    f->size = size;
-  }
-  f->ids[f->tail++ & (f->size - 1)] = id;
-}
-
-static int fifo_count(const fifo_t *f) { return (int)(f->tail - f->head); }
-
-static int fifo_at(const fifo_t *f, int i) { return f->ids[(f->head + (unsigned)i) & (f->size - 1)]; }
-
-static int fifo_pop(fifo_t *f) { return f->ids[f->head++ & (f->size - 1)]; }
-
-static void fifo_clear(fifo_t *f) { f->head = f->tail = 0; }
 
 /* FRAMES */
 
@@ -165,7 +121,7 @@ static void frame_append(frame_t *f, int length, int id) {
 
   /* Bytes 0 and 1 of every packet carry its id, which helps to read a failure */
   for (int i = 0; i < length; i++) {
-    uint8_t value = (uint8_t)splitmix(&pm.rng);
+    uint8_t value = (uint8_t)rsf_splitmix(&pm.rng);
     if (i == 0) value = (uint8_t)id;
     if (i == 1) value = (uint8_t)(id >> 8);
     f->bytes[f->length + i] = value;
@@ -185,8 +141,8 @@ static int packet_length(int fault, int length) {
 
 /* A packet after one sent without tlast joins that frame, which keeps the first header. */
 static int queue_packet(int src, int dest, int tc, int mcast, int length, int fault) {
-  fifo_t *line = &pm.line[src];
-  int last = fifo_count(line) ? fifo_at(line, fifo_count(line) - 1) : NO_ID;
+  rsf_fifo_t *line = &pm.line[src];
+  int last = rsf_fifo_count(line) ? (int)rsf_fifo_at(line, rsf_fifo_count(line) - 1) : NO_ID;
   int id;
   frame_t *f;
 
@@ -215,7 +171,7 @@ static int queue_packet(int src, int dest, int tc, int mcast, int length, int fa
   f->verdict = -1;
   frame_append(f, length, id);
   if (fault == PKT_FAULT_KEEP) f->keep_beat = 1 + below((length + BEAT_BYTES - 1) / BEAT_BYTES);
-  fifo_push(line, id);
+  rsf_fifo_push(line, id);
   return id;
 }
 
@@ -223,9 +179,9 @@ static int queue_packet(int src, int dest, int tc, int mcast, int length, int fa
 
 void pkt_init(int seed, int modules, int ports_per_module, int max_bytes) {
   for (int p = 0; p < PORTS; p++) {
-    free(pm.line[p].ids);
+    rsf_fifo_free(&pm.line[p]);
     for (int q = 0; q < PORTS; q++)
-      for (int c = 0; c < CLASSES; c++) free(pm.flow[p][q][c].ids);
+      for (int c = 0; c < CLASSES; c++) rsf_fifo_free(&pm.flow[p][q][c]);
   }
   if (pm.frames)
     for (unsigned i = 0; i < TABLE; i++) free(pm.frames[i].bytes);
@@ -257,7 +213,7 @@ void pkt_set_traffic(int pattern, int bursty, double load, int tc_mask, int size
 }
 
 void pkt_set_class_map(int class_map) {
-  for (int t = 0; t < 8; t++) pm.class_of_tc[t] = (class_map >> t) & 1;
+  rsf_class_map(pm.class_of_tc, class_map);
 }
 
 void pkt_mc_set_traffic(double fraction, int group_first, int group_count) {
@@ -267,37 +223,17 @@ void pkt_mc_set_traffic(double fraction, int group_first, int group_count) {
 }
 
 void pkt_mc_set_map(int group, int low, int high) {
-  pm.group_map[group & (GROUPS - 1)] = (uint64_t)(uint32_t)low | (uint64_t)(uint32_t)high << 32;
+  pm.group_map[group & (GROUPS - 1)] = rsf_group_map(low, high);
 }
 
 /* TRAFFIC */
 
-static int draw_dest(int src) {
-  int n = pm.ports;
-  switch (pm.pattern) {
-    case PKT_PATTERN_TRANS_DIAGONAL:
-      if (uniform01() < 0.5) return src;
-      return (src + 1 + below(n - 1)) % n;
-    case PKT_PATTERN_BI_DIAGONAL:
-      return uniform01() < 2.0 / 3.0 ? src : (src + 1) % n;
-    case PKT_PATTERN_SPREAD:
-      return (src + 1 + below(n - 1)) % n;
-    default:
-      return below(n);
-  }
-}
-
-static int draw_tc(void) {
-  int tc;
-  do tc = below(8);
-  while (!((pm.tc_mask >> tc) & 1));
-  return tc;
-}
+static int draw_dest(int src) { return rsf_draw_dest(&pm.rng, pm.pattern, src, pm.ports); }
 
 static void generate_one(int src, int dest) {
-  int tc = draw_tc();
+  int tc = rsf_draw_tc(&pm.rng, pm.tc_mask);
   int length = draw_length();
-  if (pm.mc_group_count > 0 && uniform01() < pm.mc_fraction)
+  if (pm.mc_group_count > 0 && rsf_uniform01(&pm.rng) < pm.mc_fraction)
     queue_packet(src, pm.mc_group_first + below(pm.mc_group_count), tc, 1, length, PKT_FAULT_NONE);
   else
     queue_packet(src, dest, tc, 0, length, PKT_FAULT_NONE);
@@ -313,20 +249,20 @@ void pkt_generate(long long cycle) {
   for (int p = 0; p < pm.ports; p++) {
     source_t *s = &pm.source[p];
     if (!pm.bursty) {
-      if (uniform01() < pm.load / cycles_per_packet) generate_one(p, draw_dest(p));
+      if (rsf_uniform01(&pm.rng) < pm.load / cycles_per_packet) generate_one(p, draw_dest(p));
       continue;
     }
 
     if (cycle < s->next_cycle) continue;
     if (s->burst_left == 0) {
-      s->burst_left = 1 + geometric(15.0);
+      s->burst_left = 1 + rsf_geometric(&pm.rng, 15.0);
       s->dest = draw_dest(p);
     }
     generate_one(p, s->dest);
     s->burst_left--;
     s->next_cycle = cycle + (int64_t)(cycles_per_packet + 0.5);
     if (s->burst_left == 0)
-      s->next_cycle += geometric(16.0 * cycles_per_packet * (1.0 - pm.load) / pm.load);
+      s->next_cycle += rsf_geometric(&pm.rng, 16.0 * cycles_per_packet * (1.0 - pm.load) / pm.load);
   }
 }
 
@@ -342,7 +278,7 @@ int pkt_send_mcast(int src, int group, int tc, int length) {
 
 /* INGRESS */
 
-int pkt_line_backlog(int port) { return fifo_count(&pm.line[port]) + (pm.sending[port] != NO_ID); }
+int pkt_line_backlog(int port) { return rsf_fifo_count(&pm.line[port]) + (pm.sending[port] != NO_ID); }
 
 static int beats_of(int length) { return (length + BEAT_BYTES - 1) / BEAT_BYTES; }
 
@@ -390,8 +326,8 @@ int pkt_source_beat(int port, svBitVecVal *data, int *keep, svBit *last, int *de
   int lanes;
 
   if (pm.sending[port] == NO_ID) {
-    if (!fifo_count(&pm.line[port]) || frame(fifo_at(&pm.line[port], 0))->open) return 0;
-    pm.sending[port] = fifo_pop(&pm.line[port]);
+    if (!rsf_fifo_count(&pm.line[port]) || frame((int)rsf_fifo_at(&pm.line[port], 0))->open) return 0;
+    pm.sending[port] = (int)rsf_fifo_pop(&pm.line[port]);
     pm.sent_bytes[port] = 0;
     f = frame(pm.sending[port]);
     f->state = FRAME_SENDING;
@@ -440,7 +376,7 @@ static void accept_frame(int id, int64_t cycle) {
   pm.count[PKT_ACCEPTED]++;
   for (int p = 0; p < pm.ports; p++)
     if ((f->map >> p) & 1) {
-      fifo_push(&pm.flow[f->src][p][f->cls], id);
+      rsf_fifo_push(&pm.flow[f->src][p][f->cls], id);
       pm.count[PKT_COPIES_EXPECTED]++;
     }
   if (!f->pending && !pm.keep_frames) pkt_frame_release(id);
@@ -490,11 +426,11 @@ static int same_bytes(const frame_t *f, const sink_t *s) {
 
 static void deliver(int port, int src, int cls) {
   sink_t *s = &pm.sink[port];
-  fifo_t *flow = &pm.flow[src][port][cls];
+  rsf_fifo_t *flow = &pm.flow[src][port][cls];
   int found = -1;
 
-  for (int i = 0; i < fifo_count(flow); i++)
-    if (same_bytes(frame(fifo_at(flow, i)), s)) {
+  for (int i = 0; i < rsf_fifo_count(flow); i++)
+    if (same_bytes(frame((int)rsf_fifo_at(flow, i)), s)) {
       found = i;
       break;
     }
@@ -505,12 +441,12 @@ static void deliver(int port, int src, int cls) {
 
   /* Packets of the flow ahead of it are lost, and must show in a drop counter */
   for (int i = 0; i < found; i++) {
-    write_off(fifo_pop(flow), port);
+    write_off((int)rsf_fifo_pop(flow), port);
     pm.count[PKT_COPIES_LOST]++;
   }
 
   {
-    int id = fifo_pop(flow);
+    int id = (int)rsf_fifo_pop(flow);
     frame_t *f = frame(id);
     double latency = (double)(s->first_cycle - f->accept_cycle);
     pm.count[PKT_COPIES_DELIVERED]++;
@@ -558,8 +494,8 @@ int pkt_close_flows(void) {
   for (int q = 0; q < pm.ports; q++)
     for (int p = 0; p < pm.ports; p++)
       for (int c = 0; c < CLASSES; c++)
-        while (fifo_count(&pm.flow[q][p][c])) {
-          write_off(fifo_pop(&pm.flow[q][p][c]), p);
+        while (rsf_fifo_count(&pm.flow[q][p][c])) {
+          write_off((int)rsf_fifo_pop(&pm.flow[q][p][c]), p);
           lost++;
         }
   pm.count[PKT_COPIES_LOST] += lost;
@@ -571,10 +507,8 @@ int pkt_close_flows(void) {
 void pkt_restart(void) {
   for (int q = 0; q < pm.ports; q++) {
     for (int p = 0; p < pm.ports; p++)
-      for (int c = 0; c < CLASSES; c++) {
-        while (fifo_count(&pm.flow[q][p][c])) write_off(fifo_pop(&pm.flow[q][p][c]), p);
-        fifo_clear(&pm.flow[q][p][c]);
-      }
+      for (int c = 0; c < CLASSES; c++)
+        while (rsf_fifo_count(&pm.flow[q][p][c])) write_off((int)rsf_fifo_pop(&pm.flow[q][p][c]), p);
     if (pm.sending[q] != NO_ID) pkt_frame_release(pm.sending[q]);
     pm.sending[q] = NO_ID;
     pm.sink[q].bytes = 0;

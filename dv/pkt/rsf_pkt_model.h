@@ -62,9 +62,6 @@ enum {
   PKT_COUNTS
 };
 
-/* Traffic patterns */
-enum { PKT_PATTERN_UNIFORM, PKT_PATTERN_TRANS_DIAGONAL, PKT_PATTERN_BI_DIAGONAL, PKT_PATTERN_SPREAD };
-
 /* Settings and traffic */
 void pkt_init(int seed, int modules, int ports_per_module, int max_bytes);
 void pkt_keep_frames(int keep);

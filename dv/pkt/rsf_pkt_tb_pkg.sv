@@ -2,13 +2,6 @@ package rsf_pkt_tb_pkg;
 
   // ---------------------------------------------------------------- TRAFFIC
   typedef enum int {
-    PATTERN_UNIFORM,
-    PATTERN_TRANS_DIAGONAL,
-    PATTERN_BI_DIAGONAL,
-    PATTERN_SPREAD
-  } pattern_e;
-
-  typedef enum int {
     FAULT_NONE,
     FAULT_SHORT,
     FAULT_LONG,
@@ -148,25 +141,5 @@ package rsf_pkt_tb_pkg;
   import "DPI-C" function int pkt_reg(int which, int index);
   import "DPI-C" function int pkt_segmenter_counter(int port, int which);
   import "DPI-C" function int pkt_reassembly_counter(int port, int which);
-
-  // ---------------------------------------------------------------- RESULTS
-  // verilator lint_off DECLFILENAME
-  class pkt_result;
-    // verilator lint_on DECLFILENAME
-    string name;
-    int failures;
-
-    function new(string test_name);
-      name = test_name;
-      failures = 0;
-    endfunction
-
-    function void check(bit ok, string what);
-      if (!ok) begin
-        failures++;
-        $display("ERROR %s: %s", name, what);
-      end
-    endfunction
-  endclass
 
 endpackage

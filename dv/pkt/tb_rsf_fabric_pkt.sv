@@ -2,13 +2,11 @@
 // verilator lint_off BLKSEQ
 module tb_rsf_fabric_pkt;
   import rsf_pkg::*;
+  import rsf_tb_common_pkg::*;
   import rsf_pkt_tb_pkg::*;
 
-`ifdef RSF_TB_LAYOUT
-  localparam rsf_cfg_t CFG = RSF_CFG_LAYOUT;
-`else
-  localparam rsf_cfg_t CFG = RSF_CFG_FULL;
-`endif
+`include "rsf_tb_harness.svh"
+
   localparam int K = CFG.modules;
   localparam int N = CFG.ports_per_module;
   localparam int P = K * N;
@@ -19,16 +17,7 @@ module tb_rsf_fabric_pkt;
   localparam int OUT_USER_W = PKT_TUSER_OUT_W;
   localparam int MAX_BYTES = pkt_max_bytes(CFG);
 
-  // ---------------------------------------------------------------- CLOCK AND DUT
-  logic clk;
-  logic rst_n;
-  initial begin
-    clk   = 1'b0;
-    rst_n = 1'b1;
-    #0.1 rst_n = 1'b0;
-    forever #1 clk = ~clk;
-  end
-
+  // ---------------------------------------------------------------- DUT
   logic [P-1:0][DATA_W-1:0] s_tdata;
   logic [P-1:0][KEEP_W-1:0] s_tkeep;
   logic [P-1:0][DEST_W-1:0] s_tdest;
@@ -42,14 +31,6 @@ module tb_rsf_fabric_pkt;
   logic [P-1:0] m_tvalid;
   logic [P-1:0] m_tlast;
   logic [P-1:0] m_tready;
-  logic psel;
-  logic penable;
-  logic pwrite;
-  logic [23:0] paddr;
-  logic [31:0] pwdata;
-  logic [31:0] prdata;
-  logic pready;
-  logic pslverr;
   logic irq;
 
   rsf_fabric_pkt #(
@@ -206,46 +187,6 @@ module tb_rsf_fabric_pkt;
     m_tready   <= next_tready;
   end
 
-  // ---------------------------------------------------------------- APB DRIVER
-  // Inputs change at the falling edge and pready is sampled just before the rising edge.
-  task automatic apb_access(input bit write, input logic [23:0] addr, input logic [31:0] wdata,
-                            output logic [31:0] rdata, output bit error);
-    int waited = 0;
-    @(negedge clk);
-    psel = 1'b1;
-    penable = 1'b0;
-    pwrite = write;
-    paddr = addr;
-    pwdata = wdata;
-    @(negedge clk);
-    penable = 1'b1;
-    #0.9;
-    while (!pready && waited < 64) begin
-      @(negedge clk);
-      #0.9;
-      waited++;
-    end
-    rdata = prdata;
-    error = pslverr || !pready;
-    if (!pready) monitor_error($sformatf("APB access to %06x got no pready", addr));
-    @(negedge clk);
-    psel = 1'b0;
-    penable = 1'b0;
-  endtask
-
-  task automatic apb_write(input int addr, input logic [31:0] data);
-    logic [31:0] unused;
-    bit error;
-    apb_access(1'b1, 24'(addr), data, unused, error);
-    if (error) monitor_error($sformatf("APB write to %06x failed", addr));
-  endtask
-
-  task automatic apb_read(input int addr, output logic [31:0] data);
-    bit error;
-    apb_access(1'b0, 24'(addr), 32'h0, data, error);
-    if (error) monitor_error($sformatf("APB read of %06x failed", addr));
-  endtask
-
   // ---------------------------------------------------------------- RESET
   // rst_ni falls between edges and rises at a falling edge. The third rising edge after
   // it rises is the first at which a port may take a beat.
@@ -269,27 +210,15 @@ module tb_rsf_fabric_pkt;
     in_reset = 1'b0;
   endtask
 
-  task automatic apply_reset(int cycles);
-    assert_reset();
-    repeat (cycles) @(posedge clk);
-    release_reset();
-  endtask
-
   // ---------------------------------------------------------------- TEST HELPERS
-  int run_scale = 1;  // +quick divides the run lengths by 10
-
-  function automatic int scaled(int cycles);
-    return run_scale > 1 ? (cycles + run_scale - 1) / run_scale : cycles;
-  endfunction
-
   task automatic set_class_map(logic [7:0] map);
-    apb_write(pkt_reg(PKT_REG_CLASS_MAP, 0), 32'(map));
+    apb_write(24'(pkt_reg(PKT_REG_CLASS_MAP, 0)), 32'(map));
     pkt_set_class_map(int'(map));
   endtask
 
   task automatic write_group(int group, longint unsigned map);
-    apb_write(pkt_reg(PKT_REG_MC_LOW, group), map[31:0]);
-    apb_write(pkt_reg(PKT_REG_MC_HIGH, group), map[63:32]);
+    apb_write(24'(pkt_reg(PKT_REG_MC_LOW, group)), map[31:0]);
+    apb_write(24'(pkt_reg(PKT_REG_MC_HIGH, group)), map[63:32]);
     pkt_mc_set_map(group, int'(map[31:0]), int'(map[63:32]));
   endtask
 
@@ -331,29 +260,29 @@ module tb_rsf_fabric_pkt;
   // Segmenter counters of every port against the model, and the reassembly discards of all
   // ports against the copies the scoreboard found missing. Multicast copies are discarded,
   // and counted, at each egress port on their own.
-  task automatic reconcile_drops(pkt_result result);
+  task automatic reconcile_drops(test_result result);
     longint discards = 0;
     longint aborted = 0;
     logic [31:0] value;
     for (int p = 0; p < P; p++) begin
       for (int c = 0; c < SEG_COUNTERS; c++) begin
-        apb_read(pkt_segmenter_counter(p, c), value);
+        apb_read(24'(pkt_segmenter_counter(p, c)), value);
         result.check(longint'(value) == pkt_port_count(p, c), $sformatf(
                      "port %0d segmenter %s reads %0d, model %0d", p, seg_counter_e'(c), value,
                      pkt_port_count(p, c)));
       end
       for (int c = RA_MISSING; c <= RA_STALL_DISCARDS; c++) begin
-        apb_read(pkt_reassembly_counter(p, c), value);
+        apb_read(24'(pkt_reassembly_counter(p, c)), value);
         if (value != 0) $display("port %0d reassembly %s = %0d", p, ra_counter_e'(c), value);
         if (c == RA_ABORTED) aborted += longint'(value);
         else discards += longint'(value);
       end
       // No test loses a cell after its stamp, so no egress port may see a gap
       for (int c = RA_LOST; c <= RA_REORDERED; c++) begin
-        apb_read(pkt_reassembly_counter(p, c), value);
+        apb_read(24'(pkt_reassembly_counter(p, c)), value);
         result.check(value == 0, $sformatf("port %0d reassembly %s reads %0d", p, ra_counter_e'(c), value));
       end
-      apb_read(pkt_reassembly_counter(p, RA_PACKETS), value);
+      apb_read(24'(pkt_reassembly_counter(p, RA_PACKETS)), value);
       result.check(longint'(value) == longint'(pkt_port_out(p)), $sformatf(
                    "port %0d reassembly PACKETS reads %0d, monitor saw %0d", p, value,
                    pkt_port_out(p)));
@@ -366,7 +295,7 @@ module tb_rsf_fabric_pkt;
                  discards, aborted, pkt_count(COUNT_COPIES_LOST)));
   endtask
 
-  task automatic finish(pkt_result result, bit expect_clean = 1'b1);
+  task automatic finish(test_result result, bit expect_clean = 1'b1);
     int missing = pkt_close_flows();
     if (expect_clean) result.check(missing == 0 && pkt_count(COUNT_COPIES_LOST) == 0, $sformatf(
                                    "%0d accepted copies never left", pkt_count(COUNT_COPIES_LOST)));
@@ -402,21 +331,15 @@ module tb_rsf_fabric_pkt;
   initial begin
     string name;
     int seed;
-    pkt_result result;
+    test_result result;
 
-    if (!$value$plusargs("test=%s", name)) name = "smoke";
-    if (!$value$plusargs("seed=%d", seed)) seed = 1;
-    if ($test$plusargs("quick")) run_scale = 10;
+    read_run_args(name, seed);
     cycle = 0;
     result = new(name);
     pkt_init(seed, K, N, MAX_BYTES);
     pkt_regs_config(N);
 
-    psel = 1'b0;
-    penable = 1'b0;
-    pwrite = 1'b0;
-    paddr = '0;
-    pwdata = '0;
+    apb_idle();
     s_tvalid = '0;
     s_tlast = '0;
     m_tready = '1;

@@ -1,4 +1,5 @@
 --timescale 1ns/1ps
++incdir+dv/pkt
 rtl/rsf_pkg.sv
 rtl/common/rsf_counter.sv
 rtl/common/rsf_crc32.sv
@@ -13,3 +14,4 @@ dv/pkt/rsf_pkt_model.c
 dv/pkt/rsf_pkt_reasm.c
 dv/pkt/rsf_pkt_model_check.c
 dv/pkt/rsf_pkt_regs.c
+dv/model/rsf_tb_common.c
