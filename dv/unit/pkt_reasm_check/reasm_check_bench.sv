@@ -15,6 +15,9 @@ module reasm_check_bench
   localparam int MAX_BYTES = pkt_max_bytes(CFG);
   localparam int PACKET_CELLS = pkt_max_cells(CFG);
   localparam int STREAMS = 12;
+  localparam int TIMEOUT_RESET = 1024;
+  localparam int PARTIAL_MAX_RESET = 2 * CFG.modules * ((MAX_BYTES + 111) / 112);
+  localparam int MAX_READS_WAITING = 8;
   localparam int CLASS_MAP = 'haa;
 
   // ---------------------------------------------------------------- CLOCK AND DUT
@@ -93,18 +96,12 @@ module reasm_check_bench
       .reg_rsp_o      (reg_rsp)
   );
 
-  // ---------------------------------------------------------------- FAILURES
-  int errors = 0;
-
-  function automatic void fail(string message);
-    errors++;
-    if (errors <= 20) $display("ERROR %s at cycle %0d: %s", BUILD, cycle, message);
-  endfunction
+`include "pkt_check_common.svh"
 
   // ---------------------------------------------------------------- ROW STORE
   logic [1023:0] row_cell[ROWS];
   logic [SIDE_W-1:0] row_tag[ROWS];
-  int row_bad[ROWS];  // 0 good, 1 CRC fails at the read, 2 the tag at the read misses this port
+  int row_bad[ROWS];  // 0 good, 1 CRC fails at the read, 2 or 3 the tag at the read misses this port
   int free_rows[$];
 
   // Unicast stamps run per source and class; a skipped cell still used its stamp. An IM
@@ -241,7 +238,7 @@ module reasm_check_bench
           CUT_ABORTED: cell_bits[64] = 1'b1;
           CUT_BAD_READ: begin
             bad_read = 1'b1;
-            bad_kind = 1 + pkt_random(2);
+            bad_kind = 1 + pkt_random(3);
           end
           default: ;
         endcase
@@ -287,6 +284,7 @@ module reasm_check_bench
   typedef struct {
     logic [BEAT_W-1:0] data;
     logic [SIDE_W-1:0] side;
+    bit first;
     bit last;
     longint due;
   } beat_t;
@@ -300,14 +298,18 @@ module reasm_check_bench
   longint reads = 0;
   longint releases = 0;
   longint line_beats = 0;
+  int reads_waiting = 0;  // reads taken whose first beat has not been taken
+  int reads_waiting_max = 0;
 
   always @(posedge clk) begin
     if (active && !rst_n) begin
+      reads_waiting = 0;
       desc_valid <= 1'b0;
       beat_valid <= 1'b0;
       read_ready <= 1'b0;
       release_ready <= 1'b0;
     end else if (active) begin
+      if (desc_ready && phase != 2'd0) fail($sformatf("desc_ready_o high in phase %0d", phase));
       if (desc_valid && desc_ready) begin
         void'(pkt_ra_desc(int'(desc.addr), row_cell[desc.addr], int'(desc.tag.src_port),
                           int'(desc.tag.cls), int'(desc.tag.mcast), int'(desc.error),
@@ -340,6 +342,7 @@ module reasm_check_bench
         row = int'(read_addr[ADDR_W-1:0]);
         read_tag = rsf_tag_t'(row_tag[row]);
         if (row_bad[row] == 2) read_tag.dest_ports[PORT%N] = 1'b0;
+        if (row_bad[row] == 3) read_tag.dest_om = MOD_W'((PORT / N + 1) % CFG.modules);
         crc = cell_crc(SIDE_W'(read_tag), row_cell[row]);
         if (row_bad[row] == 1) crc = ~crc;
         due = cycle + longint'(read_latency + pkt_random(4));
@@ -348,6 +351,7 @@ module reasm_check_bench
           beat_t beat;
           beat.data = row_cell[row][256*b+:256];
           beat.side = b == 0 ? SIDE_W'(read_tag) : b == 3 ? SIDE_W'(crc) : '0;
+          beat.first = b == 0;
           beat.last = b == 3;
           beat.due = due;
           beats.push_back(beat);
@@ -368,6 +372,12 @@ module reasm_check_bench
         read_ready <= !read_slot_used && !(read_valid && read_ready) && pkt_random(100) < read_percent;
       else read_ready <= int'(phase + 2'd1) == read_phase && pkt_random(100) < read_percent;
       release_ready <= phase == 2'd2 && pkt_random(100) < read_percent;
+
+      if (read_valid && read_ready) reads_waiting++;
+      if (beat_valid && beat_ready && beats[0].first) reads_waiting--;
+      if (reads_waiting > reads_waiting_max) reads_waiting_max = reads_waiting;
+      if (reads_waiting > MAX_READS_WAITING)
+        fail($sformatf("%0d reads taken whose cells have not arrived", reads_waiting));
 
       if (beat_valid && beat_ready) void'(beats.pop_front());
       if (beats.size() > 0 && beats[0].due <= cycle + 1) begin
@@ -397,6 +407,7 @@ module reasm_check_bench
   int stall_slots = 0;
   int stall_count = 0;
   bit stall_ref = 1'b0;
+  longint stall_edges = 0;  // changes of stall_ref
   int hold_left = 0;
   bit line_open = 1'b0;  // the end of a run keeps tready high
   bit measuring = 1'b0;
@@ -412,6 +423,7 @@ module reasm_check_bench
       if (rst_n && stalled !== stall_ref)
         fail($sformatf("stalled_o is %0d, the stall rule gives %0d", stalled, stall_ref));
       if (!rst_n || tready) begin
+        if (stall_ref) stall_edges++;
         stall_ref = 1'b0;
         stall_count = 0;
       end else if (tvalid) begin
@@ -419,6 +431,7 @@ module reasm_check_bench
           stall_count++;
           if (stall_slots != 0 && stall_count == stall_slots + 1 && !stall_ref) begin
             stall_ref = 1'b1;
+            stall_edges++;
             pkt_ra_count_stall();
           end
         end
@@ -428,6 +441,7 @@ module reasm_check_bench
 
       if (!rst_n && (tvalid || desc_ready || read_valid || release_valid))
         fail("a handshake output high in reset");
+      if (rst_n && tvalid && tuser[PKT_TUSER_OUT_W-1] && !tlast) fail("error bit on a beat without tlast");
       if (rst_n && held && (!tvalid || tdata != held_data || tkeep != held_keep || tuser != held_user ||
                             tlast != held_last))
         fail("line beat changed before it was taken");
@@ -456,18 +470,6 @@ module reasm_check_bench
   end
 
   // ---------------------------------------------------------------- REGISTERS
-  task automatic access(bit write, int offset, logic [31:0] wdata, output logic [31:0] data,
-                        output bit error);
-    @(posedge clk);
-    reg_req <= '{valid: 1'b1, write: write, addr: 16'(offset), wdata: wdata};
-    @(posedge clk);
-    reg_req <= '0;
-    @(posedge clk);
-    if (!reg_rsp.ready) fail($sformatf("no register answer at offset %0h", offset));
-    data  = reg_rsp.rdata;
-    error = reg_rsp.error;
-  endtask
-
   task automatic write_settings(int timeout_units, int partial_max);
     logic [31:0] value;
     bit error;
@@ -481,6 +483,8 @@ module reasm_check_bench
     ctrl_timeout = timeout_units;
   endtask
 
+  // Every counter against the model, then cleared by a write. The unit is idle by then, so
+  // the counter must read zero after it.
   task automatic check_counters();
     logic [31:0] value;
     bit error;
@@ -490,14 +494,21 @@ module reasm_check_bench
       if (error) fail($sformatf("%s answered error", ra_counter_e'(c)));
       if (longint'(value) != pkt_ra_counter(c))
         fail($sformatf("%s reads %0d, expected %0d", ra_counter_e'(c), value, pkt_ra_counter(c)));
+      access(1'b1, 4 * c, $urandom(), value, error);
+      access(1'b0, 4 * c, 32'h0, value, error);
+      if (error || value != 0) fail($sformatf("%s reads %0d after a write", ra_counter_e'(c), value));
     end
     access(1'b0, 'h28, 32'h0, value, error);
     if (error || int'(value[27:16]) != pkt_ra_partial())
       fail($sformatf("STATUS partial count %0d, expected %0d", value[27:16], pkt_ra_partial()));
-    access(1'b0, 'h38, 32'h0, value, error);
-    if (!error) fail("unmapped offset 0x38 did not answer error");
-    $display("  %s: %0d descriptors, %0d reads, %0d releases, %0d line beats", BUILD, descriptors,
-             reads, releases, line_beats);
+    if (value[0] != stalled) fail($sformatf("STATUS stalled bit %0d with stalled_o %0d", value[0], stalled));
+    for (int offset = 'h2c; offset < 256; offset += 4) begin
+      if (offset == 'h30 || offset == 'h34 || offset == 'h40 || offset == 'h44) continue;
+      access(1'b0, offset, 32'h0, value, error);
+      if (!error) fail($sformatf("unmapped offset %0h did not answer error", offset));
+    end
+    $display("  %s: %0d descriptors, %0d reads, %0d releases, %0d line beats, at most %0d reads waiting",
+             BUILD, descriptors, reads, releases, line_beats, reads_waiting_max);
     $display("  %s: packets %0d, missing %0d, duplicate %0d, index %0d, error %0d, timeout %0d, partial %0d, aborted %0d",
              BUILD, pkt_ra_counter(RA_PACKETS), pkt_ra_counter(RA_MISSING),
              pkt_ra_counter(RA_DUPLICATE), pkt_ra_counter(RA_INDEX), pkt_ra_counter(RA_ERROR),
@@ -505,6 +516,40 @@ module reasm_check_bench
     $display("  %s: stall discards %0d, stalls %0d, lost %0d, reordered %0d", BUILD,
              pkt_ra_counter(RA_STALL_DISCARDS), pkt_ra_counter(RA_STALLS), pkt_ra_counter(RA_LOST),
              pkt_ra_counter(RA_REORDERED));
+  endtask
+
+  task automatic check_reset_values();
+    logic [31:0] value;
+    bit error;
+    access(1'b0, 4 * RA_PACKETS, 32'h0, value, error);
+    if (error || value != 0) fail($sformatf("PACKETS reads %0d after reset", value));
+    access(1'b0, 'h40, 32'h0, value, error);
+    if (error || value != 32'(TIMEOUT_RESET)) fail($sformatf("TIMEOUT reads %0d after reset", value));
+    access(1'b0, 'h44, 32'h0, value, error);
+    if (error || value != 32'(PARTIAL_MAX_RESET)) fail($sformatf("PARTIAL_MAX reads %0d after reset", value));
+  endtask
+
+  // STATUS bit 0 read during a stall. A read is judged only when the stall lasted from the
+  // request to the answer.
+  bit stall_status_read = 1'b0;
+  bit stall_status_stop = 1'b0;
+  bit stall_status_busy = 1'b0;
+
+  task automatic check_stall_status();
+    logic [31:0] value;
+    bit error;
+    while (!stall_status_read && !stall_status_stop) begin
+      longint stalls_before;
+      wait (stall_ref || stall_status_stop);
+      if (stall_status_stop) break;
+      stall_status_busy = 1'b1;
+      stalls_before = stall_edges;
+      access(1'b0, 'h28, 32'h0, value, error);
+      stall_status_busy = 1'b0;
+      if (!stall_ref || stall_edges != stalls_before) continue;
+      if (error || !value[0]) fail($sformatf("STATUS reads %0h while the port is stalled", value));
+      stall_status_read = 1'b1;
+    end
   endtask
 
   // ---------------------------------------------------------------- SEQUENCE
@@ -555,14 +600,9 @@ module reasm_check_bench
   endtask
 
   initial begin
-    automatic string build = "full";
     automatic string mode = "clean";
-    automatic int seed = 1;
-    automatic int packets = 200;
-    void'($value$plusargs("build=%s", build));
-    if (build == BUILD) begin
-      void'($value$plusargs("seed=%d", seed));
-      void'($value$plusargs("packets=%d", packets));
+    automatic int packets;
+    if (build_chosen()) begin
       void'($value$plusargs("cuts=%d", cut_percent));
       void'($value$plusargs("ready=%d", ready_percent));
       void'($value$plusargs("reads=%d", read_percent));
@@ -571,12 +611,10 @@ module reasm_check_bench
       void'($value$plusargs("read_phase=%d", read_phase));
       void'($value$plusargs("read_latency=%d", read_latency));
       void'($value$plusargs("max=%d", size_max));
-      active = 1'b1;
-      if (pkt_model_check() != 0) fail("packet model self-check");
-      pkt_init(seed, CFG.modules, CFG.ports_per_module, MAX_BYTES);
-      pkt_keep_frames(1);
+      start_run(packets);
       pkt_set_class_map(CLASS_MAP);
       reset_for(5);
+      check_reset_values();
 
       case (mode)
         "timeout": begin
@@ -608,7 +646,13 @@ module reasm_check_bench
           stall_slots = 6;
           ctrl.stall_slots = 16'(stall_slots);
           pkt_ra_stall_tolerant(1);
+          fork
+            check_stall_status();
+          join_none
           run_packets(packets);
+          stall_status_stop = 1'b1;
+          wait (!stall_status_busy);
+          if (!stall_status_read) fail("no stall lasted through a STATUS read");
         end
         "partial": begin
           write_settings(1024, 3 * PACKET_CELLS / 2);
@@ -621,6 +665,7 @@ module reasm_check_bench
           repeat (300 + pkt_random(300)) @(posedge clk);
           generating = 1'b0;
           reset_for(4);
+          check_reset_values();
           run_packets(packets / 2);
         end
         default: run_packets(packets);
@@ -632,8 +677,7 @@ module reasm_check_bench
       if (pkt_ra_counter(RA_PACKETS) == 0) fail("no packet left on the line");
       for (int c = 1; c < CUTS; c++)
         if (cut_count[c] != 0) $display("  %s: %0d packets cut by %s", BUILD, cut_count[c], cut_e'(c));
-      if (errors == 0) $display("TEST PASSED");
-      else $display("TEST FAILED: %0d errors", errors);
+      report_result();
       $finish;
     end else begin
       #0.1 rst_n = 1'b0;

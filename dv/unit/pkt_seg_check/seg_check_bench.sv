@@ -55,13 +55,7 @@ module seg_check_bench
       .reg_rsp_o      (reg_rsp)
   );
 
-  // ---------------------------------------------------------------- FAILURES
-  int errors = 0;
-
-  function automatic void fail(string message);
-    errors++;
-    if (errors <= 20) $display("ERROR %s at cycle %0d: %s", BUILD, cycle, message);
-  endfunction
+`include "pkt_check_common.svh"
 
   // ---------------------------------------------------------------- LINE CARD
   // The unit sees the synchronized reset, so it may take a beat at the first edge after
@@ -117,8 +111,14 @@ module seg_check_bench
         s_tdata  <= data;
         s_tkeep  <= PKT_KEEP_W'(keep);
         s_tlast  <= last;
-        s_tdest  <= GROUP_W'(dest);
-        s_tuser  <= {3'(tc), mcast};
+        // tdest and tuser count on the first beat only, so later beats carry noise
+        if (frame_beat == 0) begin
+          s_tdest <= GROUP_W'(dest);
+          s_tuser <= {3'(tc), mcast};
+        end else begin
+          s_tdest <= GROUP_W'($urandom());
+          s_tuser <= PKT_TUSER_IN_W'($urandom());
+        end
       end else begin
         s_tvalid <= 1'b0;
         s_tdata  <= {4{$urandom()}};
@@ -197,32 +197,28 @@ module seg_check_bench
   end
 
   // ---------------------------------------------------------------- REGISTERS
-  task automatic access(bit write, int offset, output logic [31:0] data, output bit error);
-    @(posedge clk);
-    reg_req <= '{valid: 1'b1, write: write, addr: 16'(offset), wdata: $urandom()};
-    @(posedge clk);
-    reg_req <= '0;
-    @(posedge clk);
-    if (!reg_rsp.ready) fail($sformatf("no register answer at offset %0h", offset));
-    data  = reg_rsp.rdata;
-    error = reg_rsp.error;
-  endtask
-
+  // Every counter against the model, then cleared by a write. The unit is idle by then, so
+  // the counter must read zero after it.
   task automatic check_counters();
     logic [31:0] value;
     bit error;
     for (int c = 0; c < SEG_COUNTERS; c++) begin
-      access(1'b0, 4 * c, value, error);
+      access(1'b0, 4 * c, 32'h0, value, error);
       if (error) fail($sformatf("%s answered error", seg_counter_e'(c)));
       if (longint'(value) != pkt_port_count(PORT, c))
         fail($sformatf("%s reads %0d, expected %0d", seg_counter_e'(c), value, pkt_port_count(PORT, c)));
+      access(1'b1, 4 * c, $urandom(), value, error);
+      access(1'b0, 4 * c, 32'h0, value, error);
+      if (error || value != 0) fail($sformatf("%s reads %0d after a write", seg_counter_e'(c), value));
     end
     $display("  %s: packets %0d, drops header %0d framing %0d short %0d long %0d, abort cells %0d",
              BUILD, pkt_port_count(PORT, SEG_PACKETS), pkt_port_count(PORT, SEG_HEADER_DROPS),
              pkt_port_count(PORT, SEG_FRAMING_DROPS), pkt_port_count(PORT, SEG_SHORT_DROPS),
              pkt_port_count(PORT, SEG_LONG_DROPS), pkt_port_count(PORT, SEG_ABORT_CELLS));
-    access(1'b0, 4 * SEG_COUNTERS, value, error);
-    if (!error) fail("offset past the counters did not answer error");
+    for (int offset = 4 * SEG_COUNTERS; offset < 256; offset += 4) begin
+      access(1'b0, offset, 32'h0, value, error);
+      if (!error) fail($sformatf("unmapped offset %0h did not answer error", offset));
+    end
   endtask
 
   // ---------------------------------------------------------------- STIMULUS
@@ -285,17 +281,12 @@ module seg_check_bench
 
   // ---------------------------------------------------------------- MAIN
   initial begin
-    automatic string build = "full";
     automatic string sizes = "random";
-    automatic int seed = 1;
-    automatic int packets = 200;
+    automatic int packets;
     automatic int error_percent = 0;
     automatic int reset_run = 0;
     automatic int class_map = 0;
-    void'($value$plusargs("build=%s", build));
-    if (build == BUILD) begin
-      void'($value$plusargs("seed=%d", seed));
-      void'($value$plusargs("packets=%d", packets));
+    if (build_chosen()) begin
       void'($value$plusargs("errors=%d", error_percent));
       void'($value$plusargs("sizes=%s", sizes));
       void'($value$plusargs("idle=%d", idle_percent));
@@ -303,10 +294,7 @@ module seg_check_bench
       void'($value$plusargs("reset=%d", reset_run));
       void'($value$plusargs("class_map=%h", class_map));
       void'($value$plusargs("mcast=%d", mcast_percent));
-      active = 1'b1;
-      if (pkt_model_check() != 0) fail("packet model self-check");
-      pkt_init(seed, CFG.modules, CFG.ports_per_module, MAX_BYTES);
-      pkt_keep_frames(1);
+      start_run(packets);
       pkt_set_class_map(class_map);
       pkt_set_traffic(0, 0, 0.0, 8'hff, 64, MAX_BYTES);
 
@@ -332,8 +320,7 @@ module seg_check_bench
       if (pkt_errors() != 0) fail($sformatf("%0d model errors", pkt_errors()));
       if (cells_seen == 0) fail("no cell seen");
       $display("  %s: %0d frames, %0d cells, %0d abort cells", BUILD, frames_done, cells_seen, aborts_seen);
-      if (errors == 0) $display("TEST PASSED");
-      else $display("TEST FAILED: %0d errors", errors);
+      report_result();
       $finish;
     end else begin
       // The bench of the other build stays in reset.
