@@ -6,10 +6,11 @@
     if (errors <= 20) $display("ERROR %s at cycle %0d: %s", BUILD, cycle, message);
   endfunction
 
-  function automatic void report_result();
+  task automatic finish_run();
     if (errors == 0) $display("TEST PASSED");
     else $display("TEST FAILED: %0d errors", errors);
-  endfunction
+    $finish;
+  endtask
 
   // ---------------------------------------------------------------- RUN
   // Both builds are elaborated in one binary, and +build picks the bench that runs.

@@ -677,8 +677,7 @@ module reasm_check_bench
       if (pkt_ra_counter(RA_PACKETS) == 0) fail("no packet left on the line");
       for (int c = 1; c < CUTS; c++)
         if (cut_count[c] != 0) $display("  %s: %0d packets cut by %s", BUILD, cut_count[c], cut_e'(c));
-      report_result();
-      $finish;
+      finish_run();
     end else begin
       #0.1 rst_n = 1'b0;
     end

@@ -320,8 +320,7 @@ module seg_check_bench
       if (pkt_errors() != 0) fail($sformatf("%0d model errors", pkt_errors()));
       if (cells_seen == 0) fail("no cell seen");
       $display("  %s: %0d frames, %0d cells, %0d abort cells", BUILD, frames_done, cells_seen, aborts_seen);
-      report_result();
-      $finish;
+      finish_run();
     end else begin
       // The bench of the other build stays in reset.
       #0.1 rst_n = 1'b0;
