@@ -5,9 +5,11 @@ module rsf_output_buffer
     parameter  rsf_cfg_t    CFG       = RSF_CFG_FULL,
     parameter  type         reg_req_t = rsf_reg_req_t,
     parameter  type         reg_rsp_t = rsf_reg_rsp_t,
+    parameter  bit          PACKET    = 1'b0,                   // descriptors and reads by address
     localparam int unsigned L         = CFG.modules + CFG.cms,
     localparam int unsigned N         = CFG.ports_per_module,
-    localparam int unsigned ERR_W     = MAX_LINKS + 4
+    localparam int unsigned ERR_W     = MAX_LINKS + 4,
+    localparam int unsigned ADDR_W    = $clog2(CFG.ob_cells)
 ) (
     input  logic                              clk_i,
     input  logic                              rst_ni,
@@ -15,13 +17,22 @@ module rsf_output_buffer
     input  rsf_ram_inject_t                   ram_inject_i,
     input  logic            [            1:0] phase_i,
     input  rsf_ctrl_t                         ctrl_i,
-    input  rsf_link_beat_t                    link_i      [L],
+    input  rsf_link_beat_t                    link_i         [L],
     output logic            [NUM_CLASSES-1:0] xoff_o,
-    output logic                              beat_valid_o[N],
-    input  logic                              beat_ready_i[N],
-    output logic            [     BEAT_W-1:0] beat_data_o [N],
-    output logic            [     SIDE_W-1:0] beat_side_o [N],
-    output logic                              beat_last_o [N],
+    output logic                              beat_valid_o   [N],
+    input  logic                              beat_ready_i   [N],
+    output logic            [     BEAT_W-1:0] beat_data_o    [N],
+    output logic            [     SIDE_W-1:0] beat_side_o    [N],
+    output logic                              beat_last_o    [N],
+    output logic                              desc_valid_o   [N],
+    input  logic                              desc_ready_i   [N],
+    output rsf_pkt_desc_t                     desc_o         [N],
+    input  logic                              read_valid_i   [N],
+    output logic                              read_ready_o   [N],
+    input  logic            [     ADDR_W-1:0] read_addr_i    [N],
+    input  logic                              release_valid_i[N],
+    output logic                              release_ready_o[N],
+    input  logic            [     ADDR_W-1:0] release_addr_i [N],
     input  reg_req_t                          reg_req_i,
     output reg_rsp_t                          reg_rsp_o,
     output logic            [      ERR_W-1:0] err_o,
@@ -34,7 +45,6 @@ module rsf_output_buffer
   localparam int unsigned ROWS = CAPACITY / G;
   localparam int unsigned ROW_ADDR_W = $clog2(ROWS);
   localparam int unsigned GROUP_IW = $clog2(G);
-  localparam int unsigned ADDR_W = $clog2(CAPACITY);
   localparam int unsigned CELL_COUNT_W = ADDR_W + 1;
   localparam int unsigned FREE_W = $clog2(ROWS + 1);
   localparam int unsigned PORT_IW = $clog2(N);
@@ -250,30 +260,78 @@ module rsf_output_buffer
   logic [CELL_COUNT_W-1:0] reads_pending_q;
   logic [G-1:0] read_start;
 
-  rsf_output_buffer_read_plan #(
-      .CFG     (CFG),
-      .start_t (start_t),
-      .TX_CELLS(TX_CELLS)
-  ) u_read_plan (
-      .clk_i              (clk_i),
-      .rst_ni             (rst_ni),
-      .phase_i            (phase_i),
-      .frozen_i           (frozen_q),
-      .tx_room_i          (tx_room),
-      .tx_slot_i          (tx_slot),
-      .head_ready_i       (head_ready),
-      .head_addr_i        (head_addr),
-      .head_parity_ok_i   (head_parity_ok),
-      .read_start_i       (read_start),
-      .dequeue_o          (dequeue),
-      .planned_o          (planned),
-      .head_parity_error_o(head_parity_error),
-      .plan_busy_o        (plan_busy_q),
-      .plan_read_o        (plan_read_q),
-      .active_busy_o      (active_busy_q),
-      .active_read_o      (active_read_q),
-      .reads_pending_o    (reads_pending_q)
-  );
+  logic [N-1:0][NUM_CLASSES-1:0] plan_dequeue;
+  logic plan_parity_error;
+  logic [N-1:0] read_taken;
+  logic [N-1:0] release_taken;
+
+  if (PACKET) begin : g_packet_plan
+    rsf_output_buffer_desc_plan #(
+        .CFG     (CFG),
+        .start_t (start_t),
+        .TX_CELLS(TX_CELLS)
+    ) u_desc_plan (
+        .clk_i          (clk_i),
+        .rst_ni         (rst_ni),
+        .phase_i        (phase_i),
+        .frozen_i       (frozen_q),
+        .tx_room_i      (tx_room),
+        .tx_slot_i      (tx_slot),
+        .read_valid_i   (read_valid_i),
+        .read_ready_o   (read_ready_o),
+        .read_addr_i    (read_addr_i),
+        .release_valid_i(release_valid_i),
+        .release_ready_o(release_ready_o),
+        .release_addr_i (release_addr_i),
+        .read_start_i   (read_start),
+        .planned_o      (planned),
+        .read_taken_o   (read_taken),
+        .release_taken_o(release_taken),
+        .plan_busy_o    (plan_busy_q),
+        .plan_read_o    (plan_read_q),
+        .active_busy_o  (active_busy_q),
+        .active_read_o  (active_read_q),
+        .reads_pending_o(reads_pending_q)
+    );
+
+    assign plan_dequeue      = '0;
+    assign plan_parity_error = 1'b0;
+  end else begin : g_cell_plan
+    rsf_output_buffer_read_plan #(
+        .CFG     (CFG),
+        .start_t (start_t),
+        .TX_CELLS(TX_CELLS)
+    ) u_read_plan (
+        .clk_i              (clk_i),
+        .rst_ni             (rst_ni),
+        .phase_i            (phase_i),
+        .frozen_i           (frozen_q),
+        .tx_room_i          (tx_room),
+        .tx_slot_i          (tx_slot),
+        .head_ready_i       (head_ready),
+        .head_addr_i        (head_addr),
+        .head_parity_ok_i   (head_parity_ok),
+        .read_start_i       (read_start),
+        .dequeue_o          (plan_dequeue),
+        .planned_o          (planned),
+        .head_parity_error_o(plan_parity_error),
+        .plan_busy_o        (plan_busy_q),
+        .plan_read_o        (plan_read_q),
+        .active_busy_o      (active_busy_q),
+        .active_read_o      (active_read_q),
+        .reads_pending_o    (reads_pending_q)
+    );
+
+    always_comb begin
+      for (int p = 0; p < N; p++) begin
+        read_ready_o[p]    = 1'b0;
+        release_ready_o[p] = 1'b0;
+      end
+    end
+
+    assign read_taken    = '0;
+    assign release_taken = '0;
+  end
 
   assign reserve = planned;
 
@@ -419,6 +477,8 @@ module rsf_output_buffer
   logic [G-1:0] write_cls;
   logic [G-1:0] write_mcast;
   logic [G-1:0][REF_W-1:0] write_copies;
+  logic [G-1:0][ROW_DATA_W-1:0] write_word;  // bank 0 word of a write start
+  logic [G-1:0][1:0] write_flip;
 
   always_comb begin
     append = '0;
@@ -430,6 +490,8 @@ module rsf_output_buffer
       write_cls[g] = cls_by_number[link];
       write_mcast[g] = mcast_by_number[link];
       write_copies[g] = REF_W'($countones(write_ports[g]));
+      write_word[g] = link_rows[link][{slot_parity_q, 2'd0}][ROW_DATA_W-1:0];
+      write_flip[g] = row_flip[g][1:0];
       for (int p = 0; p < N; p++) begin
         if (write_start[g] && write_ports[g][p]) append[p][write_cls[g]][g] = 1'b1;
       end
@@ -487,6 +549,62 @@ module rsf_output_buffer
       .append_flip_o(append_flip)
   );
 
+  // ---------------------------------------------------------------- DESCRIPTORS
+  logic [N-1:0][NUM_CLASSES-1:0] desc_dequeue;
+  logic desc_parity_error;
+  logic [G-1:0] start_cls;  // class of the row at a start by address
+  logic [CELL_COUNT_W+2:0] held_copies;
+
+  if (PACKET) begin : g_packet_desc
+    rsf_output_buffer_desc #(
+        .CFG(CFG)
+    ) u_desc (
+        .clk_i              (clk_i),
+        .rst_ni             (rst_ni),
+        .phase_i            (phase_i),
+        .frozen_i           (frozen_q),
+        .write_start_i      (write_start),
+        .write_row_i        (row_head),
+        .write_word_i       (write_word),
+        .write_flip_i       (write_flip),
+        .write_cls_i        (write_cls),
+        .head_ready_i       (head_ready),
+        .head_addr_i        (head_addr),
+        .head_parity_ok_i   (head_parity_ok),
+        .dequeue_o          (desc_dequeue),
+        .head_parity_error_o(desc_parity_error),
+        .desc_valid_o       (desc_valid_o),
+        .desc_ready_i       (desc_ready_i),
+        .desc_o             (desc_o),
+        .next_read_i        (next_read),
+        .next_row_i         (next_row),
+        .start_cls_o        (start_cls),
+        .read_taken_i       (read_taken),
+        .release_taken_i    (release_taken),
+        .held_o             (held_copies)
+    );
+  end else begin : g_cell_desc
+    logic unused_packet;
+
+    always_comb begin
+      unused_packet = ^{write_word, write_flip, read_taken, release_taken};
+      for (int p = 0; p < N; p++) begin
+        desc_valid_o[p] = 1'b0;
+        desc_o[p]       = '0;
+        unused_packet ^= ^{desc_ready_i[p], read_valid_i[p], read_addr_i[p], release_valid_i[p],
+            release_addr_i[p]};
+      end
+    end
+
+    assign desc_dequeue      = '0;
+    assign desc_parity_error = 1'b0;
+    assign start_cls         = '0;
+    assign held_copies       = '0;
+  end
+
+  assign dequeue = PACKET ? desc_dequeue : plan_dequeue;
+  assign head_parity_error = PACKET ? desc_parity_error : plan_parity_error;
+
   // ---------------------------------------------------------------- OCCUPANCY AND XOFF
   logic [CELL_COUNT_W+2:0] extra_copies;
   logic [CELL_COUNT_W+2:0] queued_cells;  // copies, up to n per row
@@ -499,7 +617,7 @@ module rsf_output_buffer
   logic links_idle;
 
   always_comb begin
-    for (int g = 0; g < G; g++) read_cls[g] = active_read_q[g][phase_i].cls;
+    for (int g = 0; g < G; g++) read_cls[g] = PACKET ? start_cls[g] : active_read_q[g][phase_i].cls;
     links_idle = present == '0 && good == '0;
     for (int l = 0; l < L; l++) begin
       if (link_i[l].kind != LINK_IDLE) links_idle = 1'b0;
@@ -635,7 +753,7 @@ module rsf_output_buffer
       .free_rows_i(32'(free_rows)),
       .queued_i   (32'(queued_cells)),
       .xoff_i     ({22'b0, guard_active, frozen_q, 6'b0, xoff_o}),
-      .accounted_i(32'(rows_accounted)),
+      .accounted_i(32'(rows_accounted + (CELL_COUNT_W + 4)'(held_copies))),
       .transmit_i (32'(transmit_cells)),
       .reg_req_i  (reg_req_i),
       .reg_rsp_o  (reg_rsp_o)
@@ -651,17 +769,18 @@ module rsf_output_buffer
   // Every row is free or in use, and a row in use has as many copies as its reference count.
   // A pointer parity error dequeues a copy without its read, so the checks stop at the freeze.
   a_conservation :
-  assert property (!frozen_q |-> 32'(rows_accounted) == CAPACITY);
+  assert property (!frozen_q |-> 32'(rows_accounted + (CELL_COUNT_W + 4)'(held_copies))
+      == CAPACITY);
   a_rows_in_use :
   assert property (32'(free_rows) + 32'(rows_in_use) == CAPACITY);
   a_copies :
-  assert property (!frozen_q |-> 32'(queued_cells) + 32'(reads_pending_q)
+  assert property (!frozen_q |-> 32'(queued_cells) + 32'(reads_pending_q) + 32'(held_copies)
       == 32'(rows_in_use) + 32'(extra_copies));
 
   // A planned read always gets its start, and a write never takes a read's start.
   for (genvar g = 0; g < G; g++) begin : g_start_checks
     a_reserved_read_kept :
-    assert property (read_start[g] |-> start[g].valid && !start[g].write);
+    assert property (read_start[g] |-> (start[g].valid || PACKET) && !start[g].write);
     a_write_not_on_read :
     assert property (read_start[g] |-> !place_write[phase_i][g]);
     a_row_for_write :
@@ -688,7 +807,7 @@ module rsf_output_buffer
   assert property (@(posedge clk_i) disable iff (!rst_ni) &link_written_once);
 
   a_pending_bound :
-  assert property (32'(reads_pending_q) <= 2 * N);
+  assert property (32'(reads_pending_q) <= (PACKET ? 4 : 2) * N);
   a_extra_bound :
   assert property (32'(extra_copies) <= (N - 1) * 32'(rows_in_use));
 
