@@ -2,13 +2,15 @@
 module rsf_output_module
   import rsf_pkg::*;
 #(
-    parameter  rsf_cfg_t    CFG       = RSF_CFG_FULL,
-    parameter  type         reg_req_t = rsf_reg_req_t,
-    parameter  type         reg_rsp_t = rsf_reg_rsp_t,
-    localparam int unsigned K         = CFG.modules,
-    localparam int unsigned L         = CFG.modules + CFG.cms,
-    localparam int unsigned N         = CFG.ports_per_module,
-    localparam int unsigned ERR_W     = MAX_LINKS + 4
+    parameter rsf_cfg_t CFG = RSF_CFG_FULL,
+    parameter type reg_req_t = rsf_reg_req_t,
+    parameter type reg_rsp_t = rsf_reg_rsp_t,
+    parameter bit PACKET = 1'b0,  // reassembly outside, no egress ports
+    localparam int unsigned K = CFG.modules,
+    localparam int unsigned L = CFG.modules + CFG.cms,
+    localparam int unsigned N = CFG.ports_per_module,
+    localparam int unsigned ERR_W = MAX_LINKS + 4,
+    localparam int unsigned ADDR_W = $clog2(CFG.ob_cells)
 ) (
     input  logic                              clk_i,
     input  logic                              rst_ni,
@@ -29,6 +31,20 @@ module rsf_output_module
     output logic                              m_axis_tlast_o [    N],
     output logic            [            7:0] m_axis_tuser_o [    N],
     input  logic                              m_axis_tready_i[    N],
+    output logic                              desc_valid_o   [    N],
+    input  logic                              desc_ready_i   [    N],
+    output rsf_pkt_desc_t                     desc_o         [    N],
+    input  logic                              read_valid_i   [    N],
+    output logic                              read_ready_o   [    N],
+    input  logic            [     ADDR_W-1:0] read_addr_i    [    N],
+    input  logic                              release_valid_i[    N],
+    output logic                              release_ready_o[    N],
+    input  logic            [     ADDR_W-1:0] release_addr_i [    N],
+    output logic                              beat_valid_o   [    N],
+    input  logic                              beat_ready_i   [    N],
+    output logic            [     BEAT_W-1:0] beat_data_o    [    N],
+    output logic            [     SIDE_W-1:0] beat_side_o    [    N],
+    output logic                              beat_last_o    [    N],
     input  reg_req_t                          reg_req_i,
     output reg_rsp_t                          reg_rsp_o,
     output logic            [      ERR_W-1:0] err_o,
@@ -70,7 +86,7 @@ module rsf_output_module
       UNIT_BUFFER: target = TARGET_BUFFER;
       UNIT_ARBITER: target = TARGET_ARBITER;
       UNIT_EGRESS: begin
-        if (reg_req_i.addr[11] == 1'b0 && 32'(reg_req_i.addr[10:8]) < N) begin
+        if (!PACKET && reg_req_i.addr[11] == 1'b0 && 32'(reg_req_i.addr[10:8]) < N) begin
           target = TARGET_EGRESS;
         end
       end
@@ -140,25 +156,35 @@ module rsf_output_module
   rsf_output_buffer #(
       .CFG      (CFG),
       .reg_req_t(reg_req_t),
-      .reg_rsp_t(reg_rsp_t)
+      .reg_rsp_t(reg_rsp_t),
+      .PACKET   (PACKET)
   ) u_buffer (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
-      .om_index_i  (om_index_i),
-      .ram_inject_i(ram_inject_i),
-      .phase_i     (phase_i),
-      .ctrl_i      (ctrl_i),
-      .link_i      (link_i),
-      .xoff_o      (xoff),
-      .beat_valid_o(beat_valid),
-      .beat_ready_i(beat_ready),
-      .beat_data_o (beat_data),
-      .beat_side_o (beat_side),
-      .beat_last_o (beat_last),
-      .reg_req_i   (buffer_req),
-      .reg_rsp_o   (buffer_rsp),
-      .err_o       (buffer_err),
-      .drained_o   (buffer_drained)
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .om_index_i     (om_index_i),
+      .ram_inject_i   (ram_inject_i),
+      .phase_i        (phase_i),
+      .ctrl_i         (ctrl_i),
+      .link_i         (link_i),
+      .xoff_o         (xoff),
+      .beat_valid_o   (beat_valid),
+      .beat_ready_i   (beat_ready),
+      .beat_data_o    (beat_data),
+      .beat_side_o    (beat_side),
+      .beat_last_o    (beat_last),
+      .desc_valid_o   (desc_valid_o),
+      .desc_ready_i   (desc_ready_i),
+      .desc_o         (desc_o),
+      .read_valid_i   (read_valid_i),
+      .read_ready_o   (read_ready_o),
+      .read_addr_i    (read_addr_i),
+      .release_valid_i(release_valid_i),
+      .release_ready_o(release_ready_o),
+      .release_addr_i (release_addr_i),
+      .reg_req_i      (buffer_req),
+      .reg_rsp_o      (buffer_rsp),
+      .err_o          (buffer_err),
+      .drained_o      (buffer_drained)
   );
 
   assign xoff_o = xoff;
@@ -199,34 +225,71 @@ module rsf_output_module
   // ---------------------------------------------------------------- EGRESS PORTS
   logic [N-1:0] egress_idle;
 
-  for (genvar p = 0; p < N; p++) begin : g_egress
-    logic unused_stalled;
+  if (PACKET) begin : g_packet
+    logic unused_egress;
 
-    rsf_egress_port #(
-        .CFG      (CFG),
-        .reg_req_t(reg_req_t),
-        .reg_rsp_t(reg_rsp_t)
-    ) u_egress (
-        .clk_i          (clk_i),
-        .rst_ni         (rst_ni),
-        .port_index_i   (PORT_W'(om_index_i) * PORT_W'(N) + PORT_W'(p)),
-        .phase_i        (phase_i),
-        .ctrl_i         (ctrl_i),
-        .beat_valid_i   (beat_valid[p]),
-        .beat_ready_o   (beat_ready[p]),
-        .beat_data_i    (beat_data[p]),
-        .beat_side_i    (beat_side[p]),
-        .beat_last_i    (beat_last[p]),
-        .m_axis_tdata_o (m_axis_tdata_o[p]),
-        .m_axis_tvalid_o(m_axis_tvalid_o[p]),
-        .m_axis_tlast_o (m_axis_tlast_o[p]),
-        .m_axis_tuser_o (m_axis_tuser_o[p]),
-        .m_axis_tready_i(m_axis_tready_i[p]),
-        .stalled_o      (unused_stalled),
-        .idle_o         (egress_idle[p]),
-        .reg_req_i      (egress_req[p]),
-        .reg_rsp_o      (egress_rsp[p])
-    );
+    // The beats go to the reassembly units of the top, which keep their own state.
+    always_comb begin
+      unused_egress = 1'b0;
+      for (int p = 0; p < N; p++) begin
+        beat_valid_o[p]    = beat_valid[p];
+        beat_ready[p]      = beat_ready_i[p];
+        beat_data_o[p]     = beat_data[p];
+        beat_side_o[p]     = beat_side[p];
+        beat_last_o[p]     = beat_last[p];
+        m_axis_tdata_o[p]  = '0;
+        m_axis_tvalid_o[p] = 1'b0;
+        m_axis_tlast_o[p]  = 1'b0;
+        m_axis_tuser_o[p]  = '0;
+        egress_rsp[p]      = '0;
+        unused_egress ^= m_axis_tready_i[p] ^ egress_req[p].valid;
+      end
+    end
+
+    assign egress_idle = '1;
+  end else begin : g_cell
+    logic unused_streams;
+
+    always_comb begin
+      unused_streams = 1'b0;
+      for (int p = 0; p < N; p++) begin
+        beat_valid_o[p] = 1'b0;
+        beat_data_o[p]  = '0;
+        beat_side_o[p]  = '0;
+        beat_last_o[p]  = 1'b0;
+        unused_streams ^= beat_ready_i[p];
+      end
+    end
+
+    for (genvar p = 0; p < N; p++) begin : g_egress
+      logic unused_stalled;
+
+      rsf_egress_port #(
+          .CFG      (CFG),
+          .reg_req_t(reg_req_t),
+          .reg_rsp_t(reg_rsp_t)
+      ) u_egress (
+          .clk_i          (clk_i),
+          .rst_ni         (rst_ni),
+          .port_index_i   (PORT_W'(om_index_i) * PORT_W'(N) + PORT_W'(p)),
+          .phase_i        (phase_i),
+          .ctrl_i         (ctrl_i),
+          .beat_valid_i   (beat_valid[p]),
+          .beat_ready_o   (beat_ready[p]),
+          .beat_data_i    (beat_data[p]),
+          .beat_side_i    (beat_side[p]),
+          .beat_last_i    (beat_last[p]),
+          .m_axis_tdata_o (m_axis_tdata_o[p]),
+          .m_axis_tvalid_o(m_axis_tvalid_o[p]),
+          .m_axis_tlast_o (m_axis_tlast_o[p]),
+          .m_axis_tuser_o (m_axis_tuser_o[p]),
+          .m_axis_tready_i(m_axis_tready_i[p]),
+          .stalled_o      (unused_stalled),
+          .idle_o         (egress_idle[p]),
+          .reg_req_i      (egress_req[p]),
+          .reg_rsp_o      (egress_rsp[p])
+      );
+    end
   end
 
   // A frozen buffer counts as drained, because it will not move again.
