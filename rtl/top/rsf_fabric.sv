@@ -439,6 +439,16 @@ module rsf_fabric
     logic [7:0] tuser[N];
     logic tready[N];
     logic om_rst_n;
+    logic unused_desc_valid[N];  // packet streams, unused in the cell variant
+    rsf_pkt_desc_t unused_desc[N];
+    logic unused_read_ready[N];
+    logic unused_release_ready[N];
+    logic unused_beat_valid[N];
+    logic [BEAT_W-1:0] unused_beat_data[N];
+    logic [SIDE_W-1:0] unused_beat_side[N];
+    logic unused_beat_last[N];
+    logic idle_stream[N];
+    logic [$clog2(CFG.ob_cells)-1:0] idle_addr[N];
 
     // The OM's own reset, held by the fault manager during a restart
     assign om_rst_n = rst_n && om_run[om];
@@ -449,6 +459,8 @@ module rsf_fabric
       assign m_axis_tlast_o[om*N+port] = tlast[port];
       assign m_axis_tuser_o[om*N+port] = tuser[port];
       assign tready[port] = m_axis_tready_i[om*N+port];
+      assign idle_stream[port] = 1'b0;
+      assign idle_addr[port] = '0;
     end
 
     rsf_output_module #(
@@ -475,6 +487,20 @@ module rsf_fabric
         .m_axis_tlast_o (tlast),
         .m_axis_tuser_o (tuser),
         .m_axis_tready_i(tready),
+        .desc_valid_o   (unused_desc_valid),
+        .desc_ready_i   (idle_stream),
+        .desc_o         (unused_desc),
+        .read_valid_i   (idle_stream),
+        .read_ready_o   (unused_read_ready),
+        .read_addr_i    (idle_addr),
+        .release_valid_i(idle_stream),
+        .release_ready_o(unused_release_ready),
+        .release_addr_i (idle_addr),
+        .beat_valid_o   (unused_beat_valid),
+        .beat_ready_i   (idle_stream),
+        .beat_data_o    (unused_beat_data),
+        .beat_side_o    (unused_beat_side),
+        .beat_last_o    (unused_beat_last),
         .reg_req_i      (om_req[om]),
         .reg_rsp_o      (om_rsp[om]),
         .err_o          (om_err[om]),
