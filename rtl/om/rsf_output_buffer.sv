@@ -581,6 +581,8 @@ module rsf_output_buffer
         .start_cls_o        (start_cls),
         .read_taken_i       (read_taken),
         .release_taken_i    (release_taken),
+        .read_addr_i        (read_addr_i),
+        .release_addr_i     (release_addr_i),
         .held_o             (held_copies)
     );
   end else begin : g_cell_desc

@@ -31,6 +31,8 @@ module rsf_output_buffer_desc
     output logic [G-1:0] start_cls_o,
     input logic [N-1:0] read_taken_i,
     input logic [N-1:0] release_taken_i,
+    input logic [ADDR_W-1:0] read_addr_i[N],  // checks only
+    input logic [ADDR_W-1:0] release_addr_i[N],  // checks only
     output logic [CELL_COUNT_W+2:0] held_o
 );
 
@@ -346,7 +348,40 @@ module rsf_output_buffer_desc
 
   a_accept_in_phase1 :
   assert property (accept != '0 |-> phase_i == 2'd1);
+
+  // A port reads or releases only rows it was handed and still holds.
+  logic [N-1:0][CFG.ob_cells-1:0] held_rows_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      held_rows_q <= '0;
+    end else begin
+      for (int p = 0; p < N; p++) begin
+        if (read_taken_i[p]) held_rows_q[p][read_addr_i[p]] <= 1'b0;
+        if (release_taken_i[p]) held_rows_q[p][release_addr_i[p]] <= 1'b0;
+        if (planned[p]) held_rows_q[p][request_addr_q[p]] <= 1'b1;
+      end
+    end
+  end
+
+  for (genvar p = 0; p < N; p++) begin : g_held_checks
+    a_read_held_row :
+    assert property (read_taken_i[p] |-> held_rows_q[p][read_addr_i[p]]);
+    a_release_held_row :
+    assert property (release_taken_i[p] |-> held_rows_q[p][release_addr_i[p]]);
+    a_one_return :
+    assert property (read_taken_i[p] && release_taken_i[p] |-> read_addr_i[p] != release_addr_i[p]);
+    a_dequeue_not_held :
+    assert property (planned[p] |-> !held_rows_q[p][request_addr_q[p]]);
+  end
   // verilator lint_on SYNCASYNCNET
+`else
+  logic unused_checks;
+
+  always_comb begin
+    unused_checks = 1'b0;
+    for (int p = 0; p < N; p++) unused_checks ^= ^{read_addr_i[p], release_addr_i[p]};
+  end
 `endif
 
 endmodule
