@@ -288,6 +288,69 @@ The input checks of the output buffer stay as they are. A cell with a bad
 CRC or a wrong OM at the OM input is dropped there and never gives a
 descriptor, so reassembly sees its packet as a missing cell.
 
+Implementation
+~~~~~~~~~~~~~~
+
+The packet build replaces ``rsf_output_buffer_read_plan`` with two modules.
+Everything else in the buffer is shared with the cell build.
+
+.. list-table::
+   :header-rows: 1
+
+   * - module
+     - job
+   * - ``rsf_output_buffer_desc``
+     - descriptor RAMs, descriptor plan and FIFOs, class RAMs, held copies
+   * - ``rsf_output_buffer_desc_plan``
+     - reads and releases by address, four group starts a slot, plan and
+       active windows
+
+Each group has a descriptor RAM (``rsf_ram_1r1w``, ``ob_cells / n`` words)
+holding the tag and header bits 64:32 of every row with SECDED of their own.
+The word is encoded from the bank 0 row of the write start and written one
+cycle later, and it takes the same injected flips as the bank 0 row, so a
+double flip from ``ram_inject_i`` sets ``error`` on the descriptor and drops
+the cell at its read. A single flip is corrected silently.
+
+Descriptors follow the read plan of the cell build. In phase 0 every port
+with room takes the head of its class 0 queue, else class 1. In phase 1 each
+group grants at most four heads, in port order from a start that rotates
+every slot, and the heads are dequeued. The granted words are read in the
+next four cycles (phases 2, 3, 0 and 1), decoded and put into a FIFO of two
+descriptors per port. A port asks for a new head only when its FIFO plus the
+words in flight leave room, so with ``desc_ready_i`` high in phase 0 a port
+still gets one descriptor a slot.
+
+Reads and releases share one plan of 2n requesters (the reads of the n ports,
+then their releases). A request is latched in phase 0, a read only when the
+transmit FIFO of its port has room, and granted in phase 1 with the same
+limit of four starts per group. ``read_ready_o`` and ``release_ready_o`` are
+high in phase 1 for a granted request, so the requester must hold valid and
+address from phase 0 until then. A granted read reserves a transmit FIFO
+slot and starts in the next slot exactly like a queue-head read. A release
+takes a group start too, so its reference count is read one cycle ahead and
+written back at the start, but its start record is not valid and the banks
+stay idle. The row is freed at the start that takes the count to zero.
+
+The class of a row is not known from its address, so each group keeps it in
+a one-bit RAM written at the write start and read in the look-ahead cycle of
+the reference count. Class occupancy is decremented with that class.
+
+A copy is held from its dequeue for a descriptor until its read or release
+is granted. The held copies are counted per port and added to
+``ROWS_ACCOUNTED``, so that register still reads the capacity. Pending reads
+include pending releases. A held row is not free, so the OM does not report
+itself drained while reassembly holds a copy.
+
+We check these properties with assertions in the packet build:
+
+- free rows plus queued copies plus pending starts plus held copies, less
+  the extra copies, equal ``ob_cells`` until a freeze
+- a port reads or releases only a row it was handed and still holds, and is
+  never handed a row it holds
+- a descriptor stays valid and unchanged until it is taken
+- a requester holds valid and address until its grant
+
 Reassembly
 ----------
 
@@ -672,8 +735,29 @@ per-port streams and the beat stream of its OM in the packet build. Both
 units get the synchronized reset of the top and take the register accesses
 of area 8. The file list is ``rtl/rsf_fabric_pkt.f``.
 
-The top is built once the input buffer, the output module and ``rsf_regs``
-have their packet builds. Until then only the two units exist.
+The top instantiates ``rsf_output_module`` with ``PACKET`` = 1, which builds
+the output buffer of the packet build and no egress ports. Its egress window
+answers with ``error``. The APB4 port is split in the top: accesses to area 8
+go to ``rsf_pkt_reg_area``, which passes them to the addressed unit and
+answers with ``pslverr_o`` for a module, unit or port outside the build or an
+address that is not word aligned. Every other area goes to ``rsf_regs`` as in
+the cell variant.
+
+The top passes ``verilator --lint-only -Wall`` and slang. It is not in the
+lint and test targets yet, and no testbench runs it.
+
+Not built:
+
+- Complete-packet queueing in the input buffer. The IM is the cell build,
+  so it links every cell into its queue as it arrives and does not free the
+  cells of a packet on an abort cell. Cells of one packet can then be
+  interleaved at an OM with cells of other packets from the same IM, the
+  partial bound of 2kM cells no longer holds, and an aborted packet reaches
+  reassembly as a packet with an abort cell, where it is discarded.
+- ``PKT_DISCARDS`` of the input buffer.
+- An OM restart with copies held by reassembly. Reassembly runs on the top
+  reset and keeps its addresses through the restart of its OM, and the OM
+  does not report itself drained while copies are held.
 
 Verification
 ------------
@@ -715,5 +799,49 @@ own, without the RTL's structs.
      - 13 full, 4 layout
      - pass
 
-No bench drives the units against the input and output buffers of the
-packet build, which are not built.
+``unit-output_buffer_pkt`` runs the output buffer of the packet build at
+full size. The bench drives the 15 input links as the cell bench does, with
+xoff obeyed, and stands in for the eight reassembly units. Every descriptor
+must be the oldest copy of its flow (source port, local port and class) not
+yet described, with the tag and segment fields of that cell, and a port may
+never be handed a row it already holds. The bench reads held copies in a
+random order and releases some instead, checks every cell read by address
+against the row it named (data, tag and CRC), and reads ``ROWS_ACCOUNTED``
+every 37 slots. After the drain every copy must have been described once,
+read or released once, and ``FREE_ROWS``, ``QUEUED_CELLS``,
+``ROWS_ACCOUNTED``, ``TX_CELLS``, ``CELLS_WRITTEN``, the class occupancy and
+``drained_o`` must show an empty buffer.
+
+.. list-table::
+   :header-rows: 1
+
+   * - run
+     - what it drives
+     - result
+   * - ``mixed``
+     - unicast at full load, 20% of copies released, reads in random order
+       among up to eight held copies per port
+     - pass, 25,605 descriptors, 20,356 reads, 5,249 releases
+   * - ``mcast``
+     - as ``mixed`` with 40% of direct-link cells multicast
+     - pass, 16,245 rows as 26,568 descriptors
+   * - ``phases``
+     - descriptors taken in every phase, up to 30 held copies per port,
+       ports ready 60% of cycles, 15% multicast
+     - pass
+   * - ``rate``
+     - reads only, in descriptor order, every port backlogged
+     - pass, 7.986 cells a slot over 2,000 slots (at least 7.76 required)
+   * - ``release``
+     - 50% multicast at 40% load, every copy held, then each port in turn
+       gives its copies back (even ports by release, odd ports by read)
+     - pass, ``FREE_ROWS`` equals the capacity less the rows with a copy
+       still held after every port, 1,232 after port 0 and 2,048 after
+       port 7
+   * - ``inject``
+     - 20 single and 10 double row requests on ``ram_inject_i``, reads only
+     - pass, 10 descriptors with ``error``, ``ECC_DROPS`` 10,
+       ``ECC_CORRECTED`` 20
+
+No bench drives the two packet units against the buffers of the packet
+build, and no testbench runs ``rsf_fabric_pkt``.
