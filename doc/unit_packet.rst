@@ -331,6 +331,9 @@ slot and starts in the next slot exactly like a queue-head read. A release
 takes a group start too, so its reference count is read one cycle ahead and
 written back at the start, but its start record is not valid and the banks
 stay idle. The row is freed at the start that takes the count to zero.
+With every port reading and releasing in one slot, reads and releases take
+2n of the 4n group starts, which leaves 2n starts for the k + CMs writes (16
+for 15 in the full build, 8 for 7 in the layout build).
 
 The class of a row is not known from its address, so each group keeps it in
 a one-bit RAM written at the write start and read in the look-ahead cycle of
