@@ -129,8 +129,9 @@ Queue q is OM * 2 + class for unicast and 16 + class for multicast. An entry
 is ``rsf_queue_entry_t``: cell address, source local port, multicast OM set
 (zero for unicast), a marker flag and even parity. A multicast cell is linked
 into its multicast queue and, in the same cycle, a marker goes into the unicast
-queue of its class for every OM in its set. A marker holds the arrival number
-of its cell (14 bits, counted per class) in its port and address fields. Up to
+queue of its class for every OM in its set. A marker holds the address of its
+cell in its address field and the arrival number of the cell (11 bits,
+counted per class) in its OM set and port fields. Up to
 four entries enter one queue in a cycle, cells or markers. A queue holds:
 
 - the front, 16 entries in registers (the head page and the prefetched next
@@ -198,23 +199,52 @@ frees its row (OM out of service), whatever the mask.
 Markers and multicast reads
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The head of multicast queue c carries the set of OMs it has served
-(``sent_q``), and its arrival number is the count of class c cells that have
-left (``departed_q``). In phase 1 the OMs of its remaining set whose direct
-link or OM is out of service (``mask_i``) are removed and counted in
-``MC_NO_PATH``. A marker at the front of queue (j, c) is live when its number
-is that of the head and j is still in its remaining set, stale when its
-number is older or j was removed, and waiting otherwise.
+The head of multicast queue c carries the set of OMs it has served or given
+up (``sent_q``), and its arrival number is the count of class c cells that
+have left (``departed_q``). For every OM j and class c, ``passed_q`` holds one
+more than the number of the last marker taken from queue (j, c), and it is
+kept at ``departed_q`` or above, so the head's copy toward j was taken at its
+marker exactly when the two differ. In phase 1 the OMs of the head's remaining
+set whose direct link or OM is out of service (``mask_i``) are removed and
+counted in ``MC_NO_PATH``.
+
+A marker at the front of queue (j, c) with number m is classified against its
+class:
+
+.. list-table::
+   :header-rows: 1
+
+   * - marker
+     - direct link j and OM j in service
+     - either out of service
+   * - m older than the head
+     - stale
+     - stale
+   * - m is the head, j in the remaining set
+     - live, the copy rides the head read
+     - stale (removed at the head)
+   * - m is the head, j not in the remaining set
+     - stale
+     - stale
+   * - m newer than the head
+     - live, a copy read of its own
+     - given up, ``MC_NO_PATH`` + 1
 
 A marker is taken only as the first item of its run, and ends the run. A live
 marker is taken on direct link j (single run, or the first bulk item with the
-direct link in service), and the head's copy goes on that link. A stale marker
-is taken with nothing sent. A waiting marker, or a marker further down a run,
-cuts the run before it. The copies of head c in a slot form one read with a
-set of direct links, placed before every unicast read (``a_mc_read_placed``).
-The head leaves its queue with the read of its last copy, which frees its
-row. A head whose remaining set was emptied by removal takes a start that only
-frees its row.
+direct link in service), and the copy goes on that link. A stale or given-up
+marker is taken with nothing sent. A marker further down a run, or a live one
+without its direct link, cuts the run before it.
+
+The copies of head c in a slot form one read with a set of direct links,
+placed before every other read (``a_mc_read_placed``). The head leaves its
+queue when its remaining set, less the copies taken at their markers and those
+of this slot, is empty. Its read then frees the row, and a head with no copy
+left to send takes a start that only frees its row. A copy of a newer cell is
+a read with its direct link in the copy set, placed with the run like a
+unicast cell, and it frees nothing. Copies of one newer cell taken on several
+direct links in a slot share the read of the first of them, so they never
+need a start of their own.
 
 Starts
 ~~~~~~
@@ -284,9 +314,16 @@ multicast with wide sets can outrun the page writes of a backlogged queue.
 ``a_tail_bound`` fails if a tail overflows. A limit on the multicast cells
 taken per slot is not built.
 
-Note that a stale marker is recognised by its 14-bit number. A marker that
-stays unread while 8,192 later cells of its class leave (a direct link out of
-service with no CM in service for that long) could be taken for a live one.
+Note that a stale marker is recognised by its 11-bit number. A marker that
+stays unread while 1,024 later cells of its class leave (a direct link out of
+service with no CM in service for that long) could be taken for a newer one.
+The numbers of the cells in a multicast queue span at most
+``CFG.ib_cells / 8``, well inside that range.
+
+A multicast queue releases its cells in arrival order, so a head that waits
+for an OM in xoff keeps the rows of the multicast cells of its class behind
+it, even when all their copies have been sent. Those rows count against the
+multicast admission limit.
 
 Error injection
 ---------------
@@ -409,8 +446,20 @@ service, conservation against its own count at every slot, and the registers
 after a drain. The drain plans every slot and lasts at least 400 slots and
 until the buffer is empty, for at most one slot per row (``CFG.ib_cells``).
 A buffer held at the multicast admission limit needs more than 400 slots,
-because each multicast queue sends at most one head a slot and a head leaves
-only when the marker of each of its OMs has reached the front.
+because each multicast queue releases at most one head a slot and a head
+leaves only when the marker of each of its OMs has reached the front.
+
+A row monitor follows every write and read start. It fails a read of a row
+that is not held and a write into a held row, and in runs without mask
+changes it checks that a multicast row is freed only after a copy has been
+read for every OM of the cell's map.
+
+For the xoff case the arbiter model stops planning one OM (A) for a window of
+slots, as if both its classes were in xoff. During the window the bench
+checks that no queue of another OM is planned for more than 8 slots in a row
+without a cell or marker taken, that at least 100 copies reach other OMs from
+cells that still owe A a copy, and that A and the multicast queues still hold
+a backlog when the window ends.
 
 SECDED errors are injected into the bank models after the write. Requests on
 ``ram_inject_i`` are checked against a model of the rule under "Error
@@ -478,23 +527,29 @@ because the model does not know which planned entries are markers.
      - pass
    * - mcast
      - 30 % multicast cells, each OM of the map with probability 1/4 per port
-     - 5,475 unicast cells and 5,624 copies, drained in 533 slots
-     -
+     - 7,472 unicast cells and 6,685 copies, drained in 402 slots
+     - 9,055 of 23,212 planned entries
      - pass
    * - mcast_ecc
      - multicast with single- and double-bit errors
-     - 3,856 unicast cells and 4,119 copies (309 dropped for ECC), drained in 545 slots
-     -
+     - 5,297 unicast cells and 4,940 copies (803 copies dropped for ECC), drained in 400 slots
+     - 6,903
      - pass
    * - mcast_masks
      - multicast while a CM or direct link changes service every 7 slots
-     - 4,259 unicast cells and 4,603 copies (652 given up), drained in 700 slots
-     -
+     - 7,185 unicast cells and 5,629 copies (400 given up), drained in 430 slots
+     - 8,152
      - pass
    * - om_down
      - one OM out of service for 50 of every 100 slots, 20 % multicast
-     - 5,659 unicast cells and 5,274 copies (128 given up, 92 cells discarded), drained in 556 slots
-     -
+     - 7,177 unicast cells and 6,646 copies (168 given up, 131 cells discarded), drained in 413 slots
+     - 9,788
+     - pass
+   * - mcast_xoff
+     - OM 2 not planned from slot 200 to 699, 10 % multicast at 60 % load
+     - 6,850 unicast cells and 3,169 copies, 339 copies of cells still owing OM 2 sent in the window,
+       232 multicast cells held at its end, longest stuck run of another OM 5 slots
+     - 6,786
      - pass
    * - ram_single
      - a single-bit request every 9 slots
@@ -516,5 +571,6 @@ In the sustained run 1,651 of the 1,941 plans that asked for 15 cells were
 read in full. Without mask changes a plan loses cells when more than four of
 its reads fall in one group, which placement across different queues cannot
 prevent, or when a queue's front has not been refilled in time. The cut cells are credited and read in a later slot, and they were 1.4 %
-of the planned cells. Each run takes under 2 seconds. The build takes several
+of the planned cells. In the multicast runs most credits come from bulk runs
+cut after a marker, because a marker ends its run. Each run takes under 2 seconds. The build takes several
 minutes because every bank has its own SECDED decoder.
