@@ -5,6 +5,7 @@ rtl/common/rsf_crc32.sv
 rtl/common/rsf_ram_sp.sv
 rtl/common/rsf_ram_1r1w.sv
 rtl/common/rsf_secded_enc.sv
+rtl/common/rsf_ram_inject.sv
 rtl/common/rsf_secded_dec.sv
 rtl/om/rsf_output_buffer_link.sv
 rtl/om/rsf_output_buffer_free_list.sv
