@@ -350,11 +350,11 @@ module rsf_output_buffer_desc
   assert property (accept != '0 |-> phase_i == 2'd1);
 
   // A port reads or releases only rows it was handed and still holds.
-  logic [N-1:0][CFG.ob_cells-1:0] held_rows_q;
+  logic [CFG.ob_cells-1:0] held_rows_q[N];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      held_rows_q <= '0;
+      for (int p = 0; p < N; p++) held_rows_q[p] <= '0;
     end else begin
       for (int p = 0; p < N; p++) begin
         if (read_taken_i[p]) held_rows_q[p][read_addr_i[p]] <= 1'b0;
