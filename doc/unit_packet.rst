@@ -746,8 +746,9 @@ answers with ``pslverr_o`` for a module, unit or port outside the build or an
 address that is not word aligned. Every other area goes to ``rsf_regs`` as in
 the cell variant.
 
-The top passes ``verilator --lint-only -Wall`` and slang. It is not in the
-lint and test targets yet, and no testbench runs it.
+We lint the top with Verilator ``-Wall`` and slang as the cell tops, in the
+full build and at the layout sizes. It is not in the lint and test targets
+yet, and no testbench runs it.
 
 Not built:
 
