@@ -331,6 +331,9 @@ slot and starts in the next slot exactly like a queue-head read. A release
 takes a group start too, so its reference count is read one cycle ahead and
 written back at the start, but its start record is not valid and the banks
 stay idle. The row is freed at the start that takes the count to zero.
+With every port reading and releasing in one slot, reads and releases take
+2n of the 4n group starts, which leaves 2n starts for the k + CMs writes (16
+for 15 in the full build, 8 for 7 in the layout build).
 
 The class of a row is not known from its address, so each group keeps it in
 a one-bit RAM written at the write start and read in the look-ahead cycle of
@@ -743,8 +746,9 @@ answers with ``pslverr_o`` for a module, unit or port outside the build or an
 address that is not word aligned. Every other area goes to ``rsf_regs`` as in
 the cell variant.
 
-The top passes ``verilator --lint-only -Wall`` and slang. It is not in the
-lint and test targets yet, and no testbench runs it.
+We lint the top with Verilator ``-Wall`` and slang as the cell tops, in the
+full build and at the layout sizes. It is not in the lint and test targets
+yet, and no testbench runs it.
 
 Not built:
 
