@@ -39,7 +39,7 @@ endef
 export SIM_JOBS ?= $(JOBS)
 
 UNITS := $(sort $(notdir $(wildcard dv/unit/*)))
-TOPS  := rsf_fabric rsf_fabric_layout
+TOPS  := rsf_fabric rsf_fabric_layout rsf_fabric_pkt
 
 .PHONY: all ci lint test targets coverage elab formal model mutants synth clean $(addprefix unit-,$(UNITS)) top top-layout
 
