@@ -120,6 +120,7 @@
   localparam int UNIT_CM = 2;
 
   localparam int OM_LINKS = K + C;
+  localparam logic [1:0] SYNC_KIND = 2'b11;  // link kind of a sync marker beat
   localparam int MESSAGE_KINDS = 5;  // request, grant, accept, confirm, xoff
 
   // ---------------------------------------------------------------- APB SERVER
@@ -233,7 +234,8 @@
   int rx_setup_drops[LINKS];  // CM inputs only
   int rx_setup_errors[C];
   bit rx_setup_bad[C*K];
-  bit rx_cell[LINKS];  // beat 0 of this slot was a cell beat
+  bit rx_cell[LINKS];  // beat 0 of this slot was a cell or sync marker beat
+  logic [1:0] rx_kind[LINKS];  // kind of that beat 0
   bit rx_synced[LINKS];  // a beat 0 was seen since the check started
   bit rx_broken[LINKS];
   bit rx_dropped[LINKS];
@@ -298,24 +300,26 @@
 
         // link errors by the receiver's rule
         error = 1'b0;
-        if (b.kind != LINK_IDLE && b.kind != LINK_CELL) error = 1'b1;
-        else if (b.kind == LINK_IDLE && (b.data != IDLE_DATA || b.side != IDLE_SIDE)) error = 1'b1;
+        if (b.kind != LINK_IDLE && b.kind != LINK_CELL && b.kind != SYNC_KIND) error = 1'b1;
+        if (b.kind == LINK_IDLE && (b.data != IDLE_DATA || b.side != IDLE_SIDE)) error = 1'b1;
+        if (b.kind == SYNC_KIND && (l >= CM_IN_FIRST || b.data != IDLE_DATA)) error = 1'b1;
         if (beat != 0 && b.kind == LINK_IDLE && rx_cell[l]) error = 1'b1;
-        if (beat != 0 && b.kind == LINK_CELL && !rx_cell[l]) error = 1'b1;
+        if (beat != 0 && b.kind != LINK_IDLE && (!rx_cell[l] || b.kind != rx_kind[l])) error = 1'b1;
         if (error && rx_synced[l]) rx_link_errors[l]++;
 
         // cell verdict
         if (beat == 0) begin
-          rx_cell[l] = b.kind == LINK_CELL;
+          rx_cell[l] = b.kind == LINK_CELL || b.kind == SYNC_KIND;
+          rx_kind[l] = b.kind;
           rx_broken[l] = 1'b0;
           rx_tag[l] = b.side;
           rx_dropped[l] = 1'b0;
-          if (rx_cell[l]) last_cell_cycle[l] = cycle;
+          if (b.kind == LINK_CELL) last_cell_cycle[l] = cycle;
           if (rx_cell[l] && l >= CM_IN_FIRST && l < CM_OUT_FIRST && rx_setup_bad[l-CM_IN_FIRST]) begin
             rx_setup_drops[l]++;
             rx_dropped[l] = 1'b1;
           end
-        end else if (rx_cell[l] && b.kind != LINK_CELL) begin
+        end else if (rx_cell[l] && b.kind != rx_kind[l]) begin
           rx_broken[l] = 1'b1;
         end
         if (rx_cell[l]) rx_data[l][beat] = b.data;
@@ -630,11 +634,13 @@
   int want_ia_parity[K];
   int want_oa_parity[K];
   int want_cn_injected[MESSAGE_KINDS];
+  int want_reason_losses;  // cells lost before their stamp, read from reason counters a reset has since cleared
 
   // Counts each unit counter had when the module's own reset cleared it
   int in_base[P];
   int direct_base[K];
   int central_base[K];
+  int out_base[P];
 
   // The end of every new fault test runs once, from run_fault_tests, so the
   // counter checks are compiled once.
@@ -658,7 +664,11 @@
       want_oa_parity[m] = 0;
     end
     for (int k = 0; k < MESSAGE_KINDS; k++) want_cn_injected[k] = 0;
-    for (int p = 0; p < P; p++) in_base[p] = 0;
+    for (int p = 0; p < P; p++) begin
+      in_base[p]  = 0;
+      out_base[p] = 0;
+    end
+    want_reason_losses = 0;
     for (int i = 0; i < K; i++) begin
       direct_base[i] = 0;
       central_base[i] = 0;
@@ -669,7 +679,7 @@
   // Every per-hop drop and error counter against the receiver check and the
   // injections made, and the scoreboard's losses against the drops that lose a cell.
   task automatic fx_reconcile(test_result result);
-    int losses = link_losses();
+    int losses = link_losses() + want_reason_losses;
     for (int j = 0; j < K; j++) begin
       for (int l = 0; l < OM_LINKS; l++) begin
         want_reg(FR_OB_CRC_DROPS, j * 16 + l, rx_crc_fails[om_link(j, l)],
@@ -872,6 +882,57 @@
     fx_wr(fr_addr(FR_IRQ_STATUS, 0), 32'hff);
     fx_wr(fr_addr(FR_IRQ_ENABLE, 0), 0);
     irq_enabled = 1'b0;
+    fx_watch = 1'b0;
+    fx_end(expected);
+  endtask
+
+  // A CM fails under uniform 0.9 and the sources stop two slots later, so
+  // the last cells of many flows are lost inside it with nothing behind them.
+  // Only the sync markers let the egress count those trailing losses.
+  task automatic test_fault_trailing_loss(test_result result);
+    int expected[DROP_REASONS];
+    int cm = C / 2;
+    int removed;
+    int egress_lost = 0;
+    logic [31:0] value;
+    no_drops(expected);
+    fx_clear_wants();
+    set_ctrl(1'b0, 1'b0);
+    fx_watch = 1'b1;
+    start_traffic(PATTERN_UNIFORM, 1'b0, 0.9);
+    wait_slots(300);
+    fx_start_checks();
+    fx_excuse_cm(cm);
+    fx_calibrate_slot(result);
+    fx_rd(fr_addr(FR_ERR_THRESHOLD, 0), value);
+    result.check(value[7:0] != 0, "ERR_THRESHOLD 0 never trips");
+    fx_rd(fr_addr(FR_ERR_WINDOW, 0), value);
+    fx_wr(fr_addr(FR_ERR_WINDOW, 0), value);
+    fx_clear_events();
+
+    // fail, go quiet, trip
+    tb_fx_fail_cm(cm);
+    inject(result, INJ_CM_FAIL, cm, 0, 1);
+    wait_slots(2);
+    traffic_on = 1'b0;
+    fx_slot_of_bit(fr_addr(FR_CM_ACTIVE, 0), 32'h1 << cm, 1'b0, 64, removed);
+    result.check(removed >= 0, $sformatf("CM %0d still in service 64 slots after it failed", cm));
+    inject(result, INJ_CM_FAIL, cm, 0, 0);
+
+    // no cell follows, so every gap must come from a sync marker
+    drain();
+    wait_slots(64);
+    void'(tb_close_flows());
+    for (int p = 0; p < P; p++) begin
+      fx_rd(fr_addr(FR_EG_LOST, p), value);
+      egress_lost += int'(value);
+    end
+    $display("RESULT name=%s figure=trailing_loss lost=%0d inside=%0d elsewhere=%0d egress_lost=%0d removed=%0d",
+             result.name, tb_count(COUNT_LOST), tb_fx_loss(1), tb_fx_loss(0), egress_lost, removed);
+    result.check(tb_count(COUNT_LOST) > 0, $sformatf("no cell was lost in CM %0d", cm));
+    result.check(tb_fx_loss(0) == 0, $sformatf("%0d cells lost that never entered CM %0d", tb_fx_loss(0), cm));
+    result.check(egress_lost == tb_count(COUNT_LOST), $sformatf(
+                 "egress LOST counts %0d of the %0d cells lost in CM %0d", egress_lost, tb_count(COUNT_LOST), cm));
     fx_watch = 1'b0;
     fx_end(expected);
   endtask
@@ -1083,8 +1144,10 @@
     direct_down[im][om] = 1'b1;
     settings_slot = slot_now();
 
-    // Class 0 of the OM is held in xoff by one cell at a stalled port, so the
-    // pair's cells queue up behind the head and leave as one full bulk.
+    // Class 0 of the OM is held in xoff by cells for a stalled port, so the
+    // pair's cells queue up behind the head and leave as one full bulk. The
+    // port's transmit FIFO and egress stage take the first few cells out of
+    // the class occupancy, so more are sent than they can hold.
     fx_rd(fr_addr(FR_OB_XOFF_ON, 0), xoff_on);
     fx_rd(fr_addr(FR_OB_XOFF_OFF, 0), xoff_off);
     fx_rd(fr_addr(FR_OB_PORT_XOFF_ON, 0), port_xoff_on);
@@ -1094,13 +1157,11 @@
     stalled_ports = '0;
     stalled_ports[blocked_port] = 1'b1;
     ready_mode = 2;
-    void'(tb_send_cell(blocker * N, blocked_port, 0, FAULT_NONE));
-    value = 0;
-    for (int t = 0; t < 100 && !value[0]; t++) begin
-      wait_slots(1);
-      fx_rd(fr_addr(FR_OB_XOFF, om), value);
-    end
-    result.check(value[0], $sformatf("OM %0d never asserted xoff on class 0, OB_XOFF %08x", om, value));
+    for (int k = 0; k < 12; k++) void'(tb_send_cell(blocker * N, blocked_port, 0, FAULT_NONE));
+    wait_slots(40);
+    fx_rd(fr_addr(FR_OB_XOFF, om), value);
+    result.check(value[0], $sformatf("OM %0d not in xoff on class 0 with its port %0d stalled, OB_XOFF %08x", om,
+                                     blocked_port, value));
 
     // the next row written in the IM is the head
     irq_enabled = 1'b1;
@@ -1425,12 +1486,15 @@
   // Slots in which the ports and links of a restarting module moved
   int watch_im = -1;
   int watch_om = -1;
+  int watch_cm = -1;
   int im_ready_slots[$];  // a port of the IM raised tready
   int im_taken_slots[$];  // a port of the IM took a beat
   int im_link_slots[$];  // the IM sent a cell beat
   int om_valid_slots[$];  // a port of the OM raised tvalid
   int om_link_slots[$];  // a link into the OM carried a cell beat
   int om_intake_slots[$];  // a unicast cell toward the OM completed at ingress
+  int cm_in_slots[$];  // a cell beat entered the CM
+  int cm_out_slots[$];  // a cell beat left the CM
   int in_beat[P];
   logic [9:0] in_dest[P];
   bit in_mcast[P];
@@ -1473,6 +1537,11 @@
         for (int c = 0; c < C; c++)
           if (link_beat[cm_out_link(c, watch_om)].kind == LINK_CELL) push_slot(om_link_slots, slot);
       end
+      if (watch_cm >= 0)
+        for (int k = 0; k < K; k++) begin
+          if (link_beat[cm_in_link(watch_cm, k)].kind == LINK_CELL) push_slot(cm_in_slots, slot);
+          if (link_beat[cm_out_link(watch_cm, k)].kind == LINK_CELL) push_slot(cm_out_slots, slot);
+        end
     end
   end
 
@@ -1480,6 +1549,12 @@
     int count = 0;
     foreach (slots[k]) if (slot_after(slots[k], first) >= 0 && slot_after(last, slots[k]) >= 0) count++;
     return count;
+  endfunction
+
+  function automatic int last_slot_before(int slots[$], int limit);
+    int last = -1;
+    foreach (slots[k]) if (slot_after(limit, slots[k]) > 0) last = slots[k];
+    return last;
   endfunction
 
   function automatic int first_slot_from(int slots[$], int first);
@@ -1497,38 +1572,105 @@
   // every read keeps the slot it started in.
   task automatic fx_read_slots(logic [23:0] addrs[$], int first, ref logic [31:0] values[$], ref bit errors[$],
                                ref int slots[$]);
-    int waited;
+    logic [31:0] value;
+    bit error;
+    int slot;
     values.delete();
     errors.delete();
     slots.delete();
-    fx_wait_slot(first - 1);
-    while (dut_phase(cycle) != 0) @(negedge clk);
+    fx_align(first);
     foreach (addrs[k]) begin
-      slots.push_back(dut_slot(cycle));
-      psel = 1'b1;
-      penable = 1'b0;
-      pwrite = 1'b0;
-      paddr = addrs[k];
-      @(negedge clk);
-      penable = 1'b1;
-      waited = 0;
-      #0.9;
-      while (!pready && waited < 64) begin
-        @(negedge clk);
-        #0.9;
-        waited++;
-      end
-      values.push_back(prdata);
-      errors.push_back(pslverr || !pready);
-      @(negedge clk);
-      penable = 1'b0;
-      while (dut_phase(cycle) != 0) begin
-        psel = 1'b0;
-        @(negedge clk);
-      end
+      fx_read_here(addrs[k], value, error, slot);
+      values.push_back(value);
+      errors.push_back(error);
+      slots.push_back(slot);
     end
     psel = 1'b0;
     penable = 1'b0;
+  endtask
+
+  // To the falling edge in phase 0 of a slot, or of the next slot once it has passed
+  task automatic fx_align(int slot);
+    if (dut_phase(cycle) == 0 && dut_slot(cycle) == (slot & 32'hffff)) return;
+    @(negedge clk);
+    while (slot_after(slot, dut_slot(cycle)) > 0 || dut_phase(cycle) != 0) @(negedge clk);
+  endtask
+
+  // One read from the falling edge in phase 0 where it is called. It returns
+  // at the next falling edge in phase 0, with psel still high when that is
+  // the cycle after the access, so a following read starts there.
+  task automatic fx_read_here(logic [23:0] addr, output logic [31:0] value, output bit error, output int slot);
+    int waited = 0;
+    slot = dut_slot(cycle);
+    psel = 1'b1;
+    penable = 1'b0;
+    pwrite = 1'b0;
+    paddr = addr;
+    @(negedge clk);
+    penable = 1'b1;
+    #0.9;
+    while (!pready && waited < 64) begin
+      @(negedge clk);
+      #0.9;
+      waited++;
+    end
+    value = prdata;
+    error = pslverr || !pready;
+    @(negedge clk);
+    penable = 1'b0;
+    while (dut_phase(cycle) != 0) begin
+      psel = 1'b0;
+      @(negedge clk);
+    end
+  endtask
+
+  // Reads like fx_read_slots from the next slot, until one reads a bit of
+  // bit_mask as 1 or the list ends
+  task automatic fx_read_until(logic [23:0] addrs[$], logic [31:0] bit_mask, ref logic [31:0] values[$],
+                               ref bit errors[$], ref int slots[$]);
+    logic [31:0] value;
+    bit error;
+    int slot;
+    values.delete();
+    errors.delete();
+    slots.delete();
+    fx_align(dut_slot(cycle) + 1);
+    foreach (addrs[k]) begin
+      fx_read_here(addrs[k], value, error, slot);
+      values.push_back(value);
+      errors.push_back(error);
+      slots.push_back(slot);
+      if (!error && (value & bit_mask) != 0) break;
+    end
+    psel = 1'b0;
+    penable = 1'b0;
+  endtask
+
+  // A write that starts in phase 0 of slot first, or of the next slot once
+  // that has passed, so that the register block takes it in the slot
+  // returned. The fault manager's restart steps count from that slot.
+  task automatic fx_write_in_slot(logic [23:0] addr, logic [31:0] data, int first, output int slot);
+    int waited = 0;
+    fx_align(first);
+    slot = dut_slot(cycle);
+    psel = 1'b1;
+    penable = 1'b0;
+    pwrite = 1'b1;
+    paddr = addr;
+    pwdata = data;
+    @(negedge clk);
+    penable = 1'b1;
+    #0.9;
+    while (!pready && waited < 16) begin
+      @(negedge clk);
+      #0.9;
+      waited++;
+    end
+    if (!pready || pslverr) monitor_error($sformatf("APB write to %06x failed", addr));
+    @(negedge clk);
+    psel = 1'b0;
+    penable = 1'b0;
+    pwrite = 1'b0;
   endtask
 
   // The first slot in which a bit of a fault-manager register reads as wanted
@@ -1552,8 +1694,8 @@
       result.check(value == tb_port_in(p) - in_base[p], $sformatf(
                    "ingress %0d CELLS reads %0d, expected %0d", p, value, tb_port_in(p) - in_base[p]));
       fx_rd(24'(tb_reg(REG_EGRESS_CELLS, p)), value);
-      result.check(value == tb_port_out(p), $sformatf(
-                   "egress %0d CELLS reads %0d, monitor saw %0d", p, value, tb_port_out(p)));
+      result.check(value == tb_port_out(p) - out_base[p], $sformatf(
+                   "egress %0d CELLS reads %0d, monitor saw %0d", p, value, tb_port_out(p) - out_base[p]));
     end
     for (int i = 0; i < K; i++) begin
       int direct = -direct_base[i];
@@ -1587,6 +1729,219 @@
              tb_count(COUNT_ACCEPTED), tb_count(COUNT_DELIVERED), tb_count(COUNT_LOST));
     if (result.failures == 0) $display("TEST PASSED %s", result.name);
     else $display("TEST FAILED: %s, %0d checks failed", result.name, result.failures);
+  endtask
+
+  // CM restarts under uniform 0.9, the second time with a mask write and a
+  // second restart write while it runs. Nothing is lost.
+  task automatic test_fault_cm_restart(test_result result);
+    int expected[DROP_REASONS];
+    int cm = C - 1;
+    int out;
+    int forwarded_base = 0;
+    logic [31:0] value;
+    logic [23:0] addrs[$];
+    logic [31:0] values[$];
+    bit errors[$];
+    int slots[$];
+    no_drops(expected);
+    fx_clear_wants();
+    set_ctrl(1'b0, 1'b0);
+    start_traffic(PATTERN_UNIFORM, 1'b0, 0.9);
+    wait_slots(200);
+    fx_start_checks();
+    fx_calibrate_slot(result);
+    irq_enabled = 1'b1;
+    fx_wr(fr_addr(FR_IRQ_ENABLE, 0), 32'h1 << IRQ_RESTART_DONE);
+    fx_wr(fr_addr(FR_IRQ_STATUS, 0), 32'hff);
+    watch_cm = cm;
+
+    for (int round = 0; round < 2; round++) begin
+      int busy;
+      cm_in_slots.delete();
+      cm_out_slots.delete();
+      fx_write_in_slot(fr_addr(FR_RESTART_CM, 0), 32'h1 << cm, dut_slot(cycle) + 1, out);
+      out = (out + 1) & 32'hffff;
+
+      // out of service, not yet in reset
+      addrs.delete();
+      if (round == 0) begin
+        addrs.push_back(fr_addr(FR_CM_ACTIVE, 0));
+        addrs.push_back(fr_addr(FR_RESTART_CM, 0));
+        addrs.push_back(fr_addr(FR_MODULE_RESET, 0));
+        addrs.push_back(fr_addr(FR_MODULE_RESET, 0));
+        fx_read_slots(addrs, out, values, errors, slots);
+        result.check(!errors[0] && !values[0][cm] && slots[0] == out, $sformatf(
+                     "CM_ACTIVE %02x in slot %0d, CM %0d out of service from slot %0d", values[0][7:0], slots[0],
+                     cm, out));
+        result.check(!errors[1] && values[1][cm], $sformatf("RESTART_CM %02x in slot %0d while CM %0d restarts",
+                                                            values[1][7:0], slots[1], cm));
+      end else begin
+        fx_wr(fr_addr(FR_CM_MASK, 0), cms_built());
+        fx_wr(fr_addr(FR_RESTART_CM, 0), 32'h1 << cm);
+        addrs.push_back(fr_addr(FR_MODULE_RESET, 0));
+        fx_read_slots(addrs, out + 3, values, errors, slots);
+      end
+      foreach (slots[k])
+        if (addrs[k] == fr_addr(FR_MODULE_RESET, 0))
+          result.check(!errors[k] && !values[k][cm] && slot_after(slots[k], out) < 4, $sformatf(
+                       "round %0d: MODULE_RESET %08x in slot %0d, CM %0d reset from slot %0d", round, values[k],
+                       slots[k], cm, out + 4));
+
+      // in reset, then the first cycle after it
+      addrs.delete();
+      addrs.push_back(fr_addr(FR_CM_FORWARDED, cm));
+      fx_read_slots(addrs, out + 4, values, errors, slots);
+      result.check(errors[0] && slots[0] == ((out + 4) & 32'hffff), $sformatf(
+                   "round %0d: CM %0d read in slot %0d, in reset from slot %0d: pslverr %0d", round, cm, slots[0],
+                   out + 4, errors[0]));
+      forwarded_base = cm_in_cells(cm);
+      addrs.delete();
+      addrs.push_back(fr_addr(FR_CM_FORWARDED, cm));
+      addrs.push_back(fr_addr(FR_CM_ACTIVE, 0));
+      addrs.push_back(fr_addr(FR_RESTART_CM, 0));
+      addrs.push_back(fr_addr(FR_CM_MASK, 0));
+      fx_read_slots(addrs, out + 6, values, errors, slots);
+      result.check(!errors[0] && values[0] == 0 && slots[0] == ((out + 6) & 32'hffff), $sformatf(
+                   "round %0d: CM %0d read in slot %0d, released in slot %0d: pslverr %0d, CELLS_FORWARDED %0d",
+                   round, cm, slots[0], out + 6, errors[0], values[0]));
+      result.check(!errors[1] && values[1][cm] && slots[1] == ((out + 7) & 32'hffff), $sformatf(
+                   "round %0d: CM_ACTIVE %02x in slot %0d, back in service from slot %0d", round, values[1][7:0],
+                   slots[1], out + 7));
+      result.check(!errors[2] && !values[2][cm], $sformatf("round %0d: RESTART_CM %02x after the restart", round,
+                                                           values[2][7:0]));
+      result.check(!errors[3] && values[3] == cms_built(), $sformatf("round %0d: CM_MASK %02x after the restart",
+                                                                     round, values[3][7:0]));
+      fx_rd(fr_addr(FR_IRQ_STATUS, 0), value);
+      result.check(value[IRQ_RESTART_DONE] && irq, $sformatf("round %0d: IRQ_STATUS %02x, irq_o %0d", round,
+                                                             value[7:0], irq));
+      fx_wr(fr_addr(FR_IRQ_STATUS, 0), value);
+
+      // the CM carried what was bound to it before, then nothing until it was back
+      wait_slots(40);
+      busy = slots_within(cm_in_slots, out + 3, out + 9);
+      result.check(busy == 0, $sformatf("round %0d: CM %0d took cells in %0d slots from slot %0d to %0d", round,
+                                        cm, busy, out + 3, out + 9));
+      busy = slots_within(cm_out_slots, out + 4, out + 9);
+      result.check(busy == 0, $sformatf("round %0d: CM %0d sent cells in %0d slots from slot %0d to %0d", round,
+                                        cm, busy, out + 4, out + 9));
+      result.check(slots_within(cm_in_slots, out + 10, out + 40) > 0, $sformatf(
+                   "round %0d: CM %0d took no cell in the 30 slots after its return", round, cm));
+      $display("RESULT name=%s figure=cm_restart round=%0d out_of_service=%0d last_cell_in=%0d first_cell_back=%0d",
+               result.name, round, out, last_slot_before(cm_in_slots, out + 3), first_slot_from(cm_in_slots, out + 3));
+      wait_slots(scaled(500));
+    end
+    watch_cm = -1;
+
+    fx_close_gaps();
+    drain();
+    for (int c = 0; c < C; c++)
+      want_reg(FR_CM_FORWARDED, c, cm_in_cells(c) - (c == cm ? forwarded_base : 0), $sformatf(
+               "CM %0d CELLS_FORWARDED", c));
+    fx_run_wants(result);
+    fx_wr(fr_addr(FR_IRQ_ENABLE, 0), 0);
+    irq_enabled = 1'b0;
+    fx_end(expected);
+  endtask
+
+  // ---------------------------------------------------------------- Y FROM RESTARTS
+  // Bulks per IM and slot against the CMs in service at the read plan (slot
+  // T-3) and the y that the threshold requests of slot T-5 used.
+  bit fx_y_watch = 1'b0;
+  int restart_from[C];  // first slot out of service of the last restart of each CM, -1 none
+  int y_errors;
+  int y_steady[8];  // bulks with the same y at the request and the read plan
+  int y_exact[8];  // of those, bulks of exactly y cells
+
+  function automatic bit cm_serving(int c, int slot);
+    return restart_from[c] < 0 || slot_after(slot, restart_from[c]) < 0 || slot_after(slot, restart_from[c]) > 6;
+  endfunction
+
+  function automatic int cms_serving(int slot);
+    int y = 0;
+    for (int c = 0; c < C; c++) y += int'(cm_serving(c, slot));
+    return y;
+  endfunction
+
+  always @(posedge clk) begin
+    if (fx_y_watch && !in_reset && link_phase >= 0 && int'(cycle[1:0]) == link_phase) begin
+      automatic int slot = dut_slot(cycle);
+      automatic int plan_y = cms_serving(slot - 3);
+      automatic int request_y = cms_serving(slot - 5);
+      for (int i = 0; i < K; i++) begin
+        automatic int cells = 0;
+        for (int c = 0; c < C; c++)
+          if (fx_im_cm_tx[c*K+i].kind == LINK_CELL) begin
+            cells++;
+            if (!cm_serving(c, slot - 3)) begin
+              y_errors++;
+              $display("ERROR slot %0d: IM %0d sent a cell on CM %0d, out of service at the read plan", slot, i, c);
+            end
+          end
+        if (cells > plan_y || cells > request_y) begin
+          y_errors++;
+          $display("ERROR slot %0d: IM %0d sent %0d CM cells, y %0d at the request and %0d at the read plan", slot,
+                   i, cells, request_y, plan_y);
+        end
+        if (cells > 0 && plan_y == request_y) begin
+          y_steady[plan_y]++;
+          if (cells == plan_y) y_exact[plan_y]++;
+        end
+      end
+    end
+  end
+
+  // Restarts of the last two CMs overlap under uniform 0.9, so y steps from
+  // C to C - 1 to C - 2 and back, and the threshold follows it.
+  task automatic test_fault_y_restarts(test_result result);
+    int expected[DROP_REASONS];
+    int low = C > 2 ? C - 2 : 1;
+    int first;
+    int second;
+    logic [31:0] value;
+    no_drops(expected);
+    fx_clear_wants();
+    set_ctrl(1'b0, 1'b0);
+    for (int c = 0; c < C; c++) restart_from[c] = -1;
+    y_errors = 0;
+    for (int y = 0; y < 8; y++) begin
+      y_steady[y] = 0;
+      y_exact[y]  = 0;
+    end
+    start_traffic(PATTERN_UNIFORM, 1'b0, 0.9);
+    wait_slots(200);
+    fx_start_checks();
+    fx_calibrate_slot(result);
+    fx_y_watch = 1'b1;
+
+    for (int round = 0; round < 8; round++) begin
+      fx_write_in_slot(fr_addr(FR_RESTART_CM, 0), 32'h1 << (C - 1), dut_slot(cycle) + 1, first);
+      restart_from[C-1] = (first + 1) & 32'hffff;
+      if (C > 2) begin
+        fx_write_in_slot(fr_addr(FR_RESTART_CM, 0), 32'h1 << (C - 2), first + 3, second);
+        restart_from[C-2] = (second + 1) & 32'hffff;
+        result.check(second == ((first + 3) & 32'hffff), $sformatf(
+                     "second restart written in slot %0d, wanted %0d", second, first + 3));
+      end
+      wait_slots(24);
+      fx_rd(fr_addr(FR_RESTART_CM, 0), value);
+      result.check(value == 0, $sformatf("round %0d: RESTART_CM %02x 24 slots after the writes", round,
+                                         value[7:0]));
+      fx_rd(fr_addr(FR_CM_ACTIVE, 0), value);
+      result.check(value == cms_built(), $sformatf("round %0d: CM_ACTIVE %02x after the restarts", round,
+                                                   value[7:0]));
+      wait_slots(scaled(400) + tb_random(8));
+    end
+    fx_y_watch = 1'b0;
+
+    for (int y = low; y <= C; y++) begin
+      $display("RESULT name=%s figure=bulks_of_y y=%0d steady=%0d exact=%0d", result.name, y, y_steady[y],
+               y_exact[y]);
+      result.check(y_exact[y] > 0, $sformatf("no bulk of exactly %0d cells while y was %0d", y, y));
+    end
+    result.check(y_errors == 0, $sformatf("%0d slots broke the CM mask or y", y_errors));
+    fx_close_gaps();
+    drain();
+    fx_end(expected);
   endtask
 
   // IM 0 is restarted twice under traffic. Its held cells are discarded and
@@ -1623,10 +1978,11 @@
       im_ready_slots.delete();
       im_taken_slots.delete();
       im_link_slots.delete();
-      fx_wr(fr_addr(FR_RESTART_IM, 0), 32'h1 << im);
-      fx_slot_of_bit(fr_addr(FR_IM_ACTIVE, 0), 32'h1 << im, 1'b0, 16, out);
-      result.check(out >= 0, $sformatf("round %0d: IM %0d still in service after the restart write", round, im));
-      if (out < 0) break;
+      fx_write_in_slot(fr_addr(FR_RESTART_IM, 0), 32'h1 << im, dut_slot(cycle) + 1, out);
+      out = (out + 1) & 32'hffff;
+      fx_rd(fr_addr(FR_IM_ACTIVE, 0), value);
+      result.check(!value[im], $sformatf("round %0d: IM_ACTIVE %02x in slot %0d, IM %0d out of service from slot %0d",
+                                         round, value[7:0], dut_slot(cycle), im, out));
       fx_rd(fr_addr(FR_RESTART_IM, 0), value);
       result.check(value[im], $sformatf("round %0d: RESTART_IM %02x while IM %0d restarts", round, value[7:0],
                                         im));
@@ -1683,8 +2039,8 @@
         addrs.push_back(fr_addr(FR_MODULE_RESET, 0));
         fx_read_slots(addrs, out + drain_slots, values, errors, slots);
         result.check(errors[0], $sformatf("IM %0d answered in its own reset, slot %0d", im, slots[0]));
-        result.check(!errors[1] && !values[1][8+im] && slot_after(slots[1], out + drain_slots) >= 2, $sformatf(
-                     "MODULE_RESET %08x in slot %0d, reset from slot %0d", values[1], slots[1],
+        result.check(!errors[1] && values[1][8+im] == (slot_after(slots[1], out + drain_slots) < 2), $sformatf(
+                     "MODULE_RESET %08x in slot %0d, IM %0d held in reset from slot %0d", values[1], slots[1], im,
                      out + drain_slots));
       end
       wait_slots(8);
@@ -1722,6 +2078,7 @@
     fx_wr(fr_addr(FR_IRQ_ENABLE, 0), 0);
     irq_enabled = 1'b0;
     // the scoreboard's losses were counted by the IM counters its reset cleared
+    want_reason_losses = discards;
     expected[DROP_LOST] = -discards;
     fx_end(expected);
   endtask
@@ -1732,7 +2089,6 @@
     int expected[DROP_REASONS];
     int om = 2 % K;
     int out;
-    int reset_slot = -1;
     int definite;
     int unsure;
     int om_drops = 0;
@@ -1753,55 +2109,76 @@
     fx_wr(fr_addr(FR_IRQ_ENABLE, 0), 32'h1 << IRQ_RESTART_DONE);
     fx_wr(fr_addr(FR_IRQ_STATUS, 0), 32'hff);
     watch_om = om;
-    om_valid_slots.delete();
-    om_link_slots.delete();
-    om_intake_slots.delete();
-
-    fx_wr(fr_addr(FR_RESTART_OM, 0), 32'h1 << om);
-    fx_slot_of_bit(fr_addr(FR_OM_ACTIVE, 0), 32'h1 << om, 1'b0, 16, out);
-    result.check(out >= 0, $sformatf("OM %0d still in service after the restart write", om));
-
-    // A read of the OM in every slot: the one that meets the reset ends with
-    // pslverr, and the next one starts in the first cycle after the reset.
-    for (int t = 0; t < 64 && out >= 0 && reset_slot < 0; t++) begin
-      addrs.delete();
-      for (int k = 0; k < 16; k++) addrs.push_back(fr_addr(FR_OB_FREE_ROWS, om));
-      fx_read_slots(addrs, dut_slot(cycle) + 1, values, errors, slots);
-      foreach (errors[k])
-        if (reset_slot < 0 && errors[k]) begin
-          reset_slot = slots[k];
-          result.check(k + 1 < errors.size() && !errors[k+1] && slots[k+1] == ((reset_slot + 2) & 32'hffff) &&
-                       values[k+1] == CFG.ib_cells, $sformatf(
-                       "OM %0d read after the reset in slot %0d: pslverr %0d, FREE_ROWS %0d", om,
-                       k + 1 < slots.size() ? slots[k+1] : -1, k + 1 < errors.size() ? errors[k+1] : 1,
-                       k + 1 < values.size() ? values[k+1] : 0));
-        end
-    end
-    result.check(reset_slot >= 0, $sformatf("OM %0d was never held in reset", om));
-    result.check(reset_slot < 0 || slot_after(reset_slot, out) >= 8, $sformatf(
-                 "OM %0d reset in slot %0d, out of service from slot %0d", om, reset_slot, out));
-    wait_slots(4);
-    fx_rd(fr_addr(FR_OM_ACTIVE, 0), value);
-    result.check(value[om], $sformatf("OM_ACTIVE %02x after the restart", value[7:0]));
-    fx_rd(fr_addr(FR_RESTART_OM, 0), value);
-    result.check(!value[om], $sformatf("RESTART_OM %02x after the restart", value[7:0]));
-    fx_rd(fr_addr(FR_IRQ_STATUS, 0), value);
-    result.check(value[IRQ_RESTART_DONE] && irq, $sformatf("IRQ_STATUS %02x, irq_o %0d", value[7:0], irq));
-    fx_wr(fr_addr(FR_IRQ_STATUS, 0), value);
-
-    // nothing moved into or out of the OM while it was in reset
-    result.check(slots_within(om_valid_slots, reset_slot, reset_slot + 1) == 0, $sformatf(
-                 "OM %0d ports raised tvalid during its reset", om));
-    result.check(slots_within(om_link_slots, reset_slot, reset_slot + 1) == 0, $sformatf(
-                 "a link carried a cell into OM %0d during its reset", om));
     definite = 0;
     unsure = 0;
-    foreach (om_intake_slots[k]) begin
-      if (slot_after(om_intake_slots[k], out) >= 0 && slot_after(reset_slot, om_intake_slots[k]) >= 0) definite++;
-      else if (slot_after(om_intake_slots[k], out - 2) >= 0 && slot_after(reset_slot + 2, om_intake_slots[k]) >= 0)
-        unsure++;
+
+    // Round 0 reads the OM in the first cycle after its reset and round 1
+    // inside it. An access in reset runs to the register block's time-out,
+    // which is longer than a slot, so one restart cannot take both.
+    for (int round = 0; round < 2; round++) begin
+      int reset_slot = -1;
+      om_valid_slots.delete();
+      om_link_slots.delete();
+      om_intake_slots.delete();
+      fx_write_in_slot(fr_addr(FR_RESTART_OM, 0), 32'h1 << om, dut_slot(cycle) + 1, out);
+      out = (out + 1) & 32'hffff;
+      fx_rd(fr_addr(FR_OM_ACTIVE, 0), value);
+      result.check(!value[om], $sformatf("round %0d: OM_ACTIVE %02x in slot %0d, OM %0d out of service from slot %0d",
+                                         round, value[7:0], dut_slot(cycle), om, out));
+
+      // MODULE_RESET in every slot gives the reset slot
+      addrs.delete();
+      for (int k = 0; k < 4 * CFG.ib_cells; k++) addrs.push_back(fr_addr(FR_MODULE_RESET, 0));
+      fx_read_until(addrs, 32'h1 << (16 + om), values, errors, slots);
+      if (values.size() > 0 && !errors[$] && values[$][16+om]) begin
+        reset_slot = slots[$];
+        for (int p = om * N; p < om * N + N; p++) out_base[p] = tb_port_out(p);
+        result.check(values.size() > 1 && slot_after(reset_slot, slots[$-1]) == 1, $sformatf(
+                     "round %0d: MODULE_RESET not read in the slot before the reset of OM %0d in slot %0d", round,
+                     om, reset_slot));
+        addrs.delete();
+        addrs.push_back(fr_addr(FR_OB_FREE_ROWS, om));
+        if (round == 0) begin
+          fx_read_slots(addrs, reset_slot + 2, values, errors, slots);
+          result.check(!errors[0] && slot_after(slots[0], reset_slot) == 2 && values[0] == CFG.ib_cells, $sformatf(
+                       "OM %0d read in slot %0d, released in slot %0d: pslverr %0d, FREE_ROWS %0d", om, slots[0],
+                       reset_slot + 2, errors[0], values[0]));
+        end else begin
+          fx_read_slots(addrs, reset_slot + 1, values, errors, slots);
+          result.check(errors[0] && slot_after(slots[0], reset_slot) == 1, $sformatf(
+                       "OM %0d read in slot %0d, reset from slot %0d: pslverr %0d", om, slots[0], reset_slot,
+                       errors[0]));
+        end
+      end
+      result.check(reset_slot >= 0, $sformatf("round %0d: OM %0d was never held in reset", round, om));
+      result.check(reset_slot < 0 || slot_after(reset_slot, out) >= 8, $sformatf(
+                   "round %0d: OM %0d reset in slot %0d, out of service from slot %0d", round, om, reset_slot, out));
+      wait_slots(4);
+      fx_rd(fr_addr(FR_OM_ACTIVE, 0), value);
+      result.check(value[om], $sformatf("round %0d: OM_ACTIVE %02x after the restart", round, value[7:0]));
+      fx_rd(fr_addr(FR_RESTART_OM, 0), value);
+      result.check(!value[om], $sformatf("round %0d: RESTART_OM %02x after the restart", round, value[7:0]));
+      fx_rd(fr_addr(FR_IRQ_STATUS, 0), value);
+      result.check(value[IRQ_RESTART_DONE] && irq, $sformatf("round %0d: IRQ_STATUS %02x, irq_o %0d", round,
+                                                             value[7:0], irq));
+      fx_wr(fr_addr(FR_IRQ_STATUS, 0), value);
+
+      // nothing moved into or out of the OM while it was in reset
+      result.check(slots_within(om_valid_slots, reset_slot, reset_slot + 1) == 0, $sformatf(
+                   "round %0d: OM %0d ports raised tvalid during its reset", round, om));
+      result.check(slots_within(om_link_slots, reset_slot, reset_slot + 1) == 0, $sformatf(
+                   "round %0d: a link carried a cell into OM %0d during its reset", round, om));
+      foreach (om_intake_slots[k]) begin
+        if (slot_after(om_intake_slots[k], out) >= 0 && slot_after(reset_slot, om_intake_slots[k]) >= 0)
+          definite++;
+        else if (slot_after(om_intake_slots[k], out - 2) >= 0 &&
+                 slot_after(reset_slot + 2, om_intake_slots[k]) >= 0)
+          unsure++;
+      end
+      $display("RESULT name=%s figure=om_restart round=%0d out_of_service=%0d reset=%0d", result.name, round, out,
+               reset_slot);
+      wait_slots(scaled(500));
     end
-    $display("RESULT name=%s figure=om_restart out_of_service=%0d reset=%0d", result.name, out, reset_slot);
     watch_om = -1;
     wait_slots(scaled(1000));
 
@@ -1828,6 +2205,7 @@
     fx_wr(fr_addr(FR_IRQ_ENABLE, 0), 0);
     irq_enabled = 1'b0;
     // no-path drops are not admitted, and the scoreboard cannot tell them from discards
+    want_reason_losses = om_drops + no_path;
     expected[DROP_NO_PATH] = no_path;
     expected[DROP_LOST] = -(om_drops + no_path);
     fx_end(expected);
@@ -1883,6 +2261,9 @@
       "fault_ecc_head": test_fault_ecc_head(result);
       "fault_classes": test_fault_classes(result);
       "fault_reset_mcast": test_fault_reset_mcast(result);
+      "fault_cm_restart": test_fault_cm_restart(result);
+      "fault_y_restarts": test_fault_y_restarts(result);
+      "fault_trailing_loss": test_fault_trailing_loss(result);
       "fault_im_restart": test_fault_im_restart(result);
       "fault_om_restart": test_fault_om_restart(result);
       default: found = 1'b0;
