@@ -40,7 +40,9 @@ The RTL is split by job:
    * - ``rsf_output_buffer_refs``
      - reference counts of the rows of one group
    * - ``rsf_output_buffer_inject``
-     - RAM error injection requests and where they land
+     - where RAM error injection requests land
+   * - ``rsf_ram_inject`` (common)
+     - pending RAM error injection requests, shared with the input buffer
    * - ``rsf_output_buffer_regs``
      - counters, status words and the register response
    * - ``rsf_output_buffer_place``
@@ -139,11 +141,25 @@ A cell starts with a beat 0 of kind ``LINK_CELL``. Its verdict is one of:
 - wrong-OM drop, when the CRC holds but the tag check fails, counted once for
   the buffer
 
-A beat is a link error when its kind is neither ``LINK_IDLE`` nor
-``LINK_CELL``, when an idle beat does not carry ``IDLE_DATA`` and
-``IDLE_SIDE``, when beat 1, 2 or 3 is an idle inside a cell, or when beat 1, 2
-or 3 is a cell beat after an idle beat 0. Link errors are counted per link and
-pulsed on ``err_o``. They do not change the verdict rule above.
+A sync marker starts with a beat 0 of kind ``LINK_SYNC`` that carries
+``IDLE_DATA``, on a direct link. It gets the verdict of a unicast cell, and
+it is broken when a later beat is not a ``LINK_SYNC`` beat with
+``IDLE_DATA``. A good marker is placed, written, linked and read exactly like
+a unicast cell, so it keeps its place behind the cells of its flow. It takes a
+row from its write to its read, which the headroom allows for, because a
+direct link carries a marker only in a slot without a cell. The link module
+stores beats 1 and 2 with a zero side, since the links carry none there, and
+sets bit ``SIDE_SYNC_BIT`` of beat 1 for a marker. The egress port takes the
+marker from that bit and sends nothing for it.
+
+A beat is a link error when its kind is ``LINK_CELL`` at beat 1, 2 or 3
+outside a cell, ``LINK_SYNC`` without ``IDLE_DATA``, on a CM link, or at beat
+1, 2 or 3 outside a marker, ``LINK_IDLE`` without ``IDLE_DATA`` and
+``IDLE_SIDE`` or at beat 1, 2 or 3 inside a cell or marker, or any other
+kind. Link errors are counted per link and pulsed on ``err_o``. They do not
+change the verdict rules above. A ``LINK_SYNC`` beat 0 that carries cell data
+(a cell beat with its kind bit flipped) starts no marker, so such a cell is
+lost with link errors only, as before.
 
 Write placement
 ---------------
@@ -252,7 +268,10 @@ Error injection
 
 ``ram_inject_i`` carries one-cycle requests. Each request is held until the
 next write start, which takes all requests pending in that cycle, and is
-applied to the lowest group with a write start in that cycle.
+applied to the lowest group with a write start in that cycle. The pending
+requests are kept by ``rsf_ram_inject``, which the input buffer uses as well.
+There a pointer request waits for the next queue entry linked rather than the
+next row written.
 
 .. list-table::
    :header-rows: 1
@@ -351,7 +370,9 @@ A row is free or in use. A row in use has as many copies as its reference
 count, each in a queue or in a read that has been dequeued and has not
 started yet. So free rows plus queued copies plus pending reads, less the
 copies beyond the first of every row in use, equal ``CFG.ob_cells``.
-``ROWS_ACCOUNTED`` shows that sum. Assertions check every cycle that the sum
+``ROWS_ACCOUNTED`` shows that sum as it was one cycle before, because the sum
+is registered to keep the free-row counts off a path to the register block.
+Assertions check every cycle that the sum
 is the capacity, that free rows plus the rows in use per class are the
 capacity, that a count is never zero at a read, and, on a shadow bit per
 row, that a row is written only when free and freed exactly once. Cells in
@@ -555,8 +576,9 @@ must be high once every cell has left.
      - pass, no loss
    * - ``errors``
      - CRC-bad, wrong-OM and two-port cells, multicast copies on a CM link or
-       from another IM, damaged idles, single and double bit flips in bank
-       rows, 30% multicast on the direct links
+       from another IM, damaged idles (one of them a marker start followed
+       by idles), single and double bit flips in bank rows, 30% multicast on
+       the direct links
      - pass, per-link counters exact, lost copies equal ``ECC_DROPS``
    * - ``overflow``
      - sources ignore xoff and all ports stop for half the run
@@ -590,6 +612,11 @@ must be high once every cell has left.
      - pass, frozen, one parity error and one fatal pulse, every row sent
        before the freeze written, 765 placement drops for the 765 rows sent
        after it
+   * - ``sync``
+     - 30% of the good unicast items on the direct links sent as sync
+       markers, ports ready 30% to 100%
+     - pass, 2,503 markers delivered in their flows with the marker bit, no
+       loss, ``CELLS_WRITTEN`` exact
 
 The unit test does not build the layout configuration, which is only linted.
 Free rows bunched in a few groups arise in the overflow run, where groups fill
