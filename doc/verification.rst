@@ -42,8 +42,8 @@ Testbench
      - every cell from ingress to egress
    * - arbitration model
      - ``rsf_arb_model.c``
-     - matchings, plans, PV and pointers slot by slot, for the arbiter unit
-       test
+     - matchings, plans, PV and pointers slot by slot, for the ``arb_model``
+       and ``arb_match`` tests and the arbiter unit bench
 
 Test cells
 ~~~~~~~~~~
@@ -221,19 +221,26 @@ Readings in the testbench
 Tests
 -----
 
-Each test is one line of ``dv/top/runs`` and runs with ``make top`` on the
-full build or ``make top-layout`` on the layout build with ``+quick``. Only the
-second is part of ``make test``, because the full build and its
-target runs do not fit the CI budget yet. Every run also gets ``+verilator+rand+reset+2``, so flops without reset
-start random. ``+quick`` divides the measured lengths by ten for a fast check.
-The target runs use the full lengths.
+Each test is one line of ``dv/top/runs``. ``make top-layout`` runs every line
+on the layout build with ``+quick``, and it is the top-level part of
+``make test``. ``make top`` runs the same lines at full length on the full
+build, and ``make targets`` runs only the fabric target lines there (also
+reached through ``make test FULL=1``). A line marked ``KNOWN`` is a listed
+known failure, recorded and not fatal. A line marked ``FULL`` or ``LONG`` is
+left out of the layout run, and no line carries either mark at present.
+Every run also gets ``+verilator+rand+reset+2``, so flops without reset start
+random. ``+quick`` divides the measured lengths by ten.
 
 The testbench builds the full configuration. Defining ``RSF_TB_LAYOUT`` builds
 it around the layout configuration instead (k = 4, n = 4, three CMs), which
-compiles much faster and is meant for bring-up only. The targets hold for the
-full build. ``dv/top/tb_rsf_fabric.vlt`` keeps the RAM, SECDED and CRC leaf
-blocks as shared classes in the generated model, which changes nothing in
-behaviour.
+compiles much faster and is meant for bring-up. The targets hold for the full
+build. ``dv/top/tb_rsf_fabric.vlt`` keeps the RAM, SECDED and CRC leaf blocks
+as shared classes in the generated model, which changes nothing in behaviour.
+
+Basic tests
+~~~~~~~~~~~
+
+These tests are dispatched from ``tb_rsf_fabric.sv``.
 
 .. list-table::
    :header-rows: 1
@@ -290,6 +297,165 @@ behaviour.
      - the CM takes no cell after removal, nothing lost, delivered within 2%
        of offered from 64 slots after removal
 
+The lines ``zero_load_eager2``, ``throughput_uniform_eager2``,
+``throughput_trans_diagonal_eager2``, ``throughput_bi_diagonal_eager2`` and
+``delay_shadow_eager2`` repeat their tests in eager mode with two iterations.
+The fabric targets are the lines ``zero_load``, ``throughput_*``,
+``delay_shadow``, their ``_eager2`` lines, ``fault_failover`` and ``cm_out``.
+
+Arbitration tests
+~~~~~~~~~~~~~~~~~
+
+These tests are in ``tests_arb.svh``. Every one of them checks the scoreboard,
+the link monitors and the drop counters as above.
+
+.. list-table::
+   :header-rows: 1
+
+   * - lines
+     - traffic
+     - checks
+   * - ``traffic_{thr1,thr2,eag1,eag2}_{uniform,trans,bi,spread}_{bernoulli,bursty}``
+       (32 lines of test ``arb_traffic``)
+     - every request mode and iteration count with every pattern, Bernoulli
+       0.9 over 1,000 slots or bursty 0.8 over 1,500 slots
+     - no drop, order and exactly-once delivery, one bulk per IM and per OM
+       in a slot, at most y CM cells, a direct link carries only its own OM,
+       match counters of both arbiters agree with the links
+   * - ``arb_match_thr1``, ``arb_match_eag1``, ``arb_match_thr2``,
+       ``arb_match_eag2``
+     - cells held in the IMs by xoff on every OM, then released at once
+     - every slot plan of the arbitration model shows on the links from the
+       release on
+   * - ``mode_change``
+     - load, with every ordered pair of the four mode and iteration settings
+       written at a random APB phase
+     - every change is made, no lane 1 commit with one iteration, match
+       counters agree, no drop
+   * - ``class_priority``
+     - class 0 at half and class 1 at full line rate into every port of one OM
+     - class 0 keeps its throughput, class 1 xoff from its own occupancy, port
+       busy time at least the OM model figure less 0.01
+   * - ``admission``, ``admission_shift3``
+     - hot ports of IM 0 flood one output port, one cold port sends elsewhere
+     - the cold port is never held back, every hot port gets its reservation,
+       no hot port exceeds the dynamic threshold, refused cycles counted in
+       ``STALL_CYCLES`` (the second line with a threshold shift of 3 and a
+       reserve of 8)
+   * - ``om_xoff``, ``om_xoff_eager2``
+     - every source sends to the stalled ports of one OM
+     - xoff rises, the OM grants nothing and nothing moves toward it, xoff
+       falls after the release and every cell leaves with no OM drop
+
+Multicast tests
+~~~~~~~~~~~~~~~
+
+These tests are in ``tests_mcast.svh``. The scoreboard checks that every copy
+leaves once on every port of its map or is written off by the rule of its
+test, and that the egress reorder counts stay zero.
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - checks
+   * - ``mcast_replicate``
+     - random groups of fan-out 1 to 64, every port sending to every group,
+       unicast behind
+   * - ``mcast_order``
+     - unicast A behind 50 queued cells, then multicast B of the same class,
+       and interleaved traffic toward one port, all leaving in ingress order
+   * - ``mcast_im_burst``
+     - every port of one IM sends a multicast cell in the same slot, twenty
+       times
+   * - ``mcast_sparse``
+     - a long run to sparse groups of two ports on different OMs, with unicast
+   * - ``mcast_overload``
+     - every source sends multicast into the ports of OM 0 above their rate
+   * - ``mcast_direct_mask``
+     - a direct link leaves service with multicast queued behind it. Cells
+       bound before the mask still go, removed copies are counted once per
+       cell and OM, and cells with no path are ingress no-path drops
+   * - ``mcast_xoff``
+     - copies to an OM in xoff wait and leave within the zero-load limit of
+       the xoff fall, and unicast to the other OMs keeps moving
+   * - ``mcast_admission``
+     - admission stops at the multicast limit with no drop, refused cycles are
+       counted, and a unicast port of the same IM is never held back
+   * - ``mcast_rewrite``
+     - a group rewritten while its cells wait leaves every cell on the map it
+       was looked up with, and the OM rows return after the drain
+   * - ``mcast_table_access``
+     - table reads after reset and among lookups wait and answer, never with
+       ``pslverr``
+
+Fault tests
+~~~~~~~~~~~
+
+These tests are in ``tests_fault.svh``. They drive the error-injection
+registers and end with one reconciliation: every per-hop drop and error
+counter is compared with a receiver check of the beats on the links and with
+the injections made, and the scoreboard losses with the drops that lose a
+cell.
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - checks
+   * - ``fault_failover``
+     - every link of a CM fails under uniform 0.9. Its error rate takes it out
+       of service, losses are only inside it and counted, and delivered is
+       within 2% of offered from 64 slots after removal
+   * - ``fault_cm_remove_match``
+     - CM mask writes at each APB phase under load meet accepted matches, and
+       nothing is lost
+   * - ``fault_y_steps``
+     - y steps down one CM at a time to C - 2 and back, and bulks follow it
+   * - ``fault_direct``
+     - a direct link fails by injection and trips, and the pair keeps
+       unloading to its OM over the CMs
+   * - ``fault_ecc_head``
+     - an uncorrectable row under the head cell of a bulk drops that cell
+       alone and counts it, and the rest of the run still goes on the CMs
+   * - ``fault_classes``
+     - every injection class once under traffic (links, control messages,
+       RAMs, a CM out of service), each counted where it is detected, with
+       first error, log, event counts and interrupt causes
+   * - ``fault_reset_mcast``
+     - reset in mid-traffic with multicast, then unit and table access in the
+       first cycles after it
+   * - ``fault_im_restart``
+     - IM 0 restarts twice under traffic. Its held cells are discarded and
+       counted, its epoch advances, and its ports stay closed while it is out
+   * - ``fault_om_restart``
+     - OM 2 restarts under traffic. Cells queued toward it are discarded and
+       counted, new ones are no-path drops, and what it holds still leaves
+   * - ``fault_cm_restart``
+     - a CM restarts twice under uniform 0.9, the second time with a mask
+       write and a second restart write, and nothing is lost
+   * - ``fault_y_restarts``
+     - restarts of the last two CMs overlap, so y steps from C to C - 2 and
+       back and the threshold follows it
+   * - ``fault_trailing_loss``
+     - a CM fails and the sources stop two slots later, so every gap at the
+       egress must come from a sync marker
+
+Known failures
+~~~~~~~~~~~~~~
+
+These lines of ``dv/top/runs`` are marked ``KNOWN``.
+
+- ``arb_match_thr2`` and ``arb_match_eag2`` disagree with the model on which
+  cells of the slot after the release from xoff belong to the fill, since the
+  read plan sends a bulk without a fill on the CMs only.
+- ``class_priority`` keeps the overloaded ports busy 91% of the time against
+  93.1% from the OM model, and the cause is not found.
+- ``fault_classes`` does not yet show every injection class detected and
+  counted end to end.
+- ``fault_trailing_loss`` fails because the transfer stage does not send the
+  sync marker yet.
+
 Cover points
 ~~~~~~~~~~~~
 
@@ -297,98 +463,145 @@ Cover points
 - a queue filled to a bulk at y = 7, and a direct cell alone (``zero_load``,
   throughput runs)
 - all seven CMs and every direct link carry cells (link counts)
-- y moves from 7 to 6 under load (``cm_out``)
+- y moves from 7 to 6 under load (``cm_out``), and down to 5 and back
+  (``fault_y_steps``, ``fault_y_restarts``)
 - a direct link out of service with its pair served by the CMs
-  (``direct_mask``)
+  (``direct_mask``, ``fault_direct``)
 - egress backpressure reaching ingress (``backpressure``)
 - reset with cells on every path, and access in the first cycle after reset
+  (``reset_traffic``, ``reset_first_cycle``, ``fault_reset_mcast``)
 
-Tests of arbitration, multicast and faults
-~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+Unit benches
+------------
 
-Three include files of the testbench hold the later test groups, each
-dispatched by name from ``tb_rsf_fabric.sv``.
+Each folder of ``dv/unit`` holds a testbench ``tb_NAME.sv``, its file list and
+a ``runs`` file with one line of plusargs per run. ``make unit-NAME`` builds
+and runs one bench, and ``make test`` runs them all before the top-level
+suite. A bench with ``+build=layout`` or ``+layout`` lines checks both the
+full and the layout configuration.
+
+.. list-table::
+   :header-rows: 1
+
+   * - bench
+     - runs
+     - reference and checks
+   * - ``arbiters``
+     - 8
+     - input and output arbiters with the control network against the
+       arbitration model, directed and random, with message loss
+       (``+inject``), and the arbiter and network checkers compiled in
+   * - ``central_module``
+     - 3
+     - a slot model of routes, drops, marked cells, link errors and counters
+   * - ``crc32``
+     - 2
+     - zlib ``crc32()`` over random cells and byte strings
+   * - ``egress_port``
+     - 13
+     - every section, then stall, sequence, faults, reset, multicast and
+       sync marker sections alone
+   * - ``fifo``
+     - 3
+     - a reference queue, with resets in mid-traffic
+   * - ``ingress_port``
+     - 10
+     - header errors, no-path drops, reset and line rate
+   * - ``input_buffer``
+     - 16
+     - input buffer and transfer stage with an arbiter model and a link
+       scoreboard: ECC, masks, conflicts, drops, reset, parity, multicast, OM
+       removal, RAM injection and multicast xoff, with the input-buffer
+       checker bound in
+   * - ``mcast_table``
+     - 2
+     - a reference map array
+   * - ``output_buffer``
+     - 13
+     - a flow scoreboard under full link load, with multicast, overload,
+       order, a 34,000-slot sparse run, injection, pointer parity and sync
+       markers, with the buffer, reference-count and free-list checkers bound
+       in
+   * - ``protocol_replay``
+     - 12
+     - the Murphi counterexample traces of ``dv/tests/cases`` replayed on the
+       arbiters and the network, each also with one message flipped. A trace
+       line that cannot be mapped onto the arbiter ports fails the trace
+   * - ``regs``
+     - 2
+     - register and fault-manager tests on the full and the layout build side
+       by side, including CM, IM and OM restart and the IM epoch
+   * - ``rr_pick``
+     - 1 (no runs file)
+     - exhaustive against a serial reference for several sizes
+   * - ``secded``
+     - 2
+     - every single flip and random double flips
+
+Packet benches
+~~~~~~~~~~~~~~
+
+The packet units have two benches each. The bring-up benches
+(``pkt_segmenter``, 8 runs, and ``pkt_reassembly``, 17 runs) came with the
+units. The check benches (``pkt_seg_check``, 15 runs, and ``pkt_reasm_check``,
+22 runs) are written from the packet section of the specification and draw
+their traffic with the helpers of ``rsf_tb_common.c``. They cover
+errors, size limits, line rate, reset, multicast, packet number wrap, cuts,
+timeouts, stalls, slow reads and the read rates of 64 and 113 cells.
+``output_buffer_pkt`` (6 runs) checks the output buffer of the packet build
+against a scoreboard of descriptors, reads and releases. All five run in
+``make test`` through their ``make unit-NAME`` targets.
+
+The packet top-level testbench (``dv/pkt``, with its model in
+``rsf_pkt_model.c`` and ``rsf_pkt_reasm.c``) has 19 lines in ``dv/pkt/runs``,
+all marked ``KNOWN``, and no make target yet. Its lines
+``review_uncorrectable`` and ``review_interleave`` hold the design-review
+cases S1 and S4.
+
+C model files
+-------------
 
 .. list-table::
    :header-rows: 1
 
    * - file
-     - tests
-     - checks
-   * - ``tests_arb.svh``
-     - ``arb_traffic`` on every request mode and iteration count, the four
-       patterns, Bernoulli and bursty; ``arb_match``; ``mode_change``;
-       ``class_priority``; ``admission``; ``om_xoff``
-     - no drop, order and exactly-once delivery, per-slot link rules (one bulk
-       per IM and per OM, at most y CM cells, a direct link carries only its
-       own OM), matchings against the arbitration model after a release from
-       xoff, strict priority, the reservation and shared threshold, xoff
-       rising and falling with no OM drop
-   * - ``tests_mcast.svh``
-     - ``mcast_replicate``, ``mcast_order``, ``mcast_im_burst``,
-       ``mcast_sparse``, ``mcast_overload``, ``mcast_direct_mask``,
-       ``mcast_xoff``, ``mcast_rewrite``, ``mcast_table_access``
-     - every copy once on every port of its map or counted with its reason,
-       order with unicast per source port, output port and class, zero
-       reorder counts, the map kept through a group rewrite, table access
-       rules
-   * - ``tests_fault.svh``
-     - ``fault_failover``, ``fault_cm_remove_match``, ``fault_y_steps``,
-       ``fault_direct``, ``fault_ecc_head``, ``fault_classes``,
-       ``fault_reset_mcast``
-     - loss only inside a failed CM and counted, recovery within 64 slots,
-       bulks of exactly y cells as y moves, detection and counting of each
-       injected class
+     - used by
+     - contents
+   * - ``rsf_tb_model.c``
+     - top
+     - traffic generator, scoreboard, shadow switch, multicast groups and path
+       masks
+   * - ``rsf_tb_regs.c``
+     - top
+     - register numbers and addresses from ``include/rsf_regs.h``, shared
+       with the testbench and its fault tests
+   * - ``rsf_arb_model.c``, ``rsf_arb_model_check.c``
+     - top, ``arbiters``
+     - the arbitration model and its directed traces
+   * - ``rsf_tb_common.c``
+     - ``pkt_seg_check``, ``pkt_reasm_check``, ``dv/pkt``
+     - splitmix64, uniform and geometric draws, destination by pattern and
+       class draws, shared by the packet benches
 
-The ``dv/unit/protocol_replay`` bench replays the Murphi counterexample traces
-of ``dv/tests/cases`` against the two arbiters and the control network. A
-trace line that cannot be mapped onto the arbiter ports fails the trace.
+Mutants
+-------
+
+``dv/mutants.tsv`` holds 32 rows, each naming a file, the exact text of the
+line it changes, the new text and the unit bench that must kill it.
+``make mutants`` runs every row and is part of ``make ci``. Rows 8 and 19 are
+waived with their reasons in ``dv/mutants_waived.txt``, and row 12 is proved
+equivalent on every run by ``scripts/mutant_equiv``.
 
 Not covered yet
 ~~~~~~~~~~~~~~~
 
-- The fabric targets on the full build (the suite runs there only in
-  ``make top``).
-- The fault tests that need the error-injection registers, which the
-  testbench does not drive yet, and IM and OM restart, which is not built.
-- The packet variant.
+- The fabric targets on the full build run only in ``make top`` and
+  ``make targets``, not in CI.
+- The trailing-loss sync marker at the transfer stage (``fault_trailing_loss``
+  is a known failure).
+- The packet top-level suite, which has no make target.
 - Cover properties in the RTL. Coverage is read from the Verilator coverage
   data by ``make coverage``.
-
-Planned tests for design-review cases
-~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
-
-These cases from ``doc/design_review.rst`` concern parts that are not built
-yet. Each gets the test below when its part lands.
-
-.. list-table::
-   :header-rows: 1
-
-   * - case
-     - planned test
-   * - S1, missing cell in a packet
-     - packet variant: an uncorrectable ECC error forced on cell 40 of a
-       9,216-byte packet, and on the last cell of another. Both packets are
-       discarded and counted by reassembly, and the next packet leaves intact
-   * - S2, multicast overtaking unicast
-     - source port 0 sends unicast A to port 8 behind 50 queued cells, then
-       multicast B of the same class whose group includes port 8. Port 8 must
-       deliver A before B
-   * - S3, group rewritten under traffic
-     - rewrite a group while its cells wait in the IM, then check every cell
-       leaves on the ports of the map it was looked up with and OM free rows
-       return to capacity after the drain
-   * - S4, xoff against partial packets
-     - packet variant: all 64 sources send one 9,216-byte packet to ports of
-       OM 0. All 64 packets are delivered without a timeout
-   * - S5, trailing loss
-     - a flow sends ten cells and stops, the last one inside a CM that is
-       failed by error injection. The egress loss counter reads one
-   * - R2, R5, R7, R8, R12, multicast
-     - direct link masked under multicast load, multicast with full bank
-       groups, multicast overload toward one OM, a long sparse-group run
-       expecting zero reorder counts, and all eight ports of one IM sending
-       multicast in one slot
 
 Formal
 ------
