@@ -4,8 +4,10 @@ Design review
 The plan was reviewed twice by reviewers who had no part in it and had only
 the requirements and the plan. They worked concrete cases through it and
 reported faults that they could show. The table keeps each finding, the fix
-now in the specification, and the test or run that covers it. A finding whose
-part is not built yet says so in the last column.
+now in the specification, and the test or run that covers it. Top-level
+tests are lines of the top-level runs list and run with ``make top-layout``,
+and unit runs are named by bench and run. A finding whose part is not built
+yet, or that is covered only by a known failure, says so in the last column.
 
 First review
 ------------
@@ -27,8 +29,10 @@ First review
      - An accept reserves its cells by decrementing PV in the same cycle and
        the reservation returns without a confirm. The IM takes lane 2 first,
        then lane 1 against what remains
-     - Murphi counter model (``make model``), ``unit-arbiters`` forced trace,
-       SVA that PV never underflows in ``rsf_input_arbiter``
+     - Murphi counter model (``make model``), ``unit-arbiters`` run
+       ``directed``, the assertions ``a_fill_no_underflow`` and
+       ``a_reserve_no_underflow`` in ``rsf_input_arbiter``, and the proof
+       ``input_arbiter prove`` (``make formal``)
    * - R2
      - Direct link (2,3) masked, multicast head with OM set {1,3,6} keeps {3}
        forever, and IM 2 stalls
@@ -54,8 +58,9 @@ First review
      - serious
      - A queue's cells of one slot form one run, direct first then CMs by
        index, planned first and cut at the first unreadable cell
-     - ``unit-input_buffer`` conflicts run, and the scoreboard order check of
-       every top-level test on the layout build (``make top-layout``)
+     - ``unit-input_buffer`` run ``conflicts``, ``fault_ecc_head`` (an
+       unreadable head is dropped alone and the rest of its run still goes on
+       the CMs), and the scoreboard order check of every top-level test
    * - R5
      - A multicast read refused at the read plan after the head has moved on
      - serious
@@ -63,15 +68,15 @@ First review
        start is reserved at the fill, before unicast reads are planned. As
        built, the read is placed first in the read plan instead, because the
        fill cannot know whether a marker reaches the head
-     - SVA in the input buffer that a head read is never refused, and
-       ``mcast_overload`` and ``mcast_im_burst`` on the layout build
+     - the assertion ``a_mc_read_placed`` in ``rsf_input_buffer_plan``, and
+       ``mcast_overload`` and ``mcast_im_burst``
    * - R6
      - The OM buffer stored four 256-bit words and lost the tag and CRC
      - serious
      - Each bank row holds its beat's sideband (tag in bank 0, CRC in bank 3)
        under SECDED
-     - ``unit-output_buffer`` and ``unit-egress_port``, and every top-level
-       test on the layout build (``make top-layout``)
+     - ``unit-output_buffer`` and ``unit-egress_port``, and the scoreboard
+       byte and CRC check of every top-level test
    * - R7
      - Eight multicast copies a slot with fan-out 8 need eight page writes
        against four, and pages run out before cells
@@ -79,52 +84,57 @@ First review
      - A page RAM and free list per OM port, each sized for the whole buffer.
        The IM page pool holds at least 2,048/8 + 2 x 18 pages
      - ``unit-output_buffer`` runs ``mcast`` and ``overload``, and
-       ``mcast_overload`` on the layout build
+       ``mcast_overload``
    * - R8
      - A multicast sequence checked at the egress is not wrap-safe for a port
        that misses 2^15 stamps
      - serious
      - Multicast order and loss are checked at the OM input, where every stamp
        of the sequence arrives
-     - ``unit-output_buffer`` run ``sparse`` and ``mcast_sparse`` on the layout
-       build, both expecting zero reorder counts
+     - ``unit-output_buffer`` run ``sparse`` and ``mcast_sparse``, both
+       expecting zero reorder counts
    * - R9
      - A read starting in cycle 2 of T-1 finishes bank 3 too late for beat 3
        to leave in slot T
      - serious
      - Reads start in T-2 and the transmit buffer holds the whole cell before
        T
-     - ``unit-input_buffer`` (cells complete before their slot) and the
-       ``zero_load`` test on the layout build. Not run on the full build yet
+     - ``unit-input_buffer`` (cells complete before their slot) and
+       ``zero_load``, which is also a fabric target run at full length on the
+       full build by ``make targets``
    * - R10
      - One wire set per IM and OM pair cannot carry two overlapped iterations
      - minor
      - Two lanes of control wires and a selector per lane in each arbiter
-     - ``unit-arbiters`` with both lanes active
+     - ``unit-arbiters`` with both lanes active, and the two-iteration
+       traffic lines (``traffic_thr2_*`` and ``traffic_eag2_*``)
    * - R11
      - A cell corrupted in a CM is counted as an OM CRC drop and again as an
        egress gap
      - minor
      - End-to-end gap counts are the single loss count, and per-hop counters
        only locate the loss
-     - ``cm_out`` on the layout build reconciles the counters with the
-       scoreboard for a CM removed by software. Injection is built, and
-       ``fault_failover``, which fails a CM by injection through the
-       injection registers, is a listed known failure
+     - ``cm_out`` reconciles the counters with the scoreboard for a CM
+       removed by software. Every fault test ends by comparing each per-hop
+       counter with the beats on the links and the scoreboard losses with the
+       drops that lose a cell, among them ``fault_failover`` (a CM failed by
+       injection), ``fault_direct``, ``fault_ecc_head``,
+       ``fault_cm_restart``, ``fault_y_restarts``, ``fault_im_restart`` and
+       ``fault_om_restart``
    * - R12
      - Eight multicast lookups a slot against four on one single-port table
      - minor
      - Two copies of the table per IM, written together
-     - ``unit-ingress_port``, ``unit-mcast_table`` and ``mcast_im_burst`` on
-       the layout build
+     - ``unit-ingress_port``, ``unit-mcast_table`` and ``mcast_im_burst``
    * - R13
      - Sequence counters at the transfer stage need up to 15 stamps a slot,
        eight of them on one counter
      - minor
      - A flop array banked by OM with a prefix count, 16-bit stamps, and an
        four-bit IM epoch that the fault manager advances on each IM restart
-     - ``unit-input_buffer`` stamp checks and the register bench's IM restart.
-       The top-level ``fault_im_restart`` is a listed known failure
+     - ``unit-input_buffer`` stamp checks, the IM restart rounds of
+       ``unit-regs`` and ``fault_im_restart``, which checks the epoch advance
+       and the counted discards under traffic
    * - R14
      - The eager grant (a 3-bit maximum of eight with round-robin tie-break)
        is deep for one cycle
@@ -155,9 +165,10 @@ Second review
        last-cell length in its header (``rsf_seg_info_t``). Reassembly checks
        them for unicast and multicast and discards and counts a packet with a
        break
-     - specified in doc/unit_packet.rst; the segmenter and reassembly units
-       pass their own benches (``unit-pkt_seg_check``,
-       ``unit-pkt_reasm_check``); the packet top is not built yet
+     - ``unit-pkt_seg_check`` and ``unit-pkt_reasm_check`` (runs ``cuts``,
+       ``cuts_backpressure``, ``layout_cuts``). The packet top-level test
+       ``review_uncorrectable`` exists, but every line of the packet suite is
+       a listed known failure and has no make target yet
    * - S2
      - A multicast cell overtakes earlier unicast cells of the same source,
        output and class, because the two have separate queues and stamps
@@ -166,7 +177,7 @@ Second review
        multicast together. Each multicast copy gets a marker in its OM's class
        queue in arrival order, and the copy goes on the direct link only when
        the marker reaches the head, which also ends a unicast run
-     - ``mcast_order`` on the layout build
+     - ``mcast_order``
    * - S3
      - A group rewritten while its cell waits in the IM leaves the OM with an
        empty local set, and the row is never freed
@@ -174,7 +185,7 @@ Second review
      - The full 64-bit port map is looked up once at ingress and stored with
        the cell, and each copy's link tag carries that OM's local ports. The
        OM has no table
-     - ``mcast_rewrite`` on the layout build
+     - ``mcast_rewrite``
    * - S4
      - In the packet variant, 64 interleaved packets toward one OM fill it
        before any packet completes, and xoff never clears
@@ -182,9 +193,10 @@ Second review
      - An IM sends a packet toward an OM only once the packet is complete in
        the IM, one open packet per IM and class, and the partial-packet bound
        and xoff thresholds sit above 16 x 83 cells
-     - specified in doc/unit_packet.rst; the segmenter and reassembly units
-       pass their own benches (``unit-pkt_seg_check``,
-       ``unit-pkt_reasm_check``); the packet top is not built yet
+     - ``unit-pkt_reasm_check`` runs ``partial`` and ``layout_partial`` (the
+       partial-packet bound). The packet top-level test
+       ``review_interleave`` exists, but every line of the packet suite is a
+       listed known failure and has no make target yet
    * - S5
      - A cell lost in a failed CM is never counted if its flow sends nothing
        afterwards, because only a later stamp reveals the gap
@@ -193,9 +205,12 @@ Second review
        idle direct link after the flow's last cell went through a CM, so the
        egress counts a trailing gap. Stamp counters stay outside the IM
        restart
-     - specified, not built yet (listed as a known issue). The stamp counters
-       and the group table sit on the fabric reset, kept through an IM
-       restart
+     - covered only by ``fault_trailing_loss``, a listed known failure until
+       the transfer stage sends the sync marker. The receiving side is run
+       by ``unit-output_buffer`` run ``sync`` and ``unit-egress_port`` runs
+       ``sync`` and ``layout_sync``. The stamp counters and the group table
+       sit on the fabric reset and are kept through an IM restart, which
+       ``fault_im_restart`` exercises
    * - S6
      - A flipped destination bit in a CM link tag makes two inputs ask for one
        output, and the good cell of another flow is destroyed
@@ -203,5 +218,6 @@ Second review
      - The CM sets its crossbar from a protected setup message sent by the IM
        for each bound cell, one slot ahead. The tag's destination is only
        checked, and a mismatch marks the cell bad
-     - ``unit-central_module`` setup parity, collision, missing setup and tag
-       mismatch cases
+     - ``unit-central_module`` (runs ``seed1`` to ``seed3``), whose random
+       faults include setup parity, collisions, a missing setup and a tag
+       mismatch
