@@ -451,8 +451,9 @@ These lines of ``dv/top/runs`` are marked ``KNOWN``.
   read plan sends a bulk without a fill on the CMs only.
 - ``class_priority`` keeps the overloaded ports busy 91% of the time against
   93.1% from the OM model, and the cause is not found.
-- ``fault_classes`` does not yet show every injection class detected and
-  counted end to end.
+- ``fault_classes`` expects one count and one fatal event for an injected
+  IM pointer parity error, and the frozen input buffer counts it again in
+  every cycle of the freeze.
 - ``fault_trailing_loss`` fails because the transfer stage does not send the
   sync marker yet.
 
