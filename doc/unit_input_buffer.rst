@@ -59,10 +59,10 @@ falls in phase k - 1. The same four-cycle frame is used for intake.
      - the plan for T arrives, stage 1 of the read plan (runs of the bulk OM)
    * - T-3
      - 2
-     - stage 2 (direct cells of the other OMs), dequeue, start table written
+     - stage 2 (direct cells of the other OMs), start table written
    * - T-3
      - 3
-     - ``credit`` out, link plan to the transfer, first read starts
+     - ``credit`` out, link plan to the transfer, first read starts, dequeue
    * - T-2
      - 0 to 2
      - remaining read starts
@@ -160,7 +160,7 @@ Entries move as follows, all from registered counts:
 
 Every update of a queue appends at the end of the front and tail, so the
 entries that the read plan reads in phase 1 stay in place until the dequeue
-at the end of phase 2.
+at the end of phase 3.
 
 Enqueue counts
 ~~~~~~~~~~~~~~
@@ -261,8 +261,11 @@ The entries of a unicast queue that were planned and not taken are credited
 back in ``credit`` in phase 3 of T-3, with ``credit_valid`` set in every phase
 3. The multicast queues are never credited.
 
-Dequeued cells leave the front at the end of phase 2 and stay counted as
-queued until their read starts. The last read of a cell frees its row and
+Dequeued cells leave the front at the end of phase 3, from counts registered
+at the end of phase 2, and stay counted as queued until their read starts. The
+register keeps the plan logic off the queue inputs, and the next plan reads
+the fronts only in phase 1. A queue decides its moves in phase 3 on the front
+less that count, so its refill is requested as early as before. The last read of a cell frees its row and
 releases one cell of the occupancy of its source port. A multicast read that
 leaves copies owed frees nothing.
 
@@ -294,7 +297,9 @@ a spare page when it is written, a RAM head page when it is read, a next-page
 pointer when it returns, a page free-list entry when it is popped, and a queue
 entry when the read plan looks at it for a planned cell. A mismatch pulses
 ``parity_error_o`` (``err_o`` bit 17 of the IM) and counts in
-``PARITY_ERRORS``, and the buffer freezes until reset.
+``PARITY_ERRORS``, and the buffer freezes until reset. A frozen buffer still
+sees the bad pointer, so only the cycle that freezes it is counted and
+reported.
 
 A frozen buffer makes no placement decisions (ports see no ready and hold
 their cells), plans no reads and credits every planned cell, and moves no
@@ -383,7 +388,7 @@ increment. Writes to status registers are ignored. Any other offset answers
      - PARITY_ERRORS
      - counter
      - 0
-     - cycles with a pointer or entry parity mismatch
+     - parity mismatches that froze the buffer (one per freeze)
    * - 0x00C
      - FREE_ROWS
      - status

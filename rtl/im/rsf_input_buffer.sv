@@ -70,6 +70,11 @@ module rsf_input_buffer
 
   assign parity_error = write_parity_error || queue_parity_error || plan_parity_error;
 
+  // A frozen buffer keeps finding the same bad pointer, so only the first cycle is counted
+  // and reported.
+  logic parity_event;
+  assign parity_event = parity_error && !frozen_q;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       frozen_q <= 1'b0;
@@ -83,7 +88,7 @@ module rsf_input_buffer
   logic [IM_QUEUES-1:0][FRONT_W-1:0] front_count;
   logic [IM_QUEUES-1:0][DEQ_W-1:0] deq_count;
   logic [IM_QUEUES-1:0][DEQ_W-1:0] deq_markers;
-  logic [MOD_W:0] mc_no_path;
+  logic [MOD_W+1:0] mc_no_path;
   logic [MOD_W:0] om_drops;
   rsf_read_start_t [N-1:0][BANKS_PER_GROUP-1:0] starts;
   logic starts_slot;
@@ -476,12 +481,12 @@ module rsf_input_buffer
       .clk_i  (clk_i),
       .rst_ni (rst_ni),
       .clear_i(reg_write && reg_req_i.addr[11:0] == REG_PARITY),
-      .step_i (parity_error),
+      .step_i (parity_event),
       .value_o(parity_count)
   );
 
   rsf_counter #(
-      .STEP_W(MOD_W + 1)
+      .STEP_W(MOD_W + 2)
   ) u_no_path_count (
       .clk_i  (clk_i),
       .rst_ni (rst_ni),
@@ -525,7 +530,7 @@ module rsf_input_buffer
 
   assign reg_rsp_o = reg_rsp_q;
   assign frozen_o = frozen_q;
-  assign parity_error_o = parity_error;
+  assign parity_error_o = parity_event;
   assign write_drop_o = drops_now != '0;
 
   // ASSERTIONS
@@ -541,8 +546,10 @@ module rsf_input_buffer
   assert property (32'(mcast_cells_q) <= mcast_limit(CFG));
   a_mcast_within_used :
   assert property (mcast_cells_q <= used_q);
+  // The plan's dequeue lands at the end of phase 3, together with the first read starts.
   a_pending_drained :
-  assert property (phase_i == 2'd3 |-> 32'(reads_pending_q) == 32'(reads_planned));
+  assert property (phase_i == 2'd3 |-> 32'(reads_pending_q) + 32'(reads_dequeued)
+      == 32'(reads_planned));
   a_frozen_sticky :
   assert property (frozen_q |=> frozen_q);
   a_register_answer :

@@ -26,7 +26,7 @@ module rsf_input_buffer_plan
     output logic                                                   starts_slot_o,
     output rsf_link_plan_t                                         link_plan_o,
     output logic                                                   parity_error_o,
-    output logic              [        MOD_W:0]                    mc_no_path_o,
+    output logic              [      MOD_W+1:0]                    mc_no_path_o,
     output logic              [        MOD_W:0]                    om_drops_o
 );
 
@@ -248,30 +248,54 @@ module rsf_input_buffer_plan
 
   // A run stops at its first cell that has no link, is not in the front or finds its group
   // full. The cells after it in the same run are cut too.
+  // The starts taken ahead of an item are counted in parallel rather than walked item by item,
+  // to keep plan_i off a chain of eight group updates. An earlier item of the same class is
+  // counted as taken, because the item is cut anyway when that one was not. Only item 0 and
+  // the class 0 items precede items of the other class, so the taken flags settle in three
+  // levels.
   always_comb begin
-    logic [NUM_CLASSES-1:0] alive;
-    logic [GROUP_AW-1:0] group;
+    logic [BULK_ITEMS-1:0][GROUP_AW-1:0] item_group;
+    logic [BULK_ITEMS-1:0] needs_start;
+    logic [BULK_ITEMS-1:0] fits;
+    logic [BULK_ITEMS-1:0] passes;
+    logic [BULK_ITEMS-1:0] alive;
+    logic [BULK_ITEMS-1:0][7:0] ahead;
+    logic [BULK_ITEMS-1:0][USE_W:0] count;
+    logic [N-1:0][7:0] taken_in_group;
+    for (int unsigned item = 0; item < BULK_ITEMS; item++) begin
+      item_group[item]  = group_of(bulk_item[item].addr);
+      needs_start[item] = !bulk_item[item].marker || bulk_item[item].copy;
+    end
     bulk_accept = '0;
     bulk_slot = '0;
-    bulk_used = mc_used;
-    alive = '1;
+    passes = '0;
     for (int unsigned item = 0; item < BULK_ITEMS; item++) begin
-      group = group_of(bulk_item[item].addr);
-      if (alive[bulk_class[item]] && bulk_item[item].ok && bulk_item[item].marker
-          && !bulk_item[item].copy) begin
-        bulk_accept[item] = 1'b1;
-        alive[bulk_class[item]] = 1'b0;
-      end else if (alive[bulk_class[item]] && bulk_item[item].ok
-          && 32'(bulk_used[group]) < BANKS_PER_GROUP) begin
-        bulk_accept[item] = 1'b1;
-        bulk_slot[item]   = bulk_used[group];
-        bulk_used[group]  = bulk_used[group] + 1'b1;
-        if (bulk_item[item].marker) begin
-          alive[bulk_class[item]] = 1'b0;
+      ahead[item] = '0;
+      alive[item] = 1'b1;
+      for (int unsigned earlier = 0; earlier < item; earlier++) begin
+        if (bulk_class[earlier] == bulk_class[item]) begin
+          ahead[item][earlier] = needs_start[earlier] && item_group[earlier] == item_group[item];
+          alive[item] = alive[item] && passes[earlier];
+        end else begin
+          ahead[item][earlier] = needs_start[earlier] && bulk_accept[earlier]
+                              && item_group[earlier] == item_group[item];
         end
-      end else begin
-        alive[bulk_class[item]] = 1'b0;
       end
+      count[item] = (USE_W + 1)'(mc_used[item_group[item]]) + (USE_W + 1)'(popcount8(ahead[item]));
+      fits[item] = 32'(count[item]) < BANKS_PER_GROUP;
+      bulk_accept[item] = alive[item] && bulk_item[item].ok && (!needs_start[item] || fits[item]);
+      passes[item] = bulk_item[item].ok && (!needs_start[item] || fits[item])
+                  && !bulk_item[item].marker;
+      if (needs_start[item]) begin
+        bulk_slot[item] = USE_W'(count[item]);
+      end
+    end
+    for (int unsigned group = 0; group < N; group++) begin
+      for (int unsigned item = 0; item < BULK_ITEMS; item++) begin
+        taken_in_group[group][item] = bulk_accept[item] && needs_start[item]
+                                   && 32'(item_group[item]) == group;
+      end
+      bulk_used[group] = mc_used[group] + USE_W'(popcount8(taken_in_group[group]));
     end
   end
 
@@ -608,24 +632,50 @@ module rsf_input_buffer_plan
     end
   end
 
-  for (genvar queue_index = 0; queue_index < IM_QUEUES; queue_index++) begin : g_deq
-    assign deq_count_o[queue_index] = (stage_valid_q && phase_i == 2'd2) ? DEQ_W'(accepted[queue_index]) : '0;
-    assign deq_markers_o[queue_index] = (stage_valid_q && phase_i == 2'd2) ?
-        DEQ_W'(accepted_markers[queue_index]) : '0;
+  // Copies given up for OMs out of service, and heads discarded toward them
+  logic [MOD_W+1:0] mc_no_path;
+
+  always_comb begin
+    mc_no_path = (MOD_W + 2)'(given_up);
+    for (int unsigned cls = 0; cls < NUM_CLASSES; cls++) begin
+      mc_no_path = mc_no_path + (MOD_W + 2)'(popcount8(8'(removed_q[cls])));
+    end
   end
 
-  // Copies given up for OMs out of service, and heads discarded toward them
-  always_comb begin
-    mc_no_path_o = '0;
-    if (stage_valid_q && phase_i == 2'd2) begin
-      mc_no_path_o = given_up;
-      for (int unsigned cls = 0; cls < NUM_CLASSES; cls++) begin
-        mc_no_path_o = mc_no_path_o + (MOD_W + 1)'(popcount8(8'(removed_q[cls])));
+  // DEQUEUE REGISTERS
+  // The queues drop the taken entries at the end of phase 3, a cycle after the plan, which
+  // keeps the plan logic off the queue inputs. The next plan reads the fronts in phase 1.
+  logic [IM_QUEUES-1:0][DEQ_W-1:0] deq_count_q;
+  logic [IM_QUEUES-1:0][DEQ_W-1:0] deq_markers_q;
+  logic [MOD_W+1:0] mc_no_path_q;
+  logic [MOD_W:0] om_drops_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      deq_count_q   <= '0;
+      deq_markers_q <= '0;
+      mc_no_path_q  <= '0;
+      om_drops_q    <= '0;
+    end else begin
+      deq_count_q   <= '0;
+      deq_markers_q <= '0;
+      mc_no_path_q  <= '0;
+      om_drops_q    <= '0;
+      if (stage_valid_q && phase_i == 2'd2) begin
+        for (int unsigned queue_index = 0; queue_index < IM_QUEUES; queue_index++) begin
+          deq_count_q[queue_index]   <= DEQ_W'(accepted[queue_index]);
+          deq_markers_q[queue_index] <= DEQ_W'(accepted_markers[queue_index]);
+        end
+        mc_no_path_q <= mc_no_path;
+        om_drops_q   <= om_drops;
       end
     end
   end
 
-  assign om_drops_o = (stage_valid_q && phase_i == 2'd2) ? om_drops : '0;
+  assign deq_count_o   = deq_count_q;
+  assign deq_markers_o = deq_markers_q;
+  assign mc_no_path_o  = mc_no_path_q;
+  assign om_drops_o    = om_drops_q;
 
   // OUTPUT REGISTERS
   rsf_read_start_t [N-1:0][BANKS_PER_GROUP-1:0] starts_q;
@@ -665,7 +715,18 @@ module rsf_input_buffer_plan
   assign credit_valid_o = credit_valid_q;
   assign credit_o = credit_q;
   assign link_plan_o = link_plan_q;
-  assign parity_error_o = |bulk_parity_error || |single_parity_error || |head_parity_error;
+  // The freeze follows a cycle later, which the stage 2 reads do not depend on.
+  logic parity_error_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      parity_error_q <= 1'b0;
+    end else begin
+      parity_error_q <= |bulk_parity_error || |single_parity_error || |head_parity_error;
+    end
+  end
+
+  assign parity_error_o = parity_error_q;
 
   // The arbiter sends no multicast direct cells.
   logic unused_plan_bits;

@@ -73,7 +73,9 @@ module rsf_input_buffer_queue
   logic [FRONT_W-1:0] front_kept;
   logic [TAIL_W-1:0] tail_kept;
 
-  assign front_room = FRONT_FULL - front_count_q;
+  // Moves are decided on the front left after this cycle's dequeue, which the plan registers
+  // a cycle ahead, so a refill is not held back by the late dequeue.
+  assign front_room = FRONT_FULL - front_kept;
 
   always_comb begin
     bypass_count = '0;
@@ -83,9 +85,9 @@ module rsf_input_buffer_queue
   end
 
   assign flush_req_o = enable_i && tail_count_q >= PAGE_COUNT
-                    && (mid_pages_q != '0 || front_count_q == FRONT_FULL);
+                    && (mid_pages_q != '0 || front_kept == FRONT_FULL);
   assign flush_urgent_o = flush_req_o && tail_count_q >= URGENT_COUNT;
-  assign refill_req_o = enable_i && mid_pages_q != '0 && front_count_q <= REFILL_ROOM
+  assign refill_req_o = enable_i && mid_pages_q != '0 && front_kept <= REFILL_ROOM
                      && !refill_inflight_q;
 
   assign tail_removed = flush_grant_i ? PAGE_COUNT : bypass_count;
