@@ -78,6 +78,8 @@ module rsf_input_buffer_plan
   logic [NUM_CLASSES-1:0][MC_NUMBER_W-1:0] departed_q;
   logic [NUM_CLASSES-1:0][MAX_MODULES-1:0][MC_NUMBER_W-1:0] passed_q;
   logic [NUM_CLASSES-1:0][MAX_MODULES-1:0] head_marked;
+  logic [NUM_CLASSES-1:0][MAX_MODULES-1:0] marker_taken;  // from stage 2
+  logic [NUM_CLASSES-1:0][MAX_MODULES-1:0][MC_NUMBER_W-1:0] marker_next;
   logic [MAX_MODULES-1:0] usable;
   logic [NUM_CLASSES-1:0] head_ok;
   rsf_queue_entry_t [NUM_CLASSES-1:0] head_entry;
@@ -470,8 +472,6 @@ module rsf_input_buffer_plan
   logic [MAX_MODULES-1:0] bound_unicast_direct;
   logic [MOD_W:0] om_drops;
   logic [MOD_W:0] given_up;
-  logic [NUM_CLASSES-1:0][MAX_MODULES-1:0] marker_taken;
-  logic [NUM_CLASSES-1:0][MAX_MODULES-1:0][MC_NUMBER_W-1:0] marker_next;
 
   always_comb begin
     logic [N-1:0][USE_W-1:0] used;
