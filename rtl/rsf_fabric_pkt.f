@@ -8,6 +8,7 @@ rtl/common/rsf_reset_sync.sv
 rtl/common/rsf_rr_pick.sv
 rtl/common/rsf_secded_dec.sv
 rtl/common/rsf_secded_enc.sv
+rtl/common/rsf_ram_inject.sv
 rtl/port/rsf_egress_port.sv
 rtl/port/rsf_ingress_port.sv
 rtl/port/rsf_mcast_table.sv

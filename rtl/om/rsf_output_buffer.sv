@@ -619,6 +619,17 @@ module rsf_output_buffer
     assign held_copies       = '0;
   end
 
+  // The rows-accounted sum is registered, so the held copies join it one cycle late as well.
+  logic [CELL_COUNT_W+2:0] held_copies_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      held_copies_q <= '0;
+    end else begin
+      held_copies_q <= held_copies;
+    end
+  end
+
   assign dequeue = PACKET ? desc_dequeue : plan_dequeue;
   assign head_parity_error = PACKET ? desc_parity_error : plan_parity_error;
 
@@ -770,7 +781,7 @@ module rsf_output_buffer
       .free_rows_i(32'(free_rows)),
       .queued_i   (32'(queued_cells)),
       .xoff_i     ({22'b0, guard_active, frozen_q, 6'b0, xoff_o}),
-      .accounted_i(32'(rows_accounted + (CELL_COUNT_W + 4)'(held_copies))),
+      .accounted_i(32'(rows_accounted + (CELL_COUNT_W + 4)'(held_copies_q))),
       .transmit_i (32'(transmit_cells)),
       .reg_req_i  (reg_req_i),
       .reg_rsp_o  (reg_rsp_o)
@@ -786,7 +797,7 @@ module rsf_output_buffer
   // Every row is free or in use, and a row in use has as many copies as its reference count.
   // A pointer parity error dequeues a copy without its read, so the checks stop at the freeze.
   a_conservation :
-  assert property (!frozen_q |-> 32'(rows_accounted + (CELL_COUNT_W + 4)'(held_copies))
+  assert property (!frozen_q |-> 32'(rows_accounted + (CELL_COUNT_W + 4)'(held_copies_q))
       == CAPACITY);
   a_rows_in_use :
   assert property (32'(free_rows) + 32'(rows_in_use) == CAPACITY);

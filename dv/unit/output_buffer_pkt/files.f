@@ -13,6 +13,7 @@ rtl/om/rsf_output_buffer_place.sv
 rtl/om/rsf_output_buffer_order.sv
 rtl/om/rsf_output_buffer_refs.sv
 rtl/om/rsf_output_buffer_regs.sv
+rtl/common/rsf_ram_inject.sv
 rtl/om/rsf_output_buffer_inject.sv
 rtl/om/rsf_output_buffer_tx.sv
 rtl/om/rsf_output_buffer_read_plan.sv
