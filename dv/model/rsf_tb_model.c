@@ -840,45 +840,90 @@ void tb_clear_delay(void) {
 
 /* CLASS PRIORITY MODEL */
 
-/* One OM fed by every IM under the class test traffic: class 0 at rate0 cells a slot and
- * output port, class 1 backlogged in every IM and held only by xoff. It follows the
- * pipeline of the specification: the fill and the bulk decided in slot S are on the
- * links in S + 5 and counted in the occupancy from S + 8, xoff follows the class 1 count
- * of phase 1 and reaches the decisions two slots later, and each port reads class 0
- * first into a four-cell FIFO whose reads take three slots. Returns the busy fraction
- * of the OM's ports after the warm-up. */
+/* One OM fed by every port under the class test traffic. Each port's line card
+ * draws class 0 at rate0 / modules and class 1 at rate1 / modules cells a slot,
+ * queues class 1 up to class1_queue cells and hands the driver one cell a slot,
+ * class 0 first, while it holds fewer than two.
+ *
+ * Ingress follows the admission rule of the ingress port: two cell buffers per
+ * port, at most one admission a slot, class-blind, with the reservation and the
+ * shared pool of the reset settings and the free rows of the fullest group
+ * taken as an even share. The overloaded OM holds class 1 in xoff, so the input
+ * buffer fills with class 1, its ports stop admitting, and class 0 waits at the
+ * line card behind them until xoff clears. This ingress wait is what takes the
+ * busy fraction from about 0.94 down to about 0.91 in the layout build, and a
+ * model that feeds class 0 straight into the input buffer misses it.
+ *
+ * The rest follows the slot pipeline. An admitted cell enters PV two slots
+ * later, and its row and its port's count are freed at the read, three slots
+ * after the decision. The fill takes one cell per IM, class 0 first, class 1
+ * only out of xoff. The OM grants one bulk of y cells a slot (threshold mode,
+ * one iteration) from its pointer among the IMs whose open count reaches y,
+ * class 0 first. Decisions of slot S are counted in the class occupancy from
+ * S + 8, and xoff of slot S reaches the decisions of S + 2. Each port reads at
+ * most one cell a slot, class 0 first, into a four-cell FIFO, and a read takes
+ * three slots. Returns the busy fraction of the OM's ports after the warm-up. */
 #define BUSY_PORTS 8
 #define BUSY_FIFO 4
 #define BUSY_READ_SLOTS 3
-#define BUSY_FLIGHT 8
+#define BUSY_ENQ_SLOTS 2
+#define BUSY_FREE_SLOTS 3
+#define BUSY_FLIGHT 16
 #define BUSY_ARRIVALS 16
+#define BUSY_QUEUE 4096
 
-double tb_class_busy_model(int modules, int ports, int y, int xoff_on, int xoff_off, double rate0, int warm,
-                           int slots, int seed) {
+typedef struct {
+  int port[BUSY_QUEUE];
+  int ready[BUSY_QUEUE];
+  unsigned head, tail;
+} busy_queue_t;
+
+static busy_queue_t busy_im[MODULES][CLASSES];
+
+double tb_class_busy_model(int modules, int ports, int y, int xoff_on, int xoff_off, double rate0, double rate1,
+                           int class1_queue, int ib_cells, int ib_reserve, int ib_shift, int warm, int slots,
+                           int seed) {
   uint64_t rng = (uint64_t)seed * 0x9e3779b97f4a7c15ull + 7;
-  int backlog0[MODULES] = {0};
+  int sources = modules * ports;
+  int pending[PORTS][CLASSES] = {{0}};
+  int line[PORTS][2];
+  int line_count[PORTS] = {0};
+  int buffer[PORTS][2];
+  int buffer_count[PORTS] = {0};
+  int own[PORTS] = {0};
+  int used[MODULES] = {0};
+  int freed[BUSY_FLIGHT][PORTS];
   int queued[BUSY_PORTS][CLASSES] = {{0}};
   int fifo_ready[BUSY_PORTS][BUSY_FIFO];
   int fifo_count[BUSY_PORTS] = {0};
-  int flight[BUSY_FLIGHT][BUSY_ARRIVALS][2];  /* class and port, by decision slot modulo BUSY_FLIGHT */
+  int flight[BUSY_FLIGHT][BUSY_ARRIVALS][2];  /* class and port, by count slot modulo BUSY_FLIGHT */
   int flight_count[BUSY_FLIGHT] = {0};
   int xoff_seen[3] = {0, 0, 0};            /* xoff of slots S, S-1 and S-2 */
   int occupancy1 = 0;
   int xoff = 0;
-  int bulk_im = 0;
+  int grant_pointer = 0;
   long busy = 0;
 
-  if (ports > BUSY_PORTS || modules > MODULES || modules + y > BUSY_ARRIVALS) return -1.0;
+  if (ports > BUSY_PORTS || modules > MODULES || modules + y > BUSY_ARRIVALS || ib_cells > BUSY_QUEUE) return -1.0;
+  memset(busy_im, 0, sizeof busy_im);
+  memset(freed, 0, sizeof freed);
   for (int s = 0; s < slots; s++) {
-    /* arrivals decided in S - 8 are counted */
-    int *count = &flight_count[s % BUSY_FLIGHT];
-    if (s >= 8) {
-      for (int k = 0; k < *count; k++) {
-        queued[flight[s % BUSY_FLIGHT][k][1]][flight[s % BUSY_FLIGHT][k][0]]++;
-        if (flight[s % BUSY_FLIGHT][k][0]) occupancy1++;
-      }
+    int now = s % BUSY_FLIGHT;
+    int count_slot = (s + 8) % BUSY_FLIGHT;
+    int free_slot = (s + BUSY_FREE_SLOTS) % BUSY_FLIGHT;
+    int available[MODULES][CLASSES];
+
+    /* OM arrivals and IM rows freed in this slot */
+    for (int k = 0; k < flight_count[now]; k++) {
+      queued[flight[now][k][1]][flight[now][k][0]]++;
+      if (flight[now][k][0]) occupancy1++;
     }
-    *count = 0;
+    flight_count[now] = 0;
+    for (int p = 0; p < sources; p++) {
+      own[p] -= freed[now][p];
+      used[p / ports] -= freed[now][p];
+      freed[now][p] = 0;
+    }
 
     if (occupancy1 >= xoff_on) xoff = 1;
     else if (occupancy1 <= xoff_off) xoff = 0;
@@ -886,38 +931,89 @@ double tb_class_busy_model(int modules, int ports, int y, int xoff_on, int xoff_
     xoff_seen[1] = xoff_seen[0];
     xoff_seen[0] = xoff;
 
-    /* class 0 line arrivals and the decisions of this slot */
-    for (int i = 0; i < modules; i++)
-      for (int l = 0; l < ports; l++)
-        if ((double)(splitmix(&rng) >> 11) * (1.0 / 9007199254740992.0) < rate0 / modules) backlog0[i]++;
-    for (int i = 0; i < modules; i++) {
-      int cls = backlog0[i] > 0 ? 0 : xoff_seen[2] ? -1 : 1;
-      if (cls == 0) backlog0[i]--;
-      if (cls < 0) continue;
-      flight[s % BUSY_FLIGHT][*count][0] = cls;
-      flight[s % BUSY_FLIGHT][(*count)++][1] = (int)(splitmix(&rng) % (uint64_t)ports);
-    }
-    if (!xoff_seen[2] || backlog0[bulk_im] >= y) {
-      for (int k = 0; k < y; k++) {
-        int cls = backlog0[bulk_im] > 0 ? 0 : 1;
-        if (cls == 0) backlog0[bulk_im]--;
-        flight[s % BUSY_FLIGHT][*count][0] = cls;
-        flight[s % BUSY_FLIGHT][(*count)++][1] = (int)(splitmix(&rng) % (uint64_t)ports);
+    /* admission, then the port takes the next cell from its line card */
+    for (int p = 0; p < sources; p++) {
+      int i = p / ports;
+      if (buffer_count[p] > 0) {
+        int shared_free = ib_cells - ports * ib_reserve - ports - used[i];
+        int rows = (ib_cells - used[i]) / ports;
+        int admit = own[p] < ib_reserve ? rows > 2 * ports
+                                         : shared_free > 0 && own[p] - ib_reserve < (shared_free >> ib_shift) &&
+                                               rows > 2 * ports + ib_reserve;
+        if (admit) {
+          busy_queue_t *q = &busy_im[i][buffer[p][0]];
+          q->port[q->tail % BUSY_QUEUE] = p;
+          q->ready[q->tail % BUSY_QUEUE] = s + BUSY_ENQ_SLOTS;
+          q->tail++;
+          own[p]++;
+          used[i]++;
+          buffer[p][0] = buffer[p][1];
+          buffer_count[p]--;
+        }
       }
-      bulk_im = (bulk_im + 1) % modules;
+      if (buffer_count[p] < 2 && line_count[p] > 0) {
+        buffer[p][buffer_count[p]++] = line[p][0];
+        line[p][0] = line[p][1];
+        line_count[p]--;
+      }
     }
 
-    /* egress: send one cell, then read ahead */
+    /* line cards */
+    for (int p = 0; p < sources; p++) {
+      if ((double)(splitmix(&rng) >> 11) * (1.0 / 9007199254740992.0) < rate0 / modules) pending[p][0]++;
+      if ((double)(splitmix(&rng) >> 11) * (1.0 / 9007199254740992.0) < rate1 / modules &&
+          pending[p][1] < class1_queue)
+        pending[p][1]++;
+      if (line_count[p] < 2)
+        for (int c = 0; c < CLASSES; c++)
+          if (pending[p][c] > 0) {
+            pending[p][c]--;
+            line[p][line_count[p]++] = c;
+            break;
+          }
+    }
+
+    /* fill and bulk of this slot */
+    for (int i = 0; i < modules; i++)
+      for (int c = 0; c < CLASSES; c++) {
+        busy_queue_t *q = &busy_im[i][c];
+        available[i][c] = 0;
+        for (unsigned h = q->head; h != q->tail && q->ready[h % BUSY_QUEUE] <= s; h++) available[i][c]++;
+      }
+    for (int i = 0; i < modules; i++) {
+      int fill = available[i][0] > 0 ? 0 : !xoff_seen[2] && available[i][1] > 0 ? 1 : -1;
+      if (fill >= 0) {
+        available[i][fill]--;
+        freed[free_slot][busy_im[i][fill].port[busy_im[i][fill].head++ % BUSY_QUEUE]]++;
+        flight[count_slot][flight_count[count_slot]][0] = fill;
+        flight[count_slot][flight_count[count_slot]++][1] = (int)(splitmix(&rng) % (uint64_t)ports);
+      }
+    }
+    for (int k = 0; k < modules; k++) {
+      int i = (grant_pointer + k) % modules;
+      if (available[i][0] + (xoff_seen[2] ? 0 : available[i][1]) < y) continue;
+      for (int n = 0; n < y; n++) {
+        int c = available[i][0] > 0 ? 0 : 1;
+        available[i][c]--;
+        freed[free_slot][busy_im[i][c].port[busy_im[i][c].head++ % BUSY_QUEUE]]++;
+        flight[count_slot][flight_count[count_slot]][0] = c;
+        flight[count_slot][flight_count[count_slot]++][1] = (int)(splitmix(&rng) % (uint64_t)ports);
+      }
+      grant_pointer = (i + 1) % modules;
+      break;
+    }
+
+    /* egress: send one cell, then read one */
     for (int l = 0; l < ports; l++) {
       if (fifo_count[l] > 0 && fifo_ready[l][0] <= s) {
         if (s >= warm) busy++;
         fifo_count[l]--;
         memmove(fifo_ready[l], fifo_ready[l] + 1, (size_t)fifo_count[l] * sizeof fifo_ready[l][0]);
       }
-      while (fifo_count[l] < BUSY_FIFO && (queued[l][0] > 0 || queued[l][1] > 0)) {
-        int cls = queued[l][0] > 0 ? 0 : 1;
-        queued[l][cls]--;
-        if (cls) occupancy1--;
+      if (fifo_count[l] < BUSY_FIFO && (queued[l][0] > 0 || queued[l][1] > 0)) {
+        int c = queued[l][0] > 0 ? 0 : 1;
+        queued[l][c]--;
+        if (c) occupancy1--;
         fifo_ready[l][fifo_count[l]++] = s + BUSY_READ_SLOTS;
       }
     }

@@ -87,8 +87,9 @@ int tb_port_in(int port);
 double tb_delay(int which);
 void tb_clear_delay(void);
 
-double tb_class_busy_model(int modules, int ports, int y, int xoff_on, int xoff_off, double rate0, int warm,
-                           int slots, int seed);
+double tb_class_busy_model(int modules, int ports, int y, int xoff_on, int xoff_off, double rate0, double rate1,
+                           int class1_queue, int ib_cells, int ib_reserve, int ib_shift, int warm, int slots,
+                           int seed);
 
 int tb_link_crc(const svBitVecVal *tag, const svBitVecVal *data);
 

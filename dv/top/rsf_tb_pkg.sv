@@ -93,7 +93,8 @@ package rsf_tb_pkg;
   import "DPI-C" function void tb_clear_delay();
 
   import "DPI-C" function real tb_class_busy_model(int modules, int ports, int y, int xoff_on, int xoff_off,
-                                                   real rate0, int warm, int slots, int seed);
+                                                   real rate0, real rate1, int class1_queue, int ib_cells,
+                                                   int ib_reserve, int ib_shift, int warm, int slots, int seed);
 
   import "DPI-C" function int tb_link_crc(input bit [63:0] tag, input bit [1023:0] data);
 

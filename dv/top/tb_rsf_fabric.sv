@@ -17,6 +17,7 @@ module tb_rsf_fabric;
   localparam int RX_FIRST = K * K;  // direct_rx links start here
   localparam int CM_IN_FIRST = 2 * K * K;
   localparam int CM_OUT_FIRST = 2 * K * K + C * K;
+  localparam logic [1:0] SYNC_KIND = 2'b11;  // sync marker beat, direct links only
 
   // ---------------------------------------------------------------- CLOCK AND DUT
   logic clk;
@@ -81,6 +82,7 @@ module tb_rsf_fabric;
   bit sources_on = 1'b1;
   bit in_reset = 1'b0;  // rst_ni low or its release not yet through
   bit started = 1'b0;  // first reset released
+  bit reset_taken = 1'b0;  // a rising edge has seen rst_ni low
   int ready_mode = 0;  // 0 always ready, 1 random, 2 stalled ports
   int ready_percent = 100;
   logic [P-1:0] stalled_ports = '0;
@@ -176,18 +178,26 @@ module tb_rsf_fabric;
   longint class_window_end = 0;
   int class_out[P][2];  // cells that started to leave in the class window
 
+  // The module resets gated by the fault manager are low from time 0 without a
+  // falling edge, so their flops hold random values until the first rising edge
+  // that sees the reset. The monitor starts at the edge after that one.
   always @(posedge clk) begin
     for (int p = 0; p < P; p++) begin
+      case (ready_mode)
+        1: next_tready[p] = $urandom_range(99) < ready_percent;
+        2: next_tready[p] = !stalled_ports[p];
+        default: next_tready[p] = 1'b1;
+      endcase
+      if (!reset_taken) continue;
+
       if (in_reset && m_tvalid[p]) monitor_error($sformatf("port %0d m_tvalid high in reset", p));
       if (p == 0 && !in_reset && !irq_enabled && irq) monitor_error("irq_o high with every cause disabled");
 
-      if (cycle != 0 && !in_reset && held_valid[p] && (!m_tvalid[p] || m_tdata[p] != held_data[p] ||
+      if (!in_reset && held_valid[p] && (!m_tvalid[p] || m_tdata[p] != held_data[p] ||
           m_tuser[p] != held_user[p] || m_tlast[p] != held_last[p]))
         monitor_error($sformatf("port %0d changed a beat before tready", p));
 
-      // An IM or OM reset gated by the fault manager is low from time 0 without a falling edge,
-      // so its flops take the reset only at the first rising edge, and that edge is not sampled.
-      if (cycle != 0 && m_tvalid[p] && m_tready[p]) begin
+      if (m_tvalid[p] && m_tready[p]) begin
         if (snk_beat[p] == 0) begin
           snk_first[p] = cycle;
           snk_user[p]  = m_tuser[p];
@@ -206,18 +216,13 @@ module tb_rsf_fabric;
           snk_beat[p]++;
         end
       end
-
-      case (ready_mode)
-        1: next_tready[p] = $urandom_range(99) < ready_percent;
-        2: next_tready[p] = !stalled_ports[p];
-        default: next_tready[p] = 1'b1;
-      endcase
     end
     held_valid <= m_tvalid & ~m_tready;
     held_data  <= m_tdata;
     held_user  <= m_tuser;
     held_last  <= m_tlast;
     m_tready   <= next_tready;
+    if (!rst_n) reset_taken = 1'b1;
   end
 
   // ---------------------------------------------------------------- LINK MONITORS
@@ -238,6 +243,7 @@ module tb_rsf_fabric;
 
   int link_phase;  // cycle modulo 4 of beat 0 on a transmit link
   int link_pos[LINKS];
+  bit link_sync[LINKS];  // the beats in progress are a sync marker
   logic [BEAT_W-1:0] link_data[LINKS][4];
   logic [SIDE_W-1:0] link_tag[LINKS];
   int link_cells[LINKS];
@@ -287,17 +293,32 @@ module tb_rsf_fabric;
             monitor_error({link_name(l), " idle beat is not exact"});
           if (link_pos[l] != 0) monitor_error({link_name(l), " idle inside a cell"});
           link_pos[l] = 0;
-        end else if (b.kind == LINK_CELL) begin
+        end else if (b.kind == LINK_CELL || (b.kind == SYNC_KIND && l < CM_IN_FIRST)) begin
           if (link_pos[l] == 0) begin
             if (link_phase < 0 && offset == 0) link_phase = int'(cycle[1:0]);
             if (link_phase >= 0 && int'(cycle[1:0]) != (link_phase + offset) % 4)
               monitor_error({link_name(l), " cell starts off its slot"});
-            link_tag[l] = b.side;
+            link_tag[l]  = b.side;
+            link_sync[l] = b.kind == SYNC_KIND;
+          end else if (link_sync[l] != (b.kind == SYNC_KIND)) begin
+            monitor_error({link_name(l), " changed its beat kind inside a cell"});
           end else if (link_pos[l] < 3 && b.side != '0) begin
             monitor_error({link_name(l), " side of beat 1 or 2 is not zero"});
           end
+          if (link_sync[l] && b.data != IDLE_DATA) monitor_error({link_name(l), " sync marker data is not idle"});
           link_data[l][link_pos[l]] = b.data;
-          if (link_pos[l] == 3) begin
+          if (link_pos[l] == 3 && link_sync[l]) begin
+            logic [31:0] crc;
+            rsf_tag_t tag;
+            crc = tb_link_crc(link_tag[l], {link_data[l][3], link_data[l][2], link_data[l][1],
+                                            link_data[l][0]});
+            tag = rsf_tag_t'(link_tag[l]);
+            if (b.side[31:0] != crc)
+              monitor_error($sformatf("%s sync marker CRC %08x, expected %08x", link_name(l), b.side[31:0], crc));
+            if (tag.mcast || tag.group != '0 || int'(tag.dest_om) != (l < RX_FIRST ? l % K : (l - RX_FIRST) / K))
+              monitor_error({link_name(l), " sync marker tag does not name the link's OM as unicast"});
+            link_pos[l] = 0;
+          end else if (link_pos[l] == 3) begin
             logic [31:0] crc;
             // verilator lint_off UNUSEDSIGNAL
             rsf_tag_t tag;
@@ -309,6 +330,7 @@ module tb_rsf_fabric;
             tag = rsf_tag_t'(link_tag[l]);
             if (l >= CM_IN_FIRST && l < CM_OUT_FIRST)
               cm_pair_cells[(l-CM_IN_FIRST)%K][tag.dest_om]++;
+            if ((l >= RX_FIRST && l < CM_IN_FIRST) || l >= CM_OUT_FIRST) class_probe_arrival(l, tag);
             if (l < RX_FIRST) begin
               if (!tag.mcast && int'(tag.dest_om) != l % K)
                 monitor_error($sformatf("%s carried a cell for OM %0d", link_name(l), tag.dest_om));
@@ -374,6 +396,7 @@ module tb_rsf_fabric;
       if (ims > 1) monitor_error($sformatf("OM %0d took CM cells from %0d IMs in slot %0d", j, ims, link_slot));
     end
 
+    class_probe_slot();
     if (log_on) begin
       if (log_slots < LOG_SLOTS) begin
         for (int i = 0; i < K; i++)

@@ -16,6 +16,27 @@
   int class_refused;  // class 1 cells the line card could not queue
   localparam int CLASS1_QUEUE = 4;
 
+  // Class test probes at the overloaded OM, over the class window
+  localparam int PROBE_RING = 256;
+  localparam int PROBE_READY_CYCLES = 24;  // arrival to first beat at zero load, with margin
+  bit probe_on = 1'b0;
+  longint probe_arrival[P][PROBE_RING];  // cycle of each arrival, by arrival count
+  int probe_arrived[P];
+  int probe_started[P];
+  int probe_beat[P];
+  int probe_idle_empty;  // idle cycles with no cell for the port inside the OM
+  int probe_idle_pipeline;  // idle cycles with only recent arrivals inside the OM
+  int probe_idle_held;  // idle cycles while a cell for the port waited in the OM
+  int probe_slots;
+  int probe_bulk_slots;
+  int probe_direct_cells[2];
+  int probe_cm_cells[2];
+  longint probe_waiting0[2];  // sum over closed and open slots of class 0 cells at the line cards
+  int probe_stall_start;
+  int probe_open_slots;  // slots whose links carry class 1 toward the OM
+  int probe_open_direct[K+1];  // those slots by direct cells toward the OM
+  int probe_open_bulk;
+
   // Hotspot test
   int cold_port;
   int hot_dest;
@@ -101,6 +122,51 @@
       default: ;
     endcase
   endfunction
+
+  function automatic void class_probe_arrival(int link, rsf_tag_t tag);
+    int port;
+    if (!probe_on || int'(tag.dest_om) != hot_om) return;
+    port = hot_om * N;
+    for (int l = 0; l < N; l++) if (tag.dest_ports[l]) port = hot_om * N + l;
+    probe_arrival[port][probe_arrived[port]%PROBE_RING] = cycle;
+    probe_arrived[port]++;
+    if (link < CM_IN_FIRST) probe_direct_cells[tag.cls]++;
+    else probe_cm_cells[tag.cls]++;
+  endfunction
+
+  function automatic void class_probe_slot();
+    int bulk = 0;
+    int direct = 0;
+    bit open = 1'b0;
+    if (!probe_on) return;
+    for (int i = 0; i < K; i++) begin
+      bulk += slot_cm[i][hot_om][0] + slot_cm[i][hot_om][1];
+      if (slot_direct_cls[i][hot_om] >= 0) direct++;
+      if (slot_direct_cls[i][hot_om] == 1 || slot_cm[i][hot_om][1] > 0) open = 1'b1;
+    end
+    probe_slots++;
+    if (bulk > 0) probe_bulk_slots++;
+    for (int p = 0; p < P; p++) probe_waiting0[open] += class_pending[p][0];
+    if (open) begin
+      probe_open_slots++;
+      probe_open_direct[direct]++;
+      if (bulk > 0) probe_open_bulk++;
+    end
+  endfunction
+
+  always @(posedge clk) begin
+    if (probe_on)
+      for (int p = hot_om * N; p < hot_om * N + N; p++) begin
+        if (m_tvalid[p] && m_tready[p]) begin
+          if (probe_beat[p] == 0) probe_started[p]++;
+          probe_beat[p] = m_tlast[p] ? 0 : probe_beat[p] + 1;
+        end else if (probe_beat[p] == 0) begin
+          if (probe_arrived[p] <= probe_started[p]) probe_idle_empty++;
+          else if (cycle - probe_arrival[p][probe_started[p]%PROBE_RING] < PROBE_READY_CYCLES) probe_idle_pipeline++;
+          else probe_idle_held++;
+        end
+      end
+  end
 
   task automatic read_reg(reg_e which, int index, output int value);
     logic [31:0] data;
@@ -258,9 +324,7 @@
     log_on = 1'b0;
 
     // Slot of the release. The fill and lane 1 of the release slot R send in R + 5.
-    // With two iterations lane 2 of R already sends bulks in R + 4, and a bulk
-    // without a fill puts its first cell on the direct link, so the first cells
-    // cannot tell a fill from a bulk.
+    // With two iterations lane 2 of R already sends bulks in R + 4.
     for (int t = 0; t < log_slots && first < 0; t++)
       for (int i = 0; i < K; i++)
         for (int j = 0; j < K; j++)
@@ -303,15 +367,12 @@
           trace.push_back($sformatf("  IM %0d links%s, model direct %0x class %0x bulk %0s", i, links, direct_valid,
                                     direct_cls, bulk_valid > 0 ? $sformatf("%0d:%0d+%0d", bulk_om, arb_model_plan(i, 5),
                                                                            arb_model_plan(i, 6)) : "none"));
+          // A bulk whose OM has no fill in the slot goes on the CMs only.
           for (int j = 0; j < K; j++) begin
             int seen_direct = log_direct_cls[t][i][j];
-            // A bulk with no fill to its OM takes the direct link for its first cell.
-            int bulk_on_direct = -1;
-            if (bulk_valid > 0 && bulk_om == j && !((direct_valid >> j) & 1))
-              bulk_on_direct = arb_model_plan(i, 5) > 0 ? 0 : 1;
             for (int c = 0; c < 2; c++) begin
-              int plan_direct = bulk_on_direct == c || (((direct_valid >> j) & 1) && ((direct_cls >> j) & 1) == c);
-              int plan_cm = (bulk_valid && bulk_om == j ? arb_model_plan(i, 5 + c) : 0) - (bulk_on_direct == c ? 1 : 0);
+              int plan_direct = ((direct_valid >> j) & 1) != 0 && ((direct_cls >> j) & 1) == c;
+              int plan_cm = bulk_valid > 0 && bulk_om == j ? arb_model_plan(i, 5 + c) : 0;
               int got_direct = seen_direct == c;
               int got_cm = log_cm[t][i][j][c];
               int cut = plan_direct + plan_cm - got_direct - got_cm;
@@ -416,6 +477,8 @@
     int xoff_seen[2] = '{0, 0};
     int samples = 0;
     int threshold = 48;
+    int reserve = 16;
+    int pool_shift = 1;
     int seed_base = 100;
     real ratio0;
     real busy;
@@ -429,6 +492,8 @@
     // class 1 xoff from its own occupancy, well before the buffer reserve
     write_reg(REG_OB_XOFF_ON, 0, threshold);
     write_reg(REG_OB_XOFF_OFF, 0, threshold / 2);
+    write_reg(REG_IB_RESERVE, 0, reserve);
+    write_reg(REG_IB_SHIFT, 0, pool_shift);
 
     class_rate[0] = 500000 * N / P;
     class_rate[1] = 1000000 * N / P;
@@ -440,6 +505,14 @@
 
     offered0_start = class_offered[0];
     for (int p = 0; p < P; p++) class_out[p] = '{0, 0};
+    probe_arrived = '{default: 0};
+    probe_started = '{default: 0};
+    probe_beat = '{default: 0};
+    probe_waiting0 = '{0, 0};
+    probe_stall_start = 0;
+    for (int p = 0; p < P; p++) probe_stall_start += stall_seen[p];
+    probe_open_direct = '{default: 0};
+    probe_on = 1'b1;
     class_window_start = slot_now();
     class_window_end = slot_now() + window;
     while (slot_now() < class_window_end) begin
@@ -449,6 +522,7 @@
       samples++;
       for (int c = 0; c < 2; c++) if ((value >> c) & 1) xoff_seen[c]++;
     end
+    probe_on = 1'b0;
     offered0 = class_offered[0] - offered0_start;
     for (int l = 0; l < N; l++)
       for (int c = 0; c < 2; c++) out[c] += class_out[hot_om*N+l][c];
@@ -466,11 +540,13 @@
 
     // The ports are not busy all the time. xoff follows the class 1 count of the
     // whole OM, so while that count falls from OB_XOFF_OFF through the nine slots
-    // before new cells are counted, some ports run out of class 1 cells. The
-    // target is the lowest of eight runs of the OM model in the C model, less 0.01.
+    // before new cells are counted, some ports run out of class 1 cells. While
+    // xoff is on, the IMs are full of class 1 and class 0 waits at the line
+    // cards. The target is the lowest of eight runs of the C model, less 0.01.
     busy_target = 1.0;
     for (int s = 0; s < 8; s++) begin
-      real modelled = tb_class_busy_model(K, N, C, threshold, threshold / 2, 0.5, warm, warm + window, seed_base + s);
+      real modelled = tb_class_busy_model(K, N, C, threshold, threshold / 2, 0.5, 1.0, CLASS1_QUEUE, CFG.ib_cells,
+                                          reserve, pool_shift, warm, warm + window, seed_base + s);
       if (modelled < busy_target) busy_target = modelled;
     end
     busy_target -= 0.01;
@@ -485,6 +561,24 @@
     result_line(result, $sformatf(
                 "slots=%0d class0_offered=%0d class0_delivered=%0d class1_delivered=%0d class0_ratio=%0.4f busy=%0.4f busy_target=%0.4f xoff_samples=%0d xoff0=%0d xoff1=%0d line_card_refused=%0d",
                 window, offered0, out[0], out[1], ratio0, busy, busy_target, samples, xoff_seen[0], xoff_seen[1], class_refused));
+    begin
+      int stalls = -probe_stall_start;
+      for (int p = 0; p < P; p++) stalls += stall_seen[p];
+      result_line(result, $sformatf(
+                  "probe_slots=%0d bulk_slots=%0d direct_cells=%0d/%0d cm_cells=%0d/%0d idle_empty=%0d idle_pipeline=%0d idle_held=%0d ingress_stall=%0.3f",
+                  probe_slots, probe_bulk_slots, probe_direct_cells[0], probe_direct_cells[1], probe_cm_cells[0],
+                  probe_cm_cells[1], probe_idle_empty, probe_idle_pipeline, probe_idle_held,
+                  real'(stalls) / real'(4 * P * window)));
+    end
+    begin
+      string histogram = "";
+      for (int d = 0; d <= K; d++) histogram = {histogram, $sformatf(" %0d", probe_open_direct[d])};
+      result_line(result, $sformatf(
+                  "open_slots=%0d open_bulk=%0d open_by_direct_cells=%s class0_waiting_closed=%0.2f class0_waiting_open=%0.2f",
+                  probe_open_slots, probe_open_bulk, histogram,
+                  real'(probe_waiting0[0]) / real'(probe_slots > probe_open_slots ? probe_slots - probe_open_slots : 1),
+                  real'(probe_waiting0[1]) / real'(probe_open_slots > 0 ? probe_open_slots : 1)));
+    end
     no_drops(expected);
     finish(result, expected);
   endtask

@@ -477,6 +477,154 @@
     finish(result, expected);
   endtask
 
+  // As mcast_xoff, with several multicast cells queued behind the head of every
+  // IM and unicast of the same class from every port to the other OMs during the
+  // xoff. The copies to the other OMs leave during the xoff, the unicast keeps
+  // its delay over the shadow switch, and the copies toward the stalled OM leave
+  // one slot apart per IM once the xoff falls.
+  task automatic test_mcast_xoff_queue(test_result result);
+    int expected[DROP_REASONS];
+    int om = K - 1;
+    int fill = 24 + 8 * N;
+    int cells_per_im = 6;
+    int window = 300;
+    // zero-load limit, one copy a slot on each direct link, and the cells
+    // still queued at the OM's ports when xoff falls
+    int wait_limit = 16 + cells_per_im + 8 / N;
+    int mc_id[$];
+    int unicast_id[$];
+    logic [63:0] om_ports = mc_om_ports(om);
+    logic [31:0] value;
+    int empty_wait = -1;
+    int backlog;
+    int xoff_low = 0;
+    int samples = 0;
+    int unicast_held = 0;
+    int copies_held = 0;
+    int om_copies_sent = 0;
+    int accepted;
+    real base;
+    real excess;
+    longint fall = -1;
+    longint done = -1;
+    wait_slots(MC_CLEAR_SLOTS);
+
+    // pipeline latency from lone unicast cells
+    tb_clear_delay();
+    tb_set_window(0, 32'h7fffffff);
+    for (int k = 0; k < 16; k++) begin
+      void'(tb_send_cell(tb_random(P), ((om + 1 + tb_random(K - 1)) % K) * N + tb_random(N), 0, FAULT_NONE));
+      for (int t = 0; t < 64 && tb_count(COUNT_DELIVERED) < k + 1; t++) wait_slots(1);
+    end
+    base = tb_delay(DELAY_MEAN);
+    tb_clear_delay();
+    tb_set_window(0, 0);
+
+    // stalled OM filled past xoff
+    apb_write(24'(tb_reg(REG_OB_XOFF_ON, 0)), 24);
+    apb_write(24'(tb_reg(REG_OB_XOFF_OFF, 0)), 8);
+    for (int l = 0; l < N; l++) stalled_ports[om*N+l] = 1'b1;
+    ready_mode = 2;
+    accepted = tb_count(COUNT_ACCEPTED);
+    for (int k = 0; k < fill; k++) void'(tb_send_cell((k * 5) % P, om * N + k % N, 0, FAULT_NONE));
+    for (int t = 0; t < 400 && empty_wait < 0; t++) begin
+      int queued = 0;
+      wait_slots(1);
+      for (int i = 0; i < K; i++) begin
+        apb_read(24'(tb_reg(REG_IB_QUEUED_CELLS, i)), value);
+        queued += int'(value);
+      end
+      if (queued == 0 && tb_count(COUNT_ACCEPTED) == accepted + fill) empty_wait = t;
+    end
+    result.check(empty_wait >= 0, "the unicast fill did not leave the IMs");
+    apb_read(fx_addr(FX_OB_XOFF, om), value);
+    result.check(value[0], $sformatf("OM %0d XOFF reads %0x with %0d cells in its stalled ports", om, value, fill));
+
+    // Each cell names one port of the stalled OM, so the copies that follow the
+    // fall spread over its ports and do not raise xoff again.
+    for (int i = 0; i < K; i++)
+      for (int k = 0; k < cells_per_im; k++) begin
+        int group = 600 + i * cells_per_im + k;
+        tb_mc_set_map(group, 0, 0);
+        mc_add_port(group, om * N + (i + k) % N);
+        mc_add_port(group, ((om + 1 + tb_random(K - 1)) % K) * N + tb_random(N));
+        if (tb_random(2) == 1) mc_add_port(group, ((om + 1 + tb_random(K - 1)) % K) * N + tb_random(N));
+        mc_program(group);
+        mc_id.push_back(tb_send_mcast(i * N + k % N, group, 0));
+      end
+    backlog = 1;
+    for (int t = 0; t < 100 && backlog > 0; t++) begin
+      backlog = 0;
+      for (int p = 0; p < P; p++) backlog += tb_line_backlog(p);
+      wait_slots(1);
+    end
+    result.check(backlog == 0, "the multicast cells were not all taken by their IMs");
+
+    // unicast of the same class toward the other OMs, the only cells measured
+    tb_clear_delay();
+    tb_set_window(0, 32'h7fffffff);
+    for (int t = 0; t < window; t++) begin
+      for (int p = 0; p < P; p++)
+        if (tb_random(100) < 30)
+          unicast_id.push_back(tb_send_cell(p, ((om + 1 + tb_random(K - 1)) % K) * N + tb_random(N), 0, FAULT_NONE));
+      if (t % 20 == 0) begin
+        apb_read(fx_addr(FX_OB_XOFF, om), value);
+        samples++;
+        if (!value[0]) xoff_low++;
+      end
+      wait_slots(1);
+    end
+    wait_slots(40);
+
+    foreach (unicast_id[k]) if (tb_cell_in_flight(unicast_id[k]) != 0) unicast_held++;
+    foreach (mc_id[k]) begin
+      logic [63:0] pending = mc_pending_ports(mc_id[k]);
+      if ((pending & ~om_ports) != 0) copies_held++;
+      if ((pending & om_ports) == 0) om_copies_sent++;
+    end
+    result.check(xoff_low == 0, $sformatf("class 0 xoff of OM %0d was low in %0d of %0d samples with its ports stalled",
+                                          om, xoff_low, samples));
+    result.check(unicast_held == 0, $sformatf(
+                 "%0d of %0d unicast cells toward the other OMs were held back while OM %0d was in xoff", unicast_held,
+                 unicast_id.size(), om));
+    result.check(copies_held == 0, $sformatf(
+                 "%0d of %0d multicast cells still owed copies to OMs out of xoff", copies_held, mc_id.size()));
+    result.check(om_copies_sent == 0, $sformatf("%0d multicast copies reached OM %0d in xoff", om_copies_sent, om));
+
+    // release and time the copies from the xoff fall
+    stalled_ports = '0;
+    for (int t = 0; t < 2000 && done < 0; t++) begin
+      bit owed = 1'b0;
+      wait_slots(1);
+      if (fall < 0) begin
+        apb_read(fx_addr(FX_OB_XOFF, om), value);
+        if (value[1:0] == 0) fall = slot_now();
+      end
+      foreach (mc_id[k]) if (mc_pending_ports(mc_id[k]) != 0) owed = 1'b1;
+      if (!owed) done = slot_now();
+    end
+    ready_mode = 0;
+    result.check(fall >= 0, $sformatf("xoff of OM %0d never fell after its ports were released", om));
+    result.check(done >= 0, "the multicast copies toward the released OM never left");
+    result.check(fall < 0 || done < 0 || done - fall <= longint'(wait_limit), $sformatf(
+                 "the last multicast copy left %0d slots after the xoff fall, limit %0d", done - fall, wait_limit));
+
+    // every unicast cell of the window, held ones included
+    drain(2000);
+    excess = tb_delay(DELAY_MEAN) - base - tb_delay(DELAY_SHADOW_MEAN);
+    result.figure("unicast mean delay over the shadow switch during the xoff (slots, limit 3)",
+                  $sformatf("%0.2f", excess), tb_count(COUNT_DELAY_CELLS) == unicast_id.size() && excess <= 3.0);
+    result_line(result, $sformatf(
+                "om=%0d mcast_cells=%0d unicast_window=%0d unicast_held=%0d copies_held=%0d xoff_samples=%0d xoff_low=%0d pipeline=%0.2f mean_delay=%0.2f shadow_mean=%0.2f excess=%0.2f fall_to_last_copy=%0d",
+                om, mc_id.size(), unicast_id.size(), unicast_held, copies_held, samples, xoff_low, base,
+                tb_delay(DELAY_MEAN), tb_delay(DELAY_SHADOW_MEAN), excess, done - fall));
+    mc_check_copies(result, 0);
+    mc_check_reorder(result);
+    mc_check_om_empty(result);
+    no_drops(expected);
+    finish(result, expected);
+  endtask
+
   // One IM floods multicast cells whose heads wait for an OM in xoff. Admission
   // must stop at the multicast limit and hold the line cards back, with every
   // refused cycle counted in STALL_CYCLES and no drop, while a unicast port of
@@ -707,6 +855,7 @@
       "mcast_overload": test_mcast_overload(result);
       "mcast_direct_mask": test_mcast_direct_mask(result);
       "mcast_xoff": test_mcast_xoff(result);
+      "mcast_xoff_queue": test_mcast_xoff_queue(result);
       "mcast_admission": test_mcast_admission(result);
       "mcast_rewrite": test_mcast_rewrite(result);
       "mcast_table_access": test_mcast_table_access(result);
