@@ -120,7 +120,6 @@
   localparam int UNIT_CM = 2;
 
   localparam int OM_LINKS = K + C;
-  localparam logic [1:0] SYNC_KIND = 2'b11;  // link kind of a sync marker beat
   localparam int MESSAGE_KINDS = 5;  // request, grant, accept, confirm, xoff
 
   // ---------------------------------------------------------------- APB SERVER
