@@ -585,17 +585,19 @@ idle direct link, and the stamp counters are kept through an IM restart
   ``mcast`` = 0 and ``group`` = 0. Beats 1 and 2 carry zero side, and beat 3
   carries the CRC-32 over the tag and the four data beats, as for a cell.
 - The OM drops a sync marker with a bad CRC or a bad route like a cell and
-  counts it by the same reason. A good one takes no row. It is linked, as an
-  entry without a cell, into the queue of its port and class behind the cells
-  already there, and leaves nothing on the egress stream.
+  counts it by the same reason. A good one is stored in a row and linked into
+  the queue of its port and class behind the cells already there, like a
+  unicast cell with the marker bit set, and leaves nothing on the egress
+  stream. It needs no headroom of its own, because a direct link carries a
+  marker only in a slot in which it carries no cell.
 - When it reaches the egress port, a stamp ahead of the expected one counts
   the gap as lost and sets the expected stamp, and any other stamp changes
   nothing.
 
 A marker follows every CM cell of its flow in the OM queue, because it is sent
-in a later slot and the OM links each slot's arrivals in order. The transfer
-side and the egress side are not built yet, and a marker must not be sent
-before the OM accepts ``LINK_SYNC``.
+in a later slot and the OM links each slot's arrivals in order. The OM and the
+egress port accept markers. The transfer stage does not send them yet, so a
+trailing loss is not counted until a later cell of the flow arrives.
 
 Resets
 ------
