@@ -27,6 +27,12 @@ set by the caller.
   wrappers are register files with many ports, and inferring them as
   memories first made the checks of the transfer stage run for more than
   20 minutes.
+- slang elaborates a read such as ``array[variable][constant]`` as a select
+  of the whole element ``array[variable]`` and slices it afterwards, and
+  Yosys carries that select at full width into the coarse pass. A few
+  hundred such reads of a wide buffer keep the coarse pass busy for hours, so
+  in synthesized RTL the constant indices are applied first and the variable
+  index last.
 - ``syn/narrow_mod_map.v`` maps an unsigned remainder at the width of its
   result and of its non-constant dividend bits. The stock mapping builds a
   divider as wide as the widest port, so ``index % 24`` with a 32-bit index
@@ -119,6 +125,10 @@ Every module port faces another module of the fabric, so we give each side
 reset net is one unbuffered net to every flop, so ``syn/sta.tcl`` leaves the
 asynchronous pins and ``rst_ni`` untimed and times data pins only. Layout
 times them once the reset tree is built. There are no other exceptions.
+
+``rsf_link_inject`` has no clock. It sits between the output flops of a module
+and the flops of the link delay, so the SDC gives it a virtual clock of the
+same period, and its ports keep the budgets above.
 
 Timing is taken without wire parasitics, because the netlist is not placed.
 Slack below about 300 ps here is at risk after placement. Hold uses ideal
@@ -221,13 +231,40 @@ machine and is not given.
      - +1,643.6
      - +34.3
      - ``scripts/synth BUILD rsf_reset_sync``
+   * - ``rsf_link_inject``
+     - 373
+     - 44.1
+     - +1,169.7
+     - +115.1
+     - ``scripts/synth BUILD rsf_link_inject``
 
 The figures of ``rsf_link_delay`` and ``rsf_slot_timer`` come from an
 earlier run of the same flow (``SYNTH_JOBS=2 SYNTH_MEMORY_GB=2``), and their
 RTL has not changed since.
 
-No module or submodule has a hold violation, and every run has at least
-30 ps of hold slack.
+The input buffer was timed as a whole with the kept hierarchy and the area
+script. It finished in 44 minutes with a peak of 2.5 GB.
+
+.. list-table::
+   :header-rows: 1
+
+   * - module
+     - cells
+     - area (um2)
+     - setup slack
+     - hold slack
+     - command
+   * - ``rsf_input_buffer`` (148 macros)
+     - 773,841
+     - 216,915.4
+     - -2,347.4
+     - -1.9
+     - ``SYNTH_TIMEOUT=7200 scripts/synth BUILD rsf_input_buffer``
+
+Its cells are mostly in the 18 queues (356,928), the banks (173,241) and
+the nine FIFOs of free rows and pages (129,884). Apart from the input
+buffer, no module or submodule has a hold violation, and every other run has
+at least 30 ps of hold slack.
 
 The submodules below were run on their own, flat and with the speed script.
 They stand in for the units that did not finish (see below), and each is
@@ -299,20 +336,59 @@ Two of them do not stand alone:
   Inside the output buffer the counts come from the free-list flops and the
   sum goes to the status read of the register block, so the path has most of
   those 880 ps back. It is not confirmed until the output buffer is timed as
-  a whole.
+  a whole. One flat sum over every count gave -42.6 ps for 3,861 cells, and
+  registering the sum would delay the status read by a cycle, so the RTL is
+  unchanged.
 - ``rsf_output_buffer_read_plan`` does not elaborate on its own, because
   its ``start_t`` type parameter has no usable default (``logic``). It is
   timed only inside the output buffer.
-
-``rsf_link_inject`` is not in the list. It is an XOR on a link beat with no
-clock, between the IM's output flops and the link delay, and it has no
-``clk_i`` for the SDC to constrain.
 
 Failing and tight paths
 -----------------------
 
 Every endpoint with less than 100 ps of setup slack is listed in
-``build/syn/tight.txt``.
+``build/syn/tight.txt``, up to 200 per module.
+
+- ``rsf_input_buffer`` fails by 2,347.4 ps, with 18,302 endpoints failing.
+  The groups below come from a second OpenSTA pass on the same netlist that
+  lists every failing endpoint.
+
+  .. list-table::
+     :header-rows: 1
+
+     * - from
+       - to
+       - worst slack
+       - endpoints
+     * - ``frozen_q`` through ``u_write``
+       - queue enqueue (``g_queue[*].u_queue``)
+       - -2,347.4
+       - 10,458
+     * - ``frozen_q`` through ``u_write``
+       - ``markers_q``, ``mcast_cells_q``, ``mc_number_q``, ``enq_counts_q``,
+         ``enq_acc_q``, written and parity counters
+       - -1,854.8 to -2,306.1
+       - 261
+     * - ``u_plan``
+       - ``reads_pending_q``
+       - -1,944.3
+       - 6
+     * - ``u_plan``
+       - queue dequeue (``g_queue[*].u_queue``)
+       - -1,509.2
+       - 6,224
+     * - ``plan_i``
+       - ``u_plan``
+       - -1,357.1
+       - 63
+
+  ``frozen_q`` drives 76 loads from one flop and arrives 554 ps after the
+  clock, and the accept and row hand-out over the four writes of a cycle in
+  ``u_write`` then take about 2.5 ns before the enqueue. The plan rows are the
+  plan stage's own failures seen from outside. Every hold violation
+  (6,248 endpoints, worst -1.9 ps) is a bank macro data pin fed straight
+  from the ``stage1_q`` flops of ``u_banks``, which hold fixing in layout
+  will buffer.
 
 - ``rsf_input_buffer_plan`` fails by 651.9 ps, with 895 endpoints failing.
   The worst paths run from ``plan_i`` (the arbiter's plan, behind the 440 ps
@@ -359,6 +435,19 @@ specification changes.
 - ``rsf_transfer``, counter updates. The per-counter step is computed in one
   block per counter. A single loop nest over the 1,024 keys and 15 links
   exceeds the unroll limit of 4,000 in the slang frontend.
+- ``rsf_transfer``, slot views. ``beat_q`` was read as ``beat_q[slot_q]``
+  and ``beat_q[next_slot]``. slang turns such a read into a select of the
+  whole slot (19,200 bits) before the link and beat are sliced out, about 150
+  times, and this gave the 10.7 million wire bits of the first runs. Both
+  slots are now read through a 2:1 select per link and beat with constant
+  indices (``current_beat``, ``next_beat``). Elaboration with proc then takes
+  under 2 minutes and leaves 977,003 wire bits.
+- ``rsf_output_buffer``, bank write data. Each of the 32 banks wrote
+  ``link_rows[access.link][{access.buffer, 2'(b)}]``, which slang elaborates
+  as a select of all eight rows of a link (2,640 bits) before the row slice.
+  This is where the 1,252,316 gates before mapping came from. The beat is now
+  sliced out of every link first (``beat_rows``), so each bank selects one
+  row.
 - ``rsf_input_buffer_queue``. Each tail index was
   ``(index + tail_removed) % TAIL_CELLS`` with a 32-bit sum and
   ``TAIL_CELLS = 24``, 432 remainders by 24 in one buffer. The sum never
@@ -387,6 +476,8 @@ and adds them. Glue logic in ``rsf_input_module``, ``rsf_output_module`` and
    * - ``rsf_control_network``, ``rsf_regs``, ``rsf_fault_manager``,
        ``rsf_fault_inject``, ``rsf_slot_timer``, ``rsf_reset_sync``
      - 1 each
+   * - ``rsf_link_inject`` (every direct link, and both sides of every CM)
+     - 176
 
 Inside the output buffer the submodules count as follows.
 
@@ -406,13 +497,10 @@ Inside the output buffer the submodules count as follows.
        ``rsf_output_buffer_regs``
      - 1 each
 
-No fabric figure is given yet, because three units have no full-size figure.
+No fabric figure is given yet, because two units have no full-size figure.
 
 Units not timed
 ---------------
-
-Three units have no full-size figure yet. The machine was shared with seven
-other builds, and a run got between a third of a core and one core.
 
 .. list-table::
    :header-rows: 1
@@ -420,27 +508,27 @@ other builds, and a run got between a third of a core and one core.
    * - unit
      - outcome
    * - ``rsf_transfer``
-     - Elaboration alone took 11 minutes (495 s of CPU, 2.6 GB) and gives
-       117,810 coarse cells on 10.7 million wire bits. Synthesis was stopped
-       after 10 minutes (553 s of CPU, 4.0 GB) still in the first
-       optimization of the coarse pass, which puts the whole run well past an
-       hour.
-   * - ``rsf_input_buffer``
-     - Stopped after 15 minutes (7.5 minutes of CPU, 2.5 GB) in the coarse
-       pass of the kept hierarchy. Of its submodules, the plan stage is
-       timed above and fails (see the failing paths), the write stage
-       (``rsf_input_buffer_write``) was stopped after 8 minutes in ABC with
-       the speed script, and the queues and banks were not run.
+     - With the slot views (see the RTL changes) the run passed the coarse
+       and fine passes and mapped all 15 CRC and 64 SECDED submodules. The
+       top module then went to ABC as one network of 843,472 gates, and the
+       kernel killed the run when the machine ran out of memory, after
+       61 minutes (31 minutes of CPU, 5.1 GB for Yosys and 2.7 GB for ABC).
+       Most of those gates load ``beat_q``, where each of the 120 buffer
+       rows is an AND-OR of 320 bits over the eight groups.
    * - ``rsf_output_buffer``
-     - The flat run with the speed script reached 1,252,316 gates before
-       mapping and was stopped after 36 minutes (16 minutes of CPU, 5.8 GB),
-       still before ABC. The hierarchical run with the area script was not
-       reached. Every submodule except
-       the transmit FIFO is timed above. ``rsf_output_buffer_tx`` was stopped
-       after 16 minutes in ABC with the speed script.
+     - With the bank write data change (see the RTL changes) the run with the
+       kept hierarchy and the area script passed elaboration and the first
+       coarse pass in about 6 minutes. The flat run had not reached ABC after
+       36 minutes. It was stopped after @OBMIN@ minutes (3.4 GB), in @OBPASS@,
+       for lack of machine time. Its largest pieces for ABC are the top
+       module (370,425 NAND2 equivalents by the flow's estimate) and the eight
+       transmit FIFOs (about 80,000 each). Every submodule except the transmit
+       FIFO and the read plan is timed above.
 
-The transfer stage is the one where the RTL changes above matter most, so it
-is the next run to make, alone on the machine with ``SYNTH_TIMEOUT=7200``.
+Before the slot views, elaboration of the transfer stage alone took
+11 minutes and left 10.7 million wire bits, and the coarse pass did not end.
+The machine was shared with six to eight other builds throughout, and a run
+got between a third of a core and one core.
 
 Not run
 -------
