@@ -70,6 +70,11 @@ module rsf_input_buffer
 
   assign parity_error = write_parity_error || queue_parity_error || plan_parity_error;
 
+  // A frozen buffer keeps finding the same bad pointer, so only the first cycle is counted
+  // and reported.
+  logic parity_event;
+  assign parity_event = parity_error && !frozen_q;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       frozen_q <= 1'b0;
@@ -83,7 +88,7 @@ module rsf_input_buffer
   logic [IM_QUEUES-1:0][FRONT_W-1:0] front_count;
   logic [IM_QUEUES-1:0][DEQ_W-1:0] deq_count;
   logic [IM_QUEUES-1:0][DEQ_W-1:0] deq_markers;
-  logic [MOD_W:0] mc_no_path;
+  logic [MOD_W+1:0] mc_no_path;
   logic [MOD_W:0] om_drops;
   rsf_read_start_t [N-1:0][BANKS_PER_GROUP-1:0] starts;
   logic starts_slot;
@@ -181,12 +186,8 @@ module rsf_input_buffer
   // ERROR INJECTION
   // Each request waits for the next cell. A row error goes to bank 0 of the lowest group that
   // starts a write, and a pointer error to the parity of the first queue entry linked.
-  localparam logic [ROW_W-1:0] FLIP_SINGLE = ROW_W'(1);
-  localparam logic [ROW_W-1:0] FLIP_DOUBLE = ROW_W'(3);
-
-  logic inject_single_q;
-  logic inject_double_q;
-  logic inject_pointer_q;
+  logic [ROW_W-1:0] inject_row_flip;
+  logic inject_pointer;
   logic [N-1:0] row_target;
   logic [WRITES_PER_CYCLE-1:0] entry_target;
   logic row_taken;
@@ -212,36 +213,21 @@ module rsf_input_buffer
   assign row_taken   = write_valid != '0;
   assign entry_taken = enq_valid != '0;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      inject_single_q  <= 1'b0;
-      inject_double_q  <= 1'b0;
-      inject_pointer_q <= 1'b0;
-    end else begin
-      if (ram_inject_i.row_double) begin
-        inject_double_q <= 1'b1;
-      end else if (row_taken) begin
-        inject_double_q <= 1'b0;
-      end
-      // A double taken by the same write leaves the single for the next one.
-      if (ram_inject_i.row_single) begin
-        inject_single_q <= 1'b1;
-      end else if (row_taken && !inject_double_q) begin
-        inject_single_q <= 1'b0;
-      end
-      if (ram_inject_i.pointer) begin
-        inject_pointer_q <= 1'b1;
-      end else if (entry_taken) begin
-        inject_pointer_q <= 1'b0;
-      end
-    end
-  end
+  rsf_ram_inject u_inject (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .ram_inject_i  (ram_inject_i),
+      .row_taken_i   (row_taken),
+      .entry_taken_i (entry_taken),
+      .row_flip_o    (inject_row_flip),
+      .pointer_flip_o(inject_pointer)
+  );
 
   always_comb begin
     for (int unsigned group = 0; group < N; group++) begin
       row_flip[group] = '0;
       if (row_target[group]) begin
-        row_flip[group] = inject_double_q ? FLIP_DOUBLE : inject_single_q ? FLIP_SINGLE : '0;
+        row_flip[group] = inject_row_flip;
       end
     end
   end
@@ -250,7 +236,7 @@ module rsf_input_buffer
     link_entry = enq_entry;
     for (int unsigned slot = 0; slot < WRITES_PER_CYCLE; slot++) begin
       link_entry[slot].parity = enq_entry[slot].parity
-                             ^ (inject_pointer_q && entry_target[slot]);
+                             ^ (inject_pointer && entry_target[slot]);
     end
   end
 
@@ -476,12 +462,12 @@ module rsf_input_buffer
       .clk_i  (clk_i),
       .rst_ni (rst_ni),
       .clear_i(reg_write && reg_req_i.addr[11:0] == REG_PARITY),
-      .step_i (parity_error),
+      .step_i (parity_event),
       .value_o(parity_count)
   );
 
   rsf_counter #(
-      .STEP_W(MOD_W + 1)
+      .STEP_W(MOD_W + 2)
   ) u_no_path_count (
       .clk_i  (clk_i),
       .rst_ni (rst_ni),
@@ -525,7 +511,7 @@ module rsf_input_buffer
 
   assign reg_rsp_o = reg_rsp_q;
   assign frozen_o = frozen_q;
-  assign parity_error_o = parity_error;
+  assign parity_error_o = parity_event;
   assign write_drop_o = drops_now != '0;
 
   // ASSERTIONS
@@ -541,8 +527,10 @@ module rsf_input_buffer
   assert property (32'(mcast_cells_q) <= mcast_limit(CFG));
   a_mcast_within_used :
   assert property (mcast_cells_q <= used_q);
+  // The plan's dequeue lands at the end of phase 3, together with the first read starts.
   a_pending_drained :
-  assert property (phase_i == 2'd3 |-> 32'(reads_pending_q) == 32'(reads_planned));
+  assert property (phase_i == 2'd3 |-> 32'(reads_pending_q) + 32'(reads_dequeued)
+      == 32'(reads_planned));
   a_frozen_sticky :
   assert property (frozen_q |=> frozen_q);
   a_register_answer :
@@ -551,8 +539,6 @@ module rsf_input_buffer
   assert property ($onehot0(row_target) && row_taken == (row_target != '0));
   a_one_entry_flip :
   assert property ($onehot0(entry_target) && entry_taken == (entry_target != '0));
-  a_pointer_taken :
-  assert property (entry_taken && !ram_inject_i.pointer |=> !inject_pointer_q);
   // verilator lint_on SYNCASYNCNET
 `endif
 
