@@ -144,6 +144,14 @@ the macros (area in square microns). Every row comes from
 command column gives a setting. Wall time depends strongly on the load of the
 machine and is not given.
 
+The input arbiter and plan stage rows were taken by their designers on the
+current RTL with the same script. The egress port and the output buffer
+changed after their rows were run (the output buffer gained a descriptor
+path, ``rsf_output_buffer_desc`` and ``rsf_output_buffer_desc_plan``, and
+its link, inject and occupancy blocks changed), so those rows describe the
+previous RTL and must be run again. The whole input buffer was run before the
+plan stage change.
+
 .. list-table::
    :header-rows: 1
 
@@ -172,10 +180,10 @@ machine and is not given.
      - +39.9
      - ``scripts/synth BUILD rsf_ingress_port``
    * - ``rsf_input_arbiter``
-     - 15,263
-     - 1,806.4
-     - +55.3
-     - +36.5
+     - 14,257
+     - 1,687.5
+     - +299.2
+     - +36.2
      - ``scripts/synth BUILD rsf_input_arbiter``
    * - ``rsf_central_module``
      - 74,082
@@ -322,10 +330,10 @@ timed against the port budgets above, as if it were a unit.
      - +53.3
      - ``scripts/synth BUILD rsf_output_buffer_occupancy``
    * - ``rsf_input_buffer_plan``
-     - 40,386
-     - 4,409.3
-     - -651.9
-     - +36.9
+     - 54,468
+     - 5,970.7
+     - -475.5
+     - +36.2
      - ``scripts/synth BUILD rsf_input_buffer_plan``
 
 Two of them do not stand alone:
@@ -390,27 +398,12 @@ Every endpoint with less than 100 ps of setup slack is listed in
   from the ``stage1_q`` flops of ``u_banks``, which hold fixing in layout
   will buffer.
 
-- ``rsf_input_buffer_plan`` fails by 651.9 ps, with 895 endpoints failing.
-  The worst paths run from ``plan_i`` (the arbiter's plan, behind the 440 ps
-  input budget) through the bulk acceptance to ``bulk_used_q``,
-  ``bulk_accept_q``, ``bulk_slot_q`` and ``parity_error_o`` (-613 to
-  -652 ps). The next group runs from the registered items (``bulk_item_q``,
-  ``single_item_q``) to the queue outputs ``deq_markers_o``, ``deq_count_o``
-  and ``om_drops_o`` (-400 to -490 ps), and ``starts_o`` has 86 endpoints
-  under 100 ps. Registering ``plan_i`` on arrival moves the plan by one
-  cycle, so the fix needs a slot in the plan timing of the input buffer
-  first. It is not fixed yet.
-
-- ``rsf_input_arbiter``, +55.3 ps, from ``phase_i`` to ``req_o``, with 15
-  outputs under 100 ps. This is a path from input to output with 1,320 ps
-  for about 1,220 ps of logic: the phase decode gates the returned
-  reservations (``return_inc0``, ``return_inc1``), which are added to the
-  queue counts (``pv_returned``), masked by xoff (``open_cells``), summed
-  over both classes less the fill (``after_fill``) and compared in
-  ``make_request``. If placement takes the margin, the fix is to register the
-  class sum of ``pv`` with xoff applied at phase 3, so phase 0 adds only the
-  returned cells to a registered total, and to take ``phase0`` from a flop
-  loaded with ``phase_i == 3``.
+- ``rsf_input_buffer_plan`` fails by 475.5 ps. The 20 worst endpoints end
+  in ``bulk_used_q``, from ``plan_i`` (the arbiter's plan,
+  behind the 440 ps input budget) through the bulk acceptance. The queue
+  outputs are registered and no longer among the worst paths. Registering
+  ``plan_i`` on arrival moves the plan by one cycle, so the fix needs a slot
+  in the plan timing of the input buffer first.
 
 RTL changes for synthesis and timing
 ------------------------------------
@@ -519,8 +512,8 @@ Units not timed
      - With the bank write data change (see the RTL changes) the run with the
        kept hierarchy and the area script passed elaboration and the first
        coarse pass in about 6 minutes. The flat run had not reached ABC after
-       36 minutes. It was stopped after @OBMIN@ minutes (3.4 GB), in @OBPASS@,
-       for lack of machine time. Its largest pieces for ABC are the top
+       36 minutes. It was stopped after 11 minutes (3.6 GB), in the second coarse
+       pass, for lack of machine time. Its largest pieces for ABC are the top
        module (370,425 NAND2 equivalents by the flow's estimate) and the eight
        transmit FIFOs (about 80,000 each). Every submodule except the transmit
        FIFO and the read plan is timed above.
