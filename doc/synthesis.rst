@@ -145,11 +145,11 @@ command column gives a setting. Wall time depends strongly on the load of the
 machine and is not given.
 
 The input arbiter and plan stage rows were taken by their designers on the
-current RTL with the same script. The egress port and the output buffer
-changed after their rows were run (the output buffer gained a descriptor
+current RTL with the same script. The output buffer changed after its rows
+were run (it gained a descriptor
 path, ``rsf_output_buffer_desc`` and ``rsf_output_buffer_desc_plan``, and
-its link, inject and occupancy blocks changed), so those rows describe the
-previous RTL and must be run again. The whole input buffer was run before the
+its link block changed), so those rows describe the previous RTL and must
+be run again, apart from the occupancy and inject rows. The whole input buffer was run before the
 plan stage change.
 
 .. list-table::
@@ -162,9 +162,9 @@ plan stage change.
      - hold slack
      - command
    * - ``rsf_egress_port``
-     - 30,862
-     - 4,381.1
-     - +1,013.8
+     - 31,405
+     - 4,431.7
+     - +1,013.1
      - +35.1
      - ``scripts/synth BUILD rsf_egress_port``
    * - ``rsf_fault_manager``
@@ -312,10 +312,10 @@ timed against the port budgets above, as if it were a unit.
      - +35.3
      - ``scripts/synth BUILD rsf_output_buffer_place``
    * - ``rsf_output_buffer_inject``
-     - 2,920
-     - 218.4
-     - +1,025.7
-     - +48.1
+     - 2,942
+     - 220.0
+     - +1,048.0
+     - +49.5
      - ``scripts/synth BUILD rsf_output_buffer_inject``
    * - ``rsf_output_buffer_regs``
      - 13,255
@@ -324,9 +324,9 @@ timed against the port budgets above, as if it were a unit.
      - +39.4
      - ``scripts/synth BUILD rsf_output_buffer_regs``
    * - ``rsf_output_buffer_occupancy``
-     - 3,403
-     - 417.0
-     - -51.1
+     - 3,080
+     - 387.6
+     - +229.5
      - +53.3
      - ``scripts/synth BUILD rsf_output_buffer_occupancy``
    * - ``rsf_input_buffer_plan``
@@ -336,20 +336,14 @@ timed against the port budgets above, as if it were a unit.
      - +36.2
      - ``scripts/synth BUILD rsf_input_buffer_plan``
 
-Two of them do not stand alone:
+The occupancy and inject rows are from the current RTL. The occupancy block
+now registers the sum of accounted rows, so the path from ``row_count_i`` to
+``rows_accounted_o`` that failed by 51.1 ps alone is gone, and its worst path
+runs from ``queue_count_i`` to ``queued_cells_o``.
 
-- ``rsf_output_buffer_occupancy`` fails by 51.1 ps from ``row_count_i`` to
-  ``rows_accounted_o``, a path from input to output through the sum of the
-  free rows and queued cells. Both ends carry the 440 ps port budgets here.
-  Inside the output buffer the counts come from the free-list flops and the
-  sum goes to the status read of the register block, so the path has most of
-  those 880 ps back. It is not confirmed until the output buffer is timed as
-  a whole. One flat sum over every count gave -42.6 ps for 3,861 cells, and
-  registering the sum would delay the status read by a cycle, so the RTL is
-  unchanged.
-- ``rsf_output_buffer_read_plan`` does not elaborate on its own, because
-  its ``start_t`` type parameter has no usable default (``logic``). It is
-  timed only inside the output buffer.
+``rsf_output_buffer_read_plan`` does not elaborate on its own, because its
+``start_t`` type parameter has no usable default (``logic``). It is timed
+only inside the output buffer.
 
 Failing and tight paths
 -----------------------
