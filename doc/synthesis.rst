@@ -145,12 +145,12 @@ command column gives a setting. Wall time depends strongly on the load of the
 machine and is not given.
 
 The input arbiter and plan stage rows were taken by their designers on the
-current RTL with the same script. The output buffer changed after its rows
-were run (it gained a descriptor
-path, ``rsf_output_buffer_desc`` and ``rsf_output_buffer_desc_plan``, and
-its link block changed), so those rows describe the previous RTL and must
-be run again, apart from the occupancy and inject rows. The whole input buffer was run before the
-plan stage change.
+current RTL with the same script. The output buffer changed after most of
+its rows were run (it gained a descriptor path, ``rsf_output_buffer_desc``
+and ``rsf_output_buffer_desc_plan``, and its link block changed), so its
+submodule rows other than occupancy and inject describe the previous RTL and
+must be run again. The whole input buffer was run before the plan stage
+change.
 
 .. list-table::
    :header-rows: 1
