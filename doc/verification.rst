@@ -33,8 +33,8 @@ Testbench
      - ``tb_rsf_fabric.sv``
      - bound by name to ``direct_tx``, ``direct_rx``, ``cm_in`` and ``cm_out``
        in ``rsf_fabric``
-   * - APB driver
-     - ``tb_rsf_fabric.sv``
+   * - clock, APB driver and run arguments
+     - ``rsf_tb_harness.svh``
      - tasks for read and write, addresses from ``include/rsf_regs.h`` through
        ``rsf_tb_regs.c``
    * - scoreboard and shadow switch
@@ -580,9 +580,10 @@ C model files
      - top, ``arbiters``
      - the arbitration model and its directed traces
    * - ``rsf_tb_common.c``
-     - ``pkt_seg_check``, ``pkt_reasm_check``, ``dv/pkt``
+     - top, ``pkt_seg_check``, ``pkt_reasm_check``, ``dv/pkt``
      - splitmix64, uniform and geometric draws, destination by pattern and
-       class draws, shared by the packet benches
+       class draws, the queues of cell numbers, the class map and group map
+       words
 
 Mutants
 -------

@@ -7,6 +7,8 @@
 #include <string.h>
 #include <zlib.h>
 
+#include "rsf_tb_common.h"
+
 #define PORTS 64
 #define CELL_BYTES 128
 #define BEAT_BYTES 32
@@ -18,7 +20,6 @@
 #define MC_POOL (1u << 16)          /* multicast cells accepted and not yet resolved */
 #define NO_ID 0xffffffffu
 
-enum { PATTERN_UNIFORM, PATTERN_TRANS_DIAGONAL, PATTERN_BI_DIAGONAL, PATTERN_SPREAD };
 enum { CELL_FREE, CELL_QUEUED, CELL_ACCEPTED, CELL_DELIVERED, CELL_LOST };
 
 typedef struct {
@@ -50,11 +51,6 @@ typedef struct {
 } mc_copies_t;
 
 typedef struct {
-  uint32_t *ids;
-  unsigned head, tail, size;   /* tail - head entries, size a power of two */
-} fifo_t;
-
-typedef struct {
   int on;                      /* bursty: cells left in the burst */
   int idle;                    /* bursty: idle slots left */
   int dest;
@@ -73,8 +69,8 @@ static struct {
 
   uint32_t next_id;
   cell_t *cells;               /* by id modulo FLIGHT */
-  fifo_t line[PORTS];          /* line card queue per source port */
-  fifo_t flow[PORTS][PORTS][CLASSES];
+  rsf_fifo_t line[PORTS];          /* line card queue per source port */
+  rsf_fifo_t flow[PORTS][PORTS][CLASSES];
   source_t source[PORTS];
   int class_of_tc[8];
 
@@ -111,16 +107,9 @@ static struct {
 
 /* RANDOM NUMBERS */
 
-static uint64_t splitmix(uint64_t *state) {
-  uint64_t z = (*state += 0x9e3779b97f4a7c15ull);
-  z = (z ^ (z >> 30)) * 0xbf58476d1ce4e5b9ull;
-  z = (z ^ (z >> 27)) * 0x94d049bb133111ebull;
-  return z ^ (z >> 31);
-}
+static double uniform01(void) { return rsf_uniform01(&tb.rng); }
 
-static double uniform01(void) { return (double)(splitmix(&tb.rng) >> 11) * (1.0 / 9007199254740992.0); }
-
-static int below(int n) { return (int)(splitmix(&tb.rng) % (uint64_t)n); }
+static int below(int n) { return rsf_below(&tb.rng, n); }
 
 int tb_random(int n) { return n > 0 ? below(n) : 0; }
 
@@ -143,30 +132,7 @@ int tb_errors(void) { return (int)tb.errors; }
 
 /* FIFOS */
 
-static void fifo_push(fifo_t *f, uint32_t id) {
-  if (f->tail - f->head == f->size) {
-    unsigned size = f->size ? f->size * 2 : 16;
-    uint32_t *ids = (uint32_t *)malloc(size * sizeof *ids);
-    for (unsigned k = 0; k < f->size; k++) ids[k] = f->ids[(f->head + k) & (f->size - 1)];
-    free(f->ids);
-    f->tail -= f->head;
-    f->head = 0;
-    f->ids = ids;
-    f->size = size;
-  }
-  f->ids[f->tail++ & (f->size - 1)] = id;
-}
-
-static int fifo_empty(const fifo_t *f) { return f->head == f->tail; }
-
-static uint32_t fifo_front(const fifo_t *f) { return f->ids[f->head & (f->size - 1)]; }
-
-static void fifo_pop(fifo_t *f) { f->head++; }
-
-static void fifo_free(fifo_t *f) {
-  free(f->ids);
-  memset(f, 0, sizeof *f);
-}
+static uint32_t fifo_front(const rsf_fifo_t *f) { return rsf_fifo_at(f, 0); }
 
 /* CELLS */
 
@@ -187,7 +153,7 @@ static void cell_bytes(const cell_t *c, uint8_t *bytes) {
   int dest = c->mcast ? c->group : c->fault == TB_FAULT_DEST ? PORTS + c->dest : c->dest;
 
   for (int k = 0; k < CELL_BYTES; k += 8) {
-    uint64_t word = splitmix(&state);
+    uint64_t word = rsf_splitmix(&state);
     memcpy(bytes + k, &word, 8);
   }
 
@@ -227,7 +193,7 @@ static uint32_t new_cell_of(int src, int dest, int tc, int fault, int mcast, int
   c->pool = -1;
   cell_bytes(c, bytes);
   c->crc = (uint32_t)crc32(0, bytes, CELL_BYTES);
-  fifo_push(&tb.line[src], id);
+  rsf_fifo_push(&tb.line[src], id);
   tb.generated++;
   return id;
 }
@@ -333,9 +299,9 @@ static void mc_write_off(cell_t *c, int port) {
 
 void tb_init(int seed, int modules, int ports_per_module) {
   for (int p = 0; p < PORTS; p++) {
-    fifo_free(&tb.line[p]);
+    rsf_fifo_free(&tb.line[p]);
     for (int d = 0; d < PORTS; d++)
-      for (int k = 0; k < CLASSES; k++) fifo_free(&tb.flow[p][d][k]);
+      for (int k = 0; k < CLASSES; k++) rsf_fifo_free(&tb.flow[p][d][k]);
   }
   free(tb.cells);
   free(tb.pool);
@@ -363,7 +329,7 @@ void tb_set_traffic(int pattern, int bursty, double load, int tc_mask) {
 }
 
 void tb_set_class_map(int class_map) {
-  for (int t = 0; t < 8; t++) tb.class_of_tc[t] = (class_map >> t) & 1;
+  rsf_class_map(tb.class_of_tc, class_map);
 }
 
 void tb_set_window(int start_slot, int end_slot) {
@@ -373,35 +339,9 @@ void tb_set_window(int start_slot, int end_slot) {
 
 /* TRAFFIC */
 
-static int draw_dest(int src) {
-  int n = tb.ports;
-  switch (tb.pattern) {
-    case PATTERN_TRANS_DIAGONAL:
-      if (uniform01() < 0.5) return src;
-      return (src + 1 + below(n - 1)) % n;
-    case PATTERN_BI_DIAGONAL:
-      return uniform01() < 2.0 / 3.0 ? src : (src + 1) % n;
-    case PATTERN_SPREAD:
-      return (src + 1 + below(n - 1)) % n;
-    default:
-      return below(n);
-  }
-}
+static int draw_dest(int src) { return rsf_draw_dest(&tb.rng, tb.pattern, src, tb.ports); }
 
-static int draw_tc(void) {
-  int tc;
-  do tc = below(8);
-  while (!((tb.tc_mask >> tc) & 1));
-  return tc;
-}
-
-static int geometric(double mean) {
-  /* idle slots with this mean, zero allowed */
-  double stay = mean / (1.0 + mean);
-  int slots = 0;
-  while (uniform01() < stay) slots++;
-  return slots;
-}
+static int draw_tc(void) { return rsf_draw_tc(&tb.rng, tb.tc_mask); }
 
 void tb_generate(int slot) {
   for (int p = 0; p < tb.ports; p++) {
@@ -419,7 +359,7 @@ void tb_generate(int slot) {
         s->on = 1;
         if (uniform01() < 1.0 / 16.0) {
           s->on = 0;
-          s->idle = geometric(16.0 * (1.0 - tb.load) / tb.load);
+          s->idle = rsf_geometric(&tb.rng, 16.0 * (1.0 - tb.load) / tb.load);
         }
       }
     }
@@ -458,7 +398,7 @@ void tb_mc_set_traffic(double fraction, int group_first, int group_count) {
 }
 
 void tb_mc_set_map(int group, int low, int high) {
-  tb.group_map[group & (GROUPS - 1)] = (uint64_t)(uint32_t)low | (uint64_t)(uint32_t)high << 32;
+  tb.group_map[group & (GROUPS - 1)] = rsf_group_map(low, high);
 }
 
 /* A random map of fanout ports among the built ones, or of fanout ports of one OM
@@ -487,8 +427,8 @@ void tb_mc_set_om(int om, int up) { tb.om_up[om] = up; }
 int tb_mc_line_cells(int group) {
   int count = 0;
   for (int p = 0; p < tb.ports; p++)
-    for (unsigned k = tb.line[p].head; k != tb.line[p].tail; k++) {
-      cell_t *c = cell_of(tb.line[p].ids[k & (tb.line[p].size - 1)]);
+    for (int k = 0; k < rsf_fifo_count(&tb.line[p]); k++) {
+      cell_t *c = cell_of(rsf_fifo_at(&tb.line[p], k));
       if (c && c->mcast && (group < 0 || c->group == group)) count++;
     }
   return count;
@@ -531,13 +471,13 @@ int tb_cell_in_flight(int id) {
 
 /* INGRESS SIDE */
 
-int tb_line_backlog(int port) { return (int)(tb.line[port].tail - tb.line[port].head); }
+int tb_line_backlog(int port) { return rsf_fifo_count(&tb.line[port]); }
 
 int tb_source_beat(int port, int beat, svBitVecVal *data, svBit *last) {
   uint8_t bytes[CELL_BYTES];
   cell_t *c;
 
-  if (fifo_empty(&tb.line[port])) return 0;
+  if (!rsf_fifo_count(&tb.line[port])) return 0;
   c = cell_of(fifo_front(&tb.line[port]));
   cell_bytes(c, bytes);
   for (int w = 0; w < BEAT_BYTES / 4; w++) {
@@ -557,7 +497,7 @@ int tb_source_beat(int port, int beat, svBitVecVal *data, svBit *last) {
 /* Beats of the cell at the head of the port, 4 for a good cell. */
 int tb_source_beats(int port) {
   cell_t *c;
-  if (fifo_empty(&tb.line[port])) return 0;
+  if (!rsf_fifo_count(&tb.line[port])) return 0;
   c = cell_of(fifo_front(&tb.line[port]));
   return c->fault == TB_FAULT_EARLY_LAST ? 2 : 4;
 }
@@ -566,7 +506,7 @@ void tb_source_done(int port, long long cycle) {
   cell_t *c = cell_of(fifo_front(&tb.line[port]));
   int64_t slot = cycle / 4;
 
-  fifo_pop(&tb.line[port]);
+  rsf_fifo_pop(&tb.line[port]);
   c->accept_cycle = cycle;
   if (c->fault) {
     c->state = CELL_FREE;
@@ -597,7 +537,7 @@ void tb_source_done(int port, long long cycle) {
     m->map = m->pending = map;
     for (int p = 0; p < tb.ports; p++) {
       if (!((map >> p) & 1)) continue;
-      fifo_push(&tb.flow[c->src][p][tb.class_of_tc[c->tc]], c->id);
+      rsf_fifo_push(&tb.flow[c->src][p][tb.class_of_tc[c->tc]], c->id);
       if (tb.shadow_next[p] < slot) tb.shadow_next[p] = slot;
       m->shadow[p] = (int32_t)(tb.shadow_next[p]++ - slot);
       tb.mc_copies_expected++;
@@ -608,7 +548,7 @@ void tb_source_done(int port, long long cycle) {
   c->state = CELL_ACCEPTED;
   tb.accepted++;
   tb.per_port_in[c->src]++;
-  fifo_push(&tb.flow[c->src][c->dest][tb.class_of_tc[c->tc]], c->id);
+  rsf_fifo_push(&tb.flow[c->src][c->dest][tb.class_of_tc[c->tc]], c->id);
 
   if (tb.shadow_next[c->dest] < slot) tb.shadow_next[c->dest] = slot;
   c->shadow_slot = tb.shadow_next[c->dest]++;
@@ -618,20 +558,20 @@ void tb_source_done(int port, long long cycle) {
 /* Cells still waiting at a line card are forgotten, as at a reset. */
 void tb_flush_lines(void) {
   for (int p = 0; p < PORTS; p++)
-    while (!fifo_empty(&tb.line[p])) {
+    while (rsf_fifo_count(&tb.line[p])) {
       cell_t *c = cell_of(fifo_front(&tb.line[p]));
       if (c) c->state = CELL_FREE;
-      fifo_pop(&tb.line[p]);
+      rsf_fifo_pop(&tb.line[p]);
     }
 }
 
 /* EGRESS SIDE */
 
 /* Drops every entry of a flow ahead of id: those copies were passed over. */
-static void flow_skip_to(fifo_t *f, uint32_t id, int port) {
-  while (!fifo_empty(f) && fifo_front(f) != id) {
+static void flow_skip_to(rsf_fifo_t *f, uint32_t id, int port) {
+  while (rsf_fifo_count(f) && fifo_front(f) != id) {
     cell_t *skipped = cell_of(fifo_front(f));
-    fifo_pop(f);
+    rsf_fifo_pop(f);
     if (!skipped) continue;
     if (skipped->mcast) {
       if (skipped->state == CELL_ACCEPTED) mc_write_off(skipped, port);
@@ -641,7 +581,7 @@ static void flow_skip_to(fifo_t *f, uint32_t id, int port) {
       note_loss(skipped);
     }
   }
-  if (!fifo_empty(f)) fifo_pop(f);
+  if (rsf_fifo_count(f)) rsf_fifo_pop(f);
 }
 
 static void measure(const cell_t *c, long long first_cycle, int64_t shadow_slot) {
@@ -751,10 +691,10 @@ int tb_close_flows(void) {
   for (int s = 0; s < PORTS; s++)
     for (int d = 0; d < PORTS; d++)
       for (int k = 0; k < CLASSES; k++) {
-        fifo_t *f = &tb.flow[s][d][k];
-        while (!fifo_empty(f)) {
+        rsf_fifo_t *f = &tb.flow[s][d][k];
+        while (rsf_fifo_count(f)) {
           cell_t *c = cell_of(fifo_front(f));
-          fifo_pop(f);
+          rsf_fifo_pop(f);
           if (!c || c->state != CELL_ACCEPTED) continue;
           if (c->mcast) {
             long lost_before = tb.mc_copies_lost;
@@ -777,11 +717,11 @@ void tb_restart(void) {
   for (int s = 0; s < PORTS; s++)
     for (int d = 0; d < PORTS; d++)
       for (int k = 0; k < CLASSES; k++) {
-        fifo_t *f = &tb.flow[s][d][k];
-        while (!fifo_empty(f)) {
+        rsf_fifo_t *f = &tb.flow[s][d][k];
+        while (rsf_fifo_count(f)) {
           cell_t *c = cell_of(fifo_front(f));
           if (c) c->state = CELL_FREE;
-          fifo_pop(f);
+          rsf_fifo_pop(f);
         }
       }
   for (uint32_t k = 0; k < FLIGHT; k++) tb.cells[k].state = CELL_FREE;
@@ -960,8 +900,8 @@ double tb_class_busy_model(int modules, int ports, int y, int xoff_on, int xoff_
 
     /* line cards */
     for (int p = 0; p < sources; p++) {
-      if ((double)(splitmix(&rng) >> 11) * (1.0 / 9007199254740992.0) < rate0 / modules) pending[p][0]++;
-      if ((double)(splitmix(&rng) >> 11) * (1.0 / 9007199254740992.0) < rate1 / modules &&
+      if (rsf_uniform01(&rng) < rate0 / modules) pending[p][0]++;
+      if (rsf_uniform01(&rng) < rate1 / modules &&
           pending[p][1] < class1_queue)
         pending[p][1]++;
       if (line_count[p] < 2)
@@ -986,7 +926,7 @@ double tb_class_busy_model(int modules, int ports, int y, int xoff_on, int xoff_
         available[i][fill]--;
         freed[free_slot][busy_im[i][fill].port[busy_im[i][fill].head++ % BUSY_QUEUE]]++;
         flight[count_slot][flight_count[count_slot]][0] = fill;
-        flight[count_slot][flight_count[count_slot]++][1] = (int)(splitmix(&rng) % (uint64_t)ports);
+        flight[count_slot][flight_count[count_slot]++][1] = rsf_below(&rng, ports);
       }
     }
     for (int k = 0; k < modules; k++) {
@@ -997,7 +937,7 @@ double tb_class_busy_model(int modules, int ports, int y, int xoff_on, int xoff_
         available[i][c]--;
         freed[free_slot][busy_im[i][c].port[busy_im[i][c].head++ % BUSY_QUEUE]]++;
         flight[count_slot][flight_count[count_slot]][0] = c;
-        flight[count_slot][flight_count[count_slot]++][1] = (int)(splitmix(&rng) % (uint64_t)ports);
+        flight[count_slot][flight_count[count_slot]++][1] = rsf_below(&rng, ports);
       }
       grant_pointer = (i + 1) % modules;
       break;

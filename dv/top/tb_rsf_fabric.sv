@@ -2,13 +2,11 @@
 // verilator lint_off BLKSEQ
 module tb_rsf_fabric;
   import rsf_pkg::*;
+  import rsf_tb_common_pkg::*;
   import rsf_tb_pkg::*;
 
-`ifdef RSF_TB_LAYOUT
-  localparam rsf_cfg_t CFG = RSF_CFG_LAYOUT;
-`else
-  localparam rsf_cfg_t CFG = RSF_CFG_FULL;
-`endif
+`include "rsf_tb_harness.svh"
+
   localparam int K = CFG.modules;
   localparam int N = CFG.ports_per_module;
   localparam int C = CFG.cms;
@@ -19,17 +17,7 @@ module tb_rsf_fabric;
   localparam int CM_OUT_FIRST = 2 * K * K + C * K;
   localparam logic [1:0] SYNC_KIND = 2'b11;  // sync marker beat, direct links only
 
-  // ---------------------------------------------------------------- CLOCK AND DUT
-  logic clk;
-  logic rst_n;
-  initial begin
-    clk   = 1'b0;
-    // A real falling edge resets every flop before the first clock edge.
-    rst_n = 1'b1;
-    #0.1 rst_n = 1'b0;
-    forever #1 clk = ~clk;
-  end
-
+  // ---------------------------------------------------------------- DUT
   logic [P-1:0][BEAT_W-1:0] s_tdata;
   logic [P-1:0] s_tvalid;
   logic [P-1:0] s_tlast;
@@ -39,14 +27,6 @@ module tb_rsf_fabric;
   logic [P-1:0] m_tlast;
   logic [P-1:0][7:0] m_tuser;
   logic [P-1:0] m_tready;
-  logic psel;
-  logic penable;
-  logic pwrite;
-  logic [23:0] paddr;
-  logic [31:0] pwdata;
-  logic [31:0] prdata;
-  logic pready;
-  logic pslverr;
   logic irq;
 
   rsf_fabric #(
@@ -452,47 +432,6 @@ module tb_rsf_fabric;
     slots_checked = 0;
   endtask
 
-  // ---------------------------------------------------------------- APB DRIVER
-  // APB inputs change at the falling edge and pready is sampled just before
-  // the rising edge, clear of the edge where the fabric samples and answers.
-  task automatic apb_access(input bit write, input logic [23:0] addr, input logic [31:0] wdata,
-                            output logic [31:0] rdata, output bit error);
-    int wait_cycles = 0;
-    @(negedge clk);
-    psel = 1'b1;
-    penable = 1'b0;
-    pwrite = write;
-    paddr = addr;
-    pwdata = wdata;
-    @(negedge clk);
-    penable = 1'b1;
-    #0.9;
-    while (!pready && wait_cycles < 64) begin
-      @(negedge clk);
-      #0.9;
-      wait_cycles++;
-    end
-    rdata = prdata;
-    error = pslverr || !pready;
-    if (!pready) monitor_error($sformatf("APB access to %06x got no pready", addr));
-    @(negedge clk);
-    psel = 1'b0;
-    penable = 1'b0;
-  endtask
-
-  task automatic apb_write(input logic [23:0] addr, input logic [31:0] data);
-    logic [31:0] unused;
-    bit error;
-    apb_access(1'b1, addr, data, unused, error);
-    if (error) monitor_error($sformatf("APB write to %06x failed", addr));
-  endtask
-
-  task automatic apb_read(input logic [23:0] addr, output logic [31:0] data);
-    bit error;
-    apb_access(1'b0, addr, 32'h0, data, error);
-    if (error) monitor_error($sformatf("APB read of %06x failed", addr));
-  endtask
-
   // ---------------------------------------------------------------- RESET
   // rst_ni falls between edges, as an asynchronous reset may, and rises at a falling edge.
   // Reset is low from time 0, and the first rising edge only loads the flops,
@@ -523,19 +462,7 @@ module tb_rsf_fabric;
     started  = 1'b1;
   endtask
 
-  task automatic apply_reset(int cycles);
-    assert_reset();
-    repeat (cycles) @(posedge clk);
-    release_reset();
-  endtask
-
   // ---------------------------------------------------------------- TEST HELPERS
-  int run_scale = 1;  // +quick divides the measured lengths by 10
-
-  function automatic int scaled(int slots);
-    return run_scale > 1 ? (slots + run_scale - 1) / run_scale : slots;
-  endfunction
-
   task automatic wait_slots(int slots);
     repeat (4 * slots) @(posedge clk);
   endtask
@@ -956,9 +883,7 @@ module tb_rsf_fabric;
     int seed;
     test_result result;
 
-    if (!$value$plusargs("test=%s", name)) name = "smoke";
-    if (!$value$plusargs("seed=%d", seed)) seed = 1;
-    if ($test$plusargs("quick")) run_scale = 10;
+    read_run_args(name, seed);
     void'($urandom(seed));
     cycle = 0;
     held_valid = '0;
@@ -967,11 +892,7 @@ module tb_rsf_fabric;
     tb_init(seed, K, N);
     tb_regs_config(K, N);
 
-    psel = 1'b0;
-    penable = 1'b0;
-    pwrite = 1'b0;
-    paddr = '0;
-    pwdata = '0;
+    apb_idle();
     s_tvalid = '0;
     s_tlast = '0;
     m_tready = '1;
