@@ -92,7 +92,8 @@ First review
      - Multicast order and loss are checked at the OM input, where every stamp
        of the sequence arrives
      - ``unit-output_buffer`` run ``sparse`` and ``mcast_sparse``, both
-       expecting zero reorder counts
+       expecting zero reorder counts, and ``mcast_stamp_wrap``, where the
+       multicast stamps of one flow wrap at the OM inputs of two OMs
    * - R9
      - A read starting in cycle 2 of T-1 finishes bank 3 too late for beat 3
        to leave in slot T
@@ -177,7 +178,8 @@ Second review
        multicast together. Each multicast copy gets a marker in its OM's class
        queue in arrival order, and the copy goes on the direct link only when
        the marker reaches the head, which also ends a unicast run
-     - ``mcast_order``
+     - ``mcast_order``, and the ``mcast_mix`` lines, which mix unicast and
+       multicast of both classes on every pattern
    * - S3
      - A group rewritten while its cell waits in the IM leaves the OM with an
        empty local set, and the row is never freed
@@ -185,7 +187,8 @@ Second review
      - The full 64-bit port map is looked up once at ingress and stored with
        the cell, and each copy's link tag carries that OM's local ports. The
        OM has no table
-     - ``mcast_rewrite``
+     - ``mcast_rewrite``, and ``mcast_rewrite_load`` with 16 rewrites under
+       load
    * - S4
      - In the packet variant, 64 interleaved packets toward one OM fill it
        before any packet completes, and xoff never clears

@@ -354,6 +354,14 @@ These tests are in ``tests_mcast.svh``. The scoreboard checks that every copy
 leaves once on every port of its map or is written off by the rule of its
 test, and that the egress reorder counts stay zero.
 
+In ``mcast_mix`` and ``mcast_rewrite_load`` the load is that of the output
+ports. With a multicast share s of the copies and a mean fan-out F of the
+groups in use, a port offers unicast cells at (1 - s) times the load and
+multicast cells at s times the load over F. Taken at the ingress instead, a
+fifth of the cells as multicast at load 0.6 would offer several times the
+output rate at every port, and the runs would show admission under overload
+only.
+
 .. list-table::
    :header-rows: 1
 
@@ -379,6 +387,12 @@ test, and that the egress reorder counts stay zero.
    * - ``mcast_xoff``
      - copies to an OM in xoff wait and leave within the zero-load limit of
        the xoff fall, and unicast to the other OMs keeps moving
+   * - ``mcast_xoff_queue``
+     - as ``mcast_xoff`` with several multicast cells queued behind the head
+       of every IM and unicast of the same class from every port. Copies to
+       the other OMs leave during the xoff, the unicast stays within 3 slots
+       of the shadow switch, and the copies toward the stalled OM leave once
+       the xoff falls
    * - ``mcast_admission``
      - admission stops at the multicast limit with no drop, refused cycles are
        counted, and a unicast port of the same IM is never held back
@@ -388,6 +402,29 @@ test, and that the egress reorder counts stay zero.
    * - ``mcast_table_access``
      - table reads after reset and among lookups wait and answer, never with
        ``pslverr``
+   * - ``mcast_mix_{uniform,trans,bi,spread}_{bernoulli,bursty}_{60,80}``
+       (16 lines of test ``mcast_mix``)
+     - unicast by pattern mixed with multicast to 32 random groups of 2 to P
+       ports, at output loads of 0.6 and 0.8 of which a fifth are multicast
+       copies, over 4,000 slots. Traffic classes alternate between the two
+       classes. Every copy leaves once, the OM input stamp checks and the
+       egress reorder counts stay zero, and the OMs wrote exactly the cells
+       and copies of the scoreboard
+   * - ``mcast_all_groups``
+     - all 1,024 groups written with random maps of 1 to P ports, read back,
+       and each used by one cell, with unicast behind
+   * - ``mcast_stamp_wrap``
+     - one source port sends 66,560 multicast cells at line rate to a port on
+       each of two OMs, with unicast to one of those ports after every 32nd,
+       so both multicast stamp counters of the flow wrap. The OM input counts
+       no loss, reorder or resync
+   * - ``mcast_rewrite_load``
+     - one of four groups under an output load of 0.7 is rewritten 16 times
+       while its cells wait in the fabric. Its cells are held at their line
+       cards around each rewrite, so each is looked up on a known map.
+       ``ROWS_ACCOUNTED`` of every OM reads the capacity after each rewrite,
+       and free rows plus queued cells return to the capacity in every buffer
+       after the drain
 
 Fault tests
 ~~~~~~~~~~~

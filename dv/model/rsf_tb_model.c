@@ -89,6 +89,8 @@ static struct {
   int ports_per_module;
   long mc_cells, mc_copies_expected, mc_copies_delivered, mc_copies_lost, mc_copies_removed;
   long mc_nopath_cells, mc_cells_pending, mc_om_copies_removed;
+  long mc_om_cells;            /* accepted cells times the OMs in their map */
+  int held_group;              /* cells of this group wait at their line cards, -1 none */
 
   /* faults */
   int failed_cm;               /* losses are expected only among cells that entered it, -1 none */
@@ -318,6 +320,7 @@ void tb_init(int seed, int modules, int ports_per_module) {
   pool_reset();
   reset_paths();
   tb.failed_cm = -1;
+  tb.held_group = -1;
 }
 
 void tb_set_traffic(int pattern, int bursty, double load, int tc_mask) {
@@ -424,6 +427,29 @@ void tb_mc_set_direct(int im, int om, int up) {
 
 void tb_mc_set_om(int om, int up) { tb.om_up[om] = up; }
 
+/* Cells of the group stop at the head of their line cards until the hold ends. */
+void tb_mc_hold_group(int group) { tb.held_group = group; }
+
+/* Group of the cell at the head of a line card, -1 for unicast or none */
+int tb_mc_front_group(int port) {
+  cell_t *c;
+  if (!rsf_fifo_count(&tb.line[port])) return -1;
+  c = cell_of(fifo_front(&tb.line[port]));
+  return c && c->mcast ? c->group : -1;
+}
+
+/* Accepted cells of the group that still owe a copy */
+int tb_mc_group_pending(int group) {
+  int count = 0;
+  for (int k = 0; k < (int)MC_POOL; k++) {
+    cell_t *c;
+    if (!tb.pool[k].pending) continue;
+    c = cell_of(tb.pool[k].id);
+    if (c && c->mcast && c->pool == k && c->group == group) count++;
+  }
+  return count;
+}
+
 int tb_mc_line_cells(int group) {
   int count = 0;
   for (int p = 0; p < tb.ports; p++)
@@ -444,6 +470,7 @@ int tb_mc_count(int which) {
     case TB_MC_NO_PATH_CELLS: return (int)tb.mc_nopath_cells;
     case TB_MC_CELLS_PENDING: return (int)tb.mc_cells_pending;
     case TB_MC_OM_COPIES_REMOVED: return (int)tb.mc_om_copies_removed;
+    case TB_MC_OM_CELLS: return (int)tb.mc_om_cells;
     default: return -1;
   }
 }
@@ -499,6 +526,7 @@ int tb_source_beats(int port) {
   cell_t *c;
   if (!rsf_fifo_count(&tb.line[port])) return 0;
   c = cell_of(fifo_front(&tb.line[port]));
+  if (c->mcast && c->group == tb.held_group) return 0;
   return c->fault == TB_FAULT_EARLY_LAST ? 2 : 4;
 }
 
@@ -535,6 +563,8 @@ void tb_source_done(int port, long long cycle) {
     /* one copy per port, each queued in its own flow and its own shadow output */
     mc_copies_t *m = &tb.pool[c->pool];
     m->map = m->pending = map;
+    for (int j = 0; j < tb.modules; j++)
+      if ((map >> (j * tb.ports_per_module)) & ((1ull << tb.ports_per_module) - 1)) tb.mc_om_cells++;
     for (int p = 0; p < tb.ports; p++) {
       if (!((map >> p) & 1)) continue;
       rsf_fifo_push(&tb.flow[c->src][p][tb.class_of_tc[c->tc]], c->id);
@@ -732,7 +762,8 @@ void tb_restart(void) {
   pool_reset();
   reset_paths();
   tb.mc_cells = tb.mc_copies_expected = tb.mc_copies_delivered = tb.mc_copies_lost = 0;
-  tb.mc_copies_removed = tb.mc_nopath_cells = tb.mc_om_copies_removed = 0;
+  tb.mc_copies_removed = tb.mc_nopath_cells = tb.mc_om_copies_removed = tb.mc_om_cells = 0;
+  tb.held_group = -1;
   tb.lost_in_failed_cm = tb.lost_elsewhere = 0;
   tb.generated = tb.accepted = tb.delivered = tb.lost = tb.expected_drops = 0;
   memset(tb.fault_sent, 0, sizeof tb.fault_sent);
@@ -1017,6 +1048,12 @@ int tb_fx_reg(int which, int index) {
     case TB_REG_DIRECT_ACTIVE:
       return (int)RSF_ADDR_FM(index < 4 ? RSF_FM_DIRECT_ACTIVE_LO : RSF_FM_DIRECT_ACTIVE_HI);
     case TB_REG_IB_MC_NO_PATH: return (int)RSF_ADDR_IM((unsigned)index, RSF_IM_UNIT_IB, RSF_IB_MC_NO_PATH);
+    case TB_REG_OB_ROWS_ACCOUNTED: return (int)RSF_ADDR_OM((unsigned)index, RSF_OM_UNIT_OB, RSF_OB_ROWS_ACCOUNTED);
+    case TB_REG_OB_MCAST_CELLS: return (int)RSF_ADDR_OM((unsigned)index, RSF_OM_UNIT_OB, RSF_OB_MCAST_CELLS);
+    case TB_REG_OB_MCAST_COPIES: return (int)RSF_ADDR_OM((unsigned)index, RSF_OM_UNIT_OB, RSF_OB_MCAST_COPIES);
+    case TB_REG_OB_MCAST_LOST: return (int)RSF_ADDR_OM((unsigned)index, RSF_OM_UNIT_OB, RSF_OB_MCAST_LOST);
+    case TB_REG_OB_MCAST_REORDERED: return (int)RSF_ADDR_OM((unsigned)index, RSF_OM_UNIT_OB, RSF_OB_MCAST_REORDERED);
+    case TB_REG_OB_MCAST_RESYNCS: return (int)RSF_ADDR_OM((unsigned)index, RSF_OM_UNIT_OB, RSF_OB_MCAST_RESYNCS);
     default: return -1;
   }
 }

@@ -43,7 +43,8 @@ enum {
   TB_MC_COPIES_REMOVED,   /* toward an OM whose direct link left service after the lookup */
   TB_MC_NO_PATH_CELLS,    /* empty map after the paths out of service were removed */
   TB_MC_CELLS_PENDING,
-  TB_MC_OM_COPIES_REMOVED /* removed copies by OM, as the input buffer counts them */
+  TB_MC_OM_COPIES_REMOVED, /* removed copies by OM, as the input buffer counts them */
+  TB_MC_OM_CELLS           /* accepted cells times the OMs of their map, as the OMs write them */
 };
 
 int arb_model_check(void);
@@ -62,6 +63,9 @@ void tb_mc_random_map(int group, int fanout, int om);
 int tb_mc_map_word(int group, int word);
 void tb_mc_set_direct(int im, int om, int up);
 void tb_mc_set_om(int om, int up);
+void tb_mc_hold_group(int group);
+int tb_mc_front_group(int port);
+int tb_mc_group_pending(int group);
 int tb_mc_line_cells(int group);
 int tb_mc_count(int which);
 int tb_mc_pending(int id, int word);
@@ -128,7 +132,13 @@ enum {
   TB_REG_LOG,
   TB_REG_CM_MASK,
   TB_REG_DIRECT_ACTIVE, /* index IM */
-  TB_REG_IB_MC_NO_PATH
+  TB_REG_IB_MC_NO_PATH,
+  TB_REG_OB_ROWS_ACCOUNTED,
+  TB_REG_OB_MCAST_CELLS,
+  TB_REG_OB_MCAST_COPIES,
+  TB_REG_OB_MCAST_LOST,
+  TB_REG_OB_MCAST_REORDERED,
+  TB_REG_OB_MCAST_RESYNCS
 };
 
 int tb_fx_reg(int which, int index);

@@ -467,6 +467,18 @@ module tb_rsf_fabric;
     repeat (4 * slots) @(posedge clk);
   endtask
 
+  function automatic bit pattern_from_name(string name, output pattern_e pattern);
+    pattern = PATTERN_UNIFORM;
+    case (name)
+      "uniform": pattern = PATTERN_UNIFORM;
+      "trans_diagonal": pattern = PATTERN_TRANS_DIAGONAL;
+      "bi_diagonal": pattern = PATTERN_BI_DIAGONAL;
+      "spread": pattern = PATTERN_SPREAD;
+      default: return 1'b0;
+    endcase
+    return 1'b1;
+  endfunction
+
   task automatic start_traffic(pattern_e pattern, bit bursty, real load);
     tb_set_traffic(int'(pattern), int'(bursty), load, 1);
     traffic_on = 1'b1;
@@ -942,9 +954,12 @@ module tb_rsf_fabric;
     $finish;
   end
 
-  // Watchdog far beyond the longest test
+  // Watchdog far beyond the longest test, +watchdog=slots for the runs that need more
+  int watchdog_slots;
+
   initial begin
-    #(2 * 4 * 60000);
+    if (!$value$plusargs("watchdog=%d", watchdog_slots)) watchdog_slots = 60000;
+    repeat (watchdog_slots) #(2 * 4);
     $display("TEST FAILED: watchdog at cycle %0d", cycle);
     $finish;
   end

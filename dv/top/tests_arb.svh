@@ -216,13 +216,7 @@
     int load_percent;
     int slots;
     void'($value$plusargs("pattern=%s", pattern_name));
-    case (pattern_name)
-      "uniform": pattern = PATTERN_UNIFORM;
-      "trans_diagonal": pattern = PATTERN_TRANS_DIAGONAL;
-      "bi_diagonal": pattern = PATTERN_BI_DIAGONAL;
-      "spread": pattern = PATTERN_SPREAD;
-      default: result.check(1'b0, {"unknown pattern ", pattern_name});
-    endcase
+    if (!pattern_from_name(pattern_name, pattern)) result.check(1'b0, {"unknown pattern ", pattern_name});
     bursty = $test$plusargs("bursty");
     if (!$value$plusargs("load=%d", load_percent)) load_percent = bursty ? 80 : 90;
     if (!$value$plusargs("slots=%d", slots)) slots = 2000;

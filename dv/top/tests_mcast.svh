@@ -6,6 +6,9 @@
   import "DPI-C" function int tb_mc_map_word(int group, int word);
   import "DPI-C" function void tb_mc_set_direct(int im, int om, int up);
   import "DPI-C" function void tb_mc_set_om(int om, int up);
+  import "DPI-C" function void tb_mc_hold_group(int group);
+  import "DPI-C" function int tb_mc_front_group(int port);
+  import "DPI-C" function int tb_mc_group_pending(int group);
   import "DPI-C" function int tb_mc_line_cells(int group);
   import "DPI-C" function int tb_mc_count(int which);
   import "DPI-C" function int tb_mc_pending(int id, int word);
@@ -22,7 +25,8 @@
     MC_COPIES_REMOVED,
     MC_NO_PATH_CELLS,
     MC_CELLS_PENDING,
-    MC_OM_COPIES_REMOVED
+    MC_OM_COPIES_REMOVED,
+    MC_OM_CELLS
   } mc_count_e;
 
   typedef enum int {
@@ -58,11 +62,18 @@
     FX_LOG,
     FX_CM_MASK,
     FX_DIRECT_ACTIVE,
-    FX_IB_MC_NO_PATH
+    FX_IB_MC_NO_PATH,
+    FX_OB_ROWS_ACCOUNTED,
+    FX_OB_MCAST_CELLS,
+    FX_OB_MCAST_COPIES,
+    FX_OB_MCAST_LOST,
+    FX_OB_MCAST_REORDERED,
+    FX_OB_MCAST_RESYNCS
   } fx_reg_e;
 
   // The table clears itself for 1,024 cycles after reset.
   localparam int MC_CLEAR_SLOTS = 260;
+  localparam int MC_GROUPS = 1024;
 
   function automatic logic [23:0] fx_addr(fx_reg_e which, int index);
     return 24'(tb_fx_reg(int'(which), index));
@@ -135,6 +146,55 @@
       result.check(free_rows == CFG.ob_cells && queued == 0, $sformatf(
                    "OM %0d buffer after drain: %0d free rows, %0d queued", j, free_rows, queued));
     end
+  endtask
+
+  // Stamp checks at the OM inputs, and the cells and copies the OMs wrote
+  // against the scoreboard. Valid only when no copy was removed or lost.
+  task automatic mc_check_om_input(test_result result);
+    logic [31:0] value;
+    int cells = 0;
+    int copies = 0;
+    int lost = 0;
+    int reordered = 0;
+    int resyncs = 0;
+    for (int j = 0; j < K; j++) begin
+      apb_read(fx_addr(FX_OB_MCAST_CELLS, j), value);
+      cells += int'(value);
+      apb_read(fx_addr(FX_OB_MCAST_COPIES, j), value);
+      copies += int'(value);
+      apb_read(fx_addr(FX_OB_MCAST_LOST, j), value);
+      lost += int'(value);
+      apb_read(fx_addr(FX_OB_MCAST_REORDERED, j), value);
+      reordered += int'(value);
+      apb_read(fx_addr(FX_OB_MCAST_RESYNCS, j), value);
+      resyncs += int'(value);
+    end
+    $display("RESULT name=%s figure=om_input mcast_cells=%0d mcast_copies=%0d lost=%0d reordered=%0d resyncs=%0d",
+             result.name, cells, copies, lost, reordered, resyncs);
+    result.check(lost == 0 && reordered == 0 && resyncs == 0, $sformatf(
+                 "OM multicast stamp checks: %0d lost, %0d reordered, %0d resyncs", lost, reordered, resyncs));
+    result.check(cells == tb_mc_count(MC_OM_CELLS), $sformatf(
+                 "OMs wrote %0d multicast cells, scoreboard expects %0d (cells times OMs)", cells,
+                 tb_mc_count(MC_OM_CELLS)));
+    result.check(copies == tb_mc_count(MC_COPIES_EXPECTED), $sformatf(
+                 "OMs linked %0d multicast copies, scoreboard expects %0d", copies, tb_mc_count(MC_COPIES_EXPECTED)));
+  endtask
+
+  function automatic int mc_fanout(int group);
+    return $countones({tb_mc_map_word(group, 1), tb_mc_map_word(group, 0)});
+  endfunction
+
+  // No cell of the group starts at ingress, and every cell of it already taken is looked up.
+  task automatic mc_hold_group(int group);
+    bit busy;
+    tb_mc_hold_group(group);
+    @(posedge clk);
+    do begin
+      busy = 1'b0;
+      for (int p = 0; p < P; p++) if (src_busy[p] && tb_mc_front_group(p) == group) busy = 1'b1;
+      if (busy) wait_slots(1);
+    end while (busy);
+    wait_slots(4);
   endtask
 
   // ---------------------------------------------------------------- MULTICAST TESTS
@@ -845,6 +905,231 @@
     finish(result, expected);
   endtask
 
+  // Unicast by pattern and multicast to random groups of 2 to P ports. The load
+  // is that of the output ports, of which a fifth is multicast copies, so the
+  // cell rate at ingress is 0.8 load plus 0.2 load over the mean fan-out.
+  // +pattern, +bursty, +load=percent, +slots (scaled by +quick)
+  task automatic test_mcast_mix(test_result result);
+    int expected[DROP_REASONS];
+    string pattern_name = "uniform";
+    pattern_e pattern;
+    bit bursty;
+    int load_percent;
+    int slots;
+    int groups = 32;
+    int first = 800;
+    int copies = 0;
+    real fanout;
+    real load;
+    real mcast_rate;
+    real cell_rate;
+    void'($value$plusargs("pattern=%s", pattern_name));
+    if (!pattern_from_name(pattern_name, pattern)) result.check(1'b0, {"unknown pattern ", pattern_name});
+    bursty = $test$plusargs("bursty");
+    if (!$value$plusargs("load=%d", load_percent)) load_percent = 60;
+    if (!$value$plusargs("slots=%d", slots)) slots = 4000;
+    slots = scaled(slots);
+    load = real'(load_percent) / 100.0;
+
+    wait_slots(MC_CLEAR_SLOTS);
+    for (int g = first; g < first + groups; g++) begin
+      tb_mc_random_map(g, 2 + tb_random(P - 1), -1);
+      mc_program(g);
+      copies += mc_fanout(g);
+    end
+    fanout = real'(copies) / real'(groups);
+    mcast_rate = 0.2 * load / fanout;
+    cell_rate = 0.8 * load + mcast_rate;
+
+    // traffic classes 1, 3, 5 and 7 in class 1
+    apb_write(24'(tb_reg(REG_CLASS_MAP, 0)), 32'haa);
+    tb_set_class_map(32'haa);
+    tb_mc_set_traffic(mcast_rate / cell_rate, first, groups);
+    tb_set_traffic(int'(pattern), int'(bursty), cell_rate, 32'hff);
+    traffic_on = 1'b1;
+    wait_slots(slots);
+    drain(2000);
+
+    result_line(result, $sformatf(
+                "pattern=%s bursty=%0d load=%0.2f fanout=%0.2f cell_rate=%0.4f slots=%0d cells=%0d mcast_cells=%0d copies=%0d",
+                pattern_name, bursty, load, fanout, cell_rate, slots, tb_count(COUNT_ACCEPTED),
+                tb_mc_count(MC_CELLS), tb_mc_count(MC_COPIES_DELIVERED)));
+    mc_check_copies(result, 0);
+    mc_check_reorder(result);
+    mc_check_om_input(result);
+    mc_check_om_empty(result);
+    no_drops(expected);
+    finish(result, expected);
+  endtask
+
+  // Every group of the table is written, read back and used by at least one cell.
+  task automatic test_mcast_all_groups(test_result result);
+    int expected[DROP_REASONS];
+    int wrong = 0;
+    int cells_per_group = 1;
+    logic [31:0] value;
+    if (!$value$plusargs("cells=%d", cells_per_group)) cells_per_group = 1;
+    wait_slots(MC_CLEAR_SLOTS);
+    for (int g = 0; g < MC_GROUPS; g++) begin
+      tb_mc_random_map(g, 1 + tb_random(P), -1);
+      mc_program(g);
+    end
+    for (int g = 0; g < MC_GROUPS; g++)
+      for (int word = 0; word < 2; word++) begin
+        apb_read(fx_addr(word != 0 ? FX_MC_HIGH : FX_MC_LOW, g), value);
+        if (value != tb_mc_map_word(g, word)) begin
+          wrong++;
+          if (wrong <= 4)
+            $display("group %0d word %0d reads %08x, written %08x", g, word, value, tb_mc_map_word(g, word));
+        end
+      end
+    result.check(wrong == 0, $sformatf("%0d of %0d table words read back wrong", wrong, 2 * MC_GROUPS));
+
+    // group g from port g mod P, classes alternating, with unicast behind
+    tb_set_class_map(32'h2);
+    apb_write(24'(tb_reg(REG_CLASS_MAP, 0)), 32'h2);
+    start_traffic(PATTERN_UNIFORM, 1'b0, 0.1);
+    for (int k = 0; k < cells_per_group; k++)
+      for (int g = 0; g < MC_GROUPS; g++) void'(tb_send_mcast((g + k) % P, g, (g / P) % 2));
+    drain(2000);
+    result.check(tb_mc_count(MC_CELLS) == cells_per_group * MC_GROUPS, $sformatf(
+                 "%0d multicast cells accepted of %0d sent", tb_mc_count(MC_CELLS), cells_per_group * MC_GROUPS));
+    result_line(result, $sformatf("groups=%0d mcast_cells=%0d copies=%0d", MC_GROUPS, tb_mc_count(MC_CELLS),
+                                  tb_mc_count(MC_COPIES_DELIVERED)));
+    mc_check_copies(result, 0);
+    mc_check_reorder(result);
+    mc_check_om_input(result);
+    mc_check_om_empty(result);
+    no_drops(expected);
+    finish(result, expected);
+  endtask
+
+  // One source port sends more than 2^16 multicast cells at line rate to ports
+  // of two OMs, so both OM input contexts of the flow see the stamp wrap. A
+  // unicast cell to the same output port and class follows every 32nd cell.
+  task automatic test_mcast_stamp_wrap(test_result result);
+    int expected[DROP_REASONS];
+    int src = 1;
+    int group = 900;
+    int far_port = (K - 1) * N + 2;
+    int near_port = N + 3;
+    int cells = 65536 + 1024;
+    int batch = 256;
+    logic [31:0] value;
+    int egress_lost = 0;
+    wait_slots(MC_CLEAR_SLOTS);
+    tb_mc_set_map(group, 0, 0);
+    mc_add_port(group, far_port);
+    mc_add_port(group, near_port);
+    mc_program(group);
+
+    // the line card is refilled a batch at a time to keep the model small
+    for (int k = 0; k < cells; k += batch) begin
+      while (tb_line_backlog(src) > batch) wait_slots(16);
+      for (int b = 0; b < batch; b++) begin
+        void'(tb_send_mcast(src, group, 0));
+        if ((k + b) % 32 == 31) void'(tb_send_cell(src, far_port, 0, FAULT_NONE));
+      end
+    end
+    drain();
+
+    for (int p = 0; p < P; p++) begin
+      apb_read(fx_addr(FX_EG_LOST, p), value);
+      egress_lost += int'(value);
+    end
+    result.check(egress_lost == 0, $sformatf("egress LOST counters sum to %0d", egress_lost));
+    result.check(tb_mc_count(MC_CELLS) == cells, $sformatf("%0d multicast cells accepted of %0d", tb_mc_count(MC_CELLS),
+                                                          cells));
+    result_line(result, $sformatf("src=%0d ports=%0d,%0d mcast_cells=%0d copies=%0d unicast=%0d", src, far_port,
+                                  near_port, tb_mc_count(MC_CELLS), tb_mc_count(MC_COPIES_DELIVERED), cells / 32));
+    mc_check_copies(result, 0);
+    mc_check_reorder(result);
+    mc_check_om_input(result);
+    mc_check_om_empty(result);
+    no_drops(expected);
+    finish(result, expected);
+  endtask
+
+  // A group carrying traffic is rewritten again and again while unicast and
+  // other groups keep the fabric loaded. Around each rewrite the cells of that
+  // group wait at their line cards, so every cell is looked up on one known map.
+  task automatic test_mcast_rewrite_load(test_result result);
+    int expected[DROP_REASONS];
+    int first = 620;
+    int groups = 4;
+    int rewrites = 16;
+    int copies = 0;
+    int waiting_max = 0;
+    int rewrites_waiting = 0;
+    int bad_accounted = 0;
+    real fanout;
+    real mcast_rate;
+    real cell_rate;
+    logic [31:0] value;
+    wait_slots(MC_CLEAR_SLOTS);
+    for (int g = first; g < first + groups; g++) begin
+      tb_mc_random_map(g, 2 + tb_random(P - 1), -1);
+      mc_program(g);
+      copies += mc_fanout(g);
+    end
+    fanout = real'(copies) / real'(groups);
+
+    // output load 0.7, half of it multicast copies
+    mcast_rate = 0.35 / fanout;
+    cell_rate = 0.35 + mcast_rate;
+    apb_write(24'(tb_reg(REG_CLASS_MAP, 0)), 32'haa);
+    tb_set_class_map(32'haa);
+    tb_mc_set_traffic(mcast_rate / cell_rate, first, groups);
+    tb_set_traffic(int'(PATTERN_UNIFORM), 0, cell_rate, 32'hff);
+    traffic_on = 1'b1;
+    wait_slots(100);
+
+    for (int r = 0; r < rewrites; r++) begin
+      int waiting;
+      wait_slots(scaled(200) + tb_random(16));
+      mc_hold_group(first);
+      waiting = tb_mc_group_pending(first);
+      if (waiting > 0) rewrites_waiting++;
+      if (waiting > waiting_max) waiting_max = waiting;
+      tb_mc_random_map(first, 2 + tb_random(P - 1), -1);
+      mc_program(first);
+      tb_mc_hold_group(-1);
+      for (int j = 0; j < K; j++) begin
+        apb_read(fx_addr(FX_OB_ROWS_ACCOUNTED, j), value);
+        if (value != CFG.ob_cells) begin
+          bad_accounted++;
+          if (bad_accounted <= 4)
+            $display("slot %0d: OM %0d ROWS_ACCOUNTED reads %0d, capacity %0d", slot_now(), j, value, CFG.ob_cells);
+        end
+      end
+    end
+    drain(2000);
+
+    result.check(rewrites_waiting > rewrites / 2, $sformatf(
+                 "cells of the group waited in the fabric at only %0d of %0d rewrites", rewrites_waiting, rewrites));
+    result.check(bad_accounted == 0, $sformatf("%0d ROWS_ACCOUNTED reads under traffic differ from the capacity",
+                                               bad_accounted));
+    for (int j = 0; j < K; j++) begin
+      logic [31:0] free_rows;
+      logic [31:0] queued;
+      apb_read(fx_addr(FX_OB_ROWS_ACCOUNTED, j), value);
+      apb_read(fx_addr(FX_OB_FREE_ROWS, j), free_rows);
+      apb_read(fx_addr(FX_OB_QUEUED_CELLS, j), queued);
+      result.check(value == CFG.ob_cells && free_rows + queued == CFG.ob_cells, $sformatf(
+                   "OM %0d after drain: %0d free rows, %0d queued, %0d accounted of %0d", j, free_rows, queued, value,
+                   CFG.ob_cells));
+    end
+    result_line(result, $sformatf("rewrites=%0d rewrites_with_cells_waiting=%0d most_waiting=%0d mcast_cells=%0d copies=%0d",
+                                  rewrites, rewrites_waiting, waiting_max, tb_mc_count(MC_CELLS),
+                                  tb_mc_count(MC_COPIES_DELIVERED)));
+    mc_check_copies(result, 0);
+    mc_check_reorder(result);
+    mc_check_om_input(result);
+    mc_check_om_empty(result);
+    no_drops(expected);
+    finish(result, expected);
+  endtask
+
   task automatic run_mcast_tests(string name, test_result result, output bit found);
     found = 1'b1;
     case (name)
@@ -859,6 +1144,10 @@
       "mcast_admission": test_mcast_admission(result);
       "mcast_rewrite": test_mcast_rewrite(result);
       "mcast_table_access": test_mcast_table_access(result);
+      "mcast_mix": test_mcast_mix(result);
+      "mcast_all_groups": test_mcast_all_groups(result);
+      "mcast_stamp_wrap": test_mcast_stamp_wrap(result);
+      "mcast_rewrite_load": test_mcast_rewrite_load(result);
       default: found = 1'b0;
     endcase
   endtask
