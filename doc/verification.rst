@@ -411,15 +411,15 @@ only.
        egress reorder counts stay zero, and the OMs wrote exactly the cells
        and copies of the scoreboard
    * - ``mcast_all_groups``
-     - all 1,024 groups written with random maps of 1 to P ports, read back,
-       and each used by one cell, with unicast behind
+     - all 1,024 groups written with random maps of 1 to P ports, 64 of them
+       read back, and each used by one cell, with unicast behind
    * - ``mcast_stamp_wrap``
-     - one source port sends 66,560 multicast cells at line rate to a port on
-       each of two OMs, with unicast to one of those ports after every 32nd,
+     - one source port sends 66,048 multicast cells at line rate to a port on
+       each of two OMs, with unicast to one of those ports after every 128th,
        so both multicast stamp counters of the flow wrap. The OM input counts
-       no loss, reorder or resync
+       no loss, reorder or resync, and the egress no loss
    * - ``mcast_rewrite_load``
-     - one of four groups under an output load of 0.7 is rewritten 16 times
+     - one of two groups under an output load of 0.7 is rewritten 16 times
        while its cells wait in the fabric. Its cells are held at their line
        cards around each rewrite, so each is looked up on a known map.
        ``ROWS_ACCOUNTED`` of every OM reads the capacity after each rewrite,

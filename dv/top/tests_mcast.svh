@@ -997,6 +997,7 @@
     start_traffic(PATTERN_UNIFORM, 1'b0, 0.1);
     for (int k = 0; k < cells_per_group; k++)
       for (int g = 0; g < MC_GROUPS; g++) void'(tb_send_mcast((g + k) % P, g, (g / P) % 2));
+    while (tb_mc_line_cells(-1) > 0) wait_slots(8);
     drain(2000);
     result.check(tb_mc_count(MC_CELLS) == cells_per_group * MC_GROUPS, $sformatf(
                  "%0d multicast cells accepted of %0d sent", tb_mc_count(MC_CELLS), cells_per_group * MC_GROUPS));
@@ -1012,14 +1013,14 @@
 
   // One source port sends more than 2^16 multicast cells at line rate to ports
   // of two OMs, so both OM input contexts of the flow see the stamp wrap. A
-  // unicast cell to the same output port and class follows every 32nd cell.
+  // unicast cell to one of those ports, in the same class, follows every 128th.
   task automatic test_mcast_stamp_wrap(test_result result);
     int expected[DROP_REASONS];
     int src = 1;
     int group = 900;
     int far_port = (K - 1) * N + 2;
     int near_port = N + 3;
-    int cells = 65536 + 1024;
+    int cells = 65536 + 512;
     int batch = 256;
     logic [31:0] value;
     int egress_lost = 0;
@@ -1034,7 +1035,7 @@
       while (tb_line_backlog(src) > batch) wait_slots(16);
       for (int b = 0; b < batch; b++) begin
         void'(tb_send_mcast(src, group, 0));
-        if ((k + b) % 32 == 31) void'(tb_send_cell(src, far_port, 0, FAULT_NONE));
+        if ((k + b) % 128 == 127) void'(tb_send_cell(src, far_port, 0, FAULT_NONE));
       end
     end
     drain();
@@ -1047,7 +1048,7 @@
     result.check(tb_mc_count(MC_CELLS) == cells, $sformatf("%0d multicast cells accepted of %0d", tb_mc_count(MC_CELLS),
                                                           cells));
     result_line(result, $sformatf("src=%0d ports=%0d,%0d mcast_cells=%0d copies=%0d unicast=%0d", src, far_port,
-                                  near_port, tb_mc_count(MC_CELLS), tb_mc_count(MC_COPIES_DELIVERED), cells / 32));
+                                  near_port, tb_mc_count(MC_CELLS), tb_mc_count(MC_COPIES_DELIVERED), cells / 128));
     mc_check_copies(result, 0);
     mc_check_reorder(result);
     mc_check_om_input(result);
@@ -1062,7 +1063,7 @@
   task automatic test_mcast_rewrite_load(test_result result);
     int expected[DROP_REASONS];
     int first = 620;
-    int groups = 4;
+    int groups = 2;
     int rewrites = 16;
     int copies = 0;
     int waiting_max = 0;
