@@ -508,6 +508,9 @@ Cover points
 - egress backpressure reaching ingress (``backpressure``)
 - reset with cells on every path, and access in the first cycle after reset
   (``reset_traffic``, ``reset_first_cycle``, ``fault_reset_mcast``)
+- every one of the 1,024 multicast groups carries a cell (``mcast_all_groups``)
+- the multicast stamps of one flow wrap past 65,535 at two OM inputs
+  (``mcast_stamp_wrap``)
 
 Unit benches
 ------------
