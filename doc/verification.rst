@@ -426,6 +426,12 @@ only.
        and free rows plus queued cells return to the capacity in every buffer
        after the drain
 
+``mcast_stamp_wrap`` is not shortened by ``+quick``, because the wrap needs
+2^16 copies of one flow at one cell a slot. It simulates about 269,000 cycles,
+which took 351 s of CPU on the layout build, and its line raises the
+watchdog with ``+watchdog``. Every other multicast line takes 5 to 12 s of CPU
+there.
+
 Fault tests
 ~~~~~~~~~~~
 
