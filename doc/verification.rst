@@ -429,7 +429,7 @@ only.
 ``mcast_stamp_wrap`` is not shortened by ``+quick``, because the wrap needs
 2^16 copies of one flow at one cell a slot. It simulates about 269,000 cycles,
 which took 351 s of CPU on the layout build, and its line raises the
-watchdog with ``+watchdog``. Every other multicast line takes 5 to 12 s of CPU
+watchdog with ``+watchdog``. The other multicast lines take 5 to 18 s of CPU
 there.
 
 Fault tests
