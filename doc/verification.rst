@@ -419,8 +419,9 @@ only.
        so both multicast stamp counters of the flow wrap. The OM input counts
        no loss, reorder or resync, and the egress no loss
    * - ``mcast_rewrite_load``
-     - one of two groups under an output load of 0.7 is rewritten 16 times
-       while its cells wait in the fabric. Its cells are held at their line
+     - one of two groups, under a mean output load of 0.7, is rewritten 16
+       times while its cells wait in the fabric. Ports in both groups are
+       overloaded, so cells of the group back up behind them. Its cells are held at their line
        cards around each rewrite, so each is looked up on a known map.
        ``ROWS_ACCOUNTED`` of every OM reads the capacity after each rewrite,
        and free rows plus queued cells return to the capacity in every buffer

@@ -1081,7 +1081,7 @@
     end
     fanout = real'(copies) / real'(groups);
 
-    // output load 0.7, half of it multicast copies
+    // mean output load 0.7, half of it multicast copies
     mcast_rate = 0.35 / fanout;
     cell_rate = 0.35 + mcast_rate;
     apb_write(24'(tb_reg(REG_CLASS_MAP, 0)), 32'haa);
