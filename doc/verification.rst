@@ -420,9 +420,10 @@ only.
        no loss, reorder or resync, and the egress no loss
    * - ``mcast_rewrite_load``
      - one of two groups, under a mean output load of 0.7, is rewritten 16
-       times while its cells wait in the fabric. Ports in both groups are
-       overloaded, so cells of the group back up behind them. Its cells are held at their line
-       cards around each rewrite, so each is looked up on a known map.
+       times while its cells wait in the fabric. A port in both groups can be
+       offered slightly more than its line rate, so cells of the group back
+       up behind it. The cells of the group are held at their line cards
+       around each rewrite, so each is looked up on a known map.
        ``ROWS_ACCOUNTED`` of every OM reads the capacity after each rewrite,
        and free rows plus queued cells return to the capacity in every buffer
        after the drain
