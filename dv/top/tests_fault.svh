@@ -632,6 +632,8 @@
   int want_ib_parity[K];
   int want_ia_parity[K];
   int want_oa_parity[K];
+  int want_om_drops[K];
+  int want_mc_no_path[K];
   int want_cn_injected[MESSAGE_KINDS];
   int want_reason_losses;  // cells lost before their stamp, read from reason counters a reset has since cleared
 
@@ -661,6 +663,8 @@
       want_ib_parity[m] = 0;
       want_ia_parity[m] = 0;
       want_oa_parity[m] = 0;
+      want_om_drops[m] = 0;
+      want_mc_no_path[m] = 0;
     end
     for (int k = 0; k < MESSAGE_KINDS; k++) want_cn_injected[k] = 0;
     for (int p = 0; p < P; p++) begin
@@ -692,6 +696,7 @@
       want_reg(FR_OB_ECC_DROPS, j, want_ob_ecc_drops[j], $sformatf("OM %0d ECC_DROPS", j));
       want_reg(FR_OB_PARITY_ERRORS, j, want_ob_parity[j], $sformatf("OM %0d PARITY_ERRORS", j));
       want_reg(FR_OA_MSG_PARITY_ERRORS, j, want_oa_parity[j], $sformatf("OM %0d MSG_PARITY_ERRORS", j));
+      want_reg(FR_OB_MCAST_LOST, j, 0, $sformatf("OM %0d MCAST_LOST", j));
       losses += want_ob_ecc_drops[j];
     end
     for (int c = 0; c < C; c++) begin
@@ -716,6 +721,8 @@
       want_reg(FR_TX_ECC_CORRECTED, i, want_tx_corrected[i], $sformatf("IM %0d ECC_CORRECTED", i));
       want_reg(FR_TX_ECC_DROPS, i, want_tx_ecc_drops[i], $sformatf("IM %0d ECC_DROPS", i));
       want_reg(FR_IA_MSG_PARITY_ERRORS, i, want_ia_parity[i], $sformatf("IM %0d MSG_PARITY_ERRORS", i));
+      want_reg(FR_IB_OM_DROPS, i, want_om_drops[i], $sformatf("IM %0d OM_DROPS", i));
+      want_reg(FR_IB_MC_NO_PATH, i, want_mc_no_path[i], $sformatf("IM %0d MC_NO_PATH", i));
       losses += want_tx_ecc_drops[i];
     end
     for (int p = 0; p < P; p++) begin
@@ -939,9 +946,11 @@
   // CM mask writes at random phases under load, so removals meet accepted matches.
   task automatic test_fault_cm_remove_match(test_result result);
     int expected[DROP_REASONS];
+    fx_clear_wants();
     set_ctrl(1'b0, 1'b0);
     start_traffic(PATTERN_UNIFORM, 1'b0, 0.9);
     wait_slots(200);
+    fx_start_checks();
     // the write starts in each phase in turn, so its end meets the accept phase
     for (int k = 0; k < 40; k++) begin
       int cm = tb_random(C);
@@ -955,7 +964,7 @@
     wait_slots(100);
     drain();
     no_drops(expected);
-    finish(result, expected);
+    fx_end(expected);
   endtask
 
   // y steps down by one CM at a time to C - 2 and back under load; bulks follow.
@@ -966,8 +975,10 @@
     set_ctrl(1'b0, 1'b0);
     for (int y = C; y >= (C > 2 ? C - 2 : 1); y--) steps.push_back(y);
     for (int y = steps[steps.size()-1] + 1; y <= C; y++) steps.push_back(y);
+    fx_clear_wants();
     start_traffic(PATTERN_UNIFORM, 1'b0, 0.9);
     wait_slots(200);
+    fx_start_checks();
     fx_watch = 1'b1;
     foreach (steps[s]) begin
       int y = steps[s];
@@ -989,7 +1000,7 @@
     result.check(fx_bulk_split == 0, $sformatf("%0d slots sent one IM's CM cells to two OMs", fx_bulk_split));
     drain();
     no_drops(expected);
-    finish(result, expected);
+    fx_end(expected);
   endtask
 
   // A direct link fails by injection while bulk unloads to its OM continue.
@@ -1209,6 +1220,128 @@
                                                       tb_count(COUNT_LOST)));
     fx_wr(fr_addr(FR_IRQ_ENABLE, 0), 0);
     irq_enabled = 1'b0;
+    fx_end(expected);
+  endtask
+
+  // ---------------------------------------------------------------- MULTICAST ROWS
+  // A unit raises one uncorrectable-error pulse in every cycle with a dropped
+  // copy, so a multicast row gives between one pulse and one per copy.
+  task automatic fx_check_ecc_events(test_result result, string what, int unit, int module_index, int copies);
+    int events[EVENT_KINDS];
+    logic [31:0] value;
+    fx_rd(fr_addr(FR_EVENTS, EVENT_ECC_UNCORRECTABLE), value);
+    result.check(value >= 1 && value <= copies, $sformatf("%s: EVENTS[%0d] reads %0d, expected 1 to %0d", what,
+                                                          EVENT_ECC_UNCORRECTABLE, value, copies));
+    fx_no_events(events);
+    events[EVENT_ECC_UNCORRECTABLE] = int'(value);
+    fx_check_events(result, what, EVENT_ECC_UNCORRECTABLE, unit, module_index, -1, events, 1'b1);
+  endtask
+
+  function automatic int fx_copies_gone(int id, int lost_before);
+    return tb_mc_count(MC_COPIES_LOST) - lost_before + popcount(tb_mc_pending(id, 0)) +
+        popcount(tb_mc_pending(id, 1));
+  endfunction
+
+  // An uncorrectable row under a multicast cell, first in its IM and then in
+  // one OM of its set, while the other IMs send unicast around it.
+  task automatic test_fault_ecc_mcast(test_result result);
+    int expected[DROP_REASONS];
+    int im = 1 % K;
+    int group = 21;
+    int oms[3];
+    int hit_om;
+    int copies;
+    int hit_copies;
+    int cell_id;
+    int lost_before;
+    int delivered_before;
+    int gone;
+    int delivered;
+    logic [63:0] map;
+    no_drops(expected);
+    fx_clear_wants();
+    set_ctrl(1'b0, 1'b0);
+    wait_slots(MC_CLEAR_SLOTS);
+
+    // two ports on each of two other OMs, one port of its own OM
+    oms = '{(im + 1) % K, (im + 2) % K, im};
+    map = '0;
+    map[oms[0]*N] = 1'b1;
+    map[oms[0]*N+N-1] = 1'b1;
+    map[oms[1]*N+1] = 1'b1;
+    map[oms[1]*N+2] = 1'b1;
+    map[oms[2]*N+2] = 1'b1;
+    copies = popcount(map[31:0]) + popcount(map[63:32]);
+    tb_mc_set_map(group, int'(map[31:0]), int'(map[63:32]));
+    fx_wr(fx_addr(FX_MC_LOW, group), tb_mc_map_word(group, 0));
+    fx_wr(fx_addr(FX_MC_HIGH, group), tb_mc_map_word(group, 1));
+
+    for (int p = 0; p < P; p++) void'(tb_send_cell(p, (p + 5) % P, 0, FAULT_NONE));
+    drain();
+    fx_start_checks();
+    fx_calibrate_slot(result);
+    irq_enabled = 1'b1;
+    fx_wr(fr_addr(FR_IRQ_ENABLE, 0), 32'hff);
+    fx_clear_events();
+
+    // IM row: no copy goes on a link, one drop per link of the set
+    lost_before = tb_mc_count(MC_COPIES_LOST);
+    delivered_before = tb_mc_count(MC_COPIES_DELIVERED);
+    inject(result, INJ_IM_RAM, im, RAM_ROW_DOUBLE, 1);
+    wait_slots(2);
+    head_seen = 1'b0;
+    head_bulk_slot = -1;
+    head_im = im;
+    head_om = oms[0];
+    cell_id = tb_send_mcast(im * N, group, 0);
+    head_id = cell_id;
+    for (int i = 0; i < K; i++) if (i != im) fx_burst(i, oms[i%3], 3);
+    wait_slots(8);
+    void'(tb_send_mcast(im * N, group, 0));
+    for (int l = 0; l < N; l++) void'(tb_send_cell(im * N + l, oms[l%3] * N + l, 0, FAULT_NONE));
+    drain();
+    gone = fx_copies_gone(cell_id, lost_before);
+    delivered = tb_mc_count(MC_COPIES_DELIVERED) - delivered_before;
+    $display("RESULT name=%s figure=im_row copies=%0d gone=%0d delivered=%0d", result.name, copies, gone,
+             delivered);
+    result.check(!head_seen, $sformatf("a copy of multicast cell %0d went on a link", cell_id));
+    result.check(gone == copies && delivered == copies, $sformatf(
+                 "IM row: %0d of %0d copies of the hit cell gone, %0d copies of the cell behind it delivered",
+                 gone, copies, delivered));
+    head_id = -1;
+    want_tx_ecc_drops[im] = 3;
+    fx_check_ecc_events(result, "multicast row in the IM", UNIT_IM, im, 3);
+
+    // OM row: both copies in that OM are dropped at their reads, the others leave
+    hit_om = oms[0];
+    hit_copies = 2;
+    lost_before = tb_mc_count(MC_COPIES_LOST);
+    delivered_before = tb_mc_count(MC_COPIES_DELIVERED);
+    inject(result, INJ_OM_RAM, hit_om, RAM_ROW_DOUBLE, 1);
+    wait_slots(2);
+    cell_id = tb_send_mcast(im * N, group, 0);
+    for (int i = 0; i < K; i++) if (i != im) fx_burst(i, oms[1], 3);
+    wait_slots(20);
+    void'(tb_send_mcast(im * N, group, 0));
+    for (int i = 0; i < K; i++) fx_burst(i, hit_om, 2);
+    drain();
+    gone = fx_copies_gone(cell_id, lost_before);
+    delivered = tb_mc_count(MC_COPIES_DELIVERED) - delivered_before;
+    $display("RESULT name=%s figure=om_row copies=%0d gone=%0d delivered=%0d", result.name, copies, gone,
+             delivered);
+    result.check(gone == hit_copies && delivered == 2 * copies - hit_copies, $sformatf(
+                 "OM row: %0d copies of the hit cell gone, expected %0d, and %0d copies delivered, expected %0d",
+                 gone, hit_copies, delivered, 2 * copies - hit_copies));
+    want_ob_ecc_drops[hit_om] = hit_copies;
+    fx_check_ecc_events(result, "multicast row in the OM", UNIT_OM, hit_om, hit_copies);
+
+    fx_wr(fr_addr(FR_IRQ_ENABLE, 0), 0);
+    irq_enabled = 1'b0;
+    // The scoreboard writes off a lost copy on each port of its map, and the
+    // transfer stage counts one drop per link, so the IM row leaves copies less
+    // links to account for. A copy dropped in the OM leaves no egress count.
+    want_reason_losses = copies - 3;
+    expected[DROP_LOST] = -(copies - 3) - hit_copies;
     fx_end(expected);
   endtask
 
@@ -2177,6 +2310,26 @@
       $display("RESULT name=%s figure=om_restart round=%0d out_of_service=%0d reset=%0d", result.name, round, out,
                reset_slot);
       wait_slots(scaled(500));
+
+      // first cells after the reset
+      if (reset_slot >= 0) begin
+        int first_in = first_slot_from(om_link_slots, reset_slot);
+        int first_out = first_slot_from(om_valid_slots, reset_slot);
+        $display("RESULT name=%s figure=om_back round=%0d back_in_service=%0d first_link_cell=%0d first_egress=%0d",
+                 result.name, round, reset_slot + 3, first_in, first_out);
+        // The fill and the requests for link slot T use the mask of T - 5, so the
+        // OM, back in the mask from b + 3, can take its first cell in b + 8.
+        result.check(slots_within(om_link_slots, reset_slot, reset_slot + 7) == 0, $sformatf(
+                     "round %0d: a link carried a cell into OM %0d before slot %0d, back in service in slot %0d",
+                     round, om, reset_slot + 8, reset_slot + 3));
+        // At load 0.6 the ports of one OM are offered more than two cells a slot.
+        result.check(first_in >= 0 && slot_after(first_in, reset_slot) <= 32, $sformatf(
+                     "round %0d: OM %0d took its first cell in slot %0d, back in service in slot %0d", round, om,
+                     first_in, reset_slot + 3));
+        result.check(first_out >= 0 && slot_after(first_out, first_in) >= 0 && slot_after(first_out, first_in) <= 16,
+                     $sformatf("round %0d: OM %0d sent its first cell in slot %0d, took it in slot %0d", round, om,
+                               first_out, first_in));
+      end
     end
     watch_om = -1;
     wait_slots(scaled(1000));
@@ -2188,6 +2341,7 @@
     for (int i = 0; i < K; i++) begin
       fx_rd(fr_addr(FR_IB_OM_DROPS, i), value);
       om_drops += int'(value);
+      want_om_drops[i] = int'(value);
     end
     for (int p = 0; p < P; p++) begin
       fx_rd(fr_addr(FR_IN_NO_PATH, p), value);
@@ -2216,6 +2370,7 @@
     logic [31:0] value;
     bit error;
     int waited;
+    fx_clear_wants();
     wait_slots(MC_CLEAR_SLOTS);
     mc_program_random(50, 6, P);
     tb_mc_set_traffic(0.2, 50, 6);
@@ -2242,12 +2397,13 @@
     // traffic again once the table is written back
     wait_slots(MC_CLEAR_SLOTS);
     mc_program_random(50, 6, P);
+    fx_start_checks();
     start_traffic(PATTERN_UNIFORM, 1'b0, 0.6);
     wait_slots(scaled(3000));
     drain();
     mc_check_copies(result, 0);
     no_drops(expected);
-    finish(result, expected);
+    fx_end(expected);
   endtask
 
   task automatic run_fault_tests(string name, test_result result, output bit found);
@@ -2258,6 +2414,7 @@
       "fault_y_steps": test_fault_y_steps(result);
       "fault_direct": test_fault_direct(result);
       "fault_ecc_head": test_fault_ecc_head(result);
+      "fault_ecc_mcast": test_fault_ecc_mcast(result);
       "fault_classes": test_fault_classes(result);
       "fault_reset_mcast": test_fault_reset_mcast(result);
       "fault_cm_restart": test_fault_cm_restart(result);
