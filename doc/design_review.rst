@@ -75,8 +75,10 @@ First review
      - serious
      - Each bank row holds its beat's sideband (tag in bank 0, CRC in bank 3)
        under SECDED
-     - ``unit-output_buffer`` and ``unit-egress_port``, and the scoreboard
-       byte and CRC check of every top-level test
+     - ``unit-output_buffer`` and ``unit-egress_port``, the scoreboard
+       byte and CRC check of every top-level test, and single and double
+       row flips in both buffers under traffic (``fault_classes``, and
+       ``fault_ecc_mcast`` for a multicast row in the IM and in the OM)
    * - R7
      - Eight multicast copies a slot with fan-out 8 need eight page writes
        against four, and pages run out before cells
@@ -118,9 +120,10 @@ First review
        removed by software. Every fault test ends by comparing each per-hop
        counter with the beats on the links and the scoreboard losses with the
        drops that lose a cell, among them ``fault_failover`` (a CM failed by
-       injection), ``fault_direct``, ``fault_ecc_head``,
-       ``fault_cm_restart``, ``fault_y_restarts``, ``fault_im_restart`` and
-       ``fault_om_restart``
+       injection), ``fault_direct``, ``fault_ecc_head``, ``fault_ecc_mcast``
+       (a multicast copy lost in the OM has no gap and is counted only by
+       its drop), ``fault_classes``, ``fault_cm_restart``,
+       ``fault_y_restarts``, ``fault_im_restart`` and ``fault_om_restart``
    * - R12
      - Eight multicast lookups a slot against four on one single-port table
      - minor
@@ -220,4 +223,6 @@ Second review
        checked, and a mismatch marks the cell bad
      - ``unit-central_module`` (runs ``seed1`` to ``seed3``), whose random
        faults include setup parity, collisions, a missing setup and a tag
-       mismatch
+       mismatch, and ``fault_classes``, which flips the parity of one setup
+       at the top and expects one message event from the CM and no link
+       error

@@ -393,10 +393,13 @@ Fault tests
 ~~~~~~~~~~~
 
 These tests are in ``tests_fault.svh``. They drive the error-injection
-registers and end with one reconciliation: every per-hop drop and error
-counter is compared with a receiver check of the beats on the links and with
-the injections made, and the scoreboard losses with the drops that lose a
-cell.
+registers, the masks and the restarts, and every one of them ends with the
+same reconciliation. Every per-hop drop and error counter is compared with a
+receiver check of the beats on the links and with the injections made. The
+IM discard and multicast no-path counters and the OM multicast loss counters
+are compared with what the test caused, and the scoreboard losses with the
+drops that lose a cell. The drop counters are then summed by reason as in
+every other test.
 
 .. list-table::
    :header-rows: 1
@@ -418,6 +421,12 @@ cell.
    * - ``fault_ecc_head``
      - an uncorrectable row under the head cell of a bulk drops that cell
        alone and counts it, and the rest of the run still goes on the CMs
+   * - ``fault_ecc_mcast``
+     - an uncorrectable row under a multicast cell of five ports on three
+       OMs, first in its IM and then in one of its OMs, with unicast from the
+       other IMs. The IM sends no copy and counts one drop per link, the OM
+       drops both of its copies at their reads while the other OMs deliver
+       theirs, and every other cell and copy leaves
    * - ``fault_classes``
      - every injection class once under traffic (links, control messages,
        RAMs, a CM out of service), each counted where it is detected, with
@@ -429,8 +438,11 @@ cell.
      - IM 0 restarts twice under traffic. Its held cells are discarded and
        counted, its epoch advances, and its ports stay closed while it is out
    * - ``fault_om_restart``
-     - OM 2 restarts under traffic. Cells queued toward it are discarded and
-       counted, new ones are no-path drops, and what it holds still leaves
+     - OM 2 restarts twice under traffic. Cells queued toward it are
+       discarded and counted, new ones are no-path drops, and what it holds
+       still leaves. Its links carry nothing from its reset until the first
+       fill after it is back in service (b + 8), and it takes and sends cells
+       soon after that
    * - ``fault_cm_restart``
      - a CM restarts twice under uniform 0.9, the second time with a mask
        write and a second restart write, and nothing is lost
@@ -451,9 +463,6 @@ These lines of ``dv/top/runs`` are marked ``KNOWN``.
   read plan sends a bulk without a fill on the CMs only.
 - ``class_priority`` keeps the overloaded ports busy 91% of the time against
   93.1% from the OM model, and the cause is not found.
-- ``fault_classes`` expects one count and one fatal event for an injected
-  IM pointer parity error, and the frozen input buffer counts it again in
-  every cycle of the freeze.
 - ``fault_trailing_loss`` fails because the transfer stage does not send the
   sync marker yet.
 
@@ -471,6 +480,11 @@ Cover points
 - egress backpressure reaching ingress (``backpressure``)
 - reset with cells on every path, and access in the first cycle after reset
   (``reset_traffic``, ``reset_first_cycle``, ``fault_reset_mcast``)
+- the reset of one CM, IM or OM alone under traffic, with a register access
+  in the first cycle after it ends and one during it (``fault_cm_restart``,
+  ``fault_im_restart``, ``fault_om_restart``)
+- an uncorrectable row under a multicast cell in the IM and in the OM
+  (``fault_ecc_mcast``)
 
 Unit benches
 ------------
