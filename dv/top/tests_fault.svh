@@ -230,6 +230,7 @@
 
   int rx_link_errors[LINKS];
   int rx_crc_fails[LINKS];  // OM: CRC drops, CM: failed checks of forwarded cells
+  int rx_marker_drops[LINKS];  // sync markers among the OM CRC drops
   int rx_setup_drops[LINKS];  // CM inputs only
   int rx_setup_errors[C];
   bit rx_setup_bad[C*K];
@@ -255,6 +256,7 @@
   int shadow_errors[LINKS];
   int shadow_pos[LINKS];
   logic [SIDE_W-1:0] shadow_tag[LINKS];
+  bit shadow_sync[LINKS];
   logic [BEAT_W-1:0] shadow_data[LINKS][4];
 
   // Loop bounds held in variables, because Verilator unrolls a loop with
@@ -308,7 +310,8 @@
 
         // cell verdict
         if (beat == 0) begin
-          rx_cell[l] = b.kind == LINK_CELL || b.kind == SYNC_KIND;
+          // A sync beat 0 with cell data is a flipped cell beat and starts no marker.
+          rx_cell[l] = b.kind == LINK_CELL || (b.kind == SYNC_KIND && b.data == IDLE_DATA && l < CM_IN_FIRST);
           rx_kind[l] = b.kind;
           rx_broken[l] = 1'b0;
           rx_tag[l] = b.side;
@@ -325,7 +328,10 @@
         if (beat == 3 && rx_cell[l] && !rx_dropped[l] && rx_synced[l]) begin
           logic [31:0] crc;
           crc = tb_link_crc(rx_tag[l], {rx_data[l][3], rx_data[l][2], rx_data[l][1], rx_data[l][0]});
-          if (rx_broken[l] || b.side[31:0] != crc) rx_crc_fails[l]++;
+          if (rx_broken[l] || b.side[31:0] != crc) begin
+            rx_crc_fails[l]++;
+            if (rx_kind[l] == SYNC_KIND) rx_marker_drops[l]++;
+          end
         end
 
         // hits, from the beat as its sender drove it
@@ -344,13 +350,17 @@
           if (b.data != IDLE_DATA || b.side != IDLE_SIDE) shadow_errors[l]++;
           if (shadow_pos[l] != 0) shadow_errors[l]++;
           shadow_pos[l] = 0;
-        end else if (b.kind == LINK_CELL) begin
+        end else if (b.kind == LINK_CELL || (b.kind == SYNC_KIND && l < CM_IN_FIRST)) begin
           if (shadow_pos[l] == 0) begin
             if (int'(cycle[1:0]) != (link_phase + link_offset(l)) % 4) shadow_errors[l]++;
-            shadow_tag[l] = b.side;
+            shadow_tag[l]  = b.side;
+            shadow_sync[l] = b.kind == SYNC_KIND;
+          end else if (shadow_sync[l] != (b.kind == SYNC_KIND)) begin
+            shadow_errors[l]++;
           end else if (shadow_pos[l] < 3 && b.side != '0) begin
             shadow_errors[l]++;
           end
+          if (shadow_sync[l] && b.data != IDLE_DATA) shadow_errors[l]++;
           shadow_data[l][shadow_pos[l]] = b.data;
           if (shadow_pos[l] == 3) begin
             logic [31:0] crc;
@@ -359,6 +369,8 @@
                                               shadow_data[l][0]});
             if (b.side[31:0] != crc) shadow_errors[l]++;
             tag = rsf_tag_t'(shadow_tag[l]);
+            if (shadow_sync[l] && (tag.mcast || tag.group != '0 || int'(tag.dest_om) != (l - RX_FIRST) / K))
+              shadow_errors[l]++;
             if (l >= CM_IN_FIRST && l < CM_OUT_FIRST && int'(tag.src_port) / N != (l - CM_IN_FIRST) % K)
               shadow_errors[l]++;
             shadow_pos[l] = 0;
@@ -399,9 +411,11 @@
       rx_synced[l] = 1'b0;
       shadow_pos[l] = link_pos[l];
       shadow_tag[l] = link_tag[l];
+      shadow_sync[l] = link_sync[l];
       shadow_data[l] = link_data[l];
       rx_link_errors[l] = 0;
       rx_crc_fails[l] = 0;
+      rx_marker_drops[l] = 0;
       rx_setup_drops[l] = 0;
       hit_beats[l] = 0;
       hit_cells[l] = 0;
@@ -458,7 +472,7 @@
   function automatic int link_losses();
     int total = 0;
     for (int l = RX_FIRST; l < LINKS; l++) begin
-      if (l < CM_IN_FIRST || l >= CM_OUT_FIRST) total += rx_crc_fails[l];
+      if (l < CM_IN_FIRST || l >= CM_OUT_FIRST) total += rx_crc_fails[l] - rx_marker_drops[l];
       else total += rx_setup_drops[l];
     end
     return total;
