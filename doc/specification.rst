@@ -575,10 +575,17 @@ idle direct link, and the stamp counters are kept through an IM restart
 
 - A unicast flow (source port, output port, class) is pending from the slot
   in which one of its cells is sent on a CM link until one of its cells is
-  sent on the direct link or its sync marker is sent.
-- In a slot in which direct link j carries no cell and no copy, the IM sends
-  one sync marker for a pending flow toward OM j, taken round-robin over
-  source local port, destination local port and class.
+  sent on the direct link or its sync marker is sent. A CM cell sent in the
+  same slot as a direct cell of its flow has the later stamp, so the flow
+  stays pending.
+- In a slot in which direct link j carries no cell and no copy, and the
+  direct link and OM j are in service, the IM sends one sync marker for a
+  pending flow toward OM j. The flows of OM j are numbered by source local
+  port, then destination local port, then class, and the marker goes to the
+  first pending flow after the one that had the last marker on that link. A
+  cell withheld for an uncorrectable error leaves its link free for a marker.
+- The pending flows are cleared by the IM's own reset. A marker sent after
+  it would carry the new epoch and change nothing at the egress.
 - A sync marker is four beats of kind ``LINK_SYNC`` (``2'b11``) with
   ``data`` = ``IDLE_DATA``. Beat 0 carries the flow's tag in ``side`` with
   ``seq`` = the stamp its next cell will take (the counter is not advanced),
@@ -595,9 +602,10 @@ idle direct link, and the stamp counters are kept through an IM restart
   nothing.
 
 A marker follows every CM cell of its flow in the OM queue, because it is sent
-in a later slot and the OM links each slot's arrivals in order. The OM and the
-egress port accept markers. The transfer stage does not send them yet, so a
-trailing loss is not counted until a later cell of the flow arrives.
+in a later slot and the OM links each slot's arrivals in order. A trailing
+loss is counted once the direct link has had a free slot for the flow's
+marker, at most one for each flow of that OM pending ahead of it. A flow whose
+direct link is out of service stays pending until the link returns.
 
 Resets
 ------
@@ -817,8 +825,8 @@ Error outcomes
      - its links show errors in every slot, so with the default window and
        threshold it trips at the end of its fourth errored slot s and is out
        of service from s + 2. The cells bound to it until then are lost and
-       counted as gaps at their checkers. A trailing loss needs the sync
-       marker, which is not built yet
+       counted as gaps at their checkers, a trailing loss through the sync
+       marker
    * - CM restarted by software
      - taken out of service first and reset only after its last committed
        slot, so nothing is lost

@@ -11,16 +11,24 @@ Transmit buffers
 
 Every link has two transmit buffers, chosen by the parity of the slot the cell
 is sent in, so slot T is sent while the cells of T+1 and T+2 arrive. A buffer
-holds four decoded beats with their sidebands, a bound flag, a bad flag and
-the beats seen.
+holds the data of four decoded beats, the meta bits of beat 0 side, a bound
+flag, a bad flag and the beats seen. The buffer of direct link j also keeps
+bits j*n to j*n + n - 1 of the port map from beat 1 side. No other side bits
+leave the stage, so they are not stored.
 
 The buffer sends the link plan of slot T in phase 3 of T-3 (the links with a
 cell, the bulk OM and the slot parity), which clears the buffer. Each bank
 read returns a row one cycle after the bank access with a tag (link, slot
 parity). Every row passes its own SECDED decoder (one per group and bank) and
 is written into the buffer of its link. A multicast read carries a set of
-direct links in its tag (``copies``) and is written into the buffer of each. A corrected beat is stored corrected.
-A double error marks the cell bad.
+direct links in its tag (``copies``) and is written into the buffer of each. A
+corrected beat is stored corrected. A double error marks the cell bad.
+
+Every access of bank b in a cycle was started in the same window cycle, so the
+rows that return together all belong to one slot (``a_bank_one_slot``), and at
+most one group returns a row for a given link and beat (``a_one_row``). The
+rows are merged once per link and beat with an AND-OR over the groups, and the
+slot parity only chooses the buffer that loads.
 
 .. list-table::
    :header-rows: 1
@@ -52,9 +60,10 @@ Links
 
 The link outputs are registered. A cell that is bound and not bad is sent.
 Beat 0 carries the tag in ``side``, beats 1 and 2 carry zero side, and beat 3
-carries the CRC in ``side[31:0]`` with zero above. A link with no cell, or with
-a bad cell, carries ``LINK_IDLE`` with ``IDLE_DATA`` and ``IDLE_SIDE`` on all
-four beats.
+carries the CRC in ``side[31:0]`` with zero above. A direct link with no cell,
+or with a bad cell, carries a sync marker when one is due (see below). Any
+other link without a cell carries ``LINK_IDLE`` with ``IDLE_DATA`` and
+``IDLE_SIDE`` on all four beats.
 
 The CM setup for slot T is on ``cm_setup_o[c]`` in phase 3 of T-1 and is zero
 in other phases. It is valid with ``dest_om`` = bulk OM and even parity
@@ -79,12 +88,23 @@ Stamps
 ------
 
 ``seq`` comes from 16-bit counters per source local port, destination OM,
-destination local port and class, held in flops and banked by OM. In phase 3
-of T-1 every cell that is sent takes the counter of its key plus the number of
-cells with the same key on lower-numbered links in this slot, and the counter
-moves on by that number. Link order is the order in which the OM enqueues the
-cells, so stamps follow queue order. A bad cell takes no stamp. The counters
-reset to zero and wrap.
+destination local port and class, held in flops and banked by OM. Within a
+bank a counter is found by its flow number {source local port, destination
+local port, class}. In phase 3 of T-1 every cell that is sent takes the counter
+of its key plus the number of cells with the same key on lower-numbered links
+in this slot, and the counter moves on by that number. Link order is the order
+in which the OM enqueues the cells, so stamps follow queue order. A bad cell
+takes no stamp. The counters reset to zero and wrap.
+
+Direct link j reads and writes only bank j, and the CM links only the bank of
+the bulk OM (``a_direct_bank``, ``a_bulk_bank``). The new values of the bulk
+bank are formed once, as the old value plus the cells of each flow on the CM
+links and the direct link of the bulk OM. Every other bank takes at most the
+one write of its direct link, the stamp of that cell plus one.
+
+We keep the counters in flops. The bulk bank can take eight stamps in one
+slot, a direct one and seven from the CMs, which is more than the four reads a
+slot that a one-port RAM gives.
 
 A multicast copy takes its stamp from a 16-bit counter per source local port,
 OM and class. A copy goes only on the direct link of its OM, so each counter
@@ -92,6 +112,30 @@ moves by at most one a slot and needs no prefix count. An uncorrectable copy
 takes no stamp.
 
 The epoch comes from ``epoch_i``.
+
+Sync markers
+------------
+
+Each direct link j has a pending flag per flow of OM j. A cell sent on a CM
+link sets the flag of its flow, and a cell or a marker sent on the direct link
+clears it. When both happen in one slot the flag stays set, because the CM
+cell has the later stamp. The flags are updated in phase 3 with the stamps and
+are cleared by ``rst_ni``.
+
+A round-robin pick (``rsf_rr_pick``) over the pending flags of each OM is
+registered every cycle. The flags and the pointer change only at the end of
+phase 3, so the registered pick is current in phase 3. In phase 3 of T-1,
+direct link j sends the picked marker in slot T when it has no cell to send,
+the pick is valid and ``direct_up_i[j]`` is set. The pointer then moves to the
+flow after the one sent.
+
+The marker takes the key of its flow in the stamp read, so its ``seq`` is the
+counter value, and no counter moves. Its tag has ``src_port`` =
+``im_index_i`` * n + source local port, ``dest_om`` = j, ``dest_ports``
+one-hot on the destination local port, the flow's class, the epoch, and zero
+``mcast``, ``group`` and ``reserved``. All four beats have kind ``LINK_SYNC``
+and ``IDLE_DATA``. Beats 1 and 2 carry zero side, and beat 3 carries the CRC,
+which runs over the tag and the idle data as for a cell.
 
 Registers
 ---------
@@ -127,6 +171,11 @@ counter rules are those of the input buffer. Other offsets answer ``error``.
      - counter
      - 0
      - cells dropped for an uncorrectable error
+   * - 0x010
+     - SYNC_MARKERS
+     - counter
+     - 0
+     - sync markers sent on direct links
 
 Error cases
 -----------
@@ -152,7 +201,8 @@ Input module
 ``rsf_mcast_table``, the input buffer, ``rsf_input_arbiter`` and the transfer
 stage. The ports and the buffer meet on ``cell_valid``/``cell_ready``,
 ``admit`` and ``occupancy``. The buffer's multicast head outputs go to the
-arbiter. ``write_hold_i`` of the buffer is tied to zero.
+arbiter. ``write_hold_i`` of the buffer is tied to zero. The transfer stage
+gets ``direct_up_i[j]`` = ``mask_i.direct[im][j]`` and ``mask_i.om[j]``.
 
 Register decode
 ---------------

@@ -156,6 +156,7 @@
 #define RSF_TX_CM_CELLS 0x004u
 #define RSF_TX_ECC_CORRECTED 0x008u
 #define RSF_TX_ECC_DROPS 0x00Cu
+#define RSF_TX_SYNC_MARKERS 0x010u
 
 /* ---------------------------------------------------------------- INPUT ARBITER (IM UNIT 1) */
 #define RSF_IA_LANE0_MATCHES 0x000u

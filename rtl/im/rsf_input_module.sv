@@ -277,6 +277,12 @@ module rsf_input_module
   logic ecc_corrected;
   logic ecc_drop;
 
+  logic [K-1:0] direct_up;
+
+  for (genvar om = 0; om < K; om++) begin : g_direct_up
+    assign direct_up[om] = mask_i.direct[im_index_i][om] && mask_i.om[om];
+  end
+
   rsf_transfer #(
       .CFG      (CFG),
       .reg_req_t(reg_req_t),
@@ -285,8 +291,10 @@ module rsf_input_module
       .clk_i          (clk_i),
       .rst_ni         (rst_ni),
       .keep_rst_ni    (keep_rst_ni),
+      .im_index_i     (im_index_i),
       .epoch_i        (epoch_i),
       .phase_i        (phase_i),
+      .direct_up_i    (direct_up),
       .return_tag_i   (return_tag),
       .return_row_i   (return_row),
       .link_plan_i    (link_plan),

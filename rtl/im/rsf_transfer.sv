@@ -1,4 +1,4 @@
-// Transfer stage of an input module: bank rows into link transmit buffers, stamps, CRC and links.
+// Transfer stage of an input module: bank rows into link transmit buffers, stamps, sync markers, CRC and links.
 module rsf_transfer
   import rsf_pkg::*;
   import rsf_im_pkg::*;
@@ -13,8 +13,10 @@ module rsf_transfer
     input  logic                                                         clk_i,
     input  logic                                                         rst_ni,
     input  logic                                                         keep_rst_ni,
+    input  logic           [  MOD_W-1:0]                                 im_index_i,
     input  logic           [EPOCH_W-1:0]                                 epoch_i,
     input  logic           [        1:0]                                 phase_i,
+    input  logic           [      K-1:0]                                 direct_up_i,  // direct link and OM in service
     // input buffer
     input  rsf_read_tag_t  [      N-1:0][BANKS_PER_GROUP-1:0]            return_tag_i,
     input  logic           [      N-1:0][BANKS_PER_GROUP-1:0][ROW_W-1:0] return_row_i,
@@ -39,9 +41,13 @@ module rsf_transfer
   localparam int unsigned CORRECTED_W = $clog2(N * BANKS_PER_GROUP + 1);
   localparam int unsigned LINKS_W = $clog2(MAX_LINKS + 1);
   localparam int unsigned META_W = $bits(rsf_cell_meta_t) - MAX_PORTS;
+  localparam int unsigned FLOW_W = 2 * LPORT_BITS + 1;
+  localparam int unsigned FLOWS = 1 << FLOW_W;
 
   typedef logic [ROW_DATA_W-1:0] row_data_t;
+  typedef logic [BEAT_W-1:0] beat_data_t;
   typedef logic [META_W-1:0] meta_bits_t;
+  typedef logic [FLOW_W-1:0] flow_t;  // {source local port, destination local port, class}
 
   // SLOT PARITY
   // slot_q is the parity of the slot on the links, so the cell being assembled for the next
@@ -79,7 +85,6 @@ module rsf_transfer
   end
 
   // TRANSMIT BUFFERS
-  row_data_t beat_q[SLOTS][L][BEATS];
   logic [SLOTS-1:0][L-1:0] bound_q;
   logic [SLOTS-1:0][L-1:0] bad_q;
   logic [SLOTS-1:0][L-1:0][BEATS-1:0] seen_q;
@@ -124,9 +129,12 @@ module rsf_transfer
     end
   end
 
-  // At most one group returns a row for a given buffer beat in a cycle, so the rows are
-  // merged with an AND-OR instead of a priority chain over the groups.
-  row_data_t beat_in[SLOTS][L][BEATS];
+  // Every access of a bank in a cycle was started in the same window cycle, so all rows that
+  // return together belong to one slot. The rows are merged once per link and beat with an
+  // AND-OR over the groups, and the slot only selects which buffer loads.
+  beat_data_t merged_data[L][BEATS];
+  meta_bits_t merged_head[L];
+  logic [N-1:0] merged_ports[K];
   logic [SLOTS-1:0][L-1:0][BEATS-1:0] beat_load;
   logic [N-1:0][BANKS_PER_GROUP-1:0][SLOTS-1:0][L-1:0] beat_pick;
 
@@ -143,41 +151,82 @@ module rsf_transfer
       for (int unsigned link = 0; link < L; link++) begin
         for (int unsigned bank = 0; bank < BANKS_PER_GROUP; bank++) begin
           beat_load[slot][link][bank] = 1'b0;
-          beat_in[slot][link][bank]   = '0;
           for (int unsigned group = 0; group < N; group++) begin
             beat_load[slot][link][bank] |= beat_pick[group][bank][slot][link];
-            beat_in[slot][link][bank] |= {ROW_DATA_W{beat_pick[group][bank][slot][link]}}
-                & decoded[group][bank];
           end
         end
       end
     end
   end
+
+  always_comb begin
+    for (int unsigned link = 0; link < L; link++) begin
+      merged_head[link] = '0;
+      for (int unsigned bank = 0; bank < BANKS_PER_GROUP; bank++) begin
+        merged_data[link][bank] = '0;
+        for (int unsigned group = 0; group < N; group++) begin
+          merged_data[link][bank] |= {BEAT_W{row_links[group][bank][link]}}
+              & decoded[group][bank][BEAT_W-1:0];
+        end
+      end
+      for (int unsigned group = 0; group < N; group++) begin
+        merged_head[link] |= {META_W{row_links[group][0][link]}}
+            & decoded[group][0][BEAT_W+:META_W];
+      end
+    end
+    for (int unsigned om = 0; om < K; om++) begin
+      merged_ports[om] = '0;
+      for (int unsigned group = 0; group < N; group++) begin
+        merged_ports[om] |= {N{row_links[group][1][om]}}
+            & decoded[group][1][BEAT_W+om*N+:N];
+      end
+    end
+  end
+
+  // Only the fields that leave the stage are kept: the data of every beat, the meta in beat 0
+  // side, and for a direct link the ports of its own OM out of the port map in beat 1 side.
+  beat_data_t data_q[SLOTS][L][BEATS];
+  meta_bits_t head_q[SLOTS][L];
+  logic [N-1:0] ports_q[SLOTS][K];
 
   always_ff @(posedge clk_i) begin
     for (int unsigned slot = 0; slot < SLOTS; slot++) begin
       for (int unsigned link = 0; link < L; link++) begin
         for (int unsigned bank = 0; bank < BANKS_PER_GROUP; bank++) begin
           if (beat_load[slot][link][bank]) begin
-            beat_q[slot][link][bank] <= beat_in[slot][link][bank];
+            data_q[slot][link][bank] <= merged_data[link][bank];
           end
+        end
+        if (beat_load[slot][link][0]) begin
+          head_q[slot][link] <= merged_head[link];
+        end
+      end
+      for (int unsigned om = 0; om < K; om++) begin
+        if (beat_load[slot][om][1]) begin
+          ports_q[slot][om] <= merged_ports[om];
         end
       end
     end
   end
 
   // Slot views
-  // Both slots are read through a select on constant indices. Indexing beat_q by the slot
+  // Both slots are read through a select on constant indices. Indexing the buffers by the slot
   // parity made the synthesis frontend select a whole slot of every link for each read.
-  row_data_t current_beat[L][BEATS];
-  row_data_t next_beat[L][BEATS];
+  beat_data_t current_data[L][BEATS];
+  beat_data_t next_data[L][BEATS];
+  meta_bits_t next_head[L];
+  logic [N-1:0] next_ports[K];
 
   always_comb begin
     for (int unsigned link = 0; link < L; link++) begin
       for (int unsigned beat = 0; beat < BEATS; beat++) begin
-        current_beat[link][beat] = slot_q ? beat_q[1][link][beat] : beat_q[0][link][beat];
-        next_beat[link][beat]    = slot_q ? beat_q[0][link][beat] : beat_q[1][link][beat];
+        current_data[link][beat] = slot_q ? data_q[1][link][beat] : data_q[0][link][beat];
+        next_data[link][beat]    = slot_q ? data_q[0][link][beat] : data_q[1][link][beat];
       end
+      next_head[link] = slot_q ? head_q[0][link] : head_q[1][link];
+    end
+    for (int unsigned om = 0; om < K; om++) begin
+      next_ports[om] = slot_q ? ports_q[0][om] : ports_q[1][om];
     end
   end
 
@@ -239,28 +288,79 @@ module rsf_transfer
   // the number of earlier links in this slot with the same key, and the counter moves on by
   // the total. A multicast copy goes only on the direct link of its OM, so its own counter
   // (per source port, OM and class) takes at most one stamp a slot.
-  logic [SEQ_W-1:0] stamp_q[K][N][N][NUM_CLASSES];
+  logic [SEQ_W-1:0] stamp_q[K][FLOWS];
   logic [SEQ_W-1:0] mc_stamp_q[K][N][NUM_CLASSES];
   logic [L-1:0] copy_link;
   logic [L-1:0] send;
+  logic [K-1:0] sync_send;
   rsf_cell_meta_t [L-1:0] meta;
   logic [L-1:0][LPORT_BITS-1:0] key_source;
   logic [L-1:0][LPORT_BITS-1:0] key_dest;
+  logic [L-1:0] key_class;
+  flow_t [L-1:0] key_flow;
   logic [L-1:0][MOD_W-1:0] key_om;
   logic [L-1:0][SEQ_W-1:0] seq;
   rsf_tag_t [L-1:0] tag;
 
+  // Sync marker pick
+  // The pick is registered every cycle. The pending flags and pointers change only at the end
+  // of phase 3, so the registered pick is current when it is used in phase 3.
+  logic [FLOWS-1:0] pending_q[K];
+  flow_t [K-1:0] sync_pointer_q;
+  flow_t [K-1:0] sync_flow_q;
+  logic [K-1:0] sync_valid_q;
+  flow_t [K-1:0] pick_flow;
+  logic [K-1:0] pick_valid;
+
+  for (genvar om = 0; om < K; om++) begin : g_sync_pick
+    logic [FLOWS-1:0] pick_onehot;
+    logic unused_pick;
+
+    rsf_rr_pick #(
+        .N(FLOWS)
+    ) u_pick (
+        .req_i   (pending_q[om]),
+        .ptr_i   (sync_pointer_q[om]),
+        .valid_o (pick_valid[om]),
+        .index_o (pick_flow[om]),
+        .onehot_o(pick_onehot)
+    );
+
+    assign unused_pick = ^pick_onehot;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      sync_flow_q  <= '0;
+      sync_valid_q <= '0;
+    end else begin
+      sync_flow_q  <= pick_flow;
+      sync_valid_q <= pick_valid;
+    end
+  end
+
+  // Link keys
+  // A direct link with no cell to send carries the picked marker, whose key takes the place
+  // of the cell's key in the stamp read.
   always_comb begin
+    sync_send = '0;
     for (int unsigned link = 0; link < L; link++) begin
       send[link] = bound_q[next_slot][link] && !bad_q[next_slot][link];
-      meta[link] = {
-        meta_bits_t'(next_beat[link][0][ROW_DATA_W-1:BEAT_W]),
-        next_beat[link][1][ROW_DATA_W-1:BEAT_W]
-      };
+      meta[link] = rsf_cell_meta_t'({next_head[link], MAX_PORTS'(0)});
       copy_link[link] = link < K && meta[link].mcast;
       key_source[link] = LPORT_BITS'(meta[link].src_port);
       key_dest[link] = LPORT_BITS'(meta[link].dest_lport);
+      key_class[link] = meta[link].cls;
       key_om[link] = copy_link[link] ? MOD_W'(link) : meta[link].dest_om;
+      if (link < K) begin
+        sync_send[link%K] = !send[link] && sync_valid_q[link%K] && direct_up_i[link%K];
+        if (sync_send[link%K]) begin
+          {key_source[link], key_dest[link], key_class[link]} = sync_flow_q[link%K];
+          copy_link[link] = 1'b0;
+          key_om[link] = MOD_W'(link);
+        end
+      end
+      key_flow[link] = {key_source[link], key_dest[link], key_class[link]};
     end
   end
 
@@ -268,7 +368,7 @@ module rsf_transfer
   // A direct link reads the bank of its own OM and every CM link reads the bank of the bulk
   // OM, which is selected once. This keeps each read to one bank instead of all K of them,
   // and the checks below hold every key to that bank.
-  logic [SEQ_W-1:0] bulk_stamps[N][N][NUM_CLASSES];
+  logic [SEQ_W-1:0] bulk_stamps[FLOWS];
   logic [L-1:0][SEQ_W-1:0] stamp_base;
   logic [L-1:0][LINKS_W-1:0] earlier_count;
 
@@ -277,17 +377,15 @@ module rsf_transfer
     for (int unsigned link = 0; link < L; link++) begin
       if (link < K) begin
         stamp_base[link] = copy_link[link] ?
-            mc_stamp_q[link%K][key_source[link]][meta[link].cls] :
-            stamp_q[link%K][key_source[link]][key_dest[link]][meta[link].cls];
+            mc_stamp_q[link%K][key_source[link]][key_class[link]] :
+            stamp_q[link%K][key_flow[link]];
       end else begin
-        stamp_base[link] = bulk_stamps[key_source[link]][key_dest[link]][meta[link].cls];
+        stamp_base[link] = bulk_stamps[key_flow[link]];
       end
       earlier_count[link] = '0;
       for (int unsigned earlier = 0; earlier < link; earlier++) begin
         if (send[earlier] && !copy_link[earlier] && !copy_link[link]
-            && key_om[earlier] == key_om[link]
-            && key_source[earlier] == key_source[link] && key_dest[earlier] == key_dest[link]
-            && meta[earlier].cls == meta[link].cls) begin
+            && key_om[earlier] == key_om[link] && key_flow[earlier] == key_flow[link]) begin
           earlier_count[link] = earlier_count[link] + 1'b1;
         end
       end
@@ -301,44 +399,59 @@ module rsf_transfer
       tag[link] = '0;
       tag[link].src_port = meta[link].src_port;
       tag[link].dest_om = key_om[link];
-      tag[link].dest_ports = MAX_PORTS_PER_MODULE'(1) << meta[link].dest_lport;
-      if (copy_link[link]) begin
-        tag[link].dest_ports = MAX_PORTS_PER_MODULE'(meta[link].port_map[(link%K)*N+:N]);
+      tag[link].dest_ports = MAX_PORTS_PER_MODULE'(1) << key_dest[link];
+      if (link < K && copy_link[link]) begin
+        tag[link].dest_ports = MAX_PORTS_PER_MODULE'(next_ports[link%K]);
       end
-      tag[link].cls   = meta[link].cls;
+      tag[link].cls   = key_class[link];
       tag[link].mcast = copy_link[link];
       tag[link].group = meta[link].group;
+      if (link < K && sync_send[link%K]) begin
+        tag[link].src_port = PORT_W'(32'(im_index_i) * N + 32'(key_source[link]));
+        tag[link].group = '0;
+      end
       tag[link].seq   = seq[link];
       tag[link].epoch = epoch_i;
     end
   end
 
   // Counter updates
-  // Each counter adds the number of cells sent on its key, which equals the stamp of the
-  // last of them plus one. Only the direct link of an OM and the CM links can reach its bank.
+  // Only the direct link of an OM and the CM links can reach its bank, and the CM links reach
+  // only the bank of the bulk OM. The bulk bank's new values are worked out once, and every
+  // other bank takes at most the one write of its direct link.
   logic [L-1:0] stamp_take;
-  logic [LINKS_W-1:0] stamp_step[K][N][N][NUM_CLASSES];
+  logic [LINKS_W-1:0] bulk_hits[FLOWS];
+  logic [FLOWS-1:0] bulk_write;
+  logic [FLOWS-1:0] cm_write;
+  logic [SEQ_W-1:0] bulk_next[FLOWS];
+  logic [K-1:0][FLOWS-1:0] direct_write;
+  logic [K-1:0][FLOWS-1:0] direct_clear;
+  logic [K-1:0] bulk_bank;
 
   assign stamp_take = send & ~copy_link;
 
-  // One block per counter, because a single loop nest over every key and link is longer
-  // than the unroll limit of the synthesis frontend.
-  for (genvar om = 0; om < K; om++) begin : g_stamp_om
-    for (genvar source = 0; source < N; source++) begin : g_source
-      for (genvar dest = 0; dest < N; dest++) begin : g_dest
-        for (genvar cls = 0; cls < NUM_CLASSES; cls++) begin : g_class
-          always_comb begin
-            stamp_step[om][source][dest][cls] = '0;
-            for (int unsigned link = 0; link < L; link++) begin
-              if ((link == om || link >= K) && stamp_take[link]
-                  && key_om[link] == MOD_W'(om) && key_source[link] == LPORT_BITS'(source)
-                  && key_dest[link] == LPORT_BITS'(dest) && meta[link].cls == 1'(cls)) begin
-                stamp_step[om][source][dest][cls] = stamp_step[om][source][dest][cls] + 1'b1;
-              end
-            end
-          end
+  always_comb begin
+    for (int unsigned om = 0; om < K; om++) begin
+      bulk_bank[om] = bulk_om_q[next_slot] == MOD_W'(om);
+      direct_write[om] = '0;
+      direct_clear[om] = '0;
+      direct_write[om][key_flow[om]] = stamp_take[om];
+      direct_clear[om][key_flow[om]] = stamp_take[om] || sync_send[om];
+    end
+    for (int unsigned flow = 0; flow < FLOWS; flow++) begin
+      bulk_hits[flow] = '0;
+      for (int unsigned link = K; link < L; link++) begin
+        bulk_hits[flow] = bulk_hits[flow]
+            + LINKS_W'(stamp_take[link] && key_flow[link] == flow_t'(flow));
+      end
+      cm_write[flow] = bulk_hits[flow] != '0;
+      for (int unsigned om = 0; om < K; om++) begin
+        if (bulk_bank[om] && direct_write[om][flow]) begin
+          bulk_hits[flow] = bulk_hits[flow] + 1'b1;
         end
       end
+      bulk_write[flow] = bulk_hits[flow] != '0;
+      bulk_next[flow]  = bulk_stamps[flow] + SEQ_W'(bulk_hits[flow]);
     end
   end
 
@@ -346,12 +459,10 @@ module rsf_transfer
   always_ff @(posedge clk_i or negedge keep_rst_ni) begin
     if (!keep_rst_ni) begin
       for (int unsigned om = 0; om < K; om++) begin
+        for (int unsigned flow = 0; flow < FLOWS; flow++) begin
+          stamp_q[om][flow] <= '0;
+        end
         for (int unsigned source = 0; source < N; source++) begin
-          for (int unsigned dest = 0; dest < N; dest++) begin
-            for (int unsigned cls = 0; cls < NUM_CLASSES; cls++) begin
-              stamp_q[om][source][dest][cls] <= '0;
-            end
-          end
           for (int unsigned cls = 0; cls < NUM_CLASSES; cls++) begin
             mc_stamp_q[om][source][cls] <= '0;
           end
@@ -359,39 +470,64 @@ module rsf_transfer
       end
     end else if (phase_i == 2'd3) begin
       for (int unsigned om = 0; om < K; om++) begin
-        for (int unsigned source = 0; source < N; source++) begin
-          for (int unsigned dest = 0; dest < N; dest++) begin
-            for (int unsigned cls = 0; cls < NUM_CLASSES; cls++) begin
-              stamp_q[om][source][dest][cls] <=
-                  stamp_q[om][source][dest][cls] + SEQ_W'(stamp_step[om][source][dest][cls]);
-            end
+        for (int unsigned flow = 0; flow < FLOWS; flow++) begin
+          if (bulk_bank[om] && bulk_write[flow]) begin
+            stamp_q[om][flow] <= bulk_next[flow];
+          end else if (direct_write[om][flow]) begin
+            stamp_q[om][flow] <= seq[om] + 1'b1;
           end
         end
         if (send[om] && copy_link[om]) begin
-          mc_stamp_q[om][key_source[om]][meta[om].cls] <= seq[om] + 1'b1;
+          mc_stamp_q[om][key_source[om]][key_class[om]] <= seq[om] + 1'b1;
+        end
+      end
+    end
+  end
+
+  // Pending flows
+  // A CM cell leaves its flow pending until a later cell of it goes on the direct link or its
+  // marker is sent. A CM cell in the same slot as the direct one has the later stamp, so the
+  // set wins over the clear.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int unsigned om = 0; om < K; om++) begin
+        pending_q[om] <= '0;
+      end
+      sync_pointer_q <= '0;
+    end else if (phase_i == 2'd3) begin
+      for (int unsigned om = 0; om < K; om++) begin
+        pending_q[om] <= (pending_q[om] & ~direct_clear[om]) | ({FLOWS{bulk_bank[om]}} & cm_write);
+        if (sync_send[om]) begin
+          sync_pointer_q[om] <= sync_flow_q[om] + 1'b1;
         end
       end
     end
   end
 
   // CRC
+  // A marker's CRC runs over idle data, which the slot's buffer does not hold.
   logic [L-1:0] tx_send_q;
+  logic [K-1:0] tx_sync_q;
   rsf_tag_t [L-1:0] tx_tag_q;
   logic [L-1:0][31:0] crc_q;
   logic [L-1:0][31:0] crc_raw;
+  beat_data_t crc_data[L][BEATS];
+
+  always_comb begin
+    for (int unsigned link = 0; link < L; link++) begin
+      for (int unsigned beat = 0; beat < BEATS; beat++) begin
+        crc_data[link][beat] = (link < K && tx_sync_q[link%K]) ? IDLE_DATA : current_data[link][beat];
+      end
+    end
+  end
 
   for (genvar link = 0; link < L; link++) begin : g_crc
     rsf_crc32 #(
         .BYTES(CRC_BYTES)
     ) u_crc (
         .crc_i(32'hffff_ffff),
-        .data_i({
-          current_beat[link][3][BEAT_W-1:0],
-          current_beat[link][2][BEAT_W-1:0],
-          current_beat[link][1][BEAT_W-1:0],
-          current_beat[link][0][BEAT_W-1:0],
-          tx_tag_q[link]
-        }),
+        .data_i({crc_data[link][3], crc_data[link][2], crc_data[link][1], crc_data[link][0],
+                 tx_tag_q[link]}),
         .crc_o(crc_raw[link])
     );
   end
@@ -400,42 +536,67 @@ module rsf_transfer
   localparam rsf_link_beat_t IDLE_BEAT = '{kind: LINK_IDLE, data: IDLE_DATA, side: IDLE_SIDE};
 
   rsf_link_beat_t [L-1:0] out_q;
+  logic [L-1:0] marker_now;
+  logic [L-1:0] marker_out;
+
+  always_comb begin
+    for (int unsigned link = 0; link < L; link++) begin
+      marker_now[link] = link < K && sync_send[link%K];
+      marker_out[link] = link < K && tx_sync_q[link%K];
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       out_q     <= {L{IDLE_BEAT}};
       tx_send_q <= '0;
+      tx_sync_q <= '0;
       tx_tag_q  <= '0;
       crc_q     <= '0;
     end else begin
+      if (phase_i == 2'd3) begin
+        tx_sync_q <= sync_send;
+      end
       for (int unsigned link = 0; link < L; link++) begin
         unique case (phase_i)
           2'd3: begin
             tx_send_q[link] <= send[link];
             tx_tag_q[link] <= tag[link];
-            out_q[link] <= send[link] ?
-            '{kind: LINK_CELL, data: next_beat[link][0][BEAT_W-1:0], side: tag[link]}
-            : IDLE_BEAT;
+            if (send[link]) begin
+              out_q[link] <= '{kind: LINK_CELL, data: next_data[link][0], side: tag[link]};
+            end else if (marker_now[link]) begin
+              out_q[link] <= '{kind: LINK_SYNC, data: IDLE_DATA, side: tag[link]};
+            end else begin
+              out_q[link] <= IDLE_BEAT;
+            end
           end
           2'd0: begin
             crc_q[link] <= ~crc_raw[link];
-            out_q[link] <= tx_send_q[link] ?
-            '{kind: LINK_CELL, data: current_beat[link][1][BEAT_W-1:0], side: '0}
-            : IDLE_BEAT;
+            if (tx_send_q[link]) begin
+              out_q[link] <= '{kind: LINK_CELL, data: current_data[link][1], side: '0};
+            end else if (marker_out[link]) begin
+              out_q[link] <= '{kind: LINK_SYNC, data: IDLE_DATA, side: '0};
+            end else begin
+              out_q[link] <= IDLE_BEAT;
+            end
           end
           2'd1: begin
-            out_q[link] <= tx_send_q[link] ?
-            '{kind: LINK_CELL, data: current_beat[link][2][BEAT_W-1:0], side: '0}
-            : IDLE_BEAT;
+            if (tx_send_q[link]) begin
+              out_q[link] <= '{kind: LINK_CELL, data: current_data[link][2], side: '0};
+            end else if (marker_out[link]) begin
+              out_q[link] <= '{kind: LINK_SYNC, data: IDLE_DATA, side: '0};
+            end else begin
+              out_q[link] <= IDLE_BEAT;
+            end
           end
           default: begin
-            out_q[link] <= tx_send_q[link] ?
-            '{
-                kind: LINK_CELL,
-                data: current_beat[link][3][BEAT_W-1:0],
-                side: SIDE_W'(crc_q[link])
-            }
-            : IDLE_BEAT;
+            if (tx_send_q[link]) begin
+              out_q[link] <= '{kind: LINK_CELL, data: current_data[link][3], side: SIDE_W'(crc_q[link])};
+            end else if (marker_out[link]) begin
+              out_q[link] <= '{kind: LINK_SYNC, data: IDLE_DATA, side: SIDE_W'(crc_q[link])};
+            end else begin
+              out_q[link] <= IDLE_BEAT;
+            end
           end
         endcase
       end
@@ -455,14 +616,17 @@ module rsf_transfer
   localparam logic [11:0] REG_CM = 12'h004;
   localparam logic [11:0] REG_CORRECTED = 12'h008;
   localparam logic [11:0] REG_ECC_DROPS = 12'h00c;
+  localparam logic [11:0] REG_SYNC = 12'h010;
 
   logic [LINKS_W-1:0] direct_sent;
   logic [LINKS_W-1:0] cm_sent;
   logic [LINKS_W-1:0] ecc_drops;
+  logic [LINKS_W-1:0] markers_sent;
   logic [31:0] direct_count;
   logic [31:0] cm_count;
   logic [31:0] corrected_count;
   logic [31:0] drop_count;
+  logic [31:0] sync_count;
   logic reg_write;
   reg_rsp_t reg_rsp_q;
   logic unused_reg_bits;
@@ -474,6 +638,7 @@ module rsf_transfer
     direct_sent = '0;
     cm_sent = '0;
     ecc_drops = '0;
+    markers_sent = '0;
     if (phase_i == 2'd3) begin
       for (int unsigned link = 0; link < L; link++) begin
         if (link < K) begin
@@ -482,6 +647,9 @@ module rsf_transfer
           cm_sent = cm_sent + LINKS_W'(send[link]);
         end
         ecc_drops = ecc_drops + LINKS_W'(bound_q[next_slot][link] && bad_q[next_slot][link]);
+      end
+      for (int unsigned om = 0; om < K; om++) begin
+        markers_sent = markers_sent + LINKS_W'(sync_send[om]);
       end
     end
   end
@@ -526,6 +694,16 @@ module rsf_transfer
       .value_o(drop_count)
   );
 
+  rsf_counter #(
+      .STEP_W(LINKS_W)
+  ) u_sync_count (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .clear_i(reg_write && reg_req_i.addr[11:0] == REG_SYNC),
+      .step_i (markers_sent),
+      .value_o(sync_count)
+  );
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       reg_rsp_q <= '0;
@@ -539,6 +717,7 @@ module rsf_transfer
           REG_CM:        reg_rsp_q.rdata <= cm_count;
           REG_CORRECTED: reg_rsp_q.rdata <= corrected_count;
           REG_ECC_DROPS: reg_rsp_q.rdata <= drop_count;
+          REG_SYNC:      reg_rsp_q.rdata <= sync_count;
           default:       reg_rsp_q.error <= 1'b1;
         endcase
       end
@@ -570,16 +749,25 @@ module rsf_transfer
       a_bulk_bank :
       assert property (phase_i == 2'd3 && stamp_take[link] |-> key_om[link] == bulk_om_q[next_slot]);
     end
-    for (genvar slot = 0; slot < SLOTS; slot++) begin : g_slot
-      for (genvar bank = 0; bank < BANKS_PER_GROUP; bank++) begin : g_bank
-        logic [N-1:0] picks;
-        for (genvar group = 0; group < N; group++) begin : g_group
-          assign picks[group] = beat_pick[group][bank][slot][link];
-        end
-        a_one_row :
-        assert property ($onehot0(picks));
+    for (genvar bank = 0; bank < BANKS_PER_GROUP; bank++) begin : g_bank
+      logic [N-1:0] picks;
+      for (genvar group = 0; group < N; group++) begin : g_group
+        assign picks[group] = row_links[group][bank][link];
       end
+      a_one_row :
+      assert property ($onehot0(picks));
     end
+  end
+
+  for (genvar bank = 0; bank < BANKS_PER_GROUP; bank++) begin : g_bank_slot
+    logic [N-1:0] valid_rows;
+    logic [N-1:0] odd_rows;
+    for (genvar group = 0; group < N; group++) begin : g_group
+      assign valid_rows[group] = return_tag_i[group][bank].valid;
+      assign odd_rows[group] = return_tag_i[group][bank].valid && return_tag_i[group][bank].slot;
+    end
+    a_bank_one_slot :
+    assert property (odd_rows == '0 || odd_rows == valid_rows);
   end
 
   a_plan_phase :

@@ -59,6 +59,11 @@ module tb_input_buffer;
   rsf_cm_setup_t [C-1:0] cm_setup;
   logic ecc_corrected;
   logic ecc_drop;
+  logic [K-1:0] direct_up;
+
+  for (genvar om = 0; om < K; om++) begin : g_direct_up
+    assign direct_up[om] = mask.direct[IM][om] && mask.om[om];
+  end
 
   rsf_input_buffer #(
       .CFG(CFG)
@@ -98,8 +103,10 @@ module tb_input_buffer;
       .clk_i          (clk),
       .rst_ni         (rst_n),
       .keep_rst_ni    (rst_n),
+      .im_index_i     (MOD_W'(IM)),
       .epoch_i        ('0),
       .phase_i        (phase),
+      .direct_up_i    (direct_up),
       .return_tag_i   (return_tag),
       .return_row_i   (return_row),
       .link_plan_i    (link_plan),
@@ -209,6 +216,14 @@ module tb_input_buffer;
   bit forcing_busy = 1'b0;
   int resets_done = 0;
   bit parity_fired = 1'b0;
+
+  // sync marker model, flows numbered {source, destination local port, class}
+  localparam int FLOWS = N * N * NUM_CLASSES;
+  bit pending_flow[K][FLOWS];
+  int sync_pointer[K];
+  logic [K-1:0] sync_up_of[int];  // by slot, links that may carry a marker
+  longint markers_seen = 0;
+  bit masks_frozen = 1'b0;
 
   // link monitor
   rsf_link_beat_t link_beats[L][BEATS];
@@ -411,7 +426,10 @@ module tb_input_buffer;
     for (int om = 0; om < K; om++) begin
       direct_down_slot[om] = -1000000;
       om_down_slot[om] = -1000000;
+      sync_pointer[om] = 0;
+      for (int flow = 0; flow < FLOWS; flow++) pending_flow[om][flow] = 1'b0;
     end
+    sync_up_of.delete();
     plan_of.delete();
     plan_mask_of.delete();
     requested_of.delete();
@@ -650,6 +668,69 @@ module tb_input_buffer;
     return beat.kind == LINK_IDLE && beat.data == IDLE_DATA && beat.side == IDLE_SIDE;
   endfunction
 
+  // ---------------------------------------------------------------- SYNC MARKERS
+  function automatic int flow_of(int source, int lport, int cls);
+    return (source * N + lport) * NUM_CLASSES + cls;
+  endfunction
+
+  function automatic int next_pending(int om);
+    for (int offset = 0; offset < FLOWS; offset++) begin
+      int flow = (sync_pointer[om] + offset) % FLOWS;
+      if (pending_flow[om][flow]) return flow;
+    end
+    return -1;
+  endfunction
+
+  function automatic bit any_pending();
+    for (int om = 0; om < K; om++) if (next_pending(om) >= 0) return 1'b1;
+    return 1'b0;
+  endfunction
+
+  // A direct link with no cell carries the next pending flow of its OM, if it is in service.
+  task automatic check_marker(int link, int target);
+    int flow = next_pending(link);
+    bit up = sync_up_of.exists(target) ? sync_up_of[target][link] : 1'b0;
+    bit marker = link_beats[link][0].kind == LINK_SYNC;
+    if (!sync_up_of.exists(target) && marker) fail($sformatf("marker on link %0d right after reset", link));
+    if (!sync_up_of.exists(target)) return;
+    if (!marker) begin
+      if (flow >= 0 && up) fail($sformatf("link %0d idle with flow %0d pending", link, flow));
+      return;
+    end
+    if (flow < 0 || !up) begin
+      fail($sformatf("marker on link %0d with %s", link, flow < 0 ? "no flow pending" : "the link out of service"));
+      return;
+    end
+    begin
+      rsf_tag_t tag = rsf_tag_t'(link_beats[link][0].side);
+      bit [8*CRC_BYTES-1:0] crc_data;
+      int source = flow / (N * NUM_CLASSES);
+      int lport = (flow / NUM_CLASSES) % N;
+      int cls = flow % NUM_CLASSES;
+      int dest = link * N + lport;
+      for (int beat = 0; beat < BEATS; beat++) begin
+        if (link_beats[link][beat].kind != LINK_SYNC || link_beats[link][beat].data != IDLE_DATA)
+          fail($sformatf("marker beat %0d on link %0d is not an idle sync beat", beat, link));
+        crc_data[64+256*beat+:256] = link_beats[link][beat].data;
+      end
+      crc_data[63:0] = link_beats[link][0].side;
+      if (link_beats[link][1].side != '0 || link_beats[link][2].side != '0
+          || link_beats[link][3].side[63:32] != '0)
+        fail("nonzero side on marker beats 1 to 3");
+      if (tb_crc32(crc_data, CRC_BYTES) != link_beats[link][3].side[31:0])
+        fail($sformatf("marker CRC mismatch on link %0d", link));
+      if (int'(tag.src_port) != IM * N + source || int'(tag.dest_om) != link
+          || 32'(tag.dest_ports) != 32'(1) << lport || int'(tag.cls) != cls || tag.mcast
+          || tag.group != '0 || tag.reserved != '0 || tag.epoch != '0)
+        fail($sformatf("marker tag on link %0d does not name flow %0d", link, flow));
+      if (int'(tag.seq) != (stamp_next[source][dest][cls] & 16'hffff))
+        fail($sformatf("marker stamp %0d, expected %0d", tag.seq, stamp_next[source][dest][cls]));
+      pending_flow[link][flow] = 1'b0;
+      sync_pointer[link] = (flow + 1) % FLOWS;
+      markers_seen++;
+    end
+  endtask
+
   task automatic check_slot(int target);
     rsf_plan_t value;
     rsf_mask_t seen_mask;
@@ -677,6 +758,8 @@ module tb_input_buffer;
       if (link >= K && setup_seen[link-K].valid != cell_present)
         fail($sformatf("setup of CM %0d does not match its cell", link - K));
       if (link >= K && ^setup_seen[link-K] != 1'b0) fail("setup parity");
+      if (link < K && !cell_present) check_marker(link, target);
+      if (link < K && link_beats[link][0].kind == LINK_SYNC) continue;
       if (!cell_present) begin
         for (int beat = 0; beat < BEATS; beat++)
         if (!is_idle(link_beats[link][beat])) fail($sformatf("link %0d bad idle beat", link));
@@ -766,6 +849,7 @@ module tb_input_buffer;
           if (int'(tag.seq) != (stamp_next[source][dest][tag.cls] & 16'hffff))
             fail($sformatf("stamp %0d, expected %0d", tag.seq, stamp_next[source][dest][tag.cls]));
           stamp_next[source][dest][tag.cls] = int'(tag.seq) + 1;
+          pending_flow[tag.dest_om][flow_of(source, lport, int'(tag.cls))] = link >= K;
         end
         if (link < K) direct_sent++;
         else cm_sent++;
@@ -786,6 +870,7 @@ module tb_input_buffer;
              ));
     end
     if (reads == L) full_read_slots++;
+    sync_up_of.delete(target);
     plan_of.delete(target);
     plan_mask_of.delete(target);
     requested_of.delete(target);
@@ -903,6 +988,7 @@ module tb_input_buffer;
         setup_seen = setup_next;
         check_slot(slot_index);
         for (int cm_index = 0; cm_index < C; cm_index++) setup_next[cm_index] = cm_setup[cm_index];
+        sync_up_of[slot_index+1] = direct_up;
         if (writes_this_slot >= N) full_write_slots++;
         writes_this_slot = 0;
         slot_index++;
@@ -910,14 +996,14 @@ module tb_input_buffer;
         mask_history[3] = mask_history[2];
         mask_history[2] = mask_history[1];
         mask_history[1] = mask;
-        if (om_down_every > 0 && slot_index % om_down_every == 0) begin
+        if (om_down_every > 0 && slot_index % om_down_every == 0 && !masks_frozen) begin
           rsf_mask_t next = mask;
           next.om = '1;
           if (slot_index % (2 * om_down_every) == 0 && !draining)
             next.om[$urandom_range(0, K - 1)] = 1'b0;
           mask <= next;
         end
-        if (mask_every > 0 && slot_index % mask_every == 0) begin
+        if (mask_every > 0 && slot_index % mask_every == 0 && !masks_frozen) begin
           rsf_mask_t next = mask;
           if ($urandom_range(0, 1)) next.cm[$urandom_range(0, C-1)] ^= 1'b1;
           else next.direct[IM][$urandom_range(0, K-1)] ^= 1'b1;
@@ -1084,6 +1170,22 @@ module tb_input_buffer;
           repeat (4 * 8) @(posedge clk);
           $display("drained in %0d slots", drain_slot);
         end
+
+        // every link back in service until the last pending flow has had its marker
+        begin
+          rsf_mask_t settled = mask;
+          int wait_slot = 0;
+          masks_frozen = 1'b1;
+          settled.cm[C-1:0] = '1;
+          settled.direct = '1;
+          settled.om = '1;
+          mask <= settled;
+          while (wait_slot < 8 || (any_pending() && wait_slot < FLOWS + 16)) begin
+            repeat (4) @(posedge clk);
+            wait_slot++;
+          end
+          repeat (4 * 4) @(posedge clk);
+        end
         check_leftovers();
         expect_reg(0, 12'h00c, CELLS, "free rows");
         expect_reg(0, 12'h010, 0, "queued cells");
@@ -1096,6 +1198,7 @@ module tb_input_buffer;
           // A multicast row is read once per slot with copies, and counted each time.
           if (mcast_percent == 0) expect_reg(1, 12'h008, singles_injected, "ECC corrected");
           expect_reg(1, 12'h00c, ecc_copies_dropped, "ECC drops");
+          expect_reg(1, 12'h010, markers_seen, "sync markers");
           if (cells_ecc_dropped != doubles_injected) fail("ECC drops seen by the scoreboard");
           expect_reg(0, 12'h018, copies_no_path, "multicast no-path drops");
           expect_reg(0, 12'h01c, cells_om_dropped, "OM out of service drops");
@@ -1120,6 +1223,9 @@ module tb_input_buffer;
         $display("multicast copies delivered %0d, given up %0d, cells discarded %0d",
                  copies_delivered, copies_no_path, cells_om_dropped);
         if (mcast_percent > 0 && copies_delivered == 0) fail("no multicast copy delivered");
+        $display("sync markers %0d", markers_seen);
+        if (cm_sent > 0 && markers_seen == 0) fail("no sync marker sent");
+        if (any_pending()) fail("flows still pending after the drain");
         if (xoff_om >= 0) begin
           $display("xoff on OM %0d: longest stuck run %0d plans, %0d copies past it, backlog %0d",
                    xoff_om, longest_stuck, copies_past_xoff, xoff_backlog);
