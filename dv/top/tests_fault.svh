@@ -1466,13 +1466,19 @@
     int kinds[3] = '{EVENT_ECC_CORRECTED, EVENT_ECC_UNCORRECTABLE, EVENT_FATAL};
     int events[EVENT_KINDS];
     string what;
+    bit quiet = at_om && request == RAM_ROW_DOUBLE;
     what = $sformatf("%s request %0d", kind.name(), request);
+
+    // A sync marker takes an OM row like a cell, and losing it loses no cell,
+    // so the double flip in an OM waits for a quiet fabric and lands on the burst.
+    if (quiet) drain();
     fx_step_start();
     inject(result, kind, module_index, request, 1);
     wait_slots(2);
     if (at_om) fx_burst((module_index + 1) % K, module_index, 2);
     else fx_burst(module_index, (module_index + 1) % K, 2);
     wait_slots(40);
+    if (quiet) start_traffic(PATTERN_UNIFORM, 1'b0, 0.3);
     result.check(fx_step_links() == 0, $sformatf("%s: %0d links saw errors", what, fx_step_links()));
     if (request == RAM_ROW_SINGLE && at_om) want_ob_corrected[module_index]++;
     if (request == RAM_ROW_SINGLE && !at_om) want_tx_corrected[module_index]++;
