@@ -478,6 +478,26 @@
     return total;
   endfunction
 
+  // ---------------------------------------------------------------- SYNC MARKERS
+  localparam int TX_SYNC_MARKERS_OFFSET = 'h10;  // from TX DIRECT_CELLS
+
+  int markers_sent[K];  // sync markers on the direct links of each IM since reset
+  int marker_base[K];
+
+  always @(posedge clk) begin
+    if (in_reset || !started) begin
+      for (int i = 0; i < K; i++) markers_sent[i] = 0;
+    end else if (link_phase >= 0 && int'(cycle[1:0]) == link_phase) begin
+      for (int l = 0; l < RX_FIRST; l++) if (link_beat[l].kind == SYNC_KIND) markers_sent[l/K]++;
+    end
+  end
+
+  function automatic int markers_total();
+    int total = 0;
+    for (int i = 0; i < K; i++) total += markers_sent[i];
+    return total;
+  endfunction
+
   // ---------------------------------------------------------------- SLOT NUMBERS
   int slot_base;  // fabric slot number less the testbench's, both from phase 0
 
@@ -689,6 +709,7 @@
     for (int i = 0; i < K; i++) begin
       direct_base[i] = 0;
       central_base[i] = 0;
+      marker_base[i] = 0;
     end
     inject_slots_expected = 0;
   endtask
@@ -947,8 +968,10 @@
       fx_rd(fr_addr(FR_EG_LOST, p), value);
       egress_lost += int'(value);
     end
-    $display("RESULT name=%s figure=trailing_loss lost=%0d inside=%0d elsewhere=%0d egress_lost=%0d removed=%0d",
-             result.name, tb_count(COUNT_LOST), tb_fx_loss(1), tb_fx_loss(0), egress_lost, removed);
+    $display("RESULT name=%s figure=trailing_loss lost=%0d inside=%0d elsewhere=%0d egress_lost=%0d %s",
+             result.name, tb_count(COUNT_LOST), tb_fx_loss(1), tb_fx_loss(0), egress_lost,
+             $sformatf("removed=%0d markers=%0d", removed, markers_total()));
+    result.check(markers_total() > 0, "no sync marker was sent");
     result.check(tb_count(COUNT_LOST) > 0, $sformatf("no cell was lost in CM %0d", cm));
     result.check(tb_fx_loss(0) == 0, $sformatf("%0d cells lost that never entered CM %0d", tb_fx_loss(0), cm));
     result.check(egress_lost == tb_count(COUNT_LOST), $sformatf(
@@ -1860,6 +1883,9 @@
       fx_rd(24'(tb_reg(REG_TX_CM_CELLS, i)), value);
       result.check(value == central, $sformatf("IM %0d CM_CELLS reads %0d, links carried %0d", i, value,
                                                central));
+      fx_rd(24'(tb_reg(REG_TX_DIRECT_CELLS, i) + TX_SYNC_MARKERS_OFFSET), value);
+      result.check(value == markers_sent[i] - marker_base[i], $sformatf(
+                   "IM %0d SYNC_MARKERS reads %0d, links carried %0d", i, value, markers_sent[i] - marker_base[i]));
       fx_rd(24'(tb_reg(REG_IB_FREE_ROWS, i)), value);
       fx_rd(24'(tb_reg(REG_IB_QUEUED_CELLS, i)), queued);
       result.check(value == CFG.ib_cells && queued == 0, $sformatf(
@@ -2157,6 +2183,7 @@
       central_base[im] = 0;
       for (int j = 0; j < K; j++) direct_base[im] += link_cells[im*K+j];
       for (int c = 0; c < C; c++) central_base[im] += link_cells[CM_IN_FIRST+c*K+im];
+      marker_base[im] = markers_sent[im];
 
       // around the reset: status, a table read, the first cycle after it
       addrs.delete();
