@@ -481,14 +481,91 @@
   // ---------------------------------------------------------------- SYNC MARKERS
   localparam int TX_SYNC_MARKERS_OFFSET = 'h10;  // from TX DIRECT_CELLS
 
+  localparam int FLOWS = N * N * 2;  // source local port, destination local port, class
+
   int markers_sent[K];  // sync markers on the direct links of each IM since reset
   int marker_base[K];
+  int marker_errors = 0;
+  int marker_reset_slot[K] = '{default: -1};  // slot in which an IM's own reset clears its flags
 
+  // Pending flags and next stamps of the unicast flows, per IM and OM, from
+  // the cells on the transmit links
+  bit flow_pending[K][K][FLOWS];
+  logic [15:0] flow_stamp[K][K][FLOWS];
+  bit flow_cleared[K][FLOWS];
+  bit flow_set[K][FLOWS];
+  int flow_count = FLOWS;
+
+  function automatic int flow_of(rsf_tag_t tag);
+    int destination = 0;
+    for (int b = 0; b < N; b++) if (tag.dest_ports[b]) destination = b;
+    return ((int'(tag.src_port) % N) * N + destination) * 2 + int'(tag.cls);
+  endfunction
+
+  task automatic marker_error(string what);
+    marker_errors++;
+    if (marker_errors <= 10) $display("ERROR cycle %0d: %s", cycle, what);
+  endtask
+
+  // A marker in slot T is picked from the flags left by the cells of T - 1.
+  // A CM cell and a direct cell or marker of one flow in one slot leave it pending.
   always @(posedge clk) begin
     if (in_reset || !started) begin
-      for (int i = 0; i < K; i++) markers_sent[i] = 0;
+      for (int i = 0; i < K; i++) begin
+        markers_sent[i] = 0;
+        for (int j = 0; j < K; j++)
+          for (int f = 0; f < flow_count; f++) begin
+            flow_pending[i][j][f] = 1'b0;
+            flow_stamp[i][j][f] = '0;
+          end
+      end
     end else if (link_phase >= 0 && int'(cycle[1:0]) == link_phase) begin
-      for (int l = 0; l < RX_FIRST; l++) if (link_beat[l].kind == SYNC_KIND) markers_sent[l/K]++;
+      for (int i = 0; i < K; i++) begin
+        if (marker_reset_slot[i] >= 0 && dut_slot(cycle) == marker_reset_slot[i]) begin
+          for (int j = 0; j < K; j++) for (int f = 0; f < flow_count; f++) flow_pending[i][j][f] = 1'b0;
+          marker_reset_slot[i] = -1;
+        end
+        for (int j = 0; j < K; j++)
+          for (int f = 0; f < flow_count; f++) begin
+            flow_cleared[j][f] = 1'b0;
+            flow_set[j][f] = 1'b0;
+          end
+
+        // direct links, then the CM links in stamp order
+        for (int j = 0; j < K; j++) begin
+          rsf_link_beat_t b;
+          rsf_tag_t tag;
+          int f;
+          b = link_beat[i*K+j];
+          tag = rsf_tag_t'(b.side);
+          f = flow_of(tag);
+          if (b.kind == SYNC_KIND) begin
+            markers_sent[i]++;
+            if (!flow_pending[i][j][f])
+              marker_error($sformatf("IM %0d sent a marker to OM %0d for flow %0d, which is not pending", i, j, f));
+            else if (tag.seq != flow_stamp[i][j][f])
+              marker_error($sformatf("IM %0d marker to OM %0d for flow %0d has stamp %0d, next cell takes %0d", i, j,
+                                     f, tag.seq, flow_stamp[i][j][f]));
+            flow_cleared[j][f] = 1'b1;
+          end else if (b.kind == LINK_CELL && !tag.mcast) begin
+            flow_cleared[j][f] = 1'b1;
+            flow_stamp[i][j][f] = 16'(tag.seq + 1);
+          end
+        end
+        for (int c = 0; c < C; c++) begin
+          rsf_link_beat_t b;
+          rsf_tag_t tag;
+          b = fx_im_cm_tx[c*K+i];
+          tag = rsf_tag_t'(b.side);
+          if (b.kind == LINK_CELL && !tag.mcast) begin
+            flow_set[tag.dest_om][flow_of(tag)] = 1'b1;
+            flow_stamp[i][tag.dest_om][flow_of(tag)] = 16'(tag.seq + 1);
+          end
+        end
+        for (int j = 0; j < K; j++)
+          for (int f = 0; f < flow_count; f++)
+            flow_pending[i][j][f] = (flow_pending[i][j][f] && !flow_cleared[j][f]) || flow_set[j][f];
+      end
     end
   end
 
@@ -1903,6 +1980,8 @@
     fx_check_unit_counters(result);
     result.check(tb_errors() == 0, $sformatf("%0d scoreboard errors", tb_errors()));
     result.check(monitor_errors == 0, $sformatf("%0d monitor errors", monitor_errors));
+    result.check(marker_errors == 0, $sformatf("%0d sync markers broke the pending-flow rule", marker_errors));
+    $display("RESULT name=%s figure=sync_markers markers=%0d slots=%0d", result.name, markers_total(), slot_now());
     $display("cells: generated %0d, accepted %0d, delivered %0d, lost %0d", tb_count(COUNT_GENERATED),
              tb_count(COUNT_ACCEPTED), tb_count(COUNT_DELIVERED), tb_count(COUNT_LOST));
     if (result.failures == 0) $display("TEST PASSED %s", result.name);
@@ -2158,6 +2237,7 @@
       im_link_slots.delete();
       fx_write_in_slot(fr_addr(FR_RESTART_IM, 0), 32'h1 << im, dut_slot(cycle) + 1, out);
       out = (out + 1) & 32'hffff;
+      marker_reset_slot[im] = (out + drain_slots) & 32'hffff;
       fx_rd(fr_addr(FR_IM_ACTIVE, 0), value);
       result.check(!value[im], $sformatf("round %0d: IM_ACTIVE %02x in slot %0d, IM %0d out of service from slot %0d",
                                          round, value[7:0], dut_slot(cycle), im, out));
