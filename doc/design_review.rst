@@ -208,9 +208,11 @@ Second review
        idle direct link after the flow's last cell went through a CM, so the
        egress counts a trailing gap. Stamp counters stay outside the IM
        restart
-     - covered only by ``fault_trailing_loss``, a listed known failure until
-       the transfer stage sends the sync marker. The receiving side is run
-       by ``unit-output_buffer`` run ``sync`` and ``unit-egress_port`` runs
+     - ``fault_trailing_loss``, in which egress ``LOST`` counts every cell
+       lost in a failed CM with no cell of its flow behind it. Every fault
+       test checks each marker against the pending flows and the next
+       stamps seen on the links. The receiving side is run by
+       ``unit-output_buffer`` run ``sync`` and ``unit-egress_port`` runs
        ``sync`` and ``layout_sync``. The stamp counters and the group table
        sit on the fabric reset and are kept through an IM restart, which
        ``fault_im_restart`` exercises

@@ -401,6 +401,13 @@ are compared with what the test caused, and the scoreboard losses with the
 drops that lose a cell. The drop counters are then summed by reason as in
 every other test.
 
+The fault tests also follow the sync markers. A model of the pending flags
+is fed by the cells on the transmit links, and every marker on a direct link
+must name a flow that a CM cell left pending and carry the stamp that the
+flow's next cell will take. The ``SYNC_MARKERS`` counter of every IM must
+equal the markers seen on its links. A dropped marker is counted by its OM
+like a cell but is not a lost cell.
+
 .. list-table::
    :header-rows: 1
 
@@ -450,8 +457,9 @@ every other test.
      - restarts of the last two CMs overlap, so y steps from C to C - 2 and
        back and the threshold follows it
    * - ``fault_trailing_loss``
-     - a CM fails and the sources stop two slots later, so every gap at the
-       egress must come from a sync marker
+     - a CM fails and the sources stop two slots later, so the cells lost last
+       in their flows are counted at the egress only through sync markers.
+       Egress ``LOST`` must equal the scoreboard's losses
 
 Known failures
 ~~~~~~~~~~~~~~
@@ -463,8 +471,6 @@ These lines of ``dv/top/runs`` are marked ``KNOWN``.
   read plan sends a bulk without a fill on the CMs only.
 - ``class_priority`` keeps the overloaded ports busy 91% of the time against
   93.1% from the OM model, and the cause is not found.
-- ``fault_trailing_loss`` fails because the transfer stage does not send the
-  sync marker yet.
 
 Cover points
 ~~~~~~~~~~~~
@@ -612,8 +618,6 @@ Not covered yet
 
 - The fabric targets on the full build run only in ``make top`` and
   ``make targets``, not in CI.
-- The trailing-loss sync marker at the transfer stage (``fault_trailing_loss``
-  is a known failure).
 - The packet top-level suite, which has no make target.
 - Cover properties in the RTL. Coverage is read from the Verilator coverage
   data by ``make coverage``.
