@@ -578,14 +578,19 @@ idle direct link, and the stamp counters are kept through an IM restart
   sent on the direct link or its sync marker is sent. A CM cell sent in the
   same slot as a direct cell of its flow has the later stamp, so the flow
   stays pending.
+- A flow is owed a marker when it is pending in the slot in which a CM
+  leaves the service mask, or when one of its cells is sent on a CM link in
+  that slot or in the four slots after it. Those are the slots in which cells
+  already bound to the CM can still be sent. A cell of the flow on the direct
+  link, or its marker, ends the debt.
 - In a slot in which direct link j carries no cell and no copy, and the
   direct link and OM j are in service, the IM sends one sync marker for a
-  pending flow toward OM j. The flows of OM j are numbered by source local
-  port, then destination local port, then class, and the marker goes to the
-  first pending flow after the one that had the last marker on that link. A
+  flow toward OM j that is owed one. The flows of OM j are numbered by source
+  local port, then destination local port, then class, and the marker goes to
+  the first owed flow after the one that had the last marker on that link. A
   cell withheld for an uncorrectable error leaves its link free for a marker.
-- The pending flows are cleared by the IM's own reset. A marker sent after
-  it would carry the new epoch and change nothing at the egress.
+- The pending and owed flows are cleared by the IM's own reset. A marker sent
+  after it would carry the new epoch and change nothing at the egress.
 - A sync marker is four beats of kind ``LINK_SYNC`` (``2'b11``) with
   ``data`` = ``IDLE_DATA``. Beat 0 carries the flow's tag in ``side`` with
   ``seq`` = the stamp its next cell will take (the counter is not advanced),
@@ -603,9 +608,16 @@ idle direct link, and the stamp counters are kept through an IM restart
 
 A marker follows every CM cell of its flow in the OM queue, because it is sent
 in a later slot and the OM links each slot's arrivals in order. A trailing
-loss is counted once the direct link has had a free slot for the flow's
-marker, at most one for each flow of that OM pending ahead of it. A flow whose
-direct link is out of service stays pending until the link returns.
+loss inside a CM that leaves service is counted once the direct link has had a
+free slot for the flow's marker, at most one for each flow of that OM owed a
+marker ahead of it. A flow whose direct link is out of service stays owed
+until the link returns. A trailing loss on a CM that stays in service (a
+single link error) is counted only when a later cell of the flow arrives.
+
+Markers are limited to the CM removals because each one takes an OM row read
+and an egress cell slot of its port. Sent for every pending flow whenever the
+direct link is idle, they lowered delivered / offered at Bernoulli 0.9
+uniform load from 0.9995 to 0.970 on the layout build.
 
 Resets
 ------

@@ -28,7 +28,8 @@ Every access of bank b in a cycle was started in the same window cycle, so the
 rows that return together all belong to one slot (``a_bank_one_slot``), and at
 most one group returns a row for a given link and beat (``a_one_row``). The
 rows are merged once per link and beat with an AND-OR over the groups, and the
-slot parity only chooses the buffer that loads.
+slot parity only chooses the buffer that loads. Each link's pair of buffers is
+a ``rsf_transfer_buffer``, so synthesis maps the links one at a time.
 
 .. list-table::
    :header-rows: 1
@@ -47,13 +48,16 @@ slot parity only chooses the buffer that loads.
      - last rows return, every cell is complete by the end of phase 2
    * - T-1
      - 3
-     - CM setups on the wire, stamps and tags, beat 0 loaded
+     - CM setups on the wire, stamps and tags, beat 0 loaded, CRC over beat 0
    * - T
-     - 0
-     - beat 0 on the links, CRC computed
+     - 0 and 1
+     - beats 0 and 1 on the links, CRC over beats 1 and 2
    * - T
-     - 1 to 3
-     - beats 1 to 3 on the links
+     - 2
+     - beat 2 on the links, CRC over beat 3 and the tag, beat 3 loaded
+   * - T
+     - 3
+     - beat 3 on the links
 
 Links
 -----
@@ -80,9 +84,19 @@ port, ``mcast`` zero, ``epoch`` from ``epoch_i`` and ``reserved`` zero. A
 multicast copy on direct link j has ``mcast`` set, ``dest_om`` = j and
 ``dest_ports`` = bits j*n to j*n + n - 1 of the stored port map.
 
-The CRC is computed in phase 0 of T over the 8 tag bytes (low byte first) and
-then the 128 data bytes, beat 0 to beat 3, low byte first, with zlib's
-polynomial, start value and final inversion (``rsf_crc32`` over 136 bytes).
+The CRC covers the 8 tag bytes (low byte first) and then the 128 data bytes,
+beat 0 to beat 3, low byte first, with zlib's polynomial, start value and final
+inversion. It is built in two parts, because the CRC register is linear in its
+state and input.
+
+- The data part runs over the beats as they are loaded into the link register,
+  one 32-byte ``rsf_crc32`` step a cycle from phase 3 of T-1 to phase 2 of T.
+  It starts from the state that eight zero bytes leave after ``0xFFFFFFFF``.
+- The tag part is the state that the tag followed by 128 zero bytes leaves
+  from zero, a fixed map of the 64 tag bits. It is taken from the registered
+  tag in phase 2 of T, so the stamp read stays off the CRC path.
+
+The XOR of the two parts, inverted, goes into beat 3 side.
 
 Stamps
 ------
@@ -116,13 +130,19 @@ The epoch comes from ``epoch_i``.
 Sync markers
 ------------
 
-Each direct link j has a pending flag per flow of OM j. A cell sent on a CM
-link sets the flag of its flow, and a cell or a marker sent on the direct link
-clears it. When both happen in one slot the flag stays set, because the CM
-cell has the later stamp. The flags are updated in phase 3 with the stamps and
-are cleared by ``rst_ni``.
+Each direct link j has a pending flag and an owed flag per flow of OM j. A
+cell sent on a CM link sets the pending flag of its flow, and a cell or a
+marker sent on the direct link clears both flags. When a set and a clear
+happen in one slot the flag stays set, because the CM cell has the later
+stamp.
 
-A round-robin pick (``rsf_rr_pick``) over the pending flags of each OM is
+``cm_up_i`` (``mask_i.cm``) is registered in every phase 3. When a CM bit
+falls, every pending flag is copied into its owed flag, and for that slot and
+the next four (``OWE_SLOTS``) a CM cell sets the owed flag as well as the
+pending one. The flags are updated in phase 3 with the stamps and are cleared
+by ``rst_ni``.
+
+A round-robin pick (``rsf_rr_pick``) over the owed flags of each OM is
 registered every cycle. The flags and the pointer change only at the end of
 phase 3, so the registered pick is current in phase 3. In phase 3 of T-1,
 direct link j sends the picked marker in slot T when it has no cell to send,

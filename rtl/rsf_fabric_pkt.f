@@ -20,6 +20,7 @@ rtl/im/rsf_input_buffer_plan.sv
 rtl/im/rsf_input_buffer_queue.sv
 rtl/im/rsf_input_buffer_queues.sv
 rtl/im/rsf_input_buffer_write.sv
+rtl/im/rsf_transfer_buffer.sv
 rtl/im/rsf_transfer.sv
 rtl/im/rsf_input_module.sv
 rtl/arb/rsf_control_network.sv

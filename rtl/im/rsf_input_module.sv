@@ -295,6 +295,7 @@ module rsf_input_module
       .epoch_i        (epoch_i),
       .phase_i        (phase_i),
       .direct_up_i    (direct_up),
+      .cm_up_i        (mask_i.cm[C-1:0]),
       .return_tag_i   (return_tag),
       .return_row_i   (return_row),
       .link_plan_i    (link_plan),

@@ -17,6 +17,7 @@ module rsf_transfer
     input  logic           [EPOCH_W-1:0]                                 epoch_i,
     input  logic           [        1:0]                                 phase_i,
     input  logic           [      K-1:0]                                 direct_up_i,  // direct link and OM in service
+    input  logic           [      C-1:0]                                 cm_up_i,      // CM in service
     // input buffer
     input  rsf_read_tag_t  [      N-1:0][BANKS_PER_GROUP-1:0]            return_tag_i,
     input  logic           [      N-1:0][BANKS_PER_GROUP-1:0][ROW_W-1:0] return_row_i,
@@ -130,22 +131,23 @@ module rsf_transfer
   end
 
   // Every access of a bank in a cycle was started in the same window cycle, so all rows that
-  // return together belong to one slot. The rows are merged once per link and beat with an
-  // AND-OR over the groups, and the slot only selects which buffer loads.
-  beat_data_t merged_data[L][BEATS];
-  meta_bits_t merged_head[L];
-  logic [N-1:0] merged_ports[K];
+  // return together belong to one slot. Each link merges the rows once per beat, and the slot
+  // only selects which of its buffers loads.
   logic [SLOTS-1:0][L-1:0][BEATS-1:0] beat_load;
   logic [N-1:0][BANKS_PER_GROUP-1:0][SLOTS-1:0][L-1:0] beat_pick;
+  logic [N-1:0][BANKS_PER_GROUP-1:0][BEAT_W-1:0] row_data;
+  logic [N-1:0][META_W-1:0] row_head;
 
   always_comb begin
     for (int unsigned group = 0; group < N; group++) begin
       for (int unsigned bank = 0; bank < BANKS_PER_GROUP; bank++) begin
+        row_data[group][bank] = decoded[group][bank][BEAT_W-1:0];
         for (int unsigned slot = 0; slot < SLOTS; slot++) begin
           beat_pick[group][bank][slot] = (return_tag_i[group][bank].slot == 1'(slot)) ?
               row_links[group][bank] : '0;
         end
       end
+      row_head[group] = decoded[group][0][BEAT_W+:META_W];
     end
     for (int unsigned slot = 0; slot < SLOTS; slot++) begin
       for (int unsigned link = 0; link < L; link++) begin
@@ -159,74 +161,59 @@ module rsf_transfer
     end
   end
 
-  always_comb begin
-    for (int unsigned link = 0; link < L; link++) begin
-      merged_head[link] = '0;
-      for (int unsigned bank = 0; bank < BANKS_PER_GROUP; bank++) begin
-        merged_data[link][bank] = '0;
-        for (int unsigned group = 0; group < N; group++) begin
-          merged_data[link][bank] |= {BEAT_W{row_links[group][bank][link]}}
-              & decoded[group][bank][BEAT_W-1:0];
-        end
-      end
-      for (int unsigned group = 0; group < N; group++) begin
-        merged_head[link] |= {META_W{row_links[group][0][link]}}
-            & decoded[group][0][BEAT_W+:META_W];
-      end
-    end
-    for (int unsigned om = 0; om < K; om++) begin
-      merged_ports[om] = '0;
-      for (int unsigned group = 0; group < N; group++) begin
-        merged_ports[om] |= {N{row_links[group][1][om]}}
-            & decoded[group][1][BEAT_W+om*N+:N];
-      end
-    end
-  end
-
   // Only the fields that leave the stage are kept: the data of every beat, the meta in beat 0
   // side, and for a direct link the ports of its own OM out of the port map in beat 1 side.
-  beat_data_t data_q[SLOTS][L][BEATS];
-  meta_bits_t head_q[SLOTS][L];
-  logic [N-1:0] ports_q[SLOTS][K];
+  beat_data_t [L-1:0][BEATS-1:1] current_data;
+  beat_data_t [L-1:0] next_first;
+  meta_bits_t [L-1:0] next_head;
+  logic [K-1:0][N-1:0] next_ports;
 
-  always_ff @(posedge clk_i) begin
-    for (int unsigned slot = 0; slot < SLOTS; slot++) begin
-      for (int unsigned link = 0; link < L; link++) begin
-        for (int unsigned bank = 0; bank < BANKS_PER_GROUP; bank++) begin
-          if (beat_load[slot][link][bank]) begin
-            data_q[slot][link][bank] <= merged_data[link][bank];
-          end
-        end
-        if (beat_load[slot][link][0]) begin
-          head_q[slot][link] <= merged_head[link];
-        end
+  for (genvar link = 0; link < L; link++) begin : g_buffer
+    logic [N-1:0][BANKS_PER_GROUP-1:0] pick;
+    logic [SLOTS-1:0][BANKS_PER_GROUP-1:0] load;
+    logic [N-1:0][N-1:0] ports;
+    logic [N-1:0] link_ports;
+
+    for (genvar group = 0; group < N; group++) begin : g_group
+      for (genvar bank = 0; bank < BANKS_PER_GROUP; bank++) begin : g_bank
+        assign pick[group][bank] = row_links[group][bank][link];
       end
-      for (int unsigned om = 0; om < K; om++) begin
-        if (beat_load[slot][om][1]) begin
-          ports_q[slot][om] <= merged_ports[om];
-        end
+      if (link < K) begin : g_direct
+        assign ports[group] = decoded[group][1][BEAT_W+link*N+:N];
+      end else begin : g_cm
+        assign ports[group] = '0;
       end
     end
-  end
 
-  // Slot views
-  // Both slots are read through a select on constant indices. Indexing the buffers by the slot
-  // parity made the synthesis frontend select a whole slot of every link for each read.
-  beat_data_t current_data[L][BEATS];
-  beat_data_t next_data[L][BEATS];
-  meta_bits_t next_head[L];
-  logic [N-1:0] next_ports[K];
-
-  always_comb begin
-    for (int unsigned link = 0; link < L; link++) begin
-      for (int unsigned beat = 0; beat < BEATS; beat++) begin
-        current_data[link][beat] = slot_q ? data_q[1][link][beat] : data_q[0][link][beat];
-        next_data[link][beat]    = slot_q ? data_q[0][link][beat] : data_q[1][link][beat];
-      end
-      next_head[link] = slot_q ? head_q[0][link] : head_q[1][link];
+    for (genvar slot = 0; slot < SLOTS; slot++) begin : g_slot
+      assign load[slot] = beat_load[slot][link];
     end
-    for (int unsigned om = 0; om < K; om++) begin
-      next_ports[om] = slot_q ? ports_q[0][om] : ports_q[1][om];
+
+    rsf_transfer_buffer #(
+        .GROUPS(N),
+        .HEAD_W(META_W),
+        .PORTS (N),
+        .DIRECT(link < K)
+    ) u_buffer (
+        .clk_i       (clk_i),
+        .slot_i      (slot_q),
+        .pick_i      (pick),
+        .load_i      (load),
+        .data_i      (row_data),
+        .head_i      (row_head),
+        .ports_i     (ports),
+        .current_o   (current_data[link]),
+        .next_first_o(next_first[link]),
+        .next_head_o (next_head[link]),
+        .next_ports_o(link_ports)
+    );
+
+    if (link < K) begin : g_direct_ports
+      assign next_ports[link] = link_ports;
+    end else begin : g_cm_ports
+      logic unused_ports;
+
+      assign unused_ports = ^link_ports;
     end
   end
 
@@ -303,9 +290,10 @@ module rsf_transfer
   rsf_tag_t [L-1:0] tag;
 
   // Sync marker pick
-  // The pick is registered every cycle. The pending flags and pointers change only at the end
+  // The pick is registered every cycle. The owed flags and pointers change only at the end
   // of phase 3, so the registered pick is current when it is used in phase 3.
   logic [FLOWS-1:0] pending_q[K];
+  logic [FLOWS-1:0] owed_q[K];
   flow_t [K-1:0] sync_pointer_q;
   flow_t [K-1:0] sync_flow_q;
   logic [K-1:0] sync_valid_q;
@@ -319,7 +307,7 @@ module rsf_transfer
     rsf_rr_pick #(
         .N(FLOWS)
     ) u_pick (
-        .req_i   (pending_q[om]),
+        .req_i   (owed_q[om]),
         .ptr_i   (sync_pointer_q[om]),
         .valid_o (pick_valid[om]),
         .index_o (pick_flow[om]),
@@ -484,19 +472,42 @@ module rsf_transfer
     end
   end
 
-  // Pending flows
+  // Pending and owed flows
   // A CM cell leaves its flow pending until a later cell of it goes on the direct link or its
   // marker is sent. A CM cell in the same slot as the direct one has the later stamp, so the
-  // set wins over the clear.
+  // set wins over the clear. When a CM leaves service every pending flow is owed a marker, and
+  // so is every flow with a CM cell in the next OWE_SLOTS slots, which covers the cells
+  // already bound to that CM.
+  localparam int unsigned OWE_SLOTS = 4;
+
+  logic [C-1:0] cm_up_q;
+  logic [$clog2(OWE_SLOTS+1)-1:0] owe_slots_q;
+  logic cm_left;
+  logic owing;
+
+  assign cm_left = (cm_up_q & ~cm_up_i) != '0;
+  assign owing = cm_left || owe_slots_q != '0;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       for (int unsigned om = 0; om < K; om++) begin
         pending_q[om] <= '0;
+        owed_q[om] <= '0;
       end
       sync_pointer_q <= '0;
+      cm_up_q <= '0;
+      owe_slots_q <= '0;
     end else if (phase_i == 2'd3) begin
+      cm_up_q <= cm_up_i;
+      if (cm_left) begin
+        owe_slots_q <= ($bits(owe_slots_q))'(OWE_SLOTS);
+      end else if (owe_slots_q != '0) begin
+        owe_slots_q <= owe_slots_q - 1'b1;
+      end
       for (int unsigned om = 0; om < K; om++) begin
         pending_q[om] <= (pending_q[om] & ~direct_clear[om]) | ({FLOWS{bulk_bank[om]}} & cm_write);
+        owed_q[om] <= ((owed_q[om] | (cm_left ? pending_q[om] : '0)) & ~direct_clear[om])
+            | ({FLOWS{owing && bulk_bank[om]}} & cm_write);
         if (sync_send[om]) begin
           sync_pointer_q[om] <= sync_flow_q[om] + 1'b1;
         end
@@ -505,32 +516,74 @@ module rsf_transfer
   end
 
   // CRC
-  // A marker's CRC runs over idle data, which the slot's buffer does not hold.
+  // The CRC runs over the data beats as they are loaded into the link register, from phase 3
+  // on, starting at the state that eight zero bytes leave. The tag's share is a fixed linear
+  // map of the registered tag and is added with beat 3, which keeps the stamps off the CRC path.
+  localparam logic [31:0] CRC_POLYNOMIAL = 32'hEDB88320;
+
+  function automatic logic [31:0] crc_after_zeros(logic [31:0] start, int unsigned bits);
+    logic [31:0] state = start;
+    for (int unsigned bit_index = 0; bit_index < bits; bit_index++) begin
+      state = (state >> 1) ^ (state[0] ? CRC_POLYNOMIAL : '0);
+    end
+    return state;
+  endfunction
+
+  // Row i holds the tag bits that state bit i depends on, after the tag and the four beats.
+  function automatic logic [31:0][SIDE_W-1:0] crc_tag_taps();
+    logic [31:0][SIDE_W-1:0] state = '0;
+    logic [SIDE_W-1:0] feedback;
+    for (int unsigned data_index = 0; data_index < 8 * CRC_BYTES; data_index++) begin
+      feedback = state[0];
+      if (data_index < SIDE_W) begin
+        feedback[data_index] ^= 1'b1;
+      end
+      for (int unsigned bit_index = 0; bit_index < 31; bit_index++) begin
+        state[bit_index] = state[bit_index+1] ^ (CRC_POLYNOMIAL[bit_index] ? feedback : '0);
+      end
+      state[31] = CRC_POLYNOMIAL[31] ? feedback : '0;
+    end
+    return state;
+  endfunction
+
+  localparam logic [31:0] CRC_DATA_START = crc_after_zeros(32'hffff_ffff, 8 * TAG_BYTES);
+  localparam logic [31:0][SIDE_W-1:0] CRC_TAG_TAPS = crc_tag_taps();
+
   logic [L-1:0] tx_send_q;
   logic [K-1:0] tx_sync_q;
   rsf_tag_t [L-1:0] tx_tag_q;
   logic [L-1:0][31:0] crc_q;
-  logic [L-1:0][31:0] crc_raw;
-  beat_data_t crc_data[L][BEATS];
+  logic [L-1:0][31:0] crc_step;
+  logic [L-1:0][31:0] crc_tag;
+  logic [L-1:0][31:0] crc_final;
+  beat_data_t [L-1:0] out_data;
 
+  // Markers and idle links both carry idle data.
   always_comb begin
     for (int unsigned link = 0; link < L; link++) begin
-      for (int unsigned beat = 0; beat < BEATS; beat++) begin
-        crc_data[link][beat] = (link < K && tx_sync_q[link%K]) ? IDLE_DATA : current_data[link][beat];
+      unique case (phase_i)
+        2'd3:    out_data[link] = send[link] ? next_first[link] : IDLE_DATA;
+        2'd0:    out_data[link] = tx_send_q[link] ? current_data[link][1] : IDLE_DATA;
+        2'd1:    out_data[link] = tx_send_q[link] ? current_data[link][2] : IDLE_DATA;
+        default: out_data[link] = tx_send_q[link] ? current_data[link][3] : IDLE_DATA;
+      endcase
+      for (int unsigned bit_index = 0; bit_index < 32; bit_index++) begin
+        crc_tag[link][bit_index] = ^(tx_tag_q[link] & CRC_TAG_TAPS[bit_index]);
       end
     end
   end
 
   for (genvar link = 0; link < L; link++) begin : g_crc
     rsf_crc32 #(
-        .BYTES(CRC_BYTES)
+        .BYTES(BEAT_W / 8)
     ) u_crc (
-        .crc_i(32'hffff_ffff),
-        .data_i({crc_data[link][3], crc_data[link][2], crc_data[link][1], crc_data[link][0],
-                 tx_tag_q[link]}),
-        .crc_o(crc_raw[link])
+        .crc_i (phase_i == 2'd3 ? CRC_DATA_START : crc_q[link]),
+        .data_i(out_data[link]),
+        .crc_o (crc_step[link])
     );
   end
+
+  assign crc_final = ~(crc_step ^ crc_tag);
 
   // LINK OUTPUTS
   localparam rsf_link_beat_t IDLE_BEAT = '{kind: LINK_IDLE, data: IDLE_DATA, side: IDLE_SIDE};
@@ -558,45 +611,23 @@ module rsf_transfer
         tx_sync_q <= sync_send;
       end
       for (int unsigned link = 0; link < L; link++) begin
+        crc_q[link] <= crc_step[link];
+        out_q[link].data <= out_data[link];
         unique case (phase_i)
           2'd3: begin
             tx_send_q[link] <= send[link];
             tx_tag_q[link] <= tag[link];
-            if (send[link]) begin
-              out_q[link] <= '{kind: LINK_CELL, data: next_data[link][0], side: tag[link]};
-            end else if (marker_now[link]) begin
-              out_q[link] <= '{kind: LINK_SYNC, data: IDLE_DATA, side: tag[link]};
-            end else begin
-              out_q[link] <= IDLE_BEAT;
-            end
+            out_q[link].kind <= send[link] ? LINK_CELL : marker_now[link] ? LINK_SYNC : LINK_IDLE;
+            out_q[link].side <= (send[link] || marker_now[link]) ? SIDE_W'(tag[link]) : IDLE_SIDE;
           end
-          2'd0: begin
-            crc_q[link] <= ~crc_raw[link];
-            if (tx_send_q[link]) begin
-              out_q[link] <= '{kind: LINK_CELL, data: current_data[link][1], side: '0};
-            end else if (marker_out[link]) begin
-              out_q[link] <= '{kind: LINK_SYNC, data: IDLE_DATA, side: '0};
-            end else begin
-              out_q[link] <= IDLE_BEAT;
-            end
-          end
-          2'd1: begin
-            if (tx_send_q[link]) begin
-              out_q[link] <= '{kind: LINK_CELL, data: current_data[link][2], side: '0};
-            end else if (marker_out[link]) begin
-              out_q[link] <= '{kind: LINK_SYNC, data: IDLE_DATA, side: '0};
-            end else begin
-              out_q[link] <= IDLE_BEAT;
-            end
+          2'd0, 2'd1: begin
+            out_q[link].kind <= tx_send_q[link] ? LINK_CELL : marker_out[link] ? LINK_SYNC : LINK_IDLE;
+            out_q[link].side <= (tx_send_q[link] || marker_out[link]) ? '0 : IDLE_SIDE;
           end
           default: begin
-            if (tx_send_q[link]) begin
-              out_q[link] <= '{kind: LINK_CELL, data: current_data[link][3], side: SIDE_W'(crc_q[link])};
-            end else if (marker_out[link]) begin
-              out_q[link] <= '{kind: LINK_SYNC, data: IDLE_DATA, side: SIDE_W'(crc_q[link])};
-            end else begin
-              out_q[link] <= IDLE_BEAT;
-            end
+            out_q[link].kind <= tx_send_q[link] ? LINK_CELL : marker_out[link] ? LINK_SYNC : LINK_IDLE;
+            out_q[link].side <= (tx_send_q[link] || marker_out[link]) ?
+                SIDE_W'(crc_final[link]) : IDLE_SIDE;
           end
         endcase
       end
@@ -738,16 +769,18 @@ module rsf_transfer
   for (genvar link = 0; link < L; link++) begin : g_checks
     a_cell_complete :
     assert property (phase_i == 2'd3 && bound_q[next_slot][link] |-> seen_q[next_slot][link] == '1);
-    a_copies_direct_only :
-    assert property (phase_i == 2'd3 && send[link] && meta[link].mcast |-> link < K);
     a_copy_has_ports :
     assert property (phase_i == 2'd3 && send[link] && copy_link[link] |-> tag[link].dest_ports != '0);
     if (link < K) begin : g_direct_bank
       a_direct_bank :
       assert property (phase_i == 2'd3 && stamp_take[link] |-> key_om[link] == MOD_W'(link));
+      a_marker_idle_link :
+      assert property (phase_i == 2'd3 && sync_send[link%K] |-> !send[link]);
     end else begin : g_bulk_bank
       a_bulk_bank :
       assert property (phase_i == 2'd3 && stamp_take[link] |-> key_om[link] == bulk_om_q[next_slot]);
+      a_copies_direct_only :
+      assert property (phase_i == 2'd3 && send[link] |-> !meta[link].mcast);
     end
     for (genvar bank = 0; bank < BANKS_PER_GROUP; bank++) begin : g_bank
       logic [N-1:0] picks;

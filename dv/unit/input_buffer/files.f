@@ -16,6 +16,7 @@ rtl/im/rsf_input_buffer_write.sv
 rtl/im/rsf_input_buffer_plan.sv
 rtl/im/rsf_input_buffer_banks.sv
 rtl/im/rsf_input_buffer.sv
+rtl/im/rsf_transfer_buffer.sv
 rtl/im/rsf_transfer.sv
 formal/rsf_input_buffer_sva.sv
 dv/unit/input_buffer/crc_dpi.c

@@ -107,6 +107,7 @@ module tb_input_buffer;
       .epoch_i        ('0),
       .phase_i        (phase),
       .direct_up_i    (direct_up),
+      .cm_up_i        (mask.cm[C-1:0]),
       .return_tag_i   (return_tag),
       .return_row_i   (return_row),
       .link_plan_i    (link_plan),
@@ -220,6 +221,13 @@ module tb_input_buffer;
   // sync marker model, flows numbered {source, destination local port, class}
   localparam int FLOWS = N * N * NUM_CLASSES;
   bit pending_flow[K][FLOWS];
+  bit owed_flow[K][FLOWS];
+  bit clear_now[K][FLOWS];  // changes of the slot being checked
+  bit set_now[K][FLOWS];
+  int owe_slots = 0;
+  logic [C-1:0] cm_up_last = '0;
+  logic [C-1:0] cm_up_of[int];  // by slot, CMs in service when its links were decided
+  int cm_events = 0;
   int sync_pointer[K];
   logic [K-1:0] sync_up_of[int];  // by slot, links that may carry a marker
   longint markers_seen = 0;
@@ -427,8 +435,16 @@ module tb_input_buffer;
       direct_down_slot[om] = -1000000;
       om_down_slot[om] = -1000000;
       sync_pointer[om] = 0;
-      for (int flow = 0; flow < FLOWS; flow++) pending_flow[om][flow] = 1'b0;
+      for (int flow = 0; flow < FLOWS; flow++) begin
+        pending_flow[om][flow] = 1'b0;
+        owed_flow[om][flow] = 1'b0;
+        clear_now[om][flow] = 1'b0;
+        set_now[om][flow] = 1'b0;
+      end
     end
+    owe_slots = 0;
+    cm_up_last = '0;
+    cm_up_of.delete();
     sync_up_of.delete();
     plan_of.delete();
     plan_mask_of.delete();
@@ -673,32 +689,55 @@ module tb_input_buffer;
     return (source * N + lport) * NUM_CLASSES + cls;
   endfunction
 
-  function automatic int next_pending(int om);
+  function automatic int next_owed(int om);
     for (int offset = 0; offset < FLOWS; offset++) begin
       int flow = (sync_pointer[om] + offset) % FLOWS;
-      if (pending_flow[om][flow]) return flow;
+      if (owed_flow[om][flow]) return flow;
     end
     return -1;
   endfunction
 
-  function automatic bit any_pending();
-    for (int om = 0; om < K; om++) if (next_pending(om) >= 0) return 1'b1;
+  function automatic bit any_owed();
+    for (int om = 0; om < K; om++) if (next_owed(om) >= 0) return 1'b1;
     return 1'b0;
   endfunction
 
-  // A direct link with no cell carries the next pending flow of its OM, if it is in service.
+  // A CM leaving service makes every pending flow owed, and so is every flow with a CM cell in
+  // the next four slots.
+  function automatic void update_flows(int target);
+    bit cm_left;
+    bit owing;
+    if (!cm_up_of.exists(target)) return;
+    cm_left = (cm_up_last & ~cm_up_of[target]) != '0;
+    owing = cm_left || owe_slots > 0;
+    if (cm_left) cm_events++;
+    for (int om = 0; om < K; om++) begin
+      for (int flow = 0; flow < FLOWS; flow++) begin
+        owed_flow[om][flow] = ((owed_flow[om][flow] || (cm_left && pending_flow[om][flow]))
+                               && !clear_now[om][flow]) || (owing && set_now[om][flow]);
+        pending_flow[om][flow] = (pending_flow[om][flow] && !clear_now[om][flow]) || set_now[om][flow];
+        clear_now[om][flow] = 1'b0;
+        set_now[om][flow] = 1'b0;
+      end
+    end
+    owe_slots = cm_left ? 4 : (owe_slots > 0 ? owe_slots - 1 : 0);
+    cm_up_last = cm_up_of[target];
+    cm_up_of.delete(target);
+  endfunction
+
+  // A direct link with no cell carries the next owed flow of its OM, if it is in service.
   task automatic check_marker(int link, int target);
-    int flow = next_pending(link);
+    int flow = next_owed(link);
     bit up = sync_up_of.exists(target) ? sync_up_of[target][link] : 1'b0;
     bit marker = link_beats[link][0].kind == LINK_SYNC;
     if (!sync_up_of.exists(target) && marker) fail($sformatf("marker on link %0d right after reset", link));
     if (!sync_up_of.exists(target)) return;
     if (!marker) begin
-      if (flow >= 0 && up) fail($sformatf("link %0d idle with flow %0d pending", link, flow));
+      if (flow >= 0 && up) fail($sformatf("link %0d idle with a marker owed to flow %0d", link, flow));
       return;
     end
     if (flow < 0 || !up) begin
-      fail($sformatf("marker on link %0d with %s", link, flow < 0 ? "no flow pending" : "the link out of service"));
+      fail($sformatf("marker on link %0d with %s", link, flow < 0 ? "no marker owed" : "the link out of service"));
       return;
     end
     begin
@@ -725,7 +764,7 @@ module tb_input_buffer;
         fail($sformatf("marker tag on link %0d does not name flow %0d", link, flow));
       if (int'(tag.seq) != (stamp_next[source][dest][cls] & 16'hffff))
         fail($sformatf("marker stamp %0d, expected %0d", tag.seq, stamp_next[source][dest][cls]));
-      pending_flow[link][flow] = 1'b0;
+      clear_now[link][flow] = 1'b1;
       sync_pointer[link] = (flow + 1) % FLOWS;
       markers_seen++;
     end
@@ -739,7 +778,10 @@ module tb_input_buffer;
     int bulk_position = 0;
     int last_class = 0;
     int reads = 0;
-    if (!plan_of.exists(target)) return;
+    if (!plan_of.exists(target)) begin
+      update_flows(target);
+      return;
+    end
     value = plan_of[target];
     seen_mask = plan_mask_of[target];
     foreach (delivered[queue_index]) delivered[queue_index] = 0;
@@ -849,7 +891,8 @@ module tb_input_buffer;
           if (int'(tag.seq) != (stamp_next[source][dest][tag.cls] & 16'hffff))
             fail($sformatf("stamp %0d, expected %0d", tag.seq, stamp_next[source][dest][tag.cls]));
           stamp_next[source][dest][tag.cls] = int'(tag.seq) + 1;
-          pending_flow[tag.dest_om][flow_of(source, lport, int'(tag.cls))] = link >= K;
+          if (link < K) clear_now[tag.dest_om][flow_of(source, lport, int'(tag.cls))] = 1'b1;
+          else set_now[tag.dest_om][flow_of(source, lport, int'(tag.cls))] = 1'b1;
         end
         if (link < K) direct_sent++;
         else cm_sent++;
@@ -870,6 +913,7 @@ module tb_input_buffer;
              ));
     end
     if (reads == L) full_read_slots++;
+    update_flows(target);
     sync_up_of.delete(target);
     plan_of.delete(target);
     plan_mask_of.delete(target);
@@ -989,6 +1033,7 @@ module tb_input_buffer;
         check_slot(slot_index);
         for (int cm_index = 0; cm_index < C; cm_index++) setup_next[cm_index] = cm_setup[cm_index];
         sync_up_of[slot_index+1] = direct_up;
+        cm_up_of[slot_index+1] = mask.cm[C-1:0];
         if (writes_this_slot >= N) full_write_slots++;
         writes_this_slot = 0;
         slot_index++;
@@ -1180,7 +1225,7 @@ module tb_input_buffer;
           settled.direct = '1;
           settled.om = '1;
           mask <= settled;
-          while (wait_slot < 8 || (any_pending() && wait_slot < FLOWS + 16)) begin
+          while (wait_slot < 8 || (any_owed() && wait_slot < FLOWS + 16)) begin
             repeat (4) @(posedge clk);
             wait_slot++;
           end
@@ -1223,9 +1268,9 @@ module tb_input_buffer;
         $display("multicast copies delivered %0d, given up %0d, cells discarded %0d",
                  copies_delivered, copies_no_path, cells_om_dropped);
         if (mcast_percent > 0 && copies_delivered == 0) fail("no multicast copy delivered");
-        $display("sync markers %0d", markers_seen);
-        if (cm_sent > 0 && markers_seen == 0) fail("no sync marker sent");
-        if (any_pending()) fail("flows still pending after the drain");
+        $display("sync markers %0d after %0d CM removals", markers_seen, cm_events);
+        if (cm_events > 0 && cm_sent > 0 && markers_seen == 0) fail("no sync marker sent");
+        if (any_owed()) fail("markers still owed after the drain");
         if (xoff_om >= 0) begin
           $display("xoff on OM %0d: longest stuck run %0d plans, %0d copies past it, backlog %0d",
                    xoff_om, longest_stuck, copies_past_xoff, xoff_backlog);
