@@ -438,10 +438,20 @@ Fault tests
 ~~~~~~~~~~~
 
 These tests are in ``tests_fault.svh``. They drive the error-injection
-registers and end with one reconciliation: every per-hop drop and error
-counter is compared with a receiver check of the beats on the links and with
-the injections made, and the scoreboard losses with the drops that lose a
-cell.
+registers, the masks and the restarts, and every one of them ends with the
+same reconciliation. Every per-hop drop and error counter is compared with a
+receiver check of the beats on the links and with the injections made. The
+IM discard and multicast no-path counters and the OM multicast loss counters
+are compared with what the test caused, and the scoreboard losses with the
+drops that lose a cell. The drop counters are then summed by reason as in
+every other test.
+
+The fault tests also follow the sync markers. A model of the pending flags
+is fed by the cells on the transmit links, and every marker on a direct link
+must name a flow that a CM cell left pending and carry the stamp that the
+flow's next cell will take. The ``SYNC_MARKERS`` counter of every IM must
+equal the markers seen on its links. A dropped marker is counted by its OM
+like a cell but is not a lost cell.
 
 .. list-table::
    :header-rows: 1
@@ -463,6 +473,12 @@ cell.
    * - ``fault_ecc_head``
      - an uncorrectable row under the head cell of a bulk drops that cell
        alone and counts it, and the rest of the run still goes on the CMs
+   * - ``fault_ecc_mcast``
+     - an uncorrectable row under a multicast cell of five ports on three
+       OMs, first in its IM and then in one of its OMs, with unicast from the
+       other IMs. The IM sends no copy and counts one drop per link, the OM
+       drops both of its copies at their reads while the other OMs deliver
+       theirs, and every other cell and copy leaves
    * - ``fault_classes``
      - every injection class once under traffic (links, control messages,
        RAMs, a CM out of service), each counted where it is detected, with
@@ -474,8 +490,11 @@ cell.
      - IM 0 restarts twice under traffic. Its held cells are discarded and
        counted, its epoch advances, and its ports stay closed while it is out
    * - ``fault_om_restart``
-     - OM 2 restarts under traffic. Cells queued toward it are discarded and
-       counted, new ones are no-path drops, and what it holds still leaves
+     - OM 2 restarts twice under traffic. Cells queued toward it are
+       discarded and counted, new ones are no-path drops, and what it holds
+       still leaves. Its links carry nothing from its reset until the first
+       fill after it is back in service (b + 8), and it takes and sends cells
+       soon after that
    * - ``fault_cm_restart``
      - a CM restarts twice under uniform 0.9, the second time with a mask
        write and a second restart write, and nothing is lost
@@ -483,8 +502,9 @@ cell.
      - restarts of the last two CMs overlap, so y steps from C to C - 2 and
        back and the threshold follows it
    * - ``fault_trailing_loss``
-     - a CM fails and the sources stop two slots later, so every gap at the
-       egress must come from a sync marker
+     - a CM fails and the sources stop two slots later, so the cells lost last
+       in their flows are counted at the egress only through sync markers.
+       Egress ``LOST`` must equal the scoreboard's losses
 
 Known failures
 ~~~~~~~~~~~~~~
@@ -496,11 +516,6 @@ These lines of ``dv/top/runs`` are marked ``KNOWN``.
   read plan sends a bulk without a fill on the CMs only.
 - ``class_priority`` keeps the overloaded ports busy 91% of the time against
   93.1% from the OM model, and the cause is not found.
-- ``fault_classes`` expects one count and one fatal event for an injected
-  IM pointer parity error, and the frozen input buffer counts it again in
-  every cycle of the freeze.
-- ``fault_trailing_loss`` fails because the transfer stage does not send the
-  sync marker yet.
 
 Cover points
 ~~~~~~~~~~~~
@@ -519,6 +534,11 @@ Cover points
 - every one of the 1,024 multicast groups carries a cell (``mcast_all_groups``)
 - the multicast stamps of one flow wrap past 65,535 at two OM inputs
   (``mcast_stamp_wrap``)
+- the reset of one CM, IM or OM alone under traffic, with a register access
+  in the first cycle after it ends and one during it (``fault_cm_restart``,
+  ``fault_im_restart``, ``fault_om_restart``)
+- an uncorrectable row under a multicast cell in the IM and in the OM
+  (``fault_ecc_mcast``)
 
 Unit benches
 ------------
@@ -647,8 +667,6 @@ Not covered yet
 
 - The fabric targets on the full build run only in ``make top`` and
   ``make targets``, not in CI.
-- The trailing-loss sync marker at the transfer stage (``fault_trailing_loss``
-  is a known failure).
 - The packet top-level suite, which has no make target.
 - Cover properties in the RTL. Coverage is read from the Verilator coverage
   data by ``make coverage``.

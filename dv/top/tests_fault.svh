@@ -230,6 +230,7 @@
 
   int rx_link_errors[LINKS];
   int rx_crc_fails[LINKS];  // OM: CRC drops, CM: failed checks of forwarded cells
+  int rx_marker_drops[LINKS];  // sync markers among the OM CRC drops
   int rx_setup_drops[LINKS];  // CM inputs only
   int rx_setup_errors[C];
   bit rx_setup_bad[C*K];
@@ -255,6 +256,7 @@
   int shadow_errors[LINKS];
   int shadow_pos[LINKS];
   logic [SIDE_W-1:0] shadow_tag[LINKS];
+  bit shadow_sync[LINKS];
   logic [BEAT_W-1:0] shadow_data[LINKS][4];
 
   // Loop bounds held in variables, because Verilator unrolls a loop with
@@ -308,7 +310,8 @@
 
         // cell verdict
         if (beat == 0) begin
-          rx_cell[l] = b.kind == LINK_CELL || b.kind == SYNC_KIND;
+          // A sync beat 0 with cell data is a flipped cell beat and starts no marker.
+          rx_cell[l] = b.kind == LINK_CELL || (b.kind == SYNC_KIND && b.data == IDLE_DATA && l < CM_IN_FIRST);
           rx_kind[l] = b.kind;
           rx_broken[l] = 1'b0;
           rx_tag[l] = b.side;
@@ -325,7 +328,10 @@
         if (beat == 3 && rx_cell[l] && !rx_dropped[l] && rx_synced[l]) begin
           logic [31:0] crc;
           crc = tb_link_crc(rx_tag[l], {rx_data[l][3], rx_data[l][2], rx_data[l][1], rx_data[l][0]});
-          if (rx_broken[l] || b.side[31:0] != crc) rx_crc_fails[l]++;
+          if (rx_broken[l] || b.side[31:0] != crc) begin
+            rx_crc_fails[l]++;
+            if (rx_kind[l] == SYNC_KIND) rx_marker_drops[l]++;
+          end
         end
 
         // hits, from the beat as its sender drove it
@@ -344,13 +350,17 @@
           if (b.data != IDLE_DATA || b.side != IDLE_SIDE) shadow_errors[l]++;
           if (shadow_pos[l] != 0) shadow_errors[l]++;
           shadow_pos[l] = 0;
-        end else if (b.kind == LINK_CELL) begin
+        end else if (b.kind == LINK_CELL || (b.kind == SYNC_KIND && l < CM_IN_FIRST)) begin
           if (shadow_pos[l] == 0) begin
             if (int'(cycle[1:0]) != (link_phase + link_offset(l)) % 4) shadow_errors[l]++;
-            shadow_tag[l] = b.side;
+            shadow_tag[l]  = b.side;
+            shadow_sync[l] = b.kind == SYNC_KIND;
+          end else if (shadow_sync[l] != (b.kind == SYNC_KIND)) begin
+            shadow_errors[l]++;
           end else if (shadow_pos[l] < 3 && b.side != '0) begin
             shadow_errors[l]++;
           end
+          if (shadow_sync[l] && b.data != IDLE_DATA) shadow_errors[l]++;
           shadow_data[l][shadow_pos[l]] = b.data;
           if (shadow_pos[l] == 3) begin
             logic [31:0] crc;
@@ -359,6 +369,8 @@
                                               shadow_data[l][0]});
             if (b.side[31:0] != crc) shadow_errors[l]++;
             tag = rsf_tag_t'(shadow_tag[l]);
+            if (shadow_sync[l] && (tag.mcast || tag.group != '0 || int'(tag.dest_om) != (l - RX_FIRST) / K))
+              shadow_errors[l]++;
             if (l >= CM_IN_FIRST && l < CM_OUT_FIRST && int'(tag.src_port) / N != (l - CM_IN_FIRST) % K)
               shadow_errors[l]++;
             shadow_pos[l] = 0;
@@ -399,9 +411,11 @@
       rx_synced[l] = 1'b0;
       shadow_pos[l] = link_pos[l];
       shadow_tag[l] = link_tag[l];
+      shadow_sync[l] = link_sync[l];
       shadow_data[l] = link_data[l];
       rx_link_errors[l] = 0;
       rx_crc_fails[l] = 0;
+      rx_marker_drops[l] = 0;
       rx_setup_drops[l] = 0;
       hit_beats[l] = 0;
       hit_cells[l] = 0;
@@ -458,9 +472,106 @@
   function automatic int link_losses();
     int total = 0;
     for (int l = RX_FIRST; l < LINKS; l++) begin
-      if (l < CM_IN_FIRST || l >= CM_OUT_FIRST) total += rx_crc_fails[l];
+      if (l < CM_IN_FIRST || l >= CM_OUT_FIRST) total += rx_crc_fails[l] - rx_marker_drops[l];
       else total += rx_setup_drops[l];
     end
+    return total;
+  endfunction
+
+  // ---------------------------------------------------------------- SYNC MARKERS
+  localparam int TX_SYNC_MARKERS_OFFSET = 'h10;  // from TX DIRECT_CELLS
+
+  localparam int FLOWS = N * N * 2;  // source local port, destination local port, class
+
+  int markers_sent[K];  // sync markers on the direct links of each IM since reset
+  int marker_base[K];
+  int marker_errors = 0;
+  int marker_reset_slot[K] = '{default: -1};  // slot in which an IM's own reset clears its flags
+
+  // Pending flags and next stamps of the unicast flows, per IM and OM, from
+  // the cells on the transmit links
+  bit flow_pending[K][K][FLOWS];
+  logic [15:0] flow_stamp[K][K][FLOWS];
+  bit flow_cleared[K][FLOWS];
+  bit flow_set[K][FLOWS];
+  int flow_count = FLOWS;
+
+  function automatic int flow_of(rsf_tag_t tag);
+    int destination = 0;
+    for (int b = 0; b < N; b++) if (tag.dest_ports[b]) destination = b;
+    return ((int'(tag.src_port) % N) * N + destination) * 2 + int'(tag.cls);
+  endfunction
+
+  task automatic marker_error(string what);
+    marker_errors++;
+    if (marker_errors <= 10) $display("ERROR cycle %0d: %s", cycle, what);
+  endtask
+
+  // A marker in slot T is picked from the flags left by the cells of T - 1.
+  // A CM cell and a direct cell or marker of one flow in one slot leave it pending.
+  always @(posedge clk) begin
+    if (in_reset || !started) begin
+      for (int i = 0; i < K; i++) begin
+        markers_sent[i] = 0;
+        for (int j = 0; j < K; j++)
+          for (int f = 0; f < flow_count; f++) begin
+            flow_pending[i][j][f] = 1'b0;
+            flow_stamp[i][j][f] = '0;
+          end
+      end
+    end else if (link_phase >= 0 && int'(cycle[1:0]) == link_phase) begin
+      for (int i = 0; i < K; i++) begin
+        if (marker_reset_slot[i] >= 0 && dut_slot(cycle) == marker_reset_slot[i]) begin
+          for (int j = 0; j < K; j++) for (int f = 0; f < flow_count; f++) flow_pending[i][j][f] = 1'b0;
+          marker_reset_slot[i] = -1;
+        end
+        for (int j = 0; j < K; j++)
+          for (int f = 0; f < flow_count; f++) begin
+            flow_cleared[j][f] = 1'b0;
+            flow_set[j][f] = 1'b0;
+          end
+
+        // direct links, then the CM links in stamp order
+        for (int j = 0; j < K; j++) begin
+          rsf_link_beat_t b;
+          rsf_tag_t tag;
+          int f;
+          b = link_beat[i*K+j];
+          tag = rsf_tag_t'(b.side);
+          f = flow_of(tag);
+          if (b.kind == SYNC_KIND) begin
+            markers_sent[i]++;
+            if (!flow_pending[i][j][f])
+              marker_error($sformatf("IM %0d sent a marker to OM %0d for flow %0d, which is not pending", i, j, f));
+            else if (tag.seq != flow_stamp[i][j][f])
+              marker_error($sformatf("IM %0d marker to OM %0d for flow %0d has stamp %0d, next cell takes %0d", i, j,
+                                     f, tag.seq, flow_stamp[i][j][f]));
+            flow_cleared[j][f] = 1'b1;
+          end else if (b.kind == LINK_CELL && !tag.mcast) begin
+            flow_cleared[j][f] = 1'b1;
+            flow_stamp[i][j][f] = 16'(tag.seq + 1);
+          end
+        end
+        for (int c = 0; c < C; c++) begin
+          rsf_link_beat_t b;
+          rsf_tag_t tag;
+          b = fx_im_cm_tx[c*K+i];
+          tag = rsf_tag_t'(b.side);
+          if (b.kind == LINK_CELL && !tag.mcast) begin
+            flow_set[tag.dest_om][flow_of(tag)] = 1'b1;
+            flow_stamp[i][tag.dest_om][flow_of(tag)] = 16'(tag.seq + 1);
+          end
+        end
+        for (int j = 0; j < K; j++)
+          for (int f = 0; f < flow_count; f++)
+            flow_pending[i][j][f] = (flow_pending[i][j][f] && !flow_cleared[j][f]) || flow_set[j][f];
+      end
+    end
+  end
+
+  function automatic int markers_total();
+    int total = 0;
+    for (int i = 0; i < K; i++) total += markers_sent[i];
     return total;
   endfunction
 
@@ -632,6 +743,8 @@
   int want_ib_parity[K];
   int want_ia_parity[K];
   int want_oa_parity[K];
+  int want_om_drops[K];
+  int want_mc_no_path[K];
   int want_cn_injected[MESSAGE_KINDS];
   int want_reason_losses;  // cells lost before their stamp, read from reason counters a reset has since cleared
 
@@ -661,6 +774,8 @@
       want_ib_parity[m] = 0;
       want_ia_parity[m] = 0;
       want_oa_parity[m] = 0;
+      want_om_drops[m] = 0;
+      want_mc_no_path[m] = 0;
     end
     for (int k = 0; k < MESSAGE_KINDS; k++) want_cn_injected[k] = 0;
     for (int p = 0; p < P; p++) begin
@@ -671,6 +786,7 @@
     for (int i = 0; i < K; i++) begin
       direct_base[i] = 0;
       central_base[i] = 0;
+      marker_base[i] = 0;
     end
     inject_slots_expected = 0;
   endtask
@@ -692,6 +808,7 @@
       want_reg(FR_OB_ECC_DROPS, j, want_ob_ecc_drops[j], $sformatf("OM %0d ECC_DROPS", j));
       want_reg(FR_OB_PARITY_ERRORS, j, want_ob_parity[j], $sformatf("OM %0d PARITY_ERRORS", j));
       want_reg(FR_OA_MSG_PARITY_ERRORS, j, want_oa_parity[j], $sformatf("OM %0d MSG_PARITY_ERRORS", j));
+      want_reg(FR_OB_MCAST_LOST, j, 0, $sformatf("OM %0d MCAST_LOST", j));
       losses += want_ob_ecc_drops[j];
     end
     for (int c = 0; c < C; c++) begin
@@ -716,6 +833,8 @@
       want_reg(FR_TX_ECC_CORRECTED, i, want_tx_corrected[i], $sformatf("IM %0d ECC_CORRECTED", i));
       want_reg(FR_TX_ECC_DROPS, i, want_tx_ecc_drops[i], $sformatf("IM %0d ECC_DROPS", i));
       want_reg(FR_IA_MSG_PARITY_ERRORS, i, want_ia_parity[i], $sformatf("IM %0d MSG_PARITY_ERRORS", i));
+      want_reg(FR_IB_OM_DROPS, i, want_om_drops[i], $sformatf("IM %0d OM_DROPS", i));
+      want_reg(FR_IB_MC_NO_PATH, i, want_mc_no_path[i], $sformatf("IM %0d MC_NO_PATH", i));
       losses += want_tx_ecc_drops[i];
     end
     for (int p = 0; p < P; p++) begin
@@ -926,8 +1045,10 @@
       fx_rd(fr_addr(FR_EG_LOST, p), value);
       egress_lost += int'(value);
     end
-    $display("RESULT name=%s figure=trailing_loss lost=%0d inside=%0d elsewhere=%0d egress_lost=%0d removed=%0d",
-             result.name, tb_count(COUNT_LOST), tb_fx_loss(1), tb_fx_loss(0), egress_lost, removed);
+    $display("RESULT name=%s figure=trailing_loss lost=%0d inside=%0d elsewhere=%0d egress_lost=%0d %s",
+             result.name, tb_count(COUNT_LOST), tb_fx_loss(1), tb_fx_loss(0), egress_lost,
+             $sformatf("removed=%0d markers=%0d", removed, markers_total()));
+    result.check(markers_total() > 0, "no sync marker was sent");
     result.check(tb_count(COUNT_LOST) > 0, $sformatf("no cell was lost in CM %0d", cm));
     result.check(tb_fx_loss(0) == 0, $sformatf("%0d cells lost that never entered CM %0d", tb_fx_loss(0), cm));
     result.check(egress_lost == tb_count(COUNT_LOST), $sformatf(
@@ -939,9 +1060,11 @@
   // CM mask writes at random phases under load, so removals meet accepted matches.
   task automatic test_fault_cm_remove_match(test_result result);
     int expected[DROP_REASONS];
+    fx_clear_wants();
     set_ctrl(1'b0, 1'b0);
     start_traffic(PATTERN_UNIFORM, 1'b0, 0.9);
     wait_slots(200);
+    fx_start_checks();
     // the write starts in each phase in turn, so its end meets the accept phase
     for (int k = 0; k < 40; k++) begin
       int cm = tb_random(C);
@@ -955,7 +1078,7 @@
     wait_slots(100);
     drain();
     no_drops(expected);
-    finish(result, expected);
+    fx_end(expected);
   endtask
 
   // y steps down by one CM at a time to C - 2 and back under load; bulks follow.
@@ -966,8 +1089,10 @@
     set_ctrl(1'b0, 1'b0);
     for (int y = C; y >= (C > 2 ? C - 2 : 1); y--) steps.push_back(y);
     for (int y = steps[steps.size()-1] + 1; y <= C; y++) steps.push_back(y);
+    fx_clear_wants();
     start_traffic(PATTERN_UNIFORM, 1'b0, 0.9);
     wait_slots(200);
+    fx_start_checks();
     fx_watch = 1'b1;
     foreach (steps[s]) begin
       int y = steps[s];
@@ -989,7 +1114,7 @@
     result.check(fx_bulk_split == 0, $sformatf("%0d slots sent one IM's CM cells to two OMs", fx_bulk_split));
     drain();
     no_drops(expected);
-    finish(result, expected);
+    fx_end(expected);
   endtask
 
   // A direct link fails by injection while bulk unloads to its OM continue.
@@ -1212,6 +1337,128 @@
     fx_end(expected);
   endtask
 
+  // ---------------------------------------------------------------- MULTICAST ROWS
+  // A unit raises one uncorrectable-error pulse in every cycle with a dropped
+  // copy, so a multicast row gives between one pulse and one per copy.
+  task automatic fx_check_ecc_events(test_result result, string what, int unit, int module_index, int copies);
+    int events[EVENT_KINDS];
+    logic [31:0] value;
+    fx_rd(fr_addr(FR_EVENTS, EVENT_ECC_UNCORRECTABLE), value);
+    result.check(value >= 1 && value <= copies, $sformatf("%s: EVENTS[%0d] reads %0d, expected 1 to %0d", what,
+                                                          EVENT_ECC_UNCORRECTABLE, value, copies));
+    fx_no_events(events);
+    events[EVENT_ECC_UNCORRECTABLE] = int'(value);
+    fx_check_events(result, what, EVENT_ECC_UNCORRECTABLE, unit, module_index, -1, events, 1'b1);
+  endtask
+
+  function automatic int fx_copies_gone(int id, int lost_before);
+    return tb_mc_count(MC_COPIES_LOST) - lost_before + popcount(tb_mc_pending(id, 0)) +
+        popcount(tb_mc_pending(id, 1));
+  endfunction
+
+  // An uncorrectable row under a multicast cell, first in its IM and then in
+  // one OM of its set, while the other IMs send unicast around it.
+  task automatic test_fault_ecc_mcast(test_result result);
+    int expected[DROP_REASONS];
+    int im = 1 % K;
+    int group = 21;
+    int oms[3];
+    int hit_om;
+    int copies;
+    int hit_copies;
+    int cell_id;
+    int lost_before;
+    int delivered_before;
+    int gone;
+    int delivered;
+    logic [63:0] map;
+    no_drops(expected);
+    fx_clear_wants();
+    set_ctrl(1'b0, 1'b0);
+    wait_slots(MC_CLEAR_SLOTS);
+
+    // two ports on each of two other OMs, one port of its own OM
+    oms = '{(im + 1) % K, (im + 2) % K, im};
+    map = '0;
+    map[oms[0]*N] = 1'b1;
+    map[oms[0]*N+N-1] = 1'b1;
+    map[oms[1]*N+1] = 1'b1;
+    map[oms[1]*N+2] = 1'b1;
+    map[oms[2]*N+2] = 1'b1;
+    copies = popcount(map[31:0]) + popcount(map[63:32]);
+    tb_mc_set_map(group, int'(map[31:0]), int'(map[63:32]));
+    fx_wr(fx_addr(FX_MC_LOW, group), tb_mc_map_word(group, 0));
+    fx_wr(fx_addr(FX_MC_HIGH, group), tb_mc_map_word(group, 1));
+
+    for (int p = 0; p < P; p++) void'(tb_send_cell(p, (p + 5) % P, 0, FAULT_NONE));
+    drain();
+    fx_start_checks();
+    fx_calibrate_slot(result);
+    irq_enabled = 1'b1;
+    fx_wr(fr_addr(FR_IRQ_ENABLE, 0), 32'hff);
+    fx_clear_events();
+
+    // IM row: no copy goes on a link, one drop per link of the set
+    lost_before = tb_mc_count(MC_COPIES_LOST);
+    delivered_before = tb_mc_count(MC_COPIES_DELIVERED);
+    inject(result, INJ_IM_RAM, im, RAM_ROW_DOUBLE, 1);
+    wait_slots(2);
+    head_seen = 1'b0;
+    head_bulk_slot = -1;
+    head_im = im;
+    head_om = oms[0];
+    cell_id = tb_send_mcast(im * N, group, 0);
+    head_id = cell_id;
+    for (int i = 0; i < K; i++) if (i != im) fx_burst(i, oms[i%3], 3);
+    wait_slots(8);
+    void'(tb_send_mcast(im * N, group, 0));
+    for (int l = 0; l < N; l++) void'(tb_send_cell(im * N + l, oms[l%3] * N + l, 0, FAULT_NONE));
+    drain();
+    gone = fx_copies_gone(cell_id, lost_before);
+    delivered = tb_mc_count(MC_COPIES_DELIVERED) - delivered_before;
+    $display("RESULT name=%s figure=im_row copies=%0d gone=%0d delivered=%0d", result.name, copies, gone,
+             delivered);
+    result.check(!head_seen, $sformatf("a copy of multicast cell %0d went on a link", cell_id));
+    result.check(gone == copies && delivered == copies, $sformatf(
+                 "IM row: %0d of %0d copies of the hit cell gone, %0d copies of the cell behind it delivered",
+                 gone, copies, delivered));
+    head_id = -1;
+    want_tx_ecc_drops[im] = 3;
+    fx_check_ecc_events(result, "multicast row in the IM", UNIT_IM, im, 3);
+
+    // OM row: both copies in that OM are dropped at their reads, the others leave
+    hit_om = oms[0];
+    hit_copies = 2;
+    lost_before = tb_mc_count(MC_COPIES_LOST);
+    delivered_before = tb_mc_count(MC_COPIES_DELIVERED);
+    inject(result, INJ_OM_RAM, hit_om, RAM_ROW_DOUBLE, 1);
+    wait_slots(2);
+    cell_id = tb_send_mcast(im * N, group, 0);
+    for (int i = 0; i < K; i++) if (i != im) fx_burst(i, oms[1], 3);
+    wait_slots(20);
+    void'(tb_send_mcast(im * N, group, 0));
+    for (int i = 0; i < K; i++) fx_burst(i, hit_om, 2);
+    drain();
+    gone = fx_copies_gone(cell_id, lost_before);
+    delivered = tb_mc_count(MC_COPIES_DELIVERED) - delivered_before;
+    $display("RESULT name=%s figure=om_row copies=%0d gone=%0d delivered=%0d", result.name, copies, gone,
+             delivered);
+    result.check(gone == hit_copies && delivered == 2 * copies - hit_copies, $sformatf(
+                 "OM row: %0d copies of the hit cell gone, expected %0d, and %0d copies delivered, expected %0d",
+                 gone, hit_copies, delivered, 2 * copies - hit_copies));
+    want_ob_ecc_drops[hit_om] = hit_copies;
+    fx_check_ecc_events(result, "multicast row in the OM", UNIT_OM, hit_om, hit_copies);
+
+    fx_wr(fr_addr(FR_IRQ_ENABLE, 0), 0);
+    irq_enabled = 1'b0;
+    // The scoreboard writes off a lost copy on each port of its map, and the
+    // transfer stage counts one drop per link, so the IM row leaves copies less
+    // links to account for. A copy dropped in the OM leaves no egress count.
+    want_reason_losses = copies - 3;
+    expected[DROP_LOST] = -(copies - 3) - hit_copies;
+    fx_end(expected);
+  endtask
+
   // ---------------------------------------------------------------- INJECTION CLASSES
   int step_errors[LINKS];  // link errors, CRC or check fails and setup drops before the step
   int step_hits[LINKS];
@@ -1319,13 +1566,19 @@
     int kinds[3] = '{EVENT_ECC_CORRECTED, EVENT_ECC_UNCORRECTABLE, EVENT_FATAL};
     int events[EVENT_KINDS];
     string what;
+    bit quiet = at_om && request == RAM_ROW_DOUBLE;
     what = $sformatf("%s request %0d", kind.name(), request);
+
+    // A sync marker takes an OM row like a cell, and losing it loses no cell,
+    // so the double flip in an OM waits for a quiet fabric and lands on the burst.
+    if (quiet) drain();
     fx_step_start();
     inject(result, kind, module_index, request, 1);
     wait_slots(2);
     if (at_om) fx_burst((module_index + 1) % K, module_index, 2);
     else fx_burst(module_index, (module_index + 1) % K, 2);
     wait_slots(40);
+    if (quiet) start_traffic(PATTERN_UNIFORM, 1'b0, 0.3);
     result.check(fx_step_links() == 0, $sformatf("%s: %0d links saw errors", what, fx_step_links()));
     if (request == RAM_ROW_SINGLE && at_om) want_ob_corrected[module_index]++;
     if (request == RAM_ROW_SINGLE && !at_om) want_tx_corrected[module_index]++;
@@ -1707,6 +1960,9 @@
       fx_rd(24'(tb_reg(REG_TX_CM_CELLS, i)), value);
       result.check(value == central, $sformatf("IM %0d CM_CELLS reads %0d, links carried %0d", i, value,
                                                central));
+      fx_rd(24'(tb_reg(REG_TX_DIRECT_CELLS, i) + TX_SYNC_MARKERS_OFFSET), value);
+      result.check(value == markers_sent[i] - marker_base[i], $sformatf(
+                   "IM %0d SYNC_MARKERS reads %0d, links carried %0d", i, value, markers_sent[i] - marker_base[i]));
       fx_rd(24'(tb_reg(REG_IB_FREE_ROWS, i)), value);
       fx_rd(24'(tb_reg(REG_IB_QUEUED_CELLS, i)), queued);
       result.check(value == CFG.ib_cells && queued == 0, $sformatf(
@@ -1724,6 +1980,8 @@
     fx_check_unit_counters(result);
     result.check(tb_errors() == 0, $sformatf("%0d scoreboard errors", tb_errors()));
     result.check(monitor_errors == 0, $sformatf("%0d monitor errors", monitor_errors));
+    result.check(marker_errors == 0, $sformatf("%0d sync markers broke the pending-flow rule", marker_errors));
+    $display("RESULT name=%s figure=sync_markers markers=%0d slots=%0d", result.name, markers_total(), slot_now());
     $display("cells: generated %0d, accepted %0d, delivered %0d, lost %0d", tb_count(COUNT_GENERATED),
              tb_count(COUNT_ACCEPTED), tb_count(COUNT_DELIVERED), tb_count(COUNT_LOST));
     if (result.failures == 0) $display("TEST PASSED %s", result.name);
@@ -1979,6 +2237,7 @@
       im_link_slots.delete();
       fx_write_in_slot(fr_addr(FR_RESTART_IM, 0), 32'h1 << im, dut_slot(cycle) + 1, out);
       out = (out + 1) & 32'hffff;
+      marker_reset_slot[im] = (out + drain_slots) & 32'hffff;
       fx_rd(fr_addr(FR_IM_ACTIVE, 0), value);
       result.check(!value[im], $sformatf("round %0d: IM_ACTIVE %02x in slot %0d, IM %0d out of service from slot %0d",
                                          round, value[7:0], dut_slot(cycle), im, out));
@@ -2004,6 +2263,7 @@
       central_base[im] = 0;
       for (int j = 0; j < K; j++) direct_base[im] += link_cells[im*K+j];
       for (int c = 0; c < C; c++) central_base[im] += link_cells[CM_IN_FIRST+c*K+im];
+      marker_base[im] = markers_sent[im];
 
       // around the reset: status, a table read, the first cycle after it
       addrs.delete();
@@ -2177,6 +2437,26 @@
       $display("RESULT name=%s figure=om_restart round=%0d out_of_service=%0d reset=%0d", result.name, round, out,
                reset_slot);
       wait_slots(scaled(500));
+
+      // first cells after the reset
+      if (reset_slot >= 0) begin
+        int first_in = first_slot_from(om_link_slots, reset_slot);
+        int first_out = first_slot_from(om_valid_slots, reset_slot);
+        $display("RESULT name=%s figure=om_back round=%0d back_in_service=%0d first_link_cell=%0d first_egress=%0d",
+                 result.name, round, reset_slot + 3, first_in, first_out);
+        // The fill and the requests for link slot T use the mask of T - 5, so the
+        // OM, back in the mask from b + 3, can take its first cell in b + 8.
+        result.check(slots_within(om_link_slots, reset_slot, reset_slot + 7) == 0, $sformatf(
+                     "round %0d: a link carried a cell into OM %0d before slot %0d, back in service in slot %0d",
+                     round, om, reset_slot + 8, reset_slot + 3));
+        // At load 0.6 the ports of one OM are offered more than two cells a slot.
+        result.check(first_in >= 0 && slot_after(first_in, reset_slot) <= 32, $sformatf(
+                     "round %0d: OM %0d took its first cell in slot %0d, back in service in slot %0d", round, om,
+                     first_in, reset_slot + 3));
+        result.check(first_out >= 0 && slot_after(first_out, first_in) >= 0 && slot_after(first_out, first_in) <= 16,
+                     $sformatf("round %0d: OM %0d sent its first cell in slot %0d, took it in slot %0d", round, om,
+                               first_out, first_in));
+      end
     end
     watch_om = -1;
     wait_slots(scaled(1000));
@@ -2188,6 +2468,7 @@
     for (int i = 0; i < K; i++) begin
       fx_rd(fr_addr(FR_IB_OM_DROPS, i), value);
       om_drops += int'(value);
+      want_om_drops[i] = int'(value);
     end
     for (int p = 0; p < P; p++) begin
       fx_rd(fr_addr(FR_IN_NO_PATH, p), value);
@@ -2216,6 +2497,7 @@
     logic [31:0] value;
     bit error;
     int waited;
+    fx_clear_wants();
     wait_slots(MC_CLEAR_SLOTS);
     mc_program_random(50, 6, P);
     tb_mc_set_traffic(0.2, 50, 6);
@@ -2242,12 +2524,13 @@
     // traffic again once the table is written back
     wait_slots(MC_CLEAR_SLOTS);
     mc_program_random(50, 6, P);
+    fx_start_checks();
     start_traffic(PATTERN_UNIFORM, 1'b0, 0.6);
     wait_slots(scaled(3000));
     drain();
     mc_check_copies(result, 0);
     no_drops(expected);
-    finish(result, expected);
+    fx_end(expected);
   endtask
 
   task automatic run_fault_tests(string name, test_result result, output bit found);
@@ -2258,6 +2541,7 @@
       "fault_y_steps": test_fault_y_steps(result);
       "fault_direct": test_fault_direct(result);
       "fault_ecc_head": test_fault_ecc_head(result);
+      "fault_ecc_mcast": test_fault_ecc_mcast(result);
       "fault_classes": test_fault_classes(result);
       "fault_reset_mcast": test_fault_reset_mcast(result);
       "fault_cm_restart": test_fault_cm_restart(result);
