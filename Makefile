@@ -41,7 +41,8 @@ export SIM_JOBS ?= $(JOBS)
 UNITS := $(sort $(notdir $(wildcard dv/unit/*)))
 TOPS  := rsf_fabric rsf_fabric_layout rsf_fabric_pkt
 
-.PHONY: all ci lint test targets coverage elab formal model mutants synth clean $(addprefix unit-,$(UNITS)) top top-layout
+.PHONY: all ci lint test targets coverage elab formal model mutants synth clean $(addprefix unit-,$(UNITS)) top top-layout \
+        top-pkt top-pkt-layout
 
 all: lint test elab
 
@@ -90,6 +91,26 @@ $(BUILD)/top_layout/Vtb_rsf_fabric: $(TOP_SOURCES)
 top-layout: $(BUILD)/top_layout/Vtb_rsf_fabric
 	@RUN_SCOPE=layout SIM_ARGS=+quick scripts/run_sims $< dv/top/runs $(BUILD)/top_layout
 
+# ---------------------------------------------------------------- packet top tests
+# The packet testbench is built like the cell top: full size for top-pkt, layout sizes with
+# shortened runs for top-pkt-layout, which make test runs.
+PKT_SOURCES := $(wildcard rtl/*.sv rtl/*/*.sv dv/pkt/* dv/model/rsf_tb_common.* dv/top/rsf_tb_common_pkg.sv dv/top/rsf_tb_harness.svh) rtl/rsf_fabric_pkt.f
+$(BUILD)/top_pkt/Vtb_rsf_fabric_pkt: $(PKT_SOURCES)
+	@mkdir -p $(BUILD)/top_pkt
+	@($(VERILATOR) $(VFLAGS) --output-groups 0 -Mdir $(BUILD)/top_pkt --top-module tb_rsf_fabric_pkt -f dv/pkt/files.f \
+	  && $(call tests_O0,$(BUILD)/top_pkt) && $(VMAKE) $(BUILD)/top_pkt -f Vtb_rsf_fabric_pkt.mk -f tests_O0.mk) > $(BUILD)/top_pkt/build.log 2>&1 || (tail -40 $(BUILD)/top_pkt/build.log; echo "FAIL top_pkt/build" >> $(RESULTS); exit 1)
+
+top-pkt: $(BUILD)/top_pkt/Vtb_rsf_fabric_pkt
+	@scripts/run_sims $< dv/pkt/runs $(BUILD)/top_pkt
+
+$(BUILD)/top_pkt_layout/Vtb_rsf_fabric_pkt: $(PKT_SOURCES)
+	@mkdir -p $(BUILD)/top_pkt_layout
+	@($(VERILATOR) $(VFLAGS) --output-groups 0 +define+RSF_TB_LAYOUT -Mdir $(BUILD)/top_pkt_layout --top-module tb_rsf_fabric_pkt -f dv/pkt/files.f \
+	  && $(call tests_O0,$(BUILD)/top_pkt_layout) && $(VMAKE) $(BUILD)/top_pkt_layout -f Vtb_rsf_fabric_pkt.mk -f tests_O0.mk) > $(BUILD)/top_pkt_layout/build.log 2>&1 || (tail -40 $(BUILD)/top_pkt_layout/build.log; echo "FAIL top_pkt_layout/build" >> $(RESULTS); exit 1)
+
+top-pkt-layout: $(BUILD)/top_pkt_layout/Vtb_rsf_fabric_pkt
+	@RUN_SCOPE=layout SIM_ARGS=+quick scripts/run_sims $< dv/pkt/runs $(BUILD)/top_pkt_layout
+
 # The fabric targets: these lines of dv/top/runs at full length on the full build.
 TARGET_RUNS := zero_load zero_load_eager2 throughput_uniform throughput_uniform_eager2 \
                throughput_trans_diagonal throughput_trans_diagonal_eager2 throughput_bi_diagonal \
@@ -110,11 +131,12 @@ FULL ?=
 test:
 	@rm -f $(BUILD)/results.txt
 	@mkdir -p $(BUILD)
-	@for d in $(BUILD)/unit $(BUILD)/top $(BUILD)/top_layout; do [ -d $$d ] && find $$d -name '*.dat' -delete; done; true
+	@for d in $(BUILD)/unit $(BUILD)/top $(BUILD)/top_layout $(BUILD)/top_pkt_layout; do [ -d $$d ] && find $$d -name '*.dat' -delete; done; true
 	@$(MAKE) --no-print-directory -k -j $(JOBS) JOBS=1 $(foreach u,$(UNITS),$(BUILD)/unit/$(u)/Vtb_$(u)) > /dev/null 2>&1 || true
 	@rm -f $(BUILD)/results.txt
 	@fail=0; for u in $(UNITS); do $(MAKE) --no-print-directory unit-$$u || fail=1; done; \
 	  $(MAKE) --no-print-directory top-layout || fail=1; \
+	  $(MAKE) --no-print-directory top-pkt-layout || fail=1; \
 	  if [ -n "$(FULL)" ]; then $(MAKE) --no-print-directory targets || fail=1; fi; \
 	  scripts/summary $(BUILD)/results.txt; exit $$fail
 
@@ -124,7 +146,7 @@ test:
 # are printed, and the verdict is the coverage figure.
 coverage:
 	@$(MAKE) --no-print-directory test BUILD=$(BUILD)/coverage/build COVERAGE=1 || true
-	@scripts/coverage $(BUILD)/coverage $(addprefix $(BUILD)/coverage/build/,unit top top_layout)
+	@scripts/coverage $(BUILD)/coverage $(addprefix $(BUILD)/coverage/build/,unit top top_layout top_pkt_layout)
 
 # ---------------------------------------------------------------- lint
 lint:
