@@ -553,11 +553,137 @@ timeouts, stalls, slow reads and the read rates of 64 and 113 cells.
 against a scoreboard of descriptors, reads and releases. All five run in
 ``make test`` through their ``make unit-NAME`` targets.
 
-The packet top-level testbench (``dv/pkt``, with its model in
-``rsf_pkt_model.c`` and ``rsf_pkt_reasm.c``) has 19 lines in ``dv/pkt/runs``,
-all marked ``KNOWN``, and no make target yet. Its lines
-``review_uncorrectable`` and ``review_interleave`` hold the design-review
-cases S1 and S4.
+Packet top-level suite
+~~~~~~~~~~~~~~~~~~~~~~
+
+The packet testbench (``dv/pkt/tb_rsf_fabric_pkt.sv``) drives
+``rsf_fabric_pkt`` through its ports and the APB4 bus only. Its model
+(``rsf_pkt_model.c``) queues the packets of every line card, decides the
+verdict of every frame at ingress and keeps one queue of expected copies per
+source port, output port and class, unicast and multicast together. A packet
+taken at an egress port must match by its bytes a packet of its queue, and
+the packets ahead of it are written off as lost. So a packet that leaves
+twice, short, reordered or on a port outside its map is an error.
+
+At the end of every test we check, for every port:
+
+- the six segmenter counters against the model
+- ``PACKETS`` against the packets the monitor saw leave without the error bit
+- ``ABORTED`` against the packets that ended with the error bit
+- the discard counters plus ``ABORTED`` against the copies written off at
+  that port
+- ``LOST`` and ``REORDERED`` at zero, because no test loses a cell after its
+  stamp
+
+The monitors check that ``s_axis_tready_o`` and ``m_axis_tvalid_o`` stay low
+in reset, that an egress beat holds until it is taken, that ``m_axis_tuser_o``
+is the same on every beat of a packet, that ``tkeep`` follows the rule of the
+interface, that the error bit comes only with ``tlast``, and that no packet
+leaves longer than the largest or shorter than 64 bytes.
+
+``make top-pkt-layout`` runs every line of ``dv/pkt/runs`` on the layout build
+(packets of 64 to 1,024 bytes) with ``+quick``, and it is part of
+``make test``. ``make top-pkt`` runs the same lines at full length on the full
+build, where packets go up to 9,216 bytes.
+
+.. list-table::
+   :header-rows: 1
+
+   * - line
+     - traffic
+     - checks beyond the common ones
+   * - ``model_check``
+     - none
+     - the model's segmentation and reassembly against hand-built cells
+   * - ``smoke``
+     - Bernoulli 0.3 uniform, 64 to 1,518 bytes
+     - nothing lost
+   * - ``traffic_uniform``, ``traffic_trans_diagonal``, ``traffic_bi_diagonal``,
+       ``traffic_spread``
+     - Bernoulli 0.9, 64 bytes to the largest packet, one line per pattern
+     - nothing lost
+   * - ``traffic_spread_bursty``, ``traffic_uniform_bursty``
+     - bursts of mean 16 packets to one output, load 0.8
+     - nothing lost
+   * - ``backpressure``
+     - Bernoulli 0.7, line cards ready 40% of cycles, two ports not ready for
+       a quarter of the run
+     - nothing lost
+   * - ``stall``
+     - Bernoulli 0.6, one line card not ready for 384 slots with
+       ``STALL_SLOTS`` at 64
+     - at least one copy lost, every loss counted at its port
+   * - ``multicast``, ``multicast_bursty``
+     - 30% multicast over 16 random groups, Bernoulli or bursty 0.6
+     - every copy leaves whole on every port of its map
+   * - ``ingress_errors``
+     - good packets between short, long, bad-destination, broken-tkeep and
+       unterminated frames
+     - every drop counted under its reason, the good packets all leave
+   * - ``size_min``, ``size_max``
+     - Bernoulli 0.9 of 64-byte or of largest packets
+     - nothing lost
+   * - ``size_edges``
+     - 64, 111, 112, 113, 224, 225 bytes and the largest packet less one and
+       whole, from every port
+     - nothing lost
+   * - ``reset_traffic``
+     - reset while packets are on the wire at both ends, then traffic again
+     - traffic after the reset clean
+   * - ``reset_first_cycle``
+     - a packet from every port held valid through reset
+     - no beat taken before the third rising edge after ``rst_ni`` rises,
+       every packet leaves
+   * - ``review_uncorrectable``
+     - three double-bit row flips in every IM under packets of 400 bytes and
+       more, timeout at 8 units
+     - every packet that lost a cell is discarded and counted, none leaves
+       short
+   * - ``review_interleave``
+     - three rounds of largest packets from every port to the ports of OM 0
+     - cells held by open contexts of OM 0 (``STATUS``) never above 2kM, all
+       leave
+   * - ``lost_middle``
+     - a ten-cell unicast packet losing cell 4 and a multicast packet to
+       three ports losing cell 6, each followed by a packet of the same
+       context
+     - the packet is missing at every port it reaches with one
+       ``MISSING_DISCARDS`` each, the next packet leaves
+   * - ``lost_last``
+     - a ten-cell packet losing its last cell, then one losing its first
+     - no discard until the next packet of the context arrives, then one
+       ``MISSING_DISCARDS`` per lost packet and the next packet leaves
+   * - ``timeout``
+     - a ten-cell packet losing its last cell, ``TIMEOUT`` at 4 units
+     - ``TIMEOUT_DISCARDS`` still 0 at 64 slots after the source stopped and
+       1 at 248 slots, the next packet leaves
+   * - ``partial_bound``
+     - ``PARTIAL_MAX`` at 5, packets of six, seven and two cells
+     - six cells leave, seven are discarded with ``PARTIAL_DISCARDS``, two
+       leave, the partial count returns to 0
+
+A cell is lost on purpose by stopping the source at the end of the cell
+before it and arming one double-bit flip of the next bank row its IM writes.
+The cell is then dropped at the transfer stage before its stamp. The timeout
+bounds are counted from the cycle the source stopped, with 40 slots allowed
+for the last cell that went through to reach the OM. The group table is
+written only after its clear of 1,024 cycles after reset, because the APB
+driver does not wait that long for ``pready``. A drain ends when every
+expected copy has left or been written off, or when nothing has left for
+5,000 cycles.
+
+These lines are marked ``KNOWN``:
+
+- ``ingress_errors``. Frames dropped by the segmenter after their first
+  cells were sent still reach reassembly, which counts them in
+  ``ERROR_DISCARDS`` (172 over the 16 ports at seed 10). The good packets
+  and the segmenter counters are right. The IM of the packet build must
+  free an aborted packet's cells, and it is not built yet.
+- ``review_interleave``. The cells held by open contexts at OM 0 reach 137
+  against 80, OM 0 stops in xoff with no complete packet to send, and 32 of
+  48 packets never leave. The cell-build IM links the cells of a packet as
+  they come, so the packets of one IM interleave toward an OM. This is the
+  same missing complete-packet queueing.
 
 C model files
 -------------
@@ -600,7 +726,9 @@ Not covered yet
   ``make targets``, not in CI.
 - The trailing-loss sync marker at the transfer stage (``fault_trailing_loss``
   is a known failure).
-- The packet top-level suite, which has no make target.
+- The packet suite at full size (``make top-pkt``) has not been run.
+- Complete-packet queueing in the input buffer of the packet build is not
+  built, and the two known failures of the packet suite wait for it.
 - Cover properties in the RTL. Coverage is read from the Verilator coverage
   data by ``make coverage``.
 

@@ -6,6 +6,40 @@
     else $display("TEST FAILED: %s", result.name);
   endtask
 
+  // ---------------------------------------------------------------- DIRECTED HELPERS
+  localparam int LOSS_BYTES = 1024;  // ten cells, the last of one beat
+  localparam int LOSS_CELLS = (LOSS_BYTES + PAYLOAD_BYTES - 1) / PAYLOAD_BYTES;
+
+  task automatic read_reassembly(int port, ra_counter_e which, output longint value);
+    logic [31:0] data;
+    apb_read(24'(pkt_reassembly_counter(port, int'(which))), data);
+    value = longint'(data);
+  endtask
+
+  // Cells held by open contexts of a port (STATUS bits 27:16)
+  task automatic read_partial(int port, output int cells);
+    logic [31:0] data;
+    apb_read(24'(pkt_reg(PKT_REG_RA_STATUS, port)), data);
+    cells = int'(data) >> 16 & 'hfff;
+  endtask
+
+  // One double-bit flip on the next bank row the IM writes, from the next slot on
+  task automatic arm_im_double(int im);
+    apb_write(24'(pkt_reg(PKT_REG_INJ_TARGET, 0)), 32'(pkt_reg(PKT_REG_INJ_IM_DOUBLE, im)));
+    apb_write(24'(pkt_reg(PKT_REG_INJ_INTERVAL, 0)), 32'd1);
+    apb_write(24'(pkt_reg(PKT_REG_INJ_COUNT, 0)), 32'd1);
+    repeat (12) @(posedge clk);
+  endtask
+
+  // Until the frame has left or been written off at the port, or 20,000 cycles
+  task automatic wait_outcome(int id, int port);
+    for (int waited = 0; waited < 20000; waited += 10) begin
+      if (pkt_frame_state(id) == 2) return;
+      if (pkt_frame_state(id) == 1 && pkt_frame_outcome(id, port) >= 0) return;
+      repeat (10) @(posedge clk);
+    end
+  endtask
+
   // ---------------------------------------------------------------- TRAFFIC
   // Random traffic of one pattern, then a drain. Every accepted packet must leave whole and
   // in order on every port of its map.
@@ -191,14 +225,210 @@
     finish(result, 1'b0);
   endtask
 
-  // Every port sends maximum-size packets to the ports of OM 0 at once, so 64 packets are
-  // open in the ingress ports together. All must complete and leave.
+  // Every port sends maximum-size packets to the ports of OM 0 at once, so every ingress port
+  // has a packet open. The IM links a packet only once it is whole, so the cells held by open
+  // contexts at the ports of OM 0 never exceed 2kM. All packets must complete and leave.
   task automatic test_review_interleave(test_result result);
+    int bound = 2 * K * ((MAX_BYTES + PAYLOAD_BYTES - 1) / PAYLOAD_BYTES);
+    int most = 0;
+    int quiet = 0;
     set_class_map(8'b1010_1010);
     for (int round = 0; round < 3; round++)
       for (int p = 0; p < P; p++) void'(pkt_send(p, p % N, round % 2, MAX_BYTES, FAULT_NONE));
-    drain(40000);
+
+    while (quiet < 4000 && !(backlog() == 0 && pkt_count(COUNT_COPIES_DELIVERED) ==
+                              pkt_count(COUNT_COPIES_EXPECTED))) begin
+      int held = 0;
+      longint delivered = pkt_count(COUNT_COPIES_DELIVERED);
+      for (int l = 0; l < N; l++) begin
+        int cells;
+        read_partial(l, cells);
+        held += cells;
+      end
+      if (held > most) most = held;
+      if (pkt_count(COUNT_COPIES_DELIVERED) == delivered) quiet += 4 * N;
+      else quiet = 0;
+    end
+    $display("cells held by open contexts at OM 0: at most %0d, bound %0d", most, bound);
+    result.check(most <= bound, $sformatf("OM 0 held %0d cells of open packets, more than 2kM = %0d",
+                                          most, bound));
+    drain();
     finish(result);
+  endtask
+
+  // ---------------------------------------------------------------- LOST CELLS
+  // A packet of ten cells from one source, alone in the fabric. The source stops at the end
+  // of cell `lost` - 1 and the next bank row its IM writes gets a double-bit flip, so cell
+  // `lost` is dropped at the transfer stage before its stamp.
+  task automatic send_losing_cell(int source, int dest, bit mcast, int tc, int lost, output int id);
+    if (lost > 0) stop_beat[source] = CELL_BEATS * lost;
+    else arm_im_double(source / N);
+    if (mcast) id = pkt_send_mcast(source, dest, tc, LOSS_BYTES);
+    else id = pkt_send(source, dest, tc, LOSS_BYTES, FAULT_NONE);
+    if (lost == 0) return;
+
+    while (frame_beats[source] < stop_beat[source]) @(posedge clk);
+    repeat (100) @(posedge clk);
+    arm_im_double(source / N);
+    stop_beat[source] = 0;
+  endtask
+
+  // The frame's copies at every port of map must reach the given outcome
+  task automatic expect_outcome(test_result result, int id, longint unsigned map, int outcome,
+                                string what);
+    for (int port = 0; port < P; port++)
+      if (map[port])
+        result.check(pkt_frame_outcome(id, port) == outcome, $sformatf(
+                     "%s: frame %0d at port %0d has outcome %0d, expected %0d", what, id, port,
+                     pkt_frame_outcome(id, port), outcome));
+  endtask
+
+  // Reassembly counters of every port of map, all zero but one
+  task automatic expect_discards(test_result result, longint unsigned map, ra_counter_e which,
+                                 int count);
+    for (int port = 0; port < P; port++)
+      if (map[port])
+        for (int c = RA_MISSING; c <= RA_STALL_DISCARDS; c++) begin
+          longint value;
+          longint want = c == int'(which) ? longint'(count) : 0;
+          read_reassembly(port, ra_counter_e'(c), value);
+          result.check(value == want, $sformatf("port %0d reassembly %s reads %0d, expected %0d",
+                                                port, ra_counter_e'(c), value, want));
+        end
+  endtask
+
+  // A cell lost in the middle of a unicast and of a multicast packet. Each packet is discarded
+  // whole at every port it reaches, and the next packet of the same context leaves clean.
+  task automatic test_lost_middle(test_result result);
+    int lost_id;
+    int next_id;
+    int source = 1;
+    int dest = P - 2;
+    longint unsigned group_map = (64'(1) << 2) | (64'(1) << (N + 1)) | (64'(1) << (P - 1));
+    logic [31:0] hits;
+    set_class_map(8'b1010_1010);
+    pkt_keep_frames(1);
+    write_group(5, group_map);
+
+    send_losing_cell(source, dest, 1'b0, 0, 4, lost_id);
+    next_id = pkt_send(source, dest, 0, 300, FAULT_NONE);
+    wait_outcome(next_id, dest);
+    expect_outcome(result, lost_id, 64'(1) << dest, 0, "unicast packet that lost cell 4");
+    expect_outcome(result, next_id, 64'(1) << dest, 1, "unicast packet after it");
+    expect_discards(result, 64'(1) << dest, RA_MISSING, 1);
+
+    send_losing_cell(source, 5, 1'b1, 1, 6, lost_id);
+    next_id = pkt_send_mcast(source, 5, 1, 500);
+    for (int port = 0; port < P; port++) if (group_map[port]) wait_outcome(next_id, port);
+    expect_outcome(result, lost_id, group_map, 0, "multicast packet that lost cell 6");
+    expect_outcome(result, next_id, group_map, 1, "multicast packet after it");
+    expect_discards(result, group_map, RA_MISSING, 1);
+
+    apb_read(24'(pkt_reg(PKT_REG_INJ_DONE, 0)), hits);
+    result.check(hits == 2, $sformatf("%0d injections made, expected 2", hits));
+    drain();
+    finish(result, 1'b0);
+  endtask
+
+  // The last cell of a packet lost. The context stays open until the next packet of the
+  // context arrives, which discards it as missing and then leaves clean.
+  task automatic test_lost_last(test_result result);
+    int lost_id;
+    int next_id;
+    int source = N + 2;
+    int dest = 3;
+    longint value;
+    set_class_map(8'b1010_1010);
+    pkt_keep_frames(1);
+
+    send_losing_cell(source, dest, 1'b0, 1, LOSS_CELLS - 1, lost_id);
+    repeat (400) @(posedge clk);
+    read_reassembly(dest, RA_MISSING, value);
+    result.check(value == 0, "discarded before the next packet came");
+    next_id = pkt_send(source, dest, 1, 200, FAULT_NONE);
+    wait_outcome(next_id, dest);
+    expect_outcome(result, lost_id, 64'(1) << dest, 0, "packet that lost its last cell");
+    expect_outcome(result, next_id, 64'(1) << dest, 1, "packet after it");
+    expect_discards(result, 64'(1) << dest, RA_MISSING, 1);
+
+    send_losing_cell(source, dest, 1'b0, 1, 0, lost_id);
+    next_id = pkt_send(source, dest, 1, 150, FAULT_NONE);
+    wait_outcome(next_id, dest);
+    expect_outcome(result, lost_id, 64'(1) << dest, 0, "packet that lost its first cell");
+    expect_outcome(result, next_id, 64'(1) << dest, 1, "packet after it");
+    expect_discards(result, 64'(1) << dest, RA_MISSING, 2);
+    drain();
+    finish(result, 1'b0);
+  endtask
+
+  // ---------------------------------------------------------------- TIMEOUT AND PARTIAL BOUND
+  // A packet that lost its last cell and has no successor is discarded by the timeout after
+  // more than 16 x TIMEOUT slots and within 16 x (TIMEOUT + 1) + 128 slots of its last cell.
+  // The last cell that arrived left the source when the source stopped, and the early bound
+  // allows 40 slots from there to the OM.
+  task automatic test_timeout(test_result result);
+    int units = 4;
+    int early = 16 * units;
+    int late = 16 * (units + 1) + 128 + 40;
+    int lost_id;
+    int next_id;
+    int source = 2 * N - 1;
+    int dest = 0;
+    longint stopped;
+    longint value;
+    set_class_map(8'b1010_1010);
+    pkt_keep_frames(1);
+    apb_write(24'(pkt_reg(PKT_REG_RA_TIMEOUT, dest)), 32'(units));
+
+    stop_beat[source] = CELL_BEATS * (LOSS_CELLS - 1);
+    lost_id = pkt_send(source, dest, 0, LOSS_BYTES, FAULT_NONE);
+    while (frame_beats[source] < stop_beat[source]) @(posedge clk);
+    stopped = cycle;
+    repeat (100) @(posedge clk);
+    arm_im_double(source / N);
+    stop_beat[source] = 0;
+
+    while (cycle < stopped + longint'(4 * early - 12)) @(posedge clk);
+    read_reassembly(dest, RA_TIMEOUT, value);
+    result.check(value == 0, $sformatf("timed out less than %0d slots after its last cell",
+                                       early));
+    while (cycle < stopped + longint'(4 * late)) @(posedge clk);
+    read_reassembly(dest, RA_TIMEOUT, value);
+    result.check(value == 1, $sformatf("no timeout within %0d slots of its last cell", late));
+
+    next_id = pkt_send(source, dest, 0, 400, FAULT_NONE);
+    wait_outcome(next_id, dest);
+    expect_outcome(result, lost_id, 64'(1) << dest, 0, "packet that timed out");
+    expect_outcome(result, next_id, 64'(1) << dest, 1, "packet after it");
+    expect_discards(result, 64'(1) << dest, RA_TIMEOUT, 1);
+    drain();
+    finish(result, 1'b0);
+  endtask
+
+  // PARTIAL_MAX of 5 cells at one port. A packet of six cells completes with its sixth, a
+  // packet of seven is discarded at its sixth, and the next packet of the context leaves.
+  task automatic test_partial_bound(test_result result);
+    int ids[3];
+    int source = P - 1;
+    int dest = N;
+    int cells;
+    set_class_map(8'b1010_1010);
+    pkt_keep_frames(1);
+    apb_write(24'(pkt_reg(PKT_REG_RA_PARTIAL_MAX, dest)), 32'd5);
+
+    ids[0] = pkt_send(source, dest, 0, 6 * PAYLOAD_BYTES, FAULT_NONE);
+    wait_outcome(ids[0], dest);
+    ids[1] = pkt_send(source, dest, 0, 6 * PAYLOAD_BYTES + 1, FAULT_NONE);
+    ids[2] = pkt_send(source, dest, 0, 2 * PAYLOAD_BYTES, FAULT_NONE);
+    wait_outcome(ids[2], dest);
+    expect_outcome(result, ids[0], 64'(1) << dest, 1, "six cells with the bound at five");
+    expect_outcome(result, ids[1], 64'(1) << dest, 0, "seven cells with the bound at five");
+    expect_outcome(result, ids[2], 64'(1) << dest, 1, "packet after it");
+    expect_discards(result, 64'(1) << dest, RA_PARTIAL, 1);
+    read_partial(dest, cells);
+    result.check(cells == 0, $sformatf("%0d cells still held by open contexts", cells));
+    drain();
+    finish(result, 1'b0);
   endtask
 
   // ---------------------------------------------------------------- TEST LIST
@@ -218,6 +448,10 @@
       "reset_first_cycle": test_reset_first_cycle(result);
       "review_uncorrectable": test_review_uncorrectable(result);
       "review_interleave": test_review_interleave(result);
+      "lost_middle": test_lost_middle(result);
+      "lost_last": test_lost_last(result);
+      "timeout": test_timeout(result);
+      "partial_bound": test_partial_bound(result);
       default: $display("TEST FAILED: unknown test %s", name);
     endcase
   endtask

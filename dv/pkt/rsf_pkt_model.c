@@ -37,6 +37,7 @@ typedef struct {
   int number;                  /* packet number, when a cell was sent */
   uint64_t map;                /* ports expected to deliver */
   uint64_t pending;            /* ports not yet delivered or written off */
+  uint64_t delivered;          /* ports that delivered it whole */
   int64_t accept_cycle;
 } frame_t;
 
@@ -87,6 +88,8 @@ static struct {
   long long drops[PKT_DROPS];
   long long port_count[PORTS][PKT_PORT_COUNTS];
   long long per_port_out[PORTS];
+  long long per_port_lost[PORTS];
+  long long per_port_aborted[PORTS];
   double latency_sum, latency_max;
   long long latency_packets;
 } pm;
@@ -443,6 +446,7 @@ static void deliver(int port, int src, int cls) {
   for (int i = 0; i < found; i++) {
     write_off((int)rsf_fifo_pop(flow), port);
     pm.count[PKT_COPIES_LOST]++;
+    pm.per_port_lost[port]++;
   }
 
   {
@@ -455,6 +459,7 @@ static void deliver(int port, int src, int cls) {
     pm.latency_sum += latency;
     if (latency > pm.latency_max) pm.latency_max = latency;
     pm.latency_packets++;
+    f->delivered |= 1ull << port;
     write_off(id, port);
   }
 }
@@ -481,11 +486,21 @@ void pkt_sink_beat(int port, const svBitVecVal *data, int keep, svBit last, int 
 
   if ((user >> 8) & 1) {
     pm.count[PKT_COPIES_ABORTED]++;
+    pm.per_port_aborted[port]++;
   } else {
     if (s->bytes < MIN_BYTES) pkt_error("packet out shorter than 64 bytes (port, bytes)", port, s->bytes, 0);
     deliver(port, user & 63, (user >> 6) & 1);
   }
   s->bytes = 0;
+}
+
+/* Copies of accepted packets neither delivered nor written off */
+int pkt_copies_pending(void) {
+  int pending = 0;
+  for (int q = 0; q < pm.ports; q++)
+    for (int p = 0; p < pm.ports; p++)
+      for (int c = 0; c < CLASSES; c++) pending += rsf_fifo_count(&pm.flow[q][p][c]);
+  return pending;
 }
 
 /* Every copy still expected is lost. Returns their number. */
@@ -496,6 +511,7 @@ int pkt_close_flows(void) {
       for (int c = 0; c < CLASSES; c++)
         while (rsf_fifo_count(&pm.flow[q][p][c])) {
           write_off((int)rsf_fifo_pop(&pm.flow[q][p][c]), p);
+          pm.per_port_lost[p]++;
           lost++;
         }
   pm.count[PKT_COPIES_LOST] += lost;
@@ -516,6 +532,8 @@ void pkt_restart(void) {
   memset(pm.number, 0, sizeof pm.number);
   memset(pm.port_count, 0, sizeof pm.port_count);
   memset(pm.per_port_out, 0, sizeof pm.per_port_out);
+  memset(pm.per_port_lost, 0, sizeof pm.per_port_lost);
+  memset(pm.per_port_aborted, 0, sizeof pm.per_port_aborted);
   pm.count[PKT_COPIES_LOST] = 0;
   pm.count[PKT_COPIES_ABORTED] = 0;
 }
@@ -535,6 +553,10 @@ long long pkt_port_count(int port, int which) {
 }
 
 int pkt_port_out(int port) { return (int)pm.per_port_out[port]; }
+
+int pkt_port_lost(int port) { return (int)pm.per_port_lost[port]; }
+
+int pkt_port_aborted(int port) { return (int)pm.per_port_aborted[port]; }
 
 double pkt_latency_mean(void) { return pm.latency_packets ? pm.latency_sum / pm.latency_packets : 0.0; }
 
@@ -560,6 +582,19 @@ int pkt_packet_length(int id) { return frame(id)->length; }
 int pkt_packet_number(int id) { return frame(id)->number; }
 
 int pkt_packet_class(int id) { return frame(id)->cls; }
+
+/* Outcome of a kept frame at one port: 1 delivered, 0 written off, -1 still expected */
+int pkt_frame_outcome(int id, int port) {
+  const frame_t *f = frame(id);
+  if ((f->delivered >> port) & 1) return 1;
+  return ((f->pending >> port) & 1) ? -1 : 0;
+}
+
+/* Frame state: 0 waiting or on the wire, 1 accepted, 2 dropped at ingress */
+int pkt_frame_state(int id) {
+  int state = frame(id)->state;
+  return state == FRAME_ACCEPTED ? 1 : state == FRAME_DROPPED ? 2 : 0;
+}
 
 /* One line about a frame, for failure reports */
 void pkt_frame_show(int id) {

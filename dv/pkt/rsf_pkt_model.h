@@ -86,6 +86,7 @@ void pkt_frame_release(int id);
 
 /* Egress side: every beat taken from an output port, tuser as on the port */
 void pkt_sink_beat(int port, const svBitVecVal *data, int keep, svBit last, int user, long long cycle);
+int pkt_copies_pending(void);
 int pkt_close_flows(void);
 void pkt_restart(void);
 
@@ -96,6 +97,8 @@ long long pkt_count(int which);
 long long pkt_drops_expected(int reason);
 long long pkt_port_count(int port, int which);
 int pkt_port_out(int port);
+int pkt_port_lost(int port);
+int pkt_port_aborted(int port);
 double pkt_latency_mean(void);
 double pkt_latency_max(void);
 
@@ -107,6 +110,8 @@ void pkt_seg_cell(int id, int index, svBitVecVal *cell);
 int pkt_packet_length(int id);
 int pkt_packet_number(int id);
 int pkt_packet_class(int id);
+int pkt_frame_outcome(int id, int port);
+int pkt_frame_state(int id);
 void pkt_frame_show(int id);
 void pkt_packet_byte_range(int id, int first, int count, svBitVecVal *bytes);
 

@@ -100,6 +100,7 @@ package rsf_pkt_tb_pkg;
 
   import "DPI-C" function void pkt_sink_beat(int port, input bit [127:0] data, int keep, bit last,
                                              int user, longint cycle);
+  import "DPI-C" function int pkt_copies_pending();
   import "DPI-C" function int pkt_close_flows();
   import "DPI-C" function void pkt_restart();
 
@@ -108,6 +109,8 @@ package rsf_pkt_tb_pkg;
   import "DPI-C" function longint pkt_drops_expected(int reason);
   import "DPI-C" function longint pkt_port_count(int port, int which);
   import "DPI-C" function int pkt_port_out(int port);
+  import "DPI-C" function int pkt_port_lost(int port);
+  import "DPI-C" function int pkt_port_aborted(int port);
   import "DPI-C" function real pkt_latency_mean();
   import "DPI-C" function real pkt_latency_max();
 
@@ -115,6 +118,8 @@ package rsf_pkt_tb_pkg;
   import "DPI-C" function int pkt_seg_cells_by_beat(int id, int beat);
   import "DPI-C" function void pkt_seg_cell(int id, int index, output bit [1023:0] cell_bits);
   import "DPI-C" function int pkt_packet_class(int id);
+  import "DPI-C" function int pkt_frame_outcome(int id, int port);
+  import "DPI-C" function int pkt_frame_state(int id);
   import "DPI-C" function void pkt_frame_show(int id);
 
   import "DPI-C" function void pkt_ra_init(int port, int modules, int max_cells, int rows);

@@ -16,6 +16,8 @@ module tb_rsf_fabric_pkt;
   localparam int IN_USER_W = PKT_TUSER_IN_W;
   localparam int OUT_USER_W = PKT_TUSER_OUT_W;
   localparam int MAX_BYTES = pkt_max_bytes(CFG);
+  localparam int PAYLOAD_BYTES = 112;
+  localparam int CELL_BEATS = 7;  // packet beats a cell carries
 
   // ---------------------------------------------------------------- DUT
   logic [P-1:0][DATA_W-1:0] s_tdata;
@@ -74,6 +76,7 @@ module tb_rsf_fabric_pkt;
   logic [P-1:0] held_low_ports = '0;
   int monitor_errors = 0;
   longint first_taken[P];  // cycle of the first beat taken after the last reset
+  longint reset_released;
 
   task automatic monitor_error(string what);
     monitor_errors++;
@@ -82,6 +85,8 @@ module tb_rsf_fabric_pkt;
 
   // ---------------------------------------------------------------- INGRESS DRIVERS
   bit src_busy[P];
+  int frame_beats[P];  // beats taken of the frame on the wire
+  int stop_beat[P];  // hold tvalid low once this many beats of the frame are taken, 0 never
   longint frames_taken;
   longint frames_dropped;
 
@@ -118,8 +123,10 @@ module tb_rsf_fabric_pkt;
       if (s_tvalid[p] && s_tready[p] && !in_reset) begin
         verdict = pkt_source_taken(p, cycle);
         if (first_taken[p] < 0) first_taken[p] = cycle;
+        frame_beats[p]++;
         if (verdict != -1) begin
           src_busy[p] = 1'b0;
+          frame_beats[p] = 0;
           frames_taken++;
           if (verdict < -1) frames_dropped++;
         end
@@ -130,7 +137,8 @@ module tb_rsf_fabric_pkt;
 
       next_tvalid[p] = 1'b0;
       next_tlast[p]  = 1'b0;
-      if (src_busy[p] && pkt_source_beat(p, data, keep, last, dest, tc, mcast) != 0) begin
+      if (src_busy[p] && (stop_beat[p] == 0 || frame_beats[p] < stop_beat[p]) &&
+          pkt_source_beat(p, data, keep, last, dest, tc, mcast) != 0) begin
         next_tvalid[p] = 1'b1;
         next_tdata[p]  = data;
         next_tkeep[p]  = KEEP_W'(keep);
@@ -197,6 +205,7 @@ module tb_rsf_fabric_pkt;
     penable = 1'b0;
     for (int p = 0; p < P; p++) begin
       src_busy[p] = 1'b0;
+      frame_beats[p] = 0;
       packet_beats[p] = 0;
     end
     pkt_restart();
@@ -205,6 +214,7 @@ module tb_rsf_fabric_pkt;
   task automatic release_reset();
     @(negedge clk);
     rst_n = 1'b1;
+    reset_released = cycle;
     for (int p = 0; p < P; p++) first_taken[p] = -1;
     repeat (2) @(negedge clk);
     in_reset = 1'b0;
@@ -216,7 +226,10 @@ module tb_rsf_fabric_pkt;
     pkt_set_class_map(int'(map));
   endtask
 
+  // The group table clears itself for 1,024 cycles after reset and holds an access until it
+  // is done, longer than the APB driver waits for pready.
   task automatic write_group(int group, longint unsigned map);
+    while (cycle < reset_released + 1040) @(posedge clk);
     apb_write(24'(pkt_reg(PKT_REG_MC_LOW, group)), map[31:0]);
     apb_write(24'(pkt_reg(PKT_REG_MC_HIGH, group)), map[63:32]);
     pkt_mc_set_map(group, int'(map[31:0]), int'(map[63:32]));
@@ -240,16 +253,15 @@ module tb_rsf_fabric_pkt;
     return total;
   endfunction
 
-  // Stop arrivals and wait until every accepted copy has left, or nothing leaves for a while.
-  task automatic drain(int quiet_limit = 20000);
+  // Stop arrivals and wait until every accepted copy has left or been written off, or nothing
+  // has left for 5,000 cycles, which no packet of a live flow takes.
+  task automatic drain(int quiet_limit = 5000);
     int quiet = 0;
     longint last_delivered = -1;
     traffic_on = 1'b0;
     while (quiet < quiet_limit) begin
       repeat (100) @(posedge clk);
-      if (backlog() == 0 && pkt_count(COUNT_COPIES_DELIVERED) + pkt_count(COUNT_COPIES_LOST) ==
-          pkt_count(COUNT_COPIES_EXPECTED))
-        break;
+      if (backlog() == 0 && pkt_copies_pending() == 0) break;
       if (pkt_count(COUNT_COPIES_DELIVERED) == last_delivered) quiet += 100;
       else quiet = 0;
       last_delivered = pkt_count(COUNT_COPIES_DELIVERED);
@@ -257,26 +269,34 @@ module tb_rsf_fabric_pkt;
     repeat (200) @(posedge clk);
   endtask
 
-  // Segmenter counters of every port against the model, and the reassembly discards of all
-  // ports against the copies the scoreboard found missing. Multicast copies are discarded,
-  // and counted, at each egress port on their own.
+  // Segmenter counters of every port against the model, and the reassembly discards of every
+  // port against the copies the scoreboard found missing there. A multicast packet is
+  // discarded, and counted, at each of its egress ports on their own.
   task automatic reconcile_drops(test_result result);
-    longint discards = 0;
-    longint aborted = 0;
     logic [31:0] value;
     for (int p = 0; p < P; p++) begin
+      longint discards = 0;
+      longint aborted = 0;
       for (int c = 0; c < SEG_COUNTERS; c++) begin
         apb_read(24'(pkt_segmenter_counter(p, c)), value);
         result.check(longint'(value) == pkt_port_count(p, c), $sformatf(
                      "port %0d segmenter %s reads %0d, model %0d", p, seg_counter_e'(c), value,
                      pkt_port_count(p, c)));
       end
+
       for (int c = RA_MISSING; c <= RA_STALL_DISCARDS; c++) begin
         apb_read(24'(pkt_reassembly_counter(p, c)), value);
         if (value != 0) $display("port %0d reassembly %s = %0d", p, ra_counter_e'(c), value);
         if (c == RA_ABORTED) aborted += longint'(value);
         else discards += longint'(value);
       end
+      result.check(aborted == longint'(pkt_port_aborted(p)), $sformatf(
+                   "port %0d reassembly ABORTED %0d, packets seen with the error bit %0d", p,
+                   aborted, pkt_port_aborted(p)));
+      result.check(discards + aborted == longint'(pkt_port_lost(p)), $sformatf(
+                   "port %0d reassembly discards %0d and aborts %0d, copies missing %0d", p,
+                   discards, aborted, pkt_port_lost(p)));
+
       // No test loses a cell after its stamp, so no egress port may see a gap
       for (int c = RA_LOST; c <= RA_REORDERED; c++) begin
         apb_read(24'(pkt_reassembly_counter(p, c)), value);
@@ -287,12 +307,6 @@ module tb_rsf_fabric_pkt;
                    "port %0d reassembly PACKETS reads %0d, monitor saw %0d", p, value,
                    pkt_port_out(p)));
     end
-    result.check(aborted == pkt_count(COUNT_COPIES_ABORTED), $sformatf(
-                 "reassembly ABORTED %0d, packets seen with the error bit %0d", aborted,
-                 pkt_count(COUNT_COPIES_ABORTED)));
-    result.check(discards + aborted == pkt_count(COUNT_COPIES_LOST), $sformatf(
-                 "reassembly discards %0d and aborts %0d, copies missing at the scoreboard %0d",
-                 discards, aborted, pkt_count(COUNT_COPIES_LOST)));
   endtask
 
   task automatic finish(test_result result, bit expect_clean = 1'b1);
@@ -346,6 +360,8 @@ module tb_rsf_fabric_pkt;
     held_valid = '0;
     for (int p = 0; p < P; p++) begin
       src_busy[p] = 1'b0;
+      frame_beats[p] = 0;
+      stop_beat[p] = 0;
       packet_beats[p] = 0;
     end
     @(posedge clk);
