@@ -655,8 +655,8 @@ build, where packets go up to 9,216 bytes.
        ``MISSING_DISCARDS`` per lost packet and the next packet leaves
    * - ``timeout``
      - a ten-cell packet losing its last cell, ``TIMEOUT`` at 4 units
-     - ``TIMEOUT_DISCARDS`` still 0 at 64 slots after the source stopped and
-       1 at 248 slots, the next packet leaves
+     - ``TIMEOUT_DISCARDS`` still 0 just before 64 slots after the source
+       stopped and 1 by 248 slots, the next packet leaves
    * - ``partial_bound``
      - ``PARTIAL_MAX`` at 5, packets of six, seven and two cells
      - six cells leave, seven are discarded with ``PARTIAL_DISCARDS``, two
@@ -671,6 +671,19 @@ written only after its clear of 1,024 cycles after reset, because the APB
 driver does not wait that long for ``pready``. A drain ends when every
 expected copy has left or been written off, or when nothing has left for
 5,000 cycles.
+
+The suite took these figures on the layout build.
+
+.. list-table::
+   :header-rows: 1
+
+   * - run
+     - result
+   * - ``make top-pkt-layout``, 24 lines with ``+quick``
+     - 22 pass, 2 known failures, 160 CPU-seconds in all, no line above 13 s
+   * - ``traffic_uniform``, ``backpressure``, ``stall``, ``multicast``,
+       ``size_max`` and ``review_uncorrectable`` at full length
+     - all pass, 20,000 to 64,000 cycles each, 474 CPU-seconds in all
 
 These lines are marked ``KNOWN``:
 
