@@ -648,11 +648,14 @@ build, where packets go up to 9,216 bytes.
        three ports losing cell 6, each followed by a packet of the same
        context
      - the packet is missing at every port it reaches with one
-       ``MISSING_DISCARDS`` each, the next packet leaves
+       ``MISSING_DISCARDS`` each, the next packet leaves, ``ECC_DROPS`` of
+       the IM counts one for the unicast cell and one per copy of the
+       multicast cell (three OMs)
    * - ``lost_last``
      - a ten-cell packet losing its last cell, then one losing its first
      - no discard until the next packet of the context arrives, then one
-       ``MISSING_DISCARDS`` per lost packet and the next packet leaves
+       ``MISSING_DISCARDS`` per lost packet and the next packet leaves, one
+       ``ECC_DROPS`` per lost cell
    * - ``timeout``
      - a ten-cell packet losing its last cell, ``TIMEOUT`` at 4 units
      - ``TIMEOUT_DISCARDS`` still 0 just before 64 slots after the source

@@ -231,13 +231,13 @@
   task automatic test_review_interleave(test_result result);
     int bound = 2 * K * ((MAX_BYTES + PAYLOAD_BYTES - 1) / PAYLOAD_BYTES);
     int most = 0;
-    int quiet = 0;
+    longint moved = cycle;  // last cycle a copy left
     set_class_map(8'b1010_1010);
     for (int round = 0; round < 3; round++)
       for (int p = 0; p < P; p++) void'(pkt_send(p, p % N, round % 2, MAX_BYTES, FAULT_NONE));
 
-    while (quiet < 4000 && !(backlog() == 0 && pkt_count(COUNT_COPIES_DELIVERED) ==
-                              pkt_count(COUNT_COPIES_EXPECTED))) begin
+    while (cycle < moved + 4000 && !(backlog() == 0 && pkt_count(COUNT_COPIES_DELIVERED) ==
+                                      pkt_count(COUNT_COPIES_EXPECTED))) begin
       int held = 0;
       longint delivered = pkt_count(COUNT_COPIES_DELIVERED);
       for (int l = 0; l < N; l++) begin
@@ -246,8 +246,7 @@
         held += cells;
       end
       if (held > most) most = held;
-      if (pkt_count(COUNT_COPIES_DELIVERED) == delivered) quiet += 4 * N;
-      else quiet = 0;
+      if (pkt_count(COUNT_COPIES_DELIVERED) != delivered) moved = cycle;
     end
     $display("cells held by open contexts at OM 0: at most %0d, bound %0d", most, bound);
     result.check(most <= bound, $sformatf("OM 0 held %0d cells of open packets, more than 2kM = %0d",
@@ -297,6 +296,14 @@
         end
   endtask
 
+  // The transfer stage counts a dropped multicast cell once per copy
+  task automatic expect_ecc_drops(test_result result, int im, int count);
+    logic [31:0] value;
+    apb_read(24'(pkt_reg(PKT_REG_TX_ECC_DROPS, im)), value);
+    result.check(value == 32'(count), $sformatf("IM %0d ECC_DROPS reads %0d, expected %0d", im,
+                                                value, count));
+  endtask
+
   // A cell lost in the middle of a unicast and of a multicast packet. Each packet is discarded
   // whole at every port it reaches, and the next packet of the same context leaves clean.
   task automatic test_lost_middle(test_result result);
@@ -326,6 +333,7 @@
 
     apb_read(24'(pkt_reg(PKT_REG_INJ_DONE, 0)), hits);
     result.check(hits == 2, $sformatf("%0d injections made, expected 2", hits));
+    expect_ecc_drops(result, source / N, 4);
     drain();
     finish(result, 1'b0);
   endtask
@@ -357,6 +365,7 @@
     expect_outcome(result, lost_id, 64'(1) << dest, 0, "packet that lost its first cell");
     expect_outcome(result, next_id, 64'(1) << dest, 1, "packet after it");
     expect_discards(result, 64'(1) << dest, RA_MISSING, 2);
+    expect_ecc_drops(result, source / N, 2);
     drain();
     finish(result, 1'b0);
   endtask
@@ -401,6 +410,7 @@
     expect_outcome(result, lost_id, 64'(1) << dest, 0, "packet that timed out");
     expect_outcome(result, next_id, 64'(1) << dest, 1, "packet after it");
     expect_discards(result, 64'(1) << dest, RA_TIMEOUT, 1);
+    expect_ecc_drops(result, source / N, 1);
     drain();
     finish(result, 1'b0);
   endtask

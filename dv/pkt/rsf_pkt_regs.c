@@ -25,7 +25,8 @@ enum {
   PKT_REG_RA_TIMEOUT,    /* index: port */
   PKT_REG_RA_PARTIAL_MAX,
   PKT_REG_RA_STATUS,
-  PKT_REG_STALL_SLOTS
+  PKT_REG_STALL_SLOTS,
+  PKT_REG_TX_ECC_DROPS   /* index: IM */
 };
 
 static int ports_per_module = 8;
@@ -55,6 +56,7 @@ int pkt_reg(int which, int index) {
     case PKT_REG_RA_PARTIAL_MAX: return packet_unit(index, PKT_UNIT_REASSEMBLY, PKT_RA_PARTIAL_MAX_OFFSET);
     case PKT_REG_RA_STATUS: return packet_unit(index, PKT_UNIT_REASSEMBLY, PKT_RA_STATUS_OFFSET);
     case PKT_REG_STALL_SLOTS: return (int)RSF_ADDR_GLOBAL(RSF_STALL_SLOTS);
+    case PKT_REG_TX_ECC_DROPS: return (int)RSF_ADDR_IM((unsigned)index, RSF_IM_UNIT_TX, RSF_TX_ECC_DROPS);
     default: return -1;
   }
 }

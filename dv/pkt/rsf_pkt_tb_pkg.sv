@@ -72,7 +72,8 @@ package rsf_pkt_tb_pkg;
     PKT_REG_RA_TIMEOUT,
     PKT_REG_RA_PARTIAL_MAX,
     PKT_REG_RA_STATUS,
-    PKT_REG_STALL_SLOTS
+    PKT_REG_STALL_SLOTS,
+    PKT_REG_TX_ECC_DROPS
   } reg_e;
 
   // ---------------------------------------------------------------- MODEL
