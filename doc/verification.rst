@@ -683,7 +683,7 @@ The suite took these figures on the layout build.
    * - run
      - result
    * - ``make top-pkt-layout``, 24 lines with ``+quick``
-     - 22 pass, 2 known failures, 160 CPU-seconds in all, no line above 13 s
+     - 22 pass, 2 known failures, 143 CPU-seconds in all, no line above 11 s
    * - ``traffic_uniform``, ``backpressure``, ``stall``, ``multicast``,
        ``size_max`` and ``review_uncorrectable`` at full length
      - all pass, 20,000 to 64,000 cycles each, 474 CPU-seconds in all
