@@ -136,26 +136,31 @@ module rsf_central_module
   logic [K-1:0] cell_q;  // beat 0 of this slot was a cell
   logic [K-1:0] tag_ok_q;
   logic [K-1:0][31:0] crc_q;
+  logic [K-1:0][31:0] crc_tag;
+  logic [K-1:0][31:0] crc_base;
   logic [K-1:0][31:0] crc_next;
-  logic [K-1:0][31:0] crc_first;
   logic [K-1:0] link_error;
   logic [K-1:0] check_fail;  // valid with beat 3 in in_q
   logic [K-1:0] starts_cell;
   rsf_tag_t in_tag[K];
 
   for (genvar i = 0; i < K; i++) begin : g_check
+    // The tag bytes enter the CRC ahead of the data, so beat 0 takes the tag step and then the
+    // same data step as beats 1 to 3.
     rsf_crc32 #(
-        .BYTES(TAG_BYTES + BEAT_BYTES)
-    ) u_crc_first (
+        .BYTES(TAG_BYTES)
+    ) u_crc_tag (
         .crc_i (CRC_START),
-        .data_i({in_q[i].data, in_q[i].side}),
-        .crc_o (crc_first[i])
+        .data_i(in_q[i].side),
+        .crc_o (crc_tag[i])
     );
+
+    assign crc_base[i] = (in_beat == '0) ? crc_tag[i] : crc_q[i];
 
     rsf_crc32 #(
         .BYTES(BEAT_BYTES)
     ) u_crc_step (
-        .crc_i (crc_q[i]),
+        .crc_i (crc_base[i]),
         .data_i(in_q[i].data),
         .crc_o (crc_next[i])
     );
@@ -184,12 +189,10 @@ module rsf_central_module
       crc_q    <= '0;
     end else begin
       for (int i = 0; i < K; i++) begin
+        crc_q[i] <= crc_next[i];
         if (in_beat == '0) begin
           cell_q[i]   <= starts_cell[i];
           tag_ok_q[i] <= in_tag[i].dest_om == setup_om_q[i];
-          crc_q[i]    <= crc_first[i];
-        end else begin
-          crc_q[i] <= crc_next[i];
         end
       end
     end

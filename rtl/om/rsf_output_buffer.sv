@@ -83,7 +83,7 @@ module rsf_output_buffer
   end
 
   // ---------------------------------------------------------------- INPUT LINKS
-  logic [L-1:0][2*BEATS-1:0][ROW_W-1:0] link_rows;
+  logic [ROW_W-1:0] link_rows[LINK_SLOTS][2*BEATS];  // rows of links past L stay zero
   logic [L-1:0] present;
   logic [L-1:0] good;
   logic [L-1:0] crc_drop;
@@ -127,6 +127,12 @@ module rsf_output_buffer
     assign link_cls[l]   = link_tag[l].cls;
     assign link_mcast[l] = link_tag[l].mcast;
     assign link_ports[l] = link_tag[l].dest_ports[N-1:0];
+  end
+
+  for (genvar l = L; l < LINK_SLOTS; l++) begin : g_no_link
+    for (genvar r = 0; r < 2 * BEATS; r++) begin : g_row
+      assign link_rows[l][r] = '0;
+    end
   end
 
   // ---------------------------------------------------------------- MULTICAST ORDER
@@ -221,7 +227,7 @@ module rsf_output_buffer
   logic [BANKS-1:0] back_valid;
   logic [BANKS-1:0][PORT_IW-1:0] back_port;
   logic [BANKS-1:0][TX_W-1:0] back_slot;
-  logic [BANKS-1:0][ROW_W-1:0] back_word;
+  logic [ROW_W-1:0] back_word[BANKS];
   logic [N-1:0][1:0] tx_corrected;
 
   for (genvar p = 0; p < N; p++) begin : g_tx
@@ -442,10 +448,10 @@ module rsf_output_buffer
   // Each bank takes one beat of one link. The beat is sliced out of every link before the link
   // select, because selecting whole links first left synthesis with 32 selects of eight rows
   // each, most of them thrown away.
-  logic [2*BEATS-1:0][L-1:0][ROW_W-1:0] beat_rows;
+  logic [ROW_W-1:0] beat_rows[2*BEATS][LINK_SLOTS];
 
   always_comb begin
-    for (int l = 0; l < L; l++) begin
+    for (int l = 0; l < LINK_SLOTS; l++) begin
       for (int r = 0; r < 2 * BEATS; r++) begin
         beat_rows[r][l] = link_rows[l][r];
       end
@@ -496,7 +502,6 @@ module rsf_output_buffer
   logic [G-1:0][1:0] write_flip;
 
   always_comb begin
-    append = '0;
     for (int g = 0; g < G; g++) begin
       logic [LINK_W-1:0] link;
       link = place_link[phase_i][g];
@@ -508,7 +513,9 @@ module rsf_output_buffer
       write_word[g] = link_rows[link][{slot_parity_q, 2'd0}][ROW_DATA_W-1:0];
       write_flip[g] = row_flip[g][1:0];
       for (int p = 0; p < N; p++) begin
-        if (write_start[g] && write_ports[g][p]) append[p][write_cls[g]][g] = 1'b1;
+        for (int c = 0; c < NUM_CLASSES; c++) begin
+          append[p][c][g] = write_start[g] && write_ports[g][p] && 32'(write_cls[g]) == c;
+        end
       end
     end
   end
@@ -815,19 +822,25 @@ module rsf_output_buffer
 
   // No link brings two cells in one slot, so no link is written twice in a window.
   logic [L-1:0] link_written_once;
+  // verilator lint_off UNUSEDSIGNAL
+  logic [LINK_SLOTS-1:0] link_twice;  // numbers past L never come from the placement
+  // verilator lint_on UNUSEDSIGNAL
 
   always_comb begin
-    for (int l = 0; l < L; l++) begin
-      int unsigned uses;
-      uses = 0;
-      for (int p = 0; p < SLOT_CYCLES; p++) begin
-        for (int g = 0; g < G; g++) begin
-          if (place_write[p][g] && 32'(place_link[p][g]) == l) uses++;
+    logic [LINK_SLOTS-1:0] used;
+    used       = '0;
+    link_twice = '0;
+    for (int p = 0; p < SLOT_CYCLES; p++) begin
+      for (int g = 0; g < G; g++) begin
+        if (place_write[p][g]) begin
+          if (used[place_link[p][g]]) link_twice[place_link[p][g]] = 1'b1;
+          used[place_link[p][g]] = 1'b1;
         end
       end
-      link_written_once[l] = uses <= 1;
     end
   end
+
+  assign link_written_once = ~link_twice[L-1:0];
 
   a_link_written_once :
   assert property (@(posedge clk_i) disable iff (!rst_ni) &link_written_once);

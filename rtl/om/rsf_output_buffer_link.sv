@@ -11,7 +11,7 @@ module rsf_output_buffer_link
     input logic [1:0] phase_i,
     input logic slot_parity_i,  // parity of the current slot
     input rsf_link_beat_t link_i,
-    output logic [2*BEATS-1:0][ROW_W-1:0] rows_o,  // [buffer*BEATS + beat]
+    output logic [ROW_W-1:0] rows_o[2*BEATS],  // [buffer*BEATS + beat]
     output logic present_o,  // beat 0 of the latest slot was a cell or a sync marker
     output logic good_o,  // verdicts, held for the write window
     output logic crc_drop_o,
@@ -37,7 +37,7 @@ module rsf_output_buffer_link
   logic [1:0] beat;
   logic buffer_index;
   logic [ROW_CHECK_W-1:0] check;
-  logic [2*BEATS-1:0][ROW_W-1:0] rows_q;
+  logic [ROW_W-1:0] rows_q[2*BEATS];
   logic [SIDE_W-1:0] stored_side;
   logic sync_q;  // the item in assembly is a sync marker
 
@@ -78,21 +78,26 @@ module rsf_output_buffer_link
 
   // ---------------------------------------------------------------- CRC
   logic [31:0] crc_q;
-  logic [31:0] crc_first;
+  logic [31:0] crc_tag;
+  logic [31:0] crc_base;
   logic [31:0] crc_next;
 
+  // The tag bytes enter the CRC ahead of the data, so beat 0 takes the tag step and then the
+  // same data step as beats 1 to 3.
   rsf_crc32 #(
-      .BYTES(TAG_BYTES + BEAT_BYTES)
-  ) u_crc_first (
+      .BYTES(TAG_BYTES)
+  ) u_crc_tag (
       .crc_i (CRC_START),
-      .data_i({link_q.data, link_q.side}),
-      .crc_o (crc_first)
+      .data_i(link_q.side),
+      .crc_o (crc_tag)
   );
+
+  assign crc_base = (beat == '0) ? crc_tag : crc_q;
 
   rsf_crc32 #(
       .BYTES(BEAT_BYTES)
   ) u_crc_step (
-      .crc_i (crc_q),
+      .crc_i (crc_base),
       .data_i(link_q.data),
       .crc_o (crc_next)
   );
@@ -171,6 +176,7 @@ module rsf_output_buffer_link
       link_error_q <= 1'b0;
     end else begin
       link_error_q <= link_error;
+      crc_q        <= crc_next;
       if (beat == '0) begin
         good_q <= item_q && !broken_q && crc_ok && tag_ok_q;
         crc_drop_q <= item_q && (broken_q || !crc_ok);
@@ -179,9 +185,7 @@ module rsf_output_buffer_link
         sync_q <= sync_start;
         broken_q <= 1'b0;
         tag_ok_q <= tag_ok && !(sync_start && tag.mcast);
-        crc_q <= crc_first;
       end else begin
-        crc_q <= crc_next;
         if (link_q.kind != item_kind || (sync_q && link_q.data != IDLE_DATA)) begin
           broken_q <= 1'b1;
         end

@@ -105,6 +105,7 @@ module rsf_output_buffer_place
     logic [RANK_W-1:0] order;
     logic [L-1:0][RANK_W-1:0] arrival_index;
     logic [RANK_W-1:0] running;
+    logic [LINK_W-1:0] arrival_link[2**RANK_W];  // link of the n-th arrival
     used = '0;
     for (int p = 0; p < SLOT_CYCLES; p++) begin
       for (int g = 0; g < G; g++) begin
@@ -113,18 +114,20 @@ module rsf_output_buffer_place
       end
     end
     running = '0;
+    for (int n = 0; n < 2 ** RANK_W; n++) arrival_link[n] = '0;
     for (int l = 0; l < L; l++) begin
       arrival_index[l] = running;
-      if (present_i[l]) running = running + 1'b1;
+      if (present_i[l]) begin
+        arrival_link[running] = LINK_W'(l);
+        running = running + 1'b1;
+      end
     end
     order  = '0;
     link_d = '0;
     for (int p = 0; p < SLOT_CYCLES; p++) begin
       for (int g = 0; g < G; g++) begin
         if (write_d[p][g]) begin
-          for (int l = 0; l < L; l++) begin
-            if (present_i[l] && arrival_index[l] == order) link_d[p][g] = LINK_W'(l);
-          end
+          link_d[p][g] = arrival_link[order];
           order = order + 1'b1;
         end
       end

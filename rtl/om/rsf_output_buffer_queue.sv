@@ -56,15 +56,15 @@ module rsf_output_buffer_queue
   logic [CELL_COUNT_W-1:0] count_q;
 
   // ---------------------------------------------------------------- APPEND
-  entry_t [2*PAGE_CELLS-1:0] merged;
+  entry_t merged[2**(FILL_W+1)];  // sized to the append position, the top half is never used
   logic [APPEND_W-1:0] appended;
   logic complete;
   page_t completed_page;
+  page_t overflow_page;
 
   always_comb begin
     logic [FILL_W:0] position;
-    merged = '0;
-    merged[PAGE_CELLS-1:0] = tail_q;
+    for (int e = 0; e < 2 ** (FILL_W + 1); e++) merged[e] = (e < PAGE_CELLS) ? tail_q[e%PAGE_CELLS] : '0;
     position = {1'b0, tail_fill_q};
     for (int a = 0; a < APPENDS; a++) begin
       if (append_i[a]) begin
@@ -74,7 +74,10 @@ module rsf_output_buffer_queue
     end
     appended = APPEND_W'($countones(append_i));
     complete = 32'(tail_fill_q) + 32'(appended) >= PAGE_CELLS;
-    completed_page = merged[PAGE_CELLS-1:0];
+    for (int e = 0; e < PAGE_CELLS; e++) begin
+      completed_page[e] = merged[e];
+      overflow_page[e]  = merged[PAGE_CELLS+e];
+    end
   end
 
   // ---------------------------------------------------------------- PAGE MEMORY
@@ -186,12 +189,12 @@ module rsf_output_buffer_queue
 
       // Tail
       if (complete) begin
-        tail_q      <= merged[2*PAGE_CELLS-1:PAGE_CELLS];
+        tail_q      <= overflow_page;
         tail_fill_q <= FILL_W'(32'(tail_fill_q) + 32'(appended) - PAGE_CELLS);
         tail_id_q   <= tail_next_q;
         tail_next_q <= free_head;
       end else begin
-        tail_q      <= merged[PAGE_CELLS-1:0];
+        tail_q      <= completed_page;
         tail_fill_q <= tail_fill_q + FILL_W'(appended);
       end
 

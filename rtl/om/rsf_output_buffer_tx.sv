@@ -17,7 +17,7 @@ module rsf_output_buffer_tx
     input  logic [ BANKS-1:0]               bank_valid_i,    // bank b of group g at g*4 + b
     input  logic [ BANKS-1:0][LPORT_IW-1:0] bank_port_i,
     input  logic [ BANKS-1:0][    TX_W-1:0] bank_slot_i,
-    input  logic [ BANKS-1:0][   ROW_W-1:0] bank_word_i,     // as read, before correction
+    input  logic [   ROW_W-1:0]             bank_word_i [BANKS],  // as read, before correction
     output logic [       1:0]               corrected_o,
     output logic                            beat_valid_o,
     input  logic                            beat_ready_i,
@@ -43,7 +43,7 @@ module rsf_output_buffer_tx
   // ---------------------------------------------------------------- STATE
   slot_state_e [TX_CELLS-1:0] state_q;
   logic [TX_CELLS-1:0] bad_q;  // an uncorrectable row seen in this cell
-  logic [TX_CELLS-1:0][BEATS-1:0][ROW_DATA_W-1:0] store_q;
+  logic [ROW_DATA_W-1:0] store_q[TX_CELLS][BEATS];
   logic [TX_W-1:0] reserve_q;
   logic [TX_W-1:0] send_q;
   logic [1:0] beat_q;

@@ -90,7 +90,7 @@ module rsf_egress_port
   context_t verdict_context_q;
 
   // Slots
-  logic [BEATS-1:0][BEAT_W-1:0] slot_beats_q[SLOTS];
+  logic [BEAT_W-1:0] slot_beats_q[SLOTS][BEATS];
   logic [TUSER_W-1:0] slot_user_q[SLOTS];
   logic slot_ready_q[SLOTS];
   logic [1:0] slot_sent_q[SLOTS];
@@ -113,8 +113,8 @@ module rsf_egress_port
   logic [1:0] write_beat;
   logic write_allowed;
   logic dropping;
-  logic [CRC_W-1:0] crc_first;
-  logic [CRC_W-1:0] crc_next;
+  logic [CRC_W-1:0] crc_tag;
+  logic [CRC_W-1:0] crc_base;
   logic [CRC_W-1:0] crc_step;
 
   assign beat_tag = rsf_tag_t'(beat_side_i);
@@ -129,23 +129,25 @@ module rsf_egress_port
   assign beat_take = beat_valid_i && beat_ready_o;
   assign cell_start = beat_take && !receive_active_q;
 
+  // The tag bytes enter the CRC ahead of the data, so beat 0 takes the tag step and then the
+  // same data step as beats 1 to 3.
   rsf_crc32 #(
-      .BYTES((BEAT_W + SIDE_W) / 8)
-  ) u_crc_first (
+      .BYTES(SIDE_W / 8)
+  ) u_crc_tag (
       .crc_i (CRC_INIT),
-      .data_i({beat_data_i, beat_side_i}),
-      .crc_o (crc_first)
+      .data_i(beat_side_i),
+      .crc_o (crc_tag)
   );
+
+  assign crc_base = receive_active_q ? receive_crc_q : crc_tag;
 
   rsf_crc32 #(
       .BYTES(BEAT_W / 8)
-  ) u_crc_next (
-      .crc_i (receive_crc_q),
+  ) u_crc_data (
+      .crc_i (crc_base),
       .data_i(beat_data_i),
-      .crc_o (crc_next)
+      .crc_o (crc_step)
   );
-
-  assign crc_step = receive_active_q ? crc_next : crc_first;
 
   // ---------------------------------------------------------------- SEQUENCE CONTEXTS
   logic [CONTEXT_W-1:0] read_index;
