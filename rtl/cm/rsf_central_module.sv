@@ -137,7 +137,6 @@ module rsf_central_module
   logic [K-1:0] tag_ok_q;
   logic [K-1:0][31:0] crc_q;
   logic [K-1:0][31:0] crc_tag;
-  logic [K-1:0][31:0] crc_base;
   logic [K-1:0][31:0] crc_next;
   logic [K-1:0] link_error;
   logic [K-1:0] check_fail;  // valid with beat 3 in in_q
@@ -155,12 +154,10 @@ module rsf_central_module
         .crc_o (crc_tag[i])
     );
 
-    assign crc_base[i] = (in_beat == '0) ? crc_tag[i] : crc_q[i];
-
     rsf_crc32 #(
         .BYTES(BEAT_BYTES)
     ) u_crc_step (
-        .crc_i (crc_base[i]),
+        .crc_i ((in_beat == '0) ? crc_tag[i] : crc_q[i]),
         .data_i(in_q[i].data),
         .crc_o (crc_next[i])
     );

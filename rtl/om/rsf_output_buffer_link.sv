@@ -79,11 +79,8 @@ module rsf_output_buffer_link
   // ---------------------------------------------------------------- CRC
   logic [31:0] crc_q;
   logic [31:0] crc_tag;
-  logic [31:0] crc_base;
   logic [31:0] crc_next;
 
-  // The tag bytes enter the CRC ahead of the data, so beat 0 takes the tag step and then the
-  // same data step as beats 1 to 3.
   rsf_crc32 #(
       .BYTES(TAG_BYTES)
   ) u_crc_tag (
@@ -92,12 +89,10 @@ module rsf_output_buffer_link
       .crc_o (crc_tag)
   );
 
-  assign crc_base = (beat == '0) ? crc_tag : crc_q;
-
   rsf_crc32 #(
       .BYTES(BEAT_BYTES)
   ) u_crc_step (
-      .crc_i (crc_base),
+      .crc_i ((beat == '0) ? crc_tag : crc_q),  // tag bytes first, then the data of each beat
       .data_i(link_q.data),
       .crc_o (crc_next)
   );

@@ -129,8 +129,7 @@ module rsf_egress_port
   assign beat_take = beat_valid_i && beat_ready_o;
   assign cell_start = beat_take && !receive_active_q;
 
-  // The tag bytes enter the CRC ahead of the data, so beat 0 takes the tag step and then the
-  // same data step as beats 1 to 3.
+  // The tag bytes go first, so beat 0 takes the tag step and then the data step of every beat.
   rsf_crc32 #(
       .BYTES(SIDE_W / 8)
   ) u_crc_tag (
@@ -140,7 +139,6 @@ module rsf_egress_port
   );
 
   assign crc_base = receive_active_q ? receive_crc_q : crc_tag;
-
   rsf_crc32 #(
       .BYTES(BEAT_W / 8)
   ) u_crc_data (
