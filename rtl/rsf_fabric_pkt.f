@@ -49,6 +49,7 @@ rtl/top/rsf_fault_link_rate.sv
 rtl/top/rsf_fault_manager.sv
 rtl/top/rsf_fault_inject.sv
 rtl/top/rsf_link_inject.sv
+rtl/pkt/rsf_pkt_hold.sv
 rtl/pkt/rsf_pkt_segmenter.sv
 rtl/pkt/rsf_pkt_send.sv
 rtl/pkt/rsf_pkt_reassembly_regs.sv

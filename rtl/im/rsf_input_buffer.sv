@@ -4,6 +4,7 @@ module rsf_input_buffer
   import rsf_im_pkg::*;
 #(
     parameter  rsf_cfg_t    CFG       = RSF_CFG_FULL,
+    parameter  bit          PACKET    = 1'b0,
     parameter  type         reg_req_t = rsf_reg_req_t,
     parameter  type         reg_rsp_t = rsf_reg_rsp_t,
     localparam int unsigned N         = CFG.ports_per_module
@@ -142,6 +143,18 @@ module rsf_input_buffer
     assign write_blocked[group] = starts[group][window_next].valid || write_hold_i[group];
   end
 
+  // Rows of broken packets are freed in cycles without a releasing read in their group.
+  logic [N-1:0] packet_free;
+  logic [N-1:0][ROW_AW-1:0] packet_free_row;
+  logic [N-1:0][LPORT_W-1:0] packet_free_port;
+  logic [N-1:0] free_push;
+  logic [N-1:0][ROW_AW-1:0] free_row;
+
+  for (genvar group = 0; group < N; group++) begin : g_free
+    assign free_push[group] = read_release[group] || packet_free[group];
+    assign free_row[group] = packet_free[group] ? packet_free_row[group] : read_row[group];
+  end
+
   // WRITE PLACEMENT
   rsf_cell_meta_t [N-1:0] cell_meta;
   logic [N-1:0] write_valid;
@@ -169,8 +182,8 @@ module rsf_input_buffer
       .cell_meta_i   (cell_meta),
       .cell_ready_o  (cell_ready_o),
       .read_busy_i   (write_blocked),
-      .free_push_i   (read_release),
-      .free_row_i    (read_row),
+      .free_push_i   (free_push),
+      .free_row_i    (free_row),
       .start_valid_o (write_valid),
       .start_port_o  (write_port),
       .start_row_o   (write_row),
@@ -242,10 +255,19 @@ module rsf_input_buffer
 
   // QUEUES
   logic [CELLS_W-1:0] queue_cells;
+  logic [WRITES_W-1:0] packet_discards;
+  rsf_seg_info_t [WRITES_PER_CYCLE-1:0] enq_seg;
+
+  // segment fields, the user field of the cell header
+  for (genvar slot = 0; slot < WRITES_PER_CYCLE; slot++) begin : g_seg
+    assign enq_seg[slot] = rsf_seg_info_t'(cell_i[32'(enq_entry[slot].lport)%N].beats[0][111:32]);
+  end
+
   logic [NUM_CLASSES-1:0][WRITES_W-1:0] mc_enq;
 
   rsf_input_buffer_queues #(
-      .CFG(CFG)
+      .CFG   (CFG),
+      .PACKET(PACKET)
   ) u_queues (
       .clk_i          (clk_i),
       .rst_ni         (rst_ni),
@@ -254,6 +276,12 @@ module rsf_input_buffer
       .enq_valid_i    (enq_valid),
       .enq_queue_i    (enq_queue),
       .enq_entry_i    (link_entry),
+      .enq_seg_i      (enq_seg),
+      .free_busy_i    (read_release),
+      .free_valid_o   (packet_free),
+      .free_row_o     (packet_free_row),
+      .free_port_o    (packet_free_port),
+      .discards_o     (packet_discards),
       .deq_count_i    (deq_count),
       .deq_markers_i  (deq_markers),
       .front_o        (front),
@@ -316,6 +344,9 @@ module rsf_input_buffer
       port_leaving[port] = LEAVE_W'(drop[port]);
       for (int unsigned group = 0; group < N; group++) begin
         if (read_release[group] && 32'(read_lport[group]) == port) begin
+          port_leaving[port] = port_leaving[port] + 1'b1;
+        end
+        if (packet_free[group] && 32'(packet_free_port[group]) == port) begin
           port_leaving[port] = port_leaving[port] + 1'b1;
         end
       end
@@ -413,12 +444,14 @@ module rsf_input_buffer
   localparam logic [11:0] REG_STATUS = 12'h014;
   localparam logic [11:0] REG_MC_NO_PATH = 12'h018;
   localparam logic [11:0] REG_OM_DROPS = 12'h01c;
+  localparam logic [11:0] REG_PKT_DISCARDS = 12'h020;
 
   logic [31:0] written_count;
   logic [31:0] drop_count;
   logic [31:0] parity_count;
   logic [31:0] no_path_count;
   logic [31:0] om_drop_count;
+  logic [31:0] pkt_discard_count;
   logic reg_write;
   logic [LEAVE_W-1:0] drops_now;
   reg_rsp_t reg_rsp_q;
@@ -486,6 +519,16 @@ module rsf_input_buffer
       .value_o(om_drop_count)
   );
 
+  rsf_counter #(
+      .STEP_W(WRITES_W)
+  ) u_pkt_discard_count (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .clear_i(reg_write && reg_req_i.addr[11:0] == REG_PKT_DISCARDS),
+      .step_i (packet_discards),
+      .value_o(pkt_discard_count)
+  );
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       reg_rsp_q <= '0;
@@ -503,6 +546,9 @@ module rsf_input_buffer
           REG_STATUS:  reg_rsp_q.rdata <= 32'(frozen_q);
           REG_MC_NO_PATH: reg_rsp_q.rdata <= no_path_count;
           REG_OM_DROPS: reg_rsp_q.rdata <= om_drop_count;
+          REG_PKT_DISCARDS:
+          if (PACKET) reg_rsp_q.rdata <= pkt_discard_count;
+          else reg_rsp_q.error <= 1'b1;
           default:     reg_rsp_q.error <= 1'b1;
         endcase
       end

@@ -4,6 +4,9 @@ module rsf_input_buffer_queues
   import rsf_im_pkg::*;
 #(
     parameter  rsf_cfg_t    CFG     = RSF_CFG_FULL,
+    parameter  bit          PACKET  = 1'b0,
+    localparam int unsigned N       = CFG.ports_per_module,
+    localparam int unsigned ROW_AW  = $clog2(CFG.ib_cells / CFG.ports_per_module),
     localparam int unsigned FRONT_W = $clog2(FRONT_CELLS + 1),
     localparam int unsigned ENQ_W   = $clog2(WRITES_PER_CYCLE + 1),
     localparam int unsigned DEQ_W   = $clog2(PAGE_CELLS + 1),
@@ -17,6 +20,13 @@ module rsf_input_buffer_queues
     input  logic              [WRITES_PER_CYCLE-1:0]                  enq_valid_i,
     input  logic              [WRITES_PER_CYCLE-1:0][    QUEUE_W-1:0] enq_queue_i,
     input  rsf_queue_entry_t  [WRITES_PER_CYCLE-1:0]                  enq_entry_i,
+    input  rsf_seg_info_t     [WRITES_PER_CYCLE-1:0]                  enq_seg_i,
+    // rows of broken packets (packet build)
+    input  logic              [               N-1:0]                  free_busy_i,
+    output logic              [               N-1:0]                  free_valid_o,
+    output logic              [               N-1:0][     ROW_AW-1:0] free_row_o,
+    output logic              [               N-1:0][    LPORT_W-1:0] free_port_o,
+    output logic              [            ENQ_W-1:0]                 discards_o,
     // dequeue
     input  logic              [       IM_QUEUES-1:0][      DEQ_W-1:0] deq_count_i,
     input  logic              [       IM_QUEUES-1:0][      DEQ_W-1:0] deq_markers_i,
@@ -50,6 +60,52 @@ module rsf_input_buffer_queues
     rsf_queue_entry_t [PAGE_CELLS-1:0] entries;
   } page_row_t;
 
+  // PACKET HOLD
+  // The packet build keeps every cell out of the queues until its packet is complete.
+  logic [WRITES_PER_CYCLE-1:0] link_valid;
+  logic [WRITES_PER_CYCLE-1:0][QUEUE_W-1:0] link_queue;
+  rsf_queue_entry_t [WRITES_PER_CYCLE-1:0] link_entry;
+  logic [CELLS_W-1:0] held_cells;
+  logic hold_parity_error;
+
+  if (PACKET) begin : g_packet
+    rsf_pkt_hold #(
+        .CFG(CFG)
+    ) u_hold (
+        .clk_i         (clk_i),
+        .rst_ni        (rst_ni),
+        .phase_i       (phase_i),
+        .enable_i      (enable_i),
+        .in_valid_i    (enq_valid_i),
+        .in_queue_i    (enq_queue_i),
+        .in_entry_i    (enq_entry_i),
+        .in_seg_i      (enq_seg_i),
+        .link_valid_o  (link_valid),
+        .link_queue_o  (link_queue),
+        .link_entry_o  (link_entry),
+        .free_busy_i   (free_busy_i),
+        .free_valid_o  (free_valid_o),
+        .free_row_o    (free_row_o),
+        .free_port_o   (free_port_o),
+        .held_cells_o  (held_cells),
+        .discards_o    (discards_o),
+        .parity_error_o(hold_parity_error)
+    );
+  end else begin : g_cell
+    assign link_valid = enq_valid_i;
+    assign link_queue = enq_queue_i;
+    assign link_entry = enq_entry_i;
+    assign held_cells = '0;
+    assign hold_parity_error = 1'b0;
+    assign free_valid_o = '0;
+    assign free_row_o = '0;
+    assign free_port_o = '0;
+    assign discards_o = '0;
+
+    logic unused_packet_inputs;
+    assign unused_packet_inputs = ^{enq_seg_i, free_busy_i};
+  end
+
   // MULTICAST NUMBERS
   // Each multicast cell takes the next arrival number of its class, and its markers carry it.
   logic [NUM_CLASSES-1:0][MC_NUMBER_W-1:0] mc_number_q;
@@ -62,13 +118,13 @@ module rsf_input_buffer_queues
     rsf_queue_entry_t marker;
     mc_enq = '0;
     for (int unsigned slot = 0; slot < WRITES_PER_CYCLE; slot++) begin
-      slot_mcast[slot] = enq_valid_i[slot] && 32'(enq_queue_i[slot]) >= 2 * MAX_MODULES;
-      slot_cls[slot] = enq_queue_i[slot][0];
+      slot_mcast[slot] = link_valid[slot] && 32'(link_queue[slot]) >= 2 * MAX_MODULES;
+      slot_cls[slot] = link_queue[slot][0];
       marker = '0;
       marker.marker = 1'b1;
       {marker.oms, marker.lport} = mc_number_q[slot_cls[slot]]
           + MC_NUMBER_W'(mc_enq[slot_cls[slot]]);
-      marker.addr = enq_entry_i[slot].addr;
+      marker.addr = link_entry[slot].addr;
       slot_marker[slot] = seal_entry(marker);
       if (slot_mcast[slot]) begin
         mc_enq[slot_cls[slot]] = mc_enq[slot_cls[slot]] + 1'b1;
@@ -98,11 +154,11 @@ module rsf_input_buffer_queues
     enq_entries = '0;
     for (int unsigned queue_index = 0; queue_index < IM_QUEUES; queue_index++) begin
       for (int unsigned slot = 0; slot < WRITES_PER_CYCLE; slot++) begin
-        if (enq_valid_i[slot] && 32'(enq_queue_i[slot]) == queue_index) begin
-          enq_entries[queue_index][32'(enq_count[queue_index])%WRITES_PER_CYCLE] = enq_entry_i[slot];
+        if (link_valid[slot] && 32'(link_queue[slot]) == queue_index) begin
+          enq_entries[queue_index][32'(enq_count[queue_index])%WRITES_PER_CYCLE] = link_entry[slot];
           enq_count[queue_index] = enq_count[queue_index] + 1'b1;
         end else if (queue_index < 2 * K && slot_mcast[slot]
-            && slot_cls[slot] == queue_index[0] && enq_entry_i[slot].oms[queue_index/2]) begin
+            && slot_cls[slot] == queue_index[0] && link_entry[slot].oms[queue_index/2]) begin
           enq_entries[queue_index][32'(enq_count[queue_index])%WRITES_PER_CYCLE] =
               slot_marker[slot];
           enq_count[queue_index] = enq_count[queue_index] + 1'b1;
@@ -363,9 +419,12 @@ module rsf_input_buffer_queues
     end
   end
 
-  assign cells_o = entries_total - markers_q;
+  // Cells held for open packets count as queued, so free rows plus queued cells stay at the
+  // capacity.
+  assign cells_o = entries_total - markers_q + held_cells;
 
-  assign parity_error_o = |queue_parity_error || (free_pop && !(^free_head == 1'b0));
+  assign parity_error_o = |queue_parity_error || (free_pop && !(^free_head == 1'b0))
+                       || hold_parity_error;
 
   // ASSERTIONS
 `ifndef SYNTHESIS

@@ -4,6 +4,7 @@ module rsf_input_module
   import rsf_im_pkg::*;
 #(
     parameter  rsf_cfg_t    CFG       = RSF_CFG_FULL,
+    parameter  bit          PACKET    = 1'b0,             // complete-packet queueing
     parameter  type         reg_req_t = rsf_reg_req_t,
     parameter  type         reg_rsp_t = rsf_reg_rsp_t,
     localparam int unsigned N         = CFG.ports_per_module,
@@ -201,6 +202,7 @@ module rsf_input_module
 
   rsf_input_buffer #(
       .CFG      (CFG),
+      .PACKET   (PACKET),
       .reg_req_t(reg_req_t),
       .reg_rsp_t(reg_rsp_t)
   ) u_buffer (

@@ -437,6 +437,7 @@ module rsf_fabric_pkt
 
     rsf_input_module #(
         .CFG      (CFG),
+        .PACKET   (1'b1),
         .reg_req_t(reg_req_t),
         .reg_rsp_t(reg_rsp_t)
     ) u_input_module (
