@@ -193,7 +193,9 @@ Complete-packet queueing in the input buffer
 The input buffer of the packet build (parameter ``PACKET`` = 1 of
 ``rsf_input_module`` and ``rsf_input_buffer``) reads the segment fields of
 every cell it takes from beat 0 and keeps one open packet per ingress port.
-The rules below are what the rest of the packet variant relies on.
+The write placement is unchanged. Between the write placement and the page
+queues sits ``rsf_pkt_hold``, so a written cell enters a queue only when its
+packet is complete. The rest of the packet variant relies on these rules.
 
 - The cells of an open packet are written into rows as they come, but they
   are in no queue and are not reported in ``enq_counts``.
@@ -203,24 +205,109 @@ The rules below are what the rest of the packet variant relies on.
   The cells of one packet are contiguous in every queue they enter, so a
   queue toward an OM holds whole packets one after another. The cells are
   reported in ``enq_counts`` of the slots in which they are linked.
-- An abort cell, a cell whose index is not the next one, or a cell with index
-  0 while a packet is open frees the rows of the open packet. A cell with an
-  index other than 0 and no open packet is freed. The abort cell itself is
-  freed. Each event is counted once (``PKT_DISCARDS``).
-- Free rows plus queued cells plus the cells of open packets equal the
+- An abort cell, a cell whose index is not the next one, a cell that would
+  make the open packet longer than M cells, or a cell with index 0 while a
+  packet is open frees the rows of the open packet. The abort cell and a
+  cell out of sequence are freed as well, and a cell with index 0 opens the
+  next packet.
+- A cell with an index other than 0 and no open packet is freed.
+- Every broken packet is counted once in ``PKT_DISCARDS``. After a cell out
+  of sequence the port drops the rest of that packet without a count, up to
+  its last cell or the next cell with index 0.
+- Free rows plus queued cells plus the cells held for packets equal the
   capacity at every slot boundary.
-- Packets of different ports may be linked in any order, and linking must
-  keep up with n cells a slot.
+- Packets of different ports may be linked in any order, and linking keeps
+  up with n cells a slot.
 
 So between one IM and one OM only one packet per class is ever partly sent,
 and an OM holds at most 2k partial packets. Admission is unchanged and acts
 per cell. An IM holds at most n open packets, nM cells, which is below its
 capacity with the default reservation and shift.
 
-We suggest a chain of row addresses per port in a next-row RAM of
-``ib_cells`` entries, and a link step that takes the chains of closed packets
-in turn and links their cells into the page queues at the link rate that
-unicast cells use now.
+Hold store
+~~~~~~~~~~
+
+Each port has a circular store of queue entries in flops, 128 entries in the
+full build and 64 in the layout build (M plus 32, rounded up to a power of
+two). An entry holds the queue entry of the cell (address, OM set, source
+port, parity) and its queue, and two flags: ``free`` for a row to be freed
+and ``last`` for the last cell of a closed packet. Three pointers split the
+store. Entries from the head to the commit point are decided, and entries
+from the commit point to the tail belong to the open packet. A close moves
+the commit point past the new cell and sets its ``last`` flag. A cut sets
+``free`` on every entry of the open packet in the same cycle.
+
+.. list-table::
+   :header-rows: 1
+
+   * - arriving cell
+     - open packet
+     - cell
+     - counted
+   * - ``aborted``
+     - freed
+     - freed
+     - yes, unless the port is dropping with no open packet
+   * - index 0
+     - freed
+     - opens a packet, closes it if ``last``
+     - yes if a packet was open
+   * - next index, below M
+     - kept
+     - added, closes the packet if ``last``
+     -
+   * - any other
+     - freed
+     - freed, the port drops up to ``last``
+     - yes, unless the port is dropping with no open packet
+
+Link step
+~~~~~~~~~
+
+The link step works in the cycles of phases 3, 0 and 1, the cycles in which
+the write placement can take cells. Each cycle it takes up to four decided
+entries from the fronts of the ports, in round-robin order of the ports, and
+hands the entries to be linked to the queues' enqueue path in order, as the
+write placement did in the cell build. So it links up to twelve cells a slot
+against n arriving, and several short packets of different ports can go in
+one cycle. A packet that is partly linked at the end of a cycle keeps the
+first place in the next cycle until its last cell is linked, which keeps the
+packets contiguous in their queues. A port is left for the next one after the
+last cell of a packet.
+
+An entry marked ``free`` goes back to the free-row FIFO of its group. The
+FIFO takes one row a cycle, so the link step frees a row only in a group
+whose read start does not release a row in that cycle, and at most one row a
+group. A port that meets a busy group stops for the cycle. The freed row
+leaves the port's admission count like a read. A free of an entry with bad
+parity is reported as a pointer parity error and freezes the buffer.
+
+The multicast count of the occupancy (``mcast_cells``) counts a multicast cell
+from its write in the packet build, not from its link, and a freed multicast
+row leaves it. The cells held for open packets are then inside the limit that
+sizes the page RAM for markers, so ingress admission needs no change.
+
+Registers
+~~~~~~~~~
+
+In the packet build ``QUEUED_CELLS`` (0x010) also counts the cells held for
+packets, so ``FREE_ROWS`` plus ``QUEUED_CELLS`` still reads ``ib_cells``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - offset
+     - name
+     - access
+     - meaning
+   * - 0x020
+     - ``PKT_DISCARDS``
+     - counter
+     - broken packets freed in the input buffer (packet build, ``error`` in
+       the cell build)
+
+An IM restart resets the hold store with the rest of the IM, so the cells of
+open packets are lost there without a count of their own.
 
 Reads by address in the output buffer
 -------------------------------------
@@ -746,19 +833,15 @@ answers with ``pslverr_o`` for a module, unit or port outside the build or an
 address that is not word aligned. Every other area goes to ``rsf_regs`` as in
 the cell variant.
 
-We lint the top with Verilator ``-Wall`` and slang as the cell tops, in the
-full build and at the layout sizes. It is not in the lint and test targets
-yet, and no testbench runs it.
+The top also instantiates ``rsf_input_module`` with ``PACKET`` = 1.
+``rsf_fabric_pkt_layout`` is the same top at the layout sizes (4 modules of 4
+ports, 3 CMs, 256-cell buffers), with its file list
+``rtl/rsf_fabric_pkt_layout.f``. The packet testbench picks the layout sizes
+as the cell testbench does, with ``RSF_TB_LAYOUT`` and the ``CFG`` parameter.
+We lint both tops with Verilator ``-Wall`` and slang as the cell tops.
 
 Not built:
 
-- Complete-packet queueing in the input buffer. The IM is the cell build,
-  so it links every cell into its queue as it arrives and does not free the
-  cells of a packet on an abort cell. Cells of one packet can then be
-  interleaved at an OM with cells of other packets from the same IM, the
-  partial bound of 2kM cells no longer holds, and an aborted packet reaches
-  reassembly as a packet with an abort cell, where it is discarded.
-- ``PKT_DISCARDS`` of the input buffer.
 - An OM restart with copies held by reassembly. Reassembly runs on the top
   reset and keeps its addresses through the restart of its OM, and the OM
   does not report itself drained while copies are held.

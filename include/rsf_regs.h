@@ -10,6 +10,7 @@
 #define RSF_AREA_CM 0x5u
 #define RSF_AREA_MC 0x6u
 #define RSF_AREA_INJ 0x7u
+#define RSF_AREA_PKT 0x8u /* packet variant only */
 
 #define RSF_ADDR(area, module, offset) \
   ((((area) & 0xFu) << 20) | (((module) & 0xFu) << 16) | ((offset) & 0xFFFFu))
@@ -40,6 +41,13 @@
   RSF_ADDR(RSF_AREA_OM, (om), RSF_PORT_OFFSET((lport), (offset)))
 #define RSF_ADDR_CM(cm, offset) RSF_ADDR(RSF_AREA_CM, (cm), (offset))
 #define RSF_ADDR_INJ(offset) RSF_ADDR(RSF_AREA_INJ, 0u, (offset))
+
+/* Packet units: module p / n, unit, local port p % n */
+#define RSF_PKT_UNIT_SEG 0x0u
+#define RSF_PKT_UNIT_REASM 0x1u
+#define RSF_ADDR_PKT(module, unit, lport, offset)                                   \
+  RSF_ADDR(RSF_AREA_PKT, (module),                                                 \
+           ((((unit) & 0xFu) << 12) | (((lport) & 0x7u) << 8) | ((offset) & 0xFFu)))
 
 /* Multicast table: one 64-bit port map per group, written to every IM copy */
 #define RSF_MC_WORD_LOW 0u  /* ports 31..0 */
@@ -150,6 +158,7 @@
 #define RSF_IB_STATUS_FROZEN (1u << 0)
 #define RSF_IB_MC_NO_PATH 0x018u /* multicast copies removed, OM or direct link out of service */
 #define RSF_IB_OM_DROPS 0x01Cu   /* cells discarded toward an OM out of service */
+#define RSF_IB_PKT_DISCARDS 0x020u /* broken packets freed, packet variant only */
 
 /* ---------------------------------------------------------------- TRANSFER (IM UNIT 2) */
 #define RSF_TX_DIRECT_CELLS 0x000u
@@ -275,5 +284,35 @@
 
 #define RSF_INJ_COUNT_REPEAT (1u << 31) /* inject until INJ_COUNT is written again */
 #define RSF_INJ_COUNT_MASK 0xFFFFu
+
+/* ---------------------------------------------------------------- PACKET SEGMENTER (AREA 8, UNIT 0) */
+#define RSF_SEG_PACKETS 0x00u
+#define RSF_SEG_HEADER_DROPS 0x04u
+#define RSF_SEG_FRAMING_DROPS 0x08u
+#define RSF_SEG_SHORT_DROPS 0x0Cu
+#define RSF_SEG_LONG_DROPS 0x10u
+#define RSF_SEG_ABORT_CELLS 0x14u
+
+/* ---------------------------------------------------------------- PACKET REASSEMBLY (AREA 8, UNIT 1) */
+#define RSF_RA_PACKETS 0x00u
+#define RSF_RA_MISSING_DISCARDS 0x04u
+#define RSF_RA_DUPLICATE_DISCARDS 0x08u
+#define RSF_RA_INDEX_DISCARDS 0x0Cu
+#define RSF_RA_ERROR_DISCARDS 0x10u
+#define RSF_RA_TIMEOUT_DISCARDS 0x14u
+#define RSF_RA_PARTIAL_DISCARDS 0x18u
+#define RSF_RA_ABORTED 0x1Cu
+#define RSF_RA_STALL_DISCARDS 0x20u
+#define RSF_RA_STALLS 0x24u
+#define RSF_RA_STATUS 0x28u
+#define RSF_RA_STATUS_STALLED (1u << 0)
+#define RSF_RA_STATUS_PARTIAL_SHIFT 16u
+#define RSF_RA_STATUS_PARTIAL_MASK 0xFFFu
+#define RSF_RA_LOST 0x30u
+#define RSF_RA_REORDERED 0x34u
+#define RSF_RA_TIMEOUT 0x40u /* units of 16 slots, 0 off, reset 1,024 */
+#define RSF_RA_TIMEOUT_MASK 0xFFFFu
+#define RSF_RA_PARTIAL_MAX 0x44u /* cells, reset 2kM */
+#define RSF_RA_PARTIAL_MAX_MASK 0xFFFu
 
 #endif

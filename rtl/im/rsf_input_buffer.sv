@@ -147,6 +147,7 @@ module rsf_input_buffer
   logic [N-1:0] packet_free;
   logic [N-1:0][ROW_AW-1:0] packet_free_row;
   logic [N-1:0][LPORT_W-1:0] packet_free_port;
+  logic [N-1:0] packet_free_mcast;
   logic [N-1:0] free_push;
   logic [N-1:0][ROW_AW-1:0] free_row;
 
@@ -281,6 +282,7 @@ module rsf_input_buffer
       .free_valid_o   (packet_free),
       .free_row_o     (packet_free_row),
       .free_port_o    (packet_free_port),
+      .free_mcast_o   (packet_free_mcast),
       .discards_o     (packet_discards),
       .deq_count_i    (deq_count),
       .deq_markers_i  (deq_markers),
@@ -358,7 +360,7 @@ module rsf_input_buffer
     end
   end
 
-  // Multicast cells from their link until their row is freed
+  // Multicast cells from their link (their write in the packet build) until their row is freed
   logic [OCC_W-1:0] mcast_cells_q;
   logic [OCC_W-1:0] mcast_in;
   logic [OCC_W-1:0] mcast_out;
@@ -370,7 +372,8 @@ module rsf_input_buffer
       mcast_in = mcast_in + OCC_W'(mc_enq[cls]);
     end
     for (int unsigned group = 0; group < N; group++) begin
-      mcast_out = mcast_out + OCC_W'(read_release[group] && read_mcast[group]);
+      mcast_out = mcast_out + OCC_W'(read_release[group] && read_mcast[group])
+                + OCC_W'(packet_free[group] && packet_free_mcast[group]);
     end
   end
 

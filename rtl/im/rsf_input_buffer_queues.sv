@@ -26,6 +26,7 @@ module rsf_input_buffer_queues
     output logic              [               N-1:0]                  free_valid_o,
     output logic              [               N-1:0][     ROW_AW-1:0] free_row_o,
     output logic              [               N-1:0][    LPORT_W-1:0] free_port_o,
+    output logic              [               N-1:0]                  free_mcast_o,
     output logic              [            ENQ_W-1:0]                 discards_o,
     // dequeue
     input  logic              [       IM_QUEUES-1:0][      DEQ_W-1:0] deq_count_i,
@@ -87,6 +88,7 @@ module rsf_input_buffer_queues
         .free_valid_o  (free_valid_o),
         .free_row_o    (free_row_o),
         .free_port_o   (free_port_o),
+        .free_mcast_o  (free_mcast_o),
         .held_cells_o  (held_cells),
         .discards_o    (discards_o),
         .parity_error_o(hold_parity_error)
@@ -100,6 +102,7 @@ module rsf_input_buffer_queues
     assign free_valid_o = '0;
     assign free_row_o = '0;
     assign free_port_o = '0;
+    assign free_mcast_o = '0;
     assign discards_o = '0;
 
     logic unused_packet_inputs;
@@ -190,7 +193,20 @@ module rsf_input_buffer_queues
     end
   end
 
-  assign mc_enq_o  = mc_enq;
+  // The packet build counts a multicast cell from its write, so that the cells held for open
+  // packets stay inside the limit that sizes the page RAM for markers.
+  logic [NUM_CLASSES-1:0][ENQ_W-1:0] mc_written;
+
+  always_comb begin
+    mc_written = '0;
+    for (int unsigned slot = 0; slot < WRITES_PER_CYCLE; slot++) begin
+      if (enq_valid_i[slot] && 32'(enq_queue_i[slot]) >= 2 * MAX_MODULES) begin
+        mc_written[enq_queue_i[slot][0]] = mc_written[enq_queue_i[slot][0]] + 1'b1;
+      end
+    end
+  end
+
+  assign mc_enq_o = PACKET ? mc_written : mc_enq;
 
   // QUEUES
   logic [IM_QUEUES-1:0] flush_req;

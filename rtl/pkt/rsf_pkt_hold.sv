@@ -27,6 +27,7 @@ module rsf_pkt_hold
     output logic             [               N-1:0]              free_valid_o,
     output logic             [               N-1:0][ ROW_AW-1:0] free_row_o,
     output logic             [               N-1:0][LPORT_W-1:0] free_port_o,
+    output logic             [               N-1:0]              free_mcast_o,
     // status
     output logic             [         CELLS_W-1:0]              held_cells_o,
     output logic             [           ENQ_W-1:0]              discards_o,
@@ -164,6 +165,7 @@ module rsf_pkt_hold
   logic [N-1:0] free_valid;
   logic [N-1:0][ROW_AW-1:0] free_row;
   logic [N-1:0][LPORT_W-1:0] free_port;
+  logic [N-1:0] free_mcast;
   logic free_parity_error;
 
   always_comb begin
@@ -195,6 +197,7 @@ module rsf_pkt_hold
     free_valid = '0;
     free_row = '0;
     free_port = '0;
+    free_mcast = '0;
     free_parity_error = 1'b0;
     rr_ptr_next = rr_ptr_q;
     sticky_next = sticky_q;
@@ -234,6 +237,7 @@ module rsf_pkt_hold
             free_valid[32'(group)%N] = 1'b1;
             free_row[32'(group)%N] = front.entry.addr[ROW_AW-1:0];
             free_port[32'(group)%N] = LPORT_W'(current);
+            free_mcast[32'(group)%N] = front.target >= QUEUE_W'(2 * MAX_MODULES);
             free_parity_error = free_parity_error || !entry_ok(front.entry);
             pops[current] = pops[current] + 1'b1;
             offset = offset + 1'b1;
@@ -336,6 +340,7 @@ module rsf_pkt_hold
   assign free_valid_o = free_valid;
   assign free_row_o = free_row;
   assign free_port_o = free_port;
+  assign free_mcast_o = free_mcast;
   assign held_cells_o = held_total;
   assign discards_o = discards;
   assign parity_error_o = free_parity_error;

@@ -1,0 +1,22 @@
+dv/unit/input_buffer_pkt/tb_input_buffer_pkt.vlt
+rtl/rsf_pkg.sv
+rtl/im/rsf_im_pkg.sv
+rtl/common/rsf_fifo.sv
+rtl/common/rsf_rr_pick.sv
+rtl/common/rsf_ram_sp.sv
+rtl/common/rsf_ram_1r1w.sv
+rtl/common/rsf_secded_enc.sv
+rtl/common/rsf_ram_inject.sv
+rtl/common/rsf_secded_dec.sv
+rtl/common/rsf_crc32.sv
+rtl/common/rsf_counter.sv
+rtl/im/rsf_input_buffer_queue.sv
+rtl/pkt/rsf_pkt_hold.sv
+rtl/im/rsf_input_buffer_queues.sv
+rtl/im/rsf_input_buffer_write.sv
+rtl/im/rsf_input_buffer_plan.sv
+rtl/im/rsf_input_buffer_banks.sv
+rtl/im/rsf_input_buffer.sv
+rtl/im/rsf_transfer.sv
+dv/unit/input_buffer_pkt/crc_dpi.c
+dv/unit/input_buffer_pkt/tb_input_buffer_pkt.sv
