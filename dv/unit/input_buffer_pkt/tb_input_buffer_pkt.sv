@@ -4,7 +4,11 @@ module tb_input_buffer_pkt;
   import rsf_pkg::*;
   import rsf_im_pkg::*;
 
+`ifdef RSF_TB_LAYOUT
+  localparam rsf_cfg_t CFG = RSF_CFG_LAYOUT;
+`else
   localparam rsf_cfg_t CFG = RSF_CFG_FULL;
+`endif
   localparam int N = CFG.ports_per_module;
   localparam int K = CFG.modules;
   localparam int C = CFG.cms;
@@ -138,7 +142,9 @@ module tb_input_buffer_pkt;
   int xoff_slots = 0;
   int break_percent = 0;
   int max_len = MAX_CELLS_PKT;
-  int mcast_max_len = 8;
+  // Every port may hold a multicast packet of this length inside the multicast limit.
+  int mcast_max_len = (mcast_limit(CFG) - 2 * N - 8) / (2 * N) < 8
+                    ? (mcast_limit(CFG) - 2 * N - 8) / (2 * N) : 8;
   int long_percent = 0;
   int held_limit = -1;
 
@@ -157,8 +163,7 @@ module tb_input_buffer_pkt;
     bit single;
     bit double;
     int copies_left;  // multicast copies still owed
-    int unsigned packet;  // packet serial, unique in the run
-    int packet_cells;  // cells of the packet when it closed
+    int unsigned packet;  // serial of the packet the input buffer closed
   } record_t;
 
   record_t records[int unsigned];
@@ -181,14 +186,12 @@ module tb_input_buffer_pkt;
     int length;
     int next;
     int unsigned number;
-    int unsigned serial;
     rsf_cell_meta_t meta;
     break_t kind;
     int break_at;
   } source_t;
 
   source_t source[N];
-  int unsigned packet_serial = 1;
 
   // Input buffer rules for each port, applied when a cell is taken.
   typedef struct {
@@ -203,6 +206,9 @@ module tb_input_buffer_pkt;
   longint packets_discarded = 0;
   longint cells_discarded = 0;
   longint rows_freed = 0;
+  int unsigned freed_cells[$];  // checked after the take of the same cycle
+  longint rows_freed_seen = 0;
+  longint rows_freed_last = 0;
   int held_peak = 0;
 
   // A packet's cells must reach each queue one after another.
@@ -210,6 +216,8 @@ module tb_input_buffer_pkt;
   bit current_valid[IM_QUEUES];
   int unsigned current_packet[IM_QUEUES];
   int packet_seen[longint];
+  int packet_total[longint];  // cells of a closed packet per queue
+  int unsigned closed_serial = 1;
   longint interleave_checks = 0;
   int unsigned next_id = 1;
   int unsigned stamp_next[N][MAX_PORTS][NUM_CLASSES];
@@ -390,14 +398,22 @@ module tb_input_buffer_pkt;
           row_cell[group][bank0_row[group]] = bank0_id[group];
           row_copies_read[group][bank0_row[group]] = 0;
         end
+        if (debug && group == 0)
+          for (int slot = 0; slot < WRITES_PER_CYCLE; slot++)
+            if (dut.u_queues.link_valid[slot])
+              $display("%0d link slot %0d queue %0d port %0d cell %0d", cycle, slot,
+                       dut.u_queues.link_queue[slot], dut.u_queues.link_entry[slot].lport,
+                       row_cell[dut.u_queues.link_entry[slot].addr[$clog2(ROWS)+:$clog2(N)]][
+                       dut.u_queues.link_entry[slot].addr[$clog2(ROWS)-1:0]]);
         // A broken packet's row can be freed in the cycle its write starts.
         if (dut.packet_free[group]) begin
           int row;
           row = int'(dut.packet_free_row[group]);
           rows_freed++;
+          if (debug) $display("%0d free group %0d row %0d cell %0d", cycle, group, row,
+                              row_cell[group][row]);
           if (!row_held[group][row]) fail($sformatf("packet free of free row %0d in group %0d", row, group));
-          if (records.exists(row_cell[group][row]))
-            fail($sformatf("row of cell %0d freed while the cell is owed", row_cell[group][row]));
+          freed_cells.push_back(row_cell[group][row]);
           row_held[group][row] = 1'b0;
         end
       end
@@ -455,7 +471,6 @@ module tb_input_buffer_pkt;
     source[port].meta = meta;
     source[port].next = 0;
     source[port].number = (source[port].number + 1) & 16'hffff;
-    source[port].serial = packet_serial++;
     source[port].kind = BREAK_NONE;
     source[port].break_at = 0;
     // Short packets are as common as long ones.
@@ -517,46 +532,56 @@ module tb_input_buffer_pkt;
   endfunction
 
   function automatic void discard_cells(int port, bit with_cell, int unsigned id, bit counted);
+    if (with_cell) port_model[port].ids.push_back(id);
+    // An injected row error in a freed cell is never read, so it is not counted either.
     while (port_model[port].ids.size() > 0) begin
-      records.delete(port_model[port].ids.pop_front());
-      cells_discarded++;
-    end
-    if (with_cell) begin
-      records.delete(id);
+      int unsigned freed = port_model[port].ids.pop_front();
+      if (records[freed].single) singles_injected--;
+      if (records[freed].double) doubles_injected--;
+      records.delete(freed);
       cells_discarded++;
     end
     if (counted) packets_discarded++;
   endfunction
 
-  // The cells of a closed packet enter their queues in index order.
+  // The cells of a closed packet enter their queues in index order. The input buffer does not
+  // read packet numbers, so a packet is what it closed, even across two source packets.
   function automatic void close_packet(int port);
-    int cells = port_model[port].ids.size();
+    int unsigned serial = closed_serial++;
     packets_closed++;
     while (port_model[port].ids.size() > 0) begin
       int unsigned id = port_model[port].ids.pop_front();
       int queue_index = queue_of(records[id].content.meta);
       records[id].taken = cycle;
       records[id].taken_slot = slot_index;
-      records[id].packet_cells = cells;
+      records[id].packet = serial;
       if (records[id].content.meta.mcast) begin
         records[id].copies_left = 0;
         for (int om = 0; om < K; om++) begin
           if (records[id].content.meta.port_map[om*N+:N] != '0) begin
-            expected[uq_index(om, int'(records[id].content.meta.cls))][port].push_back(id);
+            int copy_queue = int'(uq_index(om, int'(records[id].content.meta.cls)));
+            expected[copy_queue][port].push_back(id);
             records[id].copies_left++;
+            packet_total[longint'(serial) * IM_QUEUES + copy_queue]++;
           end
         end
       end else begin
         expected[queue_index][port].push_back(id);
+        packet_total[longint'(serial) * IM_QUEUES + queue_index]++;
       end
     end
     port_model[port].open = 1'b0;
   endfunction
 
+  bit debug = 1'b0;
+
   function automatic void take_cell(int port, int unsigned id);
     rsf_seg_info_t seg = seg_of(id);
     int index = int'(seg.index);
     bit is_open = port_model[port].open;
+    if (debug)
+      $display("%0d take port %0d cell %0d index %0d last %0d aborted %0d open %0d next %0d", cycle,
+               port, id, index, seg.last, seg.aborted, is_open, port_model[port].next_index);
     if (seg.aborted) begin
       discard_cells(port, 1'b1, id, is_open || !port_model[port].dropping);
       port_model[port].open = 1'b0;
@@ -596,8 +621,9 @@ module tb_input_buffer_pkt;
     end
     if (!packet_seen.exists(key)) packet_seen[key] = 0;
     packet_seen[key]++;
-    if (packet_seen[key] == records[id].packet_cells) begin
+    if (packet_seen[key] == packet_total[key]) begin
       packet_seen.delete(key);
+      packet_total.delete(key);
       if (current_valid[queue_index] && current_packet[queue_index] == records[id].packet)
         current_valid[queue_index] = 1'b0;
     end
@@ -621,6 +647,7 @@ module tb_input_buffer_pkt;
       port_model[port].dropping = 1'b0;
     end
     packet_seen.delete();
+    packet_total.delete();
     for (int source = 0; source < N; source++)
       for (int dest = 0; dest < MAX_PORTS; dest++)
         for (int cls = 0; cls < NUM_CLASSES; cls++) stamp_next[source][dest][cls] = 0;
@@ -700,12 +727,11 @@ module tb_input_buffer_pkt;
         int unsigned id = next_id++;
         record_t entry;
         entry.content = new_cell(port, id);
-        entry.packet  = source[port].serial;
+        entry.packet  = 0;
         entry.taken   = 0;
         entry.single  = 0;
         entry.double  = 0;
         entry.copies_left = 1;
-        entry.packet_cells = 0;
         records[id]   = entry;
         port_queue[port].push_back('{id: id, ready: cycle + 4});
         last_admit[port] = cycle;
@@ -957,6 +983,8 @@ module tb_input_buffer_pkt;
         if (tag.mcast && 32'(tag.dest_ports)
             != 32'(records[id].content.meta.port_map[int'(tag.dest_om)*N+:N]))
           fail($sformatf("copy of cell %0d carries ports %0h", id, tag.dest_ports));
+        if (debug) $display("%0d deliver queue %0d cell %0d packet %0d link %0d", cycle, queue_index,
+                            id, records[id].packet, link);
         note_packet_cell(queue_index, id, 1'b1);
         if (tag.mcast) begin
           if (int'(tag.seq) != (mc_stamp_next[source][tag.dest_om][tag.cls] & 16'hffff))
@@ -1039,7 +1067,7 @@ module tb_input_buffer_pkt;
   int accepted_pending[int];
 
   task automatic check_conservation(int slot);
-    longint queued = cells_written - accepted_started - rows_freed;
+    longint queued = cells_written - accepted_started - rows_freed_seen;
     int held = int'(dut.u_queues.held_cells);
     if (held > held_peak) held_peak = held;
     if (held_limit >= 0 && held > held_limit)
@@ -1061,8 +1089,19 @@ module tb_input_buffer_pkt;
     // phase of the cycle that just ended
     if (!rst_n) return;
 
+    // The takes seen here were written a cycle earlier, so the frees are followed a cycle late
+    // as well.
+    rows_freed_seen = rows_freed_last;
+    rows_freed_last = rows_freed;
+
     ingress_step();
     injection_step();
+
+    // The hold can free a cell in the cycle before the testbench sees it taken.
+    while (freed_cells.size() > 0) begin
+      int unsigned id = freed_cells.pop_front();
+      if (records.exists(id)) fail($sformatf("row of cell %0d freed while the cell is owed", id));
+    end
 
     // link monitor
     for (int link = 0; link < L; link++)
@@ -1172,6 +1211,8 @@ module tb_input_buffer_pkt;
     accepted_pending.delete();
     cells_written = 0;
     rows_freed = 0;
+    rows_freed_seen = 0;
+    rows_freed_last = 0;
     @(posedge clk);
     rst_n <= 1'b1;
   endtask
@@ -1206,6 +1247,7 @@ module tb_input_buffer_pkt;
     void'($value$plusargs("xoff_at=%d", xoff_at));
     void'($value$plusargs("xoff_slots=%d", xoff_slots));
     void'($value$plusargs("breaks=%d", break_percent));
+    debug = $test$plusargs("debug");
     void'($value$plusargs("max_len=%d", max_len));
     void'($value$plusargs("long=%d", long_percent));
     void'($value$plusargs("held_limit=%d", held_limit));
