@@ -717,7 +717,9 @@ module tb_input_buffer_pkt;
     end
 
     for (int port = 0; port < N; port++) begin
-      bit room = 32'(occupancy.used) + N <= CELLS;
+      // The ingress ports also keep rows free in every group, because cells held for open
+      // packets cannot leave and a group without rows drops writes.
+      bit room = 32'(occupancy.used) + N <= CELLS && 32'(occupancy.min_group_free) > 2 * N;
       if (!room) admission_blocked++;
       admit[port] <= 1'b0;
       // The final drain still sends the rest of every packet under way.
