@@ -930,5 +930,68 @@ read or released once, and ``FREE_ROWS``, ``QUEUED_CELLS``,
      - pass, 10 descriptors with ``error``, ``ECC_DROPS`` 10,
        ``ECC_CORRECTED`` 20
 
-No bench drives the two packet units against the buffers of the packet
-build, and no testbench runs ``rsf_fabric_pkt``.
+``unit-input_buffer_pkt`` runs the input buffer and transfer stage of the
+packet build at full size with the arbiter, ingress and link models of the
+cell bench. Each port sends packets of 1 to M cells (multicast packets at most
+8 cells), short ones as often as long ones, and a share of them broken: an
+abort cell, a skipped index, a new packet before the last cell, a packet
+without its first cell, or a packet of M + 2 cells. The bench applies the
+rules of this section to every cell it sees taken and expects a cell on its
+links only once its packet closed. It checks that the cells of a closed
+packet leave every queue one after another, that a freed row held a cell of a
+broken packet, that ``PKT_DISCARDS`` matches the broken packets and the freed
+rows match their cells, and that free rows plus queued cells equal the
+capacity at every slot. The runs with masks, row errors, an OM out of service
+or a reset cannot tell a lost cell from a gap and leave the contiguity check
+out.
+
+.. list-table::
+   :header-rows: 1
+
+   * - run
+     - what it drives
+     - result
+   * - ``packets``
+     - full load, fill and drain phases
+     - pass, 1,012 packets, 21,719 cells in order, up to 422 cells held
+   * - ``single_cells``
+     - packets of one cell at full load, at most 16 cells held
+     - pass, 16,000 packets, at most 4 held
+   * - ``two_cells``
+     - packets of one or two cells, at most 24 cells held
+     - pass, 10,661 packets, at most 11 held
+   * - ``breaks``
+     - 30% of packets broken
+     - pass, 368 discards, 6,006 rows freed
+   * - ``long``
+     - 10% of packets M + 2 cells long, 10% broken
+     - pass, 100 discards, 5,792 rows freed
+   * - ``mcast``
+     - 30% of packets multicast
+     - pass, 5,287 copies
+   * - ``mcast_breaks``
+     - 30% multicast, 25% broken
+     - pass, 305 discards
+   * - ``slow_queue``
+     - one queue served one slot in 40, 10% broken
+     - pass
+   * - ``masks``
+     - links in and out of service, 20% multicast, 10% broken
+     - pass, 258 copies given up
+   * - ``ecc``
+     - row errors in 20% of writes, 10% broken
+     - pass
+   * - ``reset``
+     - reset in mid-traffic, 20% broken
+     - pass
+   * - ``om_down``
+     - an OM out of service every 100 slots, 20% multicast, 10% broken
+     - pass, 231 cells discarded at the OM
+
+The input buffer assertions of the formal proof count rows from their link
+and frees from reads only, so this bench leaves them out.
+
+The packet testbench (``dv/pkt``) builds against ``rsf_fabric_pkt`` at the
+layout sizes. 17 of its 19 runs pass. The two multicast runs write the
+multicast table during its clear after reset and give up before the table
+answers, so they stop in the testbench before any packet is sent.
