@@ -14,6 +14,20 @@ export VERILOG_FILES = $(addprefix $(RSF_HOME)/,$(shell grep -v '^[[:space:]]*$$
 export VERILOG_DEFINES    = -DRSF_ASAP7_MACROS
 export SDC_FILE           = $(RSF_HOME)/syn/constraint.sdc
 
+# PACKET BUILD
+# The packet units and the packet output buffer are only in the packet file list. The caller's
+# file list is overridden for them, and the buffer gets the kept hierarchy and area script of
+# the cell build's output buffer.
+RSF_PACKET_TOPS = rsf_output_buffer_pkt rsf_output_buffer_desc rsf_pkt_segmenter rsf_pkt_reassembly
+ifneq ($(filter $(DESIGN_NAME),$(RSF_PACKET_TOPS)),)
+  override RSF_FILE_LIST := rtl/rsf_fabric_pkt.f
+  export VERILOG_FILES += $(RSF_HOME)/syn/rsf_output_buffer_pkt.sv
+endif
+ifeq ($(DESIGN_NAME),rsf_output_buffer_pkt)
+  export SYNTH_HIERARCHICAL = 1
+  export ABC_AREA           = 1
+endif
+
 # SYNTHESIS
 # Arrays outside the RAM wrappers are register files, so slang leaves them as flops instead of
 # inferring memories. Resource sharing is skipped because it only trades timing for area. The
