@@ -53,6 +53,20 @@ set by the caller.
   equivalents are flattened into their parent (``SYNTH_MINIMUM_KEEP_SIZE``).
 - The libraries are RVT. Setup is timed at the slow corner (WC) and hold at
   the fast corner (BC).
+- The packet units (``rsf_pkt_segmenter``, ``rsf_pkt_reassembly``,
+  ``rsf_output_buffer_desc``) and ``rsf_output_buffer_pkt`` are read from the
+  packet file list, which ``syn/config.mk`` selects by module name.
+  ``rsf_output_buffer_pkt`` (in ``syn/``) is the output buffer with
+  ``PACKET`` set, and it runs with the kept hierarchy and the area script
+  like the cell build's output buffer.
+
+A module that is too large to finish can be sized before ABC. The flow's
+``do-yosys-canonicalize`` step writes the elaborated design, and
+``syn/coarse_stat.tcl`` runs ``proc`` and constant folding on it, writes the
+top module at word level, maps it to gates and writes it again.
+``syn/cell_sources.py`` then sums the cells of either file by source line
+with a rough count of two-input gates, which shows the lines that end up in
+the one network ABC gets for the top module.
 
 Runs are scheduled by the script:
 
@@ -269,6 +283,35 @@ script. It finished in 44 minutes with a peak of 2.5 GB.
      - -1.9
      - ``SYNTH_TIMEOUT=7200 scripts/synth BUILD rsf_input_buffer``
 
+The output buffer was synthesized whole in the same way, on the RTL before
+the unpacked row arrays and the tag-first CRC of the link block. Synthesis
+took 95 minutes of wall time and 27 minutes of CPU, with a peak of 4.3 GB
+for Yosys. ABC mapped the top module as one network of 340,301 gates and
+reached 8.9 GB on it.
+
+.. list-table::
+   :header-rows: 1
+
+   * - module
+     - cells
+     - area (um2)
+     - setup slack
+     - hold slack
+     - command
+   * - ``rsf_output_buffer`` (224 macros)
+     - 1,940,226
+     - 386,561.1
+     - not finished
+     - not finished
+     - ``SYNTH_TIMEOUT=7200 SYNTH_MEMORY_LIMIT_GB=10 scripts/synth BUILD rsf_output_buffer``
+
+Its cells are mostly in the top module (581,676), the eight transmit FIFOs
+(410,356), the 40 flop arrays of ``rsf_ram_1r1w`` under 4,096 bits
+(404,296), the 30 CRC blocks of the links (166,515) and the 15 link blocks
+(149,183). Timing of the netlist in OpenSTA had not finished when these
+notes were written (26 minutes, 5.0 GB, in the check for unconstrained
+endpoints).
+
 Its cells are mostly in the 18 queues (356,928), the banks (173,241) and
 the nine FIFOs of free rows and pages (129,884). Apart from the input
 buffer, no module or submodule has a hold violation, and every other run has
@@ -484,7 +527,8 @@ Inside the output buffer the submodules count as follows.
        ``rsf_output_buffer_regs``
      - 1 each
 
-No fabric figure is given yet, because two units have no full-size figure.
+No fabric figure is given yet, because the transfer stage has no full-size
+figure and the output buffer has no timing.
 
 Units not timed
 ---------------
@@ -502,15 +546,45 @@ Units not timed
        61 minutes (31 minutes of CPU, 5.1 GB for Yosys and 2.7 GB for ABC).
        Most of those gates load ``beat_q``, where each of the 120 buffer
        rows is an AND-OR of 320 bits over the eight groups.
-   * - ``rsf_output_buffer``
-     - With the bank write data change (see the RTL changes) the run with the
-       kept hierarchy and the area script passed elaboration and the first
-       coarse pass in about 6 minutes. The flat run had not reached ABC after
-       36 minutes. It was stopped after 11 minutes (3.6 GB), in the second coarse
-       pass, for lack of machine time. Its largest pieces for ABC are the top
-       module (370,425 NAND2 equivalents by the flow's estimate) and the eight
-       transmit FIFOs (about 80,000 each). Every submodule except the transmit
-       FIFO and the read plan is timed above.
+
+The cause is the size of that one network. On the output buffer, ABC
+needed 8.9 GB for 340,301 gates, so a top module of about 800,000 gates
+needs more memory than the build machine has, and the kept hierarchy does not
+help because every large block of the transfer stage is written in its top
+module. The sizing pass below was run on the transfer stage with the
+trailing-loss sync markers, whose transmit buffers keep only the fields that
+leave the stage. Its top module has 22,461 word-level cells, 670,321 wire bits
+and 57,573 flop bits, about 771,000 two-input gates by the rough count of
+``syn/cell_sources.py``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - block of ``rsf_transfer``
+     - gates
+     - flop bits
+   * - stamp updates (1,024 counters with their bulk and direct writes)
+     - 264,600
+     - 19,512
+   * - AND-OR of the returned rows over the eight groups
+     - 238,600
+     - 0
+   * - link outputs, one select per phase
+     - 123,900
+     - 6,293
+   * - stamp reads (bulk bank select, stamp base)
+     - 57,900
+     - 0
+   * - transmit buffers and slot views
+     - 51,200
+     - 31,568
+
+The figures come from ``do-yosys-canonicalize``, ``syn/coarse_stat.tcl``
+and ``syn/cell_sources.py`` on the word-level top module. The gate-level
+pass of the same script was stopped from outside after 24 minutes and gave
+no figure. Moving the transmit buffer and output select of each link, and the
+stamp bank of each OM, into submodules would let the kept hierarchy map them
+in pieces of about 30,000 gates, without moving any cycle.
 
 Before the slot views, elaboration of the transfer stage alone took
 11 minutes and left 10.7 million wire bits, and the coarse pass did not end.
