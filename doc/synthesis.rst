@@ -549,42 +549,39 @@ Units not timed
 
 The cause is the size of that one network. On the output buffer, ABC
 needed 8.9 GB for 340,301 gates, so a top module of about 800,000 gates
-needs more memory than the build machine has, and the kept hierarchy does not
-help because every large block of the transfer stage is written in its top
-module. The sizing pass below was run on the transfer stage with the
-trailing-loss sync markers, whose transmit buffers keep only the fields that
-leave the stage. Its top module has 22,461 word-level cells, 670,321 wire bits
-and 57,573 flop bits, about 771,000 two-input gates by the rough count of
-``syn/cell_sources.py``.
+needs more memory than the build machine has. The kept hierarchy did not
+help, because every large block of the transfer stage was written in its top
+module.
+
+The current transfer stage keeps the transmit buffer of each link in its own
+``rsf_transfer_buffer``. The sizing pass gives its top module 21,431
+word-level cells, 238,444 wire bits and 26,751 flop bits, about 316,000
+two-input gates by the rough count of ``syn/cell_sources.py``, which is near
+the output buffer's top module. The stamps are now the largest block.
 
 .. list-table::
    :header-rows: 1
 
-   * - block of ``rsf_transfer``
+   * - block of the ``rsf_transfer`` top module
      - gates
      - flop bits
    * - stamp updates (1,024 counters with their bulk and direct writes)
-     - 264,600
-     - 19,512
-   * - AND-OR of the returned rows over the eight groups
-     - 238,600
-     - 0
-   * - link outputs, one select per phase
-     - 123,900
-     - 6,293
+     - 156,100
+     - 18,432
+   * - link outputs and the CRC tag map
+     - 64,000
+     - 6,005
    * - stamp reads (bulk bank select, stamp base)
-     - 57,900
+     - 59,300
      - 0
-   * - transmit buffers and slot views
-     - 51,200
-     - 31,568
+   * - everything else
+     - 36,700
+     - 2,314
 
 The figures come from ``do-yosys-canonicalize``, ``syn/coarse_stat.tcl``
-and ``syn/cell_sources.py`` on the word-level top module. The gate-level
-pass of the same script was stopped from outside after 24 minutes and gave
-no figure. Moving the transmit buffer and output select of each link, and the
-stamp bank of each OM, into submodules would let the kept hierarchy map them
-in pieces of about 30,000 gates, without moving any cycle.
+(word level) and ``syn/cell_sources.py``. A stamp bank per OM in a submodule
+of its own would take about half of the remaining network out of the top
+module. The full run of the current transfer stage has not been made.
 
 Before the slot views, elaboration of the transfer stage alone took
 11 minutes and left 10.7 million wire bits, and the coarse pass did not end.

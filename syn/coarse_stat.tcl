@@ -7,10 +7,11 @@ read_rtlil $::env(RSF_RTLIL)
 hierarchy -check -top $top
 
 # WORD LEVEL
-# Only constant folding and cleanup run here. The full coarse pass of the flow takes tens of
-# minutes on the large units, and its optimizations hardly change which lines dominate.
+# Only the fast optimizations run here, because the full coarse pass of the flow takes tens of
+# minutes on the large units. opt_merge is needed, since without it identical selects and adders
+# in unrolled loops are counted once per iteration.
 yosys proc
-opt_expr
+opt -fast
 opt_clean
 tee -q -o $out/coarse_stat.txt stat -width
 select -module $top
