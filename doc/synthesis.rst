@@ -285,9 +285,9 @@ script. It finished in 44 minutes with a peak of 2.5 GB.
 
 The output buffer was synthesized whole in the same way, on the RTL before
 the unpacked row arrays and the tag-first CRC of the link block. Synthesis
-took 95 minutes of wall time and 27 minutes of CPU, with a peak of 4.3 GB
-for Yosys. ABC mapped the top module as one network of 340,301 gates and
-reached 8.9 GB on it.
+took 100 minutes of wall time (27 minutes of CPU in Yosys), and timing took
+another 32 minutes. Yosys peaked at 4.3 GB, and ABC reached 8.7 GB on the top
+module, which it mapped as one network of 340,301 gates.
 
 .. list-table::
    :header-rows: 1
@@ -301,16 +301,14 @@ reached 8.9 GB on it.
    * - ``rsf_output_buffer`` (224 macros)
      - 1,940,226
      - 386,561.1
-     - not finished
-     - not finished
+     - -1,126.1
+     - +31.8
      - ``SYNTH_TIMEOUT=7200 SYNTH_MEMORY_LIMIT_GB=10 scripts/synth BUILD rsf_output_buffer``
 
 Its cells are mostly in the top module (581,676), the eight transmit FIFOs
 (410,356), the 40 flop arrays of ``rsf_ram_1r1w`` under 4,096 bits
 (404,296), the 30 CRC blocks of the links (166,515) and the 15 link blocks
-(149,183). Timing of the netlist in OpenSTA had not finished when these
-notes were written (26 minutes, 5.0 GB, in the check for unconstrained
-endpoints).
+(149,183).
 
 Its cells are mostly in the 18 queues (356,928), the banks (173,241) and
 the nine FIFOs of free rows and pages (129,884). Apart from the input
@@ -435,6 +433,43 @@ Every endpoint with less than 100 ps of setup slack is listed in
   from the ``stage1_q`` flops of ``u_banks``, which hold fixing in layout
   will buffer.
 
+- ``rsf_output_buffer`` fails by 1,126.1 ps, with 51,747 endpoints failing.
+  These are the groups among the 200 worst endpoints.
+
+  .. list-table::
+     :header-rows: 1
+
+     * - from
+       - to
+       - worst slack
+       - endpoints
+     * - ``back_q`` through ``g_tx[*].u_tx``
+       - error counter ``u_regs/g_counter[3]``
+       - -1,126.1
+       - 32
+     * - ``back_q`` through ``g_tx[*].u_tx``
+       - ``err_o``
+       - -785.3
+       - 1
+     * - ``phase_i``
+       - ``u_occupancy/extra_copies_o``
+       - -699.7
+       - 13
+     * - ``back_q``
+       - ``g_tx[*].u_tx/store_q``
+       - -496.1
+       - 51
+     * - ``phase_i``
+       - ``head_q``, ``next_q`` and ``head_next_q`` of the port queues
+       - -485.9
+       - 103
+
+  On the worst path ``back_q`` selects a word in the transmit FIFO, the
+  lane's SECDED decoder checks it, and the error flags of the lanes are
+  summed into a register counter, all in one cycle. The FIFO part ends at
+  1,477 ps, the decoder at 2,380 ps and the counter at 3,289 ps. The phase
+  groups start at the 440 ps input budget.
+
 - ``rsf_input_buffer_plan`` fails by 475.5 ps. The 20 worst endpoints end
   in ``bulk_used_q``, from ``plan_i`` (the arbiter's plan,
   behind the 440 ps input budget) through the bulk acceptance. The queue
@@ -528,7 +563,7 @@ Inside the output buffer the submodules count as follows.
      - 1 each
 
 No fabric figure is given yet, because the transfer stage has no full-size
-figure and the output buffer has no timing.
+figure.
 
 Units not timed
 ---------------
@@ -548,7 +583,7 @@ Units not timed
        rows is an AND-OR of 320 bits over the eight groups.
 
 The cause is the size of that one network. On the output buffer, ABC
-needed 8.9 GB for 340,301 gates, so a top module of about 800,000 gates
+needed 8.7 GB for 340,301 gates, so a top module of about 800,000 gates
 needs more memory than the build machine has. The kept hierarchy did not
 help, because every large block of the transfer stage was written in its top
 module.
