@@ -312,8 +312,8 @@ Its cells are mostly in the top module (581,676), the eight transmit FIFOs
 
 Its cells are mostly in the 18 queues (356,928), the banks (173,241) and
 the nine FIFOs of free rows and pages (129,884). Apart from the input
-buffer, no module or submodule has a hold violation, and every other run has
-at least 30 ps of hold slack.
+buffer, no module or submodule has a hold violation, and every other run
+except the packet reassembly has at least 30 ps of hold slack.
 
 The submodules below were run on their own, flat and with the speed script.
 They stand in for the units that did not finish (see below), and each is
@@ -376,6 +376,37 @@ timed against the port budgets above, as if it were a unit.
      - -475.5
      - +36.2
      - ``scripts/synth BUILD rsf_input_buffer_plan``
+
+The packet units were run from the packet file list on the current RTL.
+
+.. list-table::
+   :header-rows: 1
+
+   * - module
+     - cells
+     - area (um2)
+     - setup slack
+     - hold slack
+     - command
+   * - ``rsf_pkt_segmenter``
+     - 15,754
+     - 2,312.4
+     - +993.3
+     - +38.0
+     - ``scripts/synth BUILD rsf_pkt_segmenter``
+   * - ``rsf_pkt_reassembly`` (18 macros)
+     - 26,356
+     - 8,727.0
+     - +294.2
+     - +2.3
+     - ``scripts/synth BUILD rsf_pkt_reassembly``
+
+The worst setup path of the reassembly runs from ``phase_i`` to the write
+data of the link table macro (``u_links``). Its worst hold path is the flop
+``context_wdata`` straight into the data pin of the context macro
+(``u_contexts``), which is the same case as the input buffer banks and is
+left to hold fixing in layout. The packet build's output buffer
+(``rsf_output_buffer_pkt``) has not been run.
 
 The occupancy and inject rows are from the current RTL. The occupancy block
 now registers the sum of accounted rows, so the path from ``row_count_i`` to
