@@ -1,5 +1,4 @@
 #!/usr/bin/env python3
-"""Cells of one RTLIL module summed by source line, largest first."""
 import re
 import sys
 from collections import defaultdict
