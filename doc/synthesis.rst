@@ -313,7 +313,8 @@ Its cells are mostly in the top module (581,676), the eight transmit FIFOs
 Its cells are mostly in the 18 queues (356,928), the banks (173,241) and
 the nine FIFOs of free rows and pages (129,884). Apart from the input
 buffer, no module or submodule has a hold violation, and every other run
-except the packet reassembly has at least 30 ps of hold slack.
+except the packet reassembly and the descriptor block has at least 30 ps of
+hold slack.
 
 The submodules below were run on their own, flat and with the speed script.
 They stand in for the units that did not finish (see below), and each is
@@ -400,12 +401,19 @@ The packet units were run from the packet file list on the current RTL.
      - +294.2
      - +2.3
      - ``scripts/synth BUILD rsf_pkt_reassembly``
+   * - ``rsf_output_buffer_desc`` (32 macros)
+     - 51,814
+     - 15,535.0
+     - +816.8
+     - +1.1
+     - ``scripts/synth BUILD rsf_output_buffer_desc``
 
 The worst setup path of the reassembly runs from ``phase_i`` to the write
 data of the link table macro (``u_links``). Its worst hold path is the flop
 ``context_wdata`` straight into the data pin of the context macro
 (``u_contexts``), which is the same case as the input buffer banks and is
-left to hold fixing in layout. The packet build's output buffer
+left to hold fixing in layout. The descriptor block of the output buffer has
+the same case on its word macros (``store_word_q`` into ``u_words``). The packet build's output buffer
 (``rsf_output_buffer_pkt``) has not been run.
 
 The occupancy and inject rows are from the current RTL. The occupancy block
