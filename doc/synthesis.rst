@@ -53,6 +53,20 @@ set by the caller.
   equivalents are flattened into their parent (``SYNTH_MINIMUM_KEEP_SIZE``).
 - The libraries are RVT. Setup is timed at the slow corner (WC) and hold at
   the fast corner (BC).
+- The packet units (``rsf_pkt_segmenter``, ``rsf_pkt_reassembly``,
+  ``rsf_output_buffer_desc``) and ``rsf_output_buffer_pkt`` are read from the
+  packet file list, which ``syn/config.mk`` selects by module name.
+  ``rsf_output_buffer_pkt`` (in ``syn/``) is the output buffer with
+  ``PACKET`` set, and it runs with the kept hierarchy and the area script
+  like the cell build's output buffer.
+
+A module that is too large to finish can be sized before ABC. The flow's
+``do-yosys-canonicalize`` step writes the elaborated design, and
+``syn/coarse_stat.tcl`` runs ``proc`` and constant folding on it, writes the
+top module at word level, maps it to gates and writes it again.
+``syn/cell_sources.py`` then sums the cells of either file by source line
+with a rough count of two-input gates, which shows the lines that end up in
+the one network ABC gets for the top module.
 
 Runs are scheduled by the script:
 
@@ -269,10 +283,38 @@ script. It finished in 44 minutes with a peak of 2.5 GB.
      - -1.9
      - ``SYNTH_TIMEOUT=7200 scripts/synth BUILD rsf_input_buffer``
 
+The output buffer was synthesized whole in the same way, on the RTL before
+the unpacked row arrays and the tag-first CRC of the link block. Synthesis
+took 100 minutes of wall time (27 minutes of CPU in Yosys), and timing took
+another 32 minutes. Yosys peaked at 4.3 GB, and ABC reached 8.7 GB on the top
+module, which it mapped as one network of 340,301 gates.
+
+.. list-table::
+   :header-rows: 1
+
+   * - module
+     - cells
+     - area (um2)
+     - setup slack
+     - hold slack
+     - command
+   * - ``rsf_output_buffer`` (224 macros)
+     - 1,940,226
+     - 386,561.1
+     - -1,126.1
+     - +31.8
+     - ``SYNTH_TIMEOUT=7200 SYNTH_MEMORY_LIMIT_GB=10 scripts/synth BUILD rsf_output_buffer``
+
+Its cells are mostly in the top module (581,676), the eight transmit FIFOs
+(410,356), the 40 flop arrays of ``rsf_ram_1r1w`` under 4,096 bits
+(404,296), the 30 CRC blocks of the links (166,515) and the 15 link blocks
+(149,183).
+
 Its cells are mostly in the 18 queues (356,928), the banks (173,241) and
 the nine FIFOs of free rows and pages (129,884). Apart from the input
-buffer, no module or submodule has a hold violation, and every other run has
-at least 30 ps of hold slack.
+buffer, no module or submodule has a hold violation, and every other run
+except the packet reassembly and the descriptor block has at least 30 ps of
+hold slack.
 
 The submodules below were run on their own, flat and with the speed script.
 They stand in for the units that did not finish (see below), and each is
@@ -336,6 +378,44 @@ timed against the port budgets above, as if it were a unit.
      - +36.2
      - ``scripts/synth BUILD rsf_input_buffer_plan``
 
+The packet units were run from the packet file list on the current RTL.
+
+.. list-table::
+   :header-rows: 1
+
+   * - module
+     - cells
+     - area (um2)
+     - setup slack
+     - hold slack
+     - command
+   * - ``rsf_pkt_segmenter``
+     - 15,754
+     - 2,312.4
+     - +993.3
+     - +38.0
+     - ``scripts/synth BUILD rsf_pkt_segmenter``
+   * - ``rsf_pkt_reassembly`` (18 macros)
+     - 26,356
+     - 8,727.0
+     - +294.2
+     - +2.3
+     - ``scripts/synth BUILD rsf_pkt_reassembly``
+   * - ``rsf_output_buffer_desc`` (32 macros)
+     - 51,814
+     - 15,535.0
+     - +816.8
+     - +1.1
+     - ``scripts/synth BUILD rsf_output_buffer_desc``
+
+The worst setup path of the reassembly runs from ``phase_i`` to the write
+data of the link table macro (``u_links``). Its worst hold path is the flop
+``context_wdata`` straight into the data pin of the context macro
+(``u_contexts``), which is the same case as the input buffer banks and is
+left to hold fixing in layout. The descriptor block of the output buffer has
+the same case on its word macros (``store_word_q`` into ``u_words``). The packet build's output buffer
+(``rsf_output_buffer_pkt``) has not been run.
+
 The occupancy and inject rows are from the current RTL. The occupancy block
 now registers the sum of accounted rows, so the path from ``row_count_i`` to
 ``rows_accounted_o`` that failed by 51.1 ps alone is gone, and its worst path
@@ -391,6 +471,43 @@ Every endpoint with less than 100 ps of setup slack is listed in
   (6,248 endpoints, worst -1.9 ps) is a bank macro data pin fed straight
   from the ``stage1_q`` flops of ``u_banks``, which hold fixing in layout
   will buffer.
+
+- ``rsf_output_buffer`` fails by 1,126.1 ps, with 51,747 endpoints failing.
+  These are the groups among the 200 worst endpoints.
+
+  .. list-table::
+     :header-rows: 1
+
+     * - from
+       - to
+       - worst slack
+       - endpoints
+     * - ``back_q`` through ``g_tx[*].u_tx``
+       - error counter ``u_regs/g_counter[3]``
+       - -1,126.1
+       - 32
+     * - ``back_q`` through ``g_tx[*].u_tx``
+       - ``err_o``
+       - -785.3
+       - 1
+     * - ``phase_i``
+       - ``u_occupancy/extra_copies_o``
+       - -699.7
+       - 13
+     * - ``back_q``
+       - ``g_tx[*].u_tx/store_q``
+       - -496.1
+       - 51
+     * - ``phase_i``
+       - ``head_q``, ``next_q`` and ``head_next_q`` of the port queues
+       - -485.9
+       - 103
+
+  On the worst path ``back_q`` selects a word in the transmit FIFO, the
+  lane's SECDED decoder checks it, and the error flags of the lanes are
+  summed into a register counter, all in one cycle. The FIFO part ends at
+  1,477 ps, the decoder at 2,380 ps and the counter at 3,289 ps. The phase
+  groups start at the 440 ps input budget.
 
 - ``rsf_input_buffer_plan`` fails by 475.5 ps. The 20 worst endpoints end
   in ``bulk_used_q``, from ``plan_i`` (the arbiter's plan,
@@ -484,7 +601,8 @@ Inside the output buffer the submodules count as follows.
        ``rsf_output_buffer_regs``
      - 1 each
 
-No fabric figure is given yet, because two units have no full-size figure.
+No fabric figure is given yet, because the transfer stage has no full-size
+figure.
 
 Units not timed
 ---------------
@@ -502,15 +620,42 @@ Units not timed
        61 minutes (31 minutes of CPU, 5.1 GB for Yosys and 2.7 GB for ABC).
        Most of those gates load ``beat_q``, where each of the 120 buffer
        rows is an AND-OR of 320 bits over the eight groups.
-   * - ``rsf_output_buffer``
-     - With the bank write data change (see the RTL changes) the run with the
-       kept hierarchy and the area script passed elaboration and the first
-       coarse pass in about 6 minutes. The flat run had not reached ABC after
-       36 minutes. It was stopped after 11 minutes (3.6 GB), in the second coarse
-       pass, for lack of machine time. Its largest pieces for ABC are the top
-       module (370,425 NAND2 equivalents by the flow's estimate) and the eight
-       transmit FIFOs (about 80,000 each). Every submodule except the transmit
-       FIFO and the read plan is timed above.
+
+The cause is the size of that one network. On the output buffer, ABC
+needed 8.7 GB for 340,301 gates, so a top module of about 800,000 gates
+needs more memory than the build machine has. The kept hierarchy did not
+help, because every large block of the transfer stage was written in its top
+module.
+
+The current transfer stage keeps the transmit buffer of each link in its own
+``rsf_transfer_buffer``. The sizing pass gives its top module 21,431
+word-level cells, 238,444 wire bits and 26,751 flop bits, about 316,000
+two-input gates by the rough count of ``syn/cell_sources.py``, which is near
+the output buffer's top module. The stamps are now the largest block.
+
+.. list-table::
+   :header-rows: 1
+
+   * - block of the ``rsf_transfer`` top module
+     - gates
+     - flop bits
+   * - stamp updates (1,024 counters with their bulk and direct writes)
+     - 156,100
+     - 18,432
+   * - link outputs and the CRC tag map
+     - 64,000
+     - 6,005
+   * - stamp reads (bulk bank select, stamp base)
+     - 59,300
+     - 0
+   * - everything else
+     - 36,700
+     - 2,314
+
+The figures come from ``do-yosys-canonicalize``, ``syn/coarse_stat.tcl``
+(word level) and ``syn/cell_sources.py``. A stamp bank per OM in a submodule
+of its own would take about half of the remaining network out of the top
+module. The full run of the current transfer stage has not been made.
 
 Before the slot views, elaboration of the transfer stage alone took
 11 minutes and left 10.7 million wire bits, and the coarse pass did not end.
