@@ -84,18 +84,25 @@ module rsf_input_buffer_banks
 
     // WRITE DATA
     // The write_cell is taken whole at its start, so beats 1 to 3 wait in stages for their banks.
+    // Each stage loads only under a write, which the banks need and reads never look at.
     assign write_data[0] = {meta_side(write_cell.meta), write_cell.beats[0]};
     assign write_data[1] = stage1_q[1];
     assign write_data[2] = stage2_q[2];
     assign write_data[3] = stage3_q;
 
     always_ff @(posedge clk_i) begin
-      stage1_q[1] <= {write_cell.meta.port_map, write_cell.beats[1]};
-      stage1_q[2] <= {SIDE_W'(0), write_cell.beats[2]};
-      stage1_q[3] <= {SIDE_W'(0), write_cell.beats[3]};
-      stage2_q[2] <= stage1_q[2];
-      stage2_q[3] <= stage1_q[3];
-      stage3_q    <= stage2_q[3];
+      if (access[0].write) begin
+        stage1_q[1] <= {write_cell.meta.port_map, write_cell.beats[1]};
+        stage1_q[2] <= {SIDE_W'(0), write_cell.beats[2]};
+        stage1_q[3] <= {SIDE_W'(0), write_cell.beats[3]};
+      end
+      if (access[1].write) begin
+        stage2_q[2] <= stage1_q[2];
+        stage2_q[3] <= stage1_q[3];
+      end
+      if (access[2].write) begin
+        stage3_q <= stage2_q[3];
+      end
     end
 
     // BANKS

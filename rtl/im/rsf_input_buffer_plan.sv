@@ -145,9 +145,6 @@ module rsf_input_buffer_plan
   item_t [MAX_MODULES-1:0] single_item;
   logic [MAX_MODULES-1:0] single_request;
   logic [IM_QUEUES-1:0][QCOUNT_W-1:0] requested;
-  logic [BULK_ITEMS-1:0] bulk_accept;
-  logic [BULK_ITEMS-1:0][USE_W-1:0] bulk_slot;
-  logic [N-1:0][USE_W-1:0] bulk_used;
   logic [BULK_ITEMS-1:0] bulk_parity_error;
   logic [MAX_MODULES-1:0] single_parity_error;
 
@@ -185,119 +182,78 @@ module rsf_input_buffer_plan
     logic present;
     logic link_ok;
     logic [LINK_W-1:0] link;
+    cm_item = '0;
+    position = '0;
+    queue_index = '0;
+    index = '0;
+    entry = '0;
+    present = 1'b0;
+    link_ok = 1'b0;
+    link = '0;
     direct_link = mask_i.direct[im_index_i][bulk_om];
     direct_used = bulk_direct && direct_link;
     bulk_parity_error = '0;
-    for (int unsigned item = 0; item < BULK_ITEMS; item++) begin
-      cm_item = RUN_W'(item) - RUN_W'(bulk_direct);
-      if (bulk_direct && item == 0) begin
-        bulk_class[item] = plan_i.direct_cls[bulk_om];
-        position = '0;
-      end else if (cm_item < RUN_W'(plan_i.bulk_count[0])) begin
-        bulk_class[item] = 1'b0;
-        position = cm_item + RUN_W'(bulk_direct && !plan_i.direct_cls[bulk_om]);
-      end else begin
-        bulk_class[item] = 1'b1;
-        position = cm_item - RUN_W'(plan_i.bulk_count[0])
-                 + RUN_W'(bulk_direct && plan_i.direct_cls[bulk_om]);
-      end
-      queue_index = QUEUE_W'(uq_index(32'(bulk_om), 32'(bulk_class[item])));
-      index = DEQ_W'(position);
-      entry = front_i[queue_index][32'(index)%PAGE_CELLS];
-      present = FRONT_W'(position) < front_count_i[queue_index];
-      link_ok = 1'b0;
-      link = '0;
-      if (direct_used && item == 0) begin
-        link_ok = 1'b1;
-        link = LINK_W'(bulk_om);
-      end else begin
-        for (int unsigned cm = 0; cm < C; cm++) begin
-          if (cm_in_service[cm] && 32'(cm_rank[cm]) + 32'(direct_used) == item) begin
-            link_ok = 1'b1;
-            link = LINK_W'(K + cm);
+    bulk_item = '0;
+    bulk_class = '0;
+    if (plan_valid_i) begin
+      for (int unsigned item = 0; item < BULK_ITEMS; item++) begin
+        cm_item = RUN_W'(item) - RUN_W'(bulk_direct);
+        if (bulk_direct && item == 0) begin
+          bulk_class[item] = plan_i.direct_cls[bulk_om];
+          position = '0;
+        end else if (cm_item < RUN_W'(plan_i.bulk_count[0])) begin
+          bulk_class[item] = 1'b0;
+          position = cm_item + RUN_W'(bulk_direct && !plan_i.direct_cls[bulk_om]);
+        end else begin
+          bulk_class[item] = 1'b1;
+          position = cm_item - RUN_W'(plan_i.bulk_count[0])
+                   + RUN_W'(bulk_direct && plan_i.direct_cls[bulk_om]);
+        end
+        queue_index = QUEUE_W'(uq_index(32'(bulk_om), 32'(bulk_class[item])));
+        index = DEQ_W'(position);
+        entry = front_i[queue_index][32'(index)%PAGE_CELLS];
+        present = FRONT_W'(position) < front_count_i[queue_index];
+        link_ok = 1'b0;
+        link = '0;
+        if (direct_used && item == 0) begin
+          link_ok = 1'b1;
+          link = LINK_W'(bulk_om);
+        end else begin
+          for (int unsigned cm = 0; cm < C; cm++) begin
+            if (cm_in_service[cm] && 32'(cm_rank[cm]) + 32'(direct_used) == item) begin
+              link_ok = 1'b1;
+              link = LINK_W'(K + cm);
+            end
           end
         end
-      end
-      // A marker is taken only as the first item of its run, and then ends the run. A copy
-      // needs the direct link, a stale or given-up one is only removed.
-      bulk_item[item].marker = entry.marker;
-      bulk_item[item].copy = marker_newer(entry, bulk_class[item]) && usable[bulk_om];
-      bulk_item[item].give_up = marker_newer(entry, bulk_class[item]) && !usable[bulk_om];
-      bulk_item[item].advance = marker_newer(entry, bulk_class[item])
-          || marker_number(entry) == departed_q[bulk_class[item]];
-      bulk_item[item].number = marker_number(entry);
-      bulk_item[item].send = 1'b1;
-      if (entry.marker) begin
-        link_ok = position == '0 && (marker_stale(entry, bulk_class[item], bulk_om)
-            || bulk_item[item].give_up
-            || ((marker_live(entry, bulk_class[item], bulk_om) || bulk_item[item].copy)
-                && direct_link && item == 0));
-        if (bulk_item[item].copy) begin
-          link = LINK_W'(bulk_om);
+        // A marker is taken only as the first item of its run, and then ends the run. A copy
+        // needs the direct link, a stale or given-up one is only removed.
+        bulk_item[item].marker = entry.marker;
+        bulk_item[item].copy = marker_newer(entry, bulk_class[item]) && usable[bulk_om];
+        bulk_item[item].give_up = marker_newer(entry, bulk_class[item]) && !usable[bulk_om];
+        bulk_item[item].advance = marker_newer(entry, bulk_class[item])
+            || marker_number(entry) == departed_q[bulk_class[item]];
+        bulk_item[item].number = marker_number(entry);
+        bulk_item[item].send = 1'b1;
+        if (entry.marker) begin
+          link_ok = position == '0 && (marker_stale(entry, bulk_class[item], bulk_om)
+              || bulk_item[item].give_up
+              || ((marker_live(entry, bulk_class[item], bulk_om) || bulk_item[item].copy)
+                  && direct_link && item == 0));
+          if (bulk_item[item].copy) begin
+            link = LINK_W'(bulk_om);
+          end
         end
+        bulk_item[item].ok = enable_i && plan_valid_i
+                          && RUN_W'(item) < run_length[0] + run_length[1]
+                          && link_ok && present && entry_ok(entry);
+        bulk_item[item].queue_index = queue_index;
+        bulk_item[item].addr = entry.addr;
+        bulk_item[item].link = link;
+        bulk_item[item].lport = entry.lport;
+        bulk_parity_error[item] = plan_valid_i && present && !entry_ok(entry) &&
+            RUN_W'(item) < run_length[0] + run_length[1];
       end
-      bulk_item[item].ok = enable_i && plan_valid_i
-                        && RUN_W'(item) < run_length[0] + run_length[1]
-                        && link_ok && present && entry_ok(entry);
-      bulk_item[item].queue_index = queue_index;
-      bulk_item[item].addr = entry.addr;
-      bulk_item[item].link = link;
-      bulk_item[item].lport = entry.lport;
-      bulk_parity_error[item] = plan_valid_i && present && !entry_ok(entry) &&
-          RUN_W'(item) < run_length[0] + run_length[1];
-    end
-  end
-
-  // A run stops at its first cell that has no link, is not in the front or finds its group
-  // full. The cells after it in the same run are cut too.
-  // The starts taken ahead of an item are counted in parallel rather than walked item by item,
-  // to keep plan_i off a chain of eight group updates. An earlier item of the same class is
-  // counted as taken, because the item is cut anyway when that one was not. Only item 0 and
-  // the class 0 items precede items of the other class, so the taken flags settle in three
-  // levels.
-  always_comb begin
-    logic [BULK_ITEMS-1:0][GROUP_AW-1:0] item_group;
-    logic [BULK_ITEMS-1:0] needs_start;
-    logic [BULK_ITEMS-1:0] fits;
-    logic [BULK_ITEMS-1:0] passes;
-    logic [BULK_ITEMS-1:0] alive;
-    logic [BULK_ITEMS-1:0][7:0] ahead;
-    logic [BULK_ITEMS-1:0][USE_W:0] count;
-    logic [N-1:0][7:0] taken_in_group;
-    for (int unsigned item = 0; item < BULK_ITEMS; item++) begin
-      item_group[item]  = group_of(bulk_item[item].addr);
-      needs_start[item] = !bulk_item[item].marker || bulk_item[item].copy;
-    end
-    bulk_accept = '0;
-    bulk_slot = '0;
-    passes = '0;
-    for (int unsigned item = 0; item < BULK_ITEMS; item++) begin
-      ahead[item] = '0;
-      alive[item] = 1'b1;
-      for (int unsigned earlier = 0; earlier < item; earlier++) begin
-        if (bulk_class[earlier] == bulk_class[item]) begin
-          ahead[item][earlier] = needs_start[earlier] && item_group[earlier] == item_group[item];
-          alive[item] = alive[item] && passes[earlier];
-        end else begin
-          ahead[item][earlier] = needs_start[earlier] && bulk_accept[earlier]
-                              && item_group[earlier] == item_group[item];
-        end
-      end
-      count[item] = (USE_W + 1)'(mc_used[item_group[item]]) + (USE_W + 1)'(popcount8(ahead[item]));
-      fits[item] = 32'(count[item]) < BANKS_PER_GROUP;
-      bulk_accept[item] = alive[item] && bulk_item[item].ok && (!needs_start[item] || fits[item]);
-      passes[item] = bulk_item[item].ok && (!needs_start[item] || fits[item])
-                  && !bulk_item[item].marker;
-      if (needs_start[item]) begin
-        bulk_slot[item] = USE_W'(count[item]);
-      end
-    end
-    for (int unsigned group = 0; group < N; group++) begin
-      for (int unsigned item = 0; item < BULK_ITEMS; item++) begin
-        taken_in_group[group][item] = bulk_accept[item] && needs_start[item]
-                                   && 32'(item_group[item]) == group;
-      end
-      bulk_used[group] = mc_used[group] + USE_W'(popcount8(taken_in_group[group]));
     end
   end
 
@@ -307,35 +263,44 @@ module rsf_input_buffer_plan
     logic [QUEUE_W-1:0] queue_index;
     logic link_ok;
     logic drop;
+    entry = '0;
+    queue_index = '0;
+    link_ok = 1'b0;
+    drop = 1'b0;
     single_parity_error = '0;
-    for (int unsigned om = 0; om < MAX_MODULES; om++) begin
-      queue_index = QUEUE_W'(uq_index(om, 32'(plan_i.direct_cls[om])));
-      entry = front_i[queue_index][0];
-      drop = plan_i.direct_drop[om];
-      single_request[om] = plan_valid_i && om < K && plan_i.direct_valid[om]
-                        && !(plan_i.bulk_valid && 32'(bulk_om) == om);
-      single_item[om].copy = marker_newer(entry, plan_i.direct_cls[om]) && usable[om];
-      single_item[om].give_up = marker_newer(entry, plan_i.direct_cls[om]) && !usable[om];
-      single_item[om].advance = marker_newer(entry, plan_i.direct_cls[om])
-          || marker_number(entry) == departed_q[plan_i.direct_cls[om]];
-      single_item[om].number = marker_number(entry);
-      if (entry.marker) begin
-        link_ok = marker_stale(entry, plan_i.direct_cls[om], MOD_W'(om)) || single_item[om].give_up
-            || (!drop && (marker_live(entry, plan_i.direct_cls[om], MOD_W'(om))
-                          || single_item[om].copy) && mask_i.direct[im_index_i][om]);
-      end else begin
-        link_ok = drop || mask_i.direct[im_index_i][om];
+    single_item = '0;
+    single_request = '0;
+    if (plan_valid_i) begin
+      for (int unsigned om = 0; om < MAX_MODULES; om++) begin
+        queue_index = QUEUE_W'(uq_index(om, 32'(plan_i.direct_cls[om])));
+        entry = front_i[queue_index][0];
+        drop = plan_i.direct_drop[om];
+        single_request[om] = plan_valid_i && om < K && plan_i.direct_valid[om]
+                          && !(plan_i.bulk_valid && 32'(bulk_om) == om);
+        single_item[om].copy = marker_newer(entry, plan_i.direct_cls[om]) && usable[om];
+        single_item[om].give_up = marker_newer(entry, plan_i.direct_cls[om]) && !usable[om];
+        single_item[om].advance = marker_newer(entry, plan_i.direct_cls[om])
+            || marker_number(entry) == departed_q[plan_i.direct_cls[om]];
+        single_item[om].number = marker_number(entry);
+        if (entry.marker) begin
+          link_ok = marker_stale(entry, plan_i.direct_cls[om], MOD_W'(om))
+              || single_item[om].give_up
+              || (!drop && (marker_live(entry, plan_i.direct_cls[om], MOD_W'(om))
+                            || single_item[om].copy) && mask_i.direct[im_index_i][om]);
+        end else begin
+          link_ok = drop || mask_i.direct[im_index_i][om];
+        end
+        single_item[om].ok = enable_i && single_request[om] && link_ok
+                          && front_count_i[queue_index] != '0 && entry_ok(entry);
+        single_item[om].marker = entry.marker;
+        single_item[om].send = !drop;
+        single_item[om].queue_index = queue_index;
+        single_item[om].addr = entry.addr;
+        single_item[om].link = LINK_W'(om);
+        single_item[om].lport = entry.lport;
+        single_parity_error[om] = single_request[om] && front_count_i[queue_index] != '0 &&
+            !entry_ok(entry);
       end
-      single_item[om].ok = enable_i && single_request[om] && link_ok
-                        && front_count_i[queue_index] != '0 && entry_ok(entry);
-      single_item[om].marker = entry.marker;
-      single_item[om].send = !drop;
-      single_item[om].queue_index = queue_index;
-      single_item[om].addr = entry.addr;
-      single_item[om].link = LINK_W'(om);
-      single_item[om].lport = entry.lport;
-      single_parity_error[om] = single_request[om] && front_count_i[queue_index] != '0 &&
-          !entry_ok(entry);
     end
   end
 
@@ -389,9 +354,8 @@ module rsf_input_buffer_plan
 
   // STAGE 1 REGISTERS
   item_t [BULK_ITEMS-1:0] bulk_item_q;
-  logic [BULK_ITEMS-1:0] bulk_accept_q;
-  logic [BULK_ITEMS-1:0][USE_W-1:0] bulk_slot_q;
-  logic [N-1:0][USE_W-1:0] bulk_used_q;
+  logic [BULK_ITEMS-1:0] bulk_class_q;
+  logic [N-1:0][USE_W-1:0] mc_used_q;
   item_t [MAX_MODULES-1:0] single_item_q;
   logic [IM_QUEUES-1:0][QCOUNT_W-1:0] requested_q;
   logic [MOD_W-1:0] bulk_om_q;
@@ -405,13 +369,12 @@ module rsf_input_buffer_plan
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      bulk_accept_q <= '0;
       single_item_q <= '0;
       requested_q   <= '0;
       stage_valid_q <= 1'b0;
       bulk_item_q   <= '0;
-      bulk_slot_q   <= '0;
-      bulk_used_q   <= '0;
+      bulk_class_q  <= '0;
+      mc_used_q     <= '0;
       bulk_om_q     <= '0;
       mc_read_q     <= '0;
       mc_leave_q    <= '0;
@@ -432,9 +395,8 @@ module rsf_input_buffer_plan
         mc_slot_q     <= mc_slot;
         head_entry_q  <= head_entry;
         bulk_item_q   <= bulk_item;
-        bulk_accept_q <= bulk_accept;
-        bulk_slot_q   <= bulk_slot;
-        bulk_used_q   <= bulk_used;
+        bulk_class_q  <= bulk_class;
+        mc_used_q     <= mc_used;
         single_item_q <= single_item;
         requested_q   <= requested;
         bulk_om_q     <= plan_i.bulk_valid ? bulk_om : '0;
@@ -459,6 +421,77 @@ module rsf_input_buffer_plan
     end
   end
 
+  // STAGE 2: BULK RUNS
+  logic [BULK_ITEMS-1:0] bulk_accept;
+  logic [BULK_ITEMS-1:0][USE_W-1:0] bulk_slot;
+  logic [N-1:0][USE_W-1:0] bulk_used;
+
+  // A run stops at its first cell that has no link, is not in the front or finds its group
+  // full. The cells after it in the same run are cut too. The runs are cut here in phase 2,
+  // from the items registered in phase 1, so plan_i only has to reach the item registers.
+  // The starts taken ahead of an item are counted in parallel rather than walked item by item.
+  // An earlier item of the same class is counted as taken, because the item is cut anyway when
+  // that one was not. Only item 0 and the class 0 items precede items of the other class, so
+  // the taken flags settle in three levels.
+  always_comb begin
+    logic [BULK_ITEMS-1:0][GROUP_AW-1:0] item_group;
+    logic [BULK_ITEMS-1:0] needs_start;
+    logic [BULK_ITEMS-1:0] fits;
+    logic [BULK_ITEMS-1:0] passes;
+    logic [BULK_ITEMS-1:0] alive;
+    logic [BULK_ITEMS-1:0][7:0] ahead;
+    logic [BULK_ITEMS-1:0][USE_W:0] count;
+    logic [N-1:0][7:0] taken_in_group;
+    item_group = '0;
+    needs_start = '0;
+    fits = '0;
+    passes = '0;
+    alive = '0;
+    ahead = '0;
+    count = '0;
+    taken_in_group = '0;
+    bulk_accept = '0;
+    bulk_slot = '0;
+    bulk_used = '0;
+    if (stage_valid_q) begin
+      for (int unsigned item = 0; item < BULK_ITEMS; item++) begin
+        item_group[item]  = group_of(bulk_item_q[item].addr);
+        needs_start[item] = !bulk_item_q[item].marker || bulk_item_q[item].copy;
+      end
+      passes = '0;
+      for (int unsigned item = 0; item < BULK_ITEMS; item++) begin
+        ahead[item] = '0;
+        alive[item] = 1'b1;
+        for (int unsigned earlier = 0; earlier < item; earlier++) begin
+          if (bulk_class_q[earlier] == bulk_class_q[item]) begin
+            ahead[item][earlier] = needs_start[earlier] && item_group[earlier] == item_group[item];
+            alive[item] = alive[item] && passes[earlier];
+          end else begin
+            ahead[item][earlier] = needs_start[earlier] && bulk_accept[earlier]
+                                && item_group[earlier] == item_group[item];
+          end
+        end
+        count[item] = (USE_W + 1)'(mc_used_q[item_group[item]])
+                    + (USE_W + 1)'(popcount8(ahead[item]));
+        fits[item] = 32'(count[item]) < BANKS_PER_GROUP;
+        bulk_accept[item] = alive[item] && bulk_item_q[item].ok
+                         && (!needs_start[item] || fits[item]);
+        passes[item] = bulk_item_q[item].ok && (!needs_start[item] || fits[item])
+                    && !bulk_item_q[item].marker;
+        if (needs_start[item]) begin
+          bulk_slot[item] = USE_W'(count[item]);
+        end
+      end
+      for (int unsigned group = 0; group < N; group++) begin
+        for (int unsigned item = 0; item < BULK_ITEMS; item++) begin
+          taken_in_group[group][item] = bulk_accept[item] && needs_start[item]
+                                     && 32'(item_group[item]) == group;
+        end
+        bulk_used[group] = mc_used_q[group] + USE_W'(popcount8(taken_in_group[group]));
+      end
+    end
+  end
+
   // STAGE 2: DIRECT LINKS OF THE OTHER OMS
   // Each of these is a run of one cell, so it is cut only by its own group being full. A copy
   // of a cell that another link already reads in this slot joins that read.
@@ -473,38 +506,70 @@ module rsf_input_buffer_plan
   logic [MOD_W:0] om_drops;
   logic [MOD_W:0] given_up;
 
+  // A single item takes a start when it is not a marker taken without a read and its cell is
+  // not read by the bulk run or by an earlier single in this slot. Its group is full when the
+  // bulk starts and the earlier singles that take a start reach four, so the singles are
+  // counted in parallel like the bulk items.
   always_comb begin
-    logic [N-1:0][USE_W-1:0] used;
-    logic [GROUP_AW-1:0] group;
+    logic [MAX_MODULES-1:0][GROUP_AW-1:0] group;
+    logic [MAX_MODULES-1:0] takes_start;
+    logic [MAX_MODULES-1:0][7:0] ahead;
+    logic [MAX_MODULES-1:0][USE_W:0] count;
+    logic copy_ok;
+    logic twin;
     group = '0;
-    used = bulk_used_q;
+    takes_start = '0;
+    ahead = '0;
+    count = '0;
+    copy_ok = 1'b0;
+    twin = 1'b0;
     single_accept = '0;
     single_shared = '0;
     single_slot = '0;
-    for (int unsigned om = 0; om < MAX_MODULES; om++) begin
-      group = group_of(single_item_q[om].addr);
-      if (single_item_q[om].ok && single_item_q[om].copy) begin
-        if (bulk_accept_q[0] && bulk_item_q[0].copy
-            && bulk_item_q[0].addr == single_item_q[om].addr) begin
-          single_shared[om] = 1'b1;
-          single_slot[om] = bulk_slot_q[0];
-        end
+    if (stage_valid_q) begin
+      for (int unsigned om = 0; om < MAX_MODULES; om++) begin
+        group[om] = group_of(single_item_q[om].addr);
+        copy_ok = single_item_q[om].ok && single_item_q[om].copy;
+        twin = copy_ok && bulk_accept[0] && bulk_item_q[0].copy
+            && bulk_item_q[0].addr == single_item_q[om].addr;
         for (int unsigned earlier = 0; earlier < om; earlier++) begin
-          if (single_accept[earlier] && single_item_q[earlier].copy
-              && single_item_q[earlier].addr == single_item_q[om].addr) begin
+          twin = twin || (copy_ok && single_item_q[earlier].ok && single_item_q[earlier].copy
+                          && single_item_q[earlier].addr == single_item_q[om].addr);
+        end
+        takes_start[om] = single_item_q[om].ok && !twin
+                       && !(single_item_q[om].marker && !single_item_q[om].copy);
+      end
+      for (int unsigned om = 0; om < MAX_MODULES; om++) begin
+        ahead[om] = '0;
+        for (int unsigned earlier = 0; earlier < om; earlier++) begin
+          ahead[om][earlier] = takes_start[earlier] && group[earlier] == group[om];
+        end
+        count[om] = (USE_W + 1)'(bulk_used[group[om]]) + (USE_W + 1)'(popcount8(ahead[om]));
+      end
+      for (int unsigned om = 0; om < MAX_MODULES; om++) begin
+        if (single_item_q[om].ok && single_item_q[om].copy) begin
+          if (bulk_accept[0] && bulk_item_q[0].copy
+              && bulk_item_q[0].addr == single_item_q[om].addr) begin
             single_shared[om] = 1'b1;
-            single_slot[om] = single_slot[earlier];
+            single_slot[om] = bulk_slot[0];
+          end
+          for (int unsigned earlier = 0; earlier < om; earlier++) begin
+            if (single_accept[earlier] && single_item_q[earlier].copy
+                && single_item_q[earlier].addr == single_item_q[om].addr) begin
+              single_shared[om] = 1'b1;
+              single_slot[om] = single_slot[earlier];
+            end
           end
         end
-      end
-      if (single_shared[om]) begin
-        single_accept[om] = 1'b1;
-      end else if (single_item_q[om].ok && single_item_q[om].marker && !single_item_q[om].copy) begin
-        single_accept[om] = 1'b1;
-      end else if (single_item_q[om].ok && 32'(used[group]) < BANKS_PER_GROUP) begin
-        single_accept[om] = 1'b1;
-        single_slot[om] = used[group];
-        used[group] = used[group] + 1'b1;
+        if (single_shared[om]) begin
+          single_accept[om] = 1'b1;
+        end else if (single_item_q[om].ok && single_item_q[om].marker
+                     && !single_item_q[om].copy) begin
+          single_accept[om] = 1'b1;
+        end else if (takes_start[om] && 32'(count[om]) < BANKS_PER_GROUP) begin
+          single_accept[om] = 1'b1;
+          single_slot[om] = USE_W'(count[om]);
+        end
       end
     end
   end
@@ -521,113 +586,115 @@ module rsf_input_buffer_plan
     given_up = '0;
     marker_taken = '0;
     marker_next = '0;
-    for (int unsigned cls = 0; cls < NUM_CLASSES; cls++) begin
-      if (mc_read_q[cls]) begin
-        group = group_of(head_entry_q[cls].addr);
-        starts[group][32'(mc_slot_q[cls])%BANKS_PER_GROUP] = '{
-            valid: 1'b1,
-            release_row: mc_leave_q[cls],
-            send: copies_q[cls] != '0,
-            mcast: 1'b1,
-            addr: head_entry_q[cls].addr,
-            link: '0,
-            copies: copies_q[cls],
-            lport: head_entry_q[cls].lport
-        };
-        bound[MAX_MODULES-1:0] = bound[MAX_MODULES-1:0] | copies_q[cls];
-      end
-      accepted[mq_index(cls)] = QCOUNT_W'(mc_leave_q[cls]);
-    end
-    for (int unsigned item = 0; item < BULK_ITEMS; item++) begin
-      if (bulk_accept_q[item]) begin
-        group = group_of(bulk_item_q[item].addr);
-        if (!bulk_item_q[item].marker) begin
-          starts[group][32'(bulk_slot_q[item])%BANKS_PER_GROUP] = '{
+    if (stage_valid_q) begin
+      for (int unsigned cls = 0; cls < NUM_CLASSES; cls++) begin
+        if (mc_read_q[cls]) begin
+          group = group_of(head_entry_q[cls].addr);
+          starts[group][32'(mc_slot_q[cls])%BANKS_PER_GROUP] = '{
               valid: 1'b1,
-              release_row: 1'b1,
-              send: 1'b1,
-              mcast: 1'b0,
-              addr: bulk_item_q[item].addr,
-              link: bulk_item_q[item].link,
-              copies: '0,
-              lport: bulk_item_q[item].lport
+              release_row: mc_leave_q[cls],
+              send: copies_q[cls] != '0,
+              mcast: 1'b1,
+              addr: head_entry_q[cls].addr,
+              link: '0,
+              copies: copies_q[cls],
+              lport: head_entry_q[cls].lport
           };
-          bound[bulk_item_q[item].link] = 1'b1;
-          if (32'(bulk_item_q[item].link) < MAX_MODULES) begin
-            bound_unicast_direct[32'(bulk_item_q[item].link)%MAX_MODULES] = 1'b1;
-          end
-        end else begin
-          if (bulk_item_q[item].copy) begin
-            starts[group][32'(bulk_slot_q[item])%BANKS_PER_GROUP] = '{
+          bound[MAX_MODULES-1:0] = bound[MAX_MODULES-1:0] | copies_q[cls];
+        end
+        accepted[mq_index(cls)] = QCOUNT_W'(mc_leave_q[cls]);
+      end
+      for (int unsigned item = 0; item < BULK_ITEMS; item++) begin
+        if (bulk_accept[item]) begin
+          group = group_of(bulk_item_q[item].addr);
+          if (!bulk_item_q[item].marker) begin
+            starts[group][32'(bulk_slot[item])%BANKS_PER_GROUP] = '{
                 valid: 1'b1,
-                release_row: 1'b0,
+                release_row: 1'b1,
                 send: 1'b1,
-                mcast: 1'b1,
+                mcast: 1'b0,
                 addr: bulk_item_q[item].addr,
                 link: bulk_item_q[item].link,
-                copies: MAX_MODULES'(1) << bulk_om_q,
-                lport: '0
+                copies: '0,
+                lport: bulk_item_q[item].lport
             };
             bound[bulk_item_q[item].link] = 1'b1;
+            if (32'(bulk_item_q[item].link) < MAX_MODULES) begin
+              bound_unicast_direct[32'(bulk_item_q[item].link)%MAX_MODULES] = 1'b1;
+            end
+          end else begin
+            if (bulk_item_q[item].copy) begin
+              starts[group][32'(bulk_slot[item])%BANKS_PER_GROUP] = '{
+                  valid: 1'b1,
+                  release_row: 1'b0,
+                  send: 1'b1,
+                  mcast: 1'b1,
+                  addr: bulk_item_q[item].addr,
+                  link: bulk_item_q[item].link,
+                  copies: MAX_MODULES'(1) << bulk_om_q,
+                  lport: '0
+              };
+              bound[bulk_item_q[item].link] = 1'b1;
+            end
+            given_up = given_up + (MOD_W + 1)'(bulk_item_q[item].give_up);
+            if (bulk_item_q[item].advance) begin
+              marker_taken[bulk_item_q[item].queue_index[0]][bulk_om_q] = 1'b1;
+              marker_next[bulk_item_q[item].queue_index[0]][bulk_om_q] =
+                  bulk_item_q[item].number + 1'b1;
+            end
           end
-          given_up = given_up + (MOD_W + 1)'(bulk_item_q[item].give_up);
-          if (bulk_item_q[item].advance) begin
-            marker_taken[bulk_item_q[item].queue_index[0]][bulk_om_q] = 1'b1;
-            marker_next[bulk_item_q[item].queue_index[0]][bulk_om_q] =
-                bulk_item_q[item].number + 1'b1;
-          end
+          accepted[bulk_item_q[item].queue_index] = accepted[bulk_item_q[item].queue_index] + 1'b1;
+          accepted_markers[bulk_item_q[item].queue_index] =
+              accepted_markers[bulk_item_q[item].queue_index] + QCOUNT_W'(bulk_item_q[item].marker);
         end
-        accepted[bulk_item_q[item].queue_index] = accepted[bulk_item_q[item].queue_index] + 1'b1;
-        accepted_markers[bulk_item_q[item].queue_index] =
-            accepted_markers[bulk_item_q[item].queue_index] + QCOUNT_W'(bulk_item_q[item].marker);
       end
-    end
-    for (int unsigned om = 0; om < MAX_MODULES; om++) begin
-      if (single_accept[om]) begin
-        group = group_of(single_item_q[om].addr);
-        if (single_item_q[om].marker) begin
-          if (single_shared[om]) begin
-            starts[group][32'(single_slot[om])%BANKS_PER_GROUP].copies[om] = 1'b1;
-            bound[single_item_q[om].link] = 1'b1;
-          end else if (single_item_q[om].copy) begin
+      for (int unsigned om = 0; om < MAX_MODULES; om++) begin
+        if (single_accept[om]) begin
+          group = group_of(single_item_q[om].addr);
+          if (single_item_q[om].marker) begin
+            if (single_shared[om]) begin
+              starts[group][32'(single_slot[om])%BANKS_PER_GROUP].copies[om] = 1'b1;
+              bound[single_item_q[om].link] = 1'b1;
+            end else if (single_item_q[om].copy) begin
+              starts[group][32'(single_slot[om])%BANKS_PER_GROUP] = '{
+                  valid: 1'b1,
+                  release_row: 1'b0,
+                  send: 1'b1,
+                  mcast: 1'b1,
+                  addr: single_item_q[om].addr,
+                  link: single_item_q[om].link,
+                  copies: MAX_MODULES'(1) << om,
+                  lport: '0
+              };
+              bound[single_item_q[om].link] = 1'b1;
+            end
+            given_up = given_up + (MOD_W + 1)'(single_item_q[om].give_up);
+            if (single_item_q[om].advance) begin
+              marker_taken[single_item_q[om].queue_index[0]][om] = 1'b1;
+              marker_next[single_item_q[om].queue_index[0]][om] = single_item_q[om].number + 1'b1;
+            end
+          end else begin
             starts[group][32'(single_slot[om])%BANKS_PER_GROUP] = '{
                 valid: 1'b1,
-                release_row: 1'b0,
-                send: 1'b1,
-                mcast: 1'b1,
+                release_row: 1'b1,
+                send: single_item_q[om].send,
+                mcast: 1'b0,
                 addr: single_item_q[om].addr,
                 link: single_item_q[om].link,
-                copies: MAX_MODULES'(1) << om,
-                lport: '0
+                copies: '0,
+                lport: single_item_q[om].lport
             };
-            bound[single_item_q[om].link] = 1'b1;
+            if (single_item_q[om].send) begin
+              bound[single_item_q[om].link] = 1'b1;
+              bound_unicast_direct[om] = 1'b1;
+            end else begin
+              om_drops = om_drops + 1'b1;
+            end
           end
-          given_up = given_up + (MOD_W + 1)'(single_item_q[om].give_up);
-          if (single_item_q[om].advance) begin
-            marker_taken[single_item_q[om].queue_index[0]][om] = 1'b1;
-            marker_next[single_item_q[om].queue_index[0]][om] = single_item_q[om].number + 1'b1;
-          end
-        end else begin
-          starts[group][32'(single_slot[om])%BANKS_PER_GROUP] = '{
-              valid: 1'b1,
-              release_row: 1'b1,
-              send: single_item_q[om].send,
-              mcast: 1'b0,
-              addr: single_item_q[om].addr,
-              link: single_item_q[om].link,
-              copies: '0,
-              lport: single_item_q[om].lport
-          };
-          if (single_item_q[om].send) begin
-            bound[single_item_q[om].link] = 1'b1;
-            bound_unicast_direct[om] = 1'b1;
-          end else begin
-            om_drops = om_drops + 1'b1;
-          end
+          accepted[single_item_q[om].queue_index] = accepted[single_item_q[om].queue_index] + 1'b1;
+          accepted_markers[single_item_q[om].queue_index] =
+              accepted_markers[single_item_q[om].queue_index] + QCOUNT_W'(single_item_q[om].marker);
         end
-        accepted[single_item_q[om].queue_index] = accepted[single_item_q[om].queue_index] + 1'b1;
-        accepted_markers[single_item_q[om].queue_index] =
-            accepted_markers[single_item_q[om].queue_index] + QCOUNT_W'(single_item_q[om].marker);
       end
     end
   end
@@ -695,12 +762,12 @@ module rsf_input_buffer_plan
       credit_valid_q    <= 1'b0;
       link_plan_q.valid <= 1'b0;
       if (phase_i == 2'd2) begin
-        starts_q            <= stage_valid_q ? starts : '0;
+        starts_q            <= starts;
         starts_slot_q       <= !slot_q;
         credit_valid_q      <= stage_valid_q;
         link_plan_q.valid   <= 1'b1;
         link_plan_q.slot    <= !slot_q;
-        link_plan_q.bound   <= stage_valid_q ? bound : '0;
+        link_plan_q.bound   <= bound;
         link_plan_q.bulk_om <= bulk_om_q;
         for (int unsigned queue_index = 0; queue_index < IM_QUEUES; queue_index++) begin
           credit_q.count[queue_index] <= (stage_valid_q && queue_index < 2 * MAX_MODULES) ?
