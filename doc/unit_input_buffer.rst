@@ -4,7 +4,7 @@ Input buffer
 Each IM holds one ``rsf_input_buffer``. It stores the cells of its n ingress
 ports in n bank groups, links them into 18 queues, reports what it linked to
 the input arbiter, and turns each slot plan into bank reads for the transfer
-stage (``doc/unit_transfer.rst``). The buffer and the transfer stage are one
+stage (see Transfer stage). The buffer and the transfer stage are one
 pair, and their interface is internal to the IM.
 
 The RTL is split by job:
@@ -56,10 +56,10 @@ falls in phase k - 1. The same four-cycle frame is used for intake.
      - step
    * - T-3
      - 1
-     - the plan for T arrives, stage 1 of the read plan (runs of the bulk OM)
+     - the plan for T arrives, stage 1 of the read plan (items of every run, multicast reads)
    * - T-3
      - 2
-     - stage 2 (direct cells of the other OMs), start table written
+     - stage 2 (runs cut at full groups, starts of every run), start table written
    * - T-3
      - 3
      - ``credit`` out, link plan to the transfer, first read starts, dequeue
@@ -70,7 +70,11 @@ falls in phase k - 1. The same four-cycle frame is used for intake.
      - 2
      - last bank read returns to the transfer
 
-The read plan takes phases 1 and 2 only. We start the reads one phase earlier
+The read plan takes phases 1 and 2 only. Stage 1 looks up the planned
+entries in the fronts and registers them with their links and marker
+classes, together with the multicast reads. Stage 2 cuts the runs at full
+groups and fills the start table, so ``plan_i`` only has to reach the stage 1
+registers. We start the reads one phase earlier
 than the specification's pipeline table shows, because the transfer needs the
 last beat decoded by phase 2 of T-1 to send or withhold the CM setup in phase
 3.
@@ -87,6 +91,13 @@ next cycle. ``cell_ready`` is the registered decision, so a port sees ready in
 phase 0, 1 or 2, one cycle after its cell was placed. No write starts in phase
 3, because the read starts of that cycle are written to the start table only
 at the end of phase 2.
+
+A placed cell takes its row from the group's free list in the next cycle,
+when its write starts, and its entry is linked into its queue in that same
+cycle. The decision itself only claims a row of the group. We keep the row
+hand-out and the enqueue out of the decision cycle because the placement of
+four cells already fills it. The decision enable (phases 3, 0 and 1, buffer
+not frozen) is registered a cycle ahead for the same reason.
 
 In a decision cycle up to four pending cells move. Cells that have already
 waited a decision cycle go first, then new ones, each group in port order.
@@ -165,10 +176,10 @@ at the end of phase 3.
 Enqueue counts
 ~~~~~~~~~~~~~~
 
-A cell is linked in its decision cycle. ``enq_counts`` in phase 3 of slot S
-holds the entries linked from phase 3 of S-1 to phase 1 of S, which are the
-cells taken in phases 0 to 2 of S and their markers. It is zero in other
-phases.
+A cell is linked in the cycle after its decision. ``enq_counts`` in phase 3
+of slot S holds the entries linked from phase 3 of S-1 to phase 2 of S, which
+are the cells taken in phases 0 to 2 of S and their markers. It is zero in
+other phases.
 
 Read plan
 ---------
@@ -274,7 +285,8 @@ Occupancy
 
 ``occupancy_o`` is registered. ``port_cells[p]`` adds ``admit_i[p]`` and drops
 a cell when its row is freed or when the cell is dropped at intake, ``used`` is
-their sum, ``min_group_free`` is the fewest free rows of any group, and
+their sum, ``min_group_free`` is the fewest free rows of any group not yet
+claimed by a placement, and
 ``mcast_cells`` counts multicast cells from their link to the freeing of their
 row (``a_mcast_bound`` holds it to ``CFG.ib_cells / 8``). Ports beyond n read
 zero.
@@ -492,8 +504,8 @@ because the model does not know which planned entries are markers.
      - result
    * - sustained
      - 4,000 slots, 450-slot fill and 250-slot drain periods
-     - 30,600
-     - 421 of 31,021 planned
+     - 30,528
+     - 368 of 30,896 planned
      - pass
    * - ecc
      - single-bit errors in 13 % and double-bit errors in 7 % of cells
@@ -503,7 +515,7 @@ because the model does not know which planned entries are markers.
    * - masks
      - a CM or direct link changes service every 7 slots
      - 16,000
-     - 348 (207 for links out of service)
+     - 332 (207 for links out of service)
      - pass
    * - slow_queue
      - one queue served once in 40 slots, admission limit reached
@@ -532,8 +544,8 @@ because the model does not know which planned entries are markers.
      - pass
    * - mcast
      - 30 % multicast cells, each OM of the map with probability 1/4 per port
-     - 7,472 unicast cells and 6,685 copies, drained in 402 slots
-     - 9,055 of 23,212 planned entries
+     - 7,415 unicast cells and 6,568 copies, drained in 406 slots
+     - 9,060 of 23,043 planned entries
      - pass
    * - mcast_ecc
      - multicast with single- and double-bit errors
@@ -542,19 +554,19 @@ because the model does not know which planned entries are markers.
      - pass
    * - mcast_masks
      - multicast while a CM or direct link changes service every 7 slots
-     - 7,185 unicast cells and 5,629 copies (400 given up), drained in 430 slots
-     - 8,152
+     - 7,272 unicast cells and 5,812 copies (423 given up), drained in 472 slots
+     - 8,361
      - pass
    * - om_down
      - one OM out of service for 50 of every 100 slots, 20 % multicast
-     - 7,177 unicast cells and 6,646 copies (168 given up, 131 cells discarded), drained in 413 slots
-     - 9,788
+     - 7,277 unicast cells and 6,590 copies (169 given up, 140 cells discarded), drained in 402 slots
+     - 9,760
      - pass
    * - mcast_xoff
      - OM 2 not planned from slot 200 to 699, 10 % multicast at 60 % load
-     - 6,850 unicast cells and 3,169 copies, 339 copies of cells still owing OM 2 sent in the window,
+     - 6,898 unicast cells and 3,089 copies, 339 copies of cells still owing OM 2 sent in the window,
        232 multicast cells held at its end, longest stuck run of another OM 5 slots
-     - 6,786
+     - 6,479
      - pass
    * - ram_single
      - a single-bit request every 9 slots
@@ -568,14 +580,14 @@ because the model does not know which planned entries are markers.
      - pass
    * - ram_pointer
      - a pointer request at slot 400, freeze, counter, status, reset
-     - 9,396, frozen 64 slots after the request
-     - 100
+     - 9,508, frozen 98 slots after the request
+     - 102
      - pass
 
-In the sustained run 1,651 of the 1,941 plans that asked for 15 cells were
+In the sustained run 1,636 of the 1,901 plans that asked for 15 cells were
 read in full. Without mask changes a plan loses cells when more than four of
 its reads fall in one group, which placement across different queues cannot
-prevent, or when a queue's front has not been refilled in time. The cut cells are credited and read in a later slot, and they were 1.4 %
+prevent, or when a queue's front has not been refilled in time. The cut cells are credited and read in a later slot, and they were 1.2 %
 of the planned cells. In the multicast runs most credits come from bulk runs
 cut after a marker, because a marker ends its run. Each run takes under 2 seconds. The build takes several
 minutes because every bank has its own SECDED decoder.

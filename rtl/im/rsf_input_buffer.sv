@@ -83,6 +83,19 @@ module rsf_input_buffer
     end
   end
 
+  // Placement decisions (phases 3, 0 and 1, not frozen) are registered a cycle ahead. The reset
+  // value assumes the first cycle after reset is not phase 2. After an IM restart in phase 2 a
+  // cell may be placed in that one cycle, which is harmless because the start table is empty.
+  logic decide_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      decide_q <= 1'b1;
+    end else begin
+      decide_q <= !(frozen_q || parity_error) && phase_i != 2'd1;
+    end
+  end
+
   // READ PLAN
   rsf_queue_entry_t [IM_QUEUES-1:0][PAGE_CELLS-1:0] front;
   logic [IM_QUEUES-1:0][FRONT_W-1:0] front_count;
@@ -147,6 +160,7 @@ module rsf_input_buffer
   logic [N-1:0] write_valid;
   logic [N-1:0][LPORT_W-1:0] write_port;
   logic [N-1:0][ROW_AW-1:0] write_row;
+  logic [N-1:0][FREE_W-1:0] open_rows;
   logic [N-1:0][FREE_W-1:0] free_rows;
   logic [WRITES_PER_CYCLE-1:0] enq_valid;
   logic [WRITES_PER_CYCLE-1:0][QUEUE_W-1:0] enq_queue;
@@ -164,7 +178,7 @@ module rsf_input_buffer
       .clk_i         (clk_i),
       .rst_ni        (rst_ni),
       .phase_i       (phase_i),
-      .enable_i      (!frozen_q),
+      .decide_i      (decide_q),
       .cell_valid_i  (cell_valid_i),
       .cell_meta_i   (cell_meta),
       .cell_ready_o  (cell_ready_o),
@@ -174,6 +188,7 @@ module rsf_input_buffer
       .start_valid_o (write_valid),
       .start_port_o  (write_port),
       .start_row_o   (write_row),
+      .open_rows_o   (open_rows),
       .free_rows_o   (free_rows),
       .enq_valid_o   (enq_valid),
       .enq_queue_o   (enq_queue),
@@ -299,10 +314,10 @@ module rsf_input_buffer
   logic [OCC_W-1:0] lowest_free;
 
   always_comb begin
-    lowest_free = OCC_W'(free_rows[0]);
+    lowest_free = OCC_W'(open_rows[0]);
     for (int unsigned group = 1; group < N; group++) begin
-      if (OCC_W'(free_rows[group]) < lowest_free) begin
-        lowest_free = OCC_W'(free_rows[group]);
+      if (OCC_W'(open_rows[group]) < lowest_free) begin
+        lowest_free = OCC_W'(open_rows[group]);
       end
     end
   end
@@ -533,6 +548,8 @@ module rsf_input_buffer
       == 32'(reads_planned));
   a_frozen_sticky :
   assert property (frozen_q |=> frozen_q);
+  a_decide_ahead :
+  assert property (!$past(rst_ni) || decide_q == (!frozen_q && phase_i != 2'd2));
   a_register_answer :
   assert property (reg_req_i.valid |=> reg_rsp_o.ready);
   a_one_row_flip :

@@ -13,7 +13,7 @@ module rsf_input_buffer_write
     input  logic                                                 clk_i,
     input  logic                                                 rst_ni,
     input  logic             [                 1:0]              phase_i,
-    input  logic                                                 enable_i,
+    input  logic                                                 decide_i,
     // ingress ports
     input  logic             [               N-1:0]              cell_valid_i,
     input  rsf_cell_meta_t   [               N-1:0]              cell_meta_i,
@@ -25,6 +25,7 @@ module rsf_input_buffer_write
     output logic             [               N-1:0]              start_valid_o,
     output logic             [               N-1:0][LPORT_W-1:0] start_port_o,
     output logic             [               N-1:0][ ROW_AW-1:0] start_row_o,
+    output logic             [               N-1:0][ FREE_W-1:0] open_rows_o,
     output logic             [               N-1:0][ FREE_W-1:0] free_rows_o,
     // queues
     output logic             [WRITES_PER_CYCLE-1:0]              enq_valid_o,
@@ -50,10 +51,11 @@ module rsf_input_buffer_write
 
   // DECISION CYCLES
   // Decisions in phases 3, 0 and 1 start writes in phases 0, 1 and 2. Window cycle 0 (phase 3)
-  // is left to reads because its read starts are only known at the end of phase 2.
+  // is left to reads because its read starts are only known at the end of phase 2. decide_i
+  // comes from a register, so the freeze and the phase do not enter the placement logic.
   logic decide;
 
-  assign decide = enable_i && phase_i != 2'd2;
+  assign decide = decide_i;
 
   // PENDING CELLS
   logic [N-1:0] taken_q;
@@ -80,6 +82,32 @@ module rsf_input_buffer_write
     return QUEUE_W'(uq_index(32'(dest_om), 32'(cls)));
   endfunction
 
+  // PREFERRED GROUPS
+  // The group after the one used by the previous cell of the same queue. It is looked up for
+  // every port before the movers are ranked, to keep the lookup off the placement.
+  logic [IM_QUEUES-1:0][GROUP_AW-1:0] last_group_q;
+  logic [N-1:0][QUEUE_W-1:0] port_queue;
+  logic [N-1:0][GROUP_AW-1:0] port_preferred;
+  logic [N-1:0][MAX_MODULES-1:0] port_oms;  // multicast OM set
+
+  function automatic logic [GROUP_AW-1:0] next_group(logic [GROUP_AW-1:0] group);
+    return (32'(group) == N - 1) ? '0 : group + 1'b1;
+  endfunction
+
+  for (genvar port = 0; port < N; port++) begin : g_preferred
+    assign port_queue[port] = cell_queue(cell_meta_i[port].mcast, cell_meta_i[port].cls,
+                                         cell_meta_i[port].dest_om);
+    assign port_preferred[port] = next_group(last_group_q[port_queue[port]]);
+    for (genvar om = 0; om < MAX_MODULES; om++) begin : g_om
+      if (om < K) begin : g_used
+        assign port_oms[port][om] = cell_meta_i[port].mcast
+                                 && |cell_meta_i[port].port_map[om*N+:N];
+      end else begin : g_unused
+        assign port_oms[port][om] = 1'b0;
+      end
+    end
+  end
+
   // MOVERS
   // Cells that waited go first, then new ones, each in port order. The first WRITES_PER_CYCLE
   // of them move in this cycle if groups allow.
@@ -87,6 +115,8 @@ module rsf_input_buffer_write
   logic [WRITES_PER_CYCLE-1:0] mover_valid;
   logic [WRITES_PER_CYCLE-1:0][LPORT_W-1:0] mover_port;
   logic [WRITES_PER_CYCLE-1:0][QUEUE_W-1:0] mover_queue;
+  logic [WRITES_PER_CYCLE-1:0][GROUP_AW-1:0] mover_preferred;
+  logic [WRITES_PER_CYCLE-1:0][MAX_MODULES-1:0] mover_oms;
 
   always_comb begin
     for (int unsigned port = 0; port < N; port++) begin
@@ -103,13 +133,16 @@ module rsf_input_buffer_write
     mover_valid = '0;
     mover_port  = '0;
     mover_queue = '0;
+    mover_preferred = '0;
+    mover_oms = '0;
     for (int unsigned port = 0; port < N; port++) begin
       if ((old_request[port] || young_request[port]) && 32'(port_rank[port]) < WRITES_PER_CYCLE)
       begin
         mover_valid[32'(port_rank[port])%WRITES_PER_CYCLE] = 1'b1;
         mover_port[32'(port_rank[port])%WRITES_PER_CYCLE] = LPORT_W'(port);
-        mover_queue[32'(port_rank[port])%WRITES_PER_CYCLE] =
-            cell_queue(cell_meta_i[port].mcast, cell_meta_i[port].cls, cell_meta_i[port].dest_om);
+        mover_queue[32'(port_rank[port])%WRITES_PER_CYCLE] = port_queue[port];
+        mover_preferred[32'(port_rank[port])%WRITES_PER_CYCLE] = port_preferred[port];
+        mover_oms[32'(port_rank[port])%WRITES_PER_CYCLE] = port_oms[port];
       end
     end
   end
@@ -141,48 +174,63 @@ module rsf_input_buffer_write
   end
 
   // PLACEMENT
-  // First the group after the one used by the previous cell of the same queue, when it is close
-  // to the emptiest. The other movers take the remaining groups in order of free rows.
-  logic [IM_QUEUES-1:0][GROUP_AW-1:0] last_group_q;
+  // First the preferred group, when it is close to the emptiest. The other movers take the
+  // remaining groups in order of free rows.
+  logic [WRITES_PER_CYCLE-1:0] prefer_ok;
+  logic [WRITES_PER_CYCLE-1:0] first_granted;
+  logic [WRITES_PER_CYCLE-1:0][GROUP_AW-1:0] first_group;
   logic [WRITES_PER_CYCLE-1:0] mover_granted;
   logic [WRITES_PER_CYCLE-1:0][GROUP_AW-1:0] mover_group;
   logic [N-1:0] group_taken;
+  logic [N-1:0] group_left;
+  logic [N-1:0][RANK_W-1:0] group_rank;
 
-  function automatic logic [GROUP_AW-1:0] next_group(logic [GROUP_AW-1:0] group);
-    return (32'(group) == N - 1) ? '0 : group + 1'b1;
-  endfunction
-
+  // A preferred group goes to the first mover that can take it, so the movers are resolved in
+  // parallel rather than one after the other.
   always_comb begin
-    logic [GROUP_AW-1:0] preferred;
-    logic [  RANK_W-1:0] wanted;
-    logic [  RANK_W-1:0] rank;
-    rank = '0;
-    mover_granted = '0;
-    mover_group = '0;
+    for (int unsigned slot = 0; slot < WRITES_PER_CYCLE; slot++) begin
+      prefer_ok[slot] = mover_valid[slot] && available[mover_preferred[slot]]
+                     && within_slack[mover_preferred[slot]];
+    end
     group_taken = '0;
     for (int unsigned slot = 0; slot < WRITES_PER_CYCLE; slot++) begin
-      preferred = next_group(last_group_q[mover_queue[slot]]);
-      if (mover_valid[slot] && available[preferred] && within_slack[preferred]
-          && !group_taken[preferred]) begin
-        mover_granted[slot] = 1'b1;
-        mover_group[slot] = preferred;
-        group_taken[preferred] = 1'b1;
+      first_granted[slot] = prefer_ok[slot];
+      for (int unsigned earlier = 0; earlier < slot; earlier++) begin
+        if (prefer_ok[earlier] && mover_preferred[earlier] == mover_preferred[slot]) begin
+          first_granted[slot] = 1'b0;
+        end
+      end
+      first_group[slot] = first_granted[slot] ? mover_preferred[slot] : '0;
+      if (prefer_ok[slot]) begin
+        group_taken[mover_preferred[slot]] = 1'b1;
       end
     end
+  end
+
+  // Rank of the groups left, shared by the movers of the second pass
+  always_comb begin
+    group_left = available & ~group_taken;
+    for (int unsigned group = 0; group < N; group++) begin
+      group_rank[group] = '0;
+      for (int unsigned other = 0; other < N; other++) begin
+        if (better[group][other] && group_left[other]) begin
+          group_rank[group] = group_rank[group] + 1'b1;
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    logic [RANK_W-1:0] wanted;
     wanted = '0;
+    mover_granted = first_granted;
+    mover_group = first_group;
     for (int unsigned slot = 0; slot < WRITES_PER_CYCLE; slot++) begin
-      if (mover_valid[slot] && !mover_granted[slot]) begin
+      if (mover_valid[slot] && !first_granted[slot]) begin
         for (int unsigned group = 0; group < N; group++) begin
-          rank = '0;
-          for (int unsigned other = 0; other < N; other++) begin
-            if (better[group][other] && available[other] && !group_taken[other]) begin
-              rank = rank + 1'b1;
-            end
-          end
-          if (available[group] && !group_taken[group] && rank == wanted
-              && !mover_granted[slot]) begin
+          if (group_left[group] && group_rank[group] == wanted) begin
             mover_granted[slot] = 1'b1;
-            mover_group[slot]   = GROUP_AW'(group);
+            mover_group[slot] = GROUP_AW'(group);
           end
         end
         wanted = wanted + 1'b1;
@@ -191,10 +239,15 @@ module rsf_input_buffer_write
   end
 
   // FREE ROWS
-  // Rows are handed out by a counter after reset, then from the FIFO of freed rows.
+  // Rows are handed out by a counter after reset, then from the FIFO of freed rows. A placed
+  // cell takes its row in the next cycle, when its write starts and its entry is linked, so the
+  // row hand-out and the enqueue are off the placement logic. free_rows_q counts the rows not
+  // yet claimed, which the next decision needs at once.
   logic [N-1:0][FREE_W-1:0] init_row_q;
   logic [N-1:0] group_write;
   logic [N-1:0][LPORT_W-1:0] group_port;
+  logic [N-1:0] start_valid_q;
+  logic [N-1:0][LPORT_W-1:0] start_port_q;
   logic [N-1:0] from_init;
   logic [N-1:0] fifo_pop;
   logic [N-1:0] fifo_valid;
@@ -219,10 +272,11 @@ module rsf_input_buffer_write
     free_entry_t push_entry;
 
     assign from_init[group] = init_row_q[group] < ROW_LIMIT;
-    assign fifo_pop[group] = group_write[group] && !from_init[group];
+    assign fifo_pop[group] = start_valid_q[group] && !from_init[group];
     assign group_row[group] = from_init[group] ? init_row_q[group][ROW_AW-1:0]
                                                : fifo_head[group][ROW_AW-1:0];
     assign fifo_parity_error[group] = fifo_pop[group] && ^fifo_head[group] != 1'b0;
+    assign free_rows_o[group] = ROW_LIMIT - init_row_q[group] + fifo_count[group];
     assign push_entry = {^free_row_i[group], free_row_i[group]};
 
     rsf_fifo #(
@@ -242,29 +296,42 @@ module rsf_input_buffer_write
   end
 
   // ENQUEUE
+  logic [WRITES_PER_CYCLE-1:0] link_valid_q;
+  logic [WRITES_PER_CYCLE-1:0][QUEUE_W-1:0] link_queue_q;
+  logic [WRITES_PER_CYCLE-1:0][GROUP_AW-1:0] link_group_q;
+  logic [WRITES_PER_CYCLE-1:0][LPORT_W-1:0] link_port_q;
+  logic [WRITES_PER_CYCLE-1:0][MAX_MODULES-1:0] link_oms_q;  // multicast OM set
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      link_valid_q <= '0;
+      link_queue_q <= '0;
+      link_group_q <= '0;
+      link_port_q  <= '0;
+      link_oms_q   <= '0;
+    end else begin
+      link_valid_q <= mover_granted;
+      link_queue_q <= mover_queue;
+      link_group_q <= mover_group;
+      link_port_q  <= mover_port;
+      link_oms_q   <= mover_oms;
+    end
+  end
+
   always_comb begin
     rsf_queue_entry_t entry;
-    logic mcast;
-    logic [MAX_PORTS-1:0] port_map;
-    enq_valid_o = mover_granted;
-    enq_queue_o = mover_queue;
+    enq_valid_o = link_valid_q;
+    enq_queue_o = link_queue_q;
     for (int unsigned slot = 0; slot < WRITES_PER_CYCLE; slot++) begin
-      mcast = cell_meta_i[mover_port[slot]].mcast;
-      port_map = cell_meta_i[mover_port[slot]].port_map;
       entry = '0;
-      for (int unsigned om = 0; om < K; om++) begin
-        entry.oms[om] = mcast && |port_map[om*N+:N];
-      end
-      entry.lport = mover_port[slot];
-      entry.addr = CELL_ADDR_W'({mover_group[slot], group_row[mover_group[slot]]});
+      entry.oms = link_oms_q[slot];
+      entry.lport = link_port_q[slot];
+      entry.addr = CELL_ADDR_W'({link_group_q[slot], group_row[link_group_q[slot]]});
       enq_entry_o[slot] = seal_entry(entry);
     end
   end
 
   // STATE
-  logic [N-1:0] start_valid_q;
-  logic [N-1:0][LPORT_W-1:0] start_port_q;
-  logic [N-1:0][ROW_AW-1:0] start_row_q;
   logic [N-1:0] take_q;
   logic [N-1:0] drop_q;
 
@@ -285,7 +352,6 @@ module rsf_input_buffer_write
       drop_q        <= '0;
       start_valid_q <= '0;
       start_port_q  <= '0;
-      start_row_q   <= '0;
       last_group_q  <= '0;
       init_row_q    <= '0;
       free_rows_q   <= {N{ROW_LIMIT}};
@@ -294,7 +360,6 @@ module rsf_input_buffer_write
       drop_q        <= drop_now;
       start_valid_q <= group_write;
       start_port_q  <= group_port;
-      start_row_q   <= group_row;
       for (int unsigned port = 0; port < N; port++) begin
         if (phase_i == 2'd2) begin
           taken_q[port] <= 1'b0;
@@ -313,7 +378,7 @@ module rsf_input_buffer_write
         end
       end
       for (int unsigned group = 0; group < N; group++) begin
-        if (group_write[group] && from_init[group]) begin
+        if (start_valid_q[group] && from_init[group]) begin
           init_row_q[group] <= init_row_q[group] + 1'b1;
         end
         free_rows_q[group] <= free_rows_q[group] - FREE_W'(group_write[group])
@@ -326,8 +391,8 @@ module rsf_input_buffer_write
   assign cell_ready_o = take_q;
   assign start_valid_o = start_valid_q;
   assign start_port_o = start_port_q;
-  assign start_row_o = start_row_q;
-  assign free_rows_o = free_rows_q;
+  assign start_row_o = group_row;
+  assign open_rows_o = free_rows_q;
   assign drop_o = drop_q;
   assign parity_error_o = |fifo_parity_error;
 
@@ -347,7 +412,7 @@ module rsf_input_buffer_write
 
   for (genvar group = 0; group < N; group++) begin : g_checks
     a_free_list_count :
-    assert property (free_rows_q[group] == ROW_LIMIT - init_row_q[group] + fifo_count[group]);
+    assert property (free_rows_q[group] + FREE_W'(start_valid_q[group]) == free_rows_o[group]);
     a_pop_has_row :
     assert property (fifo_pop[group] |-> fifo_valid[group]);
     a_no_write_over_read :
