@@ -37,6 +37,19 @@ module rsf_input_buffer_banks
 
   typedef logic [ROW_DATA_W-1:0] row_data_t;
 
+  // PORT ROWS
+  // The rows of each port's cell are cut out once and selected per group, so a group moves only
+  // the bank 0 row at every start and the other beats under a write.
+  row_data_t [N-1:0] first_row;
+  row_data_t [N-1:0][BANKS_PER_GROUP-1:1] later_row;
+
+  for (genvar port = 0; port < N; port++) begin : g_port
+    assign first_row[port] = {meta_side(cell_i[port].meta), cell_i[port].beats[0]};
+    assign later_row[port][1] = {cell_i[port].meta.port_map, cell_i[port].beats[1]};
+    assign later_row[port][2] = {SIDE_W'(0), cell_i[port].beats[2]};
+    assign later_row[port][3] = {SIDE_W'(0), cell_i[port].beats[3]};
+  end
+
   for (genvar group = 0; group < N; group++) begin : g_group
     // ACCESS PIPELINE
     access_t [BANKS_PER_GROUP-1:0] access;
@@ -45,10 +58,7 @@ module rsf_input_buffer_banks
     row_data_t [BANKS_PER_GROUP-1:1] stage1_q;
     row_data_t [BANKS_PER_GROUP-1:2] stage2_q;
     row_data_t stage3_q;
-    rsf_ib_cell_t write_cell;
     rsf_read_tag_t [BANKS_PER_GROUP-1:0] tag_q;
-
-    assign write_cell = cell_i[write_port_i[group]];
     assign access[0] = '{
             valid: read_valid_i[group] || write_valid_i[group],
             write: write_valid_i[group],
@@ -83,18 +93,16 @@ module rsf_input_buffer_banks
     end
 
     // WRITE DATA
-    // The write_cell is taken whole at its start, so beats 1 to 3 wait in stages for their banks.
+    // The cell is taken whole at its start, so beats 1 to 3 wait in stages for their banks.
     // Each stage loads only under a write, which the banks need and reads never look at.
-    assign write_data[0] = {meta_side(write_cell.meta), write_cell.beats[0]};
+    assign write_data[0] = first_row[write_port_i[group]];
     assign write_data[1] = stage1_q[1];
     assign write_data[2] = stage2_q[2];
     assign write_data[3] = stage3_q;
 
     always_ff @(posedge clk_i) begin
       if (access[0].write) begin
-        stage1_q[1] <= {write_cell.meta.port_map, write_cell.beats[1]};
-        stage1_q[2] <= {SIDE_W'(0), write_cell.beats[2]};
-        stage1_q[3] <= {SIDE_W'(0), write_cell.beats[3]};
+        stage1_q <= later_row[write_port_i[group]];
       end
       if (access[1].write) begin
         stage2_q[2] <= stage1_q[2];
