@@ -146,6 +146,7 @@ module rsf_input_buffer_plan
   logic [MAX_MODULES-1:0] single_request;
   logic [IM_QUEUES-1:0][QCOUNT_W-1:0] requested;
   logic [BULK_ITEMS-1:0] bulk_parity_error;
+  logic first_live;  // item 0 is a live marker
   logic [MAX_MODULES-1:0] single_parity_error;
 
   assign bulk_om = plan_i.bulk_om;
@@ -195,6 +196,7 @@ module rsf_input_buffer_plan
     bulk_parity_error = '0;
     bulk_item = '0;
     bulk_class = '0;
+    first_live = 1'b0;
     if (plan_valid_i) begin
       for (int unsigned item = 0; item < BULK_ITEMS; item++) begin
         cm_item = RUN_W'(item) - RUN_W'(bulk_direct);
@@ -235,6 +237,9 @@ module rsf_input_buffer_plan
             || marker_number(entry) == departed_q[bulk_class[item]];
         bulk_item[item].number = marker_number(entry);
         bulk_item[item].send = 1'b1;
+        if (item == 0) begin
+          first_live = marker_live(entry, bulk_class[item], bulk_om);
+        end
         if (entry.marker) begin
           link_ok = position == '0 && (marker_stale(entry, bulk_class[item], bulk_om)
               || bulk_item[item].give_up
@@ -324,7 +329,6 @@ module rsf_input_buffer_plan
   // last OMs were all removed takes a start only to free its row.
 
   always_comb begin
-    logic [GROUP_AW-1:0] group;
     logic [QUEUE_W-1:0] queue_index;
     rsf_queue_entry_t entry;
     copies = '0;
@@ -336,19 +340,19 @@ module rsf_input_buffer_plan
         copies[plan_i.direct_cls[om]][om] = 1'b1;
       end
     end
-    if (bulk_item[0].ok && bulk_item[0].marker && 32'(bulk_om) < K
-        && marker_live(front_i[bulk_item[0].queue_index][0], bulk_class[0], bulk_om)) begin
+    // A marker taken as item 0 sits at position 0, so its entry is the queue head.
+    if (bulk_item[0].ok && bulk_item[0].marker && 32'(bulk_om) < K && first_live) begin
       copies[bulk_class[0]][bulk_om] = 1'b1;
     end
-    mc_used = '0;
     for (int unsigned cls = 0; cls < NUM_CLASSES; cls++) begin
       mc_leave[cls] = head_ok[cls] && (live_oms[cls] & ~copies[cls]) == '0;
       mc_read[cls] = head_ok[cls] && (copies[cls] != '0 || mc_leave[cls]);
-      group = group_of(head_entry[cls].addr);
-      mc_slot[cls] = mc_used[group];
-      if (mc_read[cls]) begin
-        mc_used[group] = mc_used[group] + 1'b1;
-      end
+    end
+    mc_slot = '0;
+    mc_slot[1] = USE_W'(mc_read[0] && group_of(head_entry[0].addr) == group_of(head_entry[1].addr));
+    for (int unsigned group = 0; group < N; group++) begin
+      mc_used[group] = USE_W'(mc_read[0] && 32'(group_of(head_entry[0].addr)) == group)
+                     + USE_W'(mc_read[1] && 32'(group_of(head_entry[1].addr)) == group);
     end
   end
 
@@ -424,7 +428,8 @@ module rsf_input_buffer_plan
   // STAGE 2: BULK RUNS
   logic [BULK_ITEMS-1:0] bulk_accept;
   logic [BULK_ITEMS-1:0][USE_W-1:0] bulk_slot;
-  logic [N-1:0][USE_W-1:0] bulk_used;
+  logic [BULK_ITEMS-1:0] bulk_starts;  // accepted and takes a start
+  logic [BULK_ITEMS-1:0][GROUP_AW-1:0] bulk_group;
 
   // A run stops at its first cell that has no link, is not in the front or finds its group
   // full. The cells after it in the same run are cut too. The runs are cut here in phase 2,
@@ -441,7 +446,6 @@ module rsf_input_buffer_plan
     logic [BULK_ITEMS-1:0] alive;
     logic [BULK_ITEMS-1:0][7:0] ahead;
     logic [BULK_ITEMS-1:0][USE_W:0] count;
-    logic [N-1:0][7:0] taken_in_group;
     item_group = '0;
     needs_start = '0;
     fits = '0;
@@ -449,10 +453,8 @@ module rsf_input_buffer_plan
     alive = '0;
     ahead = '0;
     count = '0;
-    taken_in_group = '0;
     bulk_accept = '0;
     bulk_slot = '0;
-    bulk_used = '0;
     if (stage_valid_q) begin
       for (int unsigned item = 0; item < BULK_ITEMS; item++) begin
         item_group[item]  = group_of(bulk_item_q[item].addr);
@@ -482,14 +484,9 @@ module rsf_input_buffer_plan
           bulk_slot[item] = USE_W'(count[item]);
         end
       end
-      for (int unsigned group = 0; group < N; group++) begin
-        for (int unsigned item = 0; item < BULK_ITEMS; item++) begin
-          taken_in_group[group][item] = bulk_accept[item] && needs_start[item]
-                                     && 32'(item_group[item]) == group;
-        end
-        bulk_used[group] = mc_used_q[group] + USE_W'(popcount8(taken_in_group[group]));
-      end
     end
+    bulk_starts = bulk_accept & needs_start;
+    bulk_group = item_group;
   end
 
   // STAGE 2: DIRECT LINKS OF THE OTHER OMS
@@ -514,12 +511,14 @@ module rsf_input_buffer_plan
     logic [MAX_MODULES-1:0][GROUP_AW-1:0] group;
     logic [MAX_MODULES-1:0] takes_start;
     logic [MAX_MODULES-1:0][7:0] ahead;
+    logic [MAX_MODULES-1:0][7:0] bulk_ahead;
     logic [MAX_MODULES-1:0][USE_W:0] count;
     logic copy_ok;
     logic twin;
     group = '0;
     takes_start = '0;
     ahead = '0;
+    bulk_ahead = '0;
     count = '0;
     copy_ok = 1'b0;
     twin = 1'b0;
@@ -544,7 +543,11 @@ module rsf_input_buffer_plan
         for (int unsigned earlier = 0; earlier < om; earlier++) begin
           ahead[om][earlier] = takes_start[earlier] && group[earlier] == group[om];
         end
-        count[om] = (USE_W + 1)'(bulk_used[group[om]]) + (USE_W + 1)'(popcount8(ahead[om]));
+        for (int unsigned item = 0; item < BULK_ITEMS; item++) begin
+          bulk_ahead[om][item] = bulk_starts[item] && bulk_group[item] == group[om];
+        end
+        count[om] = (USE_W + 1)'(mc_used_q[group[om]]) + (USE_W + 1)'(popcount8(ahead[om]))
+                  + (USE_W + 1)'(popcount8(bulk_ahead[om]));
       end
       for (int unsigned om = 0; om < MAX_MODULES; om++) begin
         if (single_item_q[om].ok && single_item_q[om].copy) begin
@@ -574,9 +577,33 @@ module rsf_input_buffer_plan
     end
   end
 
+  // The counts are taken in parallel from the accepted items after the loops, and every start
+  // is merged in by OR because no two items take the same start.
   always_comb begin
     logic [GROUP_AW-1:0] group;
+    logic [BULK_ITEMS-1:0] bulk_hit;
+    logic [BULK_ITEMS-1:0] bulk_marker;
+    logic [BULK_ITEMS-1:0] bulk_give_up;
+    logic [MAX_MODULES-1:0] single_hit;
+    logic [MAX_MODULES-1:0] single_marker;
+    logic [MAX_MODULES-1:0] single_give_up;
+    logic [MAX_MODULES-1:0] single_send;
+    rsf_read_start_t start;
+    int unsigned slot_index;
     group = '0;
+    start = '0;
+    slot_index = 0;
+    bulk_hit = '0;
+    single_hit = '0;
+    for (int unsigned item = 0; item < BULK_ITEMS; item++) begin
+      bulk_marker[item] = bulk_item_q[item].marker;
+      bulk_give_up[item] = bulk_item_q[item].give_up;
+    end
+    for (int unsigned om = 0; om < MAX_MODULES; om++) begin
+      single_marker[om] = single_item_q[om].marker;
+      single_give_up[om] = single_item_q[om].give_up;
+      single_send[om] = single_item_q[om].send;
+    end
     starts = '0;
     accepted = '0;
     accepted_markers = '0;
@@ -590,7 +617,7 @@ module rsf_input_buffer_plan
       for (int unsigned cls = 0; cls < NUM_CLASSES; cls++) begin
         if (mc_read_q[cls]) begin
           group = group_of(head_entry_q[cls].addr);
-          starts[group][32'(mc_slot_q[cls])%BANKS_PER_GROUP] = '{
+          start = '{
               valid: 1'b1,
               release_row: mc_leave_q[cls],
               send: copies_q[cls] != '0,
@@ -600,15 +627,16 @@ module rsf_input_buffer_plan
               copies: copies_q[cls],
               lport: head_entry_q[cls].lport
           };
+          slot_index = 32'(mc_slot_q[cls]) % BANKS_PER_GROUP;
+          starts[group][slot_index] = starts[group][slot_index] | start;
           bound[MAX_MODULES-1:0] = bound[MAX_MODULES-1:0] | copies_q[cls];
         end
-        accepted[mq_index(cls)] = QCOUNT_W'(mc_leave_q[cls]);
       end
       for (int unsigned item = 0; item < BULK_ITEMS; item++) begin
         if (bulk_accept[item]) begin
           group = group_of(bulk_item_q[item].addr);
           if (!bulk_item_q[item].marker) begin
-            starts[group][32'(bulk_slot[item])%BANKS_PER_GROUP] = '{
+            start = '{
                 valid: 1'b1,
                 release_row: 1'b1,
                 send: 1'b1,
@@ -618,13 +646,15 @@ module rsf_input_buffer_plan
                 copies: '0,
                 lport: bulk_item_q[item].lport
             };
+            slot_index = 32'(bulk_slot[item]) % BANKS_PER_GROUP;
+            starts[group][slot_index] = starts[group][slot_index] | start;
             bound[bulk_item_q[item].link] = 1'b1;
             if (32'(bulk_item_q[item].link) < MAX_MODULES) begin
               bound_unicast_direct[32'(bulk_item_q[item].link)%MAX_MODULES] = 1'b1;
             end
           end else begin
             if (bulk_item_q[item].copy) begin
-              starts[group][32'(bulk_slot[item])%BANKS_PER_GROUP] = '{
+              start = '{
                   valid: 1'b1,
                   release_row: 1'b0,
                   send: 1'b1,
@@ -634,18 +664,16 @@ module rsf_input_buffer_plan
                   copies: MAX_MODULES'(1) << bulk_om_q,
                   lport: '0
               };
+              slot_index = 32'(bulk_slot[item]) % BANKS_PER_GROUP;
+              starts[group][slot_index] = starts[group][slot_index] | start;
               bound[bulk_item_q[item].link] = 1'b1;
             end
-            given_up = given_up + (MOD_W + 1)'(bulk_item_q[item].give_up);
             if (bulk_item_q[item].advance) begin
               marker_taken[bulk_item_q[item].queue_index[0]][bulk_om_q] = 1'b1;
               marker_next[bulk_item_q[item].queue_index[0]][bulk_om_q] =
                   bulk_item_q[item].number + 1'b1;
             end
           end
-          accepted[bulk_item_q[item].queue_index] = accepted[bulk_item_q[item].queue_index] + 1'b1;
-          accepted_markers[bulk_item_q[item].queue_index] =
-              accepted_markers[bulk_item_q[item].queue_index] + QCOUNT_W'(bulk_item_q[item].marker);
         end
       end
       for (int unsigned om = 0; om < MAX_MODULES; om++) begin
@@ -653,10 +681,11 @@ module rsf_input_buffer_plan
           group = group_of(single_item_q[om].addr);
           if (single_item_q[om].marker) begin
             if (single_shared[om]) begin
-              starts[group][32'(single_slot[om])%BANKS_PER_GROUP].copies[om] = 1'b1;
+              slot_index = 32'(single_slot[om]) % BANKS_PER_GROUP;
+              starts[group][slot_index].copies[om] = 1'b1;
               bound[single_item_q[om].link] = 1'b1;
             end else if (single_item_q[om].copy) begin
-              starts[group][32'(single_slot[om])%BANKS_PER_GROUP] = '{
+              start = '{
                   valid: 1'b1,
                   release_row: 1'b0,
                   send: 1'b1,
@@ -666,15 +695,16 @@ module rsf_input_buffer_plan
                   copies: MAX_MODULES'(1) << om,
                   lport: '0
               };
+              slot_index = 32'(single_slot[om]) % BANKS_PER_GROUP;
+              starts[group][slot_index] = starts[group][slot_index] | start;
               bound[single_item_q[om].link] = 1'b1;
             end
-            given_up = given_up + (MOD_W + 1)'(single_item_q[om].give_up);
             if (single_item_q[om].advance) begin
               marker_taken[single_item_q[om].queue_index[0]][om] = 1'b1;
               marker_next[single_item_q[om].queue_index[0]][om] = single_item_q[om].number + 1'b1;
             end
           end else begin
-            starts[group][32'(single_slot[om])%BANKS_PER_GROUP] = '{
+            start = '{
                 valid: 1'b1,
                 release_row: 1'b1,
                 send: single_item_q[om].send,
@@ -684,18 +714,34 @@ module rsf_input_buffer_plan
                 copies: '0,
                 lport: single_item_q[om].lport
             };
+            slot_index = 32'(single_slot[om]) % BANKS_PER_GROUP;
+            starts[group][slot_index] = starts[group][slot_index] | start;
             if (single_item_q[om].send) begin
               bound[single_item_q[om].link] = 1'b1;
               bound_unicast_direct[om] = 1'b1;
-            end else begin
-              om_drops = om_drops + 1'b1;
             end
           end
-          accepted[single_item_q[om].queue_index] = accepted[single_item_q[om].queue_index] + 1'b1;
-          accepted_markers[single_item_q[om].queue_index] =
-              accepted_markers[single_item_q[om].queue_index] + QCOUNT_W'(single_item_q[om].marker);
         end
       end
+      for (int unsigned cls = 0; cls < NUM_CLASSES; cls++) begin
+        accepted[mq_index(cls)] = QCOUNT_W'(mc_leave_q[cls]);
+      end
+      for (int unsigned queue_index = 0; queue_index < 2 * MAX_MODULES; queue_index++) begin
+        for (int unsigned item = 0; item < BULK_ITEMS; item++) begin
+          bulk_hit[item] = bulk_accept[item]
+                        && 32'(bulk_item_q[item].queue_index) == queue_index;
+        end
+        for (int unsigned om = 0; om < MAX_MODULES; om++) begin
+          single_hit[om] = single_accept[om]
+                        && 32'(single_item_q[om].queue_index) == queue_index;
+        end
+        accepted[queue_index] = QCOUNT_W'(popcount8(bulk_hit)) + QCOUNT_W'(popcount8(single_hit));
+        accepted_markers[queue_index] = QCOUNT_W'(popcount8(bulk_hit & bulk_marker))
+                                      + QCOUNT_W'(popcount8(single_hit & single_marker));
+      end
+      given_up = (MOD_W + 1)'(popcount8(bulk_accept & bulk_marker & bulk_give_up))
+               + (MOD_W + 1)'(popcount8(single_accept & single_marker & single_give_up));
+      om_drops = (MOD_W + 1)'(popcount8(single_accept & ~single_marker & ~single_send));
     end
   end
 

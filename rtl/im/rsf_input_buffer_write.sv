@@ -119,15 +119,14 @@ module rsf_input_buffer_write
   logic [WRITES_PER_CYCLE-1:0][MAX_MODULES-1:0] mover_oms;
 
   always_comb begin
+    logic [N-1:0] below;
     for (int unsigned port = 0; port < N; port++) begin
-      port_rank[port] = '0;
-      for (int unsigned other = 0; other < N; other++) begin
-        if (old_request[other] && (young_request[port] || other < port)) begin
-          port_rank[port] = port_rank[port] + 1'b1;
-        end
-        if (young_request[other] && young_request[port] && other < port) begin
-          port_rank[port] = port_rank[port] + 1'b1;
-        end
+      below = N'((1 << port) - 1);
+      if (young_request[port]) begin
+        port_rank[port] = RANK_W'($countones(old_request))
+                        + RANK_W'($countones(young_request & below));
+      end else begin
+        port_rank[port] = RANK_W'($countones(old_request & below));
       end
     end
     mover_valid = '0;
@@ -161,16 +160,14 @@ module rsf_input_buffer_write
     end
   end
 
-  always_comb begin
-    for (int unsigned group = 0; group < N; group++) begin
-      within_slack[group] = 1'b1;
-      for (int unsigned other = 0; other < N; other++) begin
-        if (available[other]
-            && 32'(free_rows_q[other]) > 32'(free_rows_q[group]) + PREFER_SLACK) begin
-          within_slack[group] = 1'b0;
-        end
-      end
+  for (genvar group = 0; group < N; group++) begin : g_slack
+    logic [N-1:0] far_above;  // groups with more than PREFER_SLACK rows more
+
+    for (genvar other = 0; other < N; other++) begin : g_pair
+      assign far_above[other] = 32'(free_rows_q[other]) > 32'(free_rows_q[group]) + PREFER_SLACK;
     end
+
+    assign within_slack[group] = (available & far_above) == '0;
   end
 
   // PLACEMENT
@@ -211,12 +208,7 @@ module rsf_input_buffer_write
   always_comb begin
     group_left = available & ~group_taken;
     for (int unsigned group = 0; group < N; group++) begin
-      group_rank[group] = '0;
-      for (int unsigned other = 0; other < N; other++) begin
-        if (better[group][other] && group_left[other]) begin
-          group_rank[group] = group_rank[group] + 1'b1;
-        end
-      end
+      group_rank[group] = RANK_W'($countones(better[group] & group_left));
     end
   end
 
