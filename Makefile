@@ -39,7 +39,7 @@ endef
 export SIM_JOBS ?= $(JOBS)
 
 UNITS := $(sort $(notdir $(wildcard dv/unit/*)))
-TOPS  := rsf_fabric rsf_fabric_layout rsf_fabric_pkt
+TOPS  := rsf_fabric rsf_fabric_layout rsf_fabric_pkt rsf_fabric_pkt_layout
 
 .PHONY: all ci lint test targets coverage elab formal model mutants synth clean $(addprefix unit-,$(UNITS)) top top-layout \
         top-pkt top-pkt-layout
@@ -165,6 +165,7 @@ lint:
 elab:
 	@mkdir -p $(BUILD)/elab
 	@scripts/elab rsf_fabric_layout $(BUILD)/elab flat
+	@scripts/elab rsf_fabric_pkt_layout $(BUILD)/elab flat
 
 # ---------------------------------------------------------------- formal
 # SymbiYosys proofs of the arbiters, control network and buffer accounting at four modules.

@@ -425,9 +425,8 @@ Integrity and order
 Stamps are applied at the transfer stage, 16 bits per source port, output port
 and class for unicast, and per source port, OM and class for multicast copies.
 The tag carries a four-bit epoch per IM (``EPOCH_W``), an input of the IM kept
-by the fault manager outside the IM's own reset, which is to advance on each IM
-restart (IM restart is not built yet, so it stays zero). The
-egress port checks unicast per source and class (2 x 64 contexts): a stamp
+by the fault manager outside the IM's own reset, which advances on each IM
+restart. The egress port checks unicast per source and class (2 x 64 contexts): a stamp
 ahead of the expected one counts the gap as lost, a stamp behind it counts one
 reordered cell, and a change of epoch resynchronizes the context without a
 count. The first cell of a context after reset sets it.
