@@ -31,8 +31,8 @@ A cell is 128 bytes (16-byte header, 112 bytes of payload) moved as four
 
 | folder | contents |
 |---|---|
-| rtl/ | RTL, one module per file, and the file lists `rsf_fabric.f` and `rsf_fabric_layout.f` |
-| dv/ | unit testbenches (`dv/unit`), top-level testbench (`dv/top`), C reference model (`dv/model`), test inputs (`dv/tests/cases`), mutant table, coverage exclusions |
+| rtl/ | RTL, one module per file, and the file lists `rsf_fabric.f`, `rsf_fabric_layout.f`, `rsf_fabric_pkt.f` and `rsf_fabric_pkt_layout.f` |
+| dv/ | unit testbenches (`dv/unit`), cell top-level testbench (`dv/top`), packet top-level testbench (`dv/pkt`), C reference models (`dv/model`), test inputs (`dv/tests/cases`), mutant table, coverage exclusions |
 | doc/ | specification, interface, unit sections, design review, protocol models, verification plan, synthesis |
 | formal/ | SymbiYosys proofs and their property checkers |
 | include/ | C register header |
@@ -43,11 +43,12 @@ A cell is 128 bytes (16-byte header, 112 bytes of payload) moved as four
 
 | target | what it does |
 |---|---|
-| `make lint` | Verilator -Wall and slang on each shipped build |
-| `make test` | every unit test, then the top-level suite on the layout build (`make top-layout`); `make test FULL=1` adds the fabric targets on the full build (`make targets`) |
+| `make lint` | Verilator -Wall and slang on each shipped build (both tops, full and layout sizes) |
+| `make test` | every unit test, the cell top-level suite on the layout build (`make top-layout`) and the packet top-level suite on the layout build (`make top-pkt-layout`); `make test FULL=1` adds the fabric targets on the full build (`make targets`) |
 | `make targets` | the target lines of `dv/top/runs` at full length on the full build |
-| `make top` | the top-level suite on the full build, including the runs marked `LONG` (not in `make test`, see the known issues) |
-| `make elab` | Yosys reads the whole design, flattened at the layout sizes, and fails on latches, loops, undriven or multiply driven nets |
+| `make top` | the cell top-level suite on the full build at full length, including the runs marked `LONG` |
+| `make top-pkt` | the packet top-level suite on the full build |
+| `make elab` | Yosys reads both tops flattened at the layout sizes and fails on latches, loops, undriven or multiply driven nets |
 | `make mutants` | runs every row of `dv/mutants.tsv` against its test |
 | `make coverage` | builds the test suite again with line and branch coverage and fails below 90% on rtl/ (not in CI) |
 | `make formal` | the SymbiYosys proofs (not in CI) |
@@ -58,7 +59,7 @@ A cell is 128 bytes (16-byte header, 112 bytes of payload) moved as four
 Tools: Verilator 5, slang, Yosys with read_slang, SymbiYosys with yices and
 bitwuzla, gcc, ccache and zlib (Debian packages ccache and zlib1g-dev).
 
-A line of `dv/top/runs` may start with `KNOWN` (a listed known issue, recorded
+A line of a `runs` file may start with `KNOWN` (a listed known issue, recorded
 and not fatal), `FULL` (full build only) or `LONG` (only in `make top`).
 
 ## Features
@@ -66,6 +67,13 @@ and not fatal), `FULL` (full build only) or `LONG` (only in `make top`).
 - Cell variant top `rsf_fabric`: 64 AXI4-Stream 256-bit cell ports each way,
   APB4 registers and one interrupt. The layout build (4 modules of 4 ports,
   3 central modules, 256-cell buffers) is `rsf_fabric_layout`.
+- Packet variant top `rsf_fabric_pkt`: 64 AXI4-Stream 128-bit packet ports
+  each way for packets of 64 to 9,216 bytes, segmentation into cells at
+  ingress, complete-packet queueing in the input buffer (a packet is linked
+  into its queue whole once its last cell is stored), reassembly at egress
+  with 128 contexts a port, a partial-packet bound and a timeout. The output
+  buffer of this build reads rows by address. Its layout build is
+  `rsf_fabric_pkt_layout`.
 - Ingress header check, class map, multicast group lookup, admission with a
   per-port reservation and a shared dynamic threshold, backpressure only
   between cells.
@@ -73,20 +81,23 @@ and not fatal), `FULL` (full build only) or `LONG` (only in `make top`).
   pointers, page queues per output module and class, a read plan that binds
   runs to links in queue order.
 - Multicast: the port map is looked up once at ingress, markers in the unicast
-  queues keep one ordering domain with unicast, one bank read per class head
-  feeds every copy of a slot over the direct links, and the output buffer
-  stores a copy once with a reference count and checks multicast stamps at its
-  input.
+  queues keep one ordering domain with unicast, each copy is read when its
+  marker reaches the front of its OM's queue, so a copy owed to an OM in xoff
+  holds back no other OM, copies go over the direct links, and the output
+  buffer stores a copy once with a reference count and checks multicast stamps
+  at its input.
 - Input and output arbiters with threshold and eager modes, one or two
   iterations on two control lanes, grant withholding under xoff. Cells queued
   toward an output module out of service are discarded at the direct-link
   rate and counted.
-- Transfer stage with sequence stamps, CRC-32 and central-module setup
-  messages, bufferless central modules with CRC, tag, setup and link checks.
+- Transfer stage with sequence stamps, CRC-32, central-module setup messages
+  and trailing-loss sync markers for flows whose last cells may have been in a
+  CM that left service. Bufferless central modules with CRC, tag, setup and
+  link checks.
 - Output buffer with 15 writes and 8 reads a slot, page queues per port and
   class, and xoff with the headroom derived in the specification.
-- Egress end-to-end CRC, sequence check with loss and reorder counts, stall
-  detection.
+- Egress end-to-end CRC, sequence check with loss and reorder counts, sync
+  markers counted as gaps, stall detection.
 - Fault manager with service masks applied at slot boundaries, per-link error
   thresholds, event counts, interrupt causes per event kind, first-error
   capture, an error log, and restart of a CM, IM or OM through its own reset
@@ -99,11 +110,6 @@ and not fatal), `FULL` (full build only) or `LONG` (only in `make top`).
 - Multicast group table read by software from a copy of its own, so a read
   never waits on lookups; an access during the clear after reset is held
   until the clear ends.
-- Packet units (not yet in a top): the segmenter (`rtl/pkt/rsf_pkt_segmenter.sv`)
-  and the reassembly with 128 contexts a port (`rtl/pkt/rsf_pkt_reassembly.sv`),
-  each with a bring-up bench and a check bench written from the packet section
-  of the specification. The packet model and top-level testbench are in
-  `dv/pkt` and wait for `rsf_fabric_pkt`.
 
 ## Measured results
 
