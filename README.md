@@ -115,153 +115,113 @@ and not fatal), `FULL` (full build only) or `LONG` (only in `make top`).
 
 | what | figure | make target |
 |---|---|---|
-| unit and top-level runs | the count is printed as `test: N passed, N failed` | `make test` |
-| formal proofs | 12 of 12 tasks pass: arbiters and control network by induction, both free lists and the output buffer's reference counts by induction, output-buffer conservation bounded at 12 cycles, input-buffer conservation bounded at 6, covers | `make formal` |
-| line / branch coverage of rtl/, partial data | 95.6% / 94.1% (from an earlier revision, runs incomplete) | `make coverage` |
-| Murphi exchange model | 55,240 states, 56 s on a loaded machine | `make model` |
-| Murphi counter-pipeline model | 410,561 states, 133 s on a loaded machine | `make model` |
+| unit and top-level runs on the layout build | @TESTCOUNT@ | `make test` |
+| `.ci/run` in a clean clone on two cores (`taskset -c 0,1`) | @CITIME@ | `make ci` |
+| formal proofs | @FORMAL@ | `make formal` |
+| line / branch coverage of rtl/, partial data | 95.6% / 94.1% (from an earlier revision, runs incomplete, not run on this revision) | `make coverage` |
+| Murphi exchange model | 55,240 states, 56 s on a loaded machine (earlier revision, protocol unchanged) | `make model` |
+| Murphi counter-pipeline model | 410,561 states, 133 s on a loaded machine (earlier revision, protocol unchanged) | `make model` |
 
-Synthesis on ASAP7, slow corner for setup and fast corner for hold, before
-placement, at 2.2 ns (`make synth`, module by module at full size, see
-doc/synthesis.rst for how the figures are put together):
+The fabric targets are measured on the full build (8 modules of 8 ports, 7
+central modules, 2,048-cell buffers) by `make targets`, which `make test
+FULL=1` runs after the rest of the suite. These figures come from one run of
+`make targets` on this revision. The full build simulates about 240 cycles a
+second (`cm_out`: 20,327 cycles in 85 CPU-seconds), so a 22,000-slot target
+run takes about @RUNTIME@ seconds, and its build takes 39 CPU-minutes
+(2,351 s of user time, 3.4 GB peak).
 
-| module | cells | setup slack | hold slack |
+| full-build check, `make targets` | threshold, one iteration | eager, two iterations | target |
 |---|---|---|---|
-| rsf_input_arbiter | 15,263 | +55.3 ps | +36.5 ps |
-| rsf_output_arbiter | 2,649 | +450.1 ps | +36.5 ps |
-| rsf_control_network | 6,821 | +1,207.5 ps | +41.4 ps |
-| rsf_central_module | 74,082 | +361.7 ps | +35.8 ps |
-| rsf_ingress_port | 12,732 | +787.7 ps | +39.9 ps |
-| rsf_mcast_table (40 macros) | 4,106 | +871.5 ps | +34.4 ps |
-| rsf_egress_port | 30,862 | +1,013.8 ps | +35.1 ps |
-| rsf_fault_manager | 25,919 | +873.3 ps | +36.8 ps |
-| rsf_fault_inject | 1,067 | +1,130.1 ps | +42.8 ps |
-| rsf_regs | 3,821 | +1,296.2 ps | +32.9 ps |
-| rsf_reset_sync | 5 | +1,643.6 ps | +34.3 ps |
-| rsf_link_delay | 1,611 | +1,628.2 ps | +30.8 ps |
-| rsf_slot_timer | 74 | +1,601.7 ps | +38.1 ps |
-| rsf_input_buffer_plan (part of the input buffer) | 40,386 | -651.9 ps | +36.9 ps |
-| rsf_output_buffer_place (part of the output buffer) | 17,801 | +377.8 ps | +35.3 ps |
-| rsf_output_buffer_free_list | 12,727 | +1,363.9 ps | +49.3 ps |
-| rsf_output_buffer_refs | 5,874 | +1,192.5 ps | +50.9 ps |
-| rsf_output_buffer_regs | 13,255 | +929.8 ps | +39.4 ps |
-| rsf_output_buffer_inject | 2,920 | +1,025.7 ps | +48.1 ps |
-| rsf_output_buffer_order | 2,163 | +1,224.0 ps | +37.2 ps |
-| rsf_output_buffer_occupancy (alone, ports at budget) | 3,403 | -51.1 ps | +53.3 ps |
+@TARGETS@
 
-The input buffer, transfer stage and output buffer did not finish as whole
-units, and the output buffer's read plan cannot be synthesized alone (see the
-known issues). The figures for rsf_link_delay and rsf_slot_timer are from an
-earlier run on unchanged RTL.
-
-The fabric targets were measured on the full build (8 modules of 8 ports, 7
-central modules, 2,048-cell buffers) with the binary that `make top` builds
-from this revision's RTL and testbench, running these lines of
-`dv/top/runs` at full length. `make test` does not run them (see the known
-issues), and the other lines of the suite were not run on the full build
-for this revision.
-
-| full-build check, `make top` | figure | target |
-|---|---|---|
-| zero-load latency, ingress last beat to egress first beat, threshold / eager with two iterations | max 13.00, mean 13.00 slots in both | at most 16 slots |
-| delivered / offered, Bernoulli 0.9, uniform, 20,000 slots after 2,000, threshold / eager with two iterations | 0.99995 / 0.99996, no drop | within 0.5%, no drop |
-| delivered / offered, Bernoulli 0.9, trans-diagonal | 1.00000 / 1.00001, no drop | within 0.5%, no drop |
-| delivered / offered, Bernoulli 0.9, bi-diagonal | 0.99996 / 0.99997, no drop | within 0.5%, no drop |
-| mean delay over the shadow switch, uniform 0.8, less pipeline latency (12.98 slots), threshold / eager with two iterations | 1.66 / 0.61 slots | within 3 slots |
-| CM failed by injection (`fault_failover`) under uniform 0.9: out of service 5 slots after its first error, delivered / offered from 64 slots after removal | 0.99962, 2 cells lost, both inside the CM and counted | within 2% |
-| CM masked under uniform 0.9, delivered / offered from 64 slots on | 1.00007 | within 2% |
-
-The top-level suite runs in `make test` on the layout build (4 modules of 4
+The top-level suites in `make test` run on the layout build (4 modules of 4
 ports, 3 central modules, 256-cell buffers) with runs shortened to 2,000
-slots after 200 of warm-up (`+quick`). These figures come from that run. They
-are not the fabric targets, which are defined on the full build over 20,000
-slots (see the known issues).
+slots after 200 of warm-up (`+quick`). These figures come from that run and
+are not the fabric targets.
 
-| layout-build check, `make top-layout` | figure | target on the full build |
-|---|---|---|
-| zero-load latency, ingress last beat to egress first beat, both modes | max 13.00, mean 13.00 slots | at most 16 slots |
-| delivered / offered, Bernoulli 0.9, uniform, threshold / eager with two iterations | 0.99951 / 0.99951, no drop | within 0.5%, no drop |
-| delivered / offered, Bernoulli 0.9, trans-diagonal | 0.99993 / 0.99997, no drop | within 0.5%, no drop |
-| delivered / offered, Bernoulli 0.9, bi-diagonal | 0.99979 / 0.99993, no drop | within 0.5%, no drop |
-| mean delay over the shadow switch, uniform 0.8, less pipeline latency, threshold / eager with two iterations | 0.51 / -0.10 slots | within 3 slots |
-| CM failed by injection, delivered / offered from 64 slots after removal | 1.00070 | within 2% |
-| CM masked under uniform 0.9, delivered / offered from 64 slots on | 1.00070 | within 2% |
+| layout-build check, `make top-layout` | threshold, one iteration | eager, two iterations | target on the full build |
+|---|---|---|---|
+@LAYOUT@
+
+Synthesis on ASAP7 at 2.2 ns, slow corner for setup and fast corner for hold,
+before placement (`make synth`, module by module at full size). The figures
+of every module, the command of each and the RTL revision it describes are in
+doc/synthesis.rst. These are the modules that miss or were not run:
+
+| module | cells | setup slack | hold slack | note |
+|---|---|---|---|---|
+| rsf_input_buffer (148 macros) | 773,841 | -2,347.4 ps | -1.9 ps | before the write-path change that moved the placement a cycle, not timed since |
+| rsf_input_buffer_plan (part of the input buffer) | 54,468 | -460.2 ps | | after the bulk acceptance moved to stage 2, before the last plan change |
+| rsf_output_buffer (224 macros) | 1,940,226 | -1,126.1 ps | +31.8 ps | before the row arrays and the tag-first CRC |
+| rsf_transfer | | | | not timed: the whole run did not fit the machine's memory |
+| rsf_output_buffer with PACKET on | | | | not run (about two hours) |
+
+Every other module meets 2.2 ns with positive hold slack; the tightest are
+rsf_output_buffer_occupancy (+229.5 ps), rsf_input_arbiter (+299.2 ps) and
+rsf_pkt_reassembly (+294.2 ps).
 
 ## Releases
 
-None yet.
+@RELEASES@
 
 ## Known issues
 
-- The full-size top-level suite is not in `make test`. Its build generates
-  466 MB of C++ (4.2 GB peak in Verilator, about 5 CPU-minutes of Verilator
-  and 28 CPU-minutes of C++ compile, so about 20 minutes on two cores), and
-  a 22,000-slot target run took 591 s (about 150 cycles a second, six runs
-  side by side). Verilator scopes the logic of every IM and OM instance
-  separately, so the code grows with the instance count. The build and the
-  target runs do not fit the CI budget next to lint, the unit benches, elab
-  and mutants, so the targets are measured with `make top` and not by
-  `make test`. Verilator 5.052 stops with an internal error when a
-  hierarchical block has a struct type parameter, so the IM, OM and CM cannot
-  be compiled once each.
-- The two-iteration model comparisons `arb_match_thr2` and `arb_match_eag2`
-  find one mismatch each in slot 4 after the release from xoff: the model
-  plans one direct and two CM cells for IM 0 to OM 0, and the links carry no
-  direct cell and three CM cells. They passed with the test's release-slot
-  alignment before the read plan was changed so that a bulk without a fill
-  goes on the CMs only; the two sides disagree on which cells of that slot
-  are the fill's.
-- `class_priority` keeps the overloaded OM's ports busy 91% of the time
-  against the 93.1% that the OM model derived from the specification gives
-  (layout build); its xoff duty matches the model. The cause is not found.
-- `mcast_xoff` passes, but it does not cover multicast cells queued behind a
-  head that waits for an OM in xoff. Their markers in the other OMs' unicast
-  queues are neither live nor stale, so they cut every run there, and unicast
-  toward those OMs waits as long as the xoff lasts. The specification says
-  unicast to other OMs is not held back, so the input buffer must change
-  (a set of owed OMs per multicast cell, each copy read when its marker
-  reaches the front).
-- The fault tests `fault_ecc_head`, `fault_classes`, `fault_im_restart` and
-  `fault_om_restart` fail and are listed known failures, so end-to-end
-  detection of every injected error class and the IM and OM restarts under
-  traffic are not shown yet. `fault_failover` and `fault_direct` pass.
-- IM and OM restart are built and covered by the register bench only. The
-  trailing-loss sync marker is specified but not built.
-- The packet variant top (`rsf_fabric_pkt`) is not built. It needs the input
-  buffer's complete-packet queueing and the output buffer's reads by address,
-  both specified in doc/unit_packet.rst. The packet units and their benches
-  are in `make test`; the packet top-level testbench in `dv/pkt` has no make
-  target until the top exists.
-- Synthesis: `rsf_input_buffer`, `rsf_transfer` and `rsf_output_buffer` did
-  not finish as whole units on the shared machine, and `rsf_link_inject` has
-  no clock for the SDC. Inside the input buffer, `rsf_input_buffer_plan`
-  fails setup by 651.9 ps (from `plan_i` to the bulk state flops, and from
-  the item flops to the dequeue outputs); registering `plan_i` moves the plan
-  by a cycle, which the specification must allow first. The output buffer's
-  occupancy block fails by 51.1 ps only when timed alone with port budgets at
-  both ends. No fabric total and no timing across module boundaries exist.
-- Formal: every task of `make formal` passes, but the output-buffer
-  conservation proof is bounded at 12 cycles (before the first read) and the
-  input-buffer one at 6, so reads and frees are proved only by the
-  reference-count and free-list inductions. `make formal` is not in CI.
+- The fabric targets on the full build run in `make test FULL=1` and
+  `make targets`, not in the plain `make test` that CI runs. The full build
+  takes 39 CPU-minutes to compile and each 22,000-slot target run about
+  @RUNTIME@ CPU-seconds, so the twelve target runs and the build come to
+  about @FULLCPU@ CPU-minutes, which does not fit next to lint, the unit
+  benches, both layout suites, elab and mutants in the 60 minutes CI has on
+  two cores. Verilator 5.052 generates the code of every IM and OM instance
+  separately (3.4 million lines a cycle in the full build), and it stops with
+  an internal error when a hierarchical block has a struct type parameter, so
+  the modules cannot be compiled once each.
+- Only the target lines have run on the full build of this revision. The
+  other lines of `dv/top/runs` (multicast, faults, classes, admission, xoff)
+  have run at the layout sizes only, and `make top-pkt` (the packet suite at
+  full size) has never run.
+- Packet variant: `multicast` and `multicast_bursty` of `dv/pkt/runs`
+  @PKTMC@
+- Packet variant: `review_interleave` delivers every packet, but OM 0 holds
+  100 cells of open packets against the bound of 2kM = 80 cells that the
+  specification derives for the layout build. It is a listed known failure.
+- Packet variant: an IM restart loses the cells of open packets without a
+  count of their own, the hold store of open packets is in flops (128
+  entries a port), and the input-buffer conservation property of
+  `make formal` counts rows from their link, so it does not hold in the
+  packet build and is not run there.
+- The packet top repeats the core wiring of `rsf_fabric` (IMs, OMs, CMs,
+  arbiters, control network, fault manager and registers) instead of sharing
+  one core module with it, so a change of the core must be made in both tops.
+- A trailing loss is counted through a sync marker only for flows that are
+  pending when a CM leaves service or that have a CM cell in that slot or the
+  four after it. The loss of the last cells of a flow through a CM that stays
+  in service is counted when a later cell of the flow arrives.
+- Timing: the input buffer, its plan stage and the output buffer miss
+  2.2 ns (table above), and the transfer stage and the packet build's output
+  buffer are not timed. There is no fabric total and no timing across module
+  boundaries. The output buffer, egress port and central module now take the
+  tag bytes of the CRC first, which makes that XOR path deeper, and they have
+  not been timed again.
+- `make formal` is not in CI, and its output-buffer conservation proof is
+  bounded at 12 cycles (before the first read) and the input-buffer one at 6,
+  so reads and frees are proved only by the reference-count and free-list
+  inductions. @FORMALNOTE@
 - Coverage is not in CI. Built with Verilator's coverage counters, the
   arbiter bench fails an `rsf_rr_pick` assertion that passes without them.
-- `make elab` reads the design at the layout sizes only. Flattening the full
+- `make elab` reads both tops at the layout sizes only. Flattening the full
   build in Yosys ran out of the machine's memory.
+- The y moves from 7 to 5 and the module restarts are shown at the layout
+  size (3 CMs) only, and the fault tests inject control messages on lane 0
+  only.
+- `mcast_stamp_wrap` needs 2^16 copies of one flow at one a slot, so it
+  takes about 350 CPU-seconds on the layout build, the longest line of
+  `make test`.
 - Mutants 8 and 19 are waived with the reasons in `dv/mutants_waived.txt`.
   Mutant 12 is proved equivalent on every run by `scripts/mutant_equiv`.
-  Rows 7, 9, 11, 32 and 33 left the table with their lines, and rows 34,
-  35, 38, 39 and 40 were drawn in their places. Rows 36 and 37 joined for the
-  packet units.
+  Rows whose lines are gone (and once a row that did not build) left the
+  table, and later draws added rows from 34 on. Rows 36 and 37 joined for
+  the packet units.
 - In the layout build the output buffer's group reserve (36 of 64 rows) makes
   xoff start near 112 cells.
-- `.ci/run` under two cores (`taskset -c 0,1`) runs well past the 60-minute
-  ceiling on this revision: in a clean clone, lint took 5 minutes, the unit
-  benches 16, and the layout build of the top-level testbench had not
-  finished after 66 minutes. The testbench's test process became one
-  generated C++ coroutine of about 151,000 lines when the fault tests grew,
-  and gcc spends over 40 CPU-minutes on the file that holds it. Splitting
-  the tests into separate processes, or compiling that class without
-  optimization, is the fix. The earlier revision passed in 54 minutes there.
-- A slang warning (`-Wseq-no-match`) is reported on an assertion in
-  `rsf_transfer.sv`.
+@CINOTE@
