@@ -170,9 +170,8 @@ Second review
        them for unicast and multicast and discards and counts a packet with a
        break
      - ``unit-pkt_seg_check`` and ``unit-pkt_reasm_check`` (runs ``cuts``,
-       ``cuts_backpressure``, ``layout_cuts``). The packet top-level test
-       ``review_uncorrectable`` exists, but every line of the packet suite is
-       a listed known failure and has no make target yet
+       ``cuts_backpressure``, ``layout_cuts``), and the packet top-level line
+       ``review_uncorrectable`` (``make top-pkt-layout``)
    * - S2
      - A multicast cell overtakes earlier unicast cells of the same source,
        output and class, because the two have separate queues and stamps
@@ -200,17 +199,18 @@ Second review
        the IM, one open packet per IM and class, and the partial-packet bound
        and xoff thresholds sit above 16 x 83 cells
      - ``unit-pkt_reasm_check`` runs ``partial`` and ``layout_partial`` (the
-       partial-packet bound). The packet top-level test
-       ``review_interleave`` exists, but every line of the packet suite is a
-       listed known failure and has no make target yet
+       partial-packet bound), and ``unit-input_buffer_pkt``, which sends the
+       cells of a packet only once it is complete. The packet top-level line
+       ``review_interleave`` is a listed known failure
    * - S5
      - A cell lost in a failed CM is never counted if its flow sends nothing
        afterwards, because only a later stamp reveals the gap
      - serious
      - The transfer stage sends a sync marker with a flow's next stamp on an
-       idle direct link after the flow's last cell went through a CM, so the
-       egress counts a trailing gap. Stamp counters stay outside the IM
-       restart
+       idle direct link, so the egress counts a trailing gap. A flow is owed
+       a marker when it is pending in the slot in which a CM leaves service,
+       or when one of its cells goes on a CM link in that slot or the four
+       after it. Stamp counters stay outside the IM restart
      - ``fault_trailing_loss``, in which egress ``LOST`` counts every cell
        lost in a failed CM with no cell of its flow behind it. Every fault
        test checks each marker against the pending flows and the next

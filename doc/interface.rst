@@ -6,8 +6,8 @@ APB4 register port, the interrupt, clock and reset. The cell variant top is
 ``rsf_fabric``. The packet variant (``rsf_fabric_pkt``) has the same APB4 port,
 interrupt, clock and reset, and 64 AXI4-Stream packet ports of 128 bits each
 way (``tdata``, ``tkeep``, ``tvalid``, ``tready``, ``tlast``, with ``tdest`` and
-``tuser`` giving the destination and traffic class on the first beat). It is not
-built yet, and its section will give the full port table.
+``tuser`` giving the destination and traffic class on the first beat). Its
+ports are listed under Packet ports below.
 
 Clock and reset
 ---------------
@@ -278,14 +278,14 @@ Fault manager, service masks and unit registers
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 The service masks, the error-rate thresholds, first-error capture and the
-error log are in the fault manager section (``doc/unit_top.rst``). A mask
+error log are described under Fault manager in "Top level, registers and
+fault manager". A mask
 write takes effect at the next slot boundary, for matches started and read
 plans made from that slot. A cell already bound to a link that leaves service
 is still sent, so a CM removed while it works loses nothing. The counters of
-each unit are in its section: ``doc/unit_ports.rst``,
-``doc/unit_input_buffer.rst``, ``doc/unit_transfer.rst``,
-``doc/unit_arbiters.rst``, ``doc/unit_central_module.rst`` and
-``doc/unit_output_buffer.rst``.
+each unit are listed in its unit document: "Ingress ports, multicast table
+and egress ports", "Input buffer", "Transfer stage", "Arbiters and control
+network", "Central module" and "Output buffer and output module".
 
 Error injection (area 7)
 ~~~~~~~~~~~~~~~~~~~~~~~~
@@ -418,8 +418,8 @@ A write of 1 to bit c of ``RESTART_CM``, bit i of ``RESTART_IM`` or bit j of
 the module out of service at a slot boundary, lets what is committed to it
 pass, drains or discards what it holds, holds it in its own reset for two
 slots, and puts it back in service. The rules are under Resets in the
-specification and the slot timing in the fault manager section
-(``doc/unit_top.rst``).
+specification, and the slot timing is under Fault manager in "Top level,
+registers and fault manager".
 
 - While a module is in its own reset its register window does not answer, so
   an access to it ends with ``pslverr_o``, and its counters restart from zero.
@@ -606,7 +606,7 @@ Packet registers (area 8)
 Area 8 holds the packet units of the packet variant. Bits 19:16 give the
 module (p / n), offset bits 15:12 the unit (0 ingress, 1 egress), bits 10:8
 the local port and bits 7:0 the register. In the cell variant area 8 answers
-with ``pslverr_o``. The registers of each unit are in its section
-(``doc/unit_packet.rst``). The ingress port counters of the IM window count
+with ``pslverr_o``. The registers of each unit are listed under Segmenter and
+Reassembly in "Packet ports". The ingress port counters of the IM window count
 cells in the packet variant. The OM has no egress port window there, because
 reassembly takes the place of the cell egress port.

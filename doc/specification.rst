@@ -13,8 +13,8 @@ the dispatching scheme. Its notation is kept: k modules, n ports per module,
 m - 1 CMs, and y CMs in service.
 
 This document gives the system rules and the boundaries between units. Each
-unit has its own section file (``doc/unit_*.rst``) for its inside. What is seen
-at the ports and registers is in ``doc/interface.rst``.
+unit has its own unit document for its inside. What is seen at the ports and
+registers is in "raspberry-sf interface".
 
 Sizes
 -----
@@ -175,7 +175,7 @@ after it.
 So a cell is never committed twice and PV never goes below zero. Because every
 update falls on a known phase, the arbitration model in the testbench can
 follow the RTL slot by slot and compare the matchings exactly. The protocol
-models (``doc/protocol_models.rst``) check these rules at two IMs and two OMs.
+models ("Protocol models") check these rules at two IMs and two OMs.
 
 Arbitration
 -----------

@@ -535,11 +535,13 @@ sees its own offset with the unit and port bits cleared. Any other unit code,
 a port number of n or more, or ``addr[11]`` set for the ports answers with
 ``error`` one cycle later.
 
-Not built
----------
+Packet build
+------------
 
-- Partial packets of the packet variant.
-- The register block does not drive ``ram_inject_i`` yet.
+With ``PACKET`` = 1 the output module builds no egress ports. The buffer keeps
+the cells of partial packets, hands descriptors to the reassembly unit of each
+local port and reads rows by address for it. This build is described under
+"Reads by address in the output buffer" in "Packet ports".
 
 Verification
 ------------

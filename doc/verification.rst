@@ -509,13 +509,11 @@ like a cell but is not a lost cell.
 Known failures
 ~~~~~~~~~~~~~~
 
-These lines of ``dv/top/runs`` are marked ``KNOWN``.
-
-- ``arb_match_thr2`` and ``arb_match_eag2`` disagree with the model on which
-  cells of the slot after the release from xoff belong to the fill, since the
-  read plan sends a bulk without a fill on the CMs only.
-- ``class_priority`` keeps the overloaded ports busy 91% of the time against
-  93.1% from the OM model, and the cause is not found.
+No line of ``dv/top/runs`` is marked ``KNOWN``. The ``arb_match`` lines
+expect a bulk whose OM has no fill in the slot on the CMs only, as the read
+plan sends it. The busy model of ``class_priority`` feeds the input buffers
+through the line cards and the class-blind admission rule, because that is
+where the ports of the overloaded OM lose busy time.
 
 Cover points
 ~~~~~~~~~~~~
@@ -618,8 +616,10 @@ their traffic with the helpers of ``rsf_tb_common.c``. They cover
 errors, size limits, line rate, reset, multicast, packet number wrap, cuts,
 timeouts, stalls, slow reads and the read rates of 64 and 113 cells.
 ``output_buffer_pkt`` (6 runs) checks the output buffer of the packet build
-against a scoreboard of descriptors, reads and releases. All five run in
-``make test`` through their ``make unit-NAME`` targets.
+against a scoreboard of descriptors, reads and releases. ``input_buffer_pkt``
+(12 runs) checks complete-packet queueing in the input buffer and transfer
+stage of the packet build, with broken packets counted in ``PKT_DISCARDS``.
+All six run in ``make test`` through their ``make unit-NAME`` targets.
 
 Packet top-level suite
 ~~~~~~~~~~~~~~~~~~~~~~
