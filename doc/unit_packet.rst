@@ -838,7 +838,9 @@ The top also instantiates ``rsf_input_module`` with ``PACKET`` = 1.
 ports, 3 CMs, 256-cell buffers), with its file list
 ``rtl/rsf_fabric_pkt_layout.f``. The packet testbench picks the layout sizes
 as the cell testbench does, with ``RSF_TB_LAYOUT`` and the ``CFG`` parameter.
-We lint both tops with Verilator ``-Wall`` and slang as the cell tops.
+``make lint`` runs Verilator ``-Wall`` and slang on both tops as on the cell
+tops, and ``make elab`` elaborates ``rsf_fabric_pkt_layout`` after
+``rsf_fabric_layout``.
 
 Not built:
 
@@ -991,7 +993,6 @@ out.
 The input buffer assertions of the formal proof count rows from their link
 and frees from reads only, so this bench leaves them out.
 
-The packet testbench (``dv/pkt``) builds against ``rsf_fabric_pkt`` at the
-layout sizes. 17 of its 19 runs pass. The two multicast runs write the
-multicast table during its clear after reset and give up before the table
-answers, so they stop in the testbench before any packet is sent.
+The packet top-level suite (``dv/pkt``) drives ``rsf_fabric_pkt`` at the
+layout sizes in ``make test``. Its lines and results are given under "Packet
+top-level suite" in "Verification".
