@@ -743,7 +743,8 @@ driver does not wait that long for ``pready``. A drain ends when every
 expected copy has left or been written off, or when nothing has left for
 5,000 cycles.
 
-The suite took these figures on the layout build.
+The suite took these figures on the layout build before complete-packet
+queueing (``rsf_pkt_hold``) was added to the input buffer.
 
 .. list-table::
    :header-rows: 1
@@ -756,18 +757,20 @@ The suite took these figures on the layout build.
        ``size_max`` and ``review_uncorrectable`` at full length
      - all pass, 20,000 to 64,000 cycles each, 474 CPU-seconds in all
 
-These lines are marked ``KNOWN``:
+Two lines are marked ``KNOWN``. Both failed on that build because its input
+buffer linked the cells of a packet as they came. The input buffer now holds
+a packet until it is complete and frees a broken one, and the lines stay
+marked until a run of the suite on the current build shows them passing.
 
 - ``ingress_errors``. Frames dropped by the segmenter after their first
-  cells were sent still reach reassembly, which counts them in
+  cells were sent reached reassembly, which counted them in
   ``ERROR_DISCARDS`` (172 over the 16 ports at seed 10). The good packets
-  and the segmenter counters are right. The IM of the packet build must
-  free an aborted packet's cells, and it is not built yet.
-- ``review_interleave``. The cells held by open contexts at OM 0 reach 137
-  against 80, OM 0 stops in xoff with no complete packet to send, and 32 of
-  48 packets never leave. The cell-build IM links the cells of a packet as
-  they come, so the packets of one IM interleave toward an OM. This is the
-  same missing complete-packet queueing.
+  and the segmenter counters were right. Such a packet is now freed in the
+  IM and counted in ``PKT_DISCARDS``.
+- ``review_interleave``. The cells held by open contexts at OM 0 reached 137
+  against 80, OM 0 stopped in xoff with no complete packet to send, and 32
+  of 48 packets never left, because the packets of one IM interleaved
+  toward an OM.
 
 C model files
 -------------
