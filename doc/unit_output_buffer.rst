@@ -126,8 +126,9 @@ Input links
 Each link is registered once. The link module keeps two slots of rows, each
 encoded with SECDED as it is captured, so a cell stays readable through its
 write window while the next slot arrives. The CRC runs over the tag and the
-four beats (zlib ``crc32`` order, 40 bytes in the first step and 32 in each
-later one) and is compared in phase 3 of T + 1 with ``side[31:0]`` of beat 3.
+four beats in zlib ``crc32`` order. The 8 tag bytes of beat 0 are folded in
+first, and one 32-byte data step serves every beat. The result is compared in
+phase 3 of T + 1 with ``side[31:0]`` of beat 3.
 
 A cell starts with a beat 0 of kind ``LINK_CELL``. Its verdict is one of:
 

@@ -247,8 +247,9 @@ bad cell never shows on the line. The slots are used in turn, one per cell.
 Receive and checks
 ~~~~~~~~~~~~~~~~~~
 
-The CRC is accumulated as the beats arrive (``rsf_crc32`` over 40 bytes for
-beat 0 with its tag, then 32 bytes for each further beat). The cycle after beat
+The CRC is accumulated as the beats arrive. The 8 tag bytes of beat 0 are
+folded in first, and one 32-byte ``rsf_crc32`` step takes the data of each
+beat. The cycle after beat
 3 is the verdict cycle. The checks and outcomes are below, and a cell is
 counted once, under the first that applies.
 
