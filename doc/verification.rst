@@ -772,6 +772,29 @@ marked until a run of the suite on the current build shows them passing.
   of 48 packets never left, because the packets of one IM interleaved
   toward an OM.
 
+Results
+-------
+
+One ``make test`` run on the current build gave the results below.
+
+.. list-table::
+   :header-rows: 1
+
+   * - part
+     - runs
+     - result
+   * - unit benches other than ``input_buffer_pkt`` (18 benches)
+     - 155
+     - all pass
+   * - ``input_buffer_pkt``
+     - 12
+     - not run, because the bench does not build. ``rsf_transfer``
+       instantiates ``rsf_transfer_buffer``, which the file list of the bench
+       does not name
+
+The ``input_buffer_pkt`` results given under "Packet ports" were taken before
+the transfer stage had a transmit buffer module per link.
+
 C model files
 -------------
 
@@ -967,9 +990,9 @@ reads are outside the bound. Each further cycle costs well over twice the one
 before (cycle 11 took about 2 minutes, and cycle 12 had not finished after 6
 minutes). Reads and frees are covered instead by the reference-count proof,
 which holds by induction for any sequence of writes and reads that the buffer
-can issue, by the free-list proof, and by simulation. We compiled the three
-buffer checkers into the output-buffer testbench and all twelve of its runs
-passed with them, with rows reused throughout.
+can issue, by the free-list proof, and by simulation. The three buffer checkers
+are compiled into the output-buffer testbench, and all 13 of its runs pass
+with them, with rows reused throughout.
 
 The input-buffer proof cuts only the bank RAMs. The ports, the admission
 pulses, the write hold, the mask and the slot plan are free, except that a
@@ -981,9 +1004,9 @@ linked less cells dequeued, with the markers that the read plan reports
 left out. With 18 queues of registers and the page RAM the model is large
 (about 5 minutes to build), and the bounded proof reaches depth 6, which
 covers the first cells linked but no read. We ran it at 4 modules with 2 ports
-per module and 16 cells, the smallest configuration we tried. We compiled the
-input-buffer checker into the input-buffer testbench, and all fifteen of its
-runs pass with it.
+per module and 16 cells, the smallest configuration we tried. The input-buffer
+checker is compiled into the input-buffer testbench, and all 16 of its runs
+pass with it.
 
 Run one at a time on a shared machine, the proofs took from 3 s (output
 arbiter) to about 100 s (input arbiter). The buffer proofs took 1 s
