@@ -222,8 +222,8 @@ Tests
 -----
 
 Each test is one line of ``dv/top/runs``. ``make top-layout`` runs every line
-on the layout build with ``+quick``, and it is the top-level part of
-``make test``. ``make top`` runs the same lines at full length on the full
+on the layout build with ``+quick``, and ``make test`` runs it after the unit
+benches and before the packet suite. ``make top`` runs the same lines at full length on the full
 build, and ``make targets`` runs only the fabric target lines there (also
 reached through ``make test FULL=1``). A line marked ``KNOWN`` is a listed
 known failure, recorded and not fatal. A line marked ``FULL`` or ``LONG`` is
