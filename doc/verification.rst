@@ -775,7 +775,8 @@ marked until a run of the suite on the current build shows them passing.
 Results
 -------
 
-One ``make test`` run on the current build gave the results below.
+One ``make test`` run on the current build gave the results below. The
+top-level suite runs on the layout build with ``+quick``.
 
 .. list-table::
    :header-rows: 1
@@ -791,6 +792,9 @@ One ``make test`` run on the current build gave the results below.
      - not run, because the bench does not build. ``rsf_transfer``
        instantiates ``rsf_transfer_buffer``, which the file list of the bench
        does not name
+   * - ``make top-layout``
+     - 104
+     - all pass
 
 The ``input_buffer_pkt`` results given under "Packet ports" were taken before
 the transfer stage had a transmit buffer module per link.
