@@ -743,8 +743,8 @@ driver does not wait that long for ``pready``. A drain ends when every
 expected copy has left or been written off, or when nothing has left for
 5,000 cycles.
 
-The suite took these figures on the layout build before complete-packet
-queueing (``rsf_pkt_hold``) was added to the input buffer.
+We ran the suite on the layout build before complete-packet queueing
+(``rsf_pkt_hold``) was added to the input buffer.
 
 .. list-table::
    :header-rows: 1
@@ -757,26 +757,30 @@ queueing (``rsf_pkt_hold``) was added to the input buffer.
        ``size_max`` and ``review_uncorrectable`` at full length
      - all pass, 20,000 to 64,000 cycles each, 474 CPU-seconds in all
 
-Two lines are marked ``KNOWN``. Both failed on that build because its input
-buffer linked the cells of a packet as they came. The input buffer now holds
-a packet until it is complete and frees a broken one, and the lines stay
-marked until a run of the suite on the current build shows them passing.
+On the current build the 24 lines take 81 CPU-seconds in all, none above
+7 s. These lines give a different result there:
 
-- ``ingress_errors``. Frames dropped by the segmenter after their first
-  cells were sent reached reassembly, which counted them in
-  ``ERROR_DISCARDS`` (172 over the 16 ports at seed 10). The good packets
-  and the segmenter counters were right. Such a packet is now freed in the
-  IM and counted in ``PKT_DISCARDS``.
-- ``review_interleave``. The cells held by open contexts at OM 0 reached 137
-  against 80, OM 0 stopped in xoff with no complete packet to send, and 32
-  of 48 packets never left, because the packets of one IM interleaved
-  toward an OM.
+- ``ingress_errors`` (marked ``KNOWN``). On the older build, frames dropped
+  by the segmenter after their first cells were sent reached reassembly,
+  which counted them in ``ERROR_DISCARDS`` (172 over the 16 ports at
+  seed 10). Such a packet is now freed in the IM and counted in
+  ``PKT_DISCARDS``, and the line passes on the current build.
+- ``review_interleave`` (marked ``KNOWN``). On the older build the packets
+  of one IM interleaved toward an OM. The cells held by open contexts at
+  OM 0 reached 137 against 80, OM 0 stopped in xoff with no complete packet
+  to send, and 32 of 48 packets never left. On the current build all 48
+  packets leave, but OM 0 still holds up to 100 cells of open packets
+  against the bound of 2kM = 80.
+- ``multicast`` and ``multicast_bursty`` fail on the current build, and
+  passed on the older one. 47 and 61 accepted copies never leave, spread
+  over the ports, and no reassembly discard or abort accounts for them. The
+  cause is not known.
 
 Results
 -------
 
 One ``make test`` run on the current build gave the results below. The
-top-level suite runs on the layout build with ``+quick``.
+top-level suites run on the layout builds with ``+quick``.
 
 .. list-table::
    :header-rows: 1
@@ -795,6 +799,10 @@ top-level suite runs on the layout build with ``+quick``.
    * - ``make top-layout``
      - 104
      - all pass
+   * - ``make top-pkt-layout``
+     - 24
+     - 21 pass, ``ingress_errors`` among them. ``review_interleave`` fails as
+       listed, and ``multicast`` and ``multicast_bursty`` fail
 
 The ``input_buffer_pkt`` results given under "Packet ports" were taken before
 the transfer stage had a transmit buffer module per link.
