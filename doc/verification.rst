@@ -760,17 +760,17 @@ We ran the suite on the layout build before complete-packet queueing
 On the current build the 24 lines take 81 CPU-seconds in all, none above
 7 s. These lines give a different result there:
 
-- ``ingress_errors`` (marked ``KNOWN``). On the older build, frames dropped
-  by the segmenter after their first cells were sent reached reassembly,
-  which counted them in ``ERROR_DISCARDS`` (172 over the 16 ports at
-  seed 10). Such a packet is now freed in the IM and counted in
-  ``PKT_DISCARDS``, and the line passes on the current build.
-- ``review_interleave`` (marked ``KNOWN``). On the older build the packets
-  of one IM interleaved toward an OM. The cells held by open contexts at
-  OM 0 reached 137 against 80, OM 0 stopped in xoff with no complete packet
-  to send, and 32 of 48 packets never left. On the current build all 48
-  packets leave, but OM 0 still holds up to 100 cells of open packets
-  against the bound of 2kM = 80.
+- ``ingress_errors``. On the older build, frames dropped by the segmenter
+  after their first cells were sent reached reassembly, which counted them
+  in ``ERROR_DISCARDS`` (172 over the 16 ports at seed 10). Such a packet
+  is now freed in the IM and counted in ``PKT_DISCARDS``. The line passes
+  on the current build and is no longer marked ``KNOWN``.
+- ``review_interleave``, the one line marked ``KNOWN``. On the older build
+  the packets of one IM interleaved toward an OM. The cells held by open
+  contexts at OM 0 reached 137 against 80, OM 0 stopped in xoff with no
+  complete packet to send, and 32 of 48 packets never left. On the current
+  build all 48 packets leave, but OM 0 still holds up to 100 cells of open
+  packets against the bound of 2kM = 80.
 - ``multicast`` and ``multicast_bursty`` fail on the current build, and
   passed on the older one. 47 and 61 accepted copies never leave, spread
   over the ports, and no reassembly discard or abort accounts for them. The
@@ -793,16 +793,16 @@ top-level suites run on the layout builds with ``+quick``.
      - all pass
    * - ``input_buffer_pkt``
      - 12
-     - not run, because the bench does not build. ``rsf_transfer``
-       instantiates ``rsf_transfer_buffer``, which the file list of the bench
-       does not name
+     - not run, because the bench did not build. Its file list did not name
+       ``rsf_transfer_buffer`` at the time and names it now
    * - ``make top-layout``
      - 104
      - all pass
    * - ``make top-pkt-layout``
      - 24
      - 21 pass, ``ingress_errors`` among them. ``review_interleave`` fails as
-       listed, and ``multicast`` and ``multicast_bursty`` fail
+       a listed known failure, and ``multicast`` and ``multicast_bursty``
+       fail
 
 The ``input_buffer_pkt`` results given under "Packet ports" were taken before
 the transfer stage had a transmit buffer module per link.
