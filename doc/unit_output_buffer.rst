@@ -126,8 +126,9 @@ Input links
 Each link is registered once. The link module keeps two slots of rows, each
 encoded with SECDED as it is captured, so a cell stays readable through its
 write window while the next slot arrives. The CRC runs over the tag and the
-four beats (zlib ``crc32`` order, 40 bytes in the first step and 32 in each
-later one) and is compared in phase 3 of T + 1 with ``side[31:0]`` of beat 3.
+four beats in zlib ``crc32`` order. The 8 tag bytes of beat 0 are folded in
+first, and one 32-byte data step serves every beat. The result is compared in
+phase 3 of T + 1 with ``side[31:0]`` of beat 3.
 
 A cell starts with a beat 0 of kind ``LINK_CELL``. Its verdict is one of:
 
@@ -535,11 +536,13 @@ sees its own offset with the unit and port bits cleared. Any other unit code,
 a port number of n or more, or ``addr[11]`` set for the ports answers with
 ``error`` one cycle later.
 
-Not built
----------
+Packet build
+------------
 
-- Partial packets of the packet variant.
-- The register block does not drive ``ram_inject_i`` yet.
+With ``PACKET`` = 1 the output module builds no egress ports. The buffer keeps
+the cells of partial packets, hands descriptors to the reassembly unit of each
+local port and reads rows by address for it. This build is described under
+"Reads by address in the output buffer" in "Packet ports".
 
 Verification
 ------------

@@ -222,8 +222,8 @@ Tests
 -----
 
 Each test is one line of ``dv/top/runs``. ``make top-layout`` runs every line
-on the layout build with ``+quick``, and it is the top-level part of
-``make test``. ``make top`` runs the same lines at full length on the full
+on the layout build with ``+quick``, and ``make test`` runs it after the unit
+benches and before the packet suite. ``make top`` runs the same lines at full length on the full
 build, and ``make targets`` runs only the fabric target lines there (also
 reached through ``make test FULL=1``). A line marked ``KNOWN`` is a listed
 known failure, recorded and not fatal. A line marked ``FULL`` or ``LONG`` is
@@ -509,13 +509,11 @@ like a cell but is not a lost cell.
 Known failures
 ~~~~~~~~~~~~~~
 
-These lines of ``dv/top/runs`` are marked ``KNOWN``.
-
-- ``arb_match_thr2`` and ``arb_match_eag2`` disagree with the model on which
-  cells of the slot after the release from xoff belong to the fill, since the
-  read plan sends a bulk without a fill on the CMs only.
-- ``class_priority`` keeps the overloaded ports busy 91% of the time against
-  93.1% from the OM model, and the cause is not found.
+No line of ``dv/top/runs`` is marked ``KNOWN``. The ``arb_match`` lines
+expect a bulk whose OM has no fill in the slot on the CMs only, as the read
+plan sends it. The busy model of ``class_priority`` feeds the input buffers
+through the line cards and the class-blind admission rule, because that is
+where the ports of the overloaded OM lose busy time.
 
 Cover points
 ~~~~~~~~~~~~
@@ -618,8 +616,10 @@ their traffic with the helpers of ``rsf_tb_common.c``. They cover
 errors, size limits, line rate, reset, multicast, packet number wrap, cuts,
 timeouts, stalls, slow reads and the read rates of 64 and 113 cells.
 ``output_buffer_pkt`` (6 runs) checks the output buffer of the packet build
-against a scoreboard of descriptors, reads and releases. All five run in
-``make test`` through their ``make unit-NAME`` targets.
+against a scoreboard of descriptors, reads and releases. ``input_buffer_pkt``
+(12 runs) checks complete-packet queueing in the input buffer and transfer
+stage of the packet build, with broken packets counted in ``PKT_DISCARDS``.
+All six run in ``make test`` through their ``make unit-NAME`` targets.
 
 Packet top-level suite
 ~~~~~~~~~~~~~~~~~~~~~~
@@ -743,7 +743,8 @@ driver does not wait that long for ``pready``. A drain ends when every
 expected copy has left or been written off, or when nothing has left for
 5,000 cycles.
 
-The suite took these figures on the layout build.
+We ran the suite on the layout build before complete-packet queueing
+(``rsf_pkt_hold``) was added to the input buffer.
 
 .. list-table::
    :header-rows: 1
@@ -756,18 +757,55 @@ The suite took these figures on the layout build.
        ``size_max`` and ``review_uncorrectable`` at full length
      - all pass, 20,000 to 64,000 cycles each, 474 CPU-seconds in all
 
-These lines are marked ``KNOWN``:
+On the current build the 24 lines take 81 CPU-seconds in all, none above
+7 s. These lines give a different result there:
 
-- ``ingress_errors``. Frames dropped by the segmenter after their first
-  cells were sent still reach reassembly, which counts them in
-  ``ERROR_DISCARDS`` (172 over the 16 ports at seed 10). The good packets
-  and the segmenter counters are right. The IM of the packet build must
-  free an aborted packet's cells, and it is not built yet.
-- ``review_interleave``. The cells held by open contexts at OM 0 reach 137
-  against 80, OM 0 stops in xoff with no complete packet to send, and 32 of
-  48 packets never leave. The cell-build IM links the cells of a packet as
-  they come, so the packets of one IM interleave toward an OM. This is the
-  same missing complete-packet queueing.
+- ``ingress_errors``. On the older build, frames dropped by the segmenter
+  after their first cells were sent reached reassembly, which counted them
+  in ``ERROR_DISCARDS`` (172 over the 16 ports at seed 10). Such a packet
+  is now freed in the IM and counted in ``PKT_DISCARDS``. The line passes
+  on the current build and is no longer marked ``KNOWN``.
+- ``review_interleave``, the one line marked ``KNOWN``. On the older build
+  the packets of one IM interleaved toward an OM. The cells held by open
+  contexts at OM 0 reached 137 against 80, OM 0 stopped in xoff with no
+  complete packet to send, and 32 of 48 packets never left. On the current
+  build all 48 packets leave, but OM 0 still holds up to 100 cells of open
+  packets against the bound of 2kM = 80.
+- ``multicast`` and ``multicast_bursty`` fail on the current build, and
+  passed on the older one. 47 and 61 accepted copies never leave, spread
+  over the ports, and no reassembly discard or abort accounts for them. The
+  cause is not known.
+
+Results
+-------
+
+One ``make test`` run on the current build gave the results below. The
+top-level suites run on the layout builds with ``+quick``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - part
+     - runs
+     - result
+   * - unit benches other than ``input_buffer_pkt`` (18 benches)
+     - 155
+     - all pass
+   * - ``input_buffer_pkt``
+     - 12
+     - not run, because the bench did not build. Its file list did not name
+       ``rsf_transfer_buffer`` at the time and names it now
+   * - ``make top-layout``
+     - 104
+     - all pass
+   * - ``make top-pkt-layout``
+     - 24
+     - 21 pass, ``ingress_errors`` among them. ``review_interleave`` fails as
+       a listed known failure, and ``multicast`` and ``multicast_bursty``
+       fail
+
+The ``input_buffer_pkt`` results given under "Packet ports" were taken before
+the transfer stage had a transmit buffer module per link.
 
 C model files
 -------------
@@ -964,9 +1002,9 @@ reads are outside the bound. Each further cycle costs well over twice the one
 before (cycle 11 took about 2 minutes, and cycle 12 had not finished after 6
 minutes). Reads and frees are covered instead by the reference-count proof,
 which holds by induction for any sequence of writes and reads that the buffer
-can issue, by the free-list proof, and by simulation. We compiled the three
-buffer checkers into the output-buffer testbench and all twelve of its runs
-passed with them, with rows reused throughout.
+can issue, by the free-list proof, and by simulation. The three buffer checkers
+are compiled into the output-buffer testbench, and all 13 of its runs pass
+with them, with rows reused throughout.
 
 The input-buffer proof cuts only the bank RAMs. The ports, the admission
 pulses, the write hold, the mask and the slot plan are free, except that a
@@ -978,9 +1016,9 @@ linked less cells dequeued, with the markers that the read plan reports
 left out. With 18 queues of registers and the page RAM the model is large
 (about 5 minutes to build), and the bounded proof reaches depth 6, which
 covers the first cells linked but no read. We ran it at 4 modules with 2 ports
-per module and 16 cells, the smallest configuration we tried. We compiled the
-input-buffer checker into the input-buffer testbench, and all fifteen of its
-runs pass with it.
+per module and 16 cells, the smallest configuration we tried. The input-buffer
+checker is compiled into the input-buffer testbench, and all 16 of its runs
+pass with it.
 
 Run one at a time on a shared machine, the proofs took from 3 s (output
 arbiter) to about 100 s (input arbiter). The buffer proofs took 1 s
