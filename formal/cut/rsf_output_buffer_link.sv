@@ -11,7 +11,7 @@ module rsf_output_buffer_link
     input  logic [                   1:0] phase_i,
     input  logic                          slot_parity_i,
     input  rsf_link_beat_t                link_i,
-    output logic [2*BEATS-1:0][ROW_W-1:0] rows_o,
+    output logic [ROW_W-1:0]               rows_o[2*BEATS],
     output logic                          present_o,
     output logic                          good_o,
     output logic                          crc_drop_o,

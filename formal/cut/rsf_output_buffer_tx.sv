@@ -17,7 +17,7 @@ module rsf_output_buffer_tx
     input  logic [ BANKS-1:0]               bank_valid_i,
     input  logic [ BANKS-1:0][LPORT_IW-1:0] bank_port_i,
     input  logic [ BANKS-1:0][    TX_W-1:0] bank_slot_i,
-    input  logic [ BANKS-1:0][   ROW_W-1:0] bank_word_i,
+    input  logic [   ROW_W-1:0]             bank_word_i [BANKS],
     output logic [       1:0]               corrected_o,
     output logic                            beat_valid_o,
     input  logic                            beat_ready_i,
