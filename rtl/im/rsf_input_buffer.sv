@@ -160,7 +160,6 @@ module rsf_input_buffer
   logic [N-1:0] packet_free;
   logic [N-1:0][ROW_AW-1:0] packet_free_row;
   logic [N-1:0][LPORT_W-1:0] packet_free_port;
-  logic [N-1:0] packet_free_mcast;
   logic [N-1:0] free_push;
   logic [N-1:0][ROW_AW-1:0] free_row;
 
@@ -280,6 +279,7 @@ module rsf_input_buffer
   end
 
   logic [NUM_CLASSES-1:0][WRITES_W-1:0] mc_enq;
+  logic [NUM_CLASSES-1:0][CELLS_W-1:0] mc_closed;
 
   rsf_input_buffer_queues #(
       .CFG   (CFG),
@@ -297,7 +297,6 @@ module rsf_input_buffer
       .free_valid_o   (packet_free),
       .free_row_o     (packet_free_row),
       .free_port_o    (packet_free_port),
-      .free_mcast_o   (packet_free_mcast),
       .discards_o     (packet_discards),
       .deq_count_i    (deq_count),
       .deq_markers_i  (deq_markers),
@@ -308,6 +307,7 @@ module rsf_input_buffer
       .mc_head_oms_o  (mc_head_oms_o),
       .cells_o        (queue_cells),
       .mc_enq_o       (mc_enq),
+      .mc_closed_o    (mc_closed),
       .parity_error_o (queue_parity_error)
   );
 
@@ -375,7 +375,8 @@ module rsf_input_buffer
     end
   end
 
-  // Multicast cells from their link (their write in the packet build) until their row is freed
+  // Multicast cells from their link until their row is freed. The packet build counts them
+  // from the close of their packet, because the rest of an open packet still needs admission.
   logic [OCC_W-1:0] mcast_cells_q;
   logic [OCC_W-1:0] mcast_in;
   logic [OCC_W-1:0] mcast_out;
@@ -384,11 +385,10 @@ module rsf_input_buffer
     mcast_in  = '0;
     mcast_out = '0;
     for (int unsigned cls = 0; cls < NUM_CLASSES; cls++) begin
-      mcast_in = mcast_in + OCC_W'(mc_enq[cls]);
+      mcast_in = mcast_in + (PACKET ? OCC_W'(mc_closed[cls]) : OCC_W'(mc_enq[cls]));
     end
     for (int unsigned group = 0; group < N; group++) begin
-      mcast_out = mcast_out + OCC_W'(read_release[group] && read_mcast[group])
-                + OCC_W'(packet_free[group] && packet_free_mcast[group]);
+      mcast_out = mcast_out + OCC_W'(read_release[group] && read_mcast[group]);
     end
   end
 
@@ -587,8 +587,10 @@ module rsf_input_buffer
   assert property (32'(free_total) + 32'(queued_total) == CELLS);
   a_used_bound :
   assert property (32'(used_q) <= CELLS);
+  // Open packets of the packet build close on top of the admission limit.
+  localparam int unsigned MCAST_BOUND = mcast_limit(CFG) + (PACKET ? N * pkt_max_cells(CFG) : 0);
   a_mcast_bound :
-  assert property (32'(mcast_cells_q) <= mcast_limit(CFG));
+  assert property (32'(mcast_cells_q) <= MCAST_BOUND);
   a_mcast_within_used :
   assert property (mcast_cells_q <= used_q);
   // The plan's dequeue lands at the end of phase 3, together with the first read starts.

@@ -26,7 +26,6 @@ module rsf_input_buffer_queues
     output logic              [               N-1:0]                  free_valid_o,
     output logic              [               N-1:0][     ROW_AW-1:0] free_row_o,
     output logic              [               N-1:0][    LPORT_W-1:0] free_port_o,
-    output logic              [               N-1:0]                  free_mcast_o,
     output logic              [            ENQ_W-1:0]                 discards_o,
     // dequeue
     input  logic              [       IM_QUEUES-1:0][      DEQ_W-1:0] deq_count_i,
@@ -40,12 +39,16 @@ module rsf_input_buffer_queues
     // status
     output logic              [         CELLS_W-1:0]                  cells_o,
     output logic              [   NUM_CLASSES-1:0][            ENQ_W-1:0] mc_enq_o,
+    output logic              [   NUM_CLASSES-1:0][          CELLS_W-1:0] mc_closed_o,
     output logic                                                      parity_error_o
 );
 
   localparam int unsigned K = CFG.modules;
+  // In the packet build the open packets of the n ports can close on top of the multicast
+  // limit, so the page RAM also keeps room for the markers of nM cells.
+  localparam int unsigned OPEN_MCAST = PACKET ? N * pkt_max_cells(CFG) : 0;
   localparam int unsigned PAGES = CFG.ib_cells / PAGE_CELLS + 2 * IM_QUEUES
-      + mcast_limit(CFG) * K / PAGE_CELLS;
+      + mcast_limit(CFG) * K / PAGE_CELLS + (OPEN_MCAST * K + PAGE_CELLS - 1) / PAGE_CELLS;
   localparam int unsigned PAGE_W = $clog2(PAGES);
   localparam int unsigned PTR_W = PAGE_W + 1;
   localparam int unsigned PAGE_ROW_W = PAGE_CELLS * ENTRY_W + PTR_W;
@@ -66,6 +69,7 @@ module rsf_input_buffer_queues
   logic [WRITES_PER_CYCLE-1:0] link_valid;
   logic [WRITES_PER_CYCLE-1:0][QUEUE_W-1:0] link_queue;
   rsf_queue_entry_t [WRITES_PER_CYCLE-1:0] link_entry;
+  logic [NUM_CLASSES-1:0][CELLS_W-1:0] mc_closed;
   logic [CELLS_W-1:0] held_cells;
   logic hold_parity_error;
 
@@ -88,7 +92,7 @@ module rsf_input_buffer_queues
         .free_valid_o  (free_valid_o),
         .free_row_o    (free_row_o),
         .free_port_o   (free_port_o),
-        .free_mcast_o  (free_mcast_o),
+        .closed_mcast_o(mc_closed),
         .held_cells_o  (held_cells),
         .discards_o    (discards_o),
         .parity_error_o(hold_parity_error)
@@ -97,12 +101,12 @@ module rsf_input_buffer_queues
     assign link_valid = enq_valid_i;
     assign link_queue = enq_queue_i;
     assign link_entry = enq_entry_i;
+    assign mc_closed = '0;
     assign held_cells = '0;
     assign hold_parity_error = 1'b0;
     assign free_valid_o = '0;
     assign free_row_o = '0;
     assign free_port_o = '0;
-    assign free_mcast_o = '0;
     assign discards_o = '0;
 
     logic unused_packet_inputs;
@@ -193,20 +197,8 @@ module rsf_input_buffer_queues
     end
   end
 
-  // The packet build counts a multicast cell from its write, so that the cells held for open
-  // packets stay inside the limit that sizes the page RAM for markers.
-  logic [NUM_CLASSES-1:0][ENQ_W-1:0] mc_written;
-
-  always_comb begin
-    mc_written = '0;
-    for (int unsigned slot = 0; slot < WRITES_PER_CYCLE; slot++) begin
-      if (enq_valid_i[slot] && 32'(enq_queue_i[slot]) >= 2 * MAX_MODULES) begin
-        mc_written[enq_queue_i[slot][0]] = mc_written[enq_queue_i[slot][0]] + 1'b1;
-      end
-    end
-  end
-
-  assign mc_enq_o = PACKET ? mc_written : mc_enq;
+  assign mc_enq_o = mc_enq;
+  assign mc_closed_o = mc_closed;
 
   // QUEUES
   logic [IM_QUEUES-1:0] flush_req;

@@ -27,8 +27,8 @@ module rsf_pkt_hold
     output logic             [               N-1:0]              free_valid_o,
     output logic             [               N-1:0][ ROW_AW-1:0] free_row_o,
     output logic             [               N-1:0][LPORT_W-1:0] free_port_o,
-    output logic             [               N-1:0]              free_mcast_o,
     // status
+    output logic [NUM_CLASSES-1:0][    CELLS_W-1:0]              closed_mcast_o,
     output logic             [         CELLS_W-1:0]              held_cells_o,
     output logic             [           ENQ_W-1:0]              discards_o,
     output logic                                                 parity_error_o
@@ -165,7 +165,6 @@ module rsf_pkt_hold
   logic [N-1:0] free_valid;
   logic [N-1:0][ROW_AW-1:0] free_row;
   logic [N-1:0][LPORT_W-1:0] free_port;
-  logic [N-1:0] free_mcast;
   logic free_parity_error;
 
   always_comb begin
@@ -197,7 +196,6 @@ module rsf_pkt_hold
     free_valid = '0;
     free_row = '0;
     free_port = '0;
-    free_mcast = '0;
     free_parity_error = 1'b0;
     rr_ptr_next = rr_ptr_q;
     sticky_next = sticky_q;
@@ -237,7 +235,6 @@ module rsf_pkt_hold
             free_valid[32'(group)%N] = 1'b1;
             free_row[32'(group)%N] = front.entry.addr[ROW_AW-1:0];
             free_port[32'(group)%N] = LPORT_W'(current);
-            free_mcast[32'(group)%N] = front.target >= QUEUE_W'(2 * MAX_MODULES);
             free_parity_error = free_parity_error || !entry_ok(front.entry);
             pops[current] = pops[current] + 1'b1;
             offset = offset + 1'b1;
@@ -324,13 +321,19 @@ module rsf_pkt_hold
   // OUTPUTS
   logic [CELLS_W-1:0] held_total;
   logic [  ENQ_W-1:0] discards;
+  logic [NUM_CLASSES-1:0][CELLS_W-1:0] closed_mcast;
 
   always_comb begin
     held_total = '0;
     discards = '0;
+    closed_mcast = '0;
     for (int unsigned port = 0; port < N; port++) begin
       held_total = held_total + CELLS_W'(held_q[port]);
       discards = discards + ENQ_W'(count_event[port]);
+      if (close[port] && arrive_data[port].target >= QUEUE_W'(2 * MAX_MODULES)) begin
+        closed_mcast[arrive_data[port].target[0]] = closed_mcast[arrive_data[port].target[0]]
+            + (cut[port] ? CELLS_W'(1) : CELLS_W'(open_q[port]) + 1'b1);
+      end
     end
   end
 
@@ -340,7 +343,7 @@ module rsf_pkt_hold
   assign free_valid_o = free_valid;
   assign free_row_o = free_row;
   assign free_port_o = free_port;
-  assign free_mcast_o = free_mcast;
+  assign closed_mcast_o = closed_mcast;
   assign held_cells_o = held_total;
   assign discards_o = discards;
   assign parity_error_o = free_parity_error;
