@@ -282,10 +282,22 @@ group. A port that meets a busy group stops for the cycle. The freed row
 leaves the port's admission count like a read. A free of an entry with bad
 parity is reported as a pointer parity error and freezes the buffer.
 
-The multicast count of the occupancy (``mcast_cells``) counts a multicast cell
-from its write in the packet build, not from its link, and a freed multicast
-row leaves it. The cells held for open packets are then inside the limit that
-sizes the page RAM for markers, so ingress admission needs no change.
+The multicast count of the occupancy (``mcast_cells``) counts the multicast
+cells of a packet when the packet closes in the packet build, not when they
+are linked a few cycles later. A cell of an open packet is not counted, and a
+freed row was never counted, so a free leaves the count alone.
+
+We must not count open cells. The rest of an open multicast packet still
+needs admission, and with the cells of n open packets inside the count the
+count can sit at the admission limit (``ib_cells / 8 - 2n - 8``, 16 in the
+layout build) while no packet can close. The IM then stops for good with
+multicast packets held.
+
+Because open packets are left out, the packets of the n ports can close on
+top of the limit, so ``mcast_cells`` stays within ``ib_cells / 8 + nM`` (72 in
+the layout build, 920 in the full build). The page RAM of the packet build
+has ``nMk / 8`` more pages for their markers (20 in the layout build, 664 in
+the full build).
 
 Registers
 ~~~~~~~~~
