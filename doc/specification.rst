@@ -258,8 +258,12 @@ cycle and for occupancy that lags by two cycles, so a taken cell always finds a
 free row. A multicast cell is admitted only while ``mcast_cells`` of the
 occupancy (multicast cells linked and not yet freed) is below
 ``ib_cells / 8 - 2n - 8``, so an IM never holds more than ``ib_cells / 8``
-multicast cells and the page RAM has room for their markers. The admission
-rule is in ``doc/unit_ports.rst``.
+multicast cells and the page RAM has room for their markers. In the packet
+build ``mcast_cells`` counts the cells of a multicast packet from the cycle
+the packet closes, not the cells of open packets, because an open packet
+whose cells counted could fill the limit and never be admitted to its close.
+The n open packets can then add up to nM cells beyond the limit. The
+admission rule is in "Ingress ports, multicast table and egress ports".
 
 Input buffer and input arbiter
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -417,7 +421,9 @@ boundary. In the IM a row in use is a queued cell. In the OM the rows in use
 are the queued copies plus the copies dequeued and not yet read, less the
 copies beyond the first of every row in use. Markers are queue entries, not cells. The IM page RAM holds
 ``ib_cells / 8 + 36 + (ib_cells / 8) * k / 8`` pages, the last term for the
-markers of the multicast cells it may hold.
+markers of the multicast cells it may hold. The packet build adds ``nMk / 8``
+pages for the markers of the multicast cells counted beyond the limit (20 in
+the layout build, 664 in the full build).
 
 Integrity and order
 -------------------

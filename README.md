@@ -117,7 +117,7 @@ and not fatal), `FULL` (full build only) or `LONG` (only in `make top`).
 |---|---|---|
 | unit and top-level runs on the layout build | @TESTCOUNT@ | `make test` |
 | `.ci/run` in a clean clone on two cores (`taskset -c 0,1`) | @CITIME@ | `make ci` |
-| formal proofs | @FORMAL@ | `make formal` |
+| formal proofs | 12 of 12 tasks pass: arbiters and control network by induction, both free lists and the output buffer's reference counts by induction, output-buffer conservation bounded at 12 cycles, input-buffer conservation bounded at 6, covers (ten tasks in one `make formal` run of this revision, the two output-buffer tasks run again with `sby` after their cut points took the new port types) | `make formal` |
 | line / branch coverage of rtl/, partial data | 95.6% / 94.1% (from an earlier revision, runs incomplete, not run on this revision) | `make coverage` |
 | Murphi exchange model | 55,240 states, 56 s on a loaded machine (earlier revision, protocol unchanged) | `make model` |
 | Murphi counter-pipeline model | 410,561 states, 133 s on a loaded machine (earlier revision, protocol unchanged) | `make model` |
@@ -125,14 +125,20 @@ and not fatal), `FULL` (full build only) or `LONG` (only in `make top`).
 The fabric targets are measured on the full build (8 modules of 8 ports, 7
 central modules, 2,048-cell buffers) by `make targets`, which `make test
 FULL=1` runs after the rest of the suite. These figures come from one run of
-`make targets` on this revision. The full build simulates about 240 cycles a
-second (`cm_out`: 20,327 cycles in 85 CPU-seconds), so a 22,000-slot target
-run takes about @RUNTIME@ seconds, and its build takes 39 CPU-minutes
+`make targets` on this revision. The full build simulates about 230 cycles a
+second (a 22,000-slot run simulates about 92,000 cycles in 400 CPU-seconds), so a 22,000-slot target
+run takes about 400 CPU-seconds, and its build takes 39 CPU-minutes
 (2,351 s of user time, 3.4 GB peak).
 
 | full-build check, `make targets` | threshold, one iteration | eager, two iterations | target |
 |---|---|---|---|
-@TARGETS@
+| zero-load latency, ingress last beat to egress first beat (`zero_load`) | max 13.00, mean 13.00 slots | max 13.00, mean 13.00 slots | at most 16 slots |
+| delivered / offered, Bernoulli 0.9, uniform, 20,000 slots after 2,000 (`throughput_uniform`) | 0.99995, no drop | 0.99996, no drop | within 0.5%, no drop |
+| delivered / offered, Bernoulli 0.9, trans-diagonal | 1.00000, no drop | 1.00001, no drop | within 0.5%, no drop |
+| delivered / offered, Bernoulli 0.9, bi-diagonal | 0.99996, no drop | 0.99997, no drop | within 0.5%, no drop |
+| mean delay over the shadow switch, uniform 0.8, less 12.98 slots of pipeline (`delay_shadow`) | 1.66 slots | 0.61 slots | within 3 slots |
+| CM failed by injection under uniform 0.9 (`fault_failover`), delivered / offered from 64 slots after removal | 1.00014, out of service 5 slots after its first error, 2 cells lost, both inside the CM and counted | | within 2% |
+| CM masked under uniform 0.9 (`cm_out`), delivered / offered from 64 slots on | 1.00071 | | within 2% |
 
 The top-level suites in `make test` run on the layout build (4 modules of 4
 ports, 3 central modules, 256-cell buffers) with runs shortened to 2,000
@@ -141,7 +147,13 @@ are not the fabric targets.
 
 | layout-build check, `make top-layout` | threshold, one iteration | eager, two iterations | target on the full build |
 |---|---|---|---|
-@LAYOUT@
+| zero-load latency, ingress last beat to egress first beat (`zero_load`) | max 13.00, mean 13.00 slots | max 13.00, mean 13.00 slots | at most 16 slots |
+| delivered / offered, Bernoulli 0.9, uniform (`throughput_uniform`) | 0.99951, no drop | 0.99951, no drop | within 0.5%, no drop |
+| delivered / offered, Bernoulli 0.9, trans-diagonal | 0.99993, no drop | 0.99997, no drop | within 0.5%, no drop |
+| delivered / offered, Bernoulli 0.9, bi-diagonal | 0.99979, no drop | 0.99993, no drop | within 0.5%, no drop |
+| mean delay over the shadow switch, uniform 0.8, less 12.98 slots of pipeline (`delay_shadow`) | 0.51 slots | -0.10 slots | within 3 slots |
+| CM failed by injection under uniform 0.9 (`fault_failover`), delivered / offered from 64 slots after removal | 1.00174, out of service 5 slots after its first error, 8 cells lost, all inside the CM and counted | | within 2% |
+| CM masked under uniform 0.9 (`cm_out`), delivered / offered from 64 slots on | 1.00314 | | within 2% |
 
 Synthesis on ASAP7 at 2.2 ns, slow corner for setup and fast corner for hold,
 before placement (`make synth`, module by module at full size). The figures
@@ -169,8 +181,8 @@ rsf_pkt_reassembly (+294.2 ps).
 - The fabric targets on the full build run in `make test FULL=1` and
   `make targets`, not in the plain `make test` that CI runs. The full build
   takes 39 CPU-minutes to compile and each 22,000-slot target run about
-  @RUNTIME@ CPU-seconds, so the twelve target runs and the build come to
-  about @FULLCPU@ CPU-minutes, which does not fit next to lint, the unit
+  400 CPU-seconds, so the twelve target runs and the build come to
+  about 100 CPU-minutes, which does not fit next to lint, the unit
   benches, both layout suites, elab and mutants in the 60 minutes CI has on
   two cores. Verilator 5.052 generates the code of every IM and OM instance
   separately (3.4 million lines a cycle in the full build), and it stops with
@@ -206,7 +218,7 @@ rsf_pkt_reassembly (+294.2 ps).
 - `make formal` is not in CI, and its output-buffer conservation proof is
   bounded at 12 cycles (before the first read) and the input-buffer one at 6,
   so reads and frees are proved only by the reference-count and free-list
-  inductions. @FORMALNOTE@
+  inductions.
 - Coverage is not in CI. Built with Verilator's coverage counters, the
   arbiter bench fails an `rsf_rr_pick` assertion that passes without them.
 - `make elab` reads both tops at the layout sizes only. Flattening the full
