@@ -149,15 +149,22 @@ coverage:
 	@scripts/coverage $(BUILD)/coverage $(addprefix $(BUILD)/coverage/build/,unit top top_layout top_pkt_layout)
 
 # ---------------------------------------------------------------- lint
+# Each build is linted on its own, side by side; every check runs even when another fails.
+LINT_TOPS := $(addprefix lint-,$(TOPS))
+.PHONY: $(LINT_TOPS)
+
 lint:
+	@$(MAKE) --no-print-directory -k -j $(JOBS) $(LINT_TOPS)
+
+$(LINT_TOPS): lint-%:
 	@mkdir -p $(BUILD)/lint
-	@fail=0; for t in $(TOPS); do \
-	  echo "lint $$t: verilator"; \
-	  $(VERILATOR) --lint-only -Wall -f rtl/$$t.f --top-module $$t lint/verilator.vlt \
-	    > $(BUILD)/lint/$$t.verilator.log 2>&1 || { cat $(BUILD)/lint/$$t.verilator.log; fail=1; }; \
-	  echo "lint $$t: slang"; \
-	  $(SLANG) -q --top $$t -f rtl/$$t.f > $(BUILD)/lint/$$t.slang.log 2>&1 || { cat $(BUILD)/lint/$$t.slang.log; fail=1; }; \
-	done; exit $$fail
+	@fail=0; \
+	  $(VERILATOR) --lint-only -Wall -f rtl/$*.f --top-module $* lint/verilator.vlt \
+	    > $(BUILD)/lint/$*.verilator.log 2>&1 || { cat $(BUILD)/lint/$*.verilator.log; fail=1; }; \
+	  echo "lint $*: verilator $$([ $$fail = 0 ] && echo clean || echo FAILED)"; \
+	  $(SLANG) -q --top $* -f rtl/$*.f > $(BUILD)/lint/$*.slang.log 2>&1 || { cat $(BUILD)/lint/$*.slang.log; fail=2; }; \
+	  echo "lint $*: slang $$([ $$fail != 2 ] && echo clean || echo FAILED)"; \
+	  exit $$fail
 
 # ---------------------------------------------------------------- elab
 # The full build does not fit Yosys on these machines (see the README), so the same RTL is
