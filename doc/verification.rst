@@ -771,10 +771,10 @@ On the current build the 24 lines take 81 CPU-seconds in all, none above
   complete packet to send, and 32 of 48 packets never left. On the current
   build all 48 packets leave, but OM 0 still holds up to 100 cells of open
   packets against the bound of 2kM = 80.
-- ``multicast`` and ``multicast_bursty`` fail on the current build, and
-  passed on the older one. 47 and 61 accepted copies never leave, spread
-  over the ports, and no reassembly discard or abort accounts for them. The
-  cause is not known.
+- ``multicast`` and ``multicast_bursty`` failed once the input buffer held
+  open packets, because their cells counted against the multicast admission
+  limit, so the packets that filled it could never close. The count now
+  starts at a packet's close, and both lines pass.
 
 Results
 -------
@@ -788,24 +788,15 @@ top-level suites run on the layout builds with ``+quick``.
    * - part
      - runs
      - result
-   * - unit benches other than ``input_buffer_pkt`` (18 benches)
-     - 155
+   * - unit benches (19 benches)
+     - 167
      - all pass
-   * - ``input_buffer_pkt``
-     - 12
-     - not run, because the bench did not build. Its file list did not name
-       ``rsf_transfer_buffer`` at the time and names it now
    * - ``make top-layout``
      - 104
      - all pass
    * - ``make top-pkt-layout``
      - 24
-     - 21 pass, ``ingress_errors`` among them. ``review_interleave`` fails as
-       a listed known failure, and ``multicast`` and ``multicast_bursty``
-       fail
-
-The ``input_buffer_pkt`` results given under "Packet ports" were taken before
-the transfer stage had a transmit buffer module per link.
+     - 23 pass, ``review_interleave`` fails as a listed known failure
 
 C model files
 -------------

@@ -115,8 +115,8 @@ and not fatal), `FULL` (full build only) or `LONG` (only in `make top`).
 
 | what | figure | make target |
 |---|---|---|
-| unit and top-level runs on the layout build | @TESTCOUNT@ | `make test` |
-| `.ci/run` in a clean clone on two cores (`taskset -c 0,1`) | @CITIME@ | `make ci` |
+| unit and top-level runs on the layout build | 294 runs pass (167 unit, 104 cell top, 23 packet top), 1 listed known failure (`review_interleave`) | `make test` |
+| `.ci/run` in a clean clone on two cores (`taskset -c 0,1`) | 64 minutes: lint 8, unit benches 19, cell layout build and suite 12, packet layout build and suite 8, elab and mutants side by side 17 (all 32 mutant rows pass, two of them waived and one proved equivalent) | `make ci` |
 | formal proofs | 12 of 12 tasks pass: arbiters and control network by induction, both free lists and the output buffer's reference counts by induction, output-buffer conservation bounded at 12 cycles, input-buffer conservation bounded at 6, covers (ten tasks in one `make formal` run of this revision, the two output-buffer tasks run again with `sby` after their cut points took the new port types) | `make formal` |
 | line / branch coverage of rtl/, partial data | 95.6% / 94.1% (from an earlier revision, runs incomplete, not run on this revision) | `make coverage` |
 | Murphi exchange model | 55,240 states, 56 s on a loaded machine (earlier revision, protocol unchanged) | `make model` |
@@ -125,7 +125,8 @@ and not fatal), `FULL` (full build only) or `LONG` (only in `make top`).
 The fabric targets are measured on the full build (8 modules of 8 ports, 7
 central modules, 2,048-cell buffers) by `make targets`, which `make test
 FULL=1` runs after the rest of the suite. These figures come from one run of
-`make targets` on this revision. The full build simulates about 230 cycles a
+`make targets` on this revision's RTL before the last change of the packet
+build's multicast count, which leaves the logic of the cell build as it was. The full build simulates about 230 cycles a
 second (a 22,000-slot run simulates about 92,000 cycles in 400 CPU-seconds), so a 22,000-slot target
 run takes about 400 CPU-seconds, and its build takes 39 CPU-minutes
 (2,351 s of user time, 3.4 GB peak).
@@ -174,7 +175,13 @@ rsf_pkt_reassembly (+294.2 ps).
 
 ## Releases
 
-@RELEASES@
+| release | contents | proved by |
+|---|---|---|
+| v0.1 | cell variant end to end: direct links, central modules, threshold mode, unicast, CRC and sequence checks | `make lint`, `make test`, `make elab` and `make targets` (the throughput target on all three patterns on the full build) |
+
+Later work in the same revision (eager mode, two iterations, classes,
+multicast, faults and the packet variant) is listed with its status in the
+features and known issues, and is not part of a release yet.
 
 ## Known issues
 
@@ -192,8 +199,10 @@ rsf_pkt_reassembly (+294.2 ps).
   other lines of `dv/top/runs` (multicast, faults, classes, admission, xoff)
   have run at the layout sizes only, and `make top-pkt` (the packet suite at
   full size) has never run.
-- Packet variant: `multicast` and `multicast_bursty` of `dv/pkt/runs`
-  @PKTMC@
+- Packet variant: a multicast packet counts against the multicast admission
+  limit only from its close, so the input buffer's page RAM has 664 more
+  pages in the full packet build for the markers counted beyond the limit.
+  Their area has not been synthesized.
 - Packet variant: `review_interleave` delivers every packet, but OM 0 holds
   100 cells of open packets against the bound of 2kM = 80 cells that the
   specification derives for the layout build. It is a listed known failure.
@@ -236,4 +245,9 @@ rsf_pkt_reassembly (+294.2 ps).
   the packet units.
 - In the layout build the output buffer's group reserve (36 of 64 rows) makes
   xoff start near 112 cells.
-@CINOTE@
+- `.ci/run` took 64 minutes on two cores (`taskset -c 0,1`, clean clone,
+  empty HOME), over the 60-minute guidance. That run was made on the
+  revision before the packet multicast fix, where `make test` failed on the
+  two packet multicast lines and stopped `make ci`, so elab and mutants were
+  timed in the same clone right after it. Lint has since been split into one
+  target per build run side by side, which is not timed on two cores yet.
