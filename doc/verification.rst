@@ -838,6 +838,15 @@ Not covered yet
 
 - The fabric targets on the full build run only in ``make top`` and
   ``make targets``, not in CI.
+- The rest of ``dv/top/runs`` ran once on the full build with ``+quick``.
+  83 of 91 lines pass. ``mcast_direct_mask``, ``mcast_admission``,
+  ``mcast_rewrite`` and ``mcast_all_groups`` stop on the queue assertion
+  ``a_tail_bound`` in the input buffer, ``mcast_xoff`` and
+  ``mcast_xoff_queue`` see OM 7's xoff low with 88 cells in its stalled
+  ports, ``class_priority`` misses the class 0 throughput and
+  ``fault_classes`` sees link errors beyond the injected ones. These are
+  open failures at full size, not yet triaged, and the lines pass on the
+  layout build.
 - The packet suite at full size (``make top-pkt``) has not been run.
 - Cover properties in the RTL. Coverage is read from the Verilator coverage
   data by ``make coverage``.

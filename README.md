@@ -195,10 +195,19 @@ features and known issues, and is not part of a release yet.
   separately (3.4 million lines a cycle in the full build), and it stops with
   an internal error when a hierarchical block has a struct type parameter, so
   the modules cannot be compiled once each.
-- Only the target lines have run on the full build of this revision. The
-  other lines of `dv/top/runs` (multicast, faults, classes, admission, xoff)
-  have run at the layout sizes only, and `make top-pkt` (the packet suite at
-  full size) has never run.
+- On the full build (`scripts/run_sims` over the other lines of
+  `dv/top/runs` with `+quick`, binary of `make top` from this revision's RTL
+  before the packet-only multicast count change), 83 of 91 lines pass and 8
+  fail. They pass on the layout build. `mcast_direct_mask`, `mcast_admission`,
+  `mcast_rewrite` and `mcast_all_groups` stop on the input-buffer queue
+  assertion `a_tail_bound` (more cells enqueued into a queue tail in one
+  cycle than it holds), a multicast design fault at eight ports a module.
+  `mcast_xoff` and `mcast_xoff_queue` see OM 7's xoff low with 88 cells in its
+  stalled ports and its held copies never leave. `class_priority` misses the
+  class 0 throughput at the overloaded OM, and `fault_classes` reports link
+  CRC and idle-beat errors outside the injected ones. None of the eight is
+  triaged yet. `mcast_stamp_wrap` had not finished on the full build, and
+  `make top-pkt` (the packet suite at full size) has never run.
 - Packet variant: a multicast packet counts against the multicast admission
   limit only from its close, so the input buffer's page RAM has 664 more
   pages in the full packet build for the markers counted beyond the limit.
