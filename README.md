@@ -175,13 +175,11 @@ rsf_pkt_reassembly (+294.2 ps).
 
 ## Releases
 
-| release | contents | proved by |
-|---|---|---|
-| v0.1 | cell variant end to end: direct links, central modules, threshold mode, unicast, CRC and sequence checks | `make lint`, `make test`, `make elab` and `make targets` (the throughput target on all three patterns on the full build) |
-
-Later work in the same revision (eager mode, two iterations, classes,
-multicast, faults and the packet variant) is listed with its status in the
-features and known issues, and is not part of a release yet.
+None yet. The cell-variant scope of the first release (direct links, central
+modules, threshold mode, unicast, CRC and sequence checks) passes `make lint`,
+`make test`, `make elab` and `make targets` on this revision, but the suite on
+the full build found an input-buffer queue overflow with multicast traffic
+(see the known issues), and a release carries no known data corruption.
 
 ## Known issues
 
