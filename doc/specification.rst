@@ -250,7 +250,8 @@ Each ingress port presents one whole cell (``rsf_ib_cell_t``) on
 group, looked up once at ingress with the OMs and direct links out of service
 removed. The cell is held until the input buffer takes it.
 The input buffer takes at most one cell per port per slot and takes a valid
-cell within one slot. The ingress port decides on a cell once it is complete
+cell within one slot, unless the queue tails that the cell would enter are
+full (see "Buffers"). The ingress port decides on a cell once it is complete
 and checked, and pulses ``admit`` when it admits a cell that it will hand on.
 The input buffer counts the cell against the port from that cycle
 (``rsf_ib_occupancy_t``). Admission allows for all n ports admitting in one
@@ -402,11 +403,15 @@ Reads are planned first and writes take the remaining starts. A write goes to
 the group with the most free rows among those with a free start. Queues are
 linked lists of pages of eight cell addresses, with the head page, the tail
 page and a prefetched next page of every queue in registers. The IM has one
-page RAM for its 18 queues. The OM has one page RAM and free list per port and
-class, each sized for the whole buffer, because both classes of a port can
-complete a page in the same cycle. A queue takes at most one copy of a row,
-so it never needs more pages than the buffer has cells, and it writes at most
-two pages a slot (15 arrivals), also under multicast overload.
+page RAM for its 18 queues and writes one page a cycle. In the full build eight
+multicast cells to every OM bring 72 queue entries a slot, more than the 32
+that the page RAM takes, so the IM takes a cell only while the tails of its
+queue and of its marker queues have room, and holds it at the ingress port
+otherwise. The OM has one page RAM and free list per port and class, each sized
+for the whole buffer, because both classes of a port can complete a page in the
+same cycle. A queue takes at most one copy of a row, so it never needs more
+pages than the buffer has cells, and it writes at most two pages a slot (15
+arrivals), also under multicast overload.
 
 The OM stores a multicast cell once, links its address into the queue of
 every port in its tag, and gives the row a reference count equal to the

@@ -102,6 +102,33 @@ not frozen) is registered a cycle ahead for the same reason.
 In a decision cycle up to four pending cells move. Cells that have already
 waited a decision cycle go first, then new ones, each group in port order.
 
+Tail room
+~~~~~~~~~
+
+A pending cell takes part in a decision only when the tail of its queue is
+open and, for a multicast cell, the tail of every unicast queue that gets its
+marker is open too. Otherwise it is held. A held cell is not a mover, and the
+decision cycle does not count toward its drop. It goes with the cells that have
+waited once its tails open.
+
+A tail is open when its entry count plus the entries linked in that cycle is
+at most ``TAIL_CELLS - 2 * WRITES_PER_CYCLE`` (16). The flag is registered, so
+a decision sees the tail as it was one cycle earlier, and its cells are linked
+one cycle later, behind at most one more decision cycle of entries. Each of
+those adds at most four entries to a queue, so a tail never exceeds 24
+(``a_tail_bound``).
+
+The hold is needed for multicast. The page RAM takes one page a cycle, 32
+entries a slot, and eight multicast cells to every OM bring 72 entries a slot
+(eight cells and 64 markers). Once their fronts are full, the nine queues of
+that class fill their tails faster than pages are written, so the intake of
+such cells falls to about 3.5 a slot while the queues are backlogged. They
+leave far more slowly than that, at most one a slot toward each OM, so over a
+longer burst the admission limit still stops them first. Unicast alone brings
+at most eight entries a slot and is held only when markers have filled the
+tail of its queue. A held cell stays at its ingress port, which stops its line
+card once both of its cell buffers are full.
+
 Group choice
 ~~~~~~~~~~~~
 
@@ -325,11 +352,8 @@ Multicast
 has a head in its front and that head's stored OM set. The rules are under
 "Markers and multicast reads" above.
 
-The page RAM takes one page write a cycle, 32 entries a slot. Eight cells a
-slot that are all multicast to every OM bring 72 entries, so sustained
-multicast with wide sets can outrun the page writes of a backlogged queue.
-``a_tail_bound`` fails if a tail overflows. A limit on the multicast cells
-taken per slot is not built.
+Multicast cells with wide OM sets bring more queue entries than the page RAM
+can take, and they are held at intake as described under "Tail room".
 
 Note that a stale marker is recognised by its 11-bit number. A marker that
 stays unread while 1,024 later cells of its class leave (a direct link out of
@@ -459,8 +483,8 @@ mask of two slots before the read plan, and a scoreboard on the links. It
 checks the data, tag, stamp and zlib CRC of every cell, order per queue and
 source port, that no cell leaves ahead of an older one of its queue, the link
 binding of bulk runs, the CM setups, exact idles, credits against links out of
-service, conservation against its own count at every slot, and the registers
-after a drain. The drain plans every slot and lasts at least 400 slots and
+service, conservation against its own count at every slot, that no queue tail
+holds more than ``TAIL_CELLS`` entries, and the registers after a drain. The drain plans every slot and lasts at least 400 slots and
 until the buffer is empty, for at most one slot per row (``CFG.ib_cells``).
 A buffer held at the multicast admission limit needs more than 400 slots,
 because each multicast queue releases at most one head a slot and a head
@@ -568,6 +592,11 @@ because the model does not know which planned entries are markers.
        232 multicast cells held at its end, longest stuck run of another OM 5 slots
      - 6,479
      - pass
+   * - mcast_wide
+     - 90 % multicast, every multicast cell of class 0 and toward every OM
+     - 3,235 unicast cells and 7,656 copies, drained in 400 slots
+     - 7,047
+     - pass
    * - ram_single
      - a single-bit request every 9 slots
      - 12,000, 167 rows corrected and counted
@@ -583,6 +612,11 @@ because the model does not know which planned entries are markers.
      - 9,508, frozen 98 slots after the request
      - 102
      - pass
+
+The mcast_wide run fails if no slot brings eight entries, multicast among
+them, into one queue. It had 84 such slots, and its longest tail was 23
+entries. A cell waited at most 24 cycles at intake there, against 5
+in the other runs, where no cell was held.
 
 In the sustained run 1,636 of the 1,901 plans that asked for 15 cells were
 read in full. Without mask changes a plan loses cells when more than four of

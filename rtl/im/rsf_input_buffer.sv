@@ -180,6 +180,7 @@ module rsf_input_buffer
   rsf_queue_entry_t [WRITES_PER_CYCLE-1:0] enq_entry;
   logic [WRITES_W-1:0] written;
   logic [N-1:0] drop;
+  logic [IM_QUEUES-1:0] tail_open;
 
   for (genvar port = 0; port < N; port++) begin : g_meta
     assign cell_meta[port] = cell_i[port].meta;
@@ -195,6 +196,7 @@ module rsf_input_buffer
       .cell_valid_i  (cell_valid_i),
       .cell_meta_i   (cell_meta),
       .cell_ready_o  (cell_ready_o),
+      .tail_open_i   (tail_open),
       .read_busy_i   (write_blocked),
       .free_push_i   (free_push),
       .free_row_i    (free_row),
@@ -305,6 +307,7 @@ module rsf_input_buffer
       .enq_counts_o   (enq_counts_o),
       .mc_head_valid_o(mc_head_valid_o),
       .mc_head_oms_o  (mc_head_oms_o),
+      .tail_open_o    (tail_open),
       .cells_o        (queue_cells),
       .mc_enq_o       (mc_enq),
       .mc_closed_o    (mc_closed),

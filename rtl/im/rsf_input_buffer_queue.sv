@@ -37,6 +37,7 @@ module rsf_input_buffer_queue
     input  rsf_queue_entry_t [      PAGE_CELLS-1:0] refill_entries_i,
     input  logic             [           PTR_W-1:0] refill_next_i,
     // status
+    output logic                                    tail_open_o,
     output logic             [         CELLS_W-1:0] cells_o,
     output logic                                    parity_error_o
 );
@@ -46,6 +47,9 @@ module rsf_input_buffer_queue
   localparam logic [FRONT_W-1:0] REFILL_ROOM = FRONT_W'(FRONT_CELLS - PAGE_CELLS);
   localparam logic [TAIL_W-1:0] PAGE_COUNT = TAIL_W'(PAGE_CELLS);
   localparam logic [TAIL_W-1:0] URGENT_COUNT = TAIL_W'(2 * PAGE_CELLS);
+  // The open flag is a cycle old when placement reads it and a placed cell links a cycle later,
+  // so it keeps room for two decision cycles of entries.
+  localparam int unsigned OPEN_COUNT = TAIL_CELLS - 2 * WRITES_PER_CYCLE;
 
   function automatic logic [PTR_W-1:0] seal_page(logic [PAGE_W-1:0] page);
     return {^page, page};
@@ -64,6 +68,7 @@ module rsf_input_buffer_queue
   logic [PTR_W-1:0] mid_head_q;
   logic [PTR_W-1:0] spare_q;
   logic refill_inflight_q;
+  logic tail_open_q;
 
   // MOVES
   logic [FRONT_W-1:0] front_room;
@@ -155,9 +160,11 @@ module rsf_input_buffer_queue
       mid_head_q        <= seal_page(PAGE_W'(FIRST_SPARE));
       spare_q           <= seal_page(PAGE_W'(FIRST_SPARE));
       refill_inflight_q <= 1'b0;
+      tail_open_q       <= 1'b1;
     end else begin
       front_count_q <= front_kept + append_count;
       tail_count_q  <= tail_kept + TAIL_W'(enq_count_i);
+      tail_open_q   <= 32'(tail_count_q) + 32'(enq_count_i) <= OPEN_COUNT;
       mid_pages_q   <= mid_pages_q + MID_W'(flush_grant_i) - MID_W'(refill_grant_i);
       if (flush_grant_i) begin
         spare_q <= new_spare_i;
@@ -180,6 +187,7 @@ module rsf_input_buffer_queue
   end
 
   assign front_count_o = front_count_q;
+  assign tail_open_o = tail_open_q;
   assign flush_page_o = spare_q;
   assign refill_page_o = mid_head_q;
   assign cells_o = CELLS_W'(front_count_q) + CELLS_W'(tail_count_q)

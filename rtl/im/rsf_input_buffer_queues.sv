@@ -36,6 +36,8 @@ module rsf_input_buffer_queues
     output rsf_queue_counts_t                                         enq_counts_o,
     output logic              [     NUM_CLASSES-1:0]                  mc_head_valid_o,
     output logic              [     NUM_CLASSES-1:0][MAX_MODULES-1:0] mc_head_oms_o,
+    // placement
+    output logic              [       IM_QUEUES-1:0]                  tail_open_o,
     // status
     output logic              [         CELLS_W-1:0]                  cells_o,
     output logic              [   NUM_CLASSES-1:0][            ENQ_W-1:0] mc_enq_o,
@@ -240,6 +242,7 @@ module rsf_input_buffer_queues
         .refill_valid_i  (refill_valid[queue_index]),
         .refill_entries_i(read_row.entries),
         .refill_next_i   (read_row.next),
+        .tail_open_o     (tail_open_o[queue_index]),
         .cells_o         (queue_cells[queue_index]),
         .parity_error_o  (queue_parity_error[queue_index])
     );

@@ -18,6 +18,7 @@ module rsf_input_buffer_write
     input  logic             [               N-1:0]              cell_valid_i,
     input  rsf_cell_meta_t   [               N-1:0]              cell_meta_i,
     output logic             [               N-1:0]              cell_ready_o,
+    input  logic             [       IM_QUEUES-1:0]              tail_open_i,
     // groups
     input  logic             [               N-1:0]              read_busy_i,
     input  logic             [               N-1:0]              free_push_i,
@@ -61,6 +62,8 @@ module rsf_input_buffer_write
   logic [N-1:0] taken_q;
   logic [N-1:0][WAIT_W-1:0] wait_q;
   logic [N-1:0] pending;
+  logic [N-1:0] port_open;
+  logic [N-1:0] held_q;  // waited for a tail to open
   logic [N-1:0] drop_now;
   logic [N-1:0] old_request;
   logic [N-1:0] young_request;
@@ -68,10 +71,12 @@ module rsf_input_buffer_write
 
   for (genvar port = 0; port < N; port++) begin : g_pending
     assign pending[port] = cell_valid_i[port] && !taken_q[port];
-    assign drop_now[port] = decide && pending[port] && wait_q[port] >= DROP_WAIT
-                         && !port_moved[port];
-    assign old_request[port] = decide && pending[port] && wait_q[port] != '0;
-    assign young_request[port] = decide && pending[port] && wait_q[port] == '0;
+    assign drop_now[port] = decide && pending[port] && port_open[port]
+                         && wait_q[port] >= DROP_WAIT && !port_moved[port];
+    assign old_request[port] = decide && pending[port] && port_open[port]
+                            && (wait_q[port] != '0 || held_q[port]);
+    assign young_request[port] = decide && pending[port] && port_open[port]
+                              && wait_q[port] == '0 && !held_q[port];
   end
 
   function automatic logic [QUEUE_W-1:0] cell_queue(logic mcast, logic cls,
@@ -106,6 +111,26 @@ module rsf_input_buffer_write
         assign port_oms[port][om] = 1'b0;
       end
     end
+  end
+
+  // TAIL ROOM
+  // A cell moves only when the tails of its queue and of its marker queues are open. The page
+  // RAM takes 32 entries a slot and eight multicast cells to every OM bring 72, so without this
+  // hold a backlogged tail overflows. A held cell does not count toward the drop and goes
+  // first once it may move.
+  for (genvar port = 0; port < N; port++) begin : g_open
+    logic [MAX_MODULES-1:0] marker_closed;
+
+    for (genvar om = 0; om < MAX_MODULES; om++) begin : g_om
+      if (om < K) begin : g_used
+        assign marker_closed[om] = port_oms[port][om]
+            && !tail_open_i[uq_index(om, 32'(cell_meta_i[port].cls))];
+      end else begin : g_unused
+        assign marker_closed[om] = 1'b0;
+      end
+    end
+
+    assign port_open[port] = tail_open_i[port_queue[port]] && marker_closed == '0;
   end
 
   // MOVERS
@@ -342,6 +367,7 @@ module rsf_input_buffer_write
       wait_q        <= '0;
       take_q        <= '0;
       drop_q        <= '0;
+      held_q        <= '0;
       start_valid_q <= '0;
       start_port_q  <= '0;
       last_group_q  <= '0;
@@ -360,8 +386,11 @@ module rsf_input_buffer_write
         end
         if (!pending[port] || port_moved[port] || drop_now[port]) begin
           wait_q[port] <= '0;
-        end else if (decide) begin
+          held_q[port] <= 1'b0;
+        end else if (decide && port_open[port]) begin
           wait_q[port] <= wait_q[port] + 1'b1;
+        end else if (decide) begin
+          held_q[port] <= 1'b1;
         end
       end
       for (int unsigned slot = 0; slot < WRITES_PER_CYCLE; slot++) begin

@@ -134,6 +134,7 @@ module tb_input_buffer;
   int reset_at = -1;
   int parity_at = -1;
   int mcast_percent = 0;
+  bit mcast_wide = 1'b0;  // every multicast cell of class 0 and toward every OM
   int min_full = 0;
   int om_down_every = 0;
   int ram_single_every = 0;
@@ -208,6 +209,11 @@ module tb_input_buffer;
   longint full_plans = 0;
   longint full_write_slots = 0;
   int writes_this_slot = 0;
+  int entries_this_slot[IM_QUEUES];  // cells and markers taken in this slot
+  bit mcast_this_slot[IM_QUEUES];
+  longint crowded_slots = 0;  // eight entries into one queue, multicast among them
+  longint longest_intake = 0;
+  int longest_tail = 0;
   int reads_this_slot = 0;
   longint conflict_cuts = 0;
   longint mask_cuts = 0;
@@ -372,6 +378,20 @@ module tb_input_buffer;
     end
   end
 
+  // ---------------------------------------------------------------- TAIL MONITOR
+  // A queue tail holds TAIL_CELLS entries in registers, whatever the multicast load.
+  for (genvar queue_index = 0; queue_index < IM_QUEUES; queue_index++) begin : g_tail
+    always @(negedge clk) begin
+      if (rst_n) begin
+        int tail;
+        tail = int'(dut.u_queues.g_queue[queue_index].u_queue.tail_count_q);
+        if (tail > longest_tail) longest_tail = tail;
+        if (tail > TAIL_CELLS)
+          fail($sformatf("queue %0d holds %0d entries in its tail", queue_index, tail));
+      end
+    end
+  end
+
   // ---------------------------------------------------------------- HELPERS
   function automatic int queue_of(rsf_cell_meta_t meta);
     return meta.mcast ? int'(mq_index(int'(meta.cls))) :
@@ -402,6 +422,10 @@ module tb_input_buffer;
       for (int port_index = 0; port_index < K * N; port_index++)
         value.meta.port_map[port_index] = $urandom_range(0, 3) == 0;
       if (value.meta.port_map == '0) value.meta.port_map[$urandom_range(0, K * N - 1)] = 1'b1;
+      if (mcast_wide) begin
+        value.meta.cls = 1'b0;
+        for (int om = 0; om < K; om++) value.meta.port_map[om*N+$urandom_range(0, N-1)] = 1'b1;
+      end
     end else begin
       value.meta.dest_om = MOD_W'($urandom_range(0, K - 1));
       if (slow_queue >= 0 && $urandom_range(0, 3) == 0) begin
@@ -490,6 +514,8 @@ module tb_input_buffer;
       // take
       if (cell_valid[port] && cell_ready[port]) begin
         int unsigned id = port_queue[port][0].id;
+        if (cycle - port_queue[port][0].ready > longest_intake)
+          longest_intake = cycle - port_queue[port][0].ready;
         void'(port_queue[port].pop_front());
         cells_taken++;
         if (dut.u_write.drop_o[port]) begin
@@ -499,12 +525,17 @@ module tb_input_buffer;
           int queue_index = queue_of(records[id].content.meta);
           records[id].taken = cycle;
           records[id].taken_slot = slot_index;
+          entries_this_slot[queue_index]++;
           if (records[id].content.meta.mcast) begin
             records[id].copies_left = 0;
+            mcast_this_slot[queue_index] = 1'b1;
             for (int om = 0; om < K; om++) begin
               if (records[id].content.meta.port_map[om*N+:N] != '0) begin
-                expected[uq_index(om, int'(records[id].content.meta.cls))][port].push_back(id);
+                int marker_queue = uq_index(om, int'(records[id].content.meta.cls));
+                expected[marker_queue][port].push_back(id);
                 records[id].copies_left++;
+                entries_this_slot[marker_queue]++;
+                mcast_this_slot[marker_queue] = 1'b1;
               end
             end
           end else begin
@@ -1036,6 +1067,15 @@ module tb_input_buffer;
         cm_up_of[slot_index+1] = mask.cm[C-1:0];
         if (writes_this_slot >= N) full_write_slots++;
         writes_this_slot = 0;
+        begin
+          bit crowded = 1'b0;
+          for (int queue_index = 0; queue_index < IM_QUEUES; queue_index++) begin
+            if (entries_this_slot[queue_index] >= N && mcast_this_slot[queue_index]) crowded = 1'b1;
+            entries_this_slot[queue_index] = 0;
+            mcast_this_slot[queue_index] = 1'b0;
+          end
+          if (crowded) crowded_slots++;
+        end
         slot_index++;
         // settings for the next slot
         mask_history[3] = mask_history[2];
@@ -1116,6 +1156,7 @@ module tb_input_buffer;
     void'($value$plusargs("reset_at=%d", reset_at));
     void'($value$plusargs("parity_at=%d", parity_at));
     void'($value$plusargs("mcast=%d", mcast_percent));
+    mcast_wide = $test$plusargs("mcast_wide");
     void'($value$plusargs("min_full=%d", min_full));
     void'($value$plusargs("om_down_every=%d", om_down_every));
     void'($value$plusargs("ram_single_every=%d", ram_single_every));
@@ -1261,6 +1302,12 @@ module tb_input_buffer;
         $display("planned %0d credited %0d, full plans %0d, slots with 15 reads %0d",
                  cells_planned, cells_credited, full_plans, full_read_slots);
         $display("slots with 8 writes %0d", full_write_slots);
+        $display("slots with %0d entries into one queue, multicast among them, %0d", N,
+                 crowded_slots);
+        $display("longest tail %0d entries, longest intake wait %0d cycles", longest_tail,
+                 longest_intake);
+        if (mcast_wide && crowded_slots == 0)
+          fail("no slot brought eight entries into one queue");
         $display("admission blocked %0d port-cycles, injected %0d single %0d double",
                  admission_blocked, singles_injected, doubles_injected);
         $display("cells cut by links out of service %0d", mask_cuts);
