@@ -484,11 +484,12 @@ checks the data, tag, stamp and zlib CRC of every cell, order per queue and
 source port, that no cell leaves ahead of an older one of its queue, the link
 binding of bulk runs, the CM setups, exact idles, credits against links out of
 service, conservation against its own count at every slot, that no queue tail
-holds more than ``TAIL_CELLS`` entries, and the registers after a drain. The drain plans every slot and lasts at least 400 slots and
-until the buffer is empty, for at most one slot per row (``CFG.ib_cells``).
-A buffer held at the multicast admission limit needs more than 400 slots,
-because each multicast queue releases at most one head a slot and a head
-leaves only when the marker of each of its OMs has reached the front.
+holds more than ``TAIL_CELLS`` entries, and the registers after a drain. The
+drain plans every slot and lasts at least 400 slots and until the buffer is
+empty, for at most one slot per row (``CFG.ib_cells``). A buffer held at the
+multicast admission limit needs more than 400 slots, because each multicast
+queue releases at most one head a slot and a head leaves only when the marker
+of each of its OMs has reached the front.
 
 A row monitor follows every write and read start. It fails a read of a row
 that is not held and a write into a held row, and in runs without mask
@@ -614,9 +615,10 @@ because the model does not know which planned entries are markers.
      - pass
 
 The mcast_wide run fails if no slot brings eight entries, multicast among
-them, into one queue. It had 84 such slots, and its longest tail was 23
-entries. A cell waited at most 24 cycles at intake there, against 5
-in the other runs, where no cell was held.
+them, into one queue. It had 84 such slots, its longest tail was 23 entries,
+and a cell waited up to 24 cycles at intake. In the other runs no tail went
+above 14 entries, and the longest wait at intake was 13 cycles, in the
+conflicts run.
 
 In the sustained run 1,636 of the 1,901 plans that asked for 15 cells were
 read in full. Without mask changes a plan loses cells when more than four of
