@@ -332,6 +332,13 @@ below ``ob_port_xoff_on`` and the reserve is not reached. The reserve applies
 to both classes and does not depend on the registers, so no setting of the
 thresholds can make the buffer overflow.
 
+Cells read into a transmit FIFO no longer count, but a port reads at most one
+cell a slot. A burst toward one OM (up to 15 arrivals a slot in the full build)
+can therefore reach ``ob_xoff_on`` before the transmit FIFOs have filled, and
+the cells that the IMs have not yet sent wait for the xoff to clear. With every
+port of the OM stalled, the count stays where the full FIFOs leave it, so the
+xoff clears only when a port is released or declared stalled.
+
 The specification's derivation counts eight slots. This pipeline adds one. A
 cell is counted when it is linked, in the window two slots after it was on the
 link, and xoff is a register after the counts. If the count reaches the
