@@ -104,6 +104,7 @@ static struct {
   double delay_sum, shadow_sum, delay_min, delay_max;
   long delay_cells;
   long per_port_out[PORTS];
+  long per_port_lost[PORTS];   /* losses by the output port that missed the cell */
   long per_port_in[PORTS];
 } tb;
 
@@ -204,7 +205,8 @@ static uint32_t new_cell(int src, int dest, int tc, int fault) { return new_cell
 
 /* LOSS PLACE */
 
-static void note_loss(const cell_t *c) {
+static void note_loss(const cell_t *c, int port) {
+  tb.per_port_lost[port]++;
   if (tb.failed_cm >= 0 && ((c->cms_entered >> tb.failed_cm) & 1)) tb.lost_in_failed_cm++;
   else tb.lost_elsewhere++;
 }
@@ -292,7 +294,7 @@ static void mc_write_off(cell_t *c, int port) {
   } else {
     tb.mc_copies_lost++;
     tb.lost++;
-    note_loss(c);
+    note_loss(c, port);
   }
   mc_release(c);
 }
@@ -608,7 +610,7 @@ static void flow_skip_to(rsf_fifo_t *f, uint32_t id, int port) {
     } else if (skipped->state == CELL_ACCEPTED) {
       skipped->state = CELL_LOST;
       tb.lost++;
-      note_loss(skipped);
+      note_loss(skipped, port);
     }
   }
   if (rsf_fifo_count(f)) rsf_fifo_pop(f);
@@ -733,7 +735,7 @@ int tb_close_flows(void) {
           } else {
             c->state = CELL_LOST;
             tb.lost++;
-            note_loss(c);
+            note_loss(c, d);
             missing++;
           }
         }
@@ -768,6 +770,7 @@ void tb_restart(void) {
   tb.generated = tb.accepted = tb.delivered = tb.lost = tb.expected_drops = 0;
   memset(tb.fault_sent, 0, sizeof tb.fault_sent);
   memset(tb.per_port_out, 0, sizeof tb.per_port_out);
+  memset(tb.per_port_lost, 0, sizeof tb.per_port_lost);
   memset(tb.per_port_in, 0, sizeof tb.per_port_in);
 }
 
@@ -790,6 +793,8 @@ int tb_count(int which) {
 int tb_fault_sent(int fault) { return fault > 0 && fault < TB_FAULTS ? (int)tb.fault_sent[fault] : 0; }
 
 int tb_port_out(int port) { return (int)tb.per_port_out[port]; }
+
+int tb_port_lost(int port) { return (int)tb.per_port_lost[port]; }
 
 int tb_port_in(int port) { return (int)tb.per_port_in[port]; }
 
@@ -1054,6 +1059,9 @@ int tb_fx_reg(int which, int index) {
     case TB_REG_OB_MCAST_LOST: return (int)RSF_ADDR_OM((unsigned)index, RSF_OM_UNIT_OB, RSF_OB_MCAST_LOST);
     case TB_REG_OB_MCAST_REORDERED: return (int)RSF_ADDR_OM((unsigned)index, RSF_OM_UNIT_OB, RSF_OB_MCAST_REORDERED);
     case TB_REG_OB_MCAST_RESYNCS: return (int)RSF_ADDR_OM((unsigned)index, RSF_OM_UNIT_OB, RSF_OB_MCAST_RESYNCS);
+    case TB_REG_EG_STALLS: return (int)RSF_ADDR_EGRESS(module, lport, RSF_EG_STALLS);
+    case TB_REG_EG_STALL_DROPS: return (int)RSF_ADDR_EGRESS(module, lport, RSF_EG_STALL_DROPS);
+    case TB_REG_STALL_SLOTS: return (int)RSF_ADDR_GLOBAL(RSF_STALL_SLOTS);
     default: return -1;
   }
 }

@@ -87,6 +87,7 @@ int tb_errors(void);
 int tb_count(int which);
 int tb_fault_sent(int fault);
 int tb_port_out(int port);
+int tb_port_lost(int port);
 int tb_port_in(int port);
 double tb_delay(int which);
 void tb_clear_delay(void);
@@ -138,7 +139,10 @@ enum {
   TB_REG_OB_MCAST_COPIES,
   TB_REG_OB_MCAST_LOST,
   TB_REG_OB_MCAST_REORDERED,
-  TB_REG_OB_MCAST_RESYNCS
+  TB_REG_OB_MCAST_RESYNCS,
+  TB_REG_EG_STALLS,
+  TB_REG_EG_STALL_DROPS,
+  TB_REG_STALL_SLOTS
 };
 
 int tb_fx_reg(int which, int index);

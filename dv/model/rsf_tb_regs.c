@@ -31,7 +31,9 @@ enum {
   REG_OA_CONFIRMS,
   REG_OB_XOFF,
   REG_OB_QUEUED_CELLS,
-  REG_OB_PLACEMENT_DROPS
+  REG_OB_PLACEMENT_DROPS,
+  REG_EGRESS_LOST,
+  REG_EGRESS_STALL_DROPS
 };
 
 /* Drop reasons shared with rsf_tb_pkg::drop_e */
@@ -103,6 +105,12 @@ int tb_reg(int which, int index) {
     case REG_OB_QUEUED_CELLS: return (int)RSF_ADDR_OM((unsigned)index, RSF_OM_UNIT_OB, RSF_OB_QUEUED_CELLS);
     case REG_OB_PLACEMENT_DROPS:
       return (int)RSF_ADDR_OM((unsigned)index, RSF_OM_UNIT_OB, RSF_OB_PLACEMENT_DROPS);
+    case REG_EGRESS_LOST:
+      return (int)RSF_ADDR_EGRESS((unsigned)index / ports_per_module, (unsigned)index % ports_per_module,
+                                  EGRESS_LOST);
+    case REG_EGRESS_STALL_DROPS:
+      return (int)RSF_ADDR_EGRESS((unsigned)index / ports_per_module, (unsigned)index % ports_per_module,
+                                  EGRESS_STALL_DROPS);
     default: return -1;
   }
 }

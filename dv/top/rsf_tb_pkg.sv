@@ -81,6 +81,7 @@ package rsf_tb_pkg;
   import "DPI-C" function int tb_count(int which);
   import "DPI-C" function int tb_fault_sent(int fault);
   import "DPI-C" function int tb_port_out(int port);
+  import "DPI-C" function int tb_port_lost(int port);
   import "DPI-C" function int tb_port_in(int port);
   import "DPI-C" function real tb_delay(int which);
   import "DPI-C" function void tb_clear_delay();
@@ -124,7 +125,9 @@ package rsf_tb_pkg;
     REG_OA_CONFIRMS,  // index: OM
     REG_OB_XOFF,  // index: OM
     REG_OB_QUEUED_CELLS,  // index: OM
-    REG_OB_PLACEMENT_DROPS  // index: OM
+    REG_OB_PLACEMENT_DROPS,  // index: OM
+    REG_EGRESS_LOST,  // index: port
+    REG_EGRESS_STALL_DROPS
   } reg_e;
 
 endpackage

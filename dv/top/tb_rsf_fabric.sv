@@ -565,6 +565,20 @@ module tb_rsf_fabric;
     for (int r = 0; r < DROP_REASONS; r++)
       result.check(seen[r] == expected[r], $sformatf(
                    "drop reason %0d: counters say %0d, scoreboard %0d", r, seen[r], expected[r]));
+    if (seen[DROP_LOST] != expected[DROP_LOST]) report_port_losses();
+  endtask
+
+  // Ports where the egress loss counters and the scoreboard disagree. Cells
+  // lost before their stamp are counted in the IM, so they show here as well.
+  task automatic report_port_losses();
+    logic [31:0] lost;
+    logic [31:0] stall_drops;
+    for (int p = 0; p < P; p++) begin
+      apb_read(24'(tb_reg(REG_EGRESS_LOST, p)), lost);
+      apb_read(24'(tb_reg(REG_EGRESS_STALL_DROPS, p)), stall_drops);
+      if (lost + stall_drops != tb_port_lost(p))
+        $display("port %0d: LOST %0d, STALL_DROPS %0d, scoreboard lost %0d", p, lost, stall_drops, tb_port_lost(p));
+    end
   endtask
 
   // Cell counters of the ports and the transfer stages against the scoreboard

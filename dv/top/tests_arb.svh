@@ -478,7 +478,10 @@
     real busy;
     real busy_target;
     if (!$value$plusargs("slots=%d", window)) window = 3000;
-    warm = 500;
+    // The input buffers take about 1.5 ib_cells slots to fill with class 1 up
+    // to the admission limit, and class 0 backs up at the line cards while they
+    // do, so the window opens after that.
+    warm = 2 * CFG.ib_cells;
     set_mode_from_args();
     hot_om = K - 1;
     apb_write(24'(tb_reg(REG_CLASS_MAP, 0)), 32'h2);

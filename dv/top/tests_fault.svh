@@ -1630,6 +1630,12 @@
     no_drops(expected);
     fx_clear_wants();
     set_ctrl(1'b1, 1'b0);
+
+    // The first cell of a flow at its egress port sets the stamp context
+    // without a count, so a loss ahead of it leaves no gap. One cell of every
+    // flow sets every context before the first injection.
+    fx_close_gaps();
+    drain();
     start_traffic(PATTERN_UNIFORM, 1'b0, 0.3);
     wait_slots(100);
     fx_start_checks();

@@ -68,7 +68,10 @@
     FX_OB_MCAST_COPIES,
     FX_OB_MCAST_LOST,
     FX_OB_MCAST_REORDERED,
-    FX_OB_MCAST_RESYNCS
+    FX_OB_MCAST_RESYNCS,
+    FX_EG_STALLS,
+    FX_EG_STALL_DROPS,
+    FX_STALL_SLOTS
   } fx_reg_e;
 
   // The table clears itself for 1,024 cycles after reset.
@@ -146,6 +149,27 @@
       result.check(free_rows == CFG.ob_cells && queued == 0, $sformatf(
                    "OM %0d buffer after drain: %0d free rows, %0d queued", j, free_rows, queued));
     end
+  endtask
+
+  // A port held by the testbench for fewer slots than STALL_SLOTS is not yet
+  // declared stalled, so it still holds its cells.
+  task automatic mc_check_not_stalled(test_result result, int om, longint held_from);
+    logic [31:0] limit;
+    logic [31:0] value;
+    int declared = 0;
+    int dropped = 0;
+    apb_read(fx_addr(FX_STALL_SLOTS, 0), limit);
+    for (int l = 0; l < N; l++) begin
+      apb_read(fx_addr(FX_EG_STALLS, om * N + l), value);
+      declared += int'(value);
+      apb_read(fx_addr(FX_EG_STALL_DROPS, om * N + l), value);
+      dropped += int'(value);
+    end
+    result.check(slot_now() - held_from < longint'(limit), $sformatf(
+                 "ports of OM %0d held for %0d slots, STALL_SLOTS reads %0d", om, slot_now() - held_from, limit));
+    result.check(declared == 0 && dropped == 0, $sformatf(
+                 "ports of OM %0d held for %0d slots with STALL_SLOTS %0d: %0d stall declarations, %0d cells dropped",
+                 om, slot_now() - held_from, limit, declared, dropped));
   endtask
 
   // Stamp checks at the OM inputs, and the cells and copies the OMs wrote
@@ -449,11 +473,13 @@
     int om_copies_sent = 0;
     longint fall = -1;
     longint done = -1;
+    longint held_from;
     wait_slots(MC_CLEAR_SLOTS);
     apb_write(24'(tb_reg(REG_OB_XOFF_ON, 0)), 24);
     apb_write(24'(tb_reg(REG_OB_XOFF_OFF, 0)), 8);
     for (int l = 0; l < N; l++) stalled_ports[om*N+l] = 1'b1;
     ready_mode = 2;
+    held_from = slot_now();
 
     // fill the stalled OM past xoff with cells that all fit in it
     for (int k = 0; k < fill; k++) void'(tb_send_cell((k * 5) % P, om * N + k % N, 0, FAULT_NONE));
@@ -469,6 +495,7 @@
     result.check(empty_wait >= 0, "the unicast fill did not leave the IMs");
     apb_read(fx_addr(FX_OB_XOFF, om), value);
     result.check(value[0], $sformatf("OM %0d XOFF reads %0x with %0d cells in its stalled ports", om, value, fill));
+    mc_check_not_stalled(result, om, held_from);
 
     // one multicast cell per IM toward the stalled OM and at least one other OM
     for (int i = 0; i < K; i++) begin
@@ -507,6 +534,8 @@
     result.check(copies_held == 0, $sformatf(
                  "%0d of %0d multicast cells still owed copies to OMs out of xoff", copies_held, K));
     result.check(om_copies_sent == 0, $sformatf("%0d multicast copies reached OM %0d in xoff", om_copies_sent, om));
+
+    mc_check_not_stalled(result, om, held_from);
 
     // release and time the copies from the xoff fall
     stalled_ports = '0;
@@ -567,6 +596,7 @@
     real excess;
     longint fall = -1;
     longint done = -1;
+    longint held_from;
     wait_slots(MC_CLEAR_SLOTS);
 
     // pipeline latency from lone unicast cells
@@ -585,6 +615,7 @@
     apb_write(24'(tb_reg(REG_OB_XOFF_OFF, 0)), 8);
     for (int l = 0; l < N; l++) stalled_ports[om*N+l] = 1'b1;
     ready_mode = 2;
+    held_from = slot_now();
     accepted = tb_count(COUNT_ACCEPTED);
     for (int k = 0; k < fill; k++) void'(tb_send_cell((k * 5) % P, om * N + k % N, 0, FAULT_NONE));
     for (int t = 0; t < 400 && empty_wait < 0; t++) begin
@@ -599,6 +630,7 @@
     result.check(empty_wait >= 0, "the unicast fill did not leave the IMs");
     apb_read(fx_addr(FX_OB_XOFF, om), value);
     result.check(value[0], $sformatf("OM %0d XOFF reads %0x with %0d cells in its stalled ports", om, value, fill));
+    mc_check_not_stalled(result, om, held_from);
 
     // Each cell names one port of the stalled OM, so the copies that follow the
     // fall spread over its ports and do not raise xoff again.
@@ -650,6 +682,8 @@
     result.check(copies_held == 0, $sformatf(
                  "%0d of %0d multicast cells still owed copies to OMs out of xoff", copies_held, mc_id.size()));
     result.check(om_copies_sent == 0, $sformatf("%0d multicast copies reached OM %0d in xoff", om_copies_sent, om));
+
+    mc_check_not_stalled(result, om, held_from);
 
     // release and time the copies from the xoff fall
     stalled_ports = '0;
@@ -1033,6 +1067,9 @@
     // the line card is refilled a batch at a time to keep the model small
     for (int k = 0; k < cells; k += batch) begin
       while (tb_line_backlog(src) > batch) wait_slots(16);
+      if (k % 8192 == 0)
+        $display("slot %0d: %0d multicast cells given to the line card, %0d accepted", slot_now(), k,
+                 tb_mc_count(MC_CELLS));
       for (int b = 0; b < batch; b++) begin
         void'(tb_send_mcast(src, group, 0));
         if ((k + b) % 128 == 127) void'(tb_send_cell(src, far_port, 0, FAULT_NONE));
