@@ -456,7 +456,10 @@
   task automatic test_mcast_xoff(test_result result);
     int expected[DROP_REASONS];
     int om = K - 1;
-    int fill = 24 + 8 * N;  // every port holds about five cells downstream of the count
+    // A stalled port holds six cells past the class count, four in its transmit
+    // FIFO and two in the egress port. The fill puts four cells above the
+    // threshold, few enough to reach the OM before its xoff holds the IMs back.
+    int fill = 24 + 6 * N + 4;
     int window = 300;
     // The arbiters see the fall within two slots and a copy at the head of its
     // queue then needs no more than the zero-load latency limit.
@@ -483,14 +486,14 @@
 
     // fill the stalled OM past xoff with cells that all fit in it
     for (int k = 0; k < fill; k++) void'(tb_send_cell((k * 5) % P, om * N + k % N, 0, FAULT_NONE));
-    for (int t = 0; t < 400 && empty_wait < 0; t++) begin
+    while (slot_now() < held_from + 400 && empty_wait < 0) begin
       int queued = 0;
       wait_slots(1);
       for (int i = 0; i < K; i++) begin
         apb_read(24'(tb_reg(REG_IB_QUEUED_CELLS, i)), value);
         queued += int'(value);
       end
-      if (queued == 0 && tb_count(COUNT_ACCEPTED) == fill) empty_wait = t;
+      if (queued == 0 && tb_count(COUNT_ACCEPTED) == fill) empty_wait = int'(slot_now() - held_from);
     end
     result.check(empty_wait >= 0, "the unicast fill did not leave the IMs");
     apb_read(fx_addr(FX_OB_XOFF, om), value);
@@ -574,7 +577,7 @@
   task automatic test_mcast_xoff_queue(test_result result);
     int expected[DROP_REASONS];
     int om = K - 1;
-    int fill = 24 + 8 * N;
+    int fill = 24 + 6 * N + 4;
     int cells_per_im = 6;
     int window = 300;
     // zero-load limit, one copy a slot on each direct link, and the cells
@@ -618,14 +621,14 @@
     held_from = slot_now();
     accepted = tb_count(COUNT_ACCEPTED);
     for (int k = 0; k < fill; k++) void'(tb_send_cell((k * 5) % P, om * N + k % N, 0, FAULT_NONE));
-    for (int t = 0; t < 400 && empty_wait < 0; t++) begin
+    while (slot_now() < held_from + 400 && empty_wait < 0) begin
       int queued = 0;
       wait_slots(1);
       for (int i = 0; i < K; i++) begin
         apb_read(24'(tb_reg(REG_IB_QUEUED_CELLS, i)), value);
         queued += int'(value);
       end
-      if (queued == 0 && tb_count(COUNT_ACCEPTED) == accepted + fill) empty_wait = t;
+      if (queued == 0 && tb_count(COUNT_ACCEPTED) == accepted + fill) empty_wait = int'(slot_now() - held_from);
     end
     result.check(empty_wait >= 0, "the unicast fill did not leave the IMs");
     apb_read(fx_addr(FX_OB_XOFF, om), value);
