@@ -374,6 +374,7 @@
     int sent_before;
     int delivered_before;
     int mc_no_path = 0;
+    int missing;
     logic [31:0] mask;
     wait_slots(MC_CLEAR_SLOTS);
     for (int g = 0; g < 4; g++) begin
@@ -409,6 +410,10 @@
     result.check(tb_mc_count(MC_COPIES_DELIVERED) > delivered_before,
                  "no multicast copy left after the mask");
     drain();
+    // A removed copy is written off when a later cell of its flow passes it.
+    // Flows with no later cell are closed here, before the copies are counted.
+    missing = tb_close_flows();
+    result.check(missing == 0, $sformatf("%0d accepted cells or copies never left", missing));
     // Cells of the single-OM group from the backlog that were still at their line
     // cards when the link left have no path either, so N is a lower bound.
     result.check(tb_mc_count(MC_NO_PATH_CELLS) >= N, $sformatf(
@@ -457,9 +462,8 @@
     int expected[DROP_REASONS];
     int om = K - 1;
     // A stalled port holds six cells past the class count, four in its transmit
-    // FIFO and two in the egress port. The fill puts four cells above the
-    // threshold, few enough to reach the OM before its xoff holds the IMs back.
-    int fill = 24 + 6 * N + 4;
+    // FIFO and two in the egress port, so at least 2n cells of the fill count.
+    int fill = 24 + 8 * N;
     int window = 300;
     // The arbiters see the fall within two slots and a copy at the head of its
     // queue then needs no more than the zero-load latency limit.
@@ -478,13 +482,11 @@
     longint done = -1;
     longint held_from;
     wait_slots(MC_CLEAR_SLOTS);
-    apb_write(24'(tb_reg(REG_OB_XOFF_ON, 0)), 24);
-    apb_write(24'(tb_reg(REG_OB_XOFF_OFF, 0)), 8);
     for (int l = 0; l < N; l++) stalled_ports[om*N+l] = 1'b1;
     ready_mode = 2;
     held_from = slot_now();
 
-    // fill the stalled OM past xoff with cells that all fit in it
+    // fill the stalled OM with cells that all fit in it
     for (int k = 0; k < fill; k++) void'(tb_send_cell((k * 5) % P, om * N + k % N, 0, FAULT_NONE));
     while (slot_now() < held_from + 400 && empty_wait < 0) begin
       int queued = 0;
@@ -496,6 +498,13 @@
       if (queued == 0 && tb_count(COUNT_ACCEPTED) == fill) empty_wait = int'(slot_now() - held_from);
     end
     result.check(empty_wait >= 0, "the unicast fill did not leave the IMs");
+
+    // The thresholds drop only now. Set before the fill, the count of an
+    // arrival burst reaches 24 while the reads into the transmit FIFOs lag,
+    // and xoff holds the last cells of the fill in their IMs.
+    apb_write(24'(tb_reg(REG_OB_XOFF_ON, 0)), 24);
+    apb_write(24'(tb_reg(REG_OB_XOFF_OFF, 0)), 8);
+    wait_slots(2);
     apb_read(fx_addr(FX_OB_XOFF, om), value);
     result.check(value[0], $sformatf("OM %0d XOFF reads %0x with %0d cells in its stalled ports", om, value, fill));
     mc_check_not_stalled(result, om, held_from);
@@ -577,7 +586,7 @@
   task automatic test_mcast_xoff_queue(test_result result);
     int expected[DROP_REASONS];
     int om = K - 1;
-    int fill = 24 + 6 * N + 4;
+    int fill = 24 + 8 * N;
     int cells_per_im = 6;
     int window = 300;
     // zero-load limit, one copy a slot on each direct link, and the cells
@@ -613,9 +622,7 @@
     tb_clear_delay();
     tb_set_window(0, 0);
 
-    // stalled OM filled past xoff
-    apb_write(24'(tb_reg(REG_OB_XOFF_ON, 0)), 24);
-    apb_write(24'(tb_reg(REG_OB_XOFF_OFF, 0)), 8);
+    // stalled OM filled
     for (int l = 0; l < N; l++) stalled_ports[om*N+l] = 1'b1;
     ready_mode = 2;
     held_from = slot_now();
@@ -631,6 +638,13 @@
       if (queued == 0 && tb_count(COUNT_ACCEPTED) == accepted + fill) empty_wait = int'(slot_now() - held_from);
     end
     result.check(empty_wait >= 0, "the unicast fill did not leave the IMs");
+
+    // The thresholds drop only now. Set before the fill, the count of an
+    // arrival burst reaches 24 while the reads into the transmit FIFOs lag,
+    // and xoff holds the last cells of the fill in their IMs.
+    apb_write(24'(tb_reg(REG_OB_XOFF_ON, 0)), 24);
+    apb_write(24'(tb_reg(REG_OB_XOFF_OFF, 0)), 8);
+    wait_slots(2);
     apb_read(fx_addr(FX_OB_XOFF, om), value);
     result.check(value[0], $sformatf("OM %0d XOFF reads %0x with %0d cells in its stalled ports", om, value, fill));
     mc_check_not_stalled(result, om, held_from);
