@@ -225,32 +225,95 @@
     finish(result, 1'b0);
   endtask
 
-  // Every port sends maximum-size packets to the ports of OM 0 at once, so every ingress port
-  // has a packet open. The IM links a packet only once it is whole, so the cells held by open
-  // contexts at the ports of OM 0 never exceed 2kM. All packets must complete and leave.
+  // ---------------------------------------------------------------- PARTIAL PACKETS AT OM 0
+  // Cells of packets partly arrived at OM 0, counted from beat 0 of every cell
+  // on its input links by source port and class. A packet's last cell clears
+  // its context.
+  bit partial_watch = 1'b0;
+  int partial_beat[K+CFG.cms];
+  int partial_context[P][2];
+  int partial_cells;
+  int partial_most;
+
+  always @(posedge clk) begin
+    if (!partial_watch) begin
+      partial_beat = '{default: 0};
+      partial_context = '{default: '{0, 0}};
+      partial_cells = 0;
+      partial_most = 0;
+    end else begin
+      for (int l = 0; l < K + CFG.cms; l++) begin
+        rsf_link_beat_t beat;
+        rsf_tag_t tag;
+        rsf_seg_info_t seg;
+        int source;
+        beat = dut.om_link[0][l];
+        if (beat.kind != LINK_CELL) begin
+          partial_beat[l] = 0;
+          continue;
+        end
+        if (partial_beat[l] == 0) begin
+          tag = rsf_tag_t'(beat.side);
+          seg = rsf_seg_info_t'(beat.data[111:32]);
+          source = int'(tag.src_port);
+          if (seg.last) begin
+            partial_cells -= partial_context[source][tag.cls];
+            partial_context[source][tag.cls] = 0;
+          end else begin
+            partial_context[source][tag.cls]++;
+            partial_cells++;
+          end
+          if (partial_cells > partial_most) partial_most = partial_cells;
+        end
+        partial_beat[l] = (partial_beat[l] + 1) % 4;
+      end
+    end
+  end
+
+  // Every port sends maximum-size packets to the ports of OM 0, three rounds at
+  // once. The IM links a packet only once it is whole, so the cells of packets
+  // partly arrived at OM 0 stay within 2kM, and the open contexts of each port
+  // within 2k(M - 1), one packet per IM and class less its last cell. All
+  // packets must complete and leave.
   task automatic test_review_interleave(test_result result);
-    int bound = 2 * K * ((MAX_BYTES + PAYLOAD_BYTES - 1) / PAYLOAD_BYTES);
-    int most = 0;
+    int cells_max = (MAX_BYTES + PAYLOAD_BYTES - 1) / PAYLOAD_BYTES;
+    int om_bound = 2 * K * cells_max;
+    int port_bound = 2 * K * (cells_max - 1);
+    int port_most[N] = '{default: 0};
+    int port_over = 0;
+    int om_most;
     longint moved = cycle;  // last cycle a copy left
     set_class_map(8'b1010_1010);
+    partial_watch = 1'b1;
     for (int round = 0; round < 3; round++)
       for (int p = 0; p < P; p++) void'(pkt_send(p, p % N, round % 2, MAX_BYTES, FAULT_NONE));
 
     while (cycle < moved + 4000 && !(backlog() == 0 && pkt_count(COUNT_COPIES_DELIVERED) ==
                                       pkt_count(COUNT_COPIES_EXPECTED))) begin
-      int held = 0;
       longint delivered = pkt_count(COUNT_COPIES_DELIVERED);
       for (int l = 0; l < N; l++) begin
         int cells;
         read_partial(l, cells);
-        held += cells;
+        if (cells > port_most[l]) port_most[l] = cells;
+        if (cells > port_bound) port_over++;
       end
-      if (held > most) most = held;
       if (pkt_count(COUNT_COPIES_DELIVERED) != delivered) moved = cycle;
     end
-    $display("cells held by open contexts at OM 0: at most %0d, bound %0d", most, bound);
-    result.check(most <= bound, $sformatf("OM 0 held %0d cells of open packets, more than 2kM = %0d",
-                                          most, bound));
+    om_most = partial_most;
+    partial_watch = 1'b0;
+    $display("cells of packets partly arrived at OM 0: at most %0d, bound %0d", om_most, om_bound);
+    for (int l = 0; l < N; l++)
+      $display("port %0d open contexts: at most %0d cells, bound %0d", l, port_most[l], port_bound);
+    result.check(om_most > 0, "no partial packet was seen on the links into OM 0");
+    result.check(om_most <= om_bound, $sformatf(
+                 "OM 0 held %0d cells of packets partly arrived, more than 2kM = %0d", om_most, om_bound));
+    result.check(port_over == 0, $sformatf(
+                 "%0d reads of an OM 0 port's open contexts above 2k(M - 1) = %0d", port_over, port_bound));
+    for (int l = 0; l < N; l++) begin
+      longint value;
+      read_reassembly(l, RA_PARTIAL, value);
+      result.check(value == 0, $sformatf("port %0d PARTIAL_DISCARDS reads %0d", l, value));
+    end
     drain();
     finish(result);
   endtask
