@@ -568,6 +568,13 @@ lost after the stamp shows as a gap at its checker, and the gap count is the
 single count of such losses. The per-hop counters (CM CRC, OM CRC, link
 errors) say where a loss happened and are not added to it.
 
+A gap is counted only against a context the checker holds. The first cell
+of a context after a reset sets it without a count, so cells a flow loses
+ahead of its first checked cell after that reset show no gap and are counted
+only at the hop that dropped them. The gap counts therefore add up to the
+losses after the stamp only for flows that had a cell checked before each
+loss.
+
 An injected error is lost or counted like the real error it stands for, so
 the same rule holds under injection. The injector's own count (``INJ_DONE``)
 says how many hits were made, and for a link hit each one shows in exactly one
