@@ -593,8 +593,11 @@ idle direct link, and the stamp counters are kept through an IM restart
 - A flow is owed a marker when it is pending in the slot in which a CM
   leaves the service mask, or when one of its cells is sent on a CM link in
   that slot or in the four slots after it. Those are the slots in which cells
-  already bound to the CM can still be sent. A cell of the flow on the direct
-  link, or its marker, ends the debt.
+  already bound to the CM can still be sent. A flow is also owed a marker
+  when it stays pending through a whole age period of 1,024 slots with no
+  cell of it sent on a CM link. The periods follow each other from the IM's
+  own reset. A cell of the flow on the direct link, or its marker, ends the
+  debt.
 - In a slot in which direct link j carries no cell and no copy, and the
   direct link and OM j are in service, the IM sends one sync marker for a
   flow toward OM j that is owed one. The flows of OM j are numbered by source
@@ -624,12 +627,17 @@ loss inside a CM that leaves service is counted once the direct link has had a
 free slot for the flow's marker, at most one for each flow of that OM owed a
 marker ahead of it. A flow whose direct link is out of service stays owed
 until the link returns. A trailing loss on a CM that stays in service (a
-single link error) is counted only when a later cell of the flow arrives.
+single link error) is counted when a later cell of the flow arrives, or else
+through the age rule, 1,024 to 2,048 slots after the flow's last CM cell and
+once the direct link has had a free slot for the marker.
 
-Markers are limited to the CM removals because each one takes an OM row read
-and an egress cell slot of its port. Sent for every pending flow whenever the
+Markers are limited to the CM removals and to flows that went a whole age
+period without a CM cell, because each one takes an OM row read and an
+egress cell slot of its port. Sent for every pending flow whenever the
 direct link is idle, they lowered delivered / offered at Bernoulli 0.9
-uniform load from 0.9995 to 0.970 on the layout build.
+uniform load from 0.9995 to 0.970 on the layout build. A flow sends at most
+one age marker a period, so only flows slower than about one cell a period
+send them.
 
 Resets
 ------

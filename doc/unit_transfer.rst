@@ -139,8 +139,18 @@ stamp.
 ``cm_up_i`` (``mask_i.cm``) is registered in every phase 3. When a CM bit
 falls, every pending flag is copied into its owed flag, and for that slot and
 the next four (``OWE_SLOTS``) a CM cell sets the owed flag as well as the
-pending one. The flags are updated in phase 3 with the stamps and are cleared
-by ``rst_ni``.
+pending one.
+
+A third flag per flow, quiet, ages the pending flows. An age counter counts
+slots modulo ``AGE_SLOTS`` (1,024). In the last slot of each period every
+quiet flag with no CM cell of its flow in that slot is copied into its owed
+flag, and the quiet flags are then loaded with the pending flags. Within the
+period a CM cell of the flow, or the clear of its pending flag, clears its
+quiet flag. A flow is thus owed a marker once it has been pending for a whole
+period without a CM cell.
+
+The flags and the age counter are updated in phase 3 with the stamps and are
+cleared by ``rst_ni``.
 
 A round-robin pick (``rsf_rr_pick``) over the owed flags of each OM is
 registered every cycle. The flags and the pointer change only at the end of

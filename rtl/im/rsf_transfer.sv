@@ -478,36 +478,59 @@ module rsf_transfer
   // set wins over the clear. When a CM leaves service every pending flow is owed a marker, and
   // so is every flow with a CM cell in the next OWE_SLOTS slots, which covers the cells
   // already bound to that CM.
+  // A flow that stays pending through a whole age period without another CM cell is owed a
+  // marker too, so that the loss of its last cells on a CM that stays in service is counted.
+  // The period is long because each marker takes an egress cell slot, and only flows slower
+  // than one cell a period send them.
   localparam int unsigned OWE_SLOTS = 4;
+  localparam int unsigned AGE_SLOTS = 1024;
 
   logic [C-1:0] cm_up_q;
   logic [$clog2(OWE_SLOTS+1)-1:0] owe_slots_q;
+  logic [$clog2(AGE_SLOTS)-1:0] age_q;
+  logic [FLOWS-1:0] quiet_q[K];  // pending with no CM cell since the period began
+  logic [K-1:0][FLOWS-1:0] cm_set;
+  logic [K-1:0][FLOWS-1:0] pending_next;
   logic cm_left;
   logic owing;
+  logic age_end;
 
   assign cm_left = (cm_up_q & ~cm_up_i) != '0;
   assign owing = cm_left || owe_slots_q != '0;
+  assign age_end = age_q == '1;
+
+  always_comb begin
+    for (int unsigned om = 0; om < K; om++) begin
+      cm_set[om] = {FLOWS{bulk_bank[om]}} & cm_write;
+      pending_next[om] = (pending_q[om] & ~direct_clear[om]) | cm_set[om];
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       for (int unsigned om = 0; om < K; om++) begin
         pending_q[om] <= '0;
         owed_q[om] <= '0;
+        quiet_q[om] <= '0;
       end
       sync_pointer_q <= '0;
       cm_up_q <= '0;
       owe_slots_q <= '0;
+      age_q <= '0;
     end else if (phase_i == 2'd3) begin
       cm_up_q <= cm_up_i;
+      age_q   <= age_q + 1'b1;
       if (cm_left) begin
         owe_slots_q <= ($bits(owe_slots_q))'(OWE_SLOTS);
       end else if (owe_slots_q != '0) begin
         owe_slots_q <= owe_slots_q - 1'b1;
       end
       for (int unsigned om = 0; om < K; om++) begin
-        pending_q[om] <= (pending_q[om] & ~direct_clear[om]) | ({FLOWS{bulk_bank[om]}} & cm_write);
-        owed_q[om] <= ((owed_q[om] | (cm_left ? pending_q[om] : '0)) & ~direct_clear[om])
-            | ({FLOWS{owing && bulk_bank[om]}} & cm_write);
+        pending_q[om] <= pending_next[om];
+        quiet_q[om] <= age_end ? pending_next[om] : quiet_q[om] & pending_next[om] & ~cm_set[om];
+        owed_q[om] <= ((owed_q[om] | (cm_left ? pending_q[om] : '0)
+            | (age_end ? quiet_q[om] & ~cm_set[om] : '0)) & ~direct_clear[om])
+            | ({FLOWS{owing}} & cm_set[om]);
         if (sync_send[om]) begin
           sync_pointer_q[om] <= sync_flow_q[om] + 1'b1;
         end
