@@ -22,7 +22,10 @@ read returns a row one cycle after the bank access with a tag (link, slot
 parity). Every row passes its own SECDED decoder (one per group and bank) and
 is written into the buffer of its link. A multicast read carries a set of
 direct links in its tag (``copies``) and is written into the buffer of each. A
-corrected beat is stored corrected. A double error marks the cell bad.
+corrected beat is stored corrected. A double error marks the cell bad. The
+single-error flags of the valid rows are registered before they are summed,
+so ``ECC_CORRECTED`` and ``err_o`` bit 15 of the IM follow the read by one
+cycle. The decoder and the sum do not fit into one cycle after the bank read.
 
 Every access of bank b in a cycle was started in the same window cycle, so the
 rows that return together all belong to one slot (``a_bank_one_slot``), and at

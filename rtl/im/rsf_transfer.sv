@@ -91,15 +91,37 @@ module rsf_transfer
   logic [SLOTS-1:0][L-1:0][BEATS-1:0] seen_q;
   logic [SLOTS-1:0][MOD_W-1:0] bulk_om_q;
   logic [L-1:0] double_now;
+  logic [N-1:0][BANKS_PER_GROUP-1:0] corrected_q;  // rows read with a single-bit error
   logic [CORRECTED_W-1:0] corrected_now;
 
+  // The corrected flags are registered before they are counted and reported, because the
+  // decode and the sum do not fit in one cycle behind the bank read.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      corrected_q <= '0;
+    end else begin
+      for (int unsigned group = 0; group < N; group++) begin
+        for (int unsigned bank = 0; bank < BANKS_PER_GROUP; bank++) begin
+          corrected_q[group][bank] <= return_tag_i[group][bank].valid && single_error[group][bank];
+        end
+      end
+    end
+  end
+
   always_comb begin
-    double_now = '0;
     corrected_now = '0;
     for (int unsigned group = 0; group < N; group++) begin
       for (int unsigned bank = 0; bank < BANKS_PER_GROUP; bank++) begin
+        corrected_now = corrected_now + CORRECTED_W'(corrected_q[group][bank]);
+      end
+    end
+  end
+
+  always_comb begin
+    double_now = '0;
+    for (int unsigned group = 0; group < N; group++) begin
+      for (int unsigned bank = 0; bank < BANKS_PER_GROUP; bank++) begin
         if (return_tag_i[group][bank].valid) begin
-          corrected_now = corrected_now + CORRECTED_W'(single_error[group][bank]);
           if (return_tag_i[group][bank].slot == next_slot && double_error[group][bank]
               && 32'(return_tag_i[group][bank].link) < L) begin
             double_now[32'(return_tag_i[group][bank].link)%L] = 1'b1;
@@ -779,7 +801,7 @@ module rsf_transfer
   end
 
   assign reg_rsp_o = reg_rsp_q;
-  assign ecc_corrected_o = corrected_now != '0;
+  assign ecc_corrected_o = corrected_q != '0;
   assign ecc_drop_o = ecc_drops != '0;
 
   // ASSERTIONS
