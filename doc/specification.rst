@@ -749,8 +749,10 @@ Its input buffer keeps one open packet per ingress port outside the queues
 and links all of its cells into their queue when the last cell arrives, with
 the cells of one packet contiguous in the queue. A queue toward an OM then
 holds whole packets, so between one IM and one OM at most one packet per
-class is partly sent, unicast and multicast together, and an OM holds at most
-2k partial packets (2kM cells, 1,328 in the full build).
+class is partly sent, unicast and multicast together. An OM therefore holds
+at most 2k partial packets, packets with some but not all of their cells in
+the OM, and at most 2kM cells of them (1,328 in the full build, 80 in the
+layout build).
 
 An OM keeps the cells of a partial packet in its buffer. The egress port
 holds them as addresses in 128 contexts (source port and class) and reads
@@ -762,6 +764,17 @@ fails its CRC at the OM input or a CM is dropped there and shows as a missing
 cell. So a lost cell never yields a short packet. The egress port still
 checks unicast stamps, so a cell lost after its stamp is counted as a gap
 there as well, as "Loss accounting" asks.
+
+A context is open from the descriptor of a packet's first cell to that of
+its last, and an egress port takes one descriptor a slot while the OM writes
+up to k + CMs cells a slot. A packet whose cells have all arrived can
+therefore still be open at its port. The bound on partial packets above is
+the one the xoff rules below rely on. It does not bound the cells in open
+contexts, which are bounded per port instead. The OM keeps arrivals from one
+IM in link order, so the queue of one port and class holds the packets of
+each IM in the order they were sent. Without faults a port then has at most
+one open packet per IM and class, at most 2k(M - 1) cells. The open contexts
+of all n ports of an OM together can hold more than 2kM cells.
 
 A held row counts in the class occupancy of the OM until its last copy is
 read or released. The OM xoff cannot then deadlock on partial packets if

@@ -615,8 +615,12 @@ packet without completing it, while the count before the cell is at or above
 ``PARTIAL_MAX``, that packet and the cell are released instead, counted in
 ``PARTIAL_DISCARDS``, and the context goes to dropping (idle if ``last``).
 The reset value is 2kM (1,328 in the full build, 80 in the layout build).
-With complete-packet queueing in the IM a port never holds more, so the bound
-acts only on faults.
+With complete-packet queueing in the IM a port never holds more, because its
+open contexts hold at most one packet per IM and class, so the bound acts
+only on faults. The bound is per port. A packet stays open until its port
+has taken the descriptor of its last cell, one descriptor a slot, so under
+load the counts of the n ports of an OM add up to more than 2kM while at most
+2kM cells belong to packets that have not wholly arrived.
 
 Time is counted in units of 16 slots. A sweep reads one context a slot, in
 phase 3, so every context is visited every 128 slots. A context that takes a
