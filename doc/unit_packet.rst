@@ -275,6 +275,23 @@ first place in the next cycle until its last cell is linked, which keeps the
 packets contiguous in their queues. A port is left for the next one after the
 last cell of a packet.
 
+An entry is linked only while the tail of its queue is open and, for a
+multicast cell, the tails of its marker queues too, with the same flags the
+write placement uses (see "Tail room" in the input buffer section). The link
+step adds at most four entries a cycle to a queue and reads flags that
+already count the entries of the previous cycle, so a tail stays at or below
+20. A port whose next packet meets a closed tail is passed over. A packet
+that is partly linked and meets a closed tail stops the link step for the
+cycle, because another port's packet could otherwise enter one of its
+queues ahead of its last cell.
+
+Closed cells can then wait in the store, so the store tells the write
+placement which ports still have room for two entries, the next cell and one
+already on its way. A port without room is held at placement like a cell
+whose tail is closed. The store has room for an open packet of M cells
+behind at least 32 closed cells, so a packet can always close once the
+closed cells ahead of it are linked.
+
 An entry marked ``free`` goes back to the free-row FIFO of its group. The
 FIFO takes one row a cycle, so the link step frees a row only in a group
 whose read start does not release a row in that cycle, and at most one row a

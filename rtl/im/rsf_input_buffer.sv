@@ -181,6 +181,7 @@ module rsf_input_buffer
   logic [WRITES_W-1:0] written;
   logic [N-1:0] drop;
   logic [IM_QUEUES-1:0] tail_open;
+  logic [N-1:0] hold_room;
 
   for (genvar port = 0; port < N; port++) begin : g_meta
     assign cell_meta[port] = cell_i[port].meta;
@@ -197,6 +198,7 @@ module rsf_input_buffer
       .cell_meta_i   (cell_meta),
       .cell_ready_o  (cell_ready_o),
       .tail_open_i   (tail_open),
+      .hold_room_i   (hold_room),
       .read_busy_i   (write_blocked),
       .free_push_i   (free_push),
       .free_row_i    (free_row),
@@ -308,6 +310,7 @@ module rsf_input_buffer
       .mc_head_valid_o(mc_head_valid_o),
       .mc_head_oms_o  (mc_head_oms_o),
       .tail_open_o    (tail_open),
+      .hold_room_o    (hold_room),
       .cells_o        (queue_cells),
       .mc_enq_o       (mc_enq),
       .mc_closed_o    (mc_closed),

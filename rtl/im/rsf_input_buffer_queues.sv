@@ -38,6 +38,7 @@ module rsf_input_buffer_queues
     output logic              [     NUM_CLASSES-1:0][MAX_MODULES-1:0] mc_head_oms_o,
     // placement
     output logic              [       IM_QUEUES-1:0]                  tail_open_o,
+    output logic              [               N-1:0]                  hold_room_o,
     // status
     output logic              [         CELLS_W-1:0]                  cells_o,
     output logic              [   NUM_CLASSES-1:0][            ENQ_W-1:0] mc_enq_o,
@@ -83,6 +84,7 @@ module rsf_input_buffer_queues
         .rst_ni        (rst_ni),
         .phase_i       (phase_i),
         .enable_i      (enable_i),
+        .tail_open_i   (tail_open_o),
         .in_valid_i    (enq_valid_i),
         .in_queue_i    (enq_queue_i),
         .in_entry_i    (enq_entry_i),
@@ -94,6 +96,7 @@ module rsf_input_buffer_queues
         .free_valid_o  (free_valid_o),
         .free_row_o    (free_row_o),
         .free_port_o   (free_port_o),
+        .room_o        (hold_room_o),
         .closed_mcast_o(mc_closed),
         .held_cells_o  (held_cells),
         .discards_o    (discards_o),
@@ -109,6 +112,7 @@ module rsf_input_buffer_queues
     assign free_valid_o = '0;
     assign free_row_o = '0;
     assign free_port_o = '0;
+    assign hold_room_o = '1;
     assign discards_o = '0;
 
     logic unused_packet_inputs;

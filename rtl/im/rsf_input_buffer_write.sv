@@ -19,6 +19,7 @@ module rsf_input_buffer_write
     input  rsf_cell_meta_t   [               N-1:0]              cell_meta_i,
     output logic             [               N-1:0]              cell_ready_o,
     input  logic             [       IM_QUEUES-1:0]              tail_open_i,
+    input  logic             [               N-1:0]              hold_room_i,  // packet build
     // groups
     input  logic             [               N-1:0]              read_busy_i,
     input  logic             [               N-1:0]              free_push_i,
@@ -130,7 +131,8 @@ module rsf_input_buffer_write
       end
     end
 
-    assign port_open[port] = tail_open_i[port_queue[port]] && marker_closed == '0;
+    assign port_open[port] = tail_open_i[port_queue[port]] && marker_closed == '0
+        && hold_room_i[port];
   end
 
   // MOVERS

@@ -13,6 +13,7 @@ module rsf_pkt_hold
     input  logic                                                 rst_ni,
     input  logic             [                 1:0]              phase_i,
     input  logic                                                 enable_i,
+    input  logic             [       IM_QUEUES-1:0]              tail_open_i,
     // cells written, in order
     input  logic             [WRITES_PER_CYCLE-1:0]              in_valid_i,
     input  logic             [WRITES_PER_CYCLE-1:0][QUEUE_W-1:0] in_queue_i,
@@ -27,6 +28,8 @@ module rsf_pkt_hold
     output logic             [               N-1:0]              free_valid_o,
     output logic             [               N-1:0][ ROW_AW-1:0] free_row_o,
     output logic             [               N-1:0][LPORT_W-1:0] free_port_o,
+    // placement
+    output logic             [               N-1:0]              room_o,
     // status
     output logic [NUM_CLASSES-1:0][    CELLS_W-1:0]              closed_mcast_o,
     output logic             [         CELLS_W-1:0]              held_cells_o,
@@ -35,6 +38,7 @@ module rsf_pkt_hold
 );
 
   localparam int unsigned W = WRITES_PER_CYCLE;
+  localparam int unsigned K = CFG.modules;
   localparam int unsigned MAX_CELLS_PKT = pkt_max_cells(CFG);
   // Room for the largest open packet plus the closed cells that wait for the link step.
   localparam int unsigned DEPTH = 2 ** $clog2(MAX_CELLS_PKT + 4 * PAGE_CELLS);
@@ -152,6 +156,20 @@ module rsf_pkt_hold
     return (32'(port) == N - 1) ? '0 : port + 1'b1;
   endfunction
 
+  // A multicast cell also needs the tails of its marker queues.
+  function automatic logic tails_open(held_t held);
+    logic open;
+    open = tail_open_i[held.target];
+    if (32'(held.target) >= 2 * MAX_MODULES) begin
+      for (int unsigned om = 0; om < K; om++) begin
+        if (held.entry.oms[om] && !tail_open_i[uq_index(om, 32'(held.target[0]))]) begin
+          open = 1'b0;
+        end
+      end
+    end
+    return open;
+  endfunction
+
   logic sticky_q;
   logic [PORT_AW-1:0] sticky_port_q;
   logic [PORT_AW-1:0] rr_ptr_q;
@@ -178,6 +196,7 @@ module rsf_pkt_hold
     logic [GROUP_AW-1:0] group;
     held_t front;
     logic pending_sticky;
+    logic halt;
 
     current_valid = 1'b0;
     current = '0;
@@ -189,6 +208,7 @@ module rsf_pkt_hold
     port_done = '0;
     linked = '0;
     pending_sticky = sticky_q;
+    halt = 1'b0;
     pops = '0;
     link_valid = '0;
     link_queue = '0;
@@ -203,7 +223,7 @@ module rsf_pkt_hold
 
     for (int unsigned slot = 0; slot < W; slot++) begin
       // pick a port
-      if (active && !current_valid) begin
+      if (active && !current_valid && !halt) begin
         if (pending_sticky) begin
           current = sticky_port_q;
           current_valid = 1'b1;
@@ -242,6 +262,12 @@ module rsf_pkt_hold
             port_done[current] = 1'b1;
             current_valid = 1'b0;
           end
+        end else if (!tails_open(front)) begin
+          // A packet that is partly linked stops the step, so that no other packet enters
+          // its queues before its last cell.
+          halt = sticky_next && sticky_port_next == current;
+          port_done[current] = 1'b1;
+          current_valid = 1'b0;
         end else begin
           link_valid[32'(linked)%W] = 1'b1;
           link_queue[32'(linked)%W] = front.target;
@@ -343,6 +369,13 @@ module rsf_pkt_hold
   assign free_valid_o = free_valid;
   assign free_row_o = free_row;
   assign free_port_o = free_port;
+
+  // PLACEMENT ROOM
+  // Closed cells can wait for a full tail, so placement holds a port's next cell unless the
+  // store keeps room for it and for one cell already on its way.
+  for (genvar port = 0; port < N; port++) begin : g_room
+    assign room_o[port] = 32'(held_q[port]) + 2 <= DEPTH;
+  end
   assign closed_mcast_o = closed_mcast;
   assign held_cells_o = held_total;
   assign discards_o = discards;
