@@ -288,9 +288,9 @@ queues ahead of its last cell.
 Closed cells can then wait in the store, so the store tells the write
 placement which ports still have room for two entries, the next cell and one
 already on its way. A port without room is held at placement like a cell
-whose tail is closed. The store has room for an open packet of M cells
-behind at least 32 closed cells, so a packet can always close once the
-closed cells ahead of it are linked.
+whose tail is closed. The store is at least M + 32 entries deep, so an open
+packet can always grow to M cells once the closed cells ahead of it are
+linked.
 
 An entry marked ``free`` goes back to the free-row FIFO of its group. The
 FIFO takes one row a cycle, so the link step frees a row only in a group
