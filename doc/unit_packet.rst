@@ -648,10 +648,16 @@ whose last cell is more than ``TIMEOUT`` units old is released and counted in
 16 x ``TIMEOUT`` slots is discarded within 16 x (``TIMEOUT`` + 1) + 128
 slots of its last cell.
 
-The timeout must be longer than the longest gap between cells of one packet
-at the OM input. That gap is bounded by the OM's xoff, which lasts at most as
-long as the buffer needs to drain, so the reset value of 1,024 units
-(16,384 slots) covers a full buffer drained by one port.
+The timeout must be longer than the longest gap between the descriptors of
+one packet at its port. The cells of a packet reach the OM with gaps bounded
+by the OM's xoff, and at the port a class 1 packet also waits while class 0
+descriptors arrive at one a slot or faster. Two sources sending class 0
+packets of M cells to one port at line rate stop class 1 there for more than
+140 slots in the full build. Both waits last at most as long as the buffer
+needs to drain, so the reset value of 1,024 units (16,384 slots) covers a
+full buffer drained by one port. A shorter timeout can discard a packet that
+is still arriving, and its later cells then count again in
+``MISSING_DISCARDS``.
 
 Send
 ~~~~
