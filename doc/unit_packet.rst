@@ -275,6 +275,23 @@ first place in the next cycle until its last cell is linked, which keeps the
 packets contiguous in their queues. A port is left for the next one after the
 last cell of a packet.
 
+An entry is linked only while the tail of its queue is open and, for a
+multicast cell, the tails of its marker queues too, with the same flags the
+write placement uses (see "Tail room" in the input buffer section). The link
+step adds at most four entries a cycle to a queue and reads flags that
+already count the entries of the previous cycle, so a tail stays at or below
+20. A port whose next packet meets a closed tail is passed over. A packet
+that is partly linked and meets a closed tail stops the link step for the
+cycle, because another port's packet could otherwise enter one of its
+queues ahead of its last cell.
+
+Closed cells can then wait in the store, so the store tells the write
+placement which ports still have room for two entries, the next cell and one
+already on its way. A port without room is held at placement like a cell
+whose tail is closed. The store is at least M + 32 entries deep, so an open
+packet can always grow to M cells once the closed cells ahead of it are
+linked.
+
 An entry marked ``free`` goes back to the free-row FIFO of its group. The
 FIFO takes one row a cycle, so the link step frees a row only in a group
 whose read start does not release a row in that cycle, and at most one row a
@@ -615,8 +632,12 @@ packet without completing it, while the count before the cell is at or above
 ``PARTIAL_MAX``, that packet and the cell are released instead, counted in
 ``PARTIAL_DISCARDS``, and the context goes to dropping (idle if ``last``).
 The reset value is 2kM (1,328 in the full build, 80 in the layout build).
-With complete-packet queueing in the IM a port never holds more, so the bound
-acts only on faults.
+With complete-packet queueing in the IM a port never holds more, because its
+open contexts hold at most one packet per IM and class, so the bound acts
+only on faults. The bound is per port. A packet stays open until its port
+has taken the descriptor of its last cell, one descriptor a slot, so under
+load the counts of the n ports of an OM add up to more than 2kM while at most
+2kM cells belong to packets that have not wholly arrived.
 
 Time is counted in units of 16 slots. A sweep reads one context a slot, in
 phase 3, so every context is visited every 128 slots. A context that takes a
@@ -627,10 +648,16 @@ whose last cell is more than ``TIMEOUT`` units old is released and counted in
 16 x ``TIMEOUT`` slots is discarded within 16 x (``TIMEOUT`` + 1) + 128
 slots of its last cell.
 
-The timeout must be longer than the longest gap between cells of one packet
-at the OM input. That gap is bounded by the OM's xoff, which lasts at most as
-long as the buffer needs to drain, so the reset value of 1,024 units
-(16,384 slots) covers a full buffer drained by one port.
+The timeout must be longer than the longest gap between the descriptors of
+one packet at its port. The cells of a packet reach the OM with gaps bounded
+by the OM's xoff, and at the port a class 1 packet also waits while class 0
+descriptors arrive at one a slot or faster. Two sources sending class 0
+packets of M cells to one port at line rate stop class 1 there for more than
+140 slots in the full build. Both waits last at most as long as the buffer
+needs to drain, so the reset value of 1,024 units (16,384 slots) covers a
+full buffer drained by one port. A shorter timeout can discard a packet that
+is still arriving, and its later cells then count again in
+``MISSING_DISCARDS``.
 
 Send
 ~~~~
