@@ -687,6 +687,13 @@ module rsf_output_buffer
       .drained_o       (drained_o)
   );
 
+  // Rows accounted with the held copies. Without them the registered sum goes below zero once
+  // the ports hold more copies of shared rows than there are rows, so both are added at the
+  // width of that sum and the result wraps back to the capacity.
+  logic [CELL_COUNT_W+3:0] accounted;
+
+  assign accounted = rows_accounted + (CELL_COUNT_W + 4)'(held_copies_q);
+
   // ---------------------------------------------------------------- FATAL ERRORS
   logic parity_error;
 
@@ -786,7 +793,7 @@ module rsf_output_buffer
       .free_rows_i(32'(free_rows)),
       .queued_i   (32'(queued_cells)),
       .xoff_i     ({22'b0, guard_active, frozen_q, 6'b0, xoff_o}),
-      .accounted_i(32'(rows_accounted + (CELL_COUNT_W + 4)'(held_copies_q))),
+      .accounted_i(32'(accounted)),
       .transmit_i (32'(transmit_cells)),
       .reg_req_i  (reg_req_i),
       .reg_rsp_o  (reg_rsp_o)
@@ -802,8 +809,7 @@ module rsf_output_buffer
   // Every row is free or in use, and a row in use has as many copies as its reference count.
   // A pointer parity error dequeues a copy without its read, so the checks stop at the freeze.
   a_conservation :
-  assert property (!frozen_q |-> 32'(rows_accounted + (CELL_COUNT_W + 4)'(held_copies_q))
-      == CAPACITY);
+  assert property (!frozen_q |-> 32'(accounted) == CAPACITY);
   a_rows_in_use :
   assert property (32'(free_rows) + 32'(rows_in_use) == CAPACITY);
   a_copies :
