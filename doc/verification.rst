@@ -333,7 +333,9 @@ the link monitors and the drop counters as above.
      - every change is made, no lane 1 commit with one iteration, match
        counters agree, no drop
    * - ``class_priority``
-     - class 0 at half and class 1 at full line rate into every port of one OM
+     - class 0 at half and class 1 at full line rate into every port of one
+       OM, measured after a warm-up of 2 x ``ib_cells`` slots in which the
+       input buffers fill with class 1 up to the admission limit
      - class 0 keeps its throughput, class 1 xoff from its own occupancy, port
        busy time at least the OM model figure less 0.01
    * - ``admission``, ``admission_shift3``
@@ -386,7 +388,9 @@ only.
        cell and OM, and cells with no path are ingress no-path drops
    * - ``mcast_xoff``
      - copies to an OM in xoff wait and leave within the zero-load limit of
-       the xoff fall, and unicast to the other OMs keeps moving
+       the xoff fall, and unicast to the other OMs keeps moving. The fill of
+       the stalled OM goes in under the reset thresholds, which are lowered
+       once the IMs are empty, and no stalled port may be declared stalled
    * - ``mcast_xoff_queue``
      - as ``mcast_xoff`` with several multicast cells queued behind the head
        of every IM and unicast of the same class from every port. Copies to
@@ -709,8 +713,9 @@ build, where packets go up to 9,216 bytes.
        short
    * - ``review_interleave``
      - three rounds of largest packets from every port to the ports of OM 0
-     - cells held by open contexts of OM 0 (``STATUS``) never above 2kM, all
-       leave
+     - cells of packets partly arrived at OM 0, counted on its input links,
+       never above 2kM, the open contexts of each port (``STATUS``) never
+       above 2k(M - 1), no ``PARTIAL_DISCARDS``, all leave
    * - ``lost_middle``
      - a ten-cell unicast packet losing cell 4 and a multicast packet to
        three ports losing cell 6, each followed by a packet of the same
