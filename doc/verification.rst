@@ -486,7 +486,10 @@ like a cell but is not a lost cell.
    * - ``fault_classes``
      - every injection class once under traffic (links, control messages,
        RAMs, a CM out of service), each counted where it is detected, with
-       first error, log, event counts and interrupt causes
+       first error, log, event counts and interrupt causes. Every flow
+       carries one cell before the first injection, because the first cell
+       of a flow sets its egress stamp context and a loss ahead of it shows
+       no gap
    * - ``fault_reset_mcast``
      - reset in mid-traffic with multicast, then unit and table access in the
        first cycles after it
@@ -843,15 +846,17 @@ Not covered yet
 
 - The fabric targets on the full build run only in ``make top`` and
   ``make targets``, not in CI.
-- The rest of ``dv/top/runs`` ran once on the full build with ``+quick``.
-  83 of 91 lines pass. ``mcast_direct_mask``, ``mcast_admission``,
-  ``mcast_rewrite`` and ``mcast_all_groups`` stop on the queue assertion
-  ``a_tail_bound`` in the input buffer, ``mcast_xoff`` and
-  ``mcast_xoff_queue`` see OM 7's xoff low with 88 cells in its stalled
-  ports, ``class_priority`` misses the class 0 throughput and
-  ``fault_classes`` sees link errors beyond the injected ones. These are
-  open failures at full size, not yet triaged, and the lines pass on the
-  layout build.
+- The rest of ``dv/top/runs`` does not run on the full build in CI. We ran
+  57 of its lines there with ``+quick``, one or two at a time. 48 pass.
+  ``mcast_direct_mask``, ``mcast_admission``, ``mcast_rewrite`` and
+  ``mcast_all_groups`` stop on the queue assertion ``a_tail_bound`` in the
+  input buffer, an open RTL failure. ``mcast_xoff``, ``mcast_xoff_queue``,
+  ``class_priority`` and ``fault_classes`` expected what held only at the
+  layout sizes (the fill of the stalled OM, the warm-up before the class
+  window, a loss ahead of the first cell of a flow at its egress port). They
+  pass at full size with the test changes described above. The other 47
+  lines were not run again at full size. The full cell build simulates about
+  160 cycles per CPU second.
 - The packet suite at full size (``make top-pkt``) has not been run.
 - Cover properties in the RTL. Coverage is read from the Verilator coverage
   data by ``make coverage``.
