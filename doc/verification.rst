@@ -333,7 +333,9 @@ the link monitors and the drop counters as above.
      - every change is made, no lane 1 commit with one iteration, match
        counters agree, no drop
    * - ``class_priority``
-     - class 0 at half and class 1 at full line rate into every port of one OM
+     - class 0 at half and class 1 at full line rate into every port of one
+       OM, measured after a warm-up of 2 x ``ib_cells`` slots in which the
+       input buffers fill with class 1 up to the admission limit
      - class 0 keeps its throughput, class 1 xoff from its own occupancy, port
        busy time at least the OM model figure less 0.01
    * - ``admission``, ``admission_shift3``
@@ -386,7 +388,9 @@ only.
        cell and OM, and cells with no path are ingress no-path drops
    * - ``mcast_xoff``
      - copies to an OM in xoff wait and leave within the zero-load limit of
-       the xoff fall, and unicast to the other OMs keeps moving
+       the xoff fall, and unicast to the other OMs keeps moving. The fill of
+       the stalled OM goes in under the reset thresholds, which are lowered
+       once the IMs are empty, and no stalled port may be declared stalled
    * - ``mcast_xoff_queue``
      - as ``mcast_xoff`` with several multicast cells queued behind the head
        of every IM and unicast of the same class from every port. Copies to
@@ -482,7 +486,10 @@ like a cell but is not a lost cell.
    * - ``fault_classes``
      - every injection class once under traffic (links, control messages,
        RAMs, a CM out of service), each counted where it is detected, with
-       first error, log, event counts and interrupt causes
+       first error, log, event counts and interrupt causes. Every flow
+       carries one cell before the first injection, because the first cell
+       of a flow sets its egress stamp context and a loss ahead of it shows
+       no gap
    * - ``fault_reset_mcast``
      - reset in mid-traffic with multicast, then unit and table access in the
        first cycles after it
@@ -709,8 +716,9 @@ build, where packets go up to 9,216 bytes.
        short
    * - ``review_interleave``
      - three rounds of largest packets from every port to the ports of OM 0
-     - cells held by open contexts of OM 0 (``STATUS``) never above 2kM, all
-       leave
+     - cells of packets partly arrived at OM 0, counted on its input links,
+       never above 2kM, the open contexts of each port (``STATUS``) never
+       above 2k(M - 1), no ``PARTIAL_DISCARDS``, all leave
    * - ``lost_middle``
      - a ten-cell unicast packet losing cell 4 and a multicast packet to
        three ports losing cell 6, each followed by a packet of the same
@@ -838,15 +846,17 @@ Not covered yet
 
 - The fabric targets on the full build run only in ``make top`` and
   ``make targets``, not in CI.
-- The rest of ``dv/top/runs`` ran once on the full build with ``+quick``.
-  83 of 91 lines pass. ``mcast_direct_mask``, ``mcast_admission``,
-  ``mcast_rewrite`` and ``mcast_all_groups`` stop on the queue assertion
-  ``a_tail_bound`` in the input buffer, ``mcast_xoff`` and
-  ``mcast_xoff_queue`` see OM 7's xoff low with 88 cells in its stalled
-  ports, ``class_priority`` misses the class 0 throughput and
-  ``fault_classes`` sees link errors beyond the injected ones. These are
-  open failures at full size, not yet triaged, and the lines pass on the
-  layout build.
+- The rest of ``dv/top/runs`` does not run on the full build in CI. We ran
+  57 of its lines there with ``+quick``, one or two at a time. 48 pass.
+  ``mcast_direct_mask``, ``mcast_admission``, ``mcast_rewrite`` and
+  ``mcast_all_groups`` stop on the queue assertion ``a_tail_bound`` in the
+  input buffer, an open RTL failure. ``mcast_xoff``, ``mcast_xoff_queue``,
+  ``class_priority`` and ``fault_classes`` expected what held only at the
+  layout sizes (the fill of the stalled OM, the warm-up before the class
+  window, a loss ahead of the first cell of a flow at its egress port). They
+  pass at full size with the test changes described above. The other 47
+  lines were not run again at full size. The full cell build simulates about
+  160 cycles per CPU second.
 - The packet suite at full size (``make top-pkt``) has not been run.
 - Cover properties in the RTL. Coverage is read from the Verilator coverage
   data by ``make coverage``.
