@@ -444,6 +444,14 @@ is granted. The held copies are counted per port and added to
 include pending releases. A held row is not free, so the OM does not report
 itself drained while reassembly holds a copy.
 
+The ports can hold more copies of multicast rows than the buffer has rows,
+for example eight ports each holding the copies of a few hundred shared rows.
+Free rows plus queued copies plus pending starts, less the extra copies, then
+goes below zero. The registered sum is kept at its own width (log2(C) + 5
+bits) and the held copies are added at that width, so the result wraps back
+to exactly C. Any real loss or double release still shows as a different
+value.
+
 We check these properties with assertions in the packet build:
 
 - free rows plus queued copies plus pending starts plus held copies, less
@@ -939,6 +947,10 @@ read or released once, and ``FREE_ROWS``, ``QUEUED_CELLS``,
      - pass, ``FREE_ROWS`` equals the capacity less the rows with a copy
        still held after every port, 1,232 after port 0 and 2,048 after
        port 7
+   * - ``release_long``
+     - as ``release`` over 400 slots, which must end with at least 2,500
+       copies held
+     - pass, 3,300 copies held in 1,798 rows
    * - ``inject``
      - 20 single and 10 double row requests on ``ram_inject_i``, reads only
      - pass, 10 descriptors with ``error``, ``ECC_DROPS`` 10,

@@ -465,10 +465,13 @@ module tb_output_buffer_pkt;
   initial begin
     logic [31:0] data;
     longint unsigned start_delivered;
+    longint unsigned copies_held;
+    int unsigned min_held;
     int unsigned waited;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     if (!$value$plusargs("slots=%d", slots)) slots = 3000;
     if (!$value$plusargs("mode=%s", mode)) mode = "mixed";
+    if (!$value$plusargs("min_held=%d", min_held)) min_held = 0;
     process::self().srandom(seed);
     $display("mode %s seed %0d slots %0d", mode, seed, slots);
     reg_req = '0;
@@ -529,6 +532,11 @@ module tb_output_buffer_pkt;
         watch_rows = 1'b1;
         run_slots(slots);
         settle();
+        copies_held = left_with_ports();
+        $display("copies held %0d in %0d rows", copies_held, rows_held());
+        if (copies_held < 64'(min_held)) begin
+          fail($sformatf("only %0d copies held, the run needs %0d", copies_held, min_held));
+        end
         expect_reg(REG_QUEUED, 0, "queued cells with every copy held");
         expect_reg(REG_FREE, CAPACITY - rows_held(), "free rows with every copy held");
         expect_reg(REG_ACCOUNTED, CAPACITY, "rows accounted with every copy held");
