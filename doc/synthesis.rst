@@ -51,6 +51,17 @@ set by the caller.
   slang elaborates every instance as its own module, so a repeated submodule
   is still mapped once per instance. Submodules under 1,000 NAND2
   equivalents are flattened into their parent (``SYNTH_MINIMUM_KEEP_SIZE``).
+- The same four large modules (input buffer, transfer stage, output buffer
+  and ``rsf_output_buffer_pkt``) map with ``syn/abc_large.script`` instead of
+  the flow's scripts. Both flow scripts start with a choice pass over the
+  whole network (``dch``), and on the output buffer's top module of 340,301
+  gates that took ABC to 8.7 GB. The large script runs one round of the
+  flow's GIA steps (``&synch2``, ``&nf``) and the same buffering and sizing.
+  ``syn/synth.tcl`` runs the flow's synthesis script with that one ABC
+  script swapped in when ``RSF_ABC_SCRIPT`` is set, and fails if the flow
+  script no longer has the call it replaces. On ``rsf_egress_port`` the large
+  script gave 31,500 cells and +931.7 ps of setup slack against 30,586 cells
+  and +935.0 ps with the speed script.
 - The libraries are RVT. Setup is timed at the slow corner (WC) and hold at
   the fast corner (BC).
 - The packet units (``rsf_pkt_segmenter``, ``rsf_pkt_reassembly``,
@@ -176,10 +187,10 @@ change.
      - hold slack
      - command
    * - ``rsf_egress_port``
-     - 31,405
-     - 4,431.7
-     - +1,013.1
-     - +35.1
+     - 30,586
+     - 4,332.1
+     - +935.0
+     - +35.2
      - ``scripts/synth BUILD rsf_egress_port``
    * - ``rsf_fault_manager``
      - 25,919
@@ -263,6 +274,36 @@ change.
 The figures of ``rsf_link_delay`` and ``rsf_slot_timer`` come from an
 earlier run of the same flow (``SYNTH_JOBS=2 SYNTH_MEMORY_GB=2``), and their
 RTL has not changed since.
+
+The transfer stage was synthesized and timed whole, with the kept hierarchy
+and the large ABC script. Yosys peaked at 2.0 GB, and ABC mapped the top
+module and its submodules in 18 minutes. The run took 34 minutes of wall time on a machine
+shared with six other builds.
+
+.. list-table::
+   :header-rows: 1
+
+   * - module
+     - cells
+     - area (um2)
+     - setup slack
+     - hold slack
+     - command
+   * - ``rsf_transfer``
+     - 622,622
+     - 84,393.0
+     - -551.9
+     - +37.6
+     - ``SYNTH_TIMEOUT=7200 SYNTH_MEMORY_LIMIT_GB=13 scripts/synth BUILD rsf_transfer``
+   * - ``rsf_transfer_buffer``
+     - 15,361
+     - 2,119.7
+     - +1,090.0
+     - +61.3
+     - ``scripts/synth BUILD rsf_transfer_buffer``
+
+The transmit buffer row is the submodule run on its own, flat and with the
+speed script. Inside the transfer stage there are 15 of them, one per link.
 
 The input buffer was timed as a whole with the kept hierarchy and the area
 script. It finished in 44 minutes with a peak of 2.5 GB.
@@ -508,6 +549,30 @@ Every endpoint with less than 100 ps of setup slack is listed in
   summed into a register counter, all in one cycle. The FIFO part ends at
   1,477 ps, the decoder at 2,380 ps and the counter at 3,289 ps. The phase
   groups start at the 440 ps input budget.
+
+- ``rsf_transfer`` fails by 551.9 ps, with 33 endpoints failing, all of
+  them on one path. A bank row enters at ``return_row_i`` behind the 440 ps
+  input budget, its SECDED decoder (``g_group[*].g_bank[*].u_decoder``) is
+  done at 1,019 ps, and the 32 single-error flags are then summed into
+  ``corrected_now`` in the same cycle.
+
+  .. list-table::
+     :header-rows: 1
+
+     * - from
+       - to
+       - worst slack
+       - endpoints
+     * - ``return_row_i``
+       - ``ecc_corrected_o``
+       - -551.9
+       - 1
+     * - ``return_row_i``
+       - ``u_corrected_count`` (``value_o`` flops)
+       - -287.9 to -354.0
+       - 32
+
+  The stamps, the transmit buffers and the link outputs all pass.
 
 - ``rsf_input_buffer_plan`` fails by 475.5 ps. The 20 worst endpoints end
   in ``bulk_used_q``, from ``plan_i`` (the arbiter's plan,
