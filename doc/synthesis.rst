@@ -100,8 +100,15 @@ Runs are scheduled by the script:
      - 1,800 s
      - CPU time limit of each process of a run
    * - ``SYNTH_WALL_TIMEOUT``
-     - 4 times ``SYNTH_TIMEOUT``
+     - 4 times the CPU limit
      - wall time limit for synthesis and for timing, each
+   * - ``SYNTH_LARGE_TIMEOUT``
+     - 7,200 s
+     - CPU time limit in place of ``SYNTH_TIMEOUT`` for the large modules
+   * - ``SYNTH_LARGE_MEMORY_LIMIT_GB``
+     - 12
+     - memory limit in place of ``SYNTH_MEMORY_LIMIT_GB`` for the large
+       modules
    * - ``SYNTH_CORES``
      - 1
      - cores given to the flow
@@ -109,10 +116,9 @@ Runs are scheduled by the script:
      - 100
      - setup slack below which every endpoint is listed
 
-The build machines are shared, so one run at a time is the default. With
-``SYNTH_JOBS`` above 1 the input buffer, transfer stage, output buffer and the
-input and output module wrappers still run one at a time, because each needs
-several GB. The script prints one line per module with cells, macros, area in
+The build machines are shared, so one run at a time is the default. The large modules are the input buffer, the transfer stage, both output
+buffers and the input and output module wrappers. With ``SYNTH_JOBS`` above 1
+they still run one at a time, because each needs several GB. The script prints one line per module with cells, macros, area in
 square microns (macros included), worst setup and hold slack in picoseconds,
 wall time and peak memory. It writes the same with the worst paths' start and
 end to ``build/syn/summary.txt``, and the tight endpoints to
