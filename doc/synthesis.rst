@@ -175,13 +175,13 @@ the macros (area in square microns). Every row comes from
 command column gives a setting. Wall time depends strongly on the load of the
 machine and is not given.
 
-The input arbiter and plan stage rows were taken by their designers on the
-current RTL with the same script. The output buffer changed after most of
-its rows were run (it gained a descriptor path, ``rsf_output_buffer_desc``
-and ``rsf_output_buffer_desc_plan``, and its link block changed), so its
-submodule rows other than occupancy and inject describe the previous RTL and
-must be run again. The whole input buffer was run before the plan stage
-change.
+The input arbiter and plan stage rows were taken by their designers with
+the same script, the plan stage before its stage-2 changes. The output buffer
+changed after most of its rows were run (it gained a descriptor path,
+``rsf_output_buffer_desc`` and ``rsf_output_buffer_desc_plan``, and its link
+block changed), so its submodule rows other than occupancy and inject
+describe the previous RTL. The whole input buffer, the transfer stage and
+the egress port were run on the current RTL.
 
 .. list-table::
    :header-rows: 1
@@ -311,8 +311,9 @@ shared with six other builds.
 The transmit buffer row is the submodule run on its own, flat and with the
 speed script. Inside the transfer stage there are 15 of them, one per link.
 
-The input buffer was timed as a whole with the kept hierarchy and the area
-script. It finished in 44 minutes with a peak of 2.5 GB.
+The input buffer was timed whole on the current RTL in the same way. Yosys
+took 29 minutes and peaked at 2.6 GB, and ABC took 14 minutes over all its
+modules.
 
 .. list-table::
    :header-rows: 1
@@ -324,11 +325,11 @@ script. It finished in 44 minutes with a peak of 2.5 GB.
      - hold slack
      - command
    * - ``rsf_input_buffer`` (148 macros)
-     - 773,841
-     - 216,915.4
-     - -2,347.4
-     - -1.9
-     - ``SYNTH_TIMEOUT=7200 scripts/synth BUILD rsf_input_buffer``
+     - 792,346
+     - 218,584.6
+     - -2,978.8
+     - -1.5
+     - ``SYNTH_TIMEOUT=7200 SYNTH_MEMORY_LIMIT_GB=13 scripts/synth BUILD rsf_input_buffer``
 
 The output buffer was synthesized whole in the same way, on the RTL before
 the unpacked row arrays and the tag-first CRC of the link block. Synthesis
@@ -478,7 +479,7 @@ Failing and tight paths
 Every endpoint with less than 100 ps of setup slack is listed in
 ``build/syn/tight.txt``, up to 200 per module.
 
-- ``rsf_input_buffer`` fails by 2,347.4 ps, with 18,302 endpoints failing.
+- ``rsf_input_buffer`` fails by 2,978.8 ps, with 1,586 endpoints failing.
   The groups below come from a second OpenSTA pass on the same netlist that
   lists every failing endpoint.
 
@@ -489,35 +490,46 @@ Every endpoint with less than 100 ps of setup slack is listed in
        - to
        - worst slack
        - endpoints
-     * - ``frozen_q`` through ``u_write``
-       - queue enqueue (``g_queue[*].u_queue``)
-       - -2,347.4
-       - 10,458
-     * - ``frozen_q`` through ``u_write``
-       - ``markers_q``, ``mcast_cells_q``, ``mc_number_q``, ``enq_counts_q``,
-         ``enq_acc_q``, written and parity counters
-       - -1,854.8 to -2,306.1
-       - 261
-     * - ``u_plan``
-       - ``reads_pending_q``
-       - -1,944.3
-       - 6
-     * - ``u_plan``
-       - queue dequeue (``g_queue[*].u_queue``)
-       - -1,509.2
-       - 6,224
-     * - ``plan_i``
-       - ``u_plan``
-       - -1,357.1
-       - 63
+     * - ``u_plan/bulk_item_q``, ``u_plan/head_entry_q``
+       - ``u_plan/starts_o``
+       - -2,978.8
+       - 944
+     * - ``u_plan/bulk_item_q``
+       - ``mc_no_path_o``, ``credit_o``, ``deq_markers_o``, ``deq_count_o``,
+         ``om_drops_o``, ``link_plan_o`` of ``u_plan``
+       - -1,487.4 to -2,024.7
+       - 198
+     * - ``u_plan/bulk_item_q``
+       - ``u_plan/passed_q``
+       - -1,614.1
+       - 176
+     * - ``phase_i``
+       - ``u_written_count``
+       - -902.3
+       - 32
+     * - ``phase_i``
+       - ``u_write`` outputs and state (``open_rows_o``, ``wait_q``,
+         ``last_group_q``, ``start_port_o`` and others)
+       - -482.4
+       - 222
+     * - ``plan_i``, ``phase_i``
+       - ``u_plan/mc_used_q``, ``used_q``
+       - -49.8
+       - 14
 
-  ``frozen_q`` drives 76 loads from one flop and arrives 554 ps after the
-  clock, and the accept and row hand-out over the four writes of a cycle in
-  ``u_write`` then take about 2.5 ns before the enqueue. The plan rows are the
-  plan stage's own failures seen from outside. Every hold violation
-  (6,248 endpoints, worst -1.9 ps) is a bank macro data pin fed straight
-  from the ``stage1_q`` flops of ``u_banks``, which hold fixing in layout
-  will buffer.
+  The stage-2 logic of the plan stage takes about 120 gate levels from
+  ``bulk_item_q`` to the bank starts, all in one cycle. The write paths start
+  at the 440 ps input budget of ``phase_i``. The earlier worst group, from
+  ``frozen_q`` through ``u_write`` into the queue enqueue, no longer fails.
+  Every hold violation (6,528 endpoints, worst -1.5 ps) is a bank macro data
+  pin fed straight from the ``stage2_q`` flops of ``u_banks``, which hold
+  fixing in layout will buffer.
+
+  The large ABC script maps the plan stage in one round, without the
+  flow's depth passes, so its figure here may be worse than a speed-script
+  run of the plan stage alone. That run was stopped after 17 minutes of ABC
+  without a result, so the figures of ``rsf_input_buffer_plan`` in this note
+  are from the RTL before the stage-2 changes.
 
 - ``rsf_output_buffer`` fails by 1,126.1 ps, with 51,747 endpoints failing.
   These are the groups among the 200 worst endpoints.
@@ -674,64 +686,6 @@ Inside the output buffer the submodules count as follows.
 
 No fabric figure is given yet, because the transfer stage has no full-size
 figure.
-
-Units not timed
----------------
-
-.. list-table::
-   :header-rows: 1
-
-   * - unit
-     - outcome
-   * - ``rsf_transfer``
-     - With the slot views (see the RTL changes) the run passed the coarse
-       and fine passes and mapped all 15 CRC and 64 SECDED submodules. The
-       top module then went to ABC as one network of 843,472 gates, and the
-       kernel killed the run when the machine ran out of memory, after
-       61 minutes (31 minutes of CPU, 5.1 GB for Yosys and 2.7 GB for ABC).
-       Most of those gates load ``beat_q``, where each of the 120 buffer
-       rows is an AND-OR of 320 bits over the eight groups.
-
-The cause is the size of that one network. On the output buffer, ABC
-needed 8.7 GB for 340,301 gates, so a top module of about 800,000 gates
-needs more memory than the build machine has. The kept hierarchy did not
-help, because every large block of the transfer stage was written in its top
-module.
-
-The current transfer stage keeps the transmit buffer of each link in its own
-``rsf_transfer_buffer``. The sizing pass gives its top module 21,431
-word-level cells, 238,444 wire bits and 26,751 flop bits, about 316,000
-two-input gates by the rough count of ``syn/cell_sources.py``, which is near
-the output buffer's top module. The stamps are now the largest block.
-
-.. list-table::
-   :header-rows: 1
-
-   * - block of the ``rsf_transfer`` top module
-     - gates
-     - flop bits
-   * - stamp updates (1,024 counters with their bulk and direct writes)
-     - 156,100
-     - 18,432
-   * - link outputs and the CRC tag map
-     - 64,000
-     - 6,005
-   * - stamp reads (bulk bank select, stamp base)
-     - 59,300
-     - 0
-   * - everything else
-     - 36,700
-     - 2,314
-
-The figures come from ``do-yosys-canonicalize``, ``syn/coarse_stat.tcl``
-(word level) and ``syn/cell_sources.py``. A stamp bank per OM in a submodule
-of its own would take about half of the remaining network out of the top
-module. The full run of the current transfer stage has not been made.
-
-Before the slot views, elaboration of the transfer stage alone took
-11 minutes and left 10.7 million wire bits, and the coarse pass did not end.
-The machine was shared with six to eight other builds throughout, and a run
-got between a third of a core and one core.
 
 Not run
 -------
