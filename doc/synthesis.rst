@@ -116,9 +116,10 @@ Runs are scheduled by the script:
      - 100
      - setup slack below which every endpoint is listed
 
-The build machines are shared, so one run at a time is the default. The large modules are the input buffer, the transfer stage, both output
-buffers and the input and output module wrappers. With ``SYNTH_JOBS`` above 1
-they still run one at a time, because each needs several GB. The script prints one line per module with cells, macros, area in
+The build machines are shared, so one run at a time is the default. The
+large modules are the input buffer, the transfer stage, both output buffers
+and the input and output module wrappers. With ``SYNTH_JOBS`` above 1 they
+still run one at a time, because each needs several GB. The script prints one line per module with cells, macros, area in
 square microns (macros included), worst setup and hold slack in picoseconds,
 wall time and peak memory. It writes the same with the worst paths' start and
 end to ``build/syn/summary.txt``, and the tight endpoints to
@@ -684,8 +685,12 @@ Inside the output buffer the submodules count as follows.
        ``rsf_output_buffer_regs``
      - 1 each
 
-No fabric figure is given yet, because the transfer stage has no full-size
-figure.
+With the rows of this note, the cell build comes to 30,507,033 cells and
+6,123,026.7 square microns. The output buffer row is from the RTL before its
+latest changes and gives half of that sum (15,521,808 cells), followed by the
+input buffers (6,338,768) and the transfer stages (4,980,976). The sum is
+worked out by hand from the table rows, because ``scripts/synth`` prints a
+fabric figure only when every unit finishes in one run.
 
 Not run
 -------
