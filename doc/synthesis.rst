@@ -65,11 +65,13 @@ set by the caller.
 - The libraries are RVT. Setup is timed at the slow corner (WC) and hold at
   the fast corner (BC).
 - The packet units (``rsf_pkt_segmenter``, ``rsf_pkt_reassembly``,
-  ``rsf_output_buffer_desc``) and ``rsf_output_buffer_pkt`` are read from the
-  packet file list, which ``syn/config.mk`` selects by module name.
-  ``rsf_output_buffer_pkt`` (in ``syn/``) is the output buffer with
-  ``PACKET`` set, and it runs with the kept hierarchy and the area script
-  like the cell build's output buffer.
+  ``rsf_pkt_reg_area``, ``rsf_output_buffer_desc``) and
+  ``rsf_output_buffer_pkt`` are read from the packet file list, which
+  ``syn/config.mk`` selects by module name. ``rsf_output_buffer_pkt`` (in
+  ``syn/``) is the output buffer with ``PACKET`` set, and it runs like the
+  cell build's output buffer. ``make synth`` runs the cell units first and
+  then the packet units other than the descriptor block, which is part of
+  ``rsf_output_buffer_pkt``.
 
 A module that is too large to finish can be sized before ABC. The flow's
 ``do-yosys-canonicalize`` step writes the elaborated design, and

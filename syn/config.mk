@@ -18,7 +18,8 @@ export SDC_FILE           = $(RSF_HOME)/syn/constraint.sdc
 # The packet units and the packet output buffer are only in the packet file list. The caller's
 # file list is overridden for them, and the buffer gets the kept hierarchy and area script of
 # the cell build's output buffer.
-RSF_PACKET_TOPS = rsf_output_buffer_pkt rsf_output_buffer_desc rsf_pkt_segmenter rsf_pkt_reassembly
+RSF_PACKET_TOPS = rsf_output_buffer_pkt rsf_output_buffer_desc rsf_pkt_segmenter rsf_pkt_reassembly \
+                  rsf_pkt_reg_area
 ifneq ($(filter $(DESIGN_NAME),$(RSF_PACKET_TOPS)),)
   override RSF_FILE_LIST := rtl/rsf_fabric_pkt.f
   export VERILOG_FILES += $(RSF_HOME)/syn/rsf_output_buffer_pkt.sv
