@@ -41,27 +41,26 @@ set by the caller.
 - ``RSF_ASAP7_MACROS`` is defined, so every RAM wrapper over 4,096 bits is
   tiled onto fakeram macros (``rsf_ram_sp_asap7``, ``rsf_ram_1r1w_asap7``).
   Smaller arrays stay in flops.
-- The input buffer, transfer stage and output buffer run with
-  ``SYNTH_HIERARCHICAL=1`` and ``ABC_AREA=1``. Flat, the output buffer
-  reached 1,252,316 gates before mapping and used 16 minutes of CPU before
-  ABC started, and the speed script spent more than 16 minutes of ABC on one
-  56,000-gate transmit FIFO (``rsf_output_buffer_tx``) without finishing.
-  The area script maps once with a delay target and then sizes gates for the
-  clock, so its slack is a little pessimistic against the speed script.
-  slang elaborates every instance as its own module, so a repeated submodule
-  is still mapped once per instance. Submodules under 1,000 NAND2
+- The input buffer, transfer stage and both output buffers keep their
+  submodules (``SYNTH_HIERARCHICAL=1``). Flat, the output buffer reached
+  1,252,316 gates before mapping and used 16 minutes of CPU before ABC
+  started. slang elaborates every instance as its own module, so a repeated
+  submodule is still mapped once per instance. Submodules under 1,000 NAND2
   equivalents are flattened into their parent (``SYNTH_MINIMUM_KEEP_SIZE``).
-- The same four large modules (input buffer, transfer stage, output buffer
-  and ``rsf_output_buffer_pkt``) map with ``syn/abc_large.script`` instead of
-  the flow's scripts. Both flow scripts start with a choice pass over the
-  whole network (``dch``), and on the output buffer's top module of 340,301
-  gates that took ABC to 8.7 GB. The large script runs one round of the
-  flow's GIA steps (``&synch2``, ``&nf``) and the same buffering and sizing.
-  ``syn/synth.tcl`` runs the flow's synthesis script with that one ABC
-  script swapped in when ``RSF_ABC_SCRIPT`` is set, and fails if the flow
-  script no longer has the call it replaces. On ``rsf_egress_port`` the large
-  script gave 31,500 cells and +931.7 ps of setup slack against 30,586 cells
-  and +935.0 ps with the speed script.
+- The same four modules map with ``syn/abc_large.script`` instead of the
+  flow's scripts. Both flow scripts start with a choice pass over the whole
+  network (``dch``), which took ABC to 8.7 GB on the output buffer's top
+  module of 340,301 gates, and the speed script spent more than 16 minutes
+  on one 56,000-gate transmit FIFO (``rsf_output_buffer_tx``) without
+  finishing. The large script runs one round of the flow's GIA steps
+  (``&synch2``, ``&nf``) with the clock as delay target, then the same
+  buffering and sizing. On ``rsf_egress_port`` it gave 31,500 cells and
+  +931.7 ps of setup slack against 30,586 cells and +935.0 ps with the speed
+  script. It does not restructure deep logic for depth as the speed script
+  does, so a deep cone may come out slower than it would there.
+- ``syn/synth.tcl`` runs the flow's synthesis script with the ABC script
+  named by ``RSF_ABC_SCRIPT`` swapped in, and stops with an error if the flow
+  script no longer has the call it replaces.
 - The libraries are RVT. Setup is timed at the slow corner (WC) and hold at
   the fast corner (BC).
 - The packet units (``rsf_pkt_segmenter``, ``rsf_pkt_reassembly``,
