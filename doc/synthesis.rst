@@ -333,8 +333,11 @@ modules.
      - -1.5
      - ``SYNTH_TIMEOUT=7200 SYNTH_MEMORY_LIMIT_GB=13 scripts/synth BUILD rsf_input_buffer``
 
-The output buffer was synthesized whole in the same way, on the RTL before
-the unpacked row arrays and the tag-first CRC of the link block. Synthesis
+Its cells are mostly in the 18 queues (318,527), the banks (151,265), the
+nine FIFOs of free rows and pages (135,574) and the plan stage (122,190).
+
+The output buffer was synthesized whole with the kept hierarchy and the
+flow's area script, on the RTL before the unpacked row arrays and the tag-first CRC of the link block. Synthesis
 took 100 minutes of wall time (27 minutes of CPU in Yosys), and timing took
 another 32 minutes. Yosys peaked at 4.3 GB, and ABC reached 8.7 GB on the top
 module, which it mapped as one network of 340,301 gates.
@@ -360,15 +363,13 @@ Its cells are mostly in the top module (581,676), the eight transmit FIFOs
 (404,296), the 30 CRC blocks of the links (166,515) and the 15 link blocks
 (149,183).
 
-Its cells are mostly in the 18 queues (356,928), the banks (173,241) and
-the nine FIFOs of free rows and pages (129,884). Apart from the input
-buffer, no module or submodule has a hold violation, and every other run
+Apart from the input buffer, no module or submodule has a hold violation, and every other run
 except the packet reassembly and the descriptor block has at least 30 ps of
 hold slack.
 
 The submodules below were run on their own, flat and with the speed script.
-They stand in for the units that did not finish (see below), and each is
-timed against the port budgets above, as if it were a unit.
+Each is timed against the port budgets above, as if it were a unit, so they
+show a submodule's own paths where the whole run is pessimistic or old.
 
 .. list-table::
    :header-rows: 1
