@@ -534,8 +534,9 @@ Every endpoint with less than 100 ps of setup slack is listed in
   without a result, so the figures of ``rsf_input_buffer_plan`` in this note
   are from the RTL before the stage-2 changes.
 
-- ``rsf_output_buffer`` fails by 1,126.1 ps, with 51,747 endpoints failing.
-  These are the groups among the 200 worst endpoints.
+- ``rsf_output_buffer`` fails by 1,126.1 ps, with 51,747 endpoints failing,
+  in the run on the RTL before the unpacked row arrays. These are the groups
+  among the 200 worst endpoints.
 
   .. list-table::
      :header-rows: 1
