@@ -464,8 +464,34 @@ data of the link table macro (``u_links``). Its worst hold path is the flop
 ``context_wdata`` straight into the data pin of the context macro
 (``u_contexts``), which is the same case as the input buffer banks and is
 left to hold fixing in layout. The descriptor block of the output buffer has
-the same case on its word macros (``store_word_q`` into ``u_words``). The packet build's output buffer
-(``rsf_output_buffer_pkt``) has not been run.
+the same case on its word macros (``store_word_q`` into ``u_words``).
+
+The packet build's output buffer was synthesized whole on the current RTL,
+with the kept hierarchy and the large ABC script. Yosys took about 60 minutes
+of wall time and peaked near 5 GB, 26 minutes of it in ABC.
+
+.. list-table::
+   :header-rows: 1
+
+   * - module
+     - cells
+     - area (um2)
+     - setup slack
+     - hold slack
+     - command
+   * - ``rsf_output_buffer_pkt`` (256 macros)
+     - 2,175,181
+     - 408,163.7
+     - not timed
+     - not timed
+     - ``scripts/synth BUILD rsf_output_buffer_pkt``
+
+Its cells are mostly in the top module of the buffer (718,994), the eight
+transmit FIFOs (627,852), the 48 flop arrays of ``rsf_ram_1r1w`` under 4,096
+bits (405,248) and the 15 link blocks (141,283). The descriptor block and
+its plan take 30,855 and 16,579. Its timing was still running when these
+notes were written, so the slack columns are empty. The cell build's output
+buffer has not been run on the current RTL.
 
 The occupancy and inject rows are from the current RTL. The occupancy block
 now registers the sum of accounted rows, so the path from ``row_count_i`` to
