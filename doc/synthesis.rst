@@ -482,16 +482,15 @@ of wall time and peaked near 5 GB, 26 minutes of it in ABC.
    * - ``rsf_output_buffer_pkt`` (256 macros)
      - 2,175,181
      - 408,163.7
-     - not timed
-     - not timed
+     - -1,271.3
+     - +1.1
      - ``scripts/synth BUILD rsf_output_buffer_pkt``
 
 Its cells are mostly in the top module of the buffer (718,994), the eight
 transmit FIFOs (627,852), the 48 flop arrays of ``rsf_ram_1r1w`` under 4,096
 bits (405,248) and the 15 link blocks (141,283). The descriptor block and
-its plan take 30,855 and 16,579. Its timing was still running when these
-notes were written, so the slack columns are empty. The cell build's output
-buffer has not been run on the current RTL.
+its plan take 30,855 and 16,579. Timing took another 6 minutes and 5.5 GB.
+The cell build's output buffer has not been run on the current RTL.
 
 The occupancy and inject rows are from the current RTL. The occupancy block
 now registers the sum of accounted rows, so the path from ``row_count_i`` to
@@ -621,6 +620,15 @@ Every endpoint with less than 100 ps of setup slack is listed in
        - 32
 
   The stamps, the transmit buffers and the link outputs all pass.
+
+- ``rsf_output_buffer_pkt`` fails by 1,271.3 ps, with 52,509 endpoints
+  failing. The 200 worst endpoints fall into three groups, the same as in the
+  earlier run of the cell build's buffer: ``back_q`` through the transmit
+  FIFO and its SECDED decoder into the error counters of ``u_regs``
+  (-1,271.3 ps, 32 endpoints), the same path to ``err_o`` (-913.8 ps), and
+  ``phase_i`` into ``head_q`` of the port queues (-860.7 ps, 167 endpoints).
+  Its worst hold path (+1.1 ps) is ``store_word_q`` of the descriptor block
+  into its word macros.
 
 - ``rsf_input_buffer_plan`` fails by 475.5 ps. The 20 worst endpoints end
   in ``bulk_used_q``, from ``plan_i`` (the arbiter's plan,
