@@ -364,8 +364,8 @@ Its cells are mostly in the top module (581,676), the eight transmit FIFOs
 (149,183).
 
 Apart from the input buffer, no module or submodule has a hold violation, and every other run
-except the packet reassembly and the descriptor block has at least 30 ps of
-hold slack.
+except the packet reassembly, the descriptor block and the packet output
+buffer (through that block) has at least 30 ps of hold slack.
 
 The submodules below were run on their own, flat and with the speed script.
 Each is timed against the port budgets above, as if it were a unit, so they
@@ -731,6 +731,9 @@ fabric figure only when every unit finishes in one run.
 
 Not run
 -------
+
+- The cell build's output buffer on the current RTL, and
+  ``rsf_pkt_reg_area``, which is in the default set but has not been run.
 
 - Timing across module boundaries. Each module is timed against the port
   budgets above, not against its neighbours.
