@@ -41,24 +41,36 @@ set by the caller.
 - ``RSF_ASAP7_MACROS`` is defined, so every RAM wrapper over 4,096 bits is
   tiled onto fakeram macros (``rsf_ram_sp_asap7``, ``rsf_ram_1r1w_asap7``).
   Smaller arrays stay in flops.
-- The input buffer, transfer stage and output buffer run with
-  ``SYNTH_HIERARCHICAL=1`` and ``ABC_AREA=1``. Flat, the output buffer
-  reached 1,252,316 gates before mapping and used 16 minutes of CPU before
-  ABC started, and the speed script spent more than 16 minutes of ABC on one
-  56,000-gate transmit FIFO (``rsf_output_buffer_tx``) without finishing.
-  The area script maps once with a delay target and then sizes gates for the
-  clock, so its slack is a little pessimistic against the speed script.
-  slang elaborates every instance as its own module, so a repeated submodule
-  is still mapped once per instance. Submodules under 1,000 NAND2
+- The input buffer, transfer stage and both output buffers keep their
+  submodules (``SYNTH_HIERARCHICAL=1``). Flat, the output buffer reached
+  1,252,316 gates before mapping and used 16 minutes of CPU before ABC
+  started. slang elaborates every instance as its own module, so a repeated
+  submodule is still mapped once per instance. Submodules under 1,000 NAND2
   equivalents are flattened into their parent (``SYNTH_MINIMUM_KEEP_SIZE``).
+- The same four modules map with ``syn/abc_large.script`` instead of the
+  flow's scripts. Both flow scripts start with a choice pass over the whole
+  network (``dch``), which took ABC to 8.7 GB on the output buffer's top
+  module of 340,301 gates, and the speed script spent more than 16 minutes
+  on one 56,000-gate transmit FIFO (``rsf_output_buffer_tx``) without
+  finishing. The large script runs one round of the flow's GIA steps
+  (``&synch2``, ``&nf``) with the clock as delay target, then the same
+  buffering and sizing. On ``rsf_egress_port`` it gave 31,500 cells and
+  +931.7 ps of setup slack against 30,586 cells and +935.0 ps with the speed
+  script. It does not restructure deep logic for depth as the speed script
+  does, so a deep cone may come out slower than it would there.
+- ``syn/synth.tcl`` runs the flow's synthesis script with the ABC script
+  named by ``RSF_ABC_SCRIPT`` swapped in, and stops with an error if the flow
+  script no longer has the call it replaces.
 - The libraries are RVT. Setup is timed at the slow corner (WC) and hold at
   the fast corner (BC).
 - The packet units (``rsf_pkt_segmenter``, ``rsf_pkt_reassembly``,
-  ``rsf_output_buffer_desc``) and ``rsf_output_buffer_pkt`` are read from the
-  packet file list, which ``syn/config.mk`` selects by module name.
-  ``rsf_output_buffer_pkt`` (in ``syn/``) is the output buffer with
-  ``PACKET`` set, and it runs with the kept hierarchy and the area script
-  like the cell build's output buffer.
+  ``rsf_pkt_reg_area``, ``rsf_output_buffer_desc``) and
+  ``rsf_output_buffer_pkt`` are read from the packet file list, which
+  ``syn/config.mk`` selects by module name. ``rsf_output_buffer_pkt`` (in
+  ``syn/``) is the output buffer with ``PACKET`` set, and it runs like the
+  cell build's output buffer. ``make synth`` runs the cell units first and
+  then the packet units other than the descriptor block, which is part of
+  ``rsf_output_buffer_pkt``.
 
 A module that is too large to finish can be sized before ABC. The flow's
 ``do-yosys-canonicalize`` step writes the elaborated design, and
@@ -89,8 +101,15 @@ Runs are scheduled by the script:
      - 1,800 s
      - CPU time limit of each process of a run
    * - ``SYNTH_WALL_TIMEOUT``
-     - 4 times ``SYNTH_TIMEOUT``
+     - 4 times the CPU limit
      - wall time limit for synthesis and for timing, each
+   * - ``SYNTH_LARGE_TIMEOUT``
+     - 7,200 s
+     - CPU time limit in place of ``SYNTH_TIMEOUT`` for the large modules
+   * - ``SYNTH_LARGE_MEMORY_LIMIT_GB``
+     - 12
+     - memory limit in place of ``SYNTH_MEMORY_LIMIT_GB`` for the large
+       modules
    * - ``SYNTH_CORES``
      - 1
      - cores given to the flow
@@ -98,10 +117,10 @@ Runs are scheduled by the script:
      - 100
      - setup slack below which every endpoint is listed
 
-The build machines are shared, so one run at a time is the default. With
-``SYNTH_JOBS`` above 1 the input buffer, transfer stage, output buffer and the
-input and output module wrappers still run one at a time, because each needs
-several GB. The script prints one line per module with cells, macros, area in
+The build machines are shared, so one run at a time is the default. The
+large modules are the input buffer, the transfer stage, both output buffers
+and the input and output module wrappers. With ``SYNTH_JOBS`` above 1 they
+still run one at a time, because each needs several GB. The script prints one line per module with cells, macros, area in
 square microns (macros included), worst setup and hold slack in picoseconds,
 wall time and peak memory. It writes the same with the worst paths' start and
 end to ``build/syn/summary.txt``, and the tight endpoints to
@@ -158,13 +177,13 @@ the macros (area in square microns). Every row comes from
 command column gives a setting. Wall time depends strongly on the load of the
 machine and is not given.
 
-The input arbiter and plan stage rows were taken by their designers on the
-current RTL with the same script. The output buffer changed after most of
-its rows were run (it gained a descriptor path, ``rsf_output_buffer_desc``
-and ``rsf_output_buffer_desc_plan``, and its link block changed), so its
-submodule rows other than occupancy and inject describe the previous RTL and
-must be run again. The whole input buffer was run before the plan stage
-change.
+The input arbiter and plan stage rows were taken by their designers with
+the same script, the plan stage before its stage-2 changes. The output buffer
+changed after most of its rows were run (it gained a descriptor path,
+``rsf_output_buffer_desc`` and ``rsf_output_buffer_desc_plan``, and its link
+block changed), so its submodule rows other than occupancy and inject
+describe the previous RTL. The whole input buffer, the transfer stage and
+the egress port were run on the current RTL.
 
 .. list-table::
    :header-rows: 1
@@ -176,10 +195,10 @@ change.
      - hold slack
      - command
    * - ``rsf_egress_port``
-     - 31,405
-     - 4,431.7
-     - +1,013.1
-     - +35.1
+     - 30,586
+     - 4,332.1
+     - +935.0
+     - +35.2
      - ``scripts/synth BUILD rsf_egress_port``
    * - ``rsf_fault_manager``
      - 25,919
@@ -264,8 +283,39 @@ The figures of ``rsf_link_delay`` and ``rsf_slot_timer`` come from an
 earlier run of the same flow (``SYNTH_JOBS=2 SYNTH_MEMORY_GB=2``), and their
 RTL has not changed since.
 
-The input buffer was timed as a whole with the kept hierarchy and the area
-script. It finished in 44 minutes with a peak of 2.5 GB.
+The transfer stage was synthesized and timed whole, with the kept hierarchy
+and the large ABC script. Yosys peaked at 2.0 GB, and ABC mapped the top
+module and its submodules in 18 minutes. The run took 34 minutes of wall time on a machine
+shared with six other builds.
+
+.. list-table::
+   :header-rows: 1
+
+   * - module
+     - cells
+     - area (um2)
+     - setup slack
+     - hold slack
+     - command
+   * - ``rsf_transfer``
+     - 622,622
+     - 84,393.0
+     - -551.9
+     - +37.6
+     - ``SYNTH_TIMEOUT=7200 SYNTH_MEMORY_LIMIT_GB=13 scripts/synth BUILD rsf_transfer``
+   * - ``rsf_transfer_buffer``
+     - 15,361
+     - 2,119.7
+     - +1,090.0
+     - +61.3
+     - ``scripts/synth BUILD rsf_transfer_buffer``
+
+The transmit buffer row is the submodule run on its own, flat and with the
+speed script. Inside the transfer stage there are 15 of them, one per link.
+
+The input buffer was timed whole on the current RTL in the same way. Yosys
+took 29 minutes and peaked at 2.6 GB, and ABC took 14 minutes over all its
+modules.
 
 .. list-table::
    :header-rows: 1
@@ -277,14 +327,17 @@ script. It finished in 44 minutes with a peak of 2.5 GB.
      - hold slack
      - command
    * - ``rsf_input_buffer`` (148 macros)
-     - 773,841
-     - 216,915.4
-     - -2,347.4
-     - -1.9
-     - ``SYNTH_TIMEOUT=7200 scripts/synth BUILD rsf_input_buffer``
+     - 792,346
+     - 218,584.6
+     - -2,978.8
+     - -1.5
+     - ``SYNTH_TIMEOUT=7200 SYNTH_MEMORY_LIMIT_GB=13 scripts/synth BUILD rsf_input_buffer``
 
-The output buffer was synthesized whole in the same way, on the RTL before
-the unpacked row arrays and the tag-first CRC of the link block. Synthesis
+Its cells are mostly in the 18 queues (318,527), the banks (151,265), the
+nine FIFOs of free rows and pages (135,574) and the plan stage (122,190).
+
+The output buffer was synthesized whole with the kept hierarchy and the
+flow's area script, on the RTL before the unpacked row arrays and the tag-first CRC of the link block. Synthesis
 took 100 minutes of wall time (27 minutes of CPU in Yosys), and timing took
 another 32 minutes. Yosys peaked at 4.3 GB, and ABC reached 8.7 GB on the top
 module, which it mapped as one network of 340,301 gates.
@@ -310,15 +363,13 @@ Its cells are mostly in the top module (581,676), the eight transmit FIFOs
 (404,296), the 30 CRC blocks of the links (166,515) and the 15 link blocks
 (149,183).
 
-Its cells are mostly in the 18 queues (356,928), the banks (173,241) and
-the nine FIFOs of free rows and pages (129,884). Apart from the input
-buffer, no module or submodule has a hold violation, and every other run
-except the packet reassembly and the descriptor block has at least 30 ps of
-hold slack.
+Apart from the input buffer, no module or submodule has a hold violation, and every other run
+except the packet reassembly, the descriptor block and the packet output
+buffer (through that block) has at least 30 ps of hold slack.
 
 The submodules below were run on their own, flat and with the speed script.
-They stand in for the units that did not finish (see below), and each is
-timed against the port budgets above, as if it were a unit.
+Each is timed against the port budgets above, as if it were a unit, so they
+show a submodule's own paths where the whole run is pessimistic or old.
 
 .. list-table::
    :header-rows: 1
@@ -413,8 +464,33 @@ data of the link table macro (``u_links``). Its worst hold path is the flop
 ``context_wdata`` straight into the data pin of the context macro
 (``u_contexts``), which is the same case as the input buffer banks and is
 left to hold fixing in layout. The descriptor block of the output buffer has
-the same case on its word macros (``store_word_q`` into ``u_words``). The packet build's output buffer
-(``rsf_output_buffer_pkt``) has not been run.
+the same case on its word macros (``store_word_q`` into ``u_words``).
+
+The packet build's output buffer was synthesized whole on the current RTL,
+with the kept hierarchy and the large ABC script. Yosys took about 60 minutes
+of wall time and peaked near 5 GB, 26 minutes of it in ABC.
+
+.. list-table::
+   :header-rows: 1
+
+   * - module
+     - cells
+     - area (um2)
+     - setup slack
+     - hold slack
+     - command
+   * - ``rsf_output_buffer_pkt`` (256 macros)
+     - 2,175,181
+     - 408,163.7
+     - -1,271.3
+     - +1.1
+     - ``scripts/synth BUILD rsf_output_buffer_pkt``
+
+Its cells are mostly in the top module of the buffer (718,994), the eight
+transmit FIFOs (627,852), the 48 flop arrays of ``rsf_ram_1r1w`` under 4,096
+bits (405,248) and the 15 link blocks (141,283). The descriptor block and
+its plan take 30,855 and 16,579. Timing took another 6 minutes and 5.5 GB.
+The cell build's output buffer has not been run on the current RTL.
 
 The occupancy and inject rows are from the current RTL. The occupancy block
 now registers the sum of accounted rows, so the path from ``row_count_i`` to
@@ -431,7 +507,7 @@ Failing and tight paths
 Every endpoint with less than 100 ps of setup slack is listed in
 ``build/syn/tight.txt``, up to 200 per module.
 
-- ``rsf_input_buffer`` fails by 2,347.4 ps, with 18,302 endpoints failing.
+- ``rsf_input_buffer`` fails by 2,978.8 ps, with 1,586 endpoints failing.
   The groups below come from a second OpenSTA pass on the same netlist that
   lists every failing endpoint.
 
@@ -442,38 +518,50 @@ Every endpoint with less than 100 ps of setup slack is listed in
        - to
        - worst slack
        - endpoints
-     * - ``frozen_q`` through ``u_write``
-       - queue enqueue (``g_queue[*].u_queue``)
-       - -2,347.4
-       - 10,458
-     * - ``frozen_q`` through ``u_write``
-       - ``markers_q``, ``mcast_cells_q``, ``mc_number_q``, ``enq_counts_q``,
-         ``enq_acc_q``, written and parity counters
-       - -1,854.8 to -2,306.1
-       - 261
-     * - ``u_plan``
-       - ``reads_pending_q``
-       - -1,944.3
-       - 6
-     * - ``u_plan``
-       - queue dequeue (``g_queue[*].u_queue``)
-       - -1,509.2
-       - 6,224
-     * - ``plan_i``
-       - ``u_plan``
-       - -1,357.1
-       - 63
+     * - ``u_plan/bulk_item_q``, ``u_plan/head_entry_q``
+       - ``u_plan/starts_o``
+       - -2,978.8
+       - 944
+     * - ``u_plan/bulk_item_q``
+       - ``mc_no_path_o``, ``credit_o``, ``deq_markers_o``, ``deq_count_o``,
+         ``om_drops_o``, ``link_plan_o`` of ``u_plan``
+       - -1,487.4 to -2,024.7
+       - 198
+     * - ``u_plan/bulk_item_q``
+       - ``u_plan/passed_q``
+       - -1,614.1
+       - 176
+     * - ``phase_i``
+       - ``u_written_count``
+       - -902.3
+       - 32
+     * - ``phase_i``
+       - ``u_write`` outputs and state (``open_rows_o``, ``wait_q``,
+         ``last_group_q``, ``start_port_o`` and others)
+       - -482.4
+       - 222
+     * - ``plan_i``, ``phase_i``
+       - ``u_plan/mc_used_q``, ``used_q``
+       - -49.8
+       - 14
 
-  ``frozen_q`` drives 76 loads from one flop and arrives 554 ps after the
-  clock, and the accept and row hand-out over the four writes of a cycle in
-  ``u_write`` then take about 2.5 ns before the enqueue. The plan rows are the
-  plan stage's own failures seen from outside. Every hold violation
-  (6,248 endpoints, worst -1.9 ps) is a bank macro data pin fed straight
-  from the ``stage1_q`` flops of ``u_banks``, which hold fixing in layout
-  will buffer.
+  The stage-2 logic of the plan stage takes about 120 gate levels from
+  ``bulk_item_q`` to the bank starts, all in one cycle. The write paths start
+  at the 440 ps input budget of ``phase_i``. The earlier worst group, from
+  ``frozen_q`` through ``u_write`` into the queue enqueue, no longer fails.
+  Every hold violation (6,528 endpoints, worst -1.5 ps) is a bank macro data
+  pin fed straight from the ``stage2_q`` flops of ``u_banks``, which hold
+  fixing in layout will buffer.
 
-- ``rsf_output_buffer`` fails by 1,126.1 ps, with 51,747 endpoints failing.
-  These are the groups among the 200 worst endpoints.
+  The large ABC script maps the plan stage in one round, without the
+  flow's depth passes, so its figure here may be worse than a speed-script
+  run of the plan stage alone. That run was stopped after 17 minutes of ABC
+  without a result, so the figures of ``rsf_input_buffer_plan`` in this note
+  are from the RTL before the stage-2 changes.
+
+- ``rsf_output_buffer`` fails by 1,126.1 ps, with 51,747 endpoints failing,
+  in the run on the RTL before the unpacked row arrays. These are the groups
+  among the 200 worst endpoints.
 
   .. list-table::
      :header-rows: 1
@@ -508,6 +596,39 @@ Every endpoint with less than 100 ps of setup slack is listed in
   summed into a register counter, all in one cycle. The FIFO part ends at
   1,477 ps, the decoder at 2,380 ps and the counter at 3,289 ps. The phase
   groups start at the 440 ps input budget.
+
+- ``rsf_transfer`` fails by 551.9 ps, with 33 endpoints failing, all of
+  them on one path. A bank row enters at ``return_row_i`` behind the 440 ps
+  input budget, its SECDED decoder (``g_group[*].g_bank[*].u_decoder``) is
+  done at 1,019 ps, and the 32 single-error flags are then summed into
+  ``corrected_now`` in the same cycle.
+
+  .. list-table::
+     :header-rows: 1
+
+     * - from
+       - to
+       - worst slack
+       - endpoints
+     * - ``return_row_i``
+       - ``ecc_corrected_o``
+       - -551.9
+       - 1
+     * - ``return_row_i``
+       - ``u_corrected_count`` (``value_o`` flops)
+       - -287.9 to -354.0
+       - 32
+
+  The stamps, the transmit buffers and the link outputs all pass.
+
+- ``rsf_output_buffer_pkt`` fails by 1,271.3 ps, with 52,509 endpoints
+  failing. The 200 worst endpoints fall into three groups, the same as in the
+  earlier run of the cell build's buffer: ``back_q`` through the transmit
+  FIFO and its SECDED decoder into the error counters of ``u_regs``
+  (-1,271.3 ps, 32 endpoints), the same path to ``err_o`` (-913.8 ps), and
+  ``phase_i`` into ``head_q`` of the port queues (-860.7 ps, 167 endpoints).
+  Its worst hold path (+1.1 ps) is ``store_word_q`` of the descriptor block
+  into its word macros.
 
 - ``rsf_input_buffer_plan`` fails by 475.5 ps. The 20 worst endpoints end
   in ``bulk_used_q``, from ``plan_i`` (the arbiter's plan,
@@ -601,69 +722,18 @@ Inside the output buffer the submodules count as follows.
        ``rsf_output_buffer_regs``
      - 1 each
 
-No fabric figure is given yet, because the transfer stage has no full-size
-figure.
-
-Units not timed
----------------
-
-.. list-table::
-   :header-rows: 1
-
-   * - unit
-     - outcome
-   * - ``rsf_transfer``
-     - With the slot views (see the RTL changes) the run passed the coarse
-       and fine passes and mapped all 15 CRC and 64 SECDED submodules. The
-       top module then went to ABC as one network of 843,472 gates, and the
-       kernel killed the run when the machine ran out of memory, after
-       61 minutes (31 minutes of CPU, 5.1 GB for Yosys and 2.7 GB for ABC).
-       Most of those gates load ``beat_q``, where each of the 120 buffer
-       rows is an AND-OR of 320 bits over the eight groups.
-
-The cause is the size of that one network. On the output buffer, ABC
-needed 8.7 GB for 340,301 gates, so a top module of about 800,000 gates
-needs more memory than the build machine has. The kept hierarchy did not
-help, because every large block of the transfer stage was written in its top
-module.
-
-The current transfer stage keeps the transmit buffer of each link in its own
-``rsf_transfer_buffer``. The sizing pass gives its top module 21,431
-word-level cells, 238,444 wire bits and 26,751 flop bits, about 316,000
-two-input gates by the rough count of ``syn/cell_sources.py``, which is near
-the output buffer's top module. The stamps are now the largest block.
-
-.. list-table::
-   :header-rows: 1
-
-   * - block of the ``rsf_transfer`` top module
-     - gates
-     - flop bits
-   * - stamp updates (1,024 counters with their bulk and direct writes)
-     - 156,100
-     - 18,432
-   * - link outputs and the CRC tag map
-     - 64,000
-     - 6,005
-   * - stamp reads (bulk bank select, stamp base)
-     - 59,300
-     - 0
-   * - everything else
-     - 36,700
-     - 2,314
-
-The figures come from ``do-yosys-canonicalize``, ``syn/coarse_stat.tcl``
-(word level) and ``syn/cell_sources.py``. A stamp bank per OM in a submodule
-of its own would take about half of the remaining network out of the top
-module. The full run of the current transfer stage has not been made.
-
-Before the slot views, elaboration of the transfer stage alone took
-11 minutes and left 10.7 million wire bits, and the coarse pass did not end.
-The machine was shared with six to eight other builds throughout, and a run
-got between a third of a core and one core.
+With the rows of this note, the cell build comes to 30,507,033 cells and
+6,123,026.7 square microns. The output buffer row is from the RTL before its
+latest changes and gives half of that sum (15,521,808 cells), followed by the
+input buffers (6,338,768) and the transfer stages (4,980,976). The sum is
+worked out by hand from the table rows, because ``scripts/synth`` prints a
+fabric figure only when every unit finishes in one run.
 
 Not run
 -------
+
+- The cell build's output buffer on the current RTL, and
+  ``rsf_pkt_reg_area``, which is in the default set but has not been run.
 
 - Timing across module boundaries. Each module is timed against the port
   budgets above, not against its neighbours.
