@@ -1084,9 +1084,12 @@
     // the line card is refilled a batch at a time to keep the model small
     for (int k = 0; k < cells; k += batch) begin
       while (tb_line_backlog(src) > batch) wait_slots(16);
-      if (k % 8192 == 0)
+      // The log is a file, so each progress line is flushed to show a long run moving.
+      if (k % 8192 == 0) begin
         $display("slot %0d: %0d multicast cells given to the line card, %0d accepted", slot_now(), k,
                  tb_mc_count(MC_CELLS));
+        $fflush();
+      end
       for (int b = 0; b < batch; b++) begin
         void'(tb_send_mcast(src, group, 0));
         if ((k + b) % 128 == 127) void'(tb_send_cell(src, far_port, 0, FAULT_NONE));
