@@ -434,8 +434,10 @@ only.
 
 ``mcast_stamp_wrap`` is not shortened by ``+quick``, because the wrap needs
 2^16 copies of one flow at one cell a slot. It simulates about 269,000 cycles,
-which took 351 s of CPU on the layout build, and its line raises the
-watchdog with ``+watchdog``. The other multicast lines take 5 to 18 s of CPU
+which took 351 s of CPU on the layout build and 1,540 s on the full build,
+where it passes. Its line raises the watchdog with ``+watchdog``, and at full
+size it needs a ``SIM_TIMEOUT`` above the default of 1,200 s. It prints its
+progress every 8,192 cells. The other multicast lines take 5 to 18 s of CPU
 there.
 
 Fault tests
@@ -847,14 +849,14 @@ Not covered yet
 - The fabric targets on the full build run only in ``make top`` and
   ``make targets``, not in CI.
 - The rest of ``dv/top/runs`` does not run on the full build in CI. We ran
-  57 of its lines there with ``+quick``, one or two at a time. 48 pass.
+  65 of its lines there with ``+quick``, one or two at a time. 57 pass.
   ``mcast_direct_mask``, ``mcast_admission``, ``mcast_rewrite`` and
   ``mcast_all_groups`` stop on the queue assertion ``a_tail_bound`` in the
   input buffer, an open RTL failure. ``mcast_xoff``, ``mcast_xoff_queue``,
   ``class_priority`` and ``fault_classes`` expected what held only at the
   layout sizes (the fill of the stalled OM, the warm-up before the class
   window, a loss ahead of the first cell of a flow at its egress port). They
-  pass at full size with the test changes described above. The other 47
+  pass at full size with the test changes described above. The other 39
   lines were not run again at full size. The full cell build simulates about
   160 cycles per CPU second.
 - The packet suite at full size (``make top-pkt``) has not been run.
