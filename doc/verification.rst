@@ -780,7 +780,11 @@ On the current build the 24 lines take 81 CPU-seconds in all, none above
   contexts at OM 0 reached 137 against 80, OM 0 stopped in xoff with no
   complete packet to send, and 32 of 48 packets never left. On the current
   build all 48 packets leave, but OM 0 still holds up to 100 cells of open
-  packets against the bound of 2kM = 80.
+  packets against the bound of 2kM = 80. That sum over the ports of OM 0 is
+  not bounded by 2kM, because a context stays open until its port has taken
+  the last cell's descriptor. The test now checks 2kM against the cells of
+  packets partly arrived, counted on the links into OM 0, and 2k(M - 1)
+  against each port's open contexts. The changed test has not been run yet.
 - ``multicast`` and ``multicast_bursty`` failed once the input buffer held
   open packets, because their cells counted against the multicast admission
   limit, so the packets that filled it could never close. The count now
