@@ -77,9 +77,10 @@ $(BUILD)/top/Vtb_rsf_fabric: $(TOP_SOURCES)
 	@($(VERILATOR) $(VFLAGS) --output-groups 0 -Mdir $(BUILD)/top --top-module tb_rsf_fabric -f dv/top/files.f \
 	  && $(call tests_O0,$(BUILD)/top) && $(VMAKE) $(BUILD)/top -f Vtb_rsf_fabric.mk -f tests_O0.mk) > $(BUILD)/top/build.log 2>&1 || (tail -40 $(BUILD)/top/build.log; echo "FAIL top/build" >> $(RESULTS); exit 1)
 
-# Runs marked LONG in dv/top/runs are left out of make test and run here.
+# Runs marked LONG in dv/top/runs are left out of make test and run here. The stamp wrap run
+# simulates about 272,000 cycles, so the time limit of a run is longer here.
 top: $(BUILD)/top/Vtb_rsf_fabric
-	@scripts/run_sims $< dv/top/runs $(BUILD)/top
+	@SIM_TIMEOUT=$${SIM_TIMEOUT:-4000} scripts/run_sims $< dv/top/runs $(BUILD)/top
 
 # The same suite on the layout build with shortened lengths and without the runs marked FULL
 # or LONG. It is a bring-up check: the fabric targets are defined on the full build.
