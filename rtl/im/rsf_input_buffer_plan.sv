@@ -356,6 +356,60 @@ module rsf_input_buffer_plan
     end
   end
 
+  // PAIRS OF ITEMS
+  // Which earlier reads share an item's group, and which singles copy the same cell, are known
+  // in stage 1, so they are registered with the items and stage 2 only gates them with its
+  // decisions.
+  logic [BULK_ITEMS-1:0][BULK_ITEMS-1:0] bulk_pair;  // earlier item needs a start in the group
+  logic [MAX_MODULES-1:0][BULK_ITEMS-1:0] bulk_single_pair;
+  logic [MAX_MODULES-1:0][MAX_MODULES-1:0] single_pair;  // earlier single takes a start there
+  logic [MAX_MODULES-1:0][MAX_MODULES-1:0] same_cell;  // earlier copy of the same cell
+  logic [MAX_MODULES-1:0] single_start;  // takes a start unless it copies bulk item 0
+  logic [MAX_MODULES-1:0] bulk_cell;  // copy of the cell of bulk item 0
+
+  always_comb begin
+    logic [BULK_ITEMS-1:0] needs_start;
+    logic [MAX_MODULES-1:0] copy_ok;
+    bulk_pair = '0;
+    bulk_single_pair = '0;
+    single_pair = '0;
+    same_cell = '0;
+    for (int unsigned item = 0; item < BULK_ITEMS; item++) begin
+      needs_start[item] = !bulk_item[item].marker || bulk_item[item].copy;
+    end
+    for (int unsigned om = 0; om < MAX_MODULES; om++) begin
+      copy_ok[om] = single_item[om].ok && single_item[om].copy;
+    end
+
+    for (int unsigned item = 0; item < BULK_ITEMS; item++) begin
+      for (int unsigned earlier = 0; earlier < item; earlier++) begin
+        bulk_pair[item][earlier] = needs_start[earlier]
+            && group_of(bulk_item[earlier].addr) == group_of(bulk_item[item].addr);
+      end
+    end
+
+    for (int unsigned om = 0; om < MAX_MODULES; om++) begin
+      for (int unsigned item = 0; item < BULK_ITEMS; item++) begin
+        bulk_single_pair[om][item] = needs_start[item]
+            && group_of(bulk_item[item].addr) == group_of(single_item[om].addr);
+      end
+      for (int unsigned earlier = 0; earlier < om; earlier++) begin
+        same_cell[om][earlier] = copy_ok[om] && copy_ok[earlier]
+                              && single_item[earlier].addr == single_item[om].addr;
+      end
+      bulk_cell[om] = copy_ok[om] && bulk_item[0].copy && bulk_item[0].addr == single_item[om].addr;
+      single_start[om] = single_item[om].ok && same_cell[om] == '0
+                      && !(single_item[om].marker && !single_item[om].copy);
+    end
+
+    for (int unsigned om = 0; om < MAX_MODULES; om++) begin
+      for (int unsigned earlier = 0; earlier < om; earlier++) begin
+        single_pair[om][earlier] = single_start[earlier]
+            && group_of(single_item[earlier].addr) == group_of(single_item[om].addr);
+      end
+    end
+  end
+
   // STAGE 1 REGISTERS
   item_t [BULK_ITEMS-1:0] bulk_item_q;
   logic [BULK_ITEMS-1:0] bulk_class_q;
@@ -370,40 +424,58 @@ module rsf_input_buffer_plan
   logic [NUM_CLASSES-1:0][MAX_MODULES-1:0] removed_q;
   logic [NUM_CLASSES-1:0][USE_W-1:0] mc_slot_q;
   rsf_queue_entry_t [NUM_CLASSES-1:0] head_entry_q;
+  logic [BULK_ITEMS-1:0][BULK_ITEMS-1:0] bulk_pair_q;
+  logic [MAX_MODULES-1:0][BULK_ITEMS-1:0] bulk_single_pair_q;
+  logic [MAX_MODULES-1:0][MAX_MODULES-1:0] single_pair_q;
+  logic [MAX_MODULES-1:0][MAX_MODULES-1:0] same_cell_q;
+  logic [MAX_MODULES-1:0] single_start_q;
+  logic [MAX_MODULES-1:0] bulk_cell_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      single_item_q <= '0;
-      requested_q   <= '0;
-      stage_valid_q <= 1'b0;
-      bulk_item_q   <= '0;
-      bulk_class_q  <= '0;
-      mc_used_q     <= '0;
-      bulk_om_q     <= '0;
-      mc_read_q     <= '0;
-      mc_leave_q    <= '0;
-      copies_q      <= '0;
-      removed_q     <= '0;
-      mc_slot_q     <= '0;
-      head_entry_q  <= '0;
-      sent_q        <= '0;
-      departed_q    <= '0;
-      passed_q      <= '0;
+      single_item_q      <= '0;
+      requested_q        <= '0;
+      stage_valid_q      <= 1'b0;
+      bulk_item_q        <= '0;
+      bulk_class_q       <= '0;
+      mc_used_q          <= '0;
+      bulk_om_q          <= '0;
+      mc_read_q          <= '0;
+      mc_leave_q         <= '0;
+      copies_q           <= '0;
+      removed_q          <= '0;
+      mc_slot_q          <= '0;
+      head_entry_q       <= '0;
+      bulk_pair_q        <= '0;
+      bulk_single_pair_q <= '0;
+      single_pair_q      <= '0;
+      same_cell_q        <= '0;
+      single_start_q     <= '0;
+      bulk_cell_q        <= '0;
+      sent_q             <= '0;
+      departed_q         <= '0;
+      passed_q           <= '0;
     end else begin
-      stage_valid_q <= phase_i == 2'd1;
+      stage_valid_q      <= phase_i == 2'd1;
       if (phase_i == 2'd1) begin
-        mc_read_q     <= mc_read;
-        mc_leave_q    <= mc_leave;
-        copies_q      <= copies;
-        removed_q     <= removed;
-        mc_slot_q     <= mc_slot;
-        head_entry_q  <= head_entry;
-        bulk_item_q   <= bulk_item;
-        bulk_class_q  <= bulk_class;
-        mc_used_q     <= mc_used;
-        single_item_q <= single_item;
-        requested_q   <= requested;
-        bulk_om_q     <= plan_i.bulk_valid ? bulk_om : '0;
+        mc_read_q          <= mc_read;
+        mc_leave_q         <= mc_leave;
+        copies_q           <= copies;
+        removed_q          <= removed;
+        mc_slot_q          <= mc_slot;
+        head_entry_q       <= head_entry;
+        bulk_item_q        <= bulk_item;
+        bulk_class_q       <= bulk_class;
+        mc_used_q          <= mc_used;
+        single_item_q      <= single_item;
+        bulk_pair_q        <= bulk_pair;
+        bulk_single_pair_q <= bulk_single_pair;
+        single_pair_q      <= single_pair;
+        same_cell_q        <= same_cell;
+        single_start_q     <= single_start;
+        bulk_cell_q        <= bulk_cell;
+        requested_q        <= requested;
+        bulk_om_q          <= plan_i.bulk_valid ? bulk_om : '0;
       end
       if (stage_valid_q && phase_i == 2'd2) begin
         for (int unsigned cls = 0; cls < NUM_CLASSES; cls++) begin
@@ -429,7 +501,6 @@ module rsf_input_buffer_plan
   logic [BULK_ITEMS-1:0] bulk_accept;
   logic [BULK_ITEMS-1:0][USE_W-1:0] bulk_slot;
   logic [BULK_ITEMS-1:0] bulk_starts;  // accepted and takes a start
-  logic [BULK_ITEMS-1:0][GROUP_AW-1:0] bulk_group;
 
   // A run stops at its first cell that has no link, is not in the front or finds its group
   // full. The cells after it in the same run are cut too. The runs are cut here in phase 2,
@@ -466,11 +537,10 @@ module rsf_input_buffer_plan
         alive[item] = 1'b1;
         for (int unsigned earlier = 0; earlier < item; earlier++) begin
           if (bulk_class_q[earlier] == bulk_class_q[item]) begin
-            ahead[item][earlier] = needs_start[earlier] && item_group[earlier] == item_group[item];
+            ahead[item][earlier] = bulk_pair_q[item][earlier];
             alive[item] = alive[item] && passes[earlier];
           end else begin
-            ahead[item][earlier] = needs_start[earlier] && bulk_accept[earlier]
-                                && item_group[earlier] == item_group[item];
+            ahead[item][earlier] = bulk_pair_q[item][earlier] && bulk_accept[earlier];
           end
         end
         count[item] = (USE_W + 1)'(mc_used_q[item_group[item]])
@@ -486,7 +556,6 @@ module rsf_input_buffer_plan
       end
     end
     bulk_starts = bulk_accept & needs_start;
-    bulk_group = item_group;
   end
 
   // STAGE 2: DIRECT LINKS OF THE OTHER OMS
@@ -506,81 +575,248 @@ module rsf_input_buffer_plan
   // A single item takes a start when it is not a marker taken without a read and its cell is
   // not read by the bulk run or by an earlier single in this slot. Its group is full when the
   // bulk starts and the earlier singles that take a start reach four, so the singles are
-  // counted in parallel like the bulk items.
+  // counted in parallel like the bulk items. Of the copies of one cell only the first single
+  // takes a start, and every later copy joins it when it fits, which avoids walking the
+  // earlier decisions one by one.
   always_comb begin
     logic [MAX_MODULES-1:0][GROUP_AW-1:0] group;
+    logic [MAX_MODULES-1:0] bulk_twin;
     logic [MAX_MODULES-1:0] takes_start;
+    logic [MAX_MODULES-1:0] fits;
     logic [MAX_MODULES-1:0][7:0] ahead;
     logic [MAX_MODULES-1:0][7:0] bulk_ahead;
     logic [MAX_MODULES-1:0][USE_W:0] count;
-    logic copy_ok;
-    logic twin;
+    logic [MAX_MODULES-1:0] joins;
+    logic [MAX_MODULES-1:0][USE_W-1:0] join_slot;
     group = '0;
+    bulk_twin = '0;
     takes_start = '0;
+    fits = '0;
     ahead = '0;
     bulk_ahead = '0;
     count = '0;
-    copy_ok = 1'b0;
-    twin = 1'b0;
+    joins = '0;
+    join_slot = '0;
     single_accept = '0;
     single_shared = '0;
     single_slot = '0;
     if (stage_valid_q) begin
       for (int unsigned om = 0; om < MAX_MODULES; om++) begin
         group[om] = group_of(single_item_q[om].addr);
-        copy_ok = single_item_q[om].ok && single_item_q[om].copy;
-        twin = copy_ok && bulk_accept[0] && bulk_item_q[0].copy
-            && bulk_item_q[0].addr == single_item_q[om].addr;
-        for (int unsigned earlier = 0; earlier < om; earlier++) begin
-          twin = twin || (copy_ok && single_item_q[earlier].ok && single_item_q[earlier].copy
-                          && single_item_q[earlier].addr == single_item_q[om].addr);
-        end
-        takes_start[om] = single_item_q[om].ok && !twin
-                       && !(single_item_q[om].marker && !single_item_q[om].copy);
+        bulk_twin[om] = bulk_cell_q[om] && bulk_accept[0];
+        takes_start[om] = single_start_q[om] && !bulk_twin[om];
       end
+
       for (int unsigned om = 0; om < MAX_MODULES; om++) begin
-        ahead[om] = '0;
         for (int unsigned earlier = 0; earlier < om; earlier++) begin
-          ahead[om][earlier] = takes_start[earlier] && group[earlier] == group[om];
+          ahead[om][earlier] = single_pair_q[om][earlier] && !bulk_twin[earlier];
         end
-        for (int unsigned item = 0; item < BULK_ITEMS; item++) begin
-          bulk_ahead[om][item] = bulk_starts[item] && bulk_group[item] == group[om];
-        end
+        bulk_ahead[om] = bulk_single_pair_q[om] & bulk_accept;
         count[om] = (USE_W + 1)'(mc_used_q[group[om]]) + (USE_W + 1)'(popcount8(ahead[om]))
                   + (USE_W + 1)'(popcount8(bulk_ahead[om]));
+        fits[om] = takes_start[om] && 32'(count[om]) < BANKS_PER_GROUP;
       end
+
       for (int unsigned om = 0; om < MAX_MODULES; om++) begin
-        if (single_item_q[om].ok && single_item_q[om].copy) begin
-          if (bulk_accept[0] && bulk_item_q[0].copy
-              && bulk_item_q[0].addr == single_item_q[om].addr) begin
-            single_shared[om] = 1'b1;
-            single_slot[om] = bulk_slot[0];
-          end
-          for (int unsigned earlier = 0; earlier < om; earlier++) begin
-            if (single_accept[earlier] && single_item_q[earlier].copy
-                && single_item_q[earlier].addr == single_item_q[om].addr) begin
-              single_shared[om] = 1'b1;
-              single_slot[om] = single_slot[earlier];
-            end
+        for (int unsigned earlier = 0; earlier < om; earlier++) begin
+          if (same_cell_q[om][earlier] && fits[earlier]) begin
+            joins[om] = 1'b1;
+            join_slot[om] = join_slot[om] | USE_W'(count[earlier]);
           end
         end
-        if (single_shared[om]) begin
-          single_accept[om] = 1'b1;
-        end else if (single_item_q[om].ok && single_item_q[om].marker
-                     && !single_item_q[om].copy) begin
-          single_accept[om] = 1'b1;
-        end else if (takes_start[om] && 32'(count[om]) < BANKS_PER_GROUP) begin
-          single_accept[om] = 1'b1;
+        single_shared[om] = bulk_twin[om] || joins[om];
+        single_accept[om] = single_shared[om] || fits[om]
+                         || (single_item_q[om].ok && single_item_q[om].marker
+                             && !single_item_q[om].copy);
+        if (bulk_twin[om]) begin
+          single_slot[om] = bulk_slot[0];
+        end else if (joins[om]) begin
+          single_slot[om] = join_slot[om];
+        end else if (fits[om]) begin
           single_slot[om] = USE_W'(count[om]);
         end
       end
     end
   end
 
-  // The counts are taken in parallel from the accepted items after the loops, and every start
-  // is merged in by OR because no two items take the same start.
+  // START TABLE
+  // Every placed read has a start of its own, so each entry of the table is the OR of the
+  // reads placed on it. The reads are numbered multicast heads first, then bulk items, then
+  // singles, and every entry and link is reduced over all of them in parallel.
+  localparam int unsigned SOURCES = NUM_CLASSES + BULK_ITEMS + MAX_MODULES;
+  localparam int unsigned FIRST_BULK = NUM_CLASSES;
+  localparam int unsigned FIRST_SINGLE = NUM_CLASSES + BULK_ITEMS;
+
+  rsf_read_start_t [SOURCES-1:0] source_start;
+  logic [SOURCES-1:0] source_placed;
+  logic [SOURCES-1:0][GROUP_AW-1:0] source_group;
+  logic [SOURCES-1:0][USE_W-1:0] source_slot;
+  logic [SOURCES-1:0] source_binds;  // binds its link
+  logic [SOURCES-1:0][LINK_W-1:0] source_link;
+  logic [MAX_MODULES-1:0] mc_bound;
+
   always_comb begin
-    logic [GROUP_AW-1:0] group;
+    source_start = '0;
+    source_placed = '0;
+    source_group = '0;
+    source_slot = '0;
+    source_binds = '0;
+    source_link = '0;
+    mc_bound = '0;
+    if (stage_valid_q) begin
+      for (int unsigned cls = 0; cls < NUM_CLASSES; cls++) begin
+        source_placed[cls] = mc_read_q[cls];
+        source_group[cls] = group_of(head_entry_q[cls].addr);
+        source_slot[cls] = mc_slot_q[cls];
+        source_start[cls] = '{
+            valid: 1'b1,
+            release_row: mc_leave_q[cls],
+            send: copies_q[cls] != '0,
+            mcast: 1'b1,
+            addr: head_entry_q[cls].addr,
+            link: '0,
+            copies: copies_q[cls],
+            lport: head_entry_q[cls].lport
+        };
+        if (mc_read_q[cls]) begin
+          mc_bound = mc_bound | copies_q[cls];
+        end
+      end
+
+      for (int unsigned item = 0; item < BULK_ITEMS; item++) begin
+        source_placed[FIRST_BULK+item] = bulk_starts[item];
+        source_group[FIRST_BULK+item] = group_of(bulk_item_q[item].addr);
+        source_slot[FIRST_BULK+item] = bulk_slot[item];
+        source_binds[FIRST_BULK+item] = bulk_starts[item];
+        source_link[FIRST_BULK+item] = bulk_item_q[item].link;
+        if (!bulk_item_q[item].marker) begin
+          source_start[FIRST_BULK+item] = '{
+              valid: 1'b1,
+              release_row: 1'b1,
+              send: 1'b1,
+              mcast: 1'b0,
+              addr: bulk_item_q[item].addr,
+              link: bulk_item_q[item].link,
+              copies: '0,
+              lport: bulk_item_q[item].lport
+          };
+        end else begin
+          source_start[FIRST_BULK+item] = '{
+              valid: 1'b1,
+              release_row: 1'b0,
+              send: 1'b1,
+              mcast: 1'b1,
+              addr: bulk_item_q[item].addr,
+              link: bulk_item_q[item].link,
+              copies: MAX_MODULES'(1) << bulk_om_q,
+              lport: '0
+          };
+        end
+      end
+
+      for (int unsigned om = 0; om < MAX_MODULES; om++) begin
+        source_group[FIRST_SINGLE+om] = group_of(single_item_q[om].addr);
+        source_slot[FIRST_SINGLE+om] = single_slot[om];
+        source_link[FIRST_SINGLE+om] = single_item_q[om].link;
+        if (single_item_q[om].marker) begin
+          source_placed[FIRST_SINGLE+om] = single_accept[om]
+              && (single_shared[om] || single_item_q[om].copy);
+          source_binds[FIRST_SINGLE+om] = source_placed[FIRST_SINGLE+om];
+          if (single_shared[om]) begin
+            source_start[FIRST_SINGLE+om].copies[om] = 1'b1;
+          end else begin
+            source_start[FIRST_SINGLE+om] = '{
+                valid: 1'b1,
+                release_row: 1'b0,
+                send: 1'b1,
+                mcast: 1'b1,
+                addr: single_item_q[om].addr,
+                link: single_item_q[om].link,
+                copies: MAX_MODULES'(1) << om,
+                lport: '0
+            };
+          end
+        end else begin
+          source_placed[FIRST_SINGLE+om] = single_accept[om];
+          source_binds[FIRST_SINGLE+om] = single_accept[om] && single_item_q[om].send;
+          source_start[FIRST_SINGLE+om] = '{
+              valid: 1'b1,
+              release_row: 1'b1,
+              send: single_item_q[om].send,
+              mcast: 1'b0,
+              addr: single_item_q[om].addr,
+              link: single_item_q[om].link,
+              copies: '0,
+              lport: single_item_q[om].lport
+          };
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    for (int unsigned group = 0; group < N; group++) begin
+      for (int unsigned slot = 0; slot < BANKS_PER_GROUP; slot++) begin
+        starts[group][slot] = '0;
+        for (int unsigned source = 0; source < SOURCES; source++) begin
+          if (source_placed[source] && 32'(source_group[source]) == group
+              && 32'(source_slot[source]) % BANKS_PER_GROUP == slot) begin
+            starts[group][slot] = starts[group][slot] | source_start[source];
+          end
+        end
+      end
+    end
+  end
+
+  // Links bound and multicast markers taken
+  always_comb begin
+    bound = '0;
+    bound[MAX_MODULES-1:0] = mc_bound;
+    for (int unsigned link = 0; link < MAX_LINKS; link++) begin
+      for (int unsigned source = FIRST_BULK; source < SOURCES; source++) begin
+        if (source_binds[source] && 32'(source_link[source]) == link) begin
+          bound[link] = 1'b1;
+        end
+      end
+    end
+
+    bound_unicast_direct = '0;
+    marker_taken = '0;
+    marker_next = '0;
+    if (stage_valid_q) begin
+      for (int unsigned om = 0; om < MAX_MODULES; om++) begin
+        for (int unsigned item = 0; item < BULK_ITEMS; item++) begin
+          if (bulk_accept[item] && !bulk_item_q[item].marker
+              && 32'(bulk_item_q[item].link) == om) begin
+            bound_unicast_direct[om] = 1'b1;
+          end
+        end
+        if (single_accept[om] && !single_item_q[om].marker && single_item_q[om].send) begin
+          bound_unicast_direct[om] = 1'b1;
+        end
+      end
+
+      for (int unsigned cls = 0; cls < NUM_CLASSES; cls++) begin
+        for (int unsigned om = 0; om < MAX_MODULES; om++) begin
+          for (int unsigned item = 0; item < BULK_ITEMS; item++) begin
+            if (bulk_accept[item] && bulk_item_q[item].marker && bulk_item_q[item].advance
+                && 32'(bulk_item_q[item].queue_index[0]) == cls && 32'(bulk_om_q) == om) begin
+              marker_taken[cls][om] = 1'b1;
+              marker_next[cls][om] = marker_next[cls][om] | (bulk_item_q[item].number + 1'b1);
+            end
+          end
+          if (single_accept[om] && single_item_q[om].marker && single_item_q[om].advance
+              && 32'(single_item_q[om].queue_index[0]) == cls) begin
+            marker_taken[cls][om] = 1'b1;
+            marker_next[cls][om] = marker_next[cls][om] | (single_item_q[om].number + 1'b1);
+          end
+        end
+      end
+    end
+  end
+
+  // DEQUEUE COUNTS
+  always_comb begin
     logic [BULK_ITEMS-1:0] bulk_hit;
     logic [BULK_ITEMS-1:0] bulk_marker;
     logic [BULK_ITEMS-1:0] bulk_give_up;
@@ -588,159 +824,57 @@ module rsf_input_buffer_plan
     logic [MAX_MODULES-1:0] single_marker;
     logic [MAX_MODULES-1:0] single_give_up;
     logic [MAX_MODULES-1:0] single_send;
-    rsf_read_start_t start;
-    int unsigned slot_index;
-    group = '0;
-    start = '0;
-    slot_index = 0;
+    logic [BULK_ITEMS-1:0] bulk_ok;
+    logic [MAX_MODULES-1:0] single_ok;
+    logic [NUM_CLASSES-1:0][QCOUNT_W-1:0] bulk_taken;
+    logic [NUM_CLASSES-1:0][QCOUNT_W-1:0] bulk_taken_markers;
+    bulk_taken = '0;
+    bulk_taken_markers = '0;
     bulk_hit = '0;
     single_hit = '0;
     for (int unsigned item = 0; item < BULK_ITEMS; item++) begin
       bulk_marker[item] = bulk_item_q[item].marker;
       bulk_give_up[item] = bulk_item_q[item].give_up;
+      bulk_ok[item] = bulk_item_q[item].ok;
     end
     for (int unsigned om = 0; om < MAX_MODULES; om++) begin
       single_marker[om] = single_item_q[om].marker;
       single_give_up[om] = single_item_q[om].give_up;
       single_send[om] = single_item_q[om].send;
+      single_ok[om] = single_item_q[om].ok;
     end
-    starts = '0;
     accepted = '0;
     accepted_markers = '0;
-    bound = '0;
-    bound_unicast_direct = '0;
     om_drops = '0;
     given_up = '0;
-    marker_taken = '0;
-    marker_next = '0;
     if (stage_valid_q) begin
-      for (int unsigned cls = 0; cls < NUM_CLASSES; cls++) begin
-        if (mc_read_q[cls]) begin
-          group = group_of(head_entry_q[cls].addr);
-          start = '{
-              valid: 1'b1,
-              release_row: mc_leave_q[cls],
-              send: copies_q[cls] != '0,
-              mcast: 1'b1,
-              addr: head_entry_q[cls].addr,
-              link: '0,
-              copies: copies_q[cls],
-              lport: head_entry_q[cls].lport
-          };
-          slot_index = 32'(mc_slot_q[cls]) % BANKS_PER_GROUP;
-          starts[group][slot_index] = starts[group][slot_index] | start;
-          bound[MAX_MODULES-1:0] = bound[MAX_MODULES-1:0] | copies_q[cls];
-        end
-      end
-      for (int unsigned item = 0; item < BULK_ITEMS; item++) begin
-        if (bulk_accept[item]) begin
-          group = group_of(bulk_item_q[item].addr);
-          if (!bulk_item_q[item].marker) begin
-            start = '{
-                valid: 1'b1,
-                release_row: 1'b1,
-                send: 1'b1,
-                mcast: 1'b0,
-                addr: bulk_item_q[item].addr,
-                link: bulk_item_q[item].link,
-                copies: '0,
-                lport: bulk_item_q[item].lport
-            };
-            slot_index = 32'(bulk_slot[item]) % BANKS_PER_GROUP;
-            starts[group][slot_index] = starts[group][slot_index] | start;
-            bound[bulk_item_q[item].link] = 1'b1;
-            if (32'(bulk_item_q[item].link) < MAX_MODULES) begin
-              bound_unicast_direct[32'(bulk_item_q[item].link)%MAX_MODULES] = 1'b1;
-            end
-          end else begin
-            if (bulk_item_q[item].copy) begin
-              start = '{
-                  valid: 1'b1,
-                  release_row: 1'b0,
-                  send: 1'b1,
-                  mcast: 1'b1,
-                  addr: bulk_item_q[item].addr,
-                  link: bulk_item_q[item].link,
-                  copies: MAX_MODULES'(1) << bulk_om_q,
-                  lport: '0
-              };
-              slot_index = 32'(bulk_slot[item]) % BANKS_PER_GROUP;
-              starts[group][slot_index] = starts[group][slot_index] | start;
-              bound[bulk_item_q[item].link] = 1'b1;
-            end
-            if (bulk_item_q[item].advance) begin
-              marker_taken[bulk_item_q[item].queue_index[0]][bulk_om_q] = 1'b1;
-              marker_next[bulk_item_q[item].queue_index[0]][bulk_om_q] =
-                  bulk_item_q[item].number + 1'b1;
-            end
-          end
-        end
-      end
-      for (int unsigned om = 0; om < MAX_MODULES; om++) begin
-        if (single_accept[om]) begin
-          group = group_of(single_item_q[om].addr);
-          if (single_item_q[om].marker) begin
-            if (single_shared[om]) begin
-              slot_index = 32'(single_slot[om]) % BANKS_PER_GROUP;
-              starts[group][slot_index].copies[om] = 1'b1;
-              bound[single_item_q[om].link] = 1'b1;
-            end else if (single_item_q[om].copy) begin
-              start = '{
-                  valid: 1'b1,
-                  release_row: 1'b0,
-                  send: 1'b1,
-                  mcast: 1'b1,
-                  addr: single_item_q[om].addr,
-                  link: single_item_q[om].link,
-                  copies: MAX_MODULES'(1) << om,
-                  lport: '0
-              };
-              slot_index = 32'(single_slot[om]) % BANKS_PER_GROUP;
-              starts[group][slot_index] = starts[group][slot_index] | start;
-              bound[single_item_q[om].link] = 1'b1;
-            end
-            if (single_item_q[om].advance) begin
-              marker_taken[single_item_q[om].queue_index[0]][om] = 1'b1;
-              marker_next[single_item_q[om].queue_index[0]][om] = single_item_q[om].number + 1'b1;
-            end
-          end else begin
-            start = '{
-                valid: 1'b1,
-                release_row: 1'b1,
-                send: single_item_q[om].send,
-                mcast: 1'b0,
-                addr: single_item_q[om].addr,
-                link: single_item_q[om].link,
-                copies: '0,
-                lport: single_item_q[om].lport
-            };
-            slot_index = 32'(single_slot[om]) % BANKS_PER_GROUP;
-            starts[group][slot_index] = starts[group][slot_index] | start;
-            if (single_item_q[om].send) begin
-              bound[single_item_q[om].link] = 1'b1;
-              bound_unicast_direct[om] = 1'b1;
-            end
-          end
-        end
-      end
       for (int unsigned cls = 0; cls < NUM_CLASSES; cls++) begin
         accepted[mq_index(cls)] = QCOUNT_W'(mc_leave_q[cls]);
       end
-      for (int unsigned queue_index = 0; queue_index < 2 * MAX_MODULES; queue_index++) begin
+      // Bulk items all belong to the bulk OM and each single to its own OM, so a queue adds at
+      // most one single to the count of its class in the bulk run.
+      for (int unsigned cls = 0; cls < NUM_CLASSES; cls++) begin
         for (int unsigned item = 0; item < BULK_ITEMS; item++) begin
-          bulk_hit[item] = bulk_accept[item]
-                        && 32'(bulk_item_q[item].queue_index) == queue_index;
+          bulk_hit[item] = bulk_accept[item] && 32'(bulk_item_q[item].queue_index[0]) == cls;
         end
-        for (int unsigned om = 0; om < MAX_MODULES; om++) begin
-          single_hit[om] = single_accept[om]
-                        && 32'(single_item_q[om].queue_index) == queue_index;
-        end
-        accepted[queue_index] = QCOUNT_W'(popcount8(bulk_hit)) + QCOUNT_W'(popcount8(single_hit));
-        accepted_markers[queue_index] = QCOUNT_W'(popcount8(bulk_hit & bulk_marker))
-                                      + QCOUNT_W'(popcount8(single_hit & single_marker));
+        bulk_taken[cls] = QCOUNT_W'(popcount8(bulk_hit));
+        bulk_taken_markers[cls] = QCOUNT_W'(popcount8(bulk_hit & bulk_marker));
       end
-      given_up = (MOD_W + 1)'(popcount8(bulk_accept & bulk_marker & bulk_give_up))
-               + (MOD_W + 1)'(popcount8(single_accept & single_marker & single_give_up));
+      for (int unsigned om = 0; om < MAX_MODULES; om++) begin
+        for (int unsigned cls = 0; cls < NUM_CLASSES; cls++) begin
+          single_hit[om] = single_accept[om] && 32'(single_item_q[om].queue_index[0]) == cls;
+          accepted[uq_index(om, cls)] = (32'(bulk_om_q) == om ? bulk_taken[cls] : '0)
+                                      + QCOUNT_W'(single_hit[om]);
+          accepted_markers[uq_index(om, cls)] =
+              (32'(bulk_om_q) == om ? bulk_taken_markers[cls] : '0)
+              + QCOUNT_W'(single_hit[om] && single_marker[om]);
+        end
+      end
+
+      // A given-up marker is always taken, because it needs no start and is the first item of
+      // its run, so the count does not wait for the acceptance.
+      given_up = (MOD_W + 1)'(popcount8(bulk_ok & bulk_marker & bulk_give_up))
+               + (MOD_W + 1)'(popcount8(single_ok & single_marker & single_give_up));
       om_drops = (MOD_W + 1)'(popcount8(single_accept & ~single_marker & ~single_send));
     end
   end
