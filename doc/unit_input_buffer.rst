@@ -359,7 +359,9 @@ Note that a stale marker is recognised by its 11-bit number. A marker that
 stays unread while 1,024 later cells of its class leave (a direct link out of
 service with no CM in service for that long) could be taken for a newer one.
 The numbers of the cells in a multicast queue span at most
-``CFG.ib_cells / 8``, well inside that range.
+``CFG.ib_cells / 8``, or ``CFG.ib_cells / 8 + nM`` (920 at full size) in the
+packet build, where open packets close on top of the admission limit. Both
+are inside that range, and ``a_passed_ahead`` checks the span against them.
 
 A multicast queue releases its cells in arrival order, so a head that waits
 for an OM in xoff keeps the rows of the multicast cells of its class behind

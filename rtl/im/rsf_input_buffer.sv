@@ -108,7 +108,8 @@ module rsf_input_buffer
   logic starts_slot;
 
   rsf_input_buffer_plan #(
-      .CFG(CFG)
+      .CFG   (CFG),
+      .PACKET(PACKET)
   ) u_plan (
       .clk_i         (clk_i),
       .rst_ni        (rst_ni),

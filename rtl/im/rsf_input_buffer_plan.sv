@@ -4,6 +4,7 @@ module rsf_input_buffer_plan
   import rsf_im_pkg::*;
 #(
     parameter  rsf_cfg_t    CFG     = RSF_CFG_FULL,
+    parameter  bit          PACKET  = 1'b0,
     localparam int unsigned N       = CFG.ports_per_module,
     localparam int unsigned FRONT_W = $clog2(FRONT_CELLS + 1),
     localparam int unsigned DEQ_W   = $clog2(PAGE_CELLS + 1)
@@ -1004,6 +1005,8 @@ module rsf_input_buffer_plan
   a_copy_link_free :
   assert property (phase_i == 2'd2 && stage_valid_q |-> ((copies_q[0] | copies_q[1])
       & bound_unicast_direct) == '0);
+  // Open packets of the packet build close on top of the multicast admission limit.
+  localparam int unsigned MCAST_BOUND = mcast_limit(CFG) + (PACKET ? N * pkt_max_cells(CFG) : 0);
   for (genvar om = 0; om < MAX_MODULES; om++) begin : g_copy_checks
     a_copy_direct_only :
     assert property (phase_i == 2'd2 && stage_valid_q && single_accept[om]
@@ -1011,8 +1014,7 @@ module rsf_input_buffer_plan
         && !bound_unicast_direct[om]);
     for (genvar cls = 0; cls < NUM_CLASSES; cls++) begin : g_passed
       a_passed_ahead :
-      assert property (32'(MC_NUMBER_W'(passed_q[cls][om] - departed_q[cls]))
-          <= mcast_limit(CFG));
+      assert property (32'(MC_NUMBER_W'(passed_q[cls][om] - departed_q[cls])) <= MCAST_BOUND);
     end
   end
   // verilator lint_on SYNCASYNCNET
