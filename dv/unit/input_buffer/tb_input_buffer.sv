@@ -228,9 +228,17 @@ module tb_input_buffer;
   localparam int FLOWS = N * N * NUM_CLASSES;
   bit pending_flow[K][FLOWS];
   bit owed_flow[K][FLOWS];
+  bit quiet_flow[K][FLOWS];  // pending with no CM cell since the age period began
+  bit aged_flow[K][FLOWS];  // owed by the age rule alone
   bit clear_now[K][FLOWS];  // changes of the slot being checked
   bit set_now[K][FLOWS];
   int owe_slots = 0;
+  localparam int AGE_SLOTS = 1024;
+  int age_slot = 0;  // flag updates since reset, modulo AGE_SLOTS
+  longint flows_aged = 0;
+  longint age_markers_seen = 0;
+  longint age_markers_in_traffic = 0;  // sent before the final drain
+  int min_age_markers = 0;
   logic [C-1:0] cm_up_last = '0;
   logic [C-1:0] cm_up_of[int];  // by slot, CMs in service when its links were decided
   int cm_events = 0;
@@ -462,11 +470,14 @@ module tb_input_buffer;
       for (int flow = 0; flow < FLOWS; flow++) begin
         pending_flow[om][flow] = 1'b0;
         owed_flow[om][flow] = 1'b0;
+        quiet_flow[om][flow] = 1'b0;
+        aged_flow[om][flow] = 1'b0;
         clear_now[om][flow] = 1'b0;
         set_now[om][flow] = 1'b0;
       end
     end
     owe_slots = 0;
+    age_slot = 0;
     cm_up_last = '0;
     cm_up_of.delete();
     sync_up_of.delete();
@@ -733,25 +744,48 @@ module tb_input_buffer;
     return 1'b0;
   endfunction
 
+  function automatic bit any_pending();
+    for (int om = 0; om < K; om++)
+    for (int flow = 0; flow < FLOWS; flow++) if (pending_flow[om][flow]) return 1'b1;
+    return 1'b0;
+  endfunction
+
   // A CM leaving service makes every pending flow owed, and so is every flow with a CM cell in
-  // the next four slots.
+  // the next four slots. A flow pending through a whole age period without a CM cell is owed
+  // as well. The first update after reset is the first phase 3 of the age counter.
   function automatic void update_flows(int target);
     bit cm_left;
     bit owing;
+    bit age_end;
     if (!cm_up_of.exists(target)) return;
     cm_left = (cm_up_last & ~cm_up_of[target]) != '0;
     owing = cm_left || owe_slots > 0;
+    age_end = age_slot == AGE_SLOTS - 1;
     if (cm_left) cm_events++;
     for (int om = 0; om < K; om++) begin
       for (int flow = 0; flow < FLOWS; flow++) begin
-        owed_flow[om][flow] = ((owed_flow[om][flow] || (cm_left && pending_flow[om][flow]))
-                               && !clear_now[om][flow]) || (owing && set_now[om][flow]);
-        pending_flow[om][flow] = (pending_flow[om][flow] && !clear_now[om][flow]) || set_now[om][flow];
+        bit by_cm = cm_left && pending_flow[om][flow];
+        bit by_age = age_end && quiet_flow[om][flow] && !set_now[om][flow];
+        bit owed_before = owed_flow[om][flow];
+        bit pending_next = (pending_flow[om][flow] && !clear_now[om][flow]) || set_now[om][flow];
+
+        owed_flow[om][flow] = ((owed_before || by_cm || by_age) && !clear_now[om][flow])
+                              || (owing && set_now[om][flow]);
+        if (!owed_flow[om][flow]) aged_flow[om][flow] = 1'b0;
+        else if (by_age && !owed_before && !by_cm) begin
+          aged_flow[om][flow] = 1'b1;
+          flows_aged++;
+        end
+
+        quiet_flow[om][flow] = age_end ? pending_next
+                             : quiet_flow[om][flow] && pending_next && !set_now[om][flow];
+        pending_flow[om][flow] = pending_next;
         clear_now[om][flow] = 1'b0;
         set_now[om][flow] = 1'b0;
       end
     end
     owe_slots = cm_left ? 4 : (owe_slots > 0 ? owe_slots - 1 : 0);
+    age_slot = (age_slot + 1) % AGE_SLOTS;
     cm_up_last = cm_up_of[target];
     cm_up_of.delete(target);
   endfunction
@@ -798,6 +832,8 @@ module tb_input_buffer;
       clear_now[link][flow] = 1'b1;
       sync_pointer[link] = (flow + 1) % FLOWS;
       markers_seen++;
+      if (aged_flow[link][flow]) age_markers_seen++;
+      if (aged_flow[link][flow] && !final_drain) age_markers_in_traffic++;
     end
   endtask
 
@@ -1165,6 +1201,7 @@ module tb_input_buffer;
     void'($value$plusargs("xoff_om=%d", xoff_om));
     void'($value$plusargs("xoff_at=%d", xoff_at));
     void'($value$plusargs("xoff_slots=%d", xoff_slots));
+    void'($value$plusargs("min_age_markers=%d", min_age_markers));
 
     mask = '0;
     mask.cm[C-1:0] = '1;
@@ -1258,6 +1295,8 @@ module tb_input_buffer;
         end
 
         // every link back in service until the last pending flow has had its marker
+        // With no traffic left, a pending flow is owed its marker at the end of the age period
+        // after the one it entered, so the wait covers two periods and a round of markers.
         begin
           rsf_mask_t settled = mask;
           int wait_slot = 0;
@@ -1266,7 +1305,8 @@ module tb_input_buffer;
           settled.direct = '1;
           settled.om = '1;
           mask <= settled;
-          while (wait_slot < 8 || (any_owed() && wait_slot < FLOWS + 16)) begin
+          while (wait_slot < 8
+                 || ((any_owed() || any_pending()) && wait_slot < 2 * AGE_SLOTS + FLOWS + 16)) begin
             repeat (4) @(posedge clk);
             wait_slot++;
           end
@@ -1315,9 +1355,15 @@ module tb_input_buffer;
         $display("multicast copies delivered %0d, given up %0d, cells discarded %0d",
                  copies_delivered, copies_no_path, cells_om_dropped);
         if (mcast_percent > 0 && copies_delivered == 0) fail("no multicast copy delivered");
-        $display("sync markers %0d after %0d CM removals", markers_seen, cm_events);
+        $display("sync markers %0d after %0d CM removals, %0d flows aged, %0d age markers",
+                 markers_seen, cm_events, flows_aged, age_markers_seen);
+        $display("age markers before the final drain %0d", age_markers_in_traffic);
         if (cm_events > 0 && cm_sent > 0 && markers_seen == 0) fail("no sync marker sent");
         if (any_owed()) fail("markers still owed after the drain");
+        if (any_pending()) fail("flows still pending after the drain");
+        if (age_markers_in_traffic < min_age_markers)
+          fail($sformatf("%0d age markers sent before the final drain, expected at least %0d",
+               age_markers_in_traffic, min_age_markers));
         if (xoff_om >= 0) begin
           $display("xoff on OM %0d: longest stuck run %0d plans, %0d copies past it, backlog %0d",
                    xoff_om, longest_stuck, copies_past_xoff, xoff_backlog);
