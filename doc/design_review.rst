@@ -209,12 +209,18 @@ Second review
      - The transfer stage sends a sync marker with a flow's next stamp on an
        idle direct link, so the egress counts a trailing gap. A flow is owed
        a marker when it is pending in the slot in which a CM leaves service,
-       or when one of its cells goes on a CM link in that slot or the four
-       after it. Stamp counters stay outside the IM restart
+       when one of its cells goes on a CM link in that slot or the four
+       after it, or when it stays pending for a whole age period of 1,024
+       slots without a CM cell, which covers a loss on a CM that stays in
+       service. Stamp counters stay outside the IM restart
      - ``fault_trailing_loss``, in which egress ``LOST`` counts every cell
        lost in a failed CM with no cell of its flow behind it. Every fault
        test checks each marker against the pending flows and the next
-       stamps seen on the links. The receiving side is run by
+       stamps seen on the links. ``unit-input_buffer`` checks every marker
+       against the owed flows, the age rule included (run ``age_markers``
+       fails without an age marker), and fails when a flow stays owed on an
+       idle link. The age rule has no top-level test of its own. The
+       receiving side is run by
        ``unit-output_buffer`` run ``sync`` and ``unit-egress_port`` runs
        ``sync`` and ``layout_sync``. The stamp counters and the group table
        sit on the fabric reset and are kept through an IM restart, which

@@ -104,6 +104,11 @@ module tb_input_buffer_pkt;
       .clk_i          (clk),
       .rst_ni         (rst_n),
       .keep_rst_ni    (rst_n),
+      .im_index_i     (MOD_W'(IM)),
+      // This bench has no model of sync markers, so no link is reported in service to the
+      // marker logic and no marker is sent. The cell bench checks the markers.
+      .direct_up_i    ('0),
+      .cm_up_i        ('0),
       .epoch_i        ('0),
       .phase_i        (phase),
       .return_tag_i   (return_tag),
