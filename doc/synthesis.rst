@@ -298,11 +298,11 @@ shared with six other builds.
      - hold slack
      - command
    * - ``rsf_transfer``
-     - 622,622
-     - 84,393.0
-     - -551.9
-     - +37.6
-     - ``SYNTH_TIMEOUT=7200 SYNTH_MEMORY_LIMIT_GB=13 scripts/synth BUILD rsf_transfer``
+     - 635,210
+     - 86,114.7
+     - +201.3
+     - +36.5
+     - ``SYNTH_TIMEOUT=7200 scripts/synth BUILD rsf_transfer``
    * - ``rsf_transfer_buffer``
      - 15,361
      - 2,119.7
@@ -312,6 +312,11 @@ shared with six other builds.
 
 The transmit buffer row is the submodule run on its own, flat and with the
 speed script. Inside the transfer stage there are 15 of them, one per link.
+The transfer row is from the RTL with the single-error flags registered
+before the corrected count and with the age rule for sync markers. The run
+before those changes failed by 551.9 ps (622,622 cells) on the path
+described under "Failing and tight paths". The later run took 47 minutes of
+wall time and peaked at 2.0 GB.
 
 The input buffer was timed whole on the current RTL in the same way. Yosys
 took 29 minutes and peaked at 2.6 GB, and ABC took 14 minutes over all its
@@ -423,9 +428,9 @@ show a submodule's own paths where the whole run is pessimistic or old.
      - +53.3
      - ``scripts/synth BUILD rsf_output_buffer_occupancy``
    * - ``rsf_input_buffer_plan``
-     - 54,468
-     - 5,970.7
-     - -475.5
+     - 59,848
+     - 6,473.2
+     - -77.5
      - +36.2
      - ``scripts/synth BUILD rsf_input_buffer_plan``
 
@@ -553,11 +558,16 @@ Every endpoint with less than 100 ps of setup slack is listed in
   pin fed straight from the ``stage2_q`` flops of ``u_banks``, which hold
   fixing in layout will buffer.
 
-  The large ABC script maps the plan stage in one round, without the
-  flow's depth passes, so its figure here may be worse than a speed-script
-  run of the plan stage alone. That run was stopped after 17 minutes of ABC
-  without a result, so the figures of ``rsf_input_buffer_plan`` in this note
-  are from the RTL before the stage-2 changes.
+  The plan stage has since been rebuilt so that its start table, link
+  bindings and marker picks are decided from all reads at once instead of by
+  a chain of updates, stage 1 registers the flags of items that share a
+  group or a cell, and the dequeue counts no longer wait on the whole
+  acceptance. Run alone with the large ABC script (the speed script had not
+  finished after 17 minutes of ABC), the plan stage went from -3,457.7 ps
+  (124,549 cells) on the RTL of the whole-buffer run above to -77.5 ps
+  (59,848 cells). Its 646 failing endpoints are the bank starts
+  (``starts_o``, worst -69.6 ps), four ``credit_o`` bits (-57.1 ps) and
+  ``om_drops_o`` (-77.5 ps), all behind the stage-2 acceptance.
 
 - ``rsf_output_buffer`` fails by 1,126.1 ps, with 51,747 endpoints failing,
   in the run on the RTL before the unpacked row arrays. These are the groups
@@ -597,8 +607,8 @@ Every endpoint with less than 100 ps of setup slack is listed in
   1,477 ps, the decoder at 2,380 ps and the counter at 3,289 ps. The phase
   groups start at the 440 ps input budget.
 
-- ``rsf_transfer`` fails by 551.9 ps, with 33 endpoints failing, all of
-  them on one path. A bank row enters at ``return_row_i`` behind the 440 ps
+- ``rsf_transfer`` failed by 551.9 ps before its single-error flags were
+  registered, with 33 endpoints failing, all of them on one path. A bank row enters at ``return_row_i`` behind the 440 ps
   input budget, its SECDED decoder (``g_group[*].g_bank[*].u_decoder``) is
   done at 1,019 ps, and the 32 single-error flags are then summed into
   ``corrected_now`` in the same cycle.
@@ -619,7 +629,8 @@ Every endpoint with less than 100 ps of setup slack is listed in
        - -287.9 to -354.0
        - 32
 
-  The stamps, the transmit buffers and the link outputs all pass.
+  The stamps, the transmit buffers and the link outputs all pass. With the
+  flags registered the stage meets 2.2 ns with +201.3 ps.
 
 - ``rsf_output_buffer_pkt`` fails by 1,271.3 ps, with 52,509 endpoints
   failing. The 200 worst endpoints fall into three groups, the same as in the
