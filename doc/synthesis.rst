@@ -457,6 +457,12 @@ The packet units were run from the packet file list on the current RTL.
      - +294.2
      - +2.3
      - ``scripts/synth BUILD rsf_pkt_reassembly``
+   * - ``rsf_pkt_reg_area``
+     - 15,553
+     - 1,288.0
+     - +1,044.1
+     - +32.9
+     - ``scripts/synth BUILD rsf_pkt_reg_area``
    * - ``rsf_output_buffer_desc`` (32 macros)
      - 51,814
      - 15,535.0
@@ -743,8 +749,7 @@ fabric figure only when every unit finishes in one run.
 Not run
 -------
 
-- The cell build's output buffer on the current RTL, and
-  ``rsf_pkt_reg_area``, which is in the default set but has not been run.
+- The cell build's output buffer on the current RTL.
 
 - Timing across module boundaries. Each module is timed against the port
   budgets above, not against its neighbours.
