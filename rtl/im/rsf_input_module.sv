@@ -287,6 +287,7 @@ module rsf_input_module
 
   rsf_transfer #(
       .CFG      (CFG),
+      .PACKET   (PACKET),
       .reg_req_t(reg_req_t),
       .reg_rsp_t(reg_rsp_t)
   ) u_transfer (
