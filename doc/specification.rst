@@ -601,7 +601,9 @@ idle direct link, and the stamp counters are kept through an IM restart
   already bound to the CM can still be sent. A flow is also owed a marker
   when it stays pending through a whole age period of 1,024 slots with no
   cell of it sent on a CM link. The periods follow each other from the IM's
-  own reset. A cell of the flow on the direct link, or its marker, ends the
+  own reset. The packet build has no age markers, because there the
+  reassembly timeout discards and counts a packet whose last cells were
+  lost. A cell of the flow on the direct link, or its marker, ends the
   debt.
 - In a slot in which direct link j carries no cell and no copy, and the
   direct link and OM j are in service, the IM sends one sync marker for a
