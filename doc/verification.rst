@@ -852,18 +852,20 @@ Not covered yet
 
 - The fabric targets on the full build run only in ``make top`` and
   ``make targets``, not in CI.
-- The rest of ``dv/top/runs`` does not run on the full build in CI. We ran
-  67 of its lines there with ``+quick``, one or two at a time. 59 pass.
-  ``mcast_direct_mask``, ``mcast_admission``, ``mcast_rewrite`` and
-  ``mcast_all_groups`` stop on the queue assertion ``a_tail_bound`` in the
-  input buffer, an open RTL failure. ``mcast_xoff``, ``mcast_xoff_queue``,
-  ``class_priority`` and ``fault_classes`` expected what held only at the
-  layout sizes (the fill of the stalled OM, the warm-up before the class
-  window, a loss ahead of the first cell of a flow at its egress port). They
-  pass at full size with the test changes described above. The other 37
-  lines were not run again at full size. The full cell build simulates about
-  160 cycles per CPU second.
-- The packet suite at full size (``make top-pkt``) has not been run.
+- The rest of ``dv/top/runs`` runs on the full build in ``make top`` only,
+  outside CI. @FULLSUITE_RST@
+  ``mcast_xoff``, ``mcast_xoff_queue``, ``class_priority`` and
+  ``fault_classes`` had expected what held only at the layout sizes (the
+  fill of the stalled OM, the warm-up before the class window, a loss ahead
+  of the first cell of a flow at its egress port), and ``mcast_direct_mask``
+  with ``+quick`` counted removed copies of flows with no later cell as
+  unresolved. ``mcast_direct_mask``, ``mcast_admission``, ``mcast_rewrite``
+  and ``mcast_all_groups`` had stopped on the input-buffer tail overflow that
+  the hold at intake removed. The full cell build simulates about 240 cycles
+  per CPU-second.
+- The packet suite at full size (``make top-pkt``) has not run on this
+  revision (see the README's known issues for the earlier runs).
+- The age rule for sync markers has no top-level test.
 - Cover properties in the RTL. Coverage is read from the Verilator coverage
   data by ``make coverage``.
 

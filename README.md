@@ -79,7 +79,9 @@ and not fatal), `FULL` (full build only) or `LONG` (only in `make top`).
   between cells.
 - Input buffer of 2,048 cells in bank groups with SECDED rows and parity on
   pointers, page queues per output module and class, a read plan that binds
-  runs to links in queue order.
+  runs to links in queue order. A cell is held at its ingress port while the
+  queue tails it would enter are full, which wide multicast reaches because
+  the page RAM links 32 entries a slot.
 - Multicast: the port map is looked up once at ingress, markers in the unicast
   queues keep one ordering domain with unicast, each copy is read when its
   marker reaches the front of its OM's queue, so a copy owed to an OM in xoff
@@ -92,7 +94,8 @@ and not fatal), `FULL` (full build only) or `LONG` (only in `make top`).
   rate and counted.
 - Transfer stage with sequence stamps, CRC-32, central-module setup messages
   and trailing-loss sync markers for flows whose last cells may have been in a
-  CM that left service. Bufferless central modules with CRC, tag, setup and
+  CM that left service or that went a whole age period of 1,024 slots
+  without a CM cell (cell build). Bufferless central modules with CRC, tag, setup and
   link checks.
 - Output buffer with 15 writes and 8 reads a slot, page queues per port and
   class, and xoff with the headroom derived in the specification.
@@ -117,7 +120,7 @@ and not fatal), `FULL` (full build only) or `LONG` (only in `make top`).
 |---|---|---|
 | unit and top-level runs on the layout build | 294 runs pass (167 unit, 104 cell top, 23 packet top), 1 listed known failure (`review_interleave`) | `make test` |
 | `.ci/run` in a clean clone on two cores (`taskset -c 0,1`) | 64 minutes: lint 8, unit benches 19, cell layout build and suite 12, packet layout build and suite 8, elab and mutants side by side 17 (all 32 mutant rows pass, two of them waived and one proved equivalent) | `make ci` |
-| formal proofs | 12 of 12 tasks pass: arbiters and control network by induction, both free lists and the output buffer's reference counts by induction, output-buffer conservation bounded at 12 cycles, input-buffer conservation bounded at 6, covers (ten tasks in one `make formal` run of this revision, the two output-buffer tasks run again with `sby` after their cut points took the new port types) | `make formal` |
+| formal proofs | 12 of 12 tasks pass: arbiters and control network by induction, both free lists and the output buffer's reference counts by induction, output-buffer conservation bounded at 12 cycles, input-buffer conservation bounded at 6, covers (an earlier revision, before the input buffer's tail hold and plan rewrite; the two input-buffer tasks passed again after the tail hold, not after the plan rewrite) | `make formal` |
 | line / branch coverage of rtl/, partial data | 95.6% / 94.1% (from an earlier revision, runs incomplete, not run on this revision) | `make coverage` |
 | Murphi exchange model | 55,240 states, 56 s on a loaded machine (earlier revision, protocol unchanged) | `make model` |
 | Murphi counter-pipeline model | 410,561 states, 133 s on a loaded machine (earlier revision, protocol unchanged) | `make model` |
@@ -125,11 +128,9 @@ and not fatal), `FULL` (full build only) or `LONG` (only in `make top`).
 The fabric targets are measured on the full build (8 modules of 8 ports, 7
 central modules, 2,048-cell buffers) by `make targets`, which `make test
 FULL=1` runs after the rest of the suite. These figures come from one run of
-`make targets` on this revision's RTL before the last change of the packet
-build's multicast count, which leaves the logic of the cell build as it was. The full build simulates about 230 cycles a
-second (a 22,000-slot run simulates about 92,000 cycles in 400 CPU-seconds), so a 22,000-slot target
-run takes about 400 CPU-seconds, and its build takes 39 CPU-minutes
-(2,351 s of user time, 3.4 GB peak).
+`make targets` on this revision's cell build. The full build simulates about
+240 cycles per CPU-second (a 22,000-slot run simulates 92,019 cycles in 383
+CPU-seconds), and its build takes about 39 CPU-minutes.
 
 | full-build check, `make targets` | threshold, one iteration | eager, two iterations | target |
 |---|---|---|---|
@@ -159,15 +160,16 @@ are not the fabric targets.
 Synthesis on ASAP7 at 2.2 ns, slow corner for setup and fast corner for hold,
 before placement (`make synth`, module by module at full size). The figures
 of every module, the command of each and the RTL revision it describes are in
-doc/synthesis.rst. These are the modules that miss or were not run:
+doc/synthesis.rst. These are the large modules and the ones that miss:
 
 | module | cells | setup slack | hold slack | note |
 |---|---|---|---|---|
-| rsf_input_buffer (148 macros) | 773,841 | -2,347.4 ps | -1.9 ps | before the write-path change that moved the placement a cycle, not timed since |
-| rsf_input_buffer_plan (part of the input buffer) | 54,468 | -460.2 ps | | after the bulk acceptance moved to stage 2, before the last plan change |
-| rsf_output_buffer (224 macros) | 1,940,226 | -1,126.1 ps | +31.8 ps | before the row arrays and the tag-first CRC |
-| rsf_transfer | | | | not timed: the whole run did not fit the machine's memory |
-| rsf_output_buffer with PACKET on | | | | not run (about two hours) |
+| rsf_input_buffer (148 macros) | 792,346 | -2,978.8 ps | -1.5 ps | before the plan stage was rebuilt; the plan stage held the worst paths |
+| rsf_input_buffer_plan (part of the input buffer, run alone) | 59,848 | -77.5 ps | +36.2 ps | after the rebuild (-3,457.7 ps before it) |
+| rsf_output_buffer (224 macros) | 1,940,226 | -1,126.1 ps | +31.8 ps | before the row arrays and the tag-first CRC, not timed since |
+| rsf_output_buffer with PACKET on (256 macros) | 2,175,181 | -1,271.3 ps | +1.1 ps | transmit FIFO and SECDED into the error counter |
+| rsf_transfer | 635,210 | +201.3 ps | +36.5 ps | with the single-error flags registered (-551.9 ps before) |
+| rsf_egress_port | 30,586 | +935.0 ps | +35.2 ps | |
 
 Every other module meets 2.2 ns with positive hold slack; the tightest are
 rsf_output_buffer_occupancy (+229.5 ps), rsf_input_arbiter (+299.2 ps) and
@@ -186,33 +188,36 @@ the full build found an input-buffer queue overflow with multicast traffic
 - The fabric targets on the full build run in `make test FULL=1` and
   `make targets`, not in the plain `make test` that CI runs. The full build
   takes 39 CPU-minutes to compile and each 22,000-slot target run about
-  400 CPU-seconds, so the twelve target runs and the build come to
-  about 100 CPU-minutes, which does not fit next to lint, the unit
-  benches, both layout suites, elab and mutants in the 60 minutes CI has on
-  two cores. Verilator 5.052 generates the code of every IM and OM instance
-  separately (3.4 million lines a cycle in the full build), and it stops with
-  an internal error when a hierarchical block has a struct type parameter, so
-  the modules cannot be compiled once each.
-- On the full build (`scripts/run_sims` over the other lines of
-  `dv/top/runs` with `+quick`, binary of `make top` from this revision's RTL
-  before the packet-only multicast count change), 83 of 91 lines pass and 8
-  fail. They pass on the layout build. `mcast_direct_mask`, `mcast_admission`,
-  `mcast_rewrite` and `mcast_all_groups` stop on the input-buffer queue
-  assertion `a_tail_bound` (more cells enqueued into a queue tail in one
-  cycle than it holds), a multicast design fault at eight ports a module.
-  `mcast_xoff` and `mcast_xoff_queue` see OM 7's xoff low with 88 cells in its
-  stalled ports and its held copies never leave. `class_priority` misses the
-  class 0 throughput at the overloaded OM, and `fault_classes` reports link
-  CRC and idle-beat errors outside the injected ones. None of the eight is
-  triaged yet. `mcast_stamp_wrap` had not finished on the full build, and
-  `make top-pkt` (the packet suite at full size) has never run.
+  400 CPU-seconds, which does not fit next to lint, the unit benches, both
+  layout suites, elab and mutants in the 60 minutes CI has on two cores.
+  Verilator 5.052 stops with an internal error when a hierarchical block has
+  a struct type parameter, so the modules cannot be compiled once each, and
+  marking the IM, OM, CM and arbiters as not inlined shrank the generated
+  code by only 4%.
+- The rest of `dv/top/runs` runs on the full build only in `make top`, outside
+  CI. @FULLSUITE@
+- Packet variant at full size (`make top-pkt`): it has not run on this
+  revision. On the revision before the age rule for sync markers, 19 of 24
+  lines passed. With the age rule on, reassembly discarded packets at age
+  markers (`INDEX_DISCARDS` with every cell delivered), so the rule is left
+  out of the packet build, and the packet build's response to the markers
+  sent after a CM leaves service has not been checked at full size. Not run
+  at full size since the fixes: `multicast` and `multicast_bursty` (they
+  stopped on the input-buffer tail and then on the output-buffer accounting
+  width, both fixed, and ran past both), `timeout` (its bound is now counted
+  from the arrival of the last cell) and `review_uncorrectable` (its
+  shortened timeout was below the descriptor gap of a hot port at full size
+  and is now 128 units).
+- Packet variant: `review_interleave` stays a listed known failure. Its
+  bounds now hold on the full build (643 cells of packets partly arrived at
+  OM 0 against 2kM = 1,328), but the run counted `INDEX_DISCARDS` with the
+  age rule on and has not run since it was left out.
+- Packet variant: a timed-out packet whose late cells then arrive is counted
+  once as a timeout and again as a missing cell, as the context table
+  states. A dropping state for such a context would count it once.
 - Packet variant: a multicast packet counts against the multicast admission
   limit only from its close, so the input buffer's page RAM has 664 more
   pages in the full packet build for the markers counted beyond the limit.
-  Their area has not been synthesized.
-- Packet variant: `review_interleave` delivers every packet, but OM 0 holds
-  100 cells of open packets against the bound of 2kM = 80 cells that the
-  specification derives for the layout build. It is a listed known failure.
 - Packet variant: an IM restart loses the cells of open packets without a
   count of their own, the hold store of open packets is in flops (128
   entries a port), and the input-buffer conservation property of
@@ -221,30 +226,31 @@ the full build found an input-buffer queue overflow with multicast traffic
 - The packet top repeats the core wiring of `rsf_fabric` (IMs, OMs, CMs,
   arbiters, control network, fault manager and registers) instead of sharing
   one core module with it, so a change of the core must be made in both tops.
-- A trailing loss is counted through a sync marker only for flows that are
-  pending when a CM leaves service or that have a CM cell in that slot or the
-  four after it. The loss of the last cells of a flow through a CM that stays
-  in service is counted when a later cell of the flow arrives.
-- Timing: the input buffer, its plan stage and the output buffer miss
-  2.2 ns (table above), and the transfer stage and the packet build's output
-  buffer are not timed. There is no fabric total and no timing across module
-  boundaries. The output buffer, egress port and central module now take the
-  tag bytes of the CRC first, which makes that XOR path deeper, and they have
-  not been timed again.
-- `make formal` is not in CI, and its output-buffer conservation proof is
-  bounded at 12 cycles (before the first read) and the input-buffer one at 6,
-  so reads and frees are proved only by the reference-count and free-list
-  inductions.
-- Coverage is not in CI. Built with Verilator's coverage counters, the
-  arbiter bench fails an `rsf_rr_pick` assertion that passes without them.
+- Admission is blind to class, so while class 1 fills an input buffer up to
+  its limit, class 0 cells wait behind it at the line cards. `class_priority`
+  measures class 0 after the buffers are full (2 x `ib_cells` slots of
+  warm-up), and class 0 then keeps its throughput.
+- `mcast_xoff` meets its limit on the last copy after the xoff fall (16
+  slots) with no margin at full size, because the cells already in the
+  stalled ports' transmit FIFOs and egress ports leave first.
+- The age rule for sync markers (a flow pending a whole period of 1,024
+  slots without a CM cell is owed a marker) is checked by the input-buffer
+  bench only; no top-level test loses the last cell of a flow on a CM that
+  stays in service.
+- Timing: the input buffer and both output buffers miss 2.2 ns (table
+  above). The rebuilt plan stage misses by 77.5 ps on its own and the whole
+  input buffer has not been timed with it. The cell build's output buffer has
+  not been timed on its current RTL. There is no fabric total and no timing
+  across module boundaries. `make pnr` does not exist yet.
+- `make formal` and `make coverage` are not in CI, and neither ran on this
+  revision. The output-buffer conservation proof is bounded at 12 cycles
+  (before the first read) and the input-buffer one at 6, so reads and frees
+  are proved only by the reference-count and free-list inductions. Built with
+  Verilator's coverage counters, the arbiter bench fails an `rsf_rr_pick`
+  assertion that passes without them.
 - `make elab` reads both tops at the layout sizes only. Flattening the full
   build in Yosys ran out of the machine's memory.
-- The y moves from 7 to 5 and the module restarts are shown at the layout
-  size (3 CMs) only, and the fault tests inject control messages on lane 0
-  only.
-- `mcast_stamp_wrap` needs 2^16 copies of one flow at one a slot, so it
-  takes about 350 CPU-seconds on the layout build, the longest line of
-  `make test`.
+- The fault tests inject control messages on lane 0 only.
 - Mutants 8 and 19 are waived with the reasons in `dv/mutants_waived.txt`.
   Mutant 12 is proved equivalent on every run by `scripts/mutant_equiv`.
   Rows whose lines are gone (and once a row that did not build) left the
@@ -252,9 +258,4 @@ the full build found an input-buffer queue overflow with multicast traffic
   the packet units.
 - In the layout build the output buffer's group reserve (36 of 64 rows) makes
   xoff start near 112 cells.
-- `.ci/run` took 64 minutes on two cores (`taskset -c 0,1`, clean clone,
-  empty HOME), over the 60-minute guidance. That run was made on the
-  revision before the packet multicast fix, where `make test` failed on the
-  two packet multicast lines and stopped `make ci`, so elab and mutants were
-  timed in the same clone right after it. Lint has since been split into one
-  target per build run side by side, which is not timed on two cores yet.
+- @CITIME@
