@@ -200,12 +200,18 @@
 
   // ---------------------------------------------------------------- DESIGN REVIEW CASES
   // Uncorrectable rows in the input buffers under multi-cell packets. A packet that lost a
-  // cell must be discarded and counted, never delivered short. The timeout is shortened to
-  // 8 units so that a packet that lost its last cell is discarded before the counters are read.
+  // cell must be discarded and counted, never delivered short. The timeout is shortened so
+  // that a packet that lost its last cell is discarded before the counters are read. It must
+  // still exceed the longest descriptor gap of a packet at its port. That gap lasts at most
+  // as long as a full output buffer (2,048 cells in the full build) takes to leave by one
+  // port at one descriptor a slot, so 128 units.
+  localparam int SHORT_TIMEOUT = 128;
+
   task automatic test_review_uncorrectable(test_result result);
     logic [31:0] hits;
     set_class_map(8'b1010_1010);
-    for (int p = 0; p < P; p++) apb_write(24'(pkt_reg(PKT_REG_RA_TIMEOUT, p)), 32'd8);
+    for (int p = 0; p < P; p++)
+      apb_write(24'(pkt_reg(PKT_REG_RA_TIMEOUT, p)), 32'(SHORT_TIMEOUT));
     start_traffic(PATTERN_UNIFORM, 1'b0, 0.7, 400, MAX_BYTES);
     repeat (scaled(5000)) @(posedge clk);
     for (int i = 0; i < K; i++) begin
@@ -216,7 +222,7 @@
     end
     repeat (scaled(5000)) @(posedge clk);
     drain();
-    repeat (4 * (16 * 9 + 43)) @(posedge clk);
+    repeat (4 * (16 * (SHORT_TIMEOUT + 1) + 128)) @(posedge clk);
     apb_read(24'(pkt_reg(PKT_REG_INJ_DONE, 0)), hits);
     void'(pkt_close_flows());
     result.check(hits == 32'(3 * K), $sformatf("%0d injections made", hits));
@@ -434,39 +440,88 @@
   endtask
 
   // ---------------------------------------------------------------- TIMEOUT AND PARTIAL BOUND
+  // Cells from one source on the links into OM 0, counted at beat 0, and the cycle of the
+  // latest one
+  bit arrival_watch = 1'b0;
+  int arrival_source;
+  int arrival_beat[K+CFG.cms];
+  int arrival_cells;
+  longint arrival_cycle;
+
+  always @(posedge clk) begin
+    if (!arrival_watch) begin
+      arrival_beat = '{default: 0};
+      arrival_cells = 0;
+      arrival_cycle = 0;
+    end else begin
+      for (int l = 0; l < K + CFG.cms; l++) begin
+        rsf_link_beat_t beat;
+        rsf_tag_t tag;
+        beat = dut.om_link[0][l];
+        if (beat.kind != LINK_CELL) begin
+          arrival_beat[l] = 0;
+          continue;
+        end
+        if (arrival_beat[l] == 0) begin
+          tag = rsf_tag_t'(beat.side);
+          if (int'(tag.src_port) == arrival_source) begin
+            arrival_cells++;
+            arrival_cycle = cycle;
+          end
+        end
+        arrival_beat[l] = (arrival_beat[l] + 1) % 4;
+      end
+    end
+  end
+
   // A packet that lost its last cell and has no successor is discarded by the timeout after
   // more than 16 x TIMEOUT slots and within 16 x (TIMEOUT + 1) + 128 slots of its last cell.
-  // The last cell that arrived left the source when the source stopped, and the early bound
-  // allows 40 slots from there to the OM.
+  // The IM links the packet only once it is whole, so its cells reach OM 0 after the source
+  // resumes. The bounds count from the link slot of the last cell that arrived, and the late
+  // one adds the two slots to the port queue and the slot in which the port takes it.
   task automatic test_timeout(test_result result);
     int units = 4;
     int early = 16 * units;
-    int late = 16 * (units + 1) + 128 + 40;
+    int late = 16 * (units + 1) + 128 + 3;
     int lost_id;
     int next_id;
     int source = 2 * N - 1;
     int dest = 0;
-    longint stopped;
+    longint resumed;
     longint value;
     set_class_map(8'b1010_1010);
     pkt_keep_frames(1);
     apb_write(24'(pkt_reg(PKT_REG_RA_TIMEOUT, dest)), 32'(units));
+    arrival_source = source;
+    arrival_watch = 1'b1;
 
     stop_beat[source] = CELL_BEATS * (LOSS_CELLS - 1);
     lost_id = pkt_send(source, dest, 0, LOSS_BYTES, FAULT_NONE);
     while (frame_beats[source] < stop_beat[source]) @(posedge clk);
-    stopped = cycle;
     repeat (100) @(posedge clk);
     arm_im_double(source / N);
     stop_beat[source] = 0;
+    resumed = cycle;
 
-    while (cycle < stopped + longint'(4 * early - 12)) @(posedge clk);
+    while (arrival_cells < LOSS_CELLS - 1 && cycle < resumed + longint'(4 * early)) @(posedge clk);
+    result.check(arrival_cells == LOSS_CELLS - 1, $sformatf(
+                 "%0d cells of the packet reached OM 0 within %0d slots of the resume, expected %0d",
+                 arrival_cells, early, LOSS_CELLS - 1));
+    repeat (8) @(posedge clk);
+    $display("packet's last cell on a link into OM 0 at cycle %0d, %0d cycles after the resume",
+             arrival_cycle, arrival_cycle - resumed);
+
+    while (cycle < arrival_cycle + longint'(4 * early - 12)) @(posedge clk);
     read_reassembly(dest, RA_TIMEOUT, value);
     result.check(value == 0, $sformatf("timed out less than %0d slots after its last cell",
                                        early));
-    while (cycle < stopped + longint'(4 * late)) @(posedge clk);
+    while (cycle < arrival_cycle + longint'(4 * late)) @(posedge clk);
     read_reassembly(dest, RA_TIMEOUT, value);
     result.check(value == 1, $sformatf("no timeout within %0d slots of its last cell", late));
+    result.check(arrival_cells == LOSS_CELLS - 1, $sformatf(
+                 "%0d cells of the packet reached OM 0, expected %0d", arrival_cells,
+                 LOSS_CELLS - 1));
+    arrival_watch = 1'b0;
 
     next_id = pkt_send(source, dest, 0, 400, FAULT_NONE);
     wait_outcome(next_id, dest);
