@@ -713,7 +713,7 @@ build, where packets go up to 9,216 bytes.
        every packet leaves
    * - ``review_uncorrectable``
      - three double-bit row flips in every IM under packets of 400 bytes and
-       more, timeout at 8 units
+       more, timeout at 128 units
      - every packet that lost a cell is discarded and counted, none leaves
        short
    * - ``review_interleave``
@@ -736,8 +736,8 @@ build, where packets go up to 9,216 bytes.
        ``ECC_DROPS`` per lost cell
    * - ``timeout``
      - a ten-cell packet losing its last cell, ``TIMEOUT`` at 4 units
-     - ``TIMEOUT_DISCARDS`` still 0 just before 64 slots after the source
-       stopped and 1 by 248 slots, the next packet leaves
+     - ``TIMEOUT_DISCARDS`` still 0 just before 64 slots after the last cell
+       reached OM 0 and 1 by 211 slots, the next packet leaves
    * - ``partial_bound``
      - ``PARTIAL_MAX`` at 5, packets of six, seven and two cells
      - six cells leave, seven are discarded with ``PARTIAL_DISCARDS``, two
@@ -745,9 +745,22 @@ build, where packets go up to 9,216 bytes.
 
 A cell is lost on purpose by stopping the source at the end of the cell
 before it and arming one double-bit flip of the next bank row its IM writes.
-The cell is then dropped at the transfer stage before its stamp. The timeout
-bounds are counted from the cycle the source stopped, with 40 slots allowed
-for the last cell that went through to reach the OM. The group table is
+The cell is then dropped at the transfer stage before its stamp. The IM sends
+a packet only once it is whole, so its cells leave after the source resumes.
+The timeout bounds are therefore counted from the link slot of the packet's
+last cell into OM 0, seen on the links, and the late bound of 16 x (4 + 1) +
+128 slots gets three more for the cell to reach its port queue and be taken.
+
+The timeout of ``review_uncorrectable`` must still exceed the longest gap
+between the descriptors of one packet at its port. That gap is at most the
+time one port needs to take a full output buffer at one descriptor a slot,
+2,048 slots in the full build, so the line uses 128 units and waits
+16 x 129 + 128 slots after the drain before it reads the counters. At 8
+units a hot port of the full build timed out class 1 packets still arriving
+behind class 0, and their later cells counted again as missing.
+``+ra_timeout=N`` sets another value for that line.
+
+The group table is
 written only after its clear of 1,024 cycles after reset, because the APB
 driver does not wait that long for ``pready``. A drain ends when every
 expected copy has left or been written off, or when nothing has left for

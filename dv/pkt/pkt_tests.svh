@@ -209,9 +209,10 @@
 
   task automatic test_review_uncorrectable(test_result result);
     logic [31:0] hits;
+    int units = SHORT_TIMEOUT;
+    void'($value$plusargs("ra_timeout=%d", units));
     set_class_map(8'b1010_1010);
-    for (int p = 0; p < P; p++)
-      apb_write(24'(pkt_reg(PKT_REG_RA_TIMEOUT, p)), 32'(SHORT_TIMEOUT));
+    for (int p = 0; p < P; p++) apb_write(24'(pkt_reg(PKT_REG_RA_TIMEOUT, p)), 32'(units));
     start_traffic(PATTERN_UNIFORM, 1'b0, 0.7, 400, MAX_BYTES);
     repeat (scaled(5000)) @(posedge clk);
     for (int i = 0; i < K; i++) begin
@@ -222,7 +223,7 @@
     end
     repeat (scaled(5000)) @(posedge clk);
     drain();
-    repeat (4 * (16 * (SHORT_TIMEOUT + 1) + 128)) @(posedge clk);
+    repeat (4 * (16 * (units + 1) + 128)) @(posedge clk);
     apb_read(24'(pkt_reg(PKT_REG_INJ_DONE, 0)), hits);
     void'(pkt_close_flows());
     result.check(hits == 32'(3 * K), $sformatf("%0d injections made", hits));
