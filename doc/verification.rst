@@ -737,7 +737,7 @@ build, where packets go up to 9,216 bytes.
    * - ``timeout``
      - a ten-cell packet losing its last cell, ``TIMEOUT`` at 4 units
      - ``TIMEOUT_DISCARDS`` still 0 just before 64 slots after the last cell
-       reached OM 0 and 1 by 211 slots, the next packet leaves
+       reached OM 0 and 1 by 219 slots, the next packet leaves
    * - ``partial_bound``
      - ``PARTIAL_MAX`` at 5, packets of six, seven and two cells
      - six cells leave, seven are discarded with ``PARTIAL_DISCARDS``, two
@@ -748,8 +748,9 @@ before it and arming one double-bit flip of the next bank row its IM writes.
 The cell is then dropped at the transfer stage before its stamp. The IM sends
 a packet only once it is whole, so its cells leave after the source resumes.
 The timeout bounds are therefore counted from the link slot of the packet's
-last cell into OM 0, seen on the links, and the late bound of 16 x (4 + 1) +
-128 slots gets three more for the cell to reach its port queue and be taken.
+last cell into OM 0, seen on the links. The late bound of 16 x (4 + 1) + 128
+slots gets two more for the cell to reach its port queue and nine, one for
+each cell of the packet, because the port takes one descriptor a slot.
 
 The timeout of ``review_uncorrectable`` must still exceed the longest gap
 between the descriptors of one packet at its port. That gap is at most the
@@ -797,11 +798,47 @@ On the current build the 24 lines take 81 CPU-seconds in all, none above
   not bounded by 2kM, because a context stays open until its port has taken
   the last cell's descriptor. The test now checks 2kM against the cells of
   packets partly arrived, counted on the links into OM 0, and 2k(M - 1)
-  against each port's open contexts. The changed test has not been run yet.
+  against each port's open contexts. The changed test passes on the layout
+  build with ``+quick`` (at most 60 cells against 80, each port at most 36
+  against 72). On the full build the bounds hold (643 against 1,328, each
+  port at most 639 against 1,312) and all 192 packets leave, but 8 ports
+  count 44 ``INDEX_DISCARDS`` and 2 ports count ``REORDERED`` with no copy
+  missing, so the line stays ``KNOWN``.
 - ``multicast`` and ``multicast_bursty`` failed once the input buffer held
   open packets, because their cells counted against the multicast admission
   limit, so the packets that filled it could never close. The count now
   starts at a packet's close, and both lines pass.
+
+We ran ``timeout``, ``review_uncorrectable`` and ``review_interleave`` on
+the current build after the timeout changes, with ``scripts/run_sims`` on
+the binaries of ``make BUILD/top_pkt_layout/Vtb_rsf_fabric_pkt`` (with
+``RUN_SCOPE=layout`` and ``+quick``) and ``make BUILD/top_pkt/Vtb_rsf_fabric_pkt``
+(full length, ``SIM_TIMEOUT=3000``).
+
+.. list-table::
+   :header-rows: 1
+
+   * - line
+     - layout
+     - full
+   * - ``timeout``
+     - pass, timed out 204 slots after the last cell, bound 219
+     - fails the late bound of the previous test version (211 slots), the
+       bound of 219 was not run at full size
+   * - ``review_uncorrectable``
+     - fails, 116 ``INDEX_DISCARDS`` over 16 ports with no copy missing, the
+       same with ``+ra_timeout=8``
+     - fails, 312 ``INDEX_DISCARDS`` over 63 ports and ``REORDERED`` on 7
+       ports, while the 19 lost copies are each counted once in
+       ``MISSING_DISCARDS`` and no ``TIMEOUT_DISCARDS``, 221 CPU-seconds
+   * - ``review_interleave``
+     - pass
+     - fails, see above, 276 CPU-seconds
+
+The ``INDEX_DISCARDS`` without a missing copy also fail
+``traffic_spread_bursty``, ``traffic_uniform_bursty``, ``stall`` and
+``multicast_bursty`` on the layout build. They are a fault of the current
+build, not of these tests.
 
 Results
 -------

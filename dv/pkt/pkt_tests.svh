@@ -478,12 +478,13 @@
   // A packet that lost its last cell and has no successor is discarded by the timeout after
   // more than 16 x TIMEOUT slots and within 16 x (TIMEOUT + 1) + 128 slots of its last cell.
   // The IM links the packet only once it is whole, so its cells reach OM 0 after the source
-  // resumes. The bounds count from the link slot of the last cell that arrived, and the late
-  // one adds the two slots to the port queue and the slot in which the port takes it.
+  // resumes. The bounds count from the link slot of the last cell that arrived. The late one
+  // adds the two slots to the port queue and one slot for each cell of the packet, because the
+  // port takes one descriptor a slot.
   task automatic test_timeout(test_result result);
     int units = 4;
     int early = 16 * units;
-    int late = 16 * (units + 1) + 128 + 3;
+    int late = 16 * (units + 1) + 128 + 2 + (LOSS_CELLS - 1);
     int lost_id;
     int next_id;
     int source = 2 * N - 1;
@@ -516,8 +517,10 @@
     read_reassembly(dest, RA_TIMEOUT, value);
     result.check(value == 0, $sformatf("timed out less than %0d slots after its last cell",
                                        early));
-    while (cycle < arrival_cycle + longint'(4 * late)) @(posedge clk);
-    read_reassembly(dest, RA_TIMEOUT, value);
+    do read_reassembly(dest, RA_TIMEOUT, value);
+    while (value == 0 && cycle < arrival_cycle + longint'(4 * late));
+    $display("timed out by %0d slots after its last cell, bound %0d", (cycle - arrival_cycle) / 4,
+             late);
     result.check(value == 1, $sformatf("no timeout within %0d slots of its last cell", late));
     result.check(arrival_cells == LOSS_CELLS - 1, $sformatf(
                  "%0d cells of the packet reached OM 0, expected %0d", arrival_cells,
