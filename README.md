@@ -118,8 +118,8 @@ and not fatal), `FULL` (full build only) or `LONG` (only in `make top`).
 
 | what | figure | make target |
 |---|---|---|
-| unit and top-level runs on the layout build | 294 runs pass (167 unit, 104 cell top, 23 packet top), 1 listed known failure (`review_interleave`) | `make test` |
-| `.ci/run` in a clean clone on two cores (`taskset -c 0,1`) | 64 minutes: lint 8, unit benches 19, cell layout build and suite 12, packet layout build and suite 8, elab and mutants side by side 17 (all 32 mutant rows pass, two of them waived and one proved equivalent) | `make ci` |
+| unit and top-level runs on the layout build | 299 runs pass (171 unit, 104 cell top, 24 packet top), no known failure. The unit and cell lines come from the `.ci/run` below, the packet lines from `make top-pkt-layout` after the last change of the packet build | `make test` |
+| `.ci/run` in a clean clone on two cores (`taskset -c 0,1`, empty HOME), with other builds on the remaining six cores | lint 9 minutes with the package step, unit benches 27, cell layout build and suite 15. Its packet suite ran the revision before the packet build dropped the age markers, failed four lines and was stopped, and elab and mutants were then run side by side on the final revision in the same clone: 21 minutes, both tops clean and all 32 mutant rows pass (two waived, one proved equivalent). With the 8 minutes the packet layout part took in the previous timed run, the parts add up to about 80 minutes, over the 60-minute guidance | `make ci` |
 | formal proofs | 12 of 12 tasks pass: arbiters and control network by induction, both free lists and the output buffer's reference counts by induction, output-buffer conservation bounded at 12 cycles, input-buffer conservation bounded at 6, covers (an earlier revision, before the input buffer's tail hold and plan rewrite; the two input-buffer tasks passed again after the tail hold, not after the plan rewrite) | `make formal` |
 | line / branch coverage of rtl/, partial data | 95.6% / 94.1% (from an earlier revision, runs incomplete, not run on this revision) | `make coverage` |
 | Murphi exchange model | 55,240 states, 56 s on a loaded machine (earlier revision, protocol unchanged) | `make model` |
@@ -177,11 +177,13 @@ rsf_pkt_reassembly (+294.2 ps).
 
 ## Releases
 
-None yet. The cell-variant scope of the first release (direct links, central
-modules, threshold mode, unicast, CRC and sequence checks) passes `make lint`,
-`make test`, `make elab` and `make targets` on this revision, but the suite on
-the full build found an input-buffer queue overflow with multicast traffic
-(see the known issues), and a release carries no known data corruption.
+| tag | scope | proved by |
+|---|---|---|
+| `v0.1` | the cell variant end to end: direct links, central modules, threshold mode, unicast, CRC and sequence checks, with the throughput, zero-load latency and delay targets on the full build | `make lint`, `make test`, `make elab`, `make targets` |
+
+The tag also carries the rest of the RTL as it stands (multicast, eager mode,
+faults, the packet variant). Their state is given by the known issues, and
+the packet variant is not part of the release.
 
 ## Known issues
 
@@ -195,7 +197,11 @@ the full build found an input-buffer queue overflow with multicast traffic
   marking the IM, OM, CM and arbiters as not inlined shrank the generated
   code by only 4%.
 - The rest of `dv/top/runs` runs on the full build only in `make top`, outside
-  CI. @FULLSUITE@
+  CI. In one run of `make top` with `SIM_ARGS=+quick` on this revision's cell
+  build, 103 of its 104 lines passed and none failed. The 104th,
+  `mcast_stamp_wrap` (272,000 cycles, about 1,540 CPU-seconds), had not
+  finished when this was written. It passed on the full build of the
+  revision before this one's input-buffer changes.
 - Packet variant at full size (`make top-pkt`): it has not run on this
   revision. On the revision before the age rule for sync markers, 19 of 24
   lines passed. With the age rule on, reassembly discarded packets at age
@@ -258,4 +264,6 @@ the full build found an input-buffer queue overflow with multicast traffic
   the packet units.
 - In the layout build the output buffer's group reserve (36 of 64 rows) makes
   xoff start near 112 cells.
-- @CITIME@
+- `.ci/run` takes longer than the 60-minute guidance on two cores (see the
+  measured results), and longer than on the previous revision, whose run
+  took 64 minutes on a quieter machine. The unit benches are most of it.
