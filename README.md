@@ -214,10 +214,11 @@ the packet variant is not part of the release.
   from the arrival of the last cell) and `review_uncorrectable` (its
   shortened timeout was below the descriptor gap of a hot port at full size
   and is now 128 units).
-- Packet variant: `review_interleave` stays a listed known failure. Its
-  bounds now hold on the full build (643 cells of packets partly arrived at
-  OM 0 against 2kM = 1,328), but the run counted `INDEX_DISCARDS` with the
-  age rule on and has not run since it was left out.
+- Packet variant: `review_interleave` now checks 2kM against the cells of
+  packets partly arrived at OM 0 and 2k(M - 1) against each port's open
+  contexts, and passes on the layout build. On the full build its bounds
+  held (643 against 1,328) in a run with the age rule on, which failed on
+  `INDEX_DISCARDS`; it has not run at full size since.
 - Packet variant: a timed-out packet whose late cells then arrive is counted
   once as a timeout and again as a missing cell, as the context table
   states. A dropping state for such a context would count it once.
