@@ -340,6 +340,11 @@ modules.
 
 Its cells are mostly in the 18 queues (318,527), the banks (151,265), the
 nine FIFOs of free rows and pages (135,574) and the plan stage (122,190).
+After the plan stage was rebuilt, the same command gave 724,632 cells,
+212,101.8 um2, -868.4 ps of setup slack and -1.5 ps of hold slack. Its
+worst paths now run from ``phase_i`` (440 ps input budget) into the
+written-cell counter (``u_written_count``), and the plan stage no longer
+holds the worst group.
 
 The output buffer was synthesized whole with the kept hierarchy and the
 flow's area script, on the RTL before the unpacked row arrays and the tag-first CRC of the link block. Synthesis
@@ -501,7 +506,12 @@ Its cells are mostly in the top module of the buffer (718,994), the eight
 transmit FIFOs (627,852), the 48 flop arrays of ``rsf_ram_1r1w`` under 4,096
 bits (405,248) and the 15 link blocks (141,283). The descriptor block and
 its plan take 30,855 and 16,579. Timing took another 6 minutes and 5.5 GB.
-The cell build's output buffer has not been run on the current RTL.
+The cell build's output buffer on the current RTL, with the same command and
+the large ABC script, gave 1,961,620 cells (224 macros), 378,368.1 um2,
+-1,270.0 ps of setup slack and +35.3 ps of hold slack in 79 minutes at a
+4.4 GB peak. Its worst path is the one of the earlier run, ``back_q``
+through the transmit FIFO and its SECDED decoder into the error counter
+``u_regs/g_counter[3]``.
 
 The occupancy and inject rows are from the current RTL. The occupancy block
 now registers the sum of accounted rows, so the path from ``row_count_i`` to
@@ -749,7 +759,6 @@ fabric figure only when every unit finishes in one run.
 Not run
 -------
 
-- The cell build's output buffer on the current RTL.
 
 - Timing across module boundaries. Each module is timed against the port
   budgets above, not against its neighbours.

@@ -909,9 +909,7 @@ Not covered yet
   ``make targets``, not in CI.
 - The rest of ``dv/top/runs`` runs on the full build in ``make top`` only,
   outside CI. In one run of ``make top`` with ``SIM_ARGS=+quick`` on the
-  cell build of this revision, 103 of the 104 lines passed and none failed.
-  ``mcast_stamp_wrap`` had not finished, and it passed on the full build of
-  the revision before the input-buffer changes.
+  cell build of this revision, all 104 lines passed.
   ``mcast_xoff``, ``mcast_xoff_queue``, ``class_priority`` and
   ``fault_classes`` had expected what held only at the layout sizes (the
   fill of the stalled OM, the warm-up before the class window, a loss ahead

@@ -164,9 +164,9 @@ doc/synthesis.rst. These are the large modules and the ones that miss:
 
 | module | cells | setup slack | hold slack | note |
 |---|---|---|---|---|
-| rsf_input_buffer (148 macros) | 792,346 | -2,978.8 ps | -1.5 ps | before the plan stage was rebuilt; the plan stage held the worst paths |
+| rsf_input_buffer (148 macros) | 724,632 | -868.4 ps | -1.5 ps | with the rebuilt plan stage (-2,978.8 ps before it); the worst path is now `phase_i` into the written-cell counter |
 | rsf_input_buffer_plan (part of the input buffer, run alone) | 59,848 | -77.5 ps | +36.2 ps | after the rebuild (-3,457.7 ps before it) |
-| rsf_output_buffer (224 macros) | 1,940,226 | -1,126.1 ps | +31.8 ps | before the row arrays and the tag-first CRC, not timed since |
+| rsf_output_buffer (224 macros) | 1,961,620 | -1,270.0 ps | +35.3 ps | transmit FIFO and SECDED into the error counter |
 | rsf_output_buffer with PACKET on (256 macros) | 2,175,181 | -1,271.3 ps | +1.1 ps | transmit FIFO and SECDED into the error counter |
 | rsf_transfer | 635,210 | +201.3 ps | +36.5 ps | with the single-error flags registered (-551.9 ps before) |
 | rsf_egress_port | 30,586 | +935.0 ps | +35.2 ps | |
@@ -198,10 +198,8 @@ the packet variant is not part of the release.
   code by only 4%.
 - The rest of `dv/top/runs` runs on the full build only in `make top`, outside
   CI. In one run of `make top` with `SIM_ARGS=+quick` on this revision's cell
-  build, 103 of its 104 lines passed and none failed. The 104th,
-  `mcast_stamp_wrap` (272,000 cycles, about 1,540 CPU-seconds), had not
-  finished when this was written. It passed on the full build of the
-  revision before this one's input-buffer changes.
+  build, all 104 lines passed (`mcast_stamp_wrap`, the longest, simulates
+  272,129 cycles in 1,250 CPU-seconds).
 - Packet variant at full size (`make top-pkt`): it has not run on this
   revision. On the revision before the age rule for sync markers, 19 of 24
   lines passed. With the age rule on, reassembly discarded packets at age
@@ -245,9 +243,10 @@ the packet variant is not part of the release.
   bench only; no top-level test loses the last cell of a flow on a CM that
   stays in service.
 - Timing: the input buffer and both output buffers miss 2.2 ns (table
-  above). The rebuilt plan stage misses by 77.5 ps on its own and the whole
-  input buffer has not been timed with it. The cell build's output buffer has
-  not been timed on its current RTL. There is no fabric total and no timing
+  above). With the rebuilt plan stage the input buffer misses by 868.4 ps,
+  on the write path from `phase_i`, and the plan stage alone by 77.5 ps.
+  The output buffers miss by about 1.27 ns on the transmit FIFO's SECDED
+  check feeding the error counter in one cycle. There is no fabric total and no timing
   across module boundaries. `make pnr` does not exist yet.
 - `make formal` and `make coverage` are not in CI, and neither ran on this
   revision. The output-buffer conservation proof is bounded at 12 cycles
