@@ -59,6 +59,37 @@ module rsf_input_buffer_plan
     return GROUP_AW'(addr >> ROW_AW);
   endfunction
 
+  // Start of a unicast cell, whose row is freed by the read
+  function automatic rsf_read_start_t unicast_start(logic [CELL_ADDR_W-1:0] addr,
+                                                    logic [LINK_W-1:0] link,
+                                                    logic [LPORT_W-1:0] lport, logic send);
+    return '{
+        valid: 1'b1,
+        release_row: 1'b1,
+        send: send,
+        mcast: 1'b0,
+        addr: addr,
+        link: link,
+        copies: '0,
+        lport: lport
+    };
+  endfunction
+
+  // Start of one copy of a multicast cell, whose row stays for the other copies
+  function automatic rsf_read_start_t copy_start(logic [CELL_ADDR_W-1:0] addr,
+                                                 logic [LINK_W-1:0] link, logic [MOD_W-1:0] om);
+    return '{
+        valid: 1'b1,
+        release_row: 1'b0,
+        send: 1'b1,
+        mcast: 1'b1,
+        addr: addr,
+        link: link,
+        copies: MAX_MODULES'(1) << om,
+        lport: '0
+    };
+  endfunction
+
   // SLOT PARITY
   logic slot_q;
 
@@ -690,29 +721,10 @@ module rsf_input_buffer_plan
         source_slot[FIRST_BULK+item] = bulk_slot[item];
         source_binds[FIRST_BULK+item] = bulk_starts[item];
         source_link[FIRST_BULK+item] = bulk_item_q[item].link;
-        if (!bulk_item_q[item].marker) begin
-          source_start[FIRST_BULK+item] = '{
-              valid: 1'b1,
-              release_row: 1'b1,
-              send: 1'b1,
-              mcast: 1'b0,
-              addr: bulk_item_q[item].addr,
-              link: bulk_item_q[item].link,
-              copies: '0,
-              lport: bulk_item_q[item].lport
-          };
-        end else begin
-          source_start[FIRST_BULK+item] = '{
-              valid: 1'b1,
-              release_row: 1'b0,
-              send: 1'b1,
-              mcast: 1'b1,
-              addr: bulk_item_q[item].addr,
-              link: bulk_item_q[item].link,
-              copies: MAX_MODULES'(1) << bulk_om_q,
-              lport: '0
-          };
-        end
+        source_start[FIRST_BULK+item] = bulk_item_q[item].marker
+            ? copy_start(bulk_item_q[item].addr, bulk_item_q[item].link, bulk_om_q)
+            : unicast_start(bulk_item_q[item].addr, bulk_item_q[item].link,
+                            bulk_item_q[item].lport, 1'b1);
       end
 
       for (int unsigned om = 0; om < MAX_MODULES; om++) begin
@@ -726,30 +738,14 @@ module rsf_input_buffer_plan
           if (single_shared[om]) begin
             source_start[FIRST_SINGLE+om].copies[om] = 1'b1;
           end else begin
-            source_start[FIRST_SINGLE+om] = '{
-                valid: 1'b1,
-                release_row: 1'b0,
-                send: 1'b1,
-                mcast: 1'b1,
-                addr: single_item_q[om].addr,
-                link: single_item_q[om].link,
-                copies: MAX_MODULES'(1) << om,
-                lport: '0
-            };
+            source_start[FIRST_SINGLE+om] = copy_start(single_item_q[om].addr, single_item_q[om].link,
+                                                      MOD_W'(om));
           end
         end else begin
           source_placed[FIRST_SINGLE+om] = single_accept[om];
           source_binds[FIRST_SINGLE+om] = single_accept[om] && single_item_q[om].send;
-          source_start[FIRST_SINGLE+om] = '{
-              valid: 1'b1,
-              release_row: 1'b1,
-              send: single_item_q[om].send,
-              mcast: 1'b0,
-              addr: single_item_q[om].addr,
-              link: single_item_q[om].link,
-              copies: '0,
-              lport: single_item_q[om].lport
-          };
+          source_start[FIRST_SINGLE+om] = unicast_start(single_item_q[om].addr, single_item_q[om].link,
+                                                       single_item_q[om].lport, single_item_q[om].send);
         end
       end
     end
