@@ -48,4 +48,5 @@ rtl/top/rsf_fault_link_rate.sv
 rtl/top/rsf_fault_manager.sv
 rtl/top/rsf_fault_inject.sv
 rtl/top/rsf_link_inject.sv
+rtl/top/rsf_fabric_core.sv
 rtl/top/rsf_fabric.sv

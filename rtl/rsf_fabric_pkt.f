@@ -56,4 +56,5 @@ rtl/pkt/rsf_pkt_send.sv
 rtl/pkt/rsf_pkt_reassembly_regs.sv
 rtl/pkt/rsf_pkt_reassembly.sv
 rtl/pkt/rsf_pkt_reg_area.sv
+rtl/top/rsf_fabric_core.sv
 rtl/top/rsf_fabric_pkt.sv

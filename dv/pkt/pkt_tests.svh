@@ -254,7 +254,7 @@
         rsf_tag_t tag;
         rsf_seg_info_t seg;
         int source;
-        beat = dut.om_link[0][l];
+        beat = dut.u_core.om_link[0][l];
         if (beat.kind != LINK_CELL) begin
           partial_beat[l] = 0;
           continue;
@@ -458,7 +458,7 @@
       for (int l = 0; l < K + CFG.cms; l++) begin
         rsf_link_beat_t beat;
         rsf_tag_t tag;
-        beat = dut.om_link[0][l];
+        beat = dut.u_core.om_link[0][l];
         if (beat.kind != LINK_CELL) begin
           arrival_beat[l] = 0;
           continue;

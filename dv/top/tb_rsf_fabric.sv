@@ -210,14 +210,14 @@ module tb_rsf_fabric;
 
   for (genvar i = 0; i < K; i++) begin : g_direct
     for (genvar j = 0; j < K; j++) begin : g_om
-      assign link_beat[i*K+j] = dut.direct_tx[i][j];
-      assign link_beat[RX_FIRST+j*K+i] = dut.direct_rx[j][i];
+      assign link_beat[i*K+j] = dut.u_core.direct_tx[i][j];
+      assign link_beat[RX_FIRST+j*K+i] = dut.u_core.direct_rx[j][i];
     end
   end
   for (genvar c = 0; c < C; c++) begin : g_cm
     for (genvar i = 0; i < K; i++) begin : g_port
-      assign link_beat[CM_IN_FIRST+c*K+i] = dut.cm_in[c][i];
-      assign link_beat[CM_OUT_FIRST+c*K+i] = dut.cm_out[c][i];
+      assign link_beat[CM_IN_FIRST+c*K+i] = dut.u_core.cm_in[c][i];
+      assign link_beat[CM_OUT_FIRST+c*K+i] = dut.u_core.cm_out[c][i];
     end
   end
 

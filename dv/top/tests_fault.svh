@@ -185,7 +185,7 @@
         for (int c = 0; c < C; c++) begin
           rsf_link_beat_t b;
           rsf_tag_t tag;
-          b = dut.cm_in[c][i];
+          b = dut.u_core.cm_in[c][i];
           if (b.kind == LINK_CELL) begin
             tag = rsf_tag_t'(b.side);
             tb_fx_cm_cell(int'(b.data[159:128]), c);
@@ -222,9 +222,9 @@
 
   for (genvar c = 0; c < C; c++) begin : g_fx_cm
     for (genvar i = 0; i < K; i++) begin : g_fx_port
-      assign fx_im_cm_tx[c*K+i] = dut.im_cm_tx[i][c];
-      assign fx_cm_tx[c*K+i] = dut.cm_tx[c][i];
-      assign fx_setup[c*K+i] = dut.cm_setup[c][i];
+      assign fx_im_cm_tx[c*K+i] = dut.u_core.im_cm_tx[i][c];
+      assign fx_cm_tx[c*K+i] = dut.u_core.cm_tx[c][i];
+      assign fx_setup[c*K+i] = dut.u_core.cm_setup[c][i];
     end
   end
 
