@@ -660,7 +660,14 @@ the fault manager holds. Each restart takes the module out of service at a
 slot boundary, lets what is committed to it pass, drains or discards what it
 holds with counting, holds it in reset for two slots, releases it and puts it
 back in service at the next slot boundary. The slot tables are in the fault
-manager section (``doc/unit_top.rst``).
+manager section of "Top level, registers and fault manager".
+
+A module's own reset comes from a reset gate, which asserts it in the cycle in
+which the fabric reset or the fault manager's run bit falls and releases it on
+the first clock edge after both are high. A module therefore leaves its reset
+one cycle after the fault manager lets it go, three cycles before the slot
+boundary that puts it back in service, and one cycle after the fabric reset
+ends for the other units. The restart steps are unchanged by this cycle.
 
 No port accepts a transfer while the logic behind it is in reset. While an IM
 is in its own reset its ingress ports hold ``s_axis_tready_o`` low. While an
@@ -752,7 +759,8 @@ so nothing is counted.
 Packet variant
 --------------
 
-The packet variant (``rsf_fabric_pkt``) is the same core behind 64 packet
+The packet variant (``rsf_fabric_pkt``) is the same core
+(``rsf_fabric_core``, which the cell top instantiates too) behind 64 packet
 ports of 128 bits each way, carrying packets of 64 to 9,216 bytes at 50 Gb/s.
 A segmenter at each ingress port cuts a packet into cells of 112 payload
 bytes and feeds them to the port's cell ingress logic. Reassembly at each

@@ -1,18 +1,34 @@
 Top level, registers and fault manager
 ======================================
 
-``rsf_fabric`` holds one ``rsf_reset_sync`` on ``rst_ni``, the slot timer, the
-APB register block, the fault manager, the control network, k input modules, the
-CMs of the build and k output modules. Every unit runs on the synchronized
-reset, and each IM, OM and CM also on its own reset from the fault manager. ``rsf_fabric_layout`` instantiates ``rsf_fabric`` with
-``RSF_CFG_LAYOUT`` and exists only so that lint, elaboration and the layout flow
-have a top for that build.
+Both tops are a port layer around one core, ``rsf_fabric_core``. The core
+holds one ``rsf_reset_sync`` on ``rst_ni``, the slot timer, the APB register
+block, the fault manager, the error injection, the control network and the
+links, k input modules, the CMs of the build and k output modules. Its
+``PACKET`` parameter builds the input and output modules of the packet build.
+Every unit runs on the synchronized reset, and each IM, OM and CM also on its
+own reset from the fault manager (see "Module resets").
+
+The core has cell streams in and out, the per-port streams of the packet
+output buffer and the APB4 port of ``rsf_regs``, and it passes the
+synchronized reset, the phase and the settings out to the port layer.
+
+- ``rsf_fabric`` connects the line cards to the cell streams and ties the
+  packet streams idle.
+- ``rsf_fabric_pkt`` puts a segmenter in front of every cell stream in, a
+  reassembly unit on the packet streams of every port, and splits the APB4
+  port between ``rsf_pkt_reg_area`` (area 8) and the core.
+
+``rsf_fabric_layout`` instantiates ``rsf_fabric`` with ``RSF_CFG_LAYOUT`` and
+exists only so that lint, elaboration and the layout flow have a top for that
+build. ``rsf_fabric_pkt_layout`` does the same for the packet top.
 
 Link wiring
 -----------
 
-The links between the stages are kept in arrays with fixed names, because the
-top-level testbench binds its link monitors to them.
+The links between the stages are kept in arrays of the core with fixed names,
+because the top-level testbenches bind their link monitors to them
+(``dut.u_core.direct_tx`` and so on).
 
 .. list-table::
    :header-rows: 1
@@ -395,7 +411,8 @@ slot from the slot boundary after it.
    * - s + 4, s + 5
      - the CM is held in its own reset (``cm_rst_no[c]`` low)
    * - s + 6
-     - the reset is released, bit c of ``CM_MASK`` is set, ``RESTART_CM``
+     - ``cm_rst_no[c]`` is high again and the CM leaves its reset in the
+       second cycle of the slot. Bit c of ``CM_MASK`` is set, ``RESTART_CM``
        bit c reads 0 again and ``RESTART_DONE`` is raised
    * - s + 7
      - ``mask_o.cm[c]`` is 1 and the CM is back in service
@@ -426,7 +443,8 @@ build, 288 in the layout build).
      - the IM is held in its own reset (``im_rst_no[i]`` low), and its epoch
        is one higher from the first cycle of s + D
    * - s + D + 2
-     - the reset is released, ``RESTART_IM`` bit i reads 0 again and
+     - ``im_rst_no[i]`` is high again and the IM leaves its reset in the
+       second cycle of the slot. ``RESTART_IM`` bit i reads 0 again and
        ``RESTART_DONE`` is raised
    * - s + D + 3
      - ``im_active_o[i]`` is 1, IM i gets the mask as it is, and its ingress
@@ -457,8 +475,9 @@ counts as empty) and in every cycle in which its buffer is frozen. The fault man
        slot boundary at or after s + 8 that ends a slot in which
        ``drained_o`` was high in every cycle
    * - b + 2
-     - the reset is released, bit j of ``OM_MASK`` is set, ``RESTART_OM`` bit
-       j reads 0 again and ``RESTART_DONE`` is raised
+     - ``om_rst_no[j]`` is high again and the OM leaves its reset in the
+       second cycle of the slot. Bit j of ``OM_MASK`` is set, ``RESTART_OM``
+       bit j reads 0 again and ``RESTART_DONE`` is raised
    * - b + 3
      - ``mask_o.om[j]`` is 1 and the OM is back in service
 
@@ -469,18 +488,51 @@ in service at its end.
 Module resets at the top
 ~~~~~~~~~~~~~~~~~~~~~~~~
 
-Each IM, OM and CM runs on the synchronized fabric reset ANDed with its run
-bit from the fault manager (``im_rst_no``, ``om_rst_no``, ``cm_rst_no``). The
-multicast table and the stamp counters of an IM stay on the fabric reset
+Each IM, OM and CM has its own reset from one ``rsf_reset_gate``
+(``g_im[i].u_reset``, ``g_om[j].u_reset``, ``g_cm[c].u_reset`` in the core).
+The gate ANDs the synchronized fabric reset with the module's run bit from
+the fault manager (``im_rst_no``, ``om_rst_no``, ``cm_rst_no``) and drives the
+result into the asynchronous clear of a one-stage ``rsf_reset_sync``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - port
+     - direction
+     - description
+   * - ``clk_i``
+     - in
+     - fabric clock
+   * - ``rst_ni``
+     - in
+     - synchronized fabric reset
+   * - ``run_i``
+     - in
+     - run bit, low while the fault manager holds the module
+   * - ``rst_no``
+     - out
+     - the module's reset
+
+The module reset asserts in the same cycle as either input falls, and it is
+released on the first rising clock edge after both inputs are high. Both
+inputs are flops on ``clk_i``, so one release stage is enough. A module
+therefore leaves a restart reset one cycle after its run bit returns, in the
+second cycle of the slot, and it comes out of the fabric reset one cycle after
+the units on the synchronized reset, in phase 1 of slot 0. Its first slot
+boundary in service is three cycles later in both cases. Synthesis and layout
+see each derived reset as the output of one named instance, which is where a
+reset buffer tree starts.
+
+The multicast table and the stamp counters of an IM stay on the fabric reset
 (``keep_rst_ni``). ``epoch_i`` of IM i is its epoch in the fault manager.
 
-The top holds the line cards of an IM out of service. For each ingress port
-it follows the line card's cells by ``tlast``, and once the line card is
-between cells and no beat waits at the port, it holds ``s_axis_tready_o``
-low and shows the port ``tvalid`` low until ``im_active_o`` returns. The port
-therefore never sees ``tvalid`` fall without a transfer. A line card that
-stops inside a cell for the whole drain is not held, and its cell is cut by
-the IM's reset.
+The core holds the cell source of every ingress port of an IM out of service
+(the line card, or the segmenter in the packet variant). It follows the
+source's cells by ``tlast``, and once the source is between cells and no beat
+waits at the port, it holds the port's ``tready`` low and shows the port
+``tvalid`` low until ``im_active_o`` returns. The port therefore never sees
+``tvalid`` fall without a transfer. A source that stops inside a cell for the
+whole drain is not held, and its cell is cut by the IM's reset.
 
 Registers (area 1)
 ~~~~~~~~~~~~~~~~~~

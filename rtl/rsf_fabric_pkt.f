@@ -5,6 +5,7 @@ rtl/common/rsf_fifo.sv
 rtl/common/rsf_ram_1r1w.sv
 rtl/common/rsf_ram_sp.sv
 rtl/common/rsf_reset_sync.sv
+rtl/common/rsf_reset_gate.sv
 rtl/common/rsf_rr_pick.sv
 rtl/common/rsf_secded_dec.sv
 rtl/common/rsf_secded_enc.sv

@@ -1,11 +1,11 @@
-// Reset synchronizer that asserts at once and releases on the clock after two flops.
-module rsf_reset_sync (
+// Reset synchronizer that asserts at once and releases on the clock after its flops.
+module rsf_reset_sync #(
+    parameter int unsigned STAGES = 2
+) (
     input  logic clk_i,
     input  logic rst_ni,
     output logic rst_no
 );
-
-  localparam int unsigned STAGES = 2;
 
   logic [STAGES-1:0] sync_q;
 
@@ -13,7 +13,7 @@ module rsf_reset_sync (
     if (!rst_ni) begin
       sync_q <= '0;
     end else begin
-      sync_q <= {sync_q[STAGES-2:0], 1'b1};
+      sync_q <= STAGES'({sync_q, 1'b1});
     end
   end
 
@@ -21,6 +21,8 @@ module rsf_reset_sync (
 
   // ASSERTIONS
 `ifndef SYNTHESIS
+  initial assert (STAGES >= 1);
+
   // The assertions sample rst_ni on the clock, which is what Verilator reports as a mixed use.
   // verilator lint_off SYNCASYNCNET
   a_assert_at_once :

@@ -347,7 +347,12 @@ module rsf_fabric_core
     rsf_mask_t im_mask;
 
     // The IM's own reset, held by the fault manager during a restart
-    assign im_rst_n = rst_n && im_run[im];
+    rsf_reset_gate u_reset (
+        .clk_i (clk_i),
+        .rst_ni(rst_n),
+        .run_i (im_run[im]),
+        .rst_no(im_rst_n)
+    );
 
     // An IM being restarted sees nothing in service, so it requests nothing and discards what it
     // holds. The other units keep the mask as it is.
@@ -432,7 +437,12 @@ module rsf_fabric_core
     logic cm_rst_n;
 
     // The CM's own reset, held by the fault manager during a restart
-    assign cm_rst_n = rst_n && cm_run[cm];
+    rsf_reset_gate u_reset (
+        .clk_i (clk_i),
+        .rst_ni(rst_n),
+        .run_i (cm_run[cm]),
+        .rst_no(cm_rst_n)
+    );
 
     rsf_central_module #(
         .CFG      (CFG),
@@ -481,7 +491,12 @@ module rsf_fabric_core
     logic om_rst_n;
 
     // The OM's own reset, held by the fault manager during a restart
-    assign om_rst_n = rst_n && om_run[om];
+    rsf_reset_gate u_reset (
+        .clk_i (clk_i),
+        .rst_ni(rst_n),
+        .run_i (om_run[om]),
+        .rst_no(om_rst_n)
+    );
 
     for (genvar port = 0; port < N; port++) begin : g_port
       // Cells
