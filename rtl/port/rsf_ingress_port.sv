@@ -361,10 +361,10 @@ module rsf_ingress_port
 
   // ---------------------------------------------------------------- COUNTERS
   logic [COUNTERS-1:0] counter_inc;
-  logic [COUNTER_W-1:0] counter_q[COUNTERS];
+  logic [COUNTERS-1:0] counter_clear;
+  logic [COUNTERS-1:0][COUNTER_W-1:0] counter_value;
   logic [5:0] reg_index;
   logic reg_hit;
-  logic reg_clear;
 
   always_comb begin
     counter_inc = '0;
@@ -376,40 +376,40 @@ module rsf_ingress_port
     counter_inc[CNT_STALL] = s_axis_tvalid_i && !s_axis_tready_o;
   end
 
-  assign reg_index = reg_req_i.addr[7:2];
-  assign reg_hit = (reg_req_i.addr[15:8] == '0) && (reg_req_i.addr[1:0] == '0)
-      && (32'(reg_index) < COUNTERS);
-  assign reg_clear = reg_req_i.valid && reg_req_i.write && reg_hit;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      for (int c = 0; c < COUNTERS; c++) begin
-        counter_q[c] <= '0;
-      end
-    end else begin
-      for (int c = 0; c < COUNTERS; c++) begin
-        if (reg_clear && (32'(reg_index) == c)) begin
-          counter_q[c] <= COUNTER_W'(counter_inc[c]);
-        end else if (counter_inc[c] && (counter_q[c] != '1)) begin
-          counter_q[c] <= counter_q[c] + 1'b1;
-        end
-      end
-    end
+  for (genvar c = 0; c < COUNTERS; c++) begin : g_counter
+    rsf_counter #(
+        .WIDTH (COUNTER_W),
+        .STEP_W(1)
+    ) u_counter (
+        .clk_i  (clk_i),
+        .rst_ni (rst_ni),
+        .clear_i(counter_clear[c]),
+        .step_i (counter_inc[c]),
+        .value_o(counter_value[c])
+    );
   end
 
   // ---------------------------------------------------------------- REGISTER RESPONSE
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      reg_rsp_o <= '0;
-    end else begin
-      reg_rsp_o.ready <= reg_req_i.valid;
-      reg_rsp_o.error <= reg_req_i.valid && !reg_hit;
-      reg_rsp_o.rdata <= '0;
-      if (reg_req_i.valid && !reg_req_i.write && reg_hit) begin
-        reg_rsp_o.rdata <= counter_q[reg_index[2:0]];
-      end
-    end
-  end
+  assign reg_index = reg_req_i.addr[7:2];
+  assign reg_hit = (reg_req_i.addr[15:8] == '0) && (reg_req_i.addr[1:0] == '0)
+      && (32'(reg_index) < COUNTERS);
+
+  rsf_reg_window #(
+      .reg_req_t(reg_req_t),
+      .reg_rsp_t(reg_rsp_t),
+      .COUNTERS (COUNTERS)
+  ) u_reg_window (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .reg_req_i      (reg_req_i),
+      .counter_hit_i  (reg_hit),
+      .counter_index_i(32'(reg_index)),
+      .counter_value_i(counter_value),
+      .status_hit_i   (1'b0),
+      .status_data_i  ('0),
+      .counter_clear_o(counter_clear),
+      .reg_rsp_o      (reg_rsp_o)
+  );
 
   // ---------------------------------------------------------------- ASSERTIONS
 `ifndef SYNTHESIS
