@@ -124,20 +124,33 @@ targets: $(BUILD)/top/Vtb_rsf_fabric
 	@[ $$(wc -l < $(BUILD)/top/targets.runs) -eq $(words $(TARGET_RUNS)) ] || { echo "FAIL top/targets (a target line is missing from dv/top/runs)" | tee -a $(RESULTS); exit 1; }
 	@scripts/run_sims $< $(BUILD)/top/targets.runs $(BUILD)/top
 
-# Unit benches are built side by side first, then run in turn, each with its runs side by side.
-# The top-level suite runs on the layout build. FULL=1 adds the fabric targets on the full build,
-# which CI leaves out because the full build does not fit its time budget (see the README).
+# Everything is built first, one compiler per core, then every run of the unit benches goes
+# through one pool of SIM_JOBS runs, and then both layout suites through another. The two top
+# builds start first and the benches follow by the size of their sources, largest first, so
+# the short builds and runs fill the cores at the end instead of one long job running alone.
+# A build that failed in the pool is tried again on its own, which records it and prints its
+# log. The top-level suites run on the layout build. FULL=1 adds the fabric targets on the full
+# build, which CI leaves out because the full build does not fit its time budget (see the
+# README).
 FULL ?=
+UNITS_BY_SIZE := $(shell for u in $(UNITS); do echo "$$(cat $$(grep -v '^[-+]' dv/unit/$$u/files.f) 2>/dev/null | wc -c) $$u"; done | sort -rn | cut -d' ' -f2)
+UNIT_BINS := $(foreach u,$(UNITS_BY_SIZE),$(BUILD)/unit/$(u)/Vtb_$(u))
+LAYOUT_BINS := $(BUILD)/top_layout/Vtb_rsf_fabric $(BUILD)/top_pkt_layout/Vtb_rsf_fabric_pkt
 
 test:
 	@rm -f $(BUILD)/results.txt
 	@mkdir -p $(BUILD)
 	@for d in $(BUILD)/unit $(BUILD)/top $(BUILD)/top_layout $(BUILD)/top_pkt_layout; do [ -d $$d ] && find $$d -name '*.dat' -delete; done; true
-	@$(MAKE) --no-print-directory -k -j $(JOBS) JOBS=1 $(foreach u,$(UNITS),$(BUILD)/unit/$(u)/Vtb_$(u)) > /dev/null 2>&1 || true
+	@$(MAKE) --no-print-directory -k -j $(JOBS) JOBS=1 $(LAYOUT_BINS) $(UNIT_BINS) > /dev/null 2>&1 || true
 	@rm -f $(BUILD)/results.txt
-	@fail=0; for u in $(UNITS); do $(MAKE) --no-print-directory unit-$$u || fail=1; done; \
-	  $(MAKE) --no-print-directory top-layout || fail=1; \
-	  $(MAKE) --no-print-directory top-pkt-layout || fail=1; \
+	@fail=0; for b in $(UNIT_BINS) $(LAYOUT_BINS); do $(MAKE) -s --no-print-directory $$b || fail=1; done; \
+	  suites=(); for u in $(UNITS_BY_SIZE); do \
+	    [ -x $(BUILD)/unit/$$u/Vtb_$$u ] && suites+=($(BUILD)/unit/$$u/Vtb_$$u dv/unit/$$u/runs $(BUILD)/unit/$$u); done; \
+	  [ $${#suites[@]} -gt 0 ] && { scripts/run_sims "$${suites[@]}" || fail=1; }; \
+	  suites=(); \
+	  [ -x $(BUILD)/top_layout/Vtb_rsf_fabric ] && suites+=($(BUILD)/top_layout/Vtb_rsf_fabric dv/top/runs $(BUILD)/top_layout); \
+	  [ -x $(BUILD)/top_pkt_layout/Vtb_rsf_fabric_pkt ] && suites+=($(BUILD)/top_pkt_layout/Vtb_rsf_fabric_pkt dv/pkt/runs $(BUILD)/top_pkt_layout); \
+	  [ $${#suites[@]} -gt 0 ] && { RUN_SCOPE=layout SIM_ARGS=+quick scripts/run_sims "$${suites[@]}" || fail=1; }; \
 	  if [ -n "$(FULL)" ]; then $(MAKE) --no-print-directory targets || fail=1; fi; \
 	  scripts/summary $(BUILD)/results.txt; exit $$fail
 
