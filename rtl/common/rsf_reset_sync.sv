@@ -23,12 +23,22 @@ module rsf_reset_sync #(
 `ifndef SYNTHESIS
   initial assert (STAGES >= 1);
 
-  // The assertions sample rst_ni on the clock, which is what Verilator reports as a mixed use.
+  // A reset that is low from time 0 has no falling edge, so the flops keep their power-up
+  // values until the first rising edge, and the checks start after it. The assertions sample
+  // rst_ni on the clock, which is what Verilator reports as a mixed use.
+  bit checks_on;
+
+  initial checks_on = 1'b0;
+
+  always @(posedge clk_i) begin
+    checks_on <= 1'b1;
+  end
+
   // verilator lint_off SYNCASYNCNET
   a_assert_at_once :
-  assert property (@(posedge clk_i) !rst_ni |-> !rst_no);
+  assert property (@(posedge clk_i) checks_on && !rst_ni |-> !rst_no);
   a_release_after_stages :
-  assert property (@(posedge clk_i) $rose(rst_no) |-> $past(rst_ni, STAGES));
+  assert property (@(posedge clk_i) checks_on && $rose(rst_no) |-> $past(rst_ni, STAGES));
   // verilator lint_on SYNCASYNCNET
 `endif
 
