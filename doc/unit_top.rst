@@ -7,7 +7,7 @@ block, the fault manager, the error injection, the control network and the
 links, k input modules, the CMs of the build and k output modules. Its
 ``PACKET`` parameter builds the input and output modules of the packet build.
 Every unit runs on the synchronized reset, and each IM, OM and CM also on its
-own reset from the fault manager (see "Module resets").
+own reset from the fault manager (see "Module resets at the top").
 
 The core has cell streams in and out, the per-port streams of the packet
 output buffer and the APB4 port of ``rsf_regs``, and it passes the
