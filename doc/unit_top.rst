@@ -491,8 +491,12 @@ Module resets at the top
 Each IM, OM and CM has its own reset from one ``rsf_reset_gate``
 (``g_im[i].u_reset``, ``g_om[j].u_reset``, ``g_cm[c].u_reset`` in the core).
 The gate ANDs the synchronized fabric reset with the module's run bit from
-the fault manager (``im_rst_no``, ``om_rst_no``, ``cm_rst_no``) and drives the
-result into the asynchronous clear of a one-stage ``rsf_reset_sync``.
+the fault manager (``im_rst_no``, ``om_rst_no``, ``cm_rst_no``), drives the
+result into the asynchronous clear of a one-stage ``rsf_reset_sync``, and
+outputs the AND of the gated reset and that stage. The AND keeps the module
+reset low from time 0 in simulation, where a clear that is low from the start
+has no falling edge and the stage holds its power-up value until the first
+clock.
 
 .. list-table::
    :header-rows: 1

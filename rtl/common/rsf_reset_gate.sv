@@ -7,6 +7,7 @@ module rsf_reset_gate (
 );
 
   logic gate_n;
+  logic released;
 
   // Both inputs come from flops on clk_i, so a single release stage is enough and the
   // module is out of reset one cycle after the later of the two rises.
@@ -17,7 +18,12 @@ module rsf_reset_gate (
   ) u_release (
       .clk_i (clk_i),
       .rst_ni(gate_n),
-      .rst_no(rst_no)
+      .rst_no(released)
   );
+
+  // The gate itself also holds the output, so the reset is low from time 0 in simulation,
+  // where a clear that is low from the start has no edge and leaves the stage at its
+  // power-up value until the first clock.
+  assign rst_no = gate_n && released;
 
 endmodule
