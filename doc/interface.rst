@@ -610,3 +610,10 @@ with ``pslverr_o``. The registers of each unit are listed under Segmenter and
 Reassembly in "Packet ports". The ingress port counters of the IM window count
 cells in the packet variant. The OM has no egress port window there, because
 reassembly takes the place of the cell egress port.
+
+Area 8 runs on the fabric reset and keeps its counters through a module
+restart. The packets cut by an IM restart are counted per port in the
+segmenter's ``RESTART_DISCARDS`` (0x18), one count per packet, made in the
+first cycle of the IM's own reset, so software reads it after the restart. A
+packet that times out at reassembly is counted once, in
+``TIMEOUT_DISCARDS``, and its later cells are released without a count.

@@ -57,6 +57,10 @@ Ports
      - 1 each
      - out, out, in
      - cell handshake, ``cell_tlast_o`` on beat 3
+   * - ``im_reset_i``
+     - 1
+     - in
+     - the port's IM is held in its own reset (see "IM restart")
    * - ``reg_req_i``, ``reg_rsp_o``
      - struct
      - in, out
@@ -155,6 +159,36 @@ The no-path and admission checks stay in ``rsf_ingress_port`` and act on
 single cells. A cell of a packet dropped there leaves a gap in the indices,
 which the input buffer treats as a broken packet.
 
+IM restart
+~~~~~~~~~~
+
+The segmenter runs on the fabric reset, and its IM can be restarted under it.
+An IM restart frees every row of the IM at its reset, among them the cells
+that the hold store keeps for open packets, so we count these packets at the
+segmenter, which sees the restart through ``im_reset_i`` (high while its IM
+is held in its own reset).
+
+In the first cycle of ``im_reset_i`` the segmenter cuts every packet that is
+not wholly handed to the IM. A packet is cut when at least one of its beats
+was taken from the line and its last cell (or abort cell) was not yet taken
+by the ingress port (``cell_tvalid_o`` and ``cell_tready_i`` on beat 3). For
+every cut packet:
+
+- the cells of it that the segmenter holds are discarded, and no abort cell
+  is sent
+- if its ``tlast`` was not yet taken, the rest of its beats are taken and
+  discarded up to and including ``tlast``
+- ``RESTART_DISCARDS`` counts it once, in that first cycle of ``im_reset_i``
+
+A packet whose first beat is taken after that cycle is handled as usual, so
+the restarted IM never sees the tail of a packet cut by its restart and
+counts no ``PKT_DISCARDS`` for it. A cell of a cut packet that reached the
+ingress port during the drain before the reset is dropped there and counted
+in the IM's ``NO_PATH`` as before, which counts cells, not packets.
+``RESTART_DISCARDS`` is kept through the IM restart, so software reads it
+after the restart. Reading it earlier shows only the restarts already
+counted.
+
 Registers
 ~~~~~~~~~
 
@@ -186,6 +220,9 @@ defined in the specification. Other offsets answer with ``error``.
    * - 0x14
      - ``ABORT_CELLS``
      - abort cells sent
+   * - 0x18
+     - ``RESTART_DISCARDS``
+     - packets cut by a restart of the port's IM (see "IM restart")
 
 Complete-packet queueing in the input buffer
 --------------------------------------------
@@ -335,8 +372,11 @@ packets, so ``FREE_ROWS`` plus ``QUEUED_CELLS`` still reads ``ib_cells``.
      - broken packets freed in the input buffer (packet build, ``error`` in
        the cell build)
 
-An IM restart resets the hold store with the rest of the IM, so the cells of
-open packets are lost there without a count of their own.
+An IM restart resets the hold store with the rest of the IM. Every open
+packet at that point belongs to a packet that its segmenter counts in
+``RESTART_DISCARDS`` (see "IM restart" under Segmenter), except a packet
+whose last cell reached the ingress port during the drain and was dropped
+there as no path, which shows only in ``NO_PATH``.
 
 Reads by address in the output buffer
 -------------------------------------
@@ -618,6 +658,32 @@ Every lost packet is counted once. A packet that is complete joins the send
 list of its class and its context becomes idle, so the next packet of that
 context starts clean.
 
+Sync markers
+~~~~~~~~~~~~
+
+A sync marker stored in the output buffer reaches reassembly as a descriptor
+like a cell, and its segment fields are header bits 64:32 of the idle data
+(``IDLE_DATA``): ``packet`` 0x5A5A, ``index`` 90, ``last`` clear,
+``last_bytes`` 45 and ``aborted`` clear. The segmenter never makes these
+fields, because ``last_bytes`` is zero in every cell without ``last``. A
+descriptor without ``error`` whose segment fields are exactly these is a
+marker, and it takes no part in the context table.
+
+- Its row is released.
+- The context keeps its state, packet number, next index, cells and time.
+  No packet counter and no partial count moves.
+- If the marker is unicast and its context's stamp is known with the same
+  epoch and the marker's ``seq`` is ahead of the expected stamp by d (0 < d
+  < 2^15), ``LOST`` grows by d and the expected stamp becomes ``seq``. In
+  every other case the stamp context is left as it is, and ``REORDERED``
+  does not move.
+
+So trailing loss of a flow is counted in ``LOST`` as at the cell variant's
+egress port, and a packet of the marker's context that is open when the
+marker arrives goes on unharmed. The OM's input checks act on a marker as on
+a cell, and a marker whose descriptor has ``error`` set is handled as a cell
+with ``error``.
+
 Sequence check
 ~~~~~~~~~~~~~~
 
@@ -649,12 +715,24 @@ load the counts of the n ports of an OM add up to more than 2kM while at most
 
 Time is counted in units of 16 slots. A sweep reads one context a slot, in
 phase 3, so every context is visited every 128 slots. A context that takes a
-descriptor in the slot of its visit is skipped. An open context
-whose last cell is more than ``TIMEOUT`` units old is released and counted in
-``TIMEOUT_DISCARDS``, and a dropping one goes idle without a count.
-``TIMEOUT`` 0 turns the timeout off. A packet with no new cell for more than
-16 x ``TIMEOUT`` slots is discarded within 16 x (``TIMEOUT`` + 1) + 128
-slots of its last cell.
+descriptor in the slot of its visit is skipped. The time of a context is set
+by every cell that the context table handles for it, including a cell
+released in dropping, and is not set by a sync marker. ``TIMEOUT`` 0 turns
+the timeout off.
+
+- An open context whose time is more than ``TIMEOUT`` units old is
+  released and counted once in ``TIMEOUT_DISCARDS``. It goes to dropping
+  with its packet number, and its time is set to the time of the sweep.
+- A dropping context whose time is more than ``TIMEOUT`` units old goes idle
+  without a count.
+
+A packet with no new cell for more than 16 x ``TIMEOUT`` slots is discarded
+within 16 x (``TIMEOUT`` + 1) + 128 slots of its last cell. Its later cells
+then meet a dropping context with their packet number and are released
+without a count (the row "dropping, q = P" of the context table), up to its
+last cell. A late cell that comes more than ``TIMEOUT`` units after the
+timeout, or after the previous late cell, finds the context idle and counts
+as a new loss by the table.
 
 The timeout must be longer than the longest gap between the descriptors of
 one packet at its port. The cells of a packet reach the OM with gaps bounded
@@ -664,8 +742,8 @@ packets of M cells to one port at line rate stop class 1 there for more than
 140 slots in the full build. Both waits last at most as long as the buffer
 needs to drain, so the reset value of 1,024 units (16,384 slots) covers a
 full buffer drained by one port. A shorter timeout can discard a packet that
-is still arriving, and its later cells then count again in
-``MISSING_DISCARDS``.
+is still arriving. It is counted in ``TIMEOUT_DISCARDS`` only, and its later
+cells are released as above.
 
 Send
 ~~~~
@@ -777,7 +855,8 @@ offsets answer with ``error``.
      - ``TIMEOUT_DISCARDS``
      - counter
      - 0
-     - packets discarded by the timeout
+     - packets discarded by the timeout, once each (their late cells are
+       not counted again)
    * - 0x18
      - ``PARTIAL_DISCARDS``
      - counter

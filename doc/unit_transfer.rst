@@ -150,10 +150,10 @@ quiet flag with no CM cell of its flow in that slot is copied into its owed
 flag, and the quiet flags are then loaded with the pending flags. Within the
 period a CM cell of the flow, or the clear of its pending flag, clears its
 quiet flag. A flow is thus owed a marker once it has been pending for a whole
-period without a CM cell. In the packet build (``PACKET``) the period never
-ends, so no age marker is sent. With the rule on, the packet top's suite saw
-reassembly discard packets at markers (``INDEX_DISCARDS`` with every cell
-delivered), which has not been traced further.
+period without a CM cell. Both builds follow the same rule. In the packet
+build reassembly takes a marker for what it is (see "Sync markers" under
+Reassembly in the packet section), so the two builds account for trailing
+loss in the same way.
 
 The flags and the age counter are updated in phase 3 with the stamps and are
 cleared by ``rst_ni``.

@@ -293,6 +293,7 @@
 #define RSF_SEG_SHORT_DROPS 0x0Cu
 #define RSF_SEG_LONG_DROPS 0x10u
 #define RSF_SEG_ABORT_CELLS 0x14u
+#define RSF_SEG_RESTART_DISCARDS 0x18u /* packets cut by an IM restart, kept through it */
 
 /* ---------------------------------------------------------------- PACKET REASSEMBLY (AREA 8, UNIT 1) */
 #define RSF_RA_PACKETS 0x00u
@@ -300,7 +301,7 @@
 #define RSF_RA_DUPLICATE_DISCARDS 0x08u
 #define RSF_RA_INDEX_DISCARDS 0x0Cu
 #define RSF_RA_ERROR_DISCARDS 0x10u
-#define RSF_RA_TIMEOUT_DISCARDS 0x14u
+#define RSF_RA_TIMEOUT_DISCARDS 0x14u /* once per packet, late cells not counted */
 #define RSF_RA_PARTIAL_DISCARDS 0x18u
 #define RSF_RA_ABORTED 0x1Cu
 #define RSF_RA_STALL_DISCARDS 0x20u
