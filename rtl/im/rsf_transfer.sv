@@ -4,7 +4,10 @@ module rsf_transfer
   import rsf_im_pkg::*;
 #(
     parameter  rsf_cfg_t    CFG       = RSF_CFG_FULL,
+    // Both builds use the same transfer stage.
+    // verilator lint_off UNUSEDPARAM
     parameter  bit          PACKET    = 1'b0,
+    // verilator lint_on UNUSEDPARAM
     parameter  type         reg_req_t = rsf_reg_req_t,
     parameter  type         reg_rsp_t = rsf_reg_rsp_t,
     localparam int unsigned N         = CFG.ports_per_module,
@@ -520,9 +523,7 @@ module rsf_transfer
 
   assign cm_left = (cm_up_q & ~cm_up_i) != '0;
   assign owing = cm_left || owe_slots_q != '0;
-  // The packet build leaves the age rule out. Reassembly counts an age marker as a break in
-  // the packet, and a packet that loses its last cells is discarded by the timeout instead.
-  assign age_end = !PACKET && age_q == '1;
+  assign age_end = age_q == '1;
 
   always_comb begin
     for (int unsigned om = 0; om < K; om++) begin

@@ -47,6 +47,10 @@ module rsf_pkt_reassembly
   localparam int unsigned SLOT_COUNT_W = TIME_W + 4;  // time in units of 16 slots
   localparam int unsigned COUNTERS = 10;
   localparam logic [SEQ_W-1:0] BEHIND = SEQ_W'(1) << (SEQ_W - 1);
+  localparam int unsigned SEG_FIELDS_W = 33;  // header bits 64:32
+  // A sync marker row holds idle data, so its header bits 64:32 give these segment fields,
+  // which no segmenter cell has (last_bytes is zero without last).
+  localparam logic [SEG_FIELDS_W-1:0] MARKER_FIELDS = IDLE_DATA[32+:SEG_FIELDS_W];
 
   typedef enum int unsigned {
     CNT_PACKETS,
@@ -170,6 +174,7 @@ module rsf_pkt_reassembly
   // context and the first link, phase 3 the second link.
   logic desc_take;
   logic desc_q;
+  logic desc_marker_q;
   rsf_pkt_desc_t desc_data_q;
   logic [CONTEXT_INDEX_W-1:0] desc_context;
   logic [CONTEXT_INDEX_W-1:0] desc_context_q;
@@ -177,6 +182,10 @@ module rsf_pkt_reassembly
   assign desc_ready_o = enable_q && (phase_i == 2'd0);
   assign desc_take = desc_valid_i && desc_ready_o;
   assign desc_context = {desc_i.tag.cls, desc_i.tag.src_port};
+
+  function automatic logic is_marker(logic error, logic [SEG_FIELDS_W-1:0] fields);
+    return !error && (fields == MARKER_FIELDS);
+  endfunction
 
   // Decision
   // The unused bits of the segment fields are zero.
@@ -225,8 +234,13 @@ module rsf_pkt_reassembly
       || (seg.last && (seg.index == '0) && (seg.last_bytes < 7'(PKT_MIN_BYTES)));
   assign at_partial_max = partial_q >= partial_max_q;
 
-  // Unicast stamps are checked as at the cell variant's egress port.
-  assign sequence_checked = !desc_data_q.error && !desc_data_q.tag.mcast;
+  // Unicast stamps are checked as at the cell variant's egress port. A marker carries the stamp
+  // of the next cell, so it only moves a known context forward to that stamp.
+  logic marker_ahead;
+
+  assign sequence_checked = !desc_data_q.error && !desc_data_q.tag.mcast && !desc_marker_q;
+  assign marker_ahead = desc_marker_q && !desc_data_q.tag.mcast && sequence_known
+      && stamp_distance != '0 && stamp_distance < BEHIND;
   assign sequence_known = sequence_valid_q[desc_context_q]
       && (current.epoch == desc_data_q.tag.epoch);
   assign stamp_distance = desc_data_q.tag.seq - current.expected;
@@ -237,6 +251,9 @@ module rsf_pkt_reassembly
     if (sequence_checked && sequence_known && stamp_distance != '0) begin
       event_lost = (stamp_distance < BEHIND) ? stamp_distance : '0;
       event_reordered = stamp_distance >= BEHIND;
+    end
+    if (marker_ahead) begin
+      event_lost = stamp_distance;
     end
   end
 
@@ -260,7 +277,14 @@ module rsf_pkt_reassembly
     partial_add = 1'b0;
     partial_remove = 1'b0;
 
-    if (is_drop && same_packet) begin
+    if (desc_marker_q) begin
+      // A marker is released and leaves the context table alone.
+      decided.time_unit = current.time_unit;
+      decided.expected = marker_ahead ? desc_data_q.tag.seq : current.expected;
+      decided.epoch = current.epoch;
+      decided_target = TARGET_RELEASE;
+      decided_valid = known;
+    end else if (is_drop && same_packet) begin
       decided_target = TARGET_RELEASE;
       decided_valid  = !seg.last;
     end else if (is_open && same_packet && !cell_error && !cell_bad) begin
@@ -347,6 +371,7 @@ module rsf_pkt_reassembly
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       desc_q <= 1'b0;
+      desc_marker_q <= 1'b0;
       desc_data_q <= '0;
       desc_context_q <= '0;
       step_q <= 1'b0;
@@ -365,6 +390,7 @@ module rsf_pkt_reassembly
     end else begin
       desc_q <= desc_take;
       if (desc_take) begin
+        desc_marker_q <= is_marker(desc_i.error, desc_i.seg[SEG_FIELDS_W-1:0]);
         desc_data_q <= desc_i;
         desc_context_q <= desc_context;
       end

@@ -374,6 +374,20 @@ module pkt_reassembly_bench #(
     end
   endtask
 
+  // A sync marker moves a known stamp context forward to its stamp and touches nothing else.
+  task automatic reference_marker(int row);
+    int context_index;
+    int stamp;
+    int distance;
+    context_index = {row_tag[row][17], row_tag[row][5:0]};
+    stamp = int'(row_tag[row][38:23]);
+    distance = (stamp - sequence_expected[context_index]) & 16'hffff;
+    if (sequence_valid[context_index] && distance != 0 && distance < 32768) begin
+      expected_lost += distance;
+      sequence_expected[context_index] = stamp;
+    end
+  endtask
+
   // ---------------------------------------------------------------- DESCRIPTORS
   rsf_pkt_desc_t desc_q[$];
 
@@ -434,6 +448,87 @@ module pkt_reassembly_bench #(
     while (desc_q.size() > 4) @(negedge clk);
   endtask
 
+  // Places a sync marker as the output buffer stores it: idle data and a unicast tag. Its
+  // descriptor carries header bits 64:32 of the idle data as segment fields.
+  task automatic emit_marker(int context_index, int stamp);
+    int row;
+    logic [63:0] tag;
+    rsf_pkt_desc_t entry;
+    while (free_rows.size() == 0) @(negedge clk);
+    row = free_rows.pop_front();
+    tag = '0;
+    tag[5:0] = 6'(context_index % 64);
+    tag[8:6] = 3'(PORT_UT / N);
+    tag[9+PORT_UT%N] = 1'b1;
+    tag[17] = 1'(context_index / 64);
+    tag[38:23] = 16'(stamp);
+    row_cell[row] = {4{IDLE_DATA}};
+    row_tag[row] = tag;
+    row_crc[row] = 32'(pkt_crc32(tag, row_cell[row]));
+    row_held[row] = 1'b1;
+    entry = '0;
+    entry.addr = CELL_ADDR_W'(row);
+    entry.tag = rsf_tag_t'(tag);
+    entry.seg = rsf_seg_info_t'({47'b0, IDLE_DATA[64:32]});
+    desc_q.push_back(entry);
+    reference_marker(row);
+    markers_sent++;
+    while (desc_q.size() > 4) @(negedge clk);
+  endtask
+
+  // A marker for a context of the pool. It carries the stamp of the next cell, sometimes past a
+  // gap as after a trailing loss, and the stamp counter does not move for it.
+  task automatic random_marker();
+    int context_index;
+    context_index = context_pool[$urandom_range(context_pool.size() - 1, 0)];
+    next_stamp[context_index] = (next_stamp[context_index] + (($urandom_range(3, 0) == 0) ?
+        $urandom_range(3, 1) : 0)) % 65536;
+    emit_marker(context_index, next_stamp[context_index]);
+  endtask
+
+  // A directed case, one descriptor a line:
+  //   cell CONTEXT PACKET INDEX LAST LAST_BYTES STAMP
+  //   marker CONTEXT STAMP
+  task automatic run_case(string path);
+    int file;
+    int fields;
+    string kind;
+    string line;
+    int context_index;
+    int packet_number;
+    int index;
+    int last;
+    int last_bytes;
+    int stamp;
+    byte payload[];
+    file = $fopen(path, "r");
+    if (file == 0) begin
+      fail($sformatf("case %s cannot be opened", path));
+      return;
+    end
+    payload = new[112 * MAX_CELLS];
+    foreach (payload[b]) payload[b] = byte'($urandom);
+    while ($fgets(line, file) != 0) begin
+      if (line.len() == 0 || line[0] == "#" || line[0] == "\n") continue;
+      void'($sscanf(line, "%s", kind));
+      if (kind == "marker") begin
+        fields = $sscanf(line, "%s %d %d", kind, context_index, packet_number);
+      end else begin
+        fields = $sscanf(line, "%s %d %d %d %d %d %d", kind, context_index, packet_number, index,
+                         last, last_bytes, stamp);
+      end
+      if (kind == "cell" && fields == 7) begin
+        emit_cell(context_index % 64, context_index / 64, 1'b0, packet_number, index, last[0],
+                  last_bytes, 1'b0, payload, 112 * index, 1'b0, 1'b0, stamp, 1'b0);
+      end else if (kind == "marker" && fields == 3) begin
+        emit_marker(context_index, packet_number);
+      end else begin
+        fail($sformatf("case %s: line not understood: %s", path, line));
+      end
+    end
+    $fclose(file);
+  endtask
+
   // ---------------------------------------------------------------- PACKET SOURCE
   typedef struct {
     int context_index;
@@ -451,6 +546,8 @@ module pkt_reassembly_bench #(
   int context_pool[$];
   int error_percent;
   int fixed_length;
+  int marker_percent;
+  int markers_sent;
 
   task automatic start_packet();
     source_t source;
@@ -712,6 +809,7 @@ module pkt_reassembly_bench #(
     automatic int reset_run = 0;
     automatic int reset_at = -1;
     automatic int started_packets = 0;
+    automatic string case_path = "";
     automatic logic [31:0] value;
     automatic bit error;
 
@@ -726,6 +824,8 @@ module pkt_reassembly_bench #(
       void'($value$plusargs("read_phase=%d", read_phase));
       void'($value$plusargs("length=%d", fixed_length));
       void'($value$plusargs("busy=%d", busy_percent));
+      void'($value$plusargs("markers=%d", marker_percent));
+      void'($value$plusargs("case=%s", case_path));
       ctrl.stall_slots = 16'(stall_run);
       partial_max = 2 * CFG.modules * MAX_CELLS;
       void'($value$plusargs("partial_max=%d", partial_max));
@@ -760,6 +860,10 @@ module pkt_reassembly_bench #(
       reg_access(1'b1, 16'h40, '0, value, error);
       reg_access(1'b1, 16'h44, 32'(partial_max), value, error);
 
+      if (case_path != "") begin
+        run_case(case_path);
+        packets = 0;
+      end
       if (reset_run != 0) reset_at = $urandom_range(packets - 1, packets / 4);
       while (started_packets < packets || sources.size() != 0) begin
         if (started_packets == reset_at && sources.size() != 0) begin
@@ -772,6 +876,8 @@ module pkt_reassembly_bench #(
             && (sources.size() == 0 || $urandom_range(3, 0) == 0)) begin
           start_packet();
           started_packets++;
+        end else if ($urandom_range(99, 0) < marker_percent) begin
+          random_marker();
         end else begin
           step_source($urandom_range(sources.size() - 1, 0));
         end
@@ -832,8 +938,10 @@ module pkt_reassembly_bench #(
       end
       reg_access(1'b0, 16'h2C, '0, value, error);
       if (!error) fail("offset 0x2C answered without error");
-      $display("%s: %0d packets on the line, counts %p, lost %0d, reordered %0d", BUILD,
-               packets_seen, expected_count, expected_lost, expected_reordered);
+      $display("%s: %0d packets on the line, counts %p, lost %0d, reordered %0d, markers %0d",
+               BUILD, packets_seen, expected_count, expected_lost, expected_reordered,
+               markers_sent);
+      if (marker_percent != 0 && markers_sent == 0) fail("no marker was sent");
       if (packets_seen == 0) fail("no packet was checked");
       if (errors == 0) $display("TEST PASSED");
       else $display("TEST FAILED: %0d errors", errors);
