@@ -417,14 +417,17 @@ module rsf_pkt_reassembly
   end
 
   // ---------------------------------------------------------------- TIMEOUT SWEEP
-  // Phase 3 reads one context a slot, phase 0 judges it, phase 1 clears it and releases its
-  // cells. A context that took a descriptor in the same slot is left alone.
+  // Phase 3 reads one context a slot, phase 0 judges it, phase 1 releases the cells of an open
+  // one and leaves it dropping, or clears a dropping one. A context that took a descriptor in the
+  // same slot is left alone.
   logic [CONTEXT_INDEX_W-1:0] sweep_index_q;
   logic sweep_read_q;
   logic sweep_expire_q;
   logic sweep_release_q;
   list_t sweep_chain_q;
   logic [PACKET_COUNT_W-1:0] sweep_count_q;
+  context_t sweep_context_q;
+  context_t sweep_dropping;
   logic sweep_expired;
   logic [TIME_W-1:0] sweep_age;
 
@@ -440,6 +443,7 @@ module rsf_pkt_reassembly
       sweep_release_q <= 1'b0;
       sweep_chain_q <= '0;
       sweep_count_q <= '0;
+      sweep_context_q <= '0;
     end else begin
       sweep_read_q   <= phase_i == 2'd3;
       sweep_expire_q <= sweep_expired;
@@ -451,6 +455,7 @@ module rsf_pkt_reassembly
             count: LIST_COUNT_W'(context_rdata.count)
         };
         sweep_count_q <= context_rdata.count;
+        sweep_context_q <= context_rdata;
       end
       if (sweep_expire_q) begin
         sweep_release_q <= 1'b0;
@@ -459,6 +464,14 @@ module rsf_pkt_reassembly
         sweep_index_q <= sweep_index_q + 1'b1;
       end
     end
+  end
+
+  // A timed-out packet leaves its context dropping, so its late cells are released without a
+  // second count.
+  always_comb begin
+    sweep_dropping = sweep_context_q;
+    sweep_dropping.state = CONTEXT_DROP;
+    sweep_dropping.time_unit = now;
   end
 
   // ---------------------------------------------------------------- RAM PORTS
@@ -487,6 +500,11 @@ module rsf_pkt_reassembly
     context_we = step_q && (phase_i == 2'd2);
     context_waddr = desc_context_q;
     context_wdata = step_context_q;
+    if (phase_i == 2'd1 && sweep_expire_q && sweep_release_q) begin
+      context_we = 1'b1;
+      context_waddr = sweep_index_q;
+      context_wdata = sweep_dropping;
+    end
 
     link_re = release_read_phase || walk_read_phase;
     link_raddr = release_read_phase ? list_q[LIST_RELEASE].head : walk_head;
@@ -602,7 +620,7 @@ module rsf_pkt_reassembly
             - (step_partial_remove_q ? PARTIAL_W'(step_partial_count_q) : '0);
       end
       if (phase_i == 2'd1 && sweep_expire_q) begin
-        context_valid_q[sweep_index_q] <= 1'b0;
+        context_valid_q[sweep_index_q] <= sweep_release_q;
         if (sweep_release_q) begin
           partial_q <= partial_q - PARTIAL_W'(sweep_count_q);
         end

@@ -896,8 +896,11 @@ module pkt_reassembly_bench #(
       end
       check_counters();
 
-      // Abandoned packets time out, and the contexts start clean afterwards
+      // Abandoned packets time out once. The contexts stay dropping, so the late cells of those
+      // packets are released without a count, and later packets start clean.
       if (timeout_run != 0) begin
+        automatic source_t abandoned[$];
+        automatic int waited = 0;
         error_percent = 0;
         for (int p = 0; p < 4; p++) begin
           start_packet();
@@ -906,22 +909,37 @@ module pkt_reassembly_bench #(
             start_packet();
           end
           step_source(0);
+          abandoned.push_back(sources[0]);
           sources.delete(0);
         end
         drain("abandoned");
         reg_access(1'b1, 16'h40, 32'(timeout_run), value, error);
-        repeat (4 * (16 * (timeout_run + 1) + 140)) @(negedge clk);
+        // Every abandoned packet goes within 16 x (TIMEOUT + 1) + 128 slots, seen as an empty
+        // partial count. The timeout is then turned off while the contexts are still dropping.
+        do begin
+          reg_access(1'b0, 16'h28, '0, value, error);
+          waited += 2;
+        end while (value[27:16] != 0 && waited < 4 * (16 * (timeout_run + 1) + 140));
+        reg_access(1'b1, 16'h40, '0, value, error);
+        if (value[27:16] != 0) fail("abandoned packets not timed out within the bound");
         foreach (contexts[c]) begin
           if (contexts[c].state == CTX_OPEN) begin
             expected_count[R_TIMEOUT]++;
             partial -= release_chain(c);
+            contexts[c].state = CTX_DROP;
+          end else begin
+            contexts[c].state = CTX_IDLE;
           end
-          contexts[c].state = CTX_IDLE;
         end
-        reg_access(1'b1, 16'h40, '0, value, error);
         drain("timeout");
         check_counters();
         if (expected_count[R_TIMEOUT] == 0) fail("no packet timed out");
+        foreach (abandoned[a]) begin
+          sources.push_back(abandoned[a]);
+          while (sources.size() != 0) step_source(0);
+        end
+        drain("late cells");
+        check_counters();
         for (int p = 0; p < 20; p++) begin
           start_packet();
           while (sources.size() != 0) step_source(0);
