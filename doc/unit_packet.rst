@@ -180,6 +180,9 @@ every cut packet:
   discarded up to and including ``tlast``
 - ``RESTART_DISCARDS`` counts it once, in that first cycle of ``im_reset_i``
 
+In that cycle the line takes no beat, and ``cell_tvalid_o`` may fall without
+a transfer, because the IM's ingress port is in reset.
+
 A packet whose first beat is taken after that cycle is handled as usual, so
 the restarted IM never sees the tail of a packet cut by its restart and
 counts no ``PKT_DISCARDS`` for it. A cell of a cut packet that reached the
@@ -986,7 +989,10 @@ own, without the RTL's structs.
   the cell layout above, compares every cell, reads every counter, clears
   one, and checks that tready never drops at line rate with packets of 64 to
   128 bytes. One run resets the unit in mid-packet and reads a counter in
-  the first cycle after the reset.
+  the first cycle after the reset. The restart runs hold the cell port, fill
+  the store with one whole packet and the start of another, raise
+  ``im_reset_i`` and expect no cell of either, the rest of the second taken
+  from the line and ``RESTART_DISCARDS`` at 2.
 - The reassembly bench stands in for the output buffer with a row store that
   checks every read and release against the rows it handed out, and feeds
   interleaved packets of ten contexts. It loses, repeats, mislabels, flags
@@ -995,7 +1001,12 @@ own, without the RTL's structs.
   packet and counter, and zlib's crc32 over DPI-C gives the CRC of every
   row. Packets are compared per class because the order between classes
   depends on timing. The reset runs restart the unit in mid-traffic and read
-  a counter in the first cycle after the reset. In the stall runs the line card pauses for 200 to 600
+  a counter in the first cycle after the reset. The marker runs put sync
+  markers (idle data, the stamp of the next cell or one past a gap of up to
+  three) between the cells of open packets, and ``marker_case`` plays the
+  directed case ``dv/tests/cases/pkt_marker_open_packet.txt``. The timeout
+  runs abandon packets, wait for them to time out, turn the timeout off and
+  then send their late cells, which must count nothing. In the stall runs the line card pauses for 200 to 600
   cycles at random. The reference cannot tell which packets meet a stall, so
   a packet missing from the line counts as dropped whole and one that ends
   early must end with the error bit after a whole number of cells and match
@@ -1008,10 +1019,10 @@ own, without the RTL's structs.
      - runs
      - result
    * - ``unit-pkt_segmenter``
-     - 6 full, 2 layout
+     - 7 full, 3 layout
      - pass
    * - ``unit-pkt_reassembly``
-     - 13 full, 4 layout
+     - 15 full, 5 layout
      - pass
 
 ``unit-output_buffer_pkt`` runs the output buffer of the packet build at

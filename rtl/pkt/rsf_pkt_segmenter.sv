@@ -19,6 +19,8 @@ module rsf_pkt_segmenter
     output logic                          cell_tvalid_o,
     output logic                          cell_tlast_o,
     input  logic                          cell_tready_i,
+    // The default keeps a top that does not yet drive the IM reset building.
+    input  logic                          im_reset_i = 1'b0,
     // A register write clears whatever its data.
     // verilator lint_off UNUSEDSIGNAL
     input  reg_req_t                      reg_req_i,
@@ -37,6 +39,7 @@ module rsf_pkt_segmenter
   localparam int unsigned BUFFER_W = 2;
   localparam int unsigned COUNTER_W = 32;
   localparam int unsigned COUNTERS = 6;
+  localparam int unsigned REGISTERS = COUNTERS + 1;  // RESTART_DISCARDS counts by more than one
 
   typedef enum int unsigned {
     CNT_PACKETS,
@@ -44,7 +47,8 @@ module rsf_pkt_segmenter
     CNT_FRAMING,
     CNT_SHORT,
     CNT_LONG,
-    CNT_ABORT
+    CNT_ABORT,
+    CNT_RESTART
   } counter_e;
 
   typedef struct packed {
@@ -90,6 +94,24 @@ module rsf_pkt_segmenter
     end
   end
 
+  // IM RESTART
+  // In the first cycle of the IM reset every packet not wholly handed to the IM is cut, the cells
+  // held are dropped and the rest of the packet in progress is discarded up to its tlast. The
+  // line takes no beat in that cycle, so the cut sees settled state.
+  logic im_reset_q;
+  logic restart_cut;
+  logic [$clog2(BUFFERS + 2)-1:0] restart_packets;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      im_reset_q <= 1'b0;
+    end else begin
+      im_reset_q <= im_reset_i;
+    end
+  end
+
+  assign restart_cut = im_reset_i && !im_reset_q;
+
   // ---------------------------------------------------------------- BEAT CHECKS
   logic take;
   logic first_beat;
@@ -107,7 +129,7 @@ module rsf_pkt_segmenter
   logic cell_done;
   logic [PKT_BEAT_W-1:0] data_kept;
 
-  assign s_axis_tready_o = enable_q && (discard_q || !ready_q[fill_sel_q]);
+  assign s_axis_tready_o = enable_q && !restart_cut && (discard_q || !ready_q[fill_sel_q]);
   assign take = s_axis_tvalid_i && s_axis_tready_o;
   assign first_beat = !in_packet_q && !discard_q;
 
@@ -161,6 +183,11 @@ module rsf_pkt_segmenter
       number_q <= '0;
       packet_number_q <= '0;
       fill_sel_q <= '0;
+    end else if (restart_cut) begin
+      in_packet_q <= 1'b0;
+      discard_q <= discard_q || in_packet_q;
+      fill_beat_q <= '0;
+      cell_index_q <= '0;
     end else if (take) begin
       if (first_beat) begin
         dest_q <= s_axis_tdest_i;
@@ -237,6 +264,22 @@ module rsf_pkt_segmenter
         ready_q[send_sel_q] <= 1'b0;
         send_sel_q <= next_buffer(send_sel_q);
       end
+
+      if (restart_cut) begin
+        ready_q <= '0;
+        send_sel_q <= fill_sel_q;
+        send_beat_q <= '0;
+      end
+    end
+  end
+
+  // Packets cut: each held cell that ends a packet, and the packet in progress. An abort cell
+  // belongs to a packet already counted as a drop.
+  always_comb begin
+    restart_packets = ($bits(restart_packets))'(in_packet_q);
+    for (int b = 0; b < BUFFERS; b++) begin
+      restart_packets +=
+          ($bits(restart_packets))'(ready_q[b] && meta_q[b].last && !meta_q[b].aborted);
     end
   end
 
@@ -285,14 +328,14 @@ module rsf_pkt_segmenter
 
   // ---------------------------------------------------------------- COUNTERS
   logic [COUNTERS-1:0] counter_inc;
-  logic [COUNTER_W-1:0] counter_value[COUNTERS];
+  logic [COUNTER_W-1:0] counter_value[REGISTERS];
   logic reg_hit;
   logic reg_clear;
   logic [2:0] reg_index;
 
   always_comb begin
     counter_inc = '0;
-    counter_inc[CNT_PACKETS] = complete_cell && s_axis_tlast_i;
+    counter_inc[CNT_PACKETS] = send_done && send_meta.last && !send_meta.aborted;
     counter_inc[CNT_HEADER] = take && !discard_q && header_bad;
     counter_inc[CNT_FRAMING] = take && !discard_q && !header_bad && framing_bad;
     counter_inc[CNT_SHORT] = take && !discard_q && !header_bad && !framing_bad && short_bad;
@@ -303,7 +346,7 @@ module rsf_pkt_segmenter
 
   assign reg_index = reg_req_i.addr[4:2];
   assign reg_hit = (reg_req_i.addr[15:8] == '0) && (reg_req_i.addr[1:0] == '0)
-      && (32'(reg_req_i.addr[7:2]) < COUNTERS);
+      && (32'(reg_req_i.addr[7:2]) < REGISTERS);
   assign reg_clear = reg_req_i.valid && reg_req_i.write && reg_hit;
 
   for (genvar c = 0; c < COUNTERS; c++) begin : g_counter
@@ -317,6 +360,17 @@ module rsf_pkt_segmenter
         .value_o(counter_value[c])
     );
   end
+
+  rsf_counter #(
+      .WIDTH (COUNTER_W),
+      .STEP_W($bits(restart_packets))
+  ) u_restart_counter (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .clear_i(reg_clear && reg_index == 3'(CNT_RESTART)),
+      .step_i (restart_cut ? restart_packets : '0),
+      .value_o(counter_value[CNT_RESTART])
+  );
 
   // ---------------------------------------------------------------- REGISTER RESPONSE
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -339,10 +393,14 @@ module rsf_pkt_segmenter
   endclocking
   default disable iff (!rst_ni); a_ready_low_in_reset :
   assert property (!enable_q |-> !s_axis_tready_o);
+  // The cut withdraws a held cell, which the IM in reset never sees.
   a_cell_held :
-  assert property (cell_tvalid_o && !cell_tready_i |=> cell_tvalid_o && $stable(
+  assert property (cell_tvalid_o && !cell_tready_i && !restart_cut |=> restart_cut
+      || (cell_tvalid_o && $stable(
       {cell_tdata_o, cell_tlast_o}
-  ));
+  )));
+  a_nothing_held_after_cut :
+  assert property (restart_cut |=> ready_q == '0 && !in_packet_q);
   a_no_fill_of_ready_buffer :
   assert property (good_beat |-> !ready_q[fill_sel_q]);
   a_send_in_order :

@@ -215,7 +215,10 @@ module seg_check_bench
              BUILD, pkt_port_count(PORT, SEG_PACKETS), pkt_port_count(PORT, SEG_HEADER_DROPS),
              pkt_port_count(PORT, SEG_FRAMING_DROPS), pkt_port_count(PORT, SEG_SHORT_DROPS),
              pkt_port_count(PORT, SEG_LONG_DROPS), pkt_port_count(PORT, SEG_ABORT_CELLS));
-    for (int offset = 4 * SEG_COUNTERS; offset < 256; offset += 4) begin
+    // RESTART_DISCARDS follows the model's counters. No IM restarts here, so it reads zero.
+    access(1'b0, 4 * SEG_COUNTERS, 32'h0, value, error);
+    if (error || value != 0) fail($sformatf("RESTART_DISCARDS reads %0d error %0d", value, error));
+    for (int offset = 4 * SEG_COUNTERS + 4; offset < 256; offset += 4) begin
       access(1'b0, offset, 32'h0, value, error);
       if (!error) fail($sformatf("unmapped offset %0h did not answer error", offset));
     end

@@ -24,6 +24,8 @@ module pkt_segmenter_bench #(
   localparam int R_SHORT = 3;
   localparam int R_LONG = 4;
   localparam int R_ABORT = 5;
+  localparam int R_RESTART = 6;
+  localparam int REGISTERS = 7;
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
@@ -41,6 +43,7 @@ module pkt_segmenter_bench #(
   logic c_tvalid;
   logic c_tlast;
   logic c_tready = 1'b0;
+  logic im_reset = 1'b0;
   rsf_reg_req_t reg_req = '0;
   rsf_reg_rsp_t reg_rsp;
 
@@ -60,6 +63,7 @@ module pkt_segmenter_bench #(
       .cell_tvalid_o  (c_tvalid),
       .cell_tlast_o   (c_tlast),
       .cell_tready_i  (c_tready),
+      .im_reset_i     (im_reset),
       .reg_req_i      (reg_req),
       .reg_rsp_o      (reg_rsp)
   );
@@ -68,7 +72,10 @@ module pkt_segmenter_bench #(
 
   // ---------------------------------------------------------------- REFERENCE
   logic [CELL_BYTES*8-1:0] expected_q[$];
-  int expected_count[6];
+  int expected_count[REGISTERS];
+  bit hold_cells;  // the cell port takes nothing, as while the IM is out of service
+  bit unexpected_packet;  // the packet is cut by an IM restart and leaves no cell
+  int forced_length;
   int number;
   int errors;
   int cells_seen;
@@ -115,6 +122,7 @@ module pkt_segmenter_bench #(
   function automatic int pick_length(kind_e kind, int serial);
     int limits[8];
     limits = '{64, MAX_BYTES, 112, 113, 224, MAX_BYTES - 1, 65, 225};
+    if (forced_length != 0) return forced_length;
     unique case (kind)
       KIND_SHORT: return $urandom_range(63, 1);
       KIND_LONG: return $urandom_range(MAX_BYTES + 200, MAX_BYTES + 1);
@@ -162,7 +170,7 @@ module pkt_segmenter_bench #(
     error_beat = 0;
     if (kind == KIND_FRAMING) error_beat = bad_beat;
     if (kind == KIND_LONG) error_beat = MAX_BYTES / 16 + 1;
-    if (cut < 0) begin
+    if (cut < 0 && !unexpected_packet) begin
       unique case (kind)
         KIND_GOOD: begin
           sent_cells = (length + 111) / 112;
@@ -260,7 +268,7 @@ module pkt_segmenter_bench #(
     end
   end
 
-  always @(negedge clk) c_tready <= $urandom_range(99, 0) < ready_percent;
+  always @(negedge clk) c_tready <= !hold_cells && $urandom_range(99, 0) < ready_percent;
 
   // Line-rate check: with every beat offered and every cell taken, tready never drops.
   int stall_cycles;
@@ -286,7 +294,7 @@ module pkt_segmenter_bench #(
   task automatic check_counters(string when);
     logic [31:0] value;
     bit error;
-    for (int c = 0; c < 6; c++) begin
+    for (int c = 0; c < REGISTERS; c++) begin
       reg_access(1'b0, 16'(4 * c), value, error);
       if (error || value != 32'(expected_count[c])) begin
         fail($sformatf("%s counter 0x%0h read %0d error %0d, expected %0d", when, 4 * c, value,
@@ -319,6 +327,33 @@ module pkt_segmenter_bench #(
     end
   endtask
 
+  // An IM restart under a full store: one packet whose two cells are held, and one whose first
+  // cell is held and whose tlast is still to come. Both are cut in the first cycle of the IM
+  // reset and counted in RESTART_DISCARDS, and the rest of the second is taken and discarded.
+  task automatic restart_im(int serial);
+    drain();
+    hold_cells = 1'b1;
+    unexpected_packet = 1'b1;
+    forced_length = $urandom_range(224, 113);
+    send_packet(KIND_GOOD, serial, -1);
+    forced_length = $urandom_range(400, 200);
+    fork
+      send_packet(KIND_GOOD, serial + 1, -1);
+    join_none
+    repeat (200) @(negedge clk);
+    if (s_tready) fail("tready high with every cell held");
+    im_reset = 1'b1;
+    expected_count[R_RESTART] += 2;
+    number = (number + 2) % 65536;
+    repeat ($urandom_range(8, 2)) @(negedge clk);
+    wait fork;
+    if (c_tvalid) fail("cell offered after the restart cut");
+    im_reset = 1'b0;
+    hold_cells = 1'b0;
+    unexpected_packet = 1'b0;
+    forced_length = 0;
+  endtask
+
   task automatic drain();
     int wait_cycles = 0;
     while (expected_q.size() != 0 && wait_cycles < 100000) begin
@@ -336,6 +371,8 @@ module pkt_segmenter_bench #(
     automatic int error_percent = 0;
     automatic int reset_run = 0;
     automatic int reset_at = -1;
+    automatic int restart_run = 0;
+    automatic int restart_at = -1;
     automatic logic [31:0] value;
     automatic bit error;
     kind_e kind;
@@ -346,6 +383,7 @@ module pkt_segmenter_bench #(
       void'($value$plusargs("packets=%d", packets));
       void'($value$plusargs("errors=%d", error_percent));
       void'($value$plusargs("reset=%d", reset_run));
+      void'($value$plusargs("restart=%d", restart_run));
       busy_percent = 70;
       void'($value$plusargs("busy=%d", busy_percent));
       sizes = "random";
@@ -358,6 +396,7 @@ module pkt_segmenter_bench #(
       @(negedge clk);
       apply_reset();
       if (reset_run != 0) reset_at = $urandom_range(packets - 1, packets / 4);
+      if (restart_run != 0) restart_at = $urandom_range(packets - 1, packets / 4);
 
       for (int p = 0; p < packets; p++) begin
         kind = KIND_GOOD;
@@ -366,6 +405,10 @@ module pkt_segmenter_bench #(
           send_packet(KIND_GOOD, p, $urandom_range(20, 1));
           apply_reset();
           continue;
+        end
+        if (p == restart_at) begin
+          restart_im(p);
+          check_counters("after restart");
         end
         send_packet(kind, p, -1);
       end
@@ -376,8 +419,9 @@ module pkt_segmenter_bench #(
       reg_access(1'b1, 16'h0000, value, error);
       expected_count[R_PACKETS] = 0;
       check_counters("after clear");
-      reg_access(1'b0, 16'h0018, value, error);
-      if (!error) fail("offset 0x18 answered without error");
+      reg_access(1'b0, 16'h001C, value, error);
+      if (!error) fail("offset 0x1C answered without error");
+      if (restart_run != 0 && expected_count[R_RESTART] == 0) fail("no packet was cut");
 
       $display("%s: %0d cells checked, %0d cycles with tready low", BUILD, cells_seen,
                stall_cycles);
