@@ -587,6 +587,25 @@ Ports
      - in, out
      - register window of the port
 
+The unit is split along its steps.
+
+.. list-table::
+   :header-rows: 1
+
+   * - module
+     - job
+   * - ``rsf_pkt_reassembly``
+     - context RAM and its ports, time, counters and registers
+   * - ``rsf_pkt_reasm_desc``
+     - takes a descriptor, decides it by the context table, holds the writes
+   * - ``rsf_pkt_reasm_sweep``
+     - timeout sweep
+   * - ``rsf_pkt_reasm_lists``
+     - link RAM, send and release lists, reads and releases by address,
+       context valid bits and partial count
+   * - ``rsf_pkt_send``
+     - send, checks and stall
+
 Addresses are ``CELL_ADDR_W`` bits wide and the unit uses the low log2(C).
 ``desc_ready_o`` is high in phase 0 only, so the unit takes at most one
 descriptor a slot. It reads the context in phase 0, decides in phase 1 and

@@ -54,6 +54,10 @@ rtl/pkt/rsf_pkt_hold.sv
 rtl/pkt/rsf_pkt_segmenter.sv
 rtl/pkt/rsf_pkt_send.sv
 rtl/pkt/rsf_pkt_reassembly_regs.sv
+rtl/pkt/rsf_pkt_reasm_pkg.sv
+rtl/pkt/rsf_pkt_reasm_desc.sv
+rtl/pkt/rsf_pkt_reasm_sweep.sv
+rtl/pkt/rsf_pkt_reasm_lists.sv
 rtl/pkt/rsf_pkt_reassembly.sv
 rtl/pkt/rsf_pkt_reg_area.sv
 rtl/top/rsf_fabric_pkt.sv

@@ -4,6 +4,10 @@ rtl/common/rsf_crc32.sv
 rtl/common/rsf_ram_1r1w.sv
 rtl/pkt/rsf_pkt_send.sv
 rtl/pkt/rsf_pkt_reassembly_regs.sv
+rtl/pkt/rsf_pkt_reasm_pkg.sv
+rtl/pkt/rsf_pkt_reasm_desc.sv
+rtl/pkt/rsf_pkt_reasm_sweep.sv
+rtl/pkt/rsf_pkt_reasm_lists.sv
 rtl/pkt/rsf_pkt_reassembly.sv
 dv/unit/pkt_reassembly/crc_ref.c
 dv/unit/pkt_reassembly/pkt_reassembly_bench.sv
