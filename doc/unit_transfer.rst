@@ -6,6 +6,20 @@ buffer reads for a slot, assembles each cell in the transmit buffer of its
 link, stamps and tags it, adds the CRC and drives the k direct links and the C
 CM links. Link l is direct link l for l < k and CM l - k above.
 
+.. list-table::
+   :header-rows: 1
+
+   * - module
+     - job
+   * - ``rsf_transfer``
+     - decoders, transmit buffers, CM setups, CRC, link outputs and registers
+   * - ``rsf_transfer_buffer``
+     - the pair of transmit buffers of one link
+   * - ``rsf_transfer_stamps``
+     - link keys, stamp counters and tags
+   * - ``rsf_transfer_sync``
+     - pending, owed and quiet flags, age counter and marker pick
+
 Transmit buffers
 ----------------
 

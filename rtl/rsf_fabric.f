@@ -21,6 +21,8 @@ rtl/im/rsf_input_buffer_queue.sv
 rtl/im/rsf_input_buffer_queues.sv
 rtl/im/rsf_input_buffer_write.sv
 rtl/im/rsf_transfer_buffer.sv
+rtl/im/rsf_transfer_stamps.sv
+rtl/im/rsf_transfer_sync.sv
 rtl/im/rsf_transfer.sv
 rtl/im/rsf_input_module.sv
 rtl/arb/rsf_control_network.sv

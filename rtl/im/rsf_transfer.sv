@@ -14,33 +14,32 @@ module rsf_transfer
     localparam int unsigned K         = CFG.modules,
     localparam int unsigned C         = CFG.cms
 ) (
-    input  logic                                                         clk_i,
-    input  logic                                                         rst_ni,
-    input  logic                                                         keep_rst_ni,
-    input  logic           [  MOD_W-1:0]                                 im_index_i,
-    input  logic           [EPOCH_W-1:0]                                 epoch_i,
-    input  logic           [        1:0]                                 phase_i,
-    input  logic           [      K-1:0]                                 direct_up_i,  // direct link and OM in service
-    input  logic           [      C-1:0]                                 cm_up_i,      // CM in service
+    input logic clk_i,
+    input logic rst_ni,
+    input logic keep_rst_ni,
+    input logic [MOD_W-1:0] im_index_i,
+    input logic [EPOCH_W-1:0] epoch_i,
+    input logic [1:0] phase_i,
+    input logic [K-1:0] direct_up_i,  // direct link and OM in service
+    input logic [C-1:0] cm_up_i,  // CM in service
     // input buffer
-    input  rsf_read_tag_t  [      N-1:0][BANKS_PER_GROUP-1:0]            return_tag_i,
-    input  logic           [      N-1:0][BANKS_PER_GROUP-1:0][ROW_W-1:0] return_row_i,
-    input  rsf_link_plan_t                                               link_plan_i,
+    input rsf_read_tag_t [N-1:0][BANKS_PER_GROUP-1:0] return_tag_i,
+    input logic [N-1:0][BANKS_PER_GROUP-1:0][ROW_W-1:0] return_row_i,
+    input rsf_link_plan_t link_plan_i,
     // links
-    output rsf_link_beat_t [      K-1:0]                                 direct_o,
-    output rsf_link_beat_t [      C-1:0]                                 cm_o,
-    output rsf_cm_setup_t  [      C-1:0]                                 cm_setup_o,
+    output rsf_link_beat_t [K-1:0] direct_o,
+    output rsf_link_beat_t [C-1:0] cm_o,
+    output rsf_cm_setup_t [C-1:0] cm_setup_o,
     // registers and errors
-    input  reg_req_t                                                     reg_req_i,
-    output reg_rsp_t                                                     reg_rsp_o,
-    output logic                                                         ecc_corrected_o,
-    output logic                                                         ecc_drop_o
+    input reg_req_t reg_req_i,
+    output reg_rsp_t reg_rsp_o,
+    output logic ecc_corrected_o,
+    output logic ecc_drop_o
 );
 
   localparam int unsigned L = K + C;
   localparam int unsigned SLOTS = 2;
   localparam int unsigned LPORT_BITS = (N > 1) ? $clog2(N) : 1;
-  localparam int unsigned OM_BITS = (K > 1) ? $clog2(K) : 1;
   localparam int unsigned TAG_BYTES = $bits(rsf_tag_t) / 8;
   localparam int unsigned CRC_BYTES = TAG_BYTES + BEATS * BEAT_W / 8;
   localparam int unsigned CORRECTED_W = $clog2(N * BANKS_PER_GROUP + 1);
@@ -297,272 +296,55 @@ module rsf_transfer
   assign cm_setup_o = setup_q;
 
   // STAMPS
-  // Up to eight cells on one OM bank take stamps in one cycle. Each takes the counter plus
-  // the number of earlier links in this slot with the same key, and the counter moves on by
-  // the total. A multicast copy goes only on the direct link of its OM, so its own counter
-  // (per source port, OM and class) takes at most one stamp a slot.
-  logic [SEQ_W-1:0] stamp_q[K][FLOWS];
-  logic [SEQ_W-1:0] mc_stamp_q[K][N][NUM_CLASSES];
-  logic [L-1:0] copy_link;
   logic [L-1:0] send;
   logic [K-1:0] sync_send;
-  rsf_cell_meta_t [L-1:0] meta;
-  logic [L-1:0][LPORT_BITS-1:0] key_source;
-  logic [L-1:0][LPORT_BITS-1:0] key_dest;
-  logic [L-1:0] key_class;
-  flow_t [L-1:0] key_flow;
-  logic [L-1:0][MOD_W-1:0] key_om;
-  logic [L-1:0][SEQ_W-1:0] seq;
   rsf_tag_t [L-1:0] tag;
-
-  // Sync marker pick
-  // The pick is registered every cycle. The owed flags and pointers change only at the end
-  // of phase 3, so the registered pick is current when it is used in phase 3.
-  logic [FLOWS-1:0] pending_q[K];
-  logic [FLOWS-1:0] owed_q[K];
-  flow_t [K-1:0] sync_pointer_q;
-  flow_t [K-1:0] sync_flow_q;
-  logic [K-1:0] sync_valid_q;
-  flow_t [K-1:0] pick_flow;
-  logic [K-1:0] pick_valid;
-
-  for (genvar om = 0; om < K; om++) begin : g_sync_pick
-    logic [FLOWS-1:0] pick_onehot;
-    logic unused_pick;
-
-    rsf_rr_pick #(
-        .N(FLOWS)
-    ) u_pick (
-        .req_i   (owed_q[om]),
-        .ptr_i   (sync_pointer_q[om]),
-        .valid_o (pick_valid[om]),
-        .index_o (pick_flow[om]),
-        .onehot_o(pick_onehot)
-    );
-
-    assign unused_pick = ^pick_onehot;
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      sync_flow_q  <= '0;
-      sync_valid_q <= '0;
-    end else begin
-      sync_flow_q  <= pick_flow;
-      sync_valid_q <= pick_valid;
-    end
-  end
-
-  // Link keys
-  // A direct link with no cell to send carries the picked marker, whose key takes the place
-  // of the cell's key in the stamp read.
-  always_comb begin
-    sync_send = '0;
-    for (int unsigned link = 0; link < L; link++) begin
-      send[link] = bound_q[next_slot][link] && !bad_q[next_slot][link];
-      meta[link] = rsf_cell_meta_t'({next_head[link], MAX_PORTS'(0)});
-      copy_link[link] = link < K && meta[link].mcast;
-      key_source[link] = LPORT_BITS'(meta[link].src_port);
-      key_dest[link] = LPORT_BITS'(meta[link].dest_lport);
-      key_class[link] = meta[link].cls;
-      key_om[link] = copy_link[link] ? MOD_W'(link) : meta[link].dest_om;
-      if (link < K) begin
-        sync_send[link%K] = !send[link] && sync_valid_q[link%K] && direct_up_i[link%K];
-        if (sync_send[link%K]) begin
-          {key_source[link], key_dest[link], key_class[link]} = sync_flow_q[link%K];
-          copy_link[link] = 1'b0;
-          key_om[link] = MOD_W'(link);
-        end
-      end
-      key_flow[link] = {key_source[link], key_dest[link], key_class[link]};
-    end
-  end
-
-  // Counter reads
-  // A direct link reads the bank of its own OM and every CM link reads the bank of the bulk
-  // OM, which is selected once. This keeps each read to one bank instead of all K of them,
-  // and the checks below hold every key to that bank.
-  logic [SEQ_W-1:0] bulk_stamps[FLOWS];
-  logic [L-1:0][SEQ_W-1:0] stamp_base;
-  logic [L-1:0][LINKS_W-1:0] earlier_count;
-
-  always_comb begin
-    bulk_stamps = stamp_q[OM_BITS'(bulk_om_q[next_slot])];
-    for (int unsigned link = 0; link < L; link++) begin
-      if (link < K) begin
-        stamp_base[link] = copy_link[link] ?
-            mc_stamp_q[link%K][key_source[link]][key_class[link]] :
-            stamp_q[link%K][key_flow[link]];
-      end else begin
-        stamp_base[link] = bulk_stamps[key_flow[link]];
-      end
-      earlier_count[link] = '0;
-      for (int unsigned earlier = 0; earlier < link; earlier++) begin
-        if (send[earlier] && !copy_link[earlier] && !copy_link[link]
-            && key_om[earlier] == key_om[link] && key_flow[earlier] == key_flow[link]) begin
-          earlier_count[link] = earlier_count[link] + 1'b1;
-        end
-      end
-      seq[link] = stamp_base[link] + SEQ_W'(earlier_count[link]);
-    end
-  end
-
-  // Tags
-  always_comb begin
-    for (int unsigned link = 0; link < L; link++) begin
-      tag[link] = '0;
-      tag[link].src_port = meta[link].src_port;
-      tag[link].dest_om = key_om[link];
-      tag[link].dest_ports = MAX_PORTS_PER_MODULE'(1) << key_dest[link];
-      if (link < K && copy_link[link]) begin
-        tag[link].dest_ports = MAX_PORTS_PER_MODULE'(next_ports[link%K]);
-      end
-      tag[link].cls   = key_class[link];
-      tag[link].mcast = copy_link[link];
-      tag[link].group = meta[link].group;
-      if (link < K && sync_send[link%K]) begin
-        tag[link].src_port = PORT_W'(32'(im_index_i) * N + 32'(key_source[link]));
-        tag[link].group = '0;
-      end
-      tag[link].seq   = seq[link];
-      tag[link].epoch = epoch_i;
-    end
-  end
-
-  // Counter updates
-  // Only the direct link of an OM and the CM links can reach its bank, and the CM links reach
-  // only the bank of the bulk OM. The bulk bank's new values are worked out once, and every
-  // other bank takes at most the one write of its direct link.
-  logic [L-1:0] stamp_take;
-  logic [LINKS_W-1:0] bulk_hits[FLOWS];
-  logic [FLOWS-1:0] bulk_write;
-  logic [FLOWS-1:0] cm_write;
-  logic [SEQ_W-1:0] bulk_next[FLOWS];
-  logic [K-1:0][FLOWS-1:0] direct_write;
   logic [K-1:0][FLOWS-1:0] direct_clear;
+  logic [FLOWS-1:0] cm_write;
   logic [K-1:0] bulk_bank;
+  flow_t [K-1:0] sync_flow;
+  logic [K-1:0] sync_valid;
 
-  assign stamp_take = send & ~copy_link;
+  rsf_transfer_stamps #(
+      .CFG(CFG)
+  ) u_stamps (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .keep_rst_ni   (keep_rst_ni),
+      .im_index_i    (im_index_i),
+      .epoch_i       (epoch_i),
+      .phase_i       (phase_i),
+      .direct_up_i   (direct_up_i),
+      .bound_i       (bound_q[next_slot]),
+      .bad_i         (bad_q[next_slot]),
+      .next_head_i   (next_head),
+      .next_ports_i  (next_ports),
+      .bulk_om_i     (bulk_om_q[next_slot]),
+      .sync_flow_i   (sync_flow),
+      .sync_valid_i  (sync_valid),
+      .send_o        (send),
+      .sync_send_o   (sync_send),
+      .tag_o         (tag),
+      .direct_clear_o(direct_clear),
+      .cm_write_o    (cm_write),
+      .bulk_bank_o   (bulk_bank)
+  );
 
-  always_comb begin
-    for (int unsigned om = 0; om < K; om++) begin
-      bulk_bank[om] = bulk_om_q[next_slot] == MOD_W'(om);
-      direct_write[om] = '0;
-      direct_clear[om] = '0;
-      direct_write[om][key_flow[om]] = stamp_take[om];
-      direct_clear[om][key_flow[om]] = stamp_take[om] || sync_send[om];
-    end
-    for (int unsigned flow = 0; flow < FLOWS; flow++) begin
-      bulk_hits[flow] = '0;
-      for (int unsigned link = K; link < L; link++) begin
-        bulk_hits[flow] = bulk_hits[flow]
-            + LINKS_W'(stamp_take[link] && key_flow[link] == flow_t'(flow));
-      end
-      cm_write[flow] = bulk_hits[flow] != '0;
-      for (int unsigned om = 0; om < K; om++) begin
-        if (bulk_bank[om] && direct_write[om][flow]) begin
-          bulk_hits[flow] = bulk_hits[flow] + 1'b1;
-        end
-      end
-      bulk_write[flow] = bulk_hits[flow] != '0;
-      bulk_next[flow]  = bulk_stamps[flow] + SEQ_W'(bulk_hits[flow]);
-    end
-  end
-
-  // The stamps are kept through a reset of the IM alone, so its flows go on without a gap.
-  always_ff @(posedge clk_i or negedge keep_rst_ni) begin
-    if (!keep_rst_ni) begin
-      for (int unsigned om = 0; om < K; om++) begin
-        for (int unsigned flow = 0; flow < FLOWS; flow++) begin
-          stamp_q[om][flow] <= '0;
-        end
-        for (int unsigned source = 0; source < N; source++) begin
-          for (int unsigned cls = 0; cls < NUM_CLASSES; cls++) begin
-            mc_stamp_q[om][source][cls] <= '0;
-          end
-        end
-      end
-    end else if (phase_i == 2'd3) begin
-      for (int unsigned om = 0; om < K; om++) begin
-        for (int unsigned flow = 0; flow < FLOWS; flow++) begin
-          if (bulk_bank[om] && bulk_write[flow]) begin
-            stamp_q[om][flow] <= bulk_next[flow];
-          end else if (direct_write[om][flow]) begin
-            stamp_q[om][flow] <= seq[om] + 1'b1;
-          end
-        end
-        if (send[om] && copy_link[om]) begin
-          mc_stamp_q[om][key_source[om]][key_class[om]] <= seq[om] + 1'b1;
-        end
-      end
-    end
-  end
-
-  // Pending and owed flows
-  // A CM cell leaves its flow pending until a later cell of it goes on the direct link or its
-  // marker is sent. A CM cell in the same slot as the direct one has the later stamp, so the
-  // set wins over the clear. When a CM leaves service every pending flow is owed a marker, and
-  // so is every flow with a CM cell in the next OWE_SLOTS slots, which covers the cells
-  // already bound to that CM.
-  // A flow that stays pending through a whole age period without another CM cell is owed a
-  // marker too, so that the loss of its last cells on a CM that stays in service is counted.
-  // The period is long because each marker takes an egress cell slot, and only flows slower
-  // than one cell a period send them.
-  localparam int unsigned OWE_SLOTS = 4;
-  localparam int unsigned AGE_SLOTS = 1024;
-
-  logic [C-1:0] cm_up_q;
-  logic [$clog2(OWE_SLOTS+1)-1:0] owe_slots_q;
-  logic [$clog2(AGE_SLOTS)-1:0] age_q;
-  logic [FLOWS-1:0] quiet_q[K];  // pending with no CM cell since the period began
-  logic [K-1:0][FLOWS-1:0] cm_set;
-  logic [K-1:0][FLOWS-1:0] pending_next;
-  logic cm_left;
-  logic owing;
-  logic age_end;
-
-  assign cm_left = (cm_up_q & ~cm_up_i) != '0;
-  assign owing = cm_left || owe_slots_q != '0;
-  assign age_end = age_q == '1;
-
-  always_comb begin
-    for (int unsigned om = 0; om < K; om++) begin
-      cm_set[om] = {FLOWS{bulk_bank[om]}} & cm_write;
-      pending_next[om] = (pending_q[om] & ~direct_clear[om]) | cm_set[om];
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      for (int unsigned om = 0; om < K; om++) begin
-        pending_q[om] <= '0;
-        owed_q[om] <= '0;
-        quiet_q[om] <= '0;
-      end
-      sync_pointer_q <= '0;
-      cm_up_q <= '0;
-      owe_slots_q <= '0;
-      age_q <= '0;
-    end else if (phase_i == 2'd3) begin
-      cm_up_q <= cm_up_i;
-      age_q   <= age_q + 1'b1;
-      if (cm_left) begin
-        owe_slots_q <= ($bits(owe_slots_q))'(OWE_SLOTS);
-      end else if (owe_slots_q != '0) begin
-        owe_slots_q <= owe_slots_q - 1'b1;
-      end
-      for (int unsigned om = 0; om < K; om++) begin
-        pending_q[om] <= pending_next[om];
-        quiet_q[om] <= age_end ? pending_next[om] : quiet_q[om] & pending_next[om] & ~cm_set[om];
-        owed_q[om] <= ((owed_q[om] | (cm_left ? pending_q[om] : '0)
-            | (age_end ? quiet_q[om] & ~cm_set[om] : '0)) & ~direct_clear[om])
-            | ({FLOWS{owing}} & cm_set[om]);
-        if (sync_send[om]) begin
-          sync_pointer_q[om] <= sync_flow_q[om] + 1'b1;
-        end
-      end
-    end
-  end
+  // SYNC MARKERS
+  rsf_transfer_sync #(
+      .CFG(CFG)
+  ) u_sync (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .phase_i       (phase_i),
+      .cm_up_i       (cm_up_i),
+      .direct_clear_i(direct_clear),
+      .cm_write_i    (cm_write),
+      .bulk_bank_i   (bulk_bank),
+      .sync_send_i   (sync_send),
+      .sync_flow_o   (sync_flow),
+      .sync_valid_o  (sync_valid)
+  );
 
   // CRC
   // The CRC runs over the data beats as they are loaded into the link register, from phase 3
@@ -664,8 +446,8 @@ module rsf_transfer
         out_q[link].data <= out_data[link];
         unique case (phase_i)
           2'd3: begin
-            tx_send_q[link] <= send[link];
-            tx_tag_q[link] <= tag[link];
+            tx_send_q[link]  <= send[link];
+            tx_tag_q[link]   <= tag[link];
             out_q[link].kind <= send[link] ? LINK_CELL : marker_now[link] ? LINK_SYNC : LINK_IDLE;
             out_q[link].side <= (send[link] || marker_now[link]) ? SIDE_W'(tag[link]) : IDLE_SIDE;
           end
@@ -818,19 +600,6 @@ module rsf_transfer
   for (genvar link = 0; link < L; link++) begin : g_checks
     a_cell_complete :
     assert property (phase_i == 2'd3 && bound_q[next_slot][link] |-> seen_q[next_slot][link] == '1);
-    a_copy_has_ports :
-    assert property (phase_i == 2'd3 && send[link] && copy_link[link] |-> tag[link].dest_ports != '0);
-    if (link < K) begin : g_direct_bank
-      a_direct_bank :
-      assert property (phase_i == 2'd3 && stamp_take[link] |-> key_om[link] == MOD_W'(link));
-      a_marker_idle_link :
-      assert property (phase_i == 2'd3 && sync_send[link%K] |-> !send[link]);
-    end else begin : g_bulk_bank
-      a_bulk_bank :
-      assert property (phase_i == 2'd3 && stamp_take[link] |-> key_om[link] == bulk_om_q[next_slot]);
-      a_copies_direct_only :
-      assert property (phase_i == 2'd3 && send[link] |-> !meta[link].mcast);
-    end
     for (genvar bank = 0; bank < BANKS_PER_GROUP; bank++) begin : g_bank
       logic [N-1:0] picks;
       for (genvar group = 0; group < N; group++) begin : g_group
@@ -846,7 +615,7 @@ module rsf_transfer
     logic [N-1:0] odd_rows;
     for (genvar group = 0; group < N; group++) begin : g_group
       assign valid_rows[group] = return_tag_i[group][bank].valid;
-      assign odd_rows[group] = return_tag_i[group][bank].valid && return_tag_i[group][bank].slot;
+      assign odd_rows[group]   = return_tag_i[group][bank].valid && return_tag_i[group][bank].slot;
     end
     a_bank_one_slot :
     assert property (odd_rows == '0 || odd_rows == valid_rows);

@@ -17,6 +17,8 @@ rtl/im/rsf_input_buffer_plan.sv
 rtl/im/rsf_input_buffer_banks.sv
 rtl/im/rsf_input_buffer.sv
 rtl/im/rsf_transfer_buffer.sv
+rtl/im/rsf_transfer_stamps.sv
+rtl/im/rsf_transfer_sync.sv
 rtl/im/rsf_transfer.sv
 formal/rsf_input_buffer_sva.sv
 dv/unit/input_buffer/crc_dpi.c

@@ -18,6 +18,8 @@ rtl/im/rsf_input_buffer_plan.sv
 rtl/im/rsf_input_buffer_banks.sv
 rtl/im/rsf_input_buffer.sv
 rtl/im/rsf_transfer_buffer.sv
+rtl/im/rsf_transfer_stamps.sv
+rtl/im/rsf_transfer_sync.sv
 rtl/im/rsf_transfer.sv
 dv/unit/input_buffer_pkt/crc_dpi.c
 dv/unit/input_buffer_pkt/tb_input_buffer_pkt.sv
