@@ -6,6 +6,20 @@ buffer reads for a slot, assembles each cell in the transmit buffer of its
 link, stamps and tags it, adds the CRC and drives the k direct links and the C
 CM links. Link l is direct link l for l < k and CM l - k above.
 
+.. list-table::
+   :header-rows: 1
+
+   * - module
+     - job
+   * - ``rsf_transfer``
+     - decoders, transmit buffers, CM setups, CRC, link outputs and registers
+   * - ``rsf_transfer_buffer``
+     - the pair of transmit buffers of one link
+   * - ``rsf_transfer_stamps``
+     - link keys, stamp counters and tags
+   * - ``rsf_transfer_sync``
+     - pending, owed and quiet flags, age counter and marker pick
+
 Transmit buffers
 ----------------
 
@@ -150,10 +164,10 @@ quiet flag with no CM cell of its flow in that slot is copied into its owed
 flag, and the quiet flags are then loaded with the pending flags. Within the
 period a CM cell of the flow, or the clear of its pending flag, clears its
 quiet flag. A flow is thus owed a marker once it has been pending for a whole
-period without a CM cell. In the packet build (``PACKET``) the period never
-ends, so no age marker is sent. With the rule on, the packet top's suite saw
-reassembly discard packets at markers (``INDEX_DISCARDS`` with every cell
-delivered), which has not been traced further.
+period without a CM cell. Both builds follow the same rule. In the packet
+build reassembly takes a marker for what it is (see "Sync markers" under
+Reassembly in the packet section), so the two builds account for trailing
+loss in the same way.
 
 The flags and the age counter are updated in phase 3 with the stamps and are
 cleared by ``rst_ni``.

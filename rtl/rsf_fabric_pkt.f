@@ -22,6 +22,8 @@ rtl/im/rsf_input_buffer_queue.sv
 rtl/im/rsf_input_buffer_queues.sv
 rtl/im/rsf_input_buffer_write.sv
 rtl/im/rsf_transfer_buffer.sv
+rtl/im/rsf_transfer_stamps.sv
+rtl/im/rsf_transfer_sync.sv
 rtl/im/rsf_transfer.sv
 rtl/im/rsf_input_module.sv
 rtl/arb/rsf_control_network.sv
@@ -55,6 +57,10 @@ rtl/pkt/rsf_pkt_hold.sv
 rtl/pkt/rsf_pkt_segmenter.sv
 rtl/pkt/rsf_pkt_send.sv
 rtl/pkt/rsf_pkt_reassembly_regs.sv
+rtl/pkt/rsf_pkt_reasm_pkg.sv
+rtl/pkt/rsf_pkt_reasm_desc.sv
+rtl/pkt/rsf_pkt_reasm_sweep.sv
+rtl/pkt/rsf_pkt_reasm_lists.sv
 rtl/pkt/rsf_pkt_reassembly.sv
 rtl/pkt/rsf_pkt_reg_area.sv
 rtl/top/rsf_fabric_core.sv
