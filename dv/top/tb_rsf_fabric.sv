@@ -190,6 +190,7 @@ module tb_rsf_fabric;
         if (m_tlast[p] != (snk_beat[p] == 3))
           monitor_error($sformatf("port %0d tlast %0d on beat %0d", p, m_tlast[p], snk_beat[p]));
         if (snk_beat[p] == 3) begin
+          cover_copy(snk_data[p][0]);
           tb_sink_cell(p, snk_data[p], int'(snk_user[p]), snk_first[p]);
           snk_beat[p] = 0;
         end else begin
@@ -377,6 +378,7 @@ module tb_rsf_fabric;
     end
 
     class_probe_slot();
+    cover_slot();
     if (log_on) begin
       if (log_slots < LOG_SLOTS) begin
         for (int i = 0; i < K; i++)
@@ -481,6 +483,7 @@ module tb_rsf_fabric;
 
   task automatic start_traffic(pattern_e pattern, bit bursty, real load);
     tb_set_traffic(int'(pattern), int'(bursty), load, 1);
+    cover_pattern = int'(pattern);
     traffic_on = 1'b1;
   endtask
 
@@ -902,6 +905,7 @@ module tb_rsf_fabric;
 `include "tests_arb.svh"
 `include "tests_mcast.svh"
 `include "tests_fault.svh"
+`include "tests_cover.svh"
 
   // ---------------------------------------------------------------- MAIN
   initial begin

@@ -1326,6 +1326,7 @@
     for (int k = 0; k < EVENT_KINDS; k++) events[k] = 0;
     events[EVENT_ECC_UNCORRECTABLE] = 1;
     fx_check_events(result, "uncorrectable head", EVENT_ECC_UNCORRECTABLE, UNIT_IM, im, -1, events, 1'b1);
+    if (!head_seen && head_bulk_slot >= 0) cover_corner(CORNER_ECC_HEAD);
     head_id = -1;
     fx_close_gaps();
     drain();
@@ -1485,13 +1486,14 @@
   // One hit on a link that carries a burst: it lands on that link alone, in
   // the chosen phase, and each receiver that sees an error raises one link event.
   task automatic fx_link_step(test_result result, inject_e kind, int a, int b, int phase, int bit_index,
-                              int burst_im, int burst_om);
+                              int burst_im, int burst_om, int rounds = 4);
     int link;
     int unit;
     int module_index;
     int event_link;
     int other_hits = 0;
     int events[EVENT_KINDS];
+    int failures = result.failures;
     case (kind)
       INJ_DIRECT: begin
         link = direct_rx_link(a, b);
@@ -1514,8 +1516,10 @@
     endcase
     fx_excused[link] = 1'b1;
     if (kind == INJ_CM_IN) fx_excuse_cm(b);
-    fx_burst(burst_im, burst_om, 4);
-    fx_wait_cell(kind == INJ_DIRECT ? a * K + b : link, 400);
+    if (rounds > 0) begin
+      fx_burst(burst_im, burst_om, rounds);
+      fx_wait_cell(kind == INJ_DIRECT ? a * K + b : link, 400);
+    end
     fx_step_start();
     tb_inject_fields(0, phase, bit_index, 1);
     inject(result, kind, a, b, 1);
@@ -1529,26 +1533,44 @@
              hit_cells[link], fx_step_links());
     fx_no_events(events);
     events[EVENT_LINK] = fx_step_links();
+    result.check(events[EVENT_LINK] > 0, $sformatf("%s: no receiver saw the hit on %s", kind.name(), link_name(link)));
     fx_check_events(result, kind.name(), EVENT_LINK, unit, module_index, event_link, events, 1'b1);
+    if (result.failures == failures)
+      cover_inject(COVER_LINK + (int'(kind) - int'(INJ_DIRECT)) * 4 + bit_index);
   endtask
 
+  bit fx_message_seen;  // the last message step found its message
+
   // One control message of a kind between a pair, lost to its parity
-  task automatic fx_message_step(test_result result, inject_e kind, int im, int om);
+  task automatic fx_message_step(test_result result, inject_e kind, int im, int om, int lane = 0, int limit = 400,
+                                 bit hold = 1'b0);
     int message = int'(kind) - int'(INJ_REQUEST);
     bit at_om = kind == INJ_REQUEST || kind == INJ_ACCEPT;
     int events[EVENT_KINDS];
+    int failures = result.failures;
     logic [31:0] waiting;
+    logic [31:0] xoff_on;
     fx_step_start();
-    tb_inject_fields(0, 0, BIT_DATA_LOW, 1);
+    if (hold) begin
+      fx_rd(fr_addr(FR_OB_XOFF_ON, 0), xoff_on);
+      fx_wr(fr_addr(FR_OB_XOFF_ON, 0), 0);
+      wait_slots(4);
+    end
+    tb_inject_fields(lane, 0, BIT_DATA_LOW, 1);
     inject(result, kind, im, om, 1);
-    if (kind != INJ_XOFF) fx_burst(im, om, 4);
+    if (kind != INJ_XOFF) fx_burst(im, om, hold ? 8 : 4);
+    if (hold) begin
+      wait_slots(12);
+      fx_wr(fr_addr(FR_OB_XOFF_ON, 0), xoff_on);
+    end
     waiting = 1;
-    for (int t = 0; t < 400 && waiting != 0; t++) begin
+    for (int t = 0; t < limit && waiting != 0; t++) begin
       wait_slots(1);
       fx_rd(fr_addr(FR_CN_INJECT_REMAINING, 0), waiting);
     end
-    result.check(waiting == 0, $sformatf("%s: no message from IM %0d to OM %0d in 400 slots", kind.name(), im,
-                                         om));
+    fx_message_seen = waiting == 0;
+    result.check(waiting == 0, $sformatf("%s lane %0d: no message from IM %0d to OM %0d in %0d slots", kind.name(),
+                                         lane, im, om, limit));
     wait_slots(20);
     result.check(fx_step_links() == 0, $sformatf("%s: %0d links saw errors", kind.name(), fx_step_links()));
     want_cn_injected[message]++;
@@ -1556,8 +1578,9 @@
     else want_ia_parity[im]++;
     fx_no_events(events);
     events[EVENT_MESSAGE] = 1;
-    fx_check_events(result, kind.name(), EVENT_MESSAGE, at_om ? UNIT_OM : UNIT_IM, at_om ? om : im, -1, events,
-                    1'b1);
+    fx_check_events(result, $sformatf("%s lane %0d", kind.name(), lane), EVENT_MESSAGE, at_om ? UNIT_OM : UNIT_IM,
+                    at_om ? om : im, -1, events, 1'b1);
+    if (result.failures == failures) cover_inject(COVER_MESSAGE + message * 2 + lane);
   endtask
 
   // One RAM request into an IM or an OM that is writing a burst
@@ -1567,6 +1590,7 @@
     int events[EVENT_KINDS];
     string what;
     bit quiet = at_om && request == RAM_ROW_DOUBLE;
+    int failures = result.failures;
     what = $sformatf("%s request %0d", kind.name(), request);
 
     // A sync marker takes an OM row like a cell, and losing it loses no cell,
@@ -1589,12 +1613,14 @@
     fx_no_events(events);
     events[kinds[request]] = 1;
     fx_check_events(result, what, kinds[request], at_om ? UNIT_OM : UNIT_IM, module_index, -1, events, 1'b1);
+    if (result.failures == failures) cover_inject((at_om ? COVER_OM_RAM : COVER_IM_RAM) + request);
   endtask
 
   // A CM out of service failing or silent for a few slots: every link of it
   // shows errors and nothing is lost, because no cell is bound to it.
   task automatic fx_cm_step(test_result result, inject_e kind, int cm);
     int events[EVENT_KINDS];
+    int failures = result.failures;
     logic [31:0] first;
     fx_excuse_cm(cm);
     fx_step_start();
@@ -1612,12 +1638,14 @@
     fx_no_events(events);
     events[EVENT_LINK] = fx_step_links();
     fx_check_events(result, kind.name(), EVENT_LINK, int'(first[12:11]), int'(first[10:8]), -1, events, 1'b0);
+    if (result.failures == failures) cover_inject(kind == INJ_CM_FAIL ? COVER_CM_FAIL : COVER_CM_SILENT);
   endtask
 
   // Every injection class once under traffic, each counted where it is detected
   task automatic test_fault_classes(test_result result);
     int expected[DROP_REASONS];
     int events[EVENT_KINDS];
+    int failures;
     int cm = C - 1;
     logic [31:0] value;
     inject_e steps[$];
@@ -1679,7 +1707,9 @@
     result.check(fx_step_links() == 0, $sformatf("INJ_SETUP: %0d links saw errors", fx_step_links()));
     fx_no_events(events);
     events[EVENT_MESSAGE] = 1;
+    failures = result.failures;
     fx_check_events(result, "INJ_SETUP", EVENT_MESSAGE, UNIT_CM, cm, -1, events, 1'b1);
+    if (result.failures == failures) cover_inject(COVER_SETUP);
     steps = '{INJ_CM_FAIL, INJ_CM_SILENT};
     foreach (steps[k]) fx_cm_step(result, steps[k], cm);
     set_cm_mask(cms_built());
@@ -1735,6 +1765,332 @@
     void'(tb_close_flows());
     irq_enabled = 1'b0;
     no_drops(expected);
+    fx_end(expected);
+  endtask
+
+  // ---------------------------------------------------------------- CONTROL MESSAGES ON BOTH LANES
+  // Confirms the OMs sent and commits the IMs made, read with the fabric quiet
+  task automatic fx_match_counts(output int confirms, output int lane0, output int lane1);
+    logic [31:0] value;
+    confirms = 0;
+    lane0 = 0;
+    lane1 = 0;
+    for (int m = 0; m < K; m++) begin
+      fx_rd(24'(tb_reg(REG_OA_CONFIRMS, m)), value);
+      confirms += int'(value);
+      fx_rd(24'(tb_reg(REG_IA_LANE0_MATCHES, m)), value);
+      lane0 += int'(value);
+      fx_rd(24'(tb_reg(REG_IA_LANE1_MATCHES, m)), value);
+      lane1 += int'(value);
+    end
+  endtask
+
+  // Every message kind lost once on each lane in use, under uniform load,
+  // with +mode and +iters. A lost message leaves no half match: every
+  // confirm an OM sent is committed by its IM unless the confirm itself was
+  // lost, no CM sees two cells for one output, and no cell is lost.
+  task automatic test_fault_messages(test_result result);
+    int expected[DROP_REASONS];
+    inject_e kinds[MESSAGE_KINDS] = '{INJ_REQUEST, INJ_GRANT, INJ_ACCEPT, INJ_CONFIRM, INJ_XOFF};
+    bit eager;
+    bit two_iter;
+    int lanes;
+    int lost_confirms = 0;
+    int confirms_before;
+    int lane0_before;
+    int lane1_before;
+    int bulks_before;
+    int confirms;
+    int lane0;
+    int lane1;
+    int im;
+    int om;
+    int failures;
+    logic [31:0] value;
+    logic [31:0] waiting;
+    no_drops(expected);
+    fx_clear_wants();
+    mode_from_args(eager, two_iter);
+    set_ctrl(eager, two_iter);
+    lanes = two_iter ? 2 : 1;
+    fx_close_gaps();
+    drain();
+    fx_match_counts(confirms_before, lane0_before, lane1_before);
+    bulks_before = bulks_seen;
+    start_traffic(PATTERN_UNIFORM, 1'b0, 0.5);
+    wait_slots(100);
+    fx_start_checks();
+    fx_calibrate_slot(result);
+    fx_wr(fr_addr(FR_INJ_DONE, 0), 0);
+    irq_enabled = 1'b1;
+    fx_wr(fr_addr(FR_IRQ_ENABLE, 0), 32'hff);
+    fx_clear_events();
+
+    // Each kind on each lane, on a different pair each time. Iteration 2
+    // needs pairs left unmatched by iteration 1, so lane 1 runs at a higher
+    // load. In threshold mode with two iterations, lane 1 reserves first and a
+    // pair that a steady burst keeps at y cells is served by lane 1 alone, so
+    // the burst for a lane 0 message is held behind xoff and released at once.
+    for (int lane = 0; lane < lanes; lane++) begin
+      if (lane == 1) start_traffic(PATTERN_UNIFORM, 1'b0, 0.9);
+      for (int k = 0; k < MESSAGE_KINDS; k++) begin
+        im = (k + 2 * lane) % K;
+        om = (k + lane + 1) % K;
+        fx_message_step(result, kinds[k], im, om, lane, lane == 0 ? 1000 : 2000,
+                        lane == 0 && two_iter && !eager && kinds[k] != INJ_XOFF);
+        if (kinds[k] == INJ_CONFIRM && fx_message_seen) lost_confirms++;
+      end
+    end
+
+    // With one iteration lane 1 carries nothing, so a lane 1 hit waits armed
+    // until two iterations are enabled.
+    if (!two_iter) begin
+      im = 1 % K;
+      om = 2 % K;
+      tb_inject_fields(1, 0, BIT_DATA_LOW, 1);
+      fx_step_start();
+      inject(result, INJ_REQUEST, im, om, 1);
+      fx_burst(im, om, 4);
+      wait_slots(100);
+      fx_rd(fr_addr(FR_CN_INJECT_REMAINING, 0), waiting);
+      fx_rd(fr_addr(FR_CN_INJECTED, 0), value);
+      result.check(waiting != 0 && int'(value) == want_cn_injected[0], $sformatf(
+                   "lane 1 request with one iteration: INJECT_REMAINING %0d, INJECTED[0] %0d, expected 1 and %0d",
+                   waiting, value, want_cn_injected[0]));
+      fx_rd(24'(tb_reg(REG_IA_LANE1_MATCHES, im)), value);
+      result.check(value == 0, $sformatf("IM %0d made %0d lane 1 commits with one iteration", im, value));
+      failures = result.failures;
+      set_ctrl(eager, 1'b1);
+      for (int t = 0; t < 2000 && waiting != 0; t++) begin
+        wait_slots(1);
+        fx_rd(fr_addr(FR_CN_INJECT_REMAINING, 0), waiting);
+      end
+      result.check(waiting == 0, $sformatf("lane 1 request from IM %0d to OM %0d not seen with two iterations", im,
+                                           om));
+      wait_slots(20);
+      want_cn_injected[0]++;
+      want_oa_parity[om]++;
+      begin
+        int events[EVENT_KINDS];
+        fx_no_events(events);
+        events[EVENT_MESSAGE] = 1;
+        fx_check_events(result, "armed lane 1 request", EVENT_MESSAGE, UNIT_OM, om, -1, events, 1'b1);
+      end
+      if (result.failures == failures) cover_inject(COVER_MESSAGE + 1);
+      set_ctrl(eager, 1'b0);
+    end
+
+    // no half match
+    fx_close_gaps();
+    drain();
+    fx_match_counts(confirms, lane0, lane1);
+    confirms -= confirms_before;
+    lane0 -= lane0_before;
+    lane1 -= lane1_before;
+    $display("RESULT name=%s %s figure=messages confirms=%0d lane0_commits=%0d lane1_commits=%0d lost_confirms=%0d",
+             result.name, mode_fields(), confirms, lane0, lane1, lost_confirms);
+    result.check(confirms == lane0 + lane1 + lost_confirms, $sformatf(
+                 "OMs sent %0d confirms, IMs committed %0d on lane 0 and %0d on lane 1, %0d confirms were lost",
+                 confirms, lane0, lane1, lost_confirms));
+    result.check(bulks_seen - bulks_before <= lane0 + lane1, $sformatf("links carried %0d bulks for %0d commits",
+                                                                       bulks_seen - bulks_before, lane0 + lane1));
+    if (two_iter) result.check(lane1 > 0, "no lane 1 commit with two iterations");
+    fx_wr(fr_addr(FR_IRQ_ENABLE, 0), 0);
+    irq_enabled = 1'b0;
+    fx_end(expected);
+  endtask
+
+  // ---------------------------------------------------------------- LINK HITS BY BIT
+  // Each link kind hit once on each bit the injector offers, under light load
+  task automatic test_fault_link_bits(test_result result);
+    int expected[DROP_REASONS];
+    inject_e kinds[3] = '{INJ_DIRECT, INJ_CM_IN, INJ_CM_OUT};
+    no_drops(expected);
+    fx_clear_wants();
+    set_ctrl(1'b0, 1'b0);
+    fx_close_gaps();
+    drain();
+    start_traffic(PATTERN_UNIFORM, 1'b0, 0.3);
+    wait_slots(100);
+    fx_start_checks();
+    fx_calibrate_slot(result);
+    fx_wr(fr_addr(FR_ERR_THRESHOLD, 0), 0);
+    fx_wr(fr_addr(FR_INJ_DONE, 0), 0);
+    irq_enabled = 1'b1;
+    fx_wr(fr_addr(FR_IRQ_ENABLE, 0), 32'hff);
+    fx_clear_events();
+    // A kind flip inside a cell breaks the cell for the link monitors, whose
+    // cell counts feed the end checks, so the kind bit is hit on a quiet fabric.
+    for (int k = 0; k < 3; k++)
+      for (int b = 0; b < 4; b++) begin
+        int a = (k + b) % K;
+        int other = (k + b + 1) % K;
+        int phase = (k + b) % 4;
+        int rounds = b == 2 ? 0 : 4;
+        if (b == 2) drain(60);
+        case (kinds[k])
+          INJ_DIRECT: fx_link_step(result, kinds[k], a, other, phase, b, a, other, rounds);
+          INJ_CM_IN: fx_link_step(result, kinds[k], a, b % C, phase, b, a, other, rounds);
+          default: fx_link_step(result, kinds[k], b % C, other, phase, b, a, other, rounds);
+        endcase
+        if (b == 2) start_traffic(PATTERN_UNIFORM, 1'b0, 0.3);
+      end
+    fx_close_gaps();
+    drain();
+    fx_wr(fr_addr(FR_IRQ_ENABLE, 0), 0);
+    irq_enabled = 1'b0;
+    fx_end(expected);
+  endtask
+
+  // ---------------------------------------------------------------- AGE MARKER
+  localparam int AGE_SLOTS = 1024;
+
+  // Cells of one IM toward one OM in the first slot that carries them on a CM
+  int age_im = -1;
+  int age_om = -1;
+  int age_slot;
+  int age_ids[C];  // cell id on each CM, -1 none
+
+  always @(posedge clk) begin
+    if (fx_checking && !in_reset && link_phase >= 0 && age_im >= 0 && age_slot < 0 && dut_phase(cycle) == 0) begin
+      automatic bit any = 1'b0;
+      for (int c = 0; c < C; c++) begin
+        rsf_link_beat_t b;
+        rsf_tag_t tag;
+        b = fx_im_cm_tx[c*K+age_im];
+        tag = rsf_tag_t'(b.side);
+        age_ids[c] = -1;
+        if (b.kind == LINK_CELL && int'(tag.dest_om) == age_om) begin
+          age_ids[c] = int'(b.data[159:128]);
+          any = 1'b1;
+        end
+      end
+      if (any) age_slot = dut_slot(cycle);
+    end
+  end
+
+  // Cells of one flow held behind xoff and released together, so the fill
+  // sends the first on the direct link and one match sends the rest on the
+  // CMs in one slot. Returns the release slot and the CM of the last cell.
+  task automatic fx_age_release(test_result result, int src, int dest, int release_first, logic [31:0] xoff_on,
+                                int inject_offset, output int release_slot, output int last_cm);
+    int im = src / N;
+    int last_id = -1;
+    int slot;
+    logic [31:0] value;
+    fx_wr(fr_addr(FR_OB_XOFF_ON, 0), 0);
+    wait_slots(8);
+    for (int k = 0; k < 1 + C; k++) last_id = tb_send_cell(src, dest, 0, FAULT_NONE);
+    value = 0;
+    for (int t = 0; t < 100 && value != 1 + C; t++) begin
+      wait_slots(1);
+      fx_rd(fr_addr(FR_IB_QUEUED_CELLS, im), value);
+    end
+    result.check(value == 1 + C, $sformatf("IM %0d queued %0d cells behind xoff, expected %0d", im, value, 1 + C));
+    age_im = im;
+    age_om = dest / N;
+    age_slot = -1;
+    fx_write_in_slot(fr_addr(FR_OB_XOFF_ON, 0), xoff_on, dut_slot(cycle) + release_first, release_slot);
+    if (inject_offset > 0) begin
+      fx_write_in_slot(fr_addr(FR_INJ_COUNT, 0), 1, release_slot + inject_offset - 1, slot);
+      result.check(slot_after(slot, release_slot) == inject_offset - 1, $sformatf(
+                   "INJ_COUNT written in slot %0d, release in slot %0d", slot, release_slot));
+      inject_slots_expected++;
+    end
+    for (int t = 0; t < 64 && age_slot < 0; t++) wait_slots(1);
+    wait_slots(8);
+    last_cm = -1;
+    for (int c = 0; c < C; c++) if (age_ids[c] == last_id) last_cm = c;
+    result.check(age_slot >= 0 && last_cm >= 0, $sformatf(
+                 "the last cell %0d of the flow did not cross a CM in the first bulk (slot %0d)", last_id, age_slot));
+    age_im = -1;
+  endtask
+
+  // The last cell of a flow is lost to one CRC error on a CM that stays in
+  // service. Nothing follows it, so only an age marker on the direct link
+  // lets the egress count the loss, one to two age periods later.
+  task automatic test_fault_age_marker(test_result result);
+    int expected[DROP_REASONS];
+    int im = 1 % K;
+    int om = (im + 1) % K;
+    int src = im * N;
+    int probe_dest = om * N;
+    int dest = om * N + 1 % N;
+    int release_slot;
+    int offset;
+    int last_cm;
+    int hit_cm;
+    int addr;
+    int data;
+    int link;
+    int hits_before;
+    int lost_slot = -1;
+    int markers_before;
+    int elapsed;
+    logic [31:0] xoff_on;
+    logic [31:0] value;
+    no_drops(expected);
+    fx_clear_wants();
+    set_ctrl(1'b0, 1'b0);
+
+    // A lone direct cell teaches the link monitor the slot phase, so the
+    // marker model sees the CM cells of the first bulk that follows.
+    void'(tb_send_cell(0, 0, 0, FAULT_NONE));
+    drain();
+    fx_close_gaps();
+    drain();
+    fx_start_checks();
+    fx_calibrate_slot(result);
+    fx_rd(fr_addr(FR_ERR_THRESHOLD, 0), value);
+    result.check(value[7:0] > 1, $sformatf("ERR_THRESHOLD %0d: one error would trip the CM", value[7:0]));
+    fx_rd(fr_addr(FR_OB_XOFF_ON, 0), xoff_on);
+
+    // a probe release on another flow gives the slot of the bulk and its last CM
+    fx_age_release(result, src, probe_dest, 2, xoff_on, 0, release_slot, last_cm);
+    offset = slot_after(age_slot, release_slot);
+    result.check(offset >= 2 && offset < 32, $sformatf("bulk %0d slots after the release", offset));
+    wait_slots(40);
+
+    // the same release with one hit on beat 1 of the last cell
+    link = cm_in_link(last_cm < 0 ? 0 : last_cm, im);
+    fx_excuse_cm(last_cm < 0 ? 0 : last_cm);
+    hits_before = hit_cells[link];
+    tb_inject_fields(0, 1, BIT_DATA_LOW, 1);
+    for (int step = 0; step < 2; step++) begin
+      addr = tb_inject_addr(int'(INJ_CM_IN), im, last_cm < 0 ? 0 : last_cm, 1, step, data);
+      fx_wr(24'(addr), 32'(data));
+    end
+    markers_before = markers_sent[im];
+    fx_age_release(result, src, dest, 2, xoff_on, offset, release_slot, hit_cm);
+    result.check(hit_cm == last_cm && hit_cells[link] == hits_before + 1, $sformatf(
+                 "last cell on CM %0d, %0d cells hit on %s, expected CM %0d and one hit", hit_cm,
+                 hit_cells[link] - hits_before, link_name(link), last_cm));
+
+    // the egress counts the gap only when the age marker arrives
+    for (int t = 0; t < 2 * AGE_SLOTS + 64 && lost_slot < 0; t += 16) begin
+      wait_slots(16);
+      fx_rd(fr_addr(FR_EG_LOST, dest), value);
+      if (value != 0) lost_slot = dut_slot(cycle);
+    end
+    elapsed = lost_slot < 0 ? -1 : slot_after(lost_slot, age_slot);
+    $display("RESULT name=%s figure=age_marker loss_slot=%0d counted_slot=%0d elapsed=%0d markers=%0d", result.name,
+             age_slot, lost_slot, elapsed, markers_sent[im] - markers_before);
+    result.check(lost_slot >= 0, $sformatf("egress %0d counted no loss %0d slots after the last cell was lost", dest,
+                                           2 * AGE_SLOTS + 64));
+    result.check(lost_slot < 0 || elapsed >= AGE_SLOTS - 16, $sformatf(
+                 "egress %0d counted the loss %0d slots after it, before a whole age period", dest, elapsed));
+    fx_rd(fr_addr(FR_EG_LOST, dest), value);
+    result.check(value == 1, $sformatf("egress %0d LOST reads %0d, expected 1", dest, value));
+    result.check(markers_sent[im] > markers_before, $sformatf("IM %0d sent no sync marker", im));
+    fx_rd(fr_addr(FR_CM_ACTIVE, 0), value);
+    result.check(last_cm < 0 || value[last_cm], $sformatf("CM %0d left service, CM_ACTIVE %08x", last_cm, value));
+    fx_rd(fr_addr(FR_CM_TRIPPED, 0), value);
+    result.check(value == 0, $sformatf("CM_TRIPPED reads %08x after one error", value));
+    fx_wr(fr_addr(FR_OB_XOFF_ON, 0), xoff_on);
+    drain();
+    void'(tb_close_flows());
+    result.check(tb_count(COUNT_LOST) == 1, $sformatf("%0d cells lost, expected the last cell of the flow",
+                                                      tb_count(COUNT_LOST)));
     fx_end(expected);
   endtask
 
@@ -2555,6 +2911,9 @@
       "fault_trailing_loss": test_fault_trailing_loss(result);
       "fault_im_restart": test_fault_im_restart(result);
       "fault_om_restart": test_fault_om_restart(result);
+      "fault_messages": test_fault_messages(result);
+      "fault_link_bits": test_fault_link_bits(result);
+      "fault_age_marker": test_fault_age_marker(result);
       default: found = 1'b0;
     endcase
     if (fx_end_pending) begin

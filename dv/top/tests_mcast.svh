@@ -546,6 +546,7 @@
     result.check(copies_held == 0, $sformatf(
                  "%0d of %0d multicast cells still owed copies to OMs out of xoff", copies_held, K));
     result.check(om_copies_sent == 0, $sformatf("%0d multicast copies reached OM %0d in xoff", om_copies_sent, om));
+    if (xoff_low == 0 && copies_held == 0 && om_copies_sent == 0) cover_corner(CORNER_MCAST_XOFF);
 
     mc_check_not_stalled(result, om, held_from);
 
@@ -699,6 +700,7 @@
     result.check(copies_held == 0, $sformatf(
                  "%0d of %0d multicast cells still owed copies to OMs out of xoff", copies_held, mc_id.size()));
     result.check(om_copies_sent == 0, $sformatf("%0d multicast copies reached OM %0d in xoff", om_copies_sent, om));
+    if (xoff_low == 0 && copies_held == 0 && om_copies_sent == 0) cover_corner(CORNER_MCAST_XOFF);
 
     mc_check_not_stalled(result, om, held_from);
 
