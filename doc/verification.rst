@@ -514,6 +514,148 @@ like a cell but is not a lost cell.
      - a CM fails and the sources stop two slots later, so the cells lost last
        in their flows are counted at the egress only through sync markers.
        Egress ``LOST`` must equal the scoreboard's losses
+   * - ``fault_messages``
+     - request, grant, accept, confirm and xoff are each lost once on lane 0
+       and, with two iterations, on lane 1, under uniform load, in four lines
+       (threshold and eager, one and two iterations). Each loss is counted by
+       its receiving arbiter and by ``INJECTED`` of its kind, with first
+       error, log, event count and interrupt cause. With one iteration a lane
+       1 hit must wait armed (``INJECT_REMAINING`` stays 1) and land once two
+       iterations are enabled. No half match: the confirms the OMs sent equal
+       the lane 0 and lane 1 commits plus the confirms lost, the links carry
+       no more bulks than commits, no CM drops a collision, and every cell
+       leaves in order
+   * - ``fault_link_bits``
+     - each link kind (direct, IM to CM, CM to OM) is hit once on each bit the
+       injector offers (data bit 0, side bit 0, kind bit 0, data bit 255), in
+       a different phase each time. Exactly one beat differs, every receiver
+       that sees an error raises one link event, and the CRC and link-error
+       counters match the receiver check
+   * - ``fault_age_marker``
+     - cells of one flow are held behind xoff and released together, so the
+       last one crosses a CM. A probe release on another flow gives the slot
+       of the bulk, and the second release has one CRC error injected on beat
+       1 of its last cell on the IM to CM link. The CM stays in service
+       (``CM_TRIPPED`` stays 0) and no cell follows, so the egress must count
+       the loss through an age marker, between one and two age periods
+       (1,024 to 2,048 slots) after it
+
+Error injection
+~~~~~~~~~~~~~~~
+
+Every kind the injection registers offer, where it is detected and how it is
+counted. The unit counters are those of the unit documents, and ``INJECTED``
+is the control network's count per message kind. Each injection also sets
+``FIRST_ERROR`` and one error-log entry of the kind shown, with the unit and
+module that detected it, and raises the capture cause (``IRQ_STATUS`` bit 2)
+with the first one. A top-level test checks the counter, the ``EVENTS`` count
+of the kind, the log entry and the interrupt causes of every row.
+
+.. list-table::
+   :header-rows: 1
+
+   * - injection
+     - detected by
+     - counters
+     - log entry (kind, unit)
+     - interrupt cause
+     - top-level tests
+   * - 1, direct link, data bit 0, side bit 0, kind bit 0 or data bit 255
+     - OM input of the link
+     - OM ``CRC_DROPS`` or ``LINK_ERRORS`` of link i
+     - link, OM
+     - 3 link error, 0 link trip at the threshold
+     - ``fault_classes``, ``fault_link_bits``, ``fault_direct``
+   * - 2, IM to CM link, each bit
+     - CM input, then the OM for a cell
+     - CM ``CHECK_FAILS`` or ``LINK_ERRORS``, OM ``CRC_DROPS`` of link k + c
+     - link, CM
+     - 3 link error
+     - ``fault_classes``, ``fault_link_bits``, ``fault_age_marker``
+   * - 3, CM to OM link, each bit
+     - OM input of the link
+     - OM ``CRC_DROPS`` or ``LINK_ERRORS`` of link k + c
+     - link, OM
+     - 3 link error
+     - ``fault_classes``, ``fault_link_bits``
+   * - 4, CM setup
+     - CM
+     - CM ``SETUP_PARITY_ERRORS``, and ``SETUP_PARITY_DROPS`` with a cell
+     - message, CM
+     - 6 message
+     - ``fault_classes``
+   * - 5 request and 7 accept, lane 0 or 1
+     - output arbiter of the OM
+     - OA ``MSG_PARITY_ERRORS``, ``INJECTED`` of the kind
+     - message, OM
+     - 6 message
+     - ``fault_classes`` (lane 0), ``fault_messages_*``
+   * - 6 grant and 8 confirm, lane 0 or 1
+     - input arbiter of the IM
+     - IA ``MSG_PARITY_ERRORS``, ``INJECTED`` of the kind
+     - message, IM
+     - 6 message
+     - ``fault_classes`` (lane 0), ``fault_messages_*``
+   * - 9, xoff
+     - input arbiter of the IM
+     - IA ``MSG_PARITY_ERRORS``, ``INJECTED_XOFF``
+     - message, IM
+     - 6 message
+     - ``fault_classes``, ``fault_messages_*``
+   * - 10, IM buffer RAM, one bit
+     - transfer stage
+     - TX ``ECC_CORRECTED``
+     - ECC corrected, IM
+     - 4 ECC corrected
+     - ``fault_classes``
+   * - 10, IM buffer RAM, two bits
+     - transfer stage
+     - TX ``ECC_DROPS``
+     - ECC uncorrectable, IM
+     - 5 ECC uncorrectable
+     - ``fault_classes``, ``fault_ecc_head``, ``fault_ecc_mcast``
+   * - 10, IM buffer RAM, pointer parity
+     - input buffer, which freezes
+     - IB ``PARITY_ERRORS``, ``STATUS`` frozen
+     - fatal, IM
+     - 1 fatal
+     - ``fault_classes``
+   * - 11, OM buffer RAM, one bit
+     - output buffer read
+     - OB ``ECC_CORRECTED``
+     - ECC corrected, OM
+     - 4 ECC corrected
+     - ``fault_classes``
+   * - 11, OM buffer RAM, two bits
+     - output buffer read
+     - OB ``ECC_DROPS``, and egress ``LOST`` for unicast
+     - ECC uncorrectable, OM
+     - 5 ECC uncorrectable
+     - ``fault_classes``, ``fault_ecc_mcast``
+   * - 11, OM buffer RAM, pointer parity
+     - output buffer, which freezes
+     - OB ``PARITY_ERRORS``, ``XOFF`` frozen bit
+     - fatal, OM
+     - 1 fatal
+     - ``fault_classes``
+   * - ``INJ_CM_FAIL``
+     - CM inputs and the OM inputs of its links
+     - CM ``LINK_ERRORS`` and ``CHECK_FAILS``, OM ``CRC_DROPS`` and
+       ``LINK_ERRORS`` of link k + c, ``CM_TRIPPED`` at the threshold
+     - link, CM or OM
+     - 3 link error, 0 link trip
+     - ``fault_classes`` (CM out of service), ``fault_failover``,
+       ``fault_trailing_loss``
+   * - ``INJ_CM_SILENT``
+     - CM inputs and the OM inputs of its links
+     - CM ``LINK_ERRORS``, OM ``LINK_ERRORS`` of link k + c
+     - link, CM or OM
+     - 3 link error
+     - ``fault_classes``
+
+Kind 0 hits nothing, and an index beyond the build hits nothing while the
+slot still counts in ``INJ_DONE``. Neither has a test of its own, but every
+fault test checks ``INJ_DONE`` against the injection slots it asked for.
 
 Known failures
 ~~~~~~~~~~~~~~
@@ -546,6 +688,144 @@ Cover points
   ``fault_im_restart``, ``fault_om_restart``)
 - an uncorrectable row under a multicast cell in the IM and in the OM
   (``fault_ecc_mcast``)
+
+Functional coverage
+~~~~~~~~~~~~~~~~~~~
+
+The covergroups are in ``tests_cover.svh``. They are sampled from what the
+testbench sees: the APB bus (settings written, ``OB_XOFF`` read, restart
+writes), the link-beat probes, the egress ports with the scoreboard's record
+of each cell, and the checks of the fault tests. A bin of
+``cg_top_inject`` and ``cg_top_message`` is sampled only after the test has
+seen the injection detected and counted, with no failed check in that step.
+The crosses are plain crosses, and the data are written only by a binary built
+with ``--coverage-user``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - covergroup
+     - coverpoint or cross
+     - bins
+     - sampled
+   * - ``cg_top_arb``
+     - ``cp_mode``
+     - ``threshold``, ``eager``
+     - every slot with generated traffic, from the last ``CTRL`` and
+       ``CM_MASK`` writes and the generator's pattern
+   * -
+     - ``cp_iters``
+     - ``one``, ``two``
+     -
+   * -
+     - ``cp_y``
+     - ``y[0]`` to ``y[7]``, the CMs left in the mask
+     -
+   * -
+     - ``cp_pattern``
+     - ``uniform``, ``trans_diagonal``, ``bi_diagonal``, ``spread``
+     -
+   * -
+     - ``x_mode_iters_y_pattern``
+     - all 128 combinations
+     -
+   * - ``cg_top_corner``
+     - ``cp_corner``
+     - ``removed_at_accept``, ``y_down_threshold``, ``y_up_threshold``,
+       ``y_down_eager``, ``y_up_eager``, ``bulk_direct_down``, ``ecc_head``,
+       ``mcast_xoff``
+     - see below
+   * - ``cg_top_inject``
+     - ``cp_target``
+     - ``request_lane0``, ``request_lane1``, ``grant_lane0``,
+       ``grant_lane1``, ``accept_lane0``, ``accept_lane1``,
+       ``confirm_lane0``, ``confirm_lane1``, ``xoff_lane0``, ``xoff_lane1``,
+       ``direct_``, ``cm_in_`` and ``cm_out_`` each with ``data_low``,
+       ``side_low``, ``kind`` and ``data_high``, ``setup``,
+       ``im_ram_single``, ``im_ram_double``, ``im_ram_pointer``,
+       ``om_ram_single``, ``om_ram_double``, ``om_ram_pointer``, ``cm_fail``,
+       ``cm_silent``
+     - once per injection detected and counted
+   * - ``cg_top_message``
+     - ``cp_kind``
+     - ``request``, ``grant``, ``accept``, ``confirm``, ``xoff``
+     - once per lost control message detected and counted
+   * -
+     - ``cp_lane``
+     - ``lane0``, ``lane1`` (the ``INJ_TARGET`` lane field)
+     -
+   * -
+     - ``cp_iters``
+     - ``one``, ``two``
+     -
+   * -
+     - ``x_kind_lane_iters``
+     - all 20 combinations
+     -
+   * - ``cg_top_xoff``
+     - ``cp_edge``
+     - ``class0_rise``, ``class0_fall``, ``class1_rise``, ``class1_fall``
+     - a read of ``OB_XOFF`` of an OM whose class bit differs from the last
+       read of that OM
+   * - ``cg_top_mcast``
+     - ``cp_fanout``
+     - ``one``, ``two``, ``three_to_4``, ``five_to_8``, ``nine_to_16``,
+       ``seventeen_to_32``, ``thirty_three_to_63``, ``all_64``
+     - every multicast copy at its egress port, with the ports its cell was
+       looked up with
+   * - ``cg_top_restart``
+     - ``cp_module``
+     - ``im``, ``om``, ``cm``
+     - every restart write
+   * -
+     - ``cp_load``
+     - ``idle``, ``loaded`` (traffic on or cells inside the fabric)
+     -
+   * -
+     - ``x_module_load``
+     - all 6 combinations
+     -
+
+The corner cases are taken as follows.
+
+- ``removed_at_accept``: a ``CM_MASK`` write that clears a bit is taken in
+  slot S, and an IM sends a bulk in slot S + 5 or S + 4, so a match was
+  accepted in S.
+- ``y_down_*`` and ``y_up_*``: a ``CM_MASK`` write changes the number of CMs
+  in the mask while traffic runs or cells are inside, by request mode.
+- ``bulk_direct_down``: a bulk toward an OM whose direct link from that IM
+  the test has taken out of service.
+- ``ecc_head``: ``fault_ecc_head`` saw the head cell of a bulk dropped with
+  its uncorrectable event while the rest of the run went on the CMs.
+- ``mcast_xoff``: ``mcast_xoff`` or ``mcast_xoff_queue`` saw a multicast
+  cell deliver its copies to the other OMs while one of its OMs stayed in
+  xoff and got none.
+
+The holes below are the bins that no line of the layout suite reaches by
+the sampling rules above, worked out from the tests. The covergroups have not
+yet been read from a coverage run, so a bin listed as reached here is not yet
+measured.
+
+- ``cg_top_arb``: every bin with y = 0 (no test clears the whole CM mask
+  under traffic) and with y = 4 to 7 (three CMs in the layout build). At
+  y = 1 and y = 2 only threshold mode with one iteration and uniform traffic
+  is reached (``cm_out``, ``fault_cm_remove_match``, ``fault_y_steps``), so
+  the other 15 combinations of each are holes. y also follows only the mask
+  that software writes, so a trip or a CM restart leaves it unchanged.
+- ``cg_top_corner``: ``y_down_eager`` and ``y_up_eager``, because every test
+  that changes the CM mask under load runs in threshold mode.
+- ``cg_top_message``: lane 1 with one iteration. Requests, grants, accepts
+  and confirms never travel on lane 1 then (``fault_messages_*1`` checks that
+  a hit aimed there waits), and no test aims an xoff hit at lane 1 with one
+  iteration.
+- ``cg_top_mcast``: ``seventeen_to_32``, ``thirty_three_to_63`` and
+  ``all_64``, because the layout build has 16 ports.
+- ``cg_top_restart``: ``idle`` for all three module kinds, because every
+  restart test restarts under traffic.
+- ``cg_top_xoff``: ``class1_fall`` may not be reached. ``OB_XOFF`` is read
+  by ``arb_match`` (both classes rise), ``class_priority``, ``om_xoff``,
+  ``mcast_xoff`` and ``mcast_xoff_queue``, and only the last four read it
+  again after a fall.
 
 Unit benches
 ------------
@@ -921,9 +1201,17 @@ Not covered yet
   per CPU-second.
 - The packet suite at full size (``make top-pkt``) has not run on this
   revision (see the README's known issues for the earlier runs).
-- The age rule for sync markers has no top-level test.
 - Cover properties in the RTL. Coverage is read from the Verilator coverage
   data by ``make coverage``.
+- ``fault_link_bits`` hits the kind bit on a quiet fabric only, so it lands
+  on idle beats. A kind flip inside a cell stops the link monitors from
+  counting that cell, which breaks the cell-count checks at the end of the
+  test. In a first version of the test such a hit on a CM to OM link raised
+  two link events, one in the slot of the bad beat and one with the CRC
+  failure a slot later, which the rule of one event per link and slot
+  allows.
+- The new fault lines (``fault_messages_*``, ``fault_link_bits``,
+  ``fault_age_marker``) have run on the layout build only.
 
 Formal
 ------
