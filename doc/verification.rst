@@ -1211,7 +1211,14 @@ Not covered yet
   failure a slot later, which the rule of one event per link and slot
   allows.
 - The new fault lines (``fault_messages_*``, ``fault_link_bits``,
-  ``fault_age_marker``) have run on the layout build only.
+  ``fault_age_marker``) have run on the layout build only, where all six
+  pass with ``+quick`` (``scripts/run_sims`` on the ``make top-layout``
+  binary). On the same revision less the lane 0 hold of
+  ``fault_messages_thr2``, 63 of the 64 fault, multicast, arbitration, reset
+  and mask lines passed, the exception being that line, and
+  ``mcast_stamp_wrap`` and the ``arb_traffic`` and throughput lines after
+  the first twelve of the file were not run. In ``fault_age_marker`` the
+  loss in slot 181 was counted in slot 2,060, 1,879 slots later.
 
 Formal
 ------
