@@ -43,6 +43,7 @@ module rsf_fabric
   logic rst_n;
   logic [1:0] unused_phase;
   rsf_ctrl_t unused_ctrl;
+  logic [K-1:0] unused_im_reset;
   logic unused_desc_valid[P];  // packet streams, unused in the cell variant
   rsf_pkt_desc_t unused_desc[P];
   logic unused_read_ready[P];
@@ -70,6 +71,7 @@ module rsf_fabric
       .rst_no         (rst_n),
       .phase_o        (unused_phase),
       .ctrl_o         (unused_ctrl),
+      .im_reset_o     (unused_im_reset),
       .cell_tdata_i   (s_axis_tdata_i),
       .cell_tvalid_i  (s_axis_tvalid_i),
       .cell_tlast_i   (s_axis_tlast_i),

@@ -12,49 +12,50 @@ module rsf_fabric_core
     localparam int unsigned P = K * N,
     localparam int unsigned OB_ADDR_W = $clog2(CFG.ob_cells)
 ) (
-    input  logic                                      clk_i,
-    input  logic                                      rst_ni,
-    output logic                                      rst_no,              // synchronized top reset
-    output logic          [          1:0]             phase_o,
-    output rsf_ctrl_t                                 ctrl_o,
+    input logic clk_i,
+    input logic rst_ni,
+    output logic rst_no,  // synchronized top reset
+    output logic [1:0] phase_o,
+    output rsf_ctrl_t ctrl_o,
+    output logic [K-1:0] im_reset_o,  // IM held in its own reset
     // Cells in
-    input  logic          [        P-1:0][BEAT_W-1:0] cell_tdata_i,
-    input  logic          [        P-1:0]             cell_tvalid_i,
-    input  logic          [        P-1:0]             cell_tlast_i,
-    output logic          [        P-1:0]             cell_tready_o,
+    input logic [P-1:0][BEAT_W-1:0] cell_tdata_i,
+    input logic [P-1:0] cell_tvalid_i,
+    input logic [P-1:0] cell_tlast_i,
+    output logic [P-1:0] cell_tready_o,
     // Cells out
-    output logic          [        P-1:0][BEAT_W-1:0] m_axis_tdata_o,
-    output logic          [        P-1:0]             m_axis_tvalid_o,
-    output logic          [        P-1:0]             m_axis_tlast_o,
-    output logic          [        P-1:0][       7:0] m_axis_tuser_o,
-    input  logic          [        P-1:0]             m_axis_tready_i,
+    output logic [P-1:0][BEAT_W-1:0] m_axis_tdata_o,
+    output logic [P-1:0] m_axis_tvalid_o,
+    output logic [P-1:0] m_axis_tlast_o,
+    output logic [P-1:0][7:0] m_axis_tuser_o,
+    input logic [P-1:0] m_axis_tready_i,
     // Packet streams out
-    output logic                                      desc_valid_o   [P],
-    input  logic                                      desc_ready_i   [P],
-    output rsf_pkt_desc_t                             desc_o         [P],
-    input  logic                                      read_valid_i   [P],
-    output logic                                      read_ready_o   [P],
-    input  logic          [OB_ADDR_W-1:0]             read_addr_i    [P],
-    input  logic                                      release_valid_i[P],
-    output logic                                      release_ready_o[P],
-    input  logic          [OB_ADDR_W-1:0]             release_addr_i [P],
-    output logic                                      beat_valid_o   [P],
-    input  logic                                      beat_ready_i   [P],
-    output logic          [   BEAT_W-1:0]             beat_data_o    [P],
-    output logic          [   SIDE_W-1:0]             beat_side_o    [P],
-    output logic                                      beat_last_o    [P],
+    output logic desc_valid_o[P],
+    input logic desc_ready_i[P],
+    output rsf_pkt_desc_t desc_o[P],
+    input logic read_valid_i[P],
+    output logic read_ready_o[P],
+    input logic [OB_ADDR_W-1:0] read_addr_i[P],
+    input logic release_valid_i[P],
+    output logic release_ready_o[P],
+    input logic [OB_ADDR_W-1:0] release_addr_i[P],
+    output logic beat_valid_o[P],
+    input logic beat_ready_i[P],
+    output logic [BEAT_W-1:0] beat_data_o[P],
+    output logic [SIDE_W-1:0] beat_side_o[P],
+    output logic beat_last_o[P],
     // APB4
-    input  logic                                      psel_i,
-    input  logic                                      penable_i,
-    input  logic                                      pwrite_i,
-    input  logic          [         23:0]             paddr_i,
-    input  logic          [         31:0]             pwdata_i,
-    input  logic          [          3:0]             pstrb_i,
-    input  logic          [          2:0]             pprot_i,
-    output logic          [         31:0]             prdata_o,
-    output logic                                      pready_o,
-    output logic                                      pslverr_o,
-    output logic                                      irq_o
+    input logic psel_i,
+    input logic penable_i,
+    input logic pwrite_i,
+    input logic [23:0] paddr_i,
+    input logic [31:0] pwdata_i,
+    input logic [3:0] pstrb_i,
+    input logic [2:0] pprot_i,
+    output logic [31:0] prdata_o,
+    output logic pready_o,
+    output logic pslverr_o,
+    output logic irq_o
 );
 
   localparam int unsigned ERR_W = MAX_LINKS + 4;  // fault manager event vector
@@ -105,6 +106,8 @@ module rsf_fabric_core
   reg_rsp_t inj_rsp;
   logic [C-1:0] cm_run;
   logic [K-1:0] im_run;
+
+  assign im_reset_o = ~im_run;
   logic [K-1:0] im_active;
   logic [K-1:0] om_run;
   logic [K-1:0] om_drained;

@@ -89,6 +89,7 @@ module rsf_fabric_pkt
   );
 
   // ---------------------------------------------------------------- SEGMENTERS
+  logic [K-1:0] im_reset;
   logic [P-1:0][BEAT_W-1:0] cell_tdata;
   logic [P-1:0] cell_tvalid;
   logic [P-1:0] cell_tlast;
@@ -113,6 +114,7 @@ module rsf_fabric_pkt
         .cell_tvalid_o  (cell_tvalid[port]),
         .cell_tlast_o   (cell_tlast[port]),
         .cell_tready_i  (cell_tready[port]),
+        .im_reset_i     (im_reset[port/N]),
         .reg_req_i      (seg_req[port]),
         .reg_rsp_o      (seg_rsp[port])
     );
@@ -149,6 +151,7 @@ module rsf_fabric_pkt
       .rst_no         (rst_n),
       .phase_o        (phase),
       .ctrl_o         (ctrl),
+      .im_reset_o     (im_reset),
       .cell_tdata_i   (cell_tdata),
       .cell_tvalid_i  (cell_tvalid),
       .cell_tlast_i   (cell_tlast),
