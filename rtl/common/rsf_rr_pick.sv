@@ -32,32 +32,36 @@ module rsf_rr_pick #(
 
   localparam logic [INDEX_W-1:0][N-1:0] INDEX_MASK = index_masks();
 
-  // PRIORITY MASK
+  function automatic logic [INDEX_W-1:0] encode(logic [N-1:0] onehot);
+    logic [INDEX_W-1:0] index;
+    for (int unsigned bit_index = 0; bit_index < INDEX_W; bit_index++) begin
+      index[bit_index] = |(onehot & INDEX_MASK[bit_index]);
+    end
+    return index;
+  endfunction
+
+  // PICK
+  // Outputs and checks share one process. Verilator evaluates a deferred assertion at once and
+  // does not flush it when the process runs again, so a check in a process of its own can fail
+  // on outputs that have not settled (two picks feeding each other through one packed net).
   logic [N-1:0] at_or_after;
   logic [N-1:0] masked_req;
 
-  for (genvar index = 0; index < N; index++) begin : g_mask
-    assign at_or_after[index] = 32'(ptr_i) <= index;
-  end
-
-  assign masked_req = req_i & at_or_after;
-
-  // PICK
-  assign onehot_o = (masked_req != '0) ? lowest_set(masked_req) : lowest_set(req_i);
-  assign valid_o = req_i != '0;
-
-  for (genvar bit_index = 0; bit_index < INDEX_W; bit_index++) begin : g_encode
-    assign index_o[bit_index] = |(onehot_o & INDEX_MASK[bit_index]);
-  end
-
-  // ASSERTIONS
-`ifndef SYNTHESIS
   always_comb begin
+    for (int unsigned index = 0; index < N; index++) begin
+      at_or_after[index] = 32'(ptr_i) <= index;
+    end
+    masked_req = req_i & at_or_after;
+    onehot_o = (masked_req != '0) ? lowest_set(masked_req) : lowest_set(req_i);
+    valid_o = req_i != '0;
+    index_o = encode(onehot_o);
+
+`ifndef SYNTHESIS
     assert final ($onehot0(onehot_o));
     assert final (valid_o == (onehot_o != '0));
     assert final ((onehot_o & ~req_i) == '0);
     assert final (!valid_o || onehot_o[index_o]);
-  end
 `endif
+  end
 
 endmodule
