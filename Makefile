@@ -18,11 +18,9 @@ export CCACHE_NOHASHDIR := 1
 export CCACHE_SLOPPINESS := pch_defines,time_macros,include_file_mtime,include_file_ctime
 endif
 
-# Line and branch coverage. It stays out of the test binaries because Verilator's coverage
-# counters change the result of a passing check (the arbiter bench fails an rsf_rr_pick
-# assertion only when built with them).
+# Line and branch coverage, and the covergroups and cover properties of the testbenches.
 COVERAGE ?= 0
-COVFLAGS := $(if $(filter 1,$(COVERAGE)),--coverage-line)
+COVFLAGS := $(if $(filter 1,$(COVERAGE)),--coverage-line --coverage-user)
 VFLAGS := --main --exe --timing --assert -Wall -Wno-fatal --x-assign unique --x-initial unique \
           -O2 --output-split 20000 -LDFLAGS -lz -j $(JOBS) $(COVFLAGS)
 # The C++ is compiled in a second step, so Verilator's own memory is free by then. The settle
