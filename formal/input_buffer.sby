@@ -1,5 +1,6 @@
 [tasks]
 cells
+packet
 linked
 
 [options]
@@ -7,12 +8,15 @@ cells: mode bmc
 linked: mode cover
 cells: depth 6
 linked: depth 6
+packet: mode bmc
+packet: depth 6
 
 [engines]
 smtbmc yices
 
 [script]
-read_slang -D SYNTHESIS rsf_pkg.sv rsf_im_pkg.sv rsf_fifo.sv rsf_rr_pick.sv rsf_ram_sp.sv rsf_ram_1r1w.sv rsf_secded_enc.sv rsf_ram_inject.sv rsf_counter.sv rsf_input_buffer_queue.sv rsf_input_buffer_queues.sv rsf_input_buffer_write.sv rsf_input_buffer_plan.sv rsf_input_buffer_banks.sv rsf_input_buffer.sv rsf_slot_timer.sv rsf_input_buffer_sva.sv rsf_input_buffer_fv.sv --top rsf_input_buffer_fv
+packet: read_slang -D SYNTHESIS -G PACKET=1 rsf_pkg.sv rsf_im_pkg.sv rsf_fifo.sv rsf_rr_pick.sv rsf_ram_sp.sv rsf_ram_1r1w.sv rsf_secded_enc.sv rsf_ram_inject.sv rsf_counter.sv rsf_input_buffer_queue.sv rsf_pkt_hold.sv rsf_input_buffer_queues.sv rsf_input_buffer_write.sv rsf_input_buffer_plan.sv rsf_input_buffer_banks.sv rsf_input_buffer.sv rsf_slot_timer.sv rsf_input_buffer_sva.sv rsf_input_buffer_fv.sv --top rsf_input_buffer_fv
+~packet: read_slang -D SYNTHESIS rsf_pkg.sv rsf_im_pkg.sv rsf_fifo.sv rsf_rr_pick.sv rsf_ram_sp.sv rsf_ram_1r1w.sv rsf_secded_enc.sv rsf_ram_inject.sv rsf_counter.sv rsf_input_buffer_queue.sv rsf_input_buffer_queues.sv rsf_input_buffer_write.sv rsf_input_buffer_plan.sv rsf_input_buffer_banks.sv rsf_input_buffer.sv rsf_slot_timer.sv rsf_input_buffer_sva.sv rsf_input_buffer_fv.sv --top rsf_input_buffer_fv
 prep -top rsf_input_buffer_fv
 memory_map
 opt -fast
@@ -34,5 +38,6 @@ cut/rsf_ram_sp.sv
 ../rtl/im/rsf_input_buffer_banks.sv
 ../rtl/im/rsf_input_buffer.sv
 ../rtl/top/rsf_slot_timer.sv
+../rtl/pkt/rsf_pkt_hold.sv
 rsf_input_buffer_sva.sv
 rsf_input_buffer_fv.sv

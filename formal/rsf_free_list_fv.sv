@@ -37,6 +37,7 @@ module rsf_free_list_fv #(
       .parity_error_o(parity_error)
   );
 
+  // The user gives back only items it holds and takes an item only when one is available.
   always_comb begin
     if (rst_ni) begin
       assume (!push_i || u_dut.u_free_list_sva.held_q[push_item_i]);

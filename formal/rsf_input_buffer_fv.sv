@@ -4,13 +4,15 @@ module rsf_input_buffer_fv
   import rsf_im_pkg::*;
 #(
     parameter  int unsigned PORTS = 2,
-    parameter  int unsigned CELLS = 16
+    parameter  int unsigned CELLS = 16,
+    parameter  bit          PACKET = 1'b0
 ) (
     input logic                     clk_i,
     input logic                     rst_ni,
     input rsf_mask_t                mask_i,
     input logic         [PORTS-1:0] cell_valid_i,
     input rsf_cell_meta_t [PORTS-1:0] meta_i,
+    input rsf_seg_info_t [PORTS-1:0] seg_i,
     input logic         [PORTS-1:0] admit_i,
     input logic         [PORTS-1:0] write_hold_i,
     input logic                     plan_valid_i,
@@ -64,20 +66,23 @@ module rsf_input_buffer_fv
   // A port holds its cell until the buffer takes it.
   logic [PORTS-1:0] waiting_q;
   rsf_cell_meta_t [PORTS-1:0] meta_q;
+  rsf_seg_info_t [PORTS-1:0] seg_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       waiting_q <= '0;
       meta_q    <= '0;
+      seg_q     <= '0;
     end else begin
       waiting_q <= cell_valid_i & ~cell_ready;
       meta_q    <= meta_i;
+      seg_q     <= seg_i;
     end
   end
 
   for (genvar p = 0; p < PORTS; p++) begin : g_hold
     always_comb begin
-      if (waiting_q[p]) assume (cell_valid_i[p] && meta_i[p] == meta_q[p]);
+      if (waiting_q[p]) assume (cell_valid_i[p] && meta_i[p] == meta_q[p] && seg_i[p] == seg_q[p]);
     end
   end
 
@@ -88,10 +93,14 @@ module rsf_input_buffer_fv
   end
 
   // ---------------------------------------------------------------- UNIT
+  // Cell data is cut to the segment field of the first beat, which the packet build reads.
   rsf_ib_cell_t [PORTS-1:0] port_cell;
 
   for (genvar p = 0; p < PORTS; p++) begin : g_cell
-    assign port_cell[p] = '{meta: meta_i[p], beats: '0};
+    always_comb begin
+      port_cell[p] = '{meta: meta_i[p], beats: '0};
+      if (PACKET) port_cell[p].beats[0][111:32] = seg_i[p];
+    end
   end
 
   rsf_ib_occupancy_t occupancy;
@@ -109,11 +118,13 @@ module rsf_input_buffer_fv
   logic write_drop;
 
   rsf_input_buffer #(
-      .CFG(CFG)
+      .CFG   (CFG),
+      .PACKET(PACKET)
   ) u_dut (
       .clk_i          (clk_i),
       .rst_ni         (rst_ni),
       .im_index_i     (MOD_W'(0)),
+      .ram_inject_i   ('0),
       .phase_i        (phase),
       .mask_i         (mask_i),
       .cell_valid_i   (cell_valid_i),

@@ -21,11 +21,15 @@ module rsf_input_buffer_sva
     input logic             [       IM_QUEUES-1:0][DEQ_W-1:0] deq_markers_i,
     input logic             [           N-1:0]              read_release_i,
     input logic             [           N-1:0][ROW_AW-1:0] read_row_i,
+    input logic             [           N-1:0]              free_push_i,
+    input logic             [           N-1:0][ROW_AW-1:0] free_row_i,
     input logic             [         CELLS_W-1:0]          queue_cells_i
 );
 
   // ---------------------------------------------------------------- ROWS HELD
-  // A row is held from the cycle its cell is linked until the read that frees it starts.
+  // A row is held from the cycle its cell is linked until it is pushed back to the free list,
+  // by the read that frees it or, in the packet build, as part of a broken packet. Cells held
+  // for an open packet are counted in the queues.
   logic [N-1:0][ROWS-1:0] held_q;
   logic [CELLS_W-1:0] linked_q;  // cells in the queues, markers left out
   logic [CELLS_W-1:0] pending_q;  // cells dequeued, freeing read not started
@@ -33,16 +37,21 @@ module rsf_input_buffer_sva
   int unsigned cells_in;
   int unsigned cells_out;
   int unsigned released;
+  int unsigned dropped;  // rows of broken packets pushed back without a read
 
   always_comb begin
     cells_in  = 0;
     cells_out = 0;
     released  = 0;
+    dropped   = 0;
     for (int s = 0; s < WRITES_PER_CYCLE; s++) cells_in += 32'(enq_valid_i[s]);
     for (int q = 0; q < IM_QUEUES; q++) begin
       cells_out += 32'(deq_count_i[q]) - 32'(deq_markers_i[q]);
     end
-    for (int g = 0; g < N; g++) released += 32'(read_release_i[g]);
+    for (int g = 0; g < N; g++) begin
+      released += 32'(read_release_i[g]);
+      dropped += 32'(free_push_i[g] && !read_release_i[g]);
+    end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -52,14 +61,14 @@ module rsf_input_buffer_sva
       pending_q <= '0;
     end else begin
       for (int g = 0; g < N; g++) begin
-        if (read_release_i[g]) held_q[g][read_row_i[g]] <= 1'b0;
+        if (free_push_i[g]) held_q[g][free_row_i[g]] <= 1'b0;
       end
       for (int s = 0; s < WRITES_PER_CYCLE; s++) begin
         if (enq_valid_i[s]) begin
           held_q[enq_entry_i[s].addr[ROW_AW+:GROUP_IW]][enq_entry_i[s].addr[ROW_AW-1:0]] <= 1'b1;
         end
       end
-      linked_q  <= linked_q + CELLS_W'(cells_in) - CELLS_W'(cells_out);
+      linked_q  <= linked_q + CELLS_W'(cells_in) - CELLS_W'(cells_out) - CELLS_W'(dropped);
       pending_q <= pending_q + CELLS_W'(cells_out) - CELLS_W'(released);
     end
   end
@@ -105,7 +114,7 @@ module rsf_input_buffer_sva
 
     assign group = enq_entry_i[s].addr[ROW_AW+:GROUP_IW];
     assign row = enq_entry_i[s].addr[ROW_AW-1:0];
-    assign group_released = read_release_i[group] && read_row_i[group] == row;
+    assign group_released = free_push_i[group] && free_row_i[group] == row;
 
     a_cell_not_marker :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -125,6 +134,10 @@ module rsf_input_buffer_sva
     a_release_held_row :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
         !read_release_i[g] || held_q[g][read_row_i[g]]);
+
+    a_free_held_row :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        !free_push_i[g] || held_q[g][free_row_i[g]]);
   end
 
 endmodule
@@ -142,5 +155,7 @@ bind rsf_input_buffer rsf_input_buffer_sva #(
     .deq_markers_i (deq_markers),
     .read_release_i(read_release),
     .read_row_i    (read_row),
+    .free_push_i   (free_push),
+    .free_row_i    (free_row),
     .queue_cells_i (queue_cells)
 );

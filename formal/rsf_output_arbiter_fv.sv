@@ -20,7 +20,8 @@ module rsf_output_arbiter_fv
       ob_cells: 32
   };
 
-  // Every run starts in reset.
+  // Every run starts in reset. Requests, accepts, settings, masks and xoff are free in every
+  // cycle, parity errors included.
   logic started_q = 1'b0;
 
   always_ff @(posedge clk_i) started_q <= 1'b1;
