@@ -925,6 +925,105 @@ Not covered yet
 - Cover properties in the RTL. Coverage is read from the Verilator coverage
   data by ``make coverage``.
 
+Coverage
+--------
+
+``make coverage`` builds the suite of ``make test`` again in
+``build/coverage`` with Verilator's line and user coverage
+(``--coverage-line --coverage-user``) and runs it. ``scripts/coverage`` merges
+the data of every run with ``verilator_coverage`` and reports line and branch
+coverage of ``rtl/`` against 90%. A point counts once over all instances of
+its module, and if and else arms and case items count as branches. A run that
+fails in the coverage build is printed and its data still counts, so the
+verdict is the coverage figure. The script fails when lines or branches are
+below 90% or when a module under ``rtl/`` has no data.
+
+Excluded points are listed with their reasons in
+``dv/coverage_exclusions.txt``. Every reason was checked against the RTL of
+this revision:
+
+- the constant functions of ``rsf_crc32`` (tap table, lines 21 to 36),
+  ``rsf_secded_enc`` (check width and masks, lines 20 to 47),
+  ``rsf_secded_dec`` (check width, lines 20 to 24), ``rsf_rr_pick`` (index
+  masks, lines 23 to 32), ``rsf_transfer`` (CRC start state and tag taps,
+  lines 572 to 595), ``rsf_output_buffer_desc`` (check width, lines 39 to
+  43) and ``rsf_fault_manager`` (built direct links, lines 81 to 85). Each is
+  called only in a parameter or localparam.
+  The decoder's range used to run to line 35 and covered its syndrome
+  declarations and the encoder instance, and now stops at the function
+- the ASAP7 macro wrappers, which only synthesis reads
+- ``rsf_fabric_layout`` and ``rsf_fabric_pkt_layout``, port wrappers whose
+  testbenches build ``rsf_fabric`` and ``rsf_fabric_pkt`` at the layout
+  configuration instead. The packet wrapper had no exclusion and would have
+  failed the check for modules without data
+
+The covergroups of the testbenches are read from the same data, because
+Verilator's ``get_coverage()`` returns 0. The script lists every covergroup
+with the bins hit, and names every bin that no run reaches as a hole. It
+fails when a build whose generated model holds a covergroup wrote no bin of
+it in any run.
+
+Figures of this revision, from the unit benches of ``make coverage``
+(``scripts/coverage`` over ``build/coverage/build/unit``, RTL of commit
+``ade2ba7``, the benches that had read the earlier ``rsf_rr_pick`` run again
+after it):
+
+.. list-table::
+   :header-rows: 1
+
+   * - data
+     - lines
+     - branches
+     - covergroup bins
+   * - unit benches, every run passing
+     - 2,184 of 2,207 (99.0%)
+     - 1,371 of 1,392 (98.5%)
+     - none built
+
+The top-level part of the run (layout cell and packet suites) had not
+finished, so the seven modules that only the tops build (``rsf_fabric``,
+``rsf_fabric_pkt``, ``rsf_input_module``, ``rsf_output_module``,
+``rsf_reset_sync``, ``rsf_link_delay``, ``rsf_pkt_reg_area``) have no data
+and the check fails on them. The figure with every suite has not been
+measured on this revision. The points the unit benches miss are few and
+spread out. The largest are:
+
+- ``rsf_egress_port``: the context select of the verdict (line 341), a
+  counter cleared and stepped in the same cycle (395) and a saturating
+  counter (398)
+- ``rsf_pkt_segmenter``: a cell completed or aborted on its first beat (221
+  to 223)
+- ``rsf_fault_manager``: the fatal kind of the event log (451), an event in
+  the cycle of a log clear (491) and a saturated log count (497)
+- ``rsf_output_buffer_queue`` (lines 153 and 245), ``rsf_control_network``
+  (87) and ``rsf_counter`` (a clear with a step, 25)
+
+Coverage build and test build
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Built with coverage, the arbiter bench used to fail a check of
+``rsf_rr_pick`` that passed without it. The design was sound: the same rule
+sampled after the cycle settled never failed. The cause is the tool.
+Verilator evaluates a deferred assertion (``assert final``) at once and does
+not flush it when its process runs again in the same time step, as IEEE 1800
+requires. With coverage on, Verilator keeps the input of the lane 0 pick as a
+net of its own, and because lane 0's requests depend on lane 1's pick through
+one packed net (``pick_onehot`` of the input arbiter), it settles the two
+picks in a loop (``UNOPTFLAT``). The check then ran between the update of
+``valid_o`` and that of ``onehot_o``. ``rsf_rr_pick`` now computes its outputs
+and checks them in one process, so every check sees outputs of one input.
+
+``dv/tests/cases/deferred_assert_run`` shows the tool behaviour with a
+two-lane pick of 20 lines. It builds the case with and without
+``--coverage-line`` and fails while the coverage build reports the assertion
+(170 failures in 1,000 cycles with Verilator 5.052, none after settling, none
+without coverage). It is a known issue of the tool, not of the RTL.
+
+With the fix, every unit bench passes in the coverage build, so the coverage
+build could also be the test build. We keep them apart because the counters
+slow every run: the eight arbiter runs took 28 CPU-seconds without them and
+33 with them.
+
 Formal
 ------
 
@@ -932,99 +1031,102 @@ We prove the arbitration rules and the buffer accounting with SymbiYosys on
 small configurations of 4 modules and 3 CMs. The arbiters and the network use
 4 ports per module. The two buffer proofs use 2 ports per module and 16
 cells, that is two groups of 8 rows, because their bounded proofs do not reach
-a useful depth at 4 ports within the CI time. The output buffer there has its
-four direct links and no CM links. Each proof has a harness
-(``formal/*_fv.sv``) that drives the unit from free inputs, starts in reset
-and states what it assumes of the environment. The properties are in checker
-modules (``formal/*_sva.sv``) that are bound into the RTL, so a unit
-testbench can compile the same properties and Verilator runs them as
-concurrent assertions. Every property is one clocked expression, which is the
-form Yosys proves. ``make formal`` runs ``scripts/formal``, which prints one
-line per proof with its status, method and time, and fails on any proof that
-fails, is undecided or did not run.
+a useful depth at 4 ports. The output buffer there has its four direct links
+and no CM links. Each proof has a harness (``formal/*_fv.sv``) that drives the
+unit from free inputs, starts in reset and states at its assumptions what it
+assumes of the environment. The properties are in checker modules
+(``formal/*_sva.sv``) that are bound into the RTL, so a unit testbench can
+compile the same properties and Verilator runs them as concurrent
+assertions. Every property is one clocked expression, which is the form Yosys
+proves. ``make formal`` runs ``scripts/formal``, which prints one line per
+proof with its status, method and time, counts the proofs that are bounded
+only, and fails on any proof that fails, is undecided, did not run or runs
+past ``FORMAL_TIMEOUT`` (1,800 s).
 
 .. list-table::
    :header-rows: 1
 
-   * - proof
-     - unit
-     - properties
-     - method
-   * - ``output_arbiter prove``
-     - ``rsf_output_arbiter``
-     - at most one grant per lane, only in phase 1 and only to a request with
+   * - property
+     - proof file and task
+     - method and depth
+     - assumptions
+     - requirement
+   * - at most one grant per lane, only in phase 1 and only to a request with
        good parity. A confirm goes only to the IM granted on that lane in the
        same slot and only after its accept passed parity. Lane 1 never
-       confirms for a slot that lane 0 confirmed, so no slot has two IMs. The
-       grant pointer moves only on a lane 0 confirm, to one beyond its IM. The
-       round-robin bound below
+       confirms for a slot that lane 0 confirmed. The grant pointer moves
+       only on a lane 0 confirm, to one beyond its IM, and the round-robin
+       bound below
+     - ``output_arbiter.sby prove``
      - k-induction, depth 12
-   * - ``input_arbiter prove``
-     - ``rsf_input_arbiter``
-     - per unicast queue, the cells reported by the input buffer, less those
+     - reset first, every other input free
+     - exclusive ownership (one IM per OM and slot), progress within a bound
+   * - per unicast queue, the cells reported by the input buffer, less those
        planned and plus those credited back, equal PV plus the cells held in
-       reservations, fills and committed bulks, in every cycle. PV never
-       exceeds that count, so it never went below zero, and the count never
-       goes negative, so no cell is planned that was not queued. A bulk enters
-       the plan only after a confirm with good parity from its OM on its lane,
-       at most one bulk per slot, and the accept pointer moves only on a lane 0
-       commit. Accepts go only to granted, requested OMs, one per lane
+       reservations, fills and committed bulks. PV never goes below zero and
+       no cell is planned that was not queued. A bulk enters the plan only
+       after a good confirm from its OM on its lane, at most one bulk per
+       slot. Accepts go only to granted, requested OMs, one per lane
+     - ``input_arbiter.sby prove``
      - k-induction, depth 6
-   * - ``control_network``
-     - ``rsf_control_network``
-     - a message that passes its parity check is exactly the message sent one
+     - credits only of the same slot's plan, at most 64 cells in a queue
+     - nothing lost or duplicated (cell counts), exclusive ownership
+   * - a message that passes its parity check is exactly the message sent one
        cycle before, and at most one message is corrupted per cycle
+     - ``control_network.sby``
      - k-induction, depth 3
-   * - ``free_list rows``, ``free_list pages``
-     - ``rsf_output_buffer_free_list``
-     - with a user that gives back only what it holds, the head is never an
-       item the user holds, and the count is exactly the number of items not
-       held. Run with 8 items, all free (the rows of one group), and with the
-       first two taken at reset (the pages of one queue)
+     - every message sent with good parity
+     - nothing lost or duplicated (no half-match)
+   * - the head is never an item the user holds, and the count is exactly the
+       number of items not held (8 items all free, and 8 items with two taken
+       at reset)
+     - ``free_list.sby rows``, ``free_list.sby pages``
      - k-induction, depth 4
-   * - ``output_buffer refs``
-     - ``rsf_output_buffer_refs``
-     - with a buffer that writes only rows with no copies left, gives a row
-       one to n copies and announces each read one cycle ahead for a copy
-       still owed, a read never finds a count of zero, the row is freed by the
-       read of its last copy and by no other, and the stored count of every
-       row in use equals its copies left. Run with 4 ports and 8 rows
+     - the user gives back only items it holds and pops only when an item is
+       available
+     - exclusive ownership, conservation of rows and pages
+   * - a read never finds a count of zero, the row is freed by the read of
+       its last copy and by no other, and the stored count of every row in
+       use equals its copies left (4 ports, 8 rows)
+     - ``output_buffer.sby refs``
      - k-induction, depth 6
-   * - ``output_buffer rows``
-     - ``rsf_output_buffer``
-     - free rows plus rows in use equal the capacity, and free rows plus
-       queued copies plus pending reads, less the copies beyond the first of
-       every row in use, equal the capacity, in every cycle. The same sums
-       hold per group and per port. A write takes a row with no copy left and
-       joins exactly the queues of the ports in its tag, a read takes a copy
-       that its port still holds, and only the read of the last copy frees
-       the row. The free lists of rows and pages take back only items they
-       handed out and never hand out an item twice, and the buffer never
+     - writes only to rows with no copy left, one to n copies, each read
+       announced a cycle ahead for a copy still owed
+     - nothing lost or duplicated (multicast copies)
+   * - free rows plus queued copies plus pending reads, less the copies
+       beyond the first of every row in use, equal the capacity, and the
+       same sums per group and port. A write takes a row with no copy left
+       and joins exactly the queues of its tag, a read takes a copy its port
+       holds, and only the last copy's read frees the row. The buffer never
        freezes
-     - bounded, depth 12
-   * - ``input_buffer cells``
-     - ``rsf_input_buffer``
-     - free rows plus queued cells equal the capacity in every cycle, where
-       queued cells are the queues' own count (entries less markers) plus the
-       cells dequeued whose freeing read has not started. Cells counted as
-       linked less dequeued (markers left out) match the queues' count and,
-       with the pending reads, the rows held. A row is linked only when free,
-       freed only when held, no linked cell is a marker, and the buffer never
-       freezes
-     - bounded, depth 6
-   * - ``output_arbiter cover``, ``input_arbiter cover``
-     - both arbiters
-     - the wait of the round-robin bound reaches k - 1 slots, lane 1
-       confirms, both lanes grant one IM, both lanes of an IM accept one OM in
-       one cycle, both lanes commit
+     - ``output_buffer.sby rows``
+     - bounded, depth 12 (induction missed, see below)
+     - tag rule of a good verdict, injection tied off
+     - buffer conservation, exclusive ownership of rows
+   * - free rows plus queued cells plus cells dequeued and not yet freed
+       equal the capacity. Rows held from their link until they return to
+       the free list equal the capacity less the free rows, per group too. A
+       row is linked only when free and returned only when held, and the
+       buffer never freezes
+     - ``input_buffer.sby cells`` (cell build), ``input_buffer.sby packet``
+       (packet build)
+     - bounded, depth 6 each (induction missed, see below)
+     - a port holds its cell until taken, cells name existing ports and OMs,
+       a multicast cell has a nonempty port map, a plan comes in phase 1 and
+       names existing OMs
+     - buffer conservation, exclusive ownership of rows
+   * - covers: the round-robin wait reaches k - 1 slots, both lanes grant,
+       accept and commit. A multicast cell is written once for two port
+       queues, a group takes two writes in a window, a freed row is written
+       again (depth 18). A multicast cell is linked with its markers
+     - ``output_arbiter.sby cover``, ``input_arbiter.sby cover``,
+       ``output_buffer.sby reuse``, ``input_buffer.sby linked``
      - cover
-   * - ``output_buffer reuse``, ``input_buffer linked``
-     - both buffers
-     - a multicast cell is written once for copies in both port queues, a
-       group takes two writes in one window, a row is freed and a freed row
-       is written again (output buffer, depth 18). A multicast cell is linked
-       with its markers (input buffer, depth 6)
-     - cover
+     - as the proofs of the same unit
+     - reachability of the proofs above
+
+Order is not proved formally. The scoreboards check it in simulation per
+source port, output port and class.
 
 The free-list and network harnesses assume what their neighbours do: the
 output buffer gives back only rows it holds (checked in the bounded
@@ -1067,32 +1169,61 @@ when a write joins the row to that port's queue and cleared when that port's
 read of the row starts, and takes every count it compares from these bits or
 from its own count of reads planned and not started.
 
-The counts per group are not inductive without the contents of the page
-RAMs, so the output-buffer proof is bounded. At depth 12 it covers every
-write, multicast join and free-list handout up to cycle 11 (the first writes
-are in cycle 6). The cover task shows that the first read starts and frees a
-row in cycle 14 and that a freed row is first written again in cycle 17, so
-reads are outside the bound. Each further cycle costs well over twice the one
-before (cycle 11 took about 2 minutes, and cycle 12 had not finished after 6
-minutes). Reads and frees are covered instead by the reference-count proof,
-which holds by induction for any sequence of writes and reads that the buffer
-can issue, by the free-list proof, and by simulation. The three buffer checkers
-are compiled into the output-buffer testbench, and all 13 of its runs pass
-with them, with rows reused throughout.
+Buffer conservation by induction is a miss in both buffers. The proofs stay
+bounded, at depth 12 for the output buffer and depth 6 for each input-buffer
+build. We made two attempts at each on this revision:
+
+- k-induction on the checkers as they stand (``mode prove``, the bounded
+  depth). The output buffer fails the induction step at depth 12 on
+  ``a_never_frozen``, because an arbitrary start state can hold a queue word
+  with bad pointer parity. With the freeze assumed away it fails next on
+  ``a_read_own_copy``: a queue may hold a row that the checker's copy bits do
+  not know. Both input-buffer builds pass the base case to depth 6 and leave
+  the last induction step undecided after 13 to 16 minutes in the solver.
+- ``abc pdr`` on the same models. On the output buffer it proved 4 of the 48
+  assertions (the copy range of the reference counts and the write-port rule
+  of each group), none of the sums, and was still in frame 16 after 22
+  minutes. On the
+  input buffer, writing the AIGER model alone took more than 8 minutes and
+  2.5 GB, and we stopped it there.
+
+Both failures name the invariant that is missing: every entry of every port
+queue, walked from its head through the page RAM, is a row whose copy bit for
+that port is set, each row at most once per port, and every word on such a
+walk has good parity. The queues keep their entries in RAM, so the invariant
+ranges over RAM words reached through pointers, and we have not written it.
+Cutting the page RAMs instead would cut the queues themselves.
+
+At depth 12 the output-buffer proof covers every write, multicast join and
+free-list handout up to cycle 11 (the first writes are in cycle 6). The cover
+task shows that the first read starts and frees a row in cycle 14 and that a
+freed row is first written again in cycle 17, so reads are outside the bound.
+Reads and frees are covered instead by the reference-count proof, which holds
+by induction for any sequence of writes and reads that the buffer can issue,
+by the free-list proof, and by simulation. The three buffer checkers are
+compiled into the output-buffer testbench, and all 13 of its runs pass with
+them, with rows reused throughout.
 
 The input-buffer proof cuts only the bank RAMs. The ports, the admission
 pulses, the write hold, the mask and the slot plan are free, except that a
 port holds its cell until it is taken, a cell names only ports and OMs of the
 configuration, a multicast cell has a nonempty port map, and a plan comes in
-phase 1 and names only existing OMs. The checker holds a bit per row, set when
-the cell is linked and cleared when its freeing read starts, and counts cells
-linked less cells dequeued, with the markers that the read plan reports
-left out. With 18 queues of registers and the page RAM the model is large
-(about 5 minutes to build), and the bounded proof reaches depth 6, which
-covers the first cells linked but no read. We ran it at 4 modules with 2 ports
-per module and 16 cells, the smallest configuration we tried. The input-buffer
-checker is compiled into the input-buffer testbench, and all 16 of its runs
-pass with it.
+phase 1 and names only existing OMs. In the packet build the segment field of
+each cell is free as well and is held with the cell. The checker holds a bit
+per row, set when the cell enters the queues and cleared when the row goes
+back to the free list, either by its freeing read or, in the packet build,
+as a row of a broken packet. It counts cells entered less cells dequeued and
+less rows of broken packets, with the markers that the read plan reports
+left out. The queues' own count includes the cells that the packet build
+holds for open packets, so the same sums hold in both builds. Counting rows
+from their link to their freeing read, as before, did not hold in the packet
+build, where broken packets return rows without a read. The bounded proof
+reaches depth 6, which covers the first cells linked but no read. We ran it
+at 4 modules with 2 ports per module and 16 cells. The input-buffer checker is
+compiled into the input-buffer testbench, and all 18 of its runs pass with
+it. Compiled into the packet input-buffer bench (its file list does not name
+the checker yet), all 13 of that bench's runs pass with it, broken packets
+included.
 
 Run one at a time on a shared machine, the proofs took from 3 s (output
 arbiter) to about 100 s (input arbiter). The buffer proofs took 1 s
