@@ -933,9 +933,9 @@ Coverage
 (``--coverage-line --coverage-user``) and runs it. ``scripts/coverage`` merges
 the data of every run with ``verilator_coverage`` and reports line and branch
 coverage of ``rtl/`` against 90%. A point counts once over all instances of
-its module, and if and else arms and case items count as branches. A run that
-fails in the coverage build is printed and its data still counts, so the
-verdict is the coverage figure. The script fails when lines or branches are
+its module, and if and else arms and case items count as branches. Test
+failures in the coverage build are printed, and the verdict is the coverage
+figure. The script fails when lines or branches are
 below 90% or when a module under ``rtl/`` has no data.
 
 Excluded points are listed with their reasons in
@@ -1002,8 +1002,8 @@ Coverage build and test build
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 Built with coverage, the arbiter bench used to fail a check of
-``rsf_rr_pick`` that passed without it. The design was sound: the same rule
-sampled after the cycle settled never failed. The cause is the tool.
+``rsf_rr_pick`` that passed without it. The cause is the tool, not the
+design.
 Verilator evaluates a deferred assertion (``assert final``) at once and does
 not flush it when its process runs again in the same time step, as IEEE 1800
 requires. With coverage on, Verilator keeps the input of the lane 0 pick as a
@@ -1016,12 +1016,16 @@ and checks them in one process, so every check sees outputs of one input.
 ``dv/tests/cases/deferred_assert_run`` shows the tool behaviour with a
 two-lane pick of 20 lines. It builds the case with and without
 ``--coverage-line`` and fails while the coverage build reports the assertion
-(170 failures in 1,000 cycles with Verilator 5.052, none after settling, none
-without coverage). It is a known issue of the tool, not of the RTL.
+(170 failures in 1,000 cycles with Verilator 5.052, none without coverage).
+The same rule sampled half a cycle later never fails. It is a known issue of
+the tool.
 
-With the fix, every unit bench passes in the coverage build, so the coverage
-build could also be the test build. We keep them apart because the counters
-slow every run: the eight arbiter runs took 28 CPU-seconds without them and
+With the fix, all 171 unit runs pass in the coverage build. Three
+``protocol_replay`` runs had failed there on a model built from the earlier
+``rsf_rr_pick`` and pass after a rebuild. The top-level suites had not
+finished in the coverage build, so whether the coverage build can also be the
+test build is settled for the unit benches only. We would keep them apart in
+any case because the counters slow every run: the eight arbiter runs took 28 CPU-seconds without them and
 33 with them.
 
 Formal
