@@ -1229,17 +1229,48 @@ it. Compiled into the packet input-buffer bench (its file list does not name
 the checker yet), all 13 of that bench's runs pass with it, broken packets
 included.
 
-Run one at a time on a shared machine, the proofs took from 3 s (output
-arbiter) to about 100 s (input arbiter). The buffer proofs took 1 s
-(``output_buffer refs``), 182 s (``output_buffer rows``), 41 s
-(``output_buffer reuse``), 293 s (``input_buffer cells``) and 220 s
-(``input_buffer linked``). Building the input-buffer model takes about half
-of each input-buffer run. The full run has not yet been timed on an idle
-two-core machine.
+``make formal FORMAL_JOBS=2`` on this revision took 1,585 s (26 minutes) of
+wall time with two proofs at a time, on a shared machine whose load stayed
+near 30 on 8 cores, so an idle two-core machine should be faster. All 13
+tasks passed, 3 of them bounded only. The task times, each run next to one
+other, were:
+
+.. list-table::
+   :header-rows: 1
+
+   * - task
+     - method
+     - time
+   * - ``control_network``
+     - k-induction, depth 3
+     - 20 s
+   * - ``free_list rows``, ``free_list pages``
+     - k-induction, depth 4
+     - 353 s, 229 s
+   * - ``input_arbiter prove``, ``input_arbiter cover``
+     - k-induction, depth 6, and cover, depth 12
+     - 442 s, 16 s
+   * - ``output_arbiter prove``, ``output_arbiter cover``
+     - k-induction, depth 12, and cover, depth 24
+     - 9 s, 17 s
+   * - ``output_buffer refs``
+     - k-induction, depth 6
+     - 3 s
+   * - ``output_buffer rows``, ``output_buffer reuse``
+     - bounded, depth 12, and cover, depth 18
+     - 293 s, 89 s
+   * - ``input_buffer cells``, ``input_buffer packet``, ``input_buffer linked``
+     - bounded, depth 6 each, and cover, depth 6
+     - 483 s, 554 s, 635 s
+
+The three input-buffer tasks take 53% of the total, about half of it in
+building the model. A proof that runs past ``FORMAL_TIMEOUT`` is stopped and
+counted as failed.
 
 The input arbiter, output arbiter and network checkers are compiled into
 ``dv/unit/arbiters``. The buffer checkers (``rsf_output_buffer_sva``,
 ``rsf_output_buffer_refs_sva``, ``rsf_free_list_sva`` and
 ``rsf_input_buffer_sva``) bind themselves into the RTL from the file lists of
 ``dv/unit/output_buffer`` and ``dv/unit/input_buffer``, so every run of those
-benches checks them.
+benches checks them. ``dv/unit/input_buffer_pkt`` does not list
+``rsf_input_buffer_sva`` yet.
