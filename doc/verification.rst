@@ -963,10 +963,9 @@ with the bins hit, and names every bin that no run reaches as a hole. It
 fails when a build whose generated model holds a covergroup wrote no bin of
 it in any run.
 
-Figures of this revision, from the unit benches of ``make coverage``
-(``scripts/coverage`` over ``build/coverage/build/unit``, RTL of commit
-``ade2ba7``, the benches that had read the earlier ``rsf_rr_pick`` run again
-after it):
+Figures of this revision, from ``make coverage`` (``scripts/coverage`` over
+the data in ``build/coverage/build``, RTL of commit ``ade2ba7``, the benches
+that had read the earlier ``rsf_rr_pick`` run again after it):
 
 .. list-table::
    :header-rows: 1
@@ -975,18 +974,19 @@ after it):
      - lines
      - branches
      - covergroup bins
-   * - unit benches, every run passing
+   * - unit benches, all 171 runs passing
      - 2,184 of 2,207 (99.0%)
      - 1,371 of 1,392 (98.5%)
      - none built
+   * - unit benches and 103 of the 104 cell layout runs, all passing
+     - 2,246 of 2,268 (99.0%)
+     - 1,406 of 1,427 (98.5%)
+     - none built
 
-The top-level part of the run (layout cell and packet suites) had not
-finished, so the seven modules that only the tops build (``rsf_fabric``,
-``rsf_fabric_pkt``, ``rsf_input_module``, ``rsf_output_module``,
-``rsf_reset_sync``, ``rsf_link_delay``, ``rsf_pkt_reg_area``) have no data
-and the check fails on them. The figure with every suite has not been
-measured on this revision. The points the unit benches miss are few and
-spread out. The largest are:
+The packet layout suite had not run in the coverage build yet, so
+``rsf_fabric_pkt`` and ``rsf_pkt_reg_area`` have no data and the check fails
+on them. The figure with every suite has not been measured on this revision.
+The points missed are few and spread out. The largest are:
 
 - ``rsf_egress_port``: the context select of the verdict (line 341), a
   counter cleared and stepped in the same cycle (395) and a saturating
