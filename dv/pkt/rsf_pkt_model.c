@@ -35,6 +35,7 @@ typedef struct {
   int seg_cells;               /* cells the segmenter sends, an abort cell included */
   int found_beat;              /* beat of the drop, from 1 */
   int number;                  /* packet number, when a cell was sent */
+  int cut;                     /* cut by an IM restart, counted at the segmenter */
   uint64_t map;                /* ports expected to deliver */
   uint64_t pending;            /* ports not yet delivered or written off */
   uint64_t delivered;          /* ports that delivered it whole */
@@ -90,6 +91,7 @@ static struct {
   long long per_port_out[PORTS];
   long long per_port_lost[PORTS];
   long long per_port_aborted[PORTS];
+  long long per_source_lost[PORTS];
   double latency_sum, latency_max;
   long long latency_packets;
 } pm;
@@ -401,6 +403,12 @@ int pkt_source_taken(int port, long long cycle) {
 
   pm.sending[port] = NO_ID;
   pm.count[PKT_FRAMES]++;
+  if (f->cut) {
+    pm.port_count[port][PKT_PORT_RESTART_DISCARDS]++;
+    f->state = FRAME_DROPPED;
+    if (!pm.keep_frames) pkt_frame_release(id);
+    return -2 - PKT_DROPS;
+  }
   if (f->seg_cells > 0 && f->verdict >= 0) pm.port_count[port][PKT_PORT_ABORT_CELLS]++;
   if (f->verdict >= 0) {
     int verdict = f->verdict;
@@ -415,7 +423,22 @@ int pkt_source_taken(int port, long long cycle) {
   return id;
 }
 
+/* An IM restart cuts the packet on the wire at a port once a beat of it was taken. Its cells
+ * are lost with the IM's rows, the rest of its beats are taken and discarded, and the
+ * segmenter counts it once. Returns 1 when a packet was cut. */
+int pkt_cut_port(int port) {
+  int id = pm.sending[port];
+  if (id == NO_ID || pm.sent_bytes[port] == 0) return 0;
+  frame(id)->cut = 1;
+  return 1;
+}
+
 /* EGRESS */
+
+static void count_lost(int id, int port) {
+  pm.per_port_lost[port]++;
+  pm.per_source_lost[frame(id)->src]++;
+}
 
 static void write_off(int id, int port) {
   frame_t *f = frame(id);
@@ -427,7 +450,7 @@ static int same_bytes(const frame_t *f, const sink_t *s) {
   return f->length == s->bytes && memcmp(f->bytes, s->data, (size_t)s->bytes) == 0;
 }
 
-static void deliver(int port, int src, int cls) {
+static void deliver(int port, int src, int cls, int mcast) {
   sink_t *s = &pm.sink[port];
   rsf_fifo_t *flow = &pm.flow[src][port][cls];
   int found = -1;
@@ -444,15 +467,17 @@ static void deliver(int port, int src, int cls) {
 
   /* Packets of the flow ahead of it are lost, and must show in a drop counter */
   for (int i = 0; i < found; i++) {
-    write_off((int)rsf_fifo_pop(flow), port);
+    int id = (int)rsf_fifo_pop(flow);
+    count_lost(id, port);
+    write_off(id, port);
     pm.count[PKT_COPIES_LOST]++;
-    pm.per_port_lost[port]++;
   }
 
   {
     int id = (int)rsf_fifo_pop(flow);
     frame_t *f = frame(id);
     double latency = (double)(s->first_cycle - f->accept_cycle);
+    if (f->mcast != mcast) pkt_error("packet out with the wrong mcast bit (port, source, mcast)", port, src, mcast);
     pm.count[PKT_COPIES_DELIVERED]++;
     pm.count[PKT_BYTES_DELIVERED] += s->bytes;
     pm.per_port_out[port]++;
@@ -462,6 +487,19 @@ static void deliver(int port, int src, int cls) {
     f->delivered |= 1ull << port;
     write_off(id, port);
   }
+}
+
+/* A packet ended with the error bit carries its first whole cells, so it must be the start of a
+ * copy its flow still expects. The copy stays expected and is written off later. */
+static void check_aborted(int port, int src, int cls) {
+  const sink_t *s = &pm.sink[port];
+  const rsf_fifo_t *flow = &pm.flow[src][port][cls];
+  if (s->bytes % PAYLOAD_BYTES != 0) pkt_error("packet ended with the error bit inside a cell (port, source, bytes)", port, src, s->bytes);
+  for (int i = 0; i < rsf_fifo_count(flow); i++) {
+    const frame_t *f = frame((int)rsf_fifo_at(flow, i));
+    if (f->length > s->bytes && memcmp(f->bytes, s->data, (size_t)s->bytes) == 0) return;
+  }
+  pkt_error("packet ended with the error bit is the start of no expected copy (port, source, bytes)", port, src, s->bytes);
 }
 
 /* tuser is {error, mcast, class, source port}. A packet ending with the error bit is one the
@@ -487,9 +525,10 @@ void pkt_sink_beat(int port, const svBitVecVal *data, int keep, svBit last, int 
   if ((user >> 8) & 1) {
     pm.count[PKT_COPIES_ABORTED]++;
     pm.per_port_aborted[port]++;
+    check_aborted(port, user & 63, (user >> 6) & 1);
   } else {
     if (s->bytes < MIN_BYTES) pkt_error("packet out shorter than 64 bytes (port, bytes)", port, s->bytes, 0);
-    deliver(port, user & 63, (user >> 6) & 1);
+    deliver(port, user & 63, (user >> 6) & 1, (user >> 7) & 1);
   }
   s->bytes = 0;
 }
@@ -510,8 +549,9 @@ int pkt_close_flows(void) {
     for (int p = 0; p < pm.ports; p++)
       for (int c = 0; c < CLASSES; c++)
         while (rsf_fifo_count(&pm.flow[q][p][c])) {
-          write_off((int)rsf_fifo_pop(&pm.flow[q][p][c]), p);
-          pm.per_port_lost[p]++;
+          int id = (int)rsf_fifo_pop(&pm.flow[q][p][c]);
+          count_lost(id, p);
+          write_off(id, p);
           lost++;
         }
   pm.count[PKT_COPIES_LOST] += lost;
@@ -534,6 +574,7 @@ void pkt_restart(void) {
   memset(pm.per_port_out, 0, sizeof pm.per_port_out);
   memset(pm.per_port_lost, 0, sizeof pm.per_port_lost);
   memset(pm.per_port_aborted, 0, sizeof pm.per_port_aborted);
+  memset(pm.per_source_lost, 0, sizeof pm.per_source_lost);
   pm.count[PKT_COPIES_LOST] = 0;
   pm.count[PKT_COPIES_ABORTED] = 0;
 }
@@ -557,6 +598,8 @@ int pkt_port_out(int port) { return (int)pm.per_port_out[port]; }
 int pkt_port_lost(int port) { return (int)pm.per_port_lost[port]; }
 
 int pkt_port_aborted(int port) { return (int)pm.per_port_aborted[port]; }
+
+int pkt_source_lost(int port) { return (int)pm.per_source_lost[port]; }
 
 double pkt_latency_mean(void) { return pm.latency_packets ? pm.latency_sum / pm.latency_packets : 0.0; }
 

@@ -29,6 +29,7 @@ enum {
   PKT_PORT_SHORT_DROPS,
   PKT_PORT_LONG_DROPS,
   PKT_PORT_ABORT_CELLS,
+  PKT_PORT_RESTART_DISCARDS,  /* packets cut by a restart of the port's IM */
   PKT_PORT_COUNTS
 };
 
@@ -82,6 +83,7 @@ int pkt_source_beat(int port, svBitVecVal *data, int *keep, svBit *last, int *de
 int pkt_source_frame(int port);
 int pkt_ingest(int port);
 int pkt_source_taken(int port, long long cycle);
+int pkt_cut_port(int port);
 void pkt_frame_release(int id);
 
 /* Egress side: every beat taken from an output port, tuser as on the port */
@@ -99,6 +101,7 @@ long long pkt_port_count(int port, int which);
 int pkt_port_out(int port);
 int pkt_port_lost(int port);
 int pkt_port_aborted(int port);
+int pkt_source_lost(int port);
 double pkt_latency_mean(void);
 double pkt_latency_max(void);
 

@@ -236,6 +236,40 @@ static void ingress_faults(void) {
   sink_packet(id, 6, 5, 0);
 }
 
+/* A packet cut by an IM restart is counted at its port and expects no copy */
+static void cut_packet(void) {
+  svBitVecVal data[4];
+  int keep, dest, tc;
+  svBit last, mcast;
+  int id = pkt_send(30, 31, 0, 500, PKT_FAULT_NONE);
+  long long expected = pkt_count(PKT_COPIES_EXPECTED);
+  long long packets = pkt_port_count(30, PKT_PORT_PACKETS);
+
+  expect(pkt_cut_port(30) == 0, "nothing cut before the first beat", 0);
+  pkt_source_beat(30, data, &keep, &last, &dest, &tc, &mcast);
+  pkt_source_taken(30, 0);
+  expect(pkt_cut_port(30) == 1, "packet cut after its first beat", 0);
+  expect(ingress(30) == -2 - PKT_DROPS, "cut packet ends dropped", 0);
+  expect(pkt_port_count(30, PKT_PORT_RESTART_DISCARDS) == 1, "cut packet counted once",
+         (int)pkt_port_count(30, PKT_PORT_RESTART_DISCARDS));
+  expect(pkt_port_count(30, PKT_PORT_PACKETS) == packets, "cut packet not counted as sent", 0);
+  expect(pkt_count(PKT_COPIES_EXPECTED) == expected, "no copy expected of a cut packet", 0);
+  expect(pkt_frame_state(id) == 2, "cut packet state", pkt_frame_state(id));
+}
+
+/* The first bytes of a packet to the scoreboard, with the error bit and mcast as given */
+static void sink_start(int id, int port, int src, int bytes, int error_bit, int mcast, int corrupt) {
+  for (int offset = 0; offset < bytes; offset += 16) {
+    svBitVecVal data[4];
+    int lanes = bytes - offset < 16 ? bytes - offset : 16;
+    int last = offset + lanes == bytes;
+    pkt_packet_byte_range(id, offset, lanes, data);
+    if (corrupt && offset == 32) data[0] ^= 1u;
+    pkt_sink_beat(port, data, (int)((1u << lanes) - 1u), last,
+                  src | pkt_packet_class(id) << 6 | mcast << 7 | (last && error_bit) << 8, 0);
+  }
+}
+
 int pkt_model_check(void) {
   static const int sizes[] = {64, 65, 111, 112, 113, 224, 225, 1500, 9103, 9104, 9105, 9215, 9216};
   long long lost;
@@ -284,8 +318,25 @@ int pkt_model_check(void) {
     flagged = pkt_errors() - errors;
     ingress(1);
     sink_packet(c, 2, 1, 0);
+
+    /* An aborted packet must start a copy its flow expects, and the mcast bit must match */
+    {
+      int d = pkt_send(1, 2, 0, 400, PKT_FAULT_NONE);
+      ingress(1);
+      errors = pkt_errors();
+      sink_start(d, 2, 1, 2 * PAYLOAD_BYTES, 1, 0, 0);
+      expect(pkt_errors() == errors, "aborted packet starting its copy accepted", pkt_errors() - errors);
+      sink_start(d, 2, 1, 2 * PAYLOAD_BYTES, 1, 0, 1);
+      expect(pkt_errors() == errors + 1, "aborted packet with other bytes flagged", pkt_errors() - errors);
+      sink_start(d, 2, 1, PAYLOAD_BYTES + 16, 1, 0, 0);
+      expect(pkt_errors() == errors + 2, "aborted packet inside a cell flagged", pkt_errors() - errors);
+      sink_start(d, 2, 1, pkt_packet_length(d), 0, 1, 0);
+      expect(pkt_errors() == errors + 3, "unicast packet with the mcast bit flagged", pkt_errors() - errors);
+      flagged += pkt_errors() - errors;
+    }
   }
   pkt_set_quiet(0);
+  cut_packet();
 
   expect(pkt_close_flows() == 3, "copies left, the three at the bound", 0);
   expect(pkt_count(PKT_COPIES_LOST) == 7 + 1 + 3, "copies lost", (int)pkt_count(PKT_COPIES_LOST));

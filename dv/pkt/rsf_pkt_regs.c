@@ -26,7 +26,23 @@ enum {
   PKT_REG_RA_PARTIAL_MAX,
   PKT_REG_RA_STATUS,
   PKT_REG_STALL_SLOTS,
-  PKT_REG_TX_ECC_DROPS   /* index: IM */
+  PKT_REG_TX_ECC_DROPS,  /* index: IM */
+  PKT_REG_TX_SYNC_MARKERS, /* index: IM */
+  PKT_REG_IB_PKT_DISCARDS, /* index: IM */
+  PKT_REG_IB_QUEUED_CELLS, /* index: IM */
+  PKT_REG_IB_OM_DROPS,     /* index: IM */
+  PKT_REG_IN_NO_PATH,      /* index: port */
+  PKT_REG_OB_CRC_DROPS,    /* index: OM * 16 + input link */
+  PKT_REG_CM_MASK,
+  PKT_REG_CM_ACTIVE,
+  PKT_REG_CM_TRIPPED,
+  PKT_REG_DIRECT_MASK,     /* index: IM, the register that holds its links */
+  PKT_REG_ERR_THRESHOLD,
+  PKT_REG_RESTART_CM,
+  PKT_REG_RESTART_IM,
+  PKT_REG_MODULE_RESET,
+  PKT_REG_IM_ACTIVE,
+  PKT_REG_INJ_CM_FAIL
 };
 
 static int ports_per_module = 8;
@@ -57,6 +73,25 @@ int pkt_reg(int which, int index) {
     case PKT_REG_RA_STATUS: return packet_unit(index, PKT_UNIT_REASSEMBLY, PKT_RA_STATUS_OFFSET);
     case PKT_REG_STALL_SLOTS: return (int)RSF_ADDR_GLOBAL(RSF_STALL_SLOTS);
     case PKT_REG_TX_ECC_DROPS: return (int)RSF_ADDR_IM((unsigned)index, RSF_IM_UNIT_TX, RSF_TX_ECC_DROPS);
+    case PKT_REG_TX_SYNC_MARKERS: return (int)RSF_ADDR_IM((unsigned)index, RSF_IM_UNIT_TX, RSF_TX_SYNC_MARKERS);
+    case PKT_REG_IB_PKT_DISCARDS: return (int)RSF_ADDR_IM((unsigned)index, RSF_IM_UNIT_IB, RSF_IB_PKT_DISCARDS);
+    case PKT_REG_IB_QUEUED_CELLS: return (int)RSF_ADDR_IM((unsigned)index, RSF_IM_UNIT_IB, RSF_IB_QUEUED_CELLS);
+    case PKT_REG_IB_OM_DROPS: return (int)RSF_ADDR_IM((unsigned)index, RSF_IM_UNIT_IB, RSF_IB_OM_DROPS);
+    case PKT_REG_IN_NO_PATH:
+      return (int)RSF_ADDR_INGRESS((unsigned)index / (unsigned)ports_per_module,
+                                   (unsigned)index % (unsigned)ports_per_module, RSF_IN_NO_PATH);
+    case PKT_REG_OB_CRC_DROPS:
+      return (int)RSF_ADDR_OM((unsigned)index >> 4, RSF_OM_UNIT_OB, RSF_OB_CRC_DROPS((unsigned)index & 0xfu));
+    case PKT_REG_CM_MASK: return (int)RSF_ADDR_FM(RSF_FM_CM_MASK);
+    case PKT_REG_CM_ACTIVE: return (int)RSF_ADDR_FM(RSF_FM_CM_ACTIVE);
+    case PKT_REG_CM_TRIPPED: return (int)RSF_ADDR_FM(RSF_FM_CM_TRIPPED);
+    case PKT_REG_DIRECT_MASK: return (int)RSF_ADDR_FM(RSF_FM_DIRECT_OFFSET((unsigned)index));
+    case PKT_REG_ERR_THRESHOLD: return (int)RSF_ADDR_FM(RSF_FM_ERR_THRESHOLD);
+    case PKT_REG_RESTART_CM: return (int)RSF_ADDR_FM(RSF_FM_RESTART_CM);
+    case PKT_REG_RESTART_IM: return (int)RSF_ADDR_FM(RSF_FM_RESTART_IM);
+    case PKT_REG_MODULE_RESET: return (int)RSF_ADDR_FM(RSF_FM_MODULE_RESET);
+    case PKT_REG_IM_ACTIVE: return (int)RSF_ADDR_FM(RSF_FM_IM_ACTIVE);
+    case PKT_REG_INJ_CM_FAIL: return (int)RSF_ADDR_INJ(RSF_INJ_CM_FAIL);
     default: return -1;
   }
 }

@@ -29,6 +29,10 @@ package rsf_pkt_tb_pkg;
     SEG_COUNTERS
   } seg_counter_e;
 
+  // Packets cut by a restart of the port's IM, by offset / 4 of the segmenter window. Only the
+  // restart tests read it, because the other builds and benches have no counter there.
+  localparam int SEG_RESTART_DISCARDS = 6;
+
   // Reassembly counters by register offset / 4
   typedef enum int {
     RA_PACKETS,
@@ -73,7 +77,23 @@ package rsf_pkt_tb_pkg;
     PKT_REG_RA_PARTIAL_MAX,
     PKT_REG_RA_STATUS,
     PKT_REG_STALL_SLOTS,
-    PKT_REG_TX_ECC_DROPS
+    PKT_REG_TX_ECC_DROPS,
+    PKT_REG_TX_SYNC_MARKERS,
+    PKT_REG_IB_PKT_DISCARDS,
+    PKT_REG_IB_QUEUED_CELLS,
+    PKT_REG_IB_OM_DROPS,
+    PKT_REG_IN_NO_PATH,
+    PKT_REG_OB_CRC_DROPS,
+    PKT_REG_CM_MASK,
+    PKT_REG_CM_ACTIVE,
+    PKT_REG_CM_TRIPPED,
+    PKT_REG_DIRECT_MASK,
+    PKT_REG_ERR_THRESHOLD,
+    PKT_REG_RESTART_CM,
+    PKT_REG_RESTART_IM,
+    PKT_REG_MODULE_RESET,
+    PKT_REG_IM_ACTIVE,
+    PKT_REG_INJ_CM_FAIL
   } reg_e;
 
   // ---------------------------------------------------------------- MODEL
@@ -98,6 +118,7 @@ package rsf_pkt_tb_pkg;
   import "DPI-C" function int pkt_source_frame(int port);
   import "DPI-C" function int pkt_ingest(int port);
   import "DPI-C" function int pkt_source_taken(int port, longint cycle);
+  import "DPI-C" function int pkt_cut_port(int port);
 
   import "DPI-C" function void pkt_sink_beat(int port, input bit [127:0] data, int keep, bit last,
                                              int user, longint cycle);
@@ -112,6 +133,7 @@ package rsf_pkt_tb_pkg;
   import "DPI-C" function int pkt_port_out(int port);
   import "DPI-C" function int pkt_port_lost(int port);
   import "DPI-C" function int pkt_port_aborted(int port);
+  import "DPI-C" function int pkt_source_lost(int port);
   import "DPI-C" function real pkt_latency_mean();
   import "DPI-C" function real pkt_latency_max();
 

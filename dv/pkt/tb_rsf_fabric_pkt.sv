@@ -269,20 +269,42 @@ module tb_rsf_fabric_pkt;
     repeat (200) @(posedge clk);
   endtask
 
-  // Segmenter counters of every port against the model, and the reassembly discards of every
-  // port against the copies the scoreboard found missing there. A multicast packet is
-  // discarded, and counted, at each of its egress ports on their own.
+  // Tests that lose cells after their stamp let LOST count them. A copy may then lose every
+  // cell and show only in LOST, so each port's discards must stay within its lost copies and
+  // every lost copy must have lost a cell counted in LOST.
+  typedef enum int {
+    LOSS_NONE,
+    LOSS_AFTER_STAMP
+  } loss_e;
+  loss_e loss_mode = LOSS_NONE;
+  bit read_restart_discards = 1'b0;  // the segmenter's count of packets cut by an IM restart
+
+  // Segmenter counters of every port against the model, the packet discards of every IM against
+  // the abort cells of its ports, and the reassembly discards of every port against the copies
+  // the scoreboard found missing there. A multicast packet is discarded, and counted, at each of
+  // its egress ports on their own.
   task automatic reconcile_drops(test_result result);
     logic [31:0] value;
+    longint im_discards[K];
+    for (int i = 0; i < K; i++) im_discards[i] = 0;
     for (int p = 0; p < P; p++) begin
       longint discards = 0;
       longint aborted = 0;
+      longint lost = longint'(pkt_port_lost(p));
+      longint stamp_lost;
       for (int c = 0; c < SEG_COUNTERS; c++) begin
         apb_read(24'(pkt_segmenter_counter(p, c)), value);
         result.check(longint'(value) == pkt_port_count(p, c), $sformatf(
                      "port %0d segmenter %s reads %0d, model %0d", p, seg_counter_e'(c), value,
                      pkt_port_count(p, c)));
       end
+      if (read_restart_discards) begin
+        apb_read(24'(pkt_segmenter_counter(p, SEG_RESTART_DISCARDS)), value);
+        result.check(longint'(value) == pkt_port_count(p, SEG_RESTART_DISCARDS), $sformatf(
+                     "port %0d segmenter RESTART_DISCARDS reads %0d, model %0d", p, value,
+                     pkt_port_count(p, SEG_RESTART_DISCARDS)));
+      end
+      im_discards[p/N] += pkt_port_count(p, SEG_ABORT_CELLS);
 
       for (int c = RA_MISSING; c <= RA_STALL_DISCARDS; c++) begin
         apb_read(24'(pkt_reassembly_counter(p, c)), value);
@@ -293,19 +315,34 @@ module tb_rsf_fabric_pkt;
       result.check(aborted == longint'(pkt_port_aborted(p)), $sformatf(
                    "port %0d reassembly ABORTED %0d, packets seen with the error bit %0d", p,
                    aborted, pkt_port_aborted(p)));
-      result.check(discards + aborted == longint'(pkt_port_lost(p)), $sformatf(
-                   "port %0d reassembly discards %0d and aborts %0d, copies missing %0d", p,
-                   discards, aborted, pkt_port_lost(p)));
 
-      // No test loses a cell after its stamp, so no egress port may see a gap
-      for (int c = RA_LOST; c <= RA_REORDERED; c++) begin
-        apb_read(24'(pkt_reassembly_counter(p, c)), value);
-        result.check(value == 0, $sformatf("port %0d reassembly %s reads %0d", p, ra_counter_e'(c), value));
+      apb_read(24'(pkt_reassembly_counter(p, RA_REORDERED)), value);
+      result.check(value == 0, $sformatf("port %0d reassembly REORDERED reads %0d", p, value));
+      apb_read(24'(pkt_reassembly_counter(p, RA_LOST)), value);
+      stamp_lost = longint'(value);
+      if (loss_mode == LOSS_NONE) begin
+        result.check(stamp_lost == 0, $sformatf("port %0d reassembly LOST reads %0d", p, value));
+        result.check(discards + aborted == lost, $sformatf(
+                     "port %0d reassembly discards %0d and aborts %0d, copies missing %0d", p,
+                     discards, aborted, lost));
+      end else begin
+        result.check(discards + aborted <= lost && lost - aborted <= stamp_lost, $sformatf(
+                     "port %0d reassembly discards %0d, aborts %0d and LOST %0d, copies missing %0d",
+                     p, discards, aborted, stamp_lost, lost));
       end
+
       apb_read(24'(pkt_reassembly_counter(p, RA_PACKETS)), value);
       result.check(longint'(value) == longint'(pkt_port_out(p)), $sformatf(
                    "port %0d reassembly PACKETS reads %0d, monitor saw %0d", p, value,
                    pkt_port_out(p)));
+    end
+
+    // The input buffer frees a packet at its abort cell and counts it once
+    for (int i = 0; i < K; i++) begin
+      apb_read(24'(pkt_reg(PKT_REG_IB_PKT_DISCARDS, i)), value);
+      result.check(longint'(value) == im_discards[i], $sformatf(
+                   "IM %0d PKT_DISCARDS reads %0d, abort cells of its ports %0d", i, value,
+                   im_discards[i]));
     end
   endtask
 
