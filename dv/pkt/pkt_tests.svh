@@ -563,6 +563,325 @@
     finish(result, 1'b0);
   endtask
 
+  // ---------------------------------------------------------------- FAULT MANAGER HELPERS
+  localparam int CMS = CFG.cms;
+  localparam longint AGE_SLOTS = 1024;  // age period of the sync markers
+
+  function automatic logic [31:0] cms_built();
+    return 32'((1 << CMS) - 1);
+  endfunction
+
+  task automatic read_reg(reg_e which, int index, output logic [31:0] value);
+    apb_read(24'(pkt_reg(which, index)), value);
+  endtask
+
+  task automatic write_reg(reg_e which, int index, logic [31:0] value);
+    apb_write(24'(pkt_reg(which, index)), value);
+  endtask
+
+  // Until a bit of a register reads want, or for at most the given cycles
+  task automatic wait_bit(reg_e which, int index, int unsigned bit_index, bit want, int cycles,
+                          output bit seen);
+    logic [31:0] value;
+    longint limit = cycle + longint'(cycles);
+    seen = 1'b0;
+    while (!seen && cycle < limit) begin
+      read_reg(which, index, value);
+      seen = value[bit_index] == want;
+    end
+  endtask
+
+  // One single-cell packet on every flow (source, output port, class), so that every stamp
+  // context at the egress is set before a loss and every gap after it is counted
+  task automatic prime_flows();
+    for (int p = 0; p < P; p++)
+      for (int q = 0; q < P; q++) for (int tc = 0; tc < 2; tc++) void'(pkt_send(p, q, tc, 64, FAULT_NONE));
+    drain();
+  endtask
+
+  // Cells dropped by the OMs on the links of one CM, and on every other link
+  task automatic link_crc_drops(int cm, output longint on_cm, output longint elsewhere);
+    logic [31:0] value;
+    on_cm = 0;
+    elsewhere = 0;
+    for (int om = 0; om < K; om++)
+      for (int l = 0; l < K + CMS; l++) begin
+        read_reg(PKT_REG_OB_CRC_DROPS, om * 16 + l, value);
+        if (l == K + cm) on_cm += longint'(value);
+        else elsewhere += longint'(value);
+      end
+  endtask
+
+  task automatic stamp_lost_total(output longint total);
+    total = 0;
+    for (int p = 0; p < P; p++) begin
+      longint value;
+      read_reassembly(p, RA_LOST, value);
+      total += value;
+    end
+  endtask
+
+  // ---------------------------------------------------------------- CM OUT OF SERVICE
+  // A CM restarted, then taken out by its mask, under multi-cell packets. The cells already
+  // bound to it still cross, so every packet in flight must leave whole.
+  task automatic test_cm_restart(test_result result);
+    int cm = CMS / 2;
+    bit seen;
+    set_class_map(8'b1010_1010);
+    start_traffic(PATTERN_UNIFORM, 1'b0, 0.8, 64, MAX_BYTES);
+    repeat (scaled(8000)) @(posedge clk);
+
+    write_reg(PKT_REG_RESTART_CM, 0, 32'(1) << cm);
+    wait_bit(PKT_REG_CM_ACTIVE, 0, cm, 1'b0, 4 * 8, seen);
+    result.check(seen, $sformatf("CM %0d still in service after its restart began", cm));
+    wait_bit(PKT_REG_RESTART_CM, 0, cm, 1'b0, 4 * 64, seen);
+    result.check(seen, $sformatf("restart of CM %0d still running after 64 slots", cm));
+    wait_bit(PKT_REG_CM_ACTIVE, 0, cm, 1'b1, 4 * 16, seen);
+    result.check(seen, $sformatf("CM %0d not back in service after its restart", cm));
+    repeat (scaled(6000)) @(posedge clk);
+
+    write_reg(PKT_REG_CM_MASK, 0, cms_built() & ~(32'(1) << cm));
+    repeat (4 * 200) @(posedge clk);
+    write_reg(PKT_REG_CM_MASK, 0, cms_built());
+    repeat (scaled(6000)) @(posedge clk);
+    drain();
+    finish(result);
+  endtask
+
+  // A CM fails under multi-cell packets and trips out of service. Every cell it loses has its
+  // stamp, so the LOST counts of the ports, trailing losses included through the sync markers
+  // sent when it left, add up to the cells the OMs dropped on its links. Every packet that lost
+  // a cell is discarded and counted at each port, or lost whole and seen only in LOST. The
+  // timeout is shortened as in review_uncorrectable.
+  task automatic test_cm_fail(test_result result);
+    int cm = CMS / 2;
+    int units = SHORT_TIMEOUT;
+    bit seen;
+    longint on_cm;
+    longint elsewhere;
+    longint stamp_lost;
+    logic [31:0] value;
+    set_class_map(8'b1010_1010);
+    for (int p = 0; p < P; p++) apb_write(24'(pkt_reg(PKT_REG_RA_TIMEOUT, p)), 32'(units));
+    prime_flows();
+    start_traffic(PATTERN_UNIFORM, 1'b0, 0.8, 64, MAX_BYTES);
+    repeat (scaled(6000)) @(posedge clk);
+
+    write_reg(PKT_REG_INJ_CM_FAIL, 0, 32'(1) << cm);
+    wait_bit(PKT_REG_CM_ACTIVE, 0, cm, 1'b0, 4 * 64, seen);
+    write_reg(PKT_REG_INJ_CM_FAIL, 0, 0);
+    result.check(seen, $sformatf("CM %0d still in service 64 slots after it failed", cm));
+    read_reg(PKT_REG_CM_TRIPPED, 0, value);
+    result.check(value[cm], $sformatf("CM_TRIPPED %02x lacks CM %0d", value[7:0], cm));
+    repeat (scaled(4000)) @(posedge clk);
+
+    write_reg(PKT_REG_CM_TRIPPED, 0, 32'(1) << cm);
+    write_reg(PKT_REG_CM_MASK, 0, cms_built());
+    repeat (scaled(4000)) @(posedge clk);
+    drain();
+    repeat (4 * (16 * (units + 1) + 128)) @(posedge clk);
+
+    link_crc_drops(cm, on_cm, elsewhere);
+    stamp_lost_total(stamp_lost);
+    void'(pkt_close_flows());
+    $display("CM %0d failure: %0d cells dropped on its links, %0d elsewhere, LOST %0d, copies lost %0d",
+             cm, on_cm, elsewhere, stamp_lost, pkt_count(COUNT_COPIES_LOST));
+    result.check(on_cm > 0, $sformatf("no cell was dropped on the links of CM %0d", cm));
+    result.check(elsewhere == 0, $sformatf("%0d cells dropped on links of other CMs or direct links",
+                                           elsewhere));
+    result.check(stamp_lost == on_cm, $sformatf(
+                 "LOST adds up to %0d over the ports, the OMs dropped %0d cells on the links of CM %0d",
+                 stamp_lost, on_cm, cm));
+    result.check(pkt_count(COUNT_COPIES_LOST) > 0, "no packet lost a cell");
+    loss_mode = LOSS_AFTER_STAMP;
+    finish(result, 1'b0);
+  endtask
+
+  // ---------------------------------------------------------------- AGE MARKER
+  // One flow loses its last cell inside a CM that stays in service: its direct link is out of
+  // service and every CM fails for a few slots, with ERR_THRESHOLD at 0 so that nothing trips.
+  // No later cell of the flow comes, so only the marker owed after a whole age period without
+  // a CM cell can count the loss. It must come at least 1,024 slots after the cell and within
+  // 2 x 1,024 slots and a few more for the marker's own trip.
+  task automatic test_age_marker(test_result result);
+    int source = N + 1;
+    int dest = 2;
+    int im = source / N;
+    int om = dest / N;
+    int first_id;
+    int lost_id;
+    int next_id;
+    longint window_start;
+    longint window_end;
+    longint counted = -1;
+    longint value;
+    longint on_cm = 0;
+    longint elsewhere = 0;
+    logic [31:0] direct;
+    logic [31:0] link_bit = 32'(1) << ((im % 4) * 8 + om);
+    logic [31:0] reg_value;
+    set_class_map(8'b1010_1010);
+    pkt_keep_frames(1);
+    write_reg(PKT_REG_ERR_THRESHOLD, 0, 0);
+
+    first_id = pkt_send(source, dest, 0, 3 * PAYLOAD_BYTES, FAULT_NONE);
+    wait_outcome(first_id, dest);
+    expect_outcome(result, first_id, 64'(1) << dest, 1, "packet ahead of the loss");
+
+    read_reg(PKT_REG_DIRECT_MASK, im, direct);
+    write_reg(PKT_REG_DIRECT_MASK, im, direct & ~link_bit);
+    write_reg(PKT_REG_INJ_CM_FAIL, 0, cms_built());
+    repeat (8) @(posedge clk);
+    window_start = cycle;
+    lost_id = pkt_send(source, dest, 0, 64, FAULT_NONE);
+    while (pkt_frame_state(lost_id) == 0) @(posedge clk);
+    repeat (4 * 40) @(posedge clk);
+    write_reg(PKT_REG_INJ_CM_FAIL, 0, 0);
+    write_reg(PKT_REG_DIRECT_MASK, im, direct);
+    window_end = cycle;
+
+    read_reg(PKT_REG_CM_ACTIVE, 0, reg_value);
+    result.check(reg_value == cms_built(), $sformatf("CM_ACTIVE %02x, a CM left service", reg_value[7:0]));
+    read_reg(PKT_REG_CM_TRIPPED, 0, reg_value);
+    result.check(reg_value == 0, $sformatf("CM_TRIPPED %02x with ERR_THRESHOLD 0", reg_value[7:0]));
+    for (int c = 0; c < CMS; c++) begin
+      longint drops;
+      longint others;
+      link_crc_drops(c, drops, others);
+      on_cm += drops;
+      if (c == 0) elsewhere = drops + others;
+    end
+    elsewhere -= on_cm;
+    result.check(on_cm == 1 && elsewhere == 0, $sformatf(
+                 "%0d cells dropped on CM links and %0d on direct links, expected the flow's last cell",
+                 on_cm, elsewhere));
+
+    while (cycle < window_start + 4 * (AGE_SLOTS - 24)) begin
+      read_reassembly(dest, RA_LOST, value);
+      if (value != 0 && counted < 0) counted = cycle;
+      repeat (4 * 50) @(posedge clk);
+    end
+    result.check(counted < 0, $sformatf("loss counted %0d slots after the cell went, before an age period",
+                                        (counted - window_start) / 4));
+    while (counted < 0 && cycle < window_end + 4 * (2 * AGE_SLOTS + 64)) begin
+      read_reassembly(dest, RA_LOST, value);
+      if (value != 0) counted = cycle;
+      else repeat (4 * 8) @(posedge clk);
+    end
+    if (counted >= 0)
+      $display("trailing loss counted %0d slots after the cell went (window of %0d slots)",
+               (counted - window_start) / 4, (window_end - window_start) / 4);
+    result.check(counted >= 0 && value == 1, $sformatf(
+                 "LOST of port %0d reads %0d %0d slots after the loss, expected 1 through an age marker",
+                 dest, value, (cycle - window_end) / 4));
+    read_reg(PKT_REG_TX_SYNC_MARKERS, im, reg_value);
+    result.check(reg_value != 0, $sformatf("IM %0d sent no sync marker", im));
+
+    next_id = pkt_send(source, dest, 0, 200, FAULT_NONE);
+    wait_outcome(next_id, dest);
+    expect_outcome(result, lost_id, 64'(1) << dest, 0, "packet whose only cell was lost");
+    expect_outcome(result, next_id, 64'(1) << dest, 1, "packet after it");
+    expect_discards(result, 64'(1) << dest, RA_MISSING, 0);
+    loss_mode = LOSS_AFTER_STAMP;
+    drain();
+    finish(result, 1'b0);
+  endtask
+
+  // ---------------------------------------------------------------- IM RESTART
+  // Every port of IM 1 has a packet open in the hold store, four of its ten cells in, when the
+  // IM restarts. Those packets are cut and counted once at their segmenters, the restarted IM
+  // sees none of their later beats, and the next packet of every port leaves. Packets of the
+  // other IMs cross the restart untouched.
+  task automatic test_im_restart(test_result result);
+    int im = 1;
+    int drain_slots = CFG.ib_cells + CFG.ib_cells / 8;
+    int ids[N];
+    int next_ids[N];
+    int dests[N];
+    bit seen;
+    logic [31:0] value;
+    set_class_map(8'b1010_1010);
+    pkt_keep_frames(1);
+    for (int round = 0; round < 4; round++)
+      for (int p = 0; p < P; p++)
+        if (p / N != im)
+          void'(pkt_send(p, pkt_random(P), pkt_random(2), 64 + pkt_random(MAX_BYTES - 63), FAULT_NONE));
+
+    for (int l = 0; l < N; l++) begin
+      int p = im * N + l;
+      dests[l] = (p + N) % P;
+      stop_beat[p] = CELL_BEATS * 4;
+      ids[l] = pkt_send(p, dests[l], l % 2, LOSS_BYTES, FAULT_NONE);
+    end
+    for (int l = 0; l < N; l++) while (frame_beats[im*N+l] < stop_beat[im*N+l]) @(posedge clk);
+    repeat (200) @(posedge clk);
+    read_reg(PKT_REG_IB_QUEUED_CELLS, im, value);
+    result.check(value == 32'(4 * N), $sformatf("IM %0d holds %0d cells, expected %0d of open packets",
+                                                im, value, 4 * N));
+
+    write_reg(PKT_REG_RESTART_IM, 0, 32'(1) << im);
+    for (int l = 0; l < N; l++)
+      result.check(pkt_cut_port(im * N + l) == 1, $sformatf("no packet on the wire at port %0d", im * N + l));
+    wait_bit(PKT_REG_RESTART_IM, 0, im, 1'b0, 4 * (drain_slots + 64), seen);
+    result.check(seen, $sformatf("restart of IM %0d still running after %0d slots", im, drain_slots + 64));
+    wait_bit(PKT_REG_IM_ACTIVE, 0, im, 1'b1, 4 * 16, seen);
+    result.check(seen, $sformatf("IM %0d not back in service after its restart", im));
+
+    for (int l = 0; l < N; l++) begin
+      stop_beat[im*N+l] = 0;
+      next_ids[l] = pkt_send(im * N + l, dests[l], l % 2, 300, FAULT_NONE);
+    end
+    for (int l = 0; l < N; l++) wait_outcome(next_ids[l], dests[l]);
+    for (int l = 0; l < N; l++) begin
+      result.check(pkt_frame_state(ids[l]) == 2, $sformatf("packet of port %0d not cut by the restart",
+                                                          im * N + l));
+      expect_outcome(result, next_ids[l], 64'(1) << dests[l], 1, "packet after the restart");
+    end
+    read_restart_discards = 1'b1;
+    drain();
+    finish(result);
+  endtask
+
+  // ---------------------------------------------------------------- TIMEOUT WITH LATE CELLS
+  // A class 1 packet of the largest size to one port, and 840 single-cell class 0 packets from
+  // four sources that reach the port when about half of it is described. The strict class
+  // priority of the descriptors then holds its other cells back for about 840 slots, between
+  // the latest timeout (16 x 33 + 128 slots at 32 units) and the earliest slot in which the
+  // dropping context can go idle (2 x 16 x 32 slots). The packet is discarded once, as a
+  // timeout, and its late cells are released without a count.
+  task automatic test_timeout_late(test_result result);
+    int units = 32;
+    int dest = 1;
+    int source = 2 * N + 1;
+    int flood[4] = '{N + 2, N + 3, 3 * N, 3 * N + 2};
+    int cells = (MAX_BYTES + PAYLOAD_BYTES - 1) / PAYLOAD_BYTES;
+    int beats = MAX_BYTES / KEEP_W;
+    int flood_cells = 840;
+    int late_id;
+    longint timeouts;
+    longint missing;
+    set_class_map(8'b1010_1010);
+    pkt_keep_frames(1);
+    apb_write(24'(pkt_reg(PKT_REG_RA_TIMEOUT, dest)), 32'(units));
+
+    late_id = pkt_send(source, dest, 1, MAX_BYTES, FAULT_NONE);
+    repeat (beats + 2 * cells - 4) @(posedge clk);
+    for (int k = 0; k < flood_cells / 4; k++)
+      for (int f = 0; f < 4; f++) void'(pkt_send(flood[f], dest, 0, 64, FAULT_NONE));
+    drain();
+
+    read_reassembly(dest, RA_TIMEOUT, timeouts);
+    read_reassembly(dest, RA_MISSING, missing);
+    $display("port %0d: TIMEOUT_DISCARDS %0d, MISSING_DISCARDS %0d", dest, timeouts, missing);
+    result.check(timeouts == 1, $sformatf("TIMEOUT_DISCARDS reads %0d, expected the class 1 packet once",
+                                          timeouts));
+    result.check(missing == 0, $sformatf("MISSING_DISCARDS reads %0d, the late cells counted again",
+                                         missing));
+    void'(pkt_close_flows());
+    expect_outcome(result, late_id, 64'(1) << dest, 0, "class 1 packet held back past its timeout");
+    finish(result, 1'b0);
+  endtask
+
   // ---------------------------------------------------------------- TEST LIST
   task automatic run_test(string name, test_result result);
     case (name)
@@ -584,6 +903,11 @@
       "lost_last": test_lost_last(result);
       "timeout": test_timeout(result);
       "partial_bound": test_partial_bound(result);
+      "cm_restart": test_cm_restart(result);
+      "cm_fail": test_cm_fail(result);
+      "age_marker": test_age_marker(result);
+      "im_restart": test_im_restart(result);
+      "timeout_late": test_timeout_late(result);
       default: $display("TEST FAILED: unknown test %s", name);
     endcase
   endtask
