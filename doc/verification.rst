@@ -642,15 +642,27 @@ taken at an egress port must match by its bytes a packet of its queue, and
 the packets ahead of it are written off as lost. So a packet that leaves
 twice, short, reordered or on a port outside its map is an error.
 
+A packet that ends with the error bit must carry whole cells and be the
+start of a copy its flow still expects, and the ``mcast`` bit of a packet
+must be that of its copy. A packet cut by an IM restart is known to the model
+from the test and expects no copy.
+
 At the end of every test we check, for every port:
 
-- the six segmenter counters against the model
+- the six segmenter counters against the model, and in the IM restart line
+  ``RESTART_DISCARDS`` too
 - ``PACKETS`` against the packets the monitor saw leave without the error bit
 - ``ABORTED`` against the packets that ended with the error bit
 - the discard counters plus ``ABORTED`` against the copies written off at
   that port
-- ``LOST`` and ``REORDERED`` at zero, because no test loses a cell after its
-  stamp
+- ``LOST`` and ``REORDERED`` at zero
+- ``PKT_DISCARDS`` of every IM against the abort cells of its ports
+
+The lines that lose cells after their stamp (``cm_fail``, ``age_marker``)
+keep ``REORDERED`` at zero and check the rest as bounds. A copy can then lose
+every cell and show only in ``LOST``, so the discards plus ``ABORTED`` of a
+port must not exceed the copies written off there, and each copy written off
+without the error bit must have lost a cell that ``LOST`` counts.
 
 The monitors check that ``s_axis_tready_o`` and ``m_axis_tvalid_o`` stay low
 in reset, that an egress beat holds until it is taken, that ``m_axis_tuser_o``
@@ -742,6 +754,32 @@ build, where packets go up to 9,216 bytes.
      - ``PARTIAL_MAX`` at 5, packets of six, seven and two cells
      - six cells leave, seven are discarded with ``PARTIAL_DISCARDS``, two
        leave, the partial count returns to 0
+   * - ``cm_restart``
+     - Bernoulli 0.8, 64 bytes to the largest packet, a restart of the middle
+       CM and later 200 slots with its mask bit cleared
+     - nothing lost, the CM back in service after its restart
+   * - ``cm_fail``
+     - one single-cell packet on every flow, then Bernoulli 0.8 while the
+       middle CM fails (``INJ_CM_FAIL``) and trips, ``TIMEOUT`` at 128 units
+     - the ``LOST`` counts of all ports add up to the cells the OMs dropped
+       on the CM's links, no drop on another link, the loss bounds above
+   * - ``age_marker``
+     - a flow whose only cell after its first packet crosses a failing CM
+       while its direct link is out of service, ``ERR_THRESHOLD`` at 0
+     - no CM leaves service, ``LOST`` of the port still 0 1,000 slots after
+       the cell and 1 within 2 x 1,024 + 64 slots of it, ``SYNC_MARKERS`` of
+       the IM not 0, no discard, the next packet leaves
+   * - ``im_restart``
+     - every port of IM 1 stopped after four cells of a ten-cell packet, then
+       an IM restart, packets of the other IMs across it
+     - ``QUEUED_CELLS`` counts the held cells, each cut packet counted once
+       in ``RESTART_DISCARDS`` of its port, ``PKT_DISCARDS`` of the IM 0
+       after the restart, the next packet of every port leaves
+   * - ``timeout_late``
+     - a class 1 packet of the largest size, then 840 single-cell class 0
+       packets from four sources to the same port, ``TIMEOUT`` at 32 units
+     - the class 1 packet discarded once in ``TIMEOUT_DISCARDS``, no
+       ``MISSING_DISCARDS`` for its late cells
 
 A cell is lost on purpose by stopping the source at the end of the cell
 before it and arming one double-bit flip of the next bank row its IM writes.
@@ -760,6 +798,31 @@ time one port needs to take a full output buffer at one descriptor a slot,
 units a hot port of the full build timed out class 1 packets still arriving
 behind class 0, and their later cells counted again as missing.
 ``+ra_timeout=N`` sets another value for that line.
+
+A gap is counted only against a stamp context the port already holds, so
+``cm_fail`` first sends one single-cell packet on every flow. Its cells are
+lost inside the failing CM after their stamp, so the sum of ``LOST`` over the
+ports must equal the CRC drops of the OMs on that CM's links, the trailing
+losses included through the markers sent when the CM left service.
+``age_marker`` takes the flow's direct link out of service and fails every CM
+with ``INJ_CM_FAIL`` for 40 slots while the flow's next single-cell packet
+crosses, with ``ERR_THRESHOLD`` at 0 so that no CM leaves service. The lost
+cell is then the flow's last, and only an age marker can count it.
+
+``timeout_late`` relies on the strict class priority of the descriptors. The
+class 0 packets are sent so that they reach the port when about half of the
+class 1 packet is described, and the port then takes their 840 descriptors,
+one a slot, before the rest of the class 1 packet. With ``TIMEOUT`` at 32
+units the packet is discarded at most 16 x 33 + 128 = 656 slots after its
+last described cell, and its dropping context can go idle no earlier than
+2 x 16 x 32 = 1,024 slots after it, so the late cells fall between the two.
+
+``im_restart`` stops every port of IM 1 after four cells of a ten-cell packet
+and reads ``QUEUED_CELLS`` (the held cells) before the restart. The model
+marks the packets on the wire at those ports as cut, so they expect no copy
+and count in ``RESTART_DISCARDS``. That offset of the segmenter window is
+read only in this line, through the one constant ``SEG_RESTART_DISCARDS``
+of the packet testbench package.
 
 The group table is
 written only after its clear of 1,024 cycles after reset, because the APB

@@ -217,14 +217,12 @@ the packet variant is not part of the release.
   contexts, and passes on the layout build. On the full build its bounds
   held (643 against 1,328) in a run with the age rule on, which failed on
   `INDEX_DISCARDS`; it has not run at full size since.
-- Packet variant: a timed-out packet whose late cells then arrive is counted
-  once as a timeout and again as a missing cell, as the context table
-  states. A dropping state for such a context would count it once.
+- Packet variant: `timeout_late` (KNOWN) fails because reassembly counts a timed-out packet again in `MISSING_DISCARDS` when its late cells arrive (port 1 reads `TIMEOUT_DISCARDS` 1 and `MISSING_DISCARDS` 1 for one lost copy), where the packet specification counts it once.
 - Packet variant: a multicast packet counts against the multicast admission
   limit only from its close, so the input buffer's page RAM has 664 more
   pages in the full packet build for the markers counted beyond the limit.
-- Packet variant: an IM restart loses the cells of open packets without a
-  count of their own, the hold store of open packets is in flops (128
+- Packet variant: `im_restart` (KNOWN) fails because the segmenter has no `RESTART_DISCARDS` counter yet (offset 0x18 answers with an error) and sends the tail of a packet cut by an IM restart to the restarted IM, which counts it in `PKT_DISCARDS` (4 at IM 1), while `PACKETS` counts it as sent.
+- Packet variant: the hold store of open packets is in flops (128
   entries a port), and the input-buffer conservation property of
   `make formal` counts rows from their link, so it does not hold in the
   packet build and is not run there.
@@ -238,10 +236,8 @@ the packet variant is not part of the release.
 - `mcast_xoff` meets its limit on the last copy after the xoff fall (16
   slots) with no margin at full size, because the cells already in the
   stalled ports' transmit FIFOs and egress ports leave first.
-- The age rule for sync markers (a flow pending a whole period of 1,024
-  slots without a CM cell is owed a marker) is checked by the input-buffer
-  bench only; no top-level test loses the last cell of a flow on a CM that
-  stays in service.
+- Packet variant: `age_marker` (KNOWN) fails because the packet build sends no age marker, so the last cell of a flow lost on a CM that stays in service is never counted (`LOST` 0 after 2,117 slots, `SYNC_MARKERS` 0).
+- Packet variant: `cm_restart` and `cm_fail` (KNOWN) fail because reassembly takes the sync markers sent after a CM leaves service for bad cells, counting `INDEX_DISCARDS` and `REORDERED` with every copy delivered (up to 10 and 8 at a port in `cm_restart`); in `cm_fail` the `LOST` counts add up to the 6 cells dropped on the CM's links, but port 6 lost a copy with no stamp gap.
 - Timing: the input buffer and both output buffers miss 2.2 ns (table
   above). With the rebuilt plan stage the input buffer misses by 868.4 ps,
   on the write path from `phase_i`, and the plan stage alone by 77.5 ps.
