@@ -927,8 +927,10 @@ builds with ``+quick``.
      - 104
      - all pass
    * - ``make top-pkt-layout``
-     - 24
-     - all pass
+     - 29
+     - 24 pass, 5 known failures (the new lines ``cm_restart``, ``cm_fail``,
+       ``age_marker``, ``im_restart`` and ``timeout_late``), 85 CPU-seconds
+       in all, none above 9 s
 
 C model files
 -------------
@@ -982,9 +984,15 @@ Not covered yet
   and ``mcast_all_groups`` had stopped on the input-buffer tail overflow that
   the hold at intake removed. The full cell build simulates about 240 cycles
   per CPU-second.
-- The packet suite at full size (``make top-pkt``) has not run on this
-  revision (see the README's known issues for the earlier runs).
-- The age rule for sync markers has no top-level test.
+- The packet suite at full size ran only in part on this revision. With
+  the binary of ``make top-pkt``, run one line at a time by
+  ``scripts/run_sims``, ``model_check``, ``smoke``, ``timeout``,
+  ``partial_bound``, ``lost_middle``, ``lost_last`` and
+  ``review_interleave`` pass. The other lines, the five new ones among them,
+  did not run at full size.
+- The age rule for sync markers is checked at the top level by the packet
+  line ``age_marker``, which fails on the current packet build (see the
+  README's known issues).
 - Cover properties in the RTL. Coverage is read from the Verilator coverage
   data by ``make coverage``.
 

@@ -200,23 +200,12 @@ the packet variant is not part of the release.
   CI. In one run of `make top` with `SIM_ARGS=+quick` on this revision's cell
   build, all 104 lines passed (`mcast_stamp_wrap`, the longest, simulates
   272,129 cycles in 1,250 CPU-seconds).
-- Packet variant at full size (`make top-pkt`): it has not run on this
-  revision. On the revision before the age rule for sync markers, 19 of 24
-  lines passed. With the age rule on, reassembly discarded packets at age
-  markers (`INDEX_DISCARDS` with every cell delivered), so the rule is left
-  out of the packet build, and the packet build's response to the markers
-  sent after a CM leaves service has not been checked at full size. Not run
-  at full size since the fixes: `multicast` and `multicast_bursty` (they
-  stopped on the input-buffer tail and then on the output-buffer accounting
-  width, both fixed, and ran past both), `timeout` (its bound is now counted
-  from the arrival of the last cell) and `review_uncorrectable` (its
-  shortened timeout was below the descriptor gap of a hot port at full size
-  and is now 128 units).
+- Packet variant at full size (`make top-pkt`): on this revision only `model_check`, `smoke`, `timeout`, `partial_bound`, `lost_middle`, `lost_last` and `review_interleave` ran (one at a time on the `make top-pkt` binary), and all pass; the other 17 lines, the five new ones among them, have not run at full size since the last fixes of the packet build.
 - Packet variant: `review_interleave` now checks 2kM against the cells of
   packets partly arrived at OM 0 and 2k(M - 1) against each port's open
   contexts, and passes on the layout build. On the full build its bounds
   held (643 against 1,328) in a run with the age rule on, which failed on
-  `INDEX_DISCARDS`; it has not run at full size since.
+  `INDEX_DISCARDS`; on this revision it passes at full size (643 against 1,328 again).
 - Packet variant: `timeout_late` (KNOWN) fails because reassembly counts a timed-out packet again in `MISSING_DISCARDS` when its late cells arrive (port 1 reads `TIMEOUT_DISCARDS` 1 and `MISSING_DISCARDS` 1 for one lost copy), where the packet specification counts it once.
 - Packet variant: a multicast packet counts against the multicast admission
   limit only from its close, so the input buffer's page RAM has 664 more
