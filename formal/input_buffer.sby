@@ -12,7 +12,7 @@ linked: depth 6
 smtbmc yices
 
 [script]
-read_slang -D SYNTHESIS rsf_pkg.sv rsf_im_pkg.sv rsf_fifo.sv rsf_rr_pick.sv rsf_ram_sp.sv rsf_ram_1r1w.sv rsf_secded_enc.sv rsf_ram_inject.sv rsf_counter.sv rsf_input_buffer_queue.sv rsf_input_buffer_queues.sv rsf_input_buffer_write.sv rsf_input_buffer_plan.sv rsf_input_buffer_banks.sv rsf_input_buffer.sv rsf_slot_timer.sv rsf_input_buffer_sva.sv rsf_input_buffer_fv.sv --top rsf_input_buffer_fv
+read_slang -D SYNTHESIS rsf_pkg.sv rsf_im_pkg.sv rsf_fifo.sv rsf_rr_pick.sv rsf_ram_sp.sv rsf_ram_1r1w.sv rsf_secded_enc.sv rsf_ram_inject.sv rsf_counter.sv rsf_input_buffer_queue.sv rsf_input_buffer_queues.sv rsf_input_buffer_write.sv rsf_input_buffer_plan_items.sv rsf_input_buffer_plan_accept.sv rsf_input_buffer_plan.sv rsf_input_buffer_banks.sv rsf_input_buffer.sv rsf_slot_timer.sv rsf_input_buffer_sva.sv rsf_input_buffer_fv.sv --top rsf_input_buffer_fv
 prep -top rsf_input_buffer_fv
 memory_map
 opt -fast
@@ -30,6 +30,8 @@ cut/rsf_ram_sp.sv
 ../rtl/im/rsf_input_buffer_queue.sv
 ../rtl/im/rsf_input_buffer_queues.sv
 ../rtl/im/rsf_input_buffer_write.sv
+../rtl/im/rsf_input_buffer_plan_items.sv
+../rtl/im/rsf_input_buffer_plan_accept.sv
 ../rtl/im/rsf_input_buffer_plan.sv
 ../rtl/im/rsf_input_buffer_banks.sv
 ../rtl/im/rsf_input_buffer.sv

@@ -16,6 +16,8 @@ rtl/common/rsf_counter.sv
 rtl/common/rsf_reg_window.sv
 rtl/im/rsf_input_buffer.sv
 rtl/im/rsf_input_buffer_banks.sv
+rtl/im/rsf_input_buffer_plan_items.sv
+rtl/im/rsf_input_buffer_plan_accept.sv
 rtl/im/rsf_input_buffer_plan.sv
 rtl/im/rsf_input_buffer_queue.sv
 rtl/im/rsf_input_buffer_queues.sv

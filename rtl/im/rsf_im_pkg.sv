@@ -38,6 +38,24 @@ package rsf_im_pkg;
     return ^entry == 1'b0;
   endfunction
 
+  // ---------------------------------------------------------------- READ PLAN
+  localparam int unsigned PLAN_COUNT_W = 4;  // cells of one queue in one plan
+
+  // A cell or marker of the plan, registered between its two stages.
+  typedef struct packed {
+    logic                   ok;
+    logic                   marker;
+    logic                   copy;     // marker of a newer cell, read on its own
+    logic                   give_up;  // marker of a newer cell whose path is out of service
+    logic                   advance;  // marker taken moves the marker count of its queue
+    logic [MC_NUMBER_W-1:0] number;
+    logic                   send;
+    logic [QUEUE_W-1:0]     queue_index;
+    logic [CELL_ADDR_W-1:0] addr;
+    logic [LINK_W-1:0]      link;
+    logic [LPORT_W-1:0]     lport;
+  } rsf_plan_item_t;
+
   // ---------------------------------------------------------------- READ STREAM
   // Tag of one bank read, returned with its row one cycle after the bank access.
   typedef struct packed {

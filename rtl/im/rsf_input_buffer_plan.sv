@@ -27,993 +27,114 @@ module rsf_input_buffer_plan
     output logic                                                   starts_slot_o,
     output rsf_link_plan_t                                         link_plan_o,
     output logic                                                   parity_error_o,
-    output logic              [      MOD_W+1:0]                    mc_no_path_o,
-    output logic              [        MOD_W:0]                    om_drops_o
+    output logic              [    MOD_W+1:0]                      mc_no_path_o,
+    output logic              [      MOD_W:0]                      om_drops_o
 );
 
-  localparam int unsigned K = CFG.modules;
-  localparam int unsigned C = CFG.cms;
-  localparam int unsigned ROWS = CFG.ib_cells / CFG.ports_per_module;
-  localparam int unsigned ROW_AW = $clog2(ROWS);
-  localparam int unsigned GROUP_AW = (N > 1) ? $clog2(N) : 1;
   localparam int unsigned BULK_ITEMS = PAGE_CELLS;
   localparam int unsigned USE_W = $clog2(BANKS_PER_GROUP + 1);
-  localparam int unsigned QCOUNT_W = 4;
-  localparam int unsigned RUN_W = QCOUNT_W + 1;
 
-  typedef struct packed {
-    logic                   ok;
-    logic                   marker;
-    logic                   copy;     // marker of a newer cell, read on its own
-    logic                   give_up;  // marker of a newer cell whose path is out of service
-    logic                   advance;  // marker taken moves the marker count of its queue
-    logic [MC_NUMBER_W-1:0] number;
-    logic                   send;
-    logic [QUEUE_W-1:0]     queue_index;
-    logic [CELL_ADDR_W-1:0] addr;
-    logic [LINK_W-1:0]      link;
-    logic [LPORT_W-1:0]     lport;
-  } item_t;
-
-  function automatic logic [GROUP_AW-1:0] group_of(logic [CELL_ADDR_W-1:0] addr);
-    return GROUP_AW'(addr >> ROW_AW);
-  endfunction
-
-  // Start of a unicast cell, whose row is freed by the read
-  function automatic rsf_read_start_t unicast_start(logic [CELL_ADDR_W-1:0] addr,
-                                                    logic [LINK_W-1:0] link,
-                                                    logic [LPORT_W-1:0] lport, logic send);
-    return '{
-        valid: 1'b1,
-        release_row: 1'b1,
-        send: send,
-        mcast: 1'b0,
-        addr: addr,
-        link: link,
-        copies: '0,
-        lport: lport
-    };
-  endfunction
-
-  // Start of one copy of a multicast cell, whose row stays for the other copies
-  function automatic rsf_read_start_t copy_start(logic [CELL_ADDR_W-1:0] addr,
-                                                 logic [LINK_W-1:0] link, logic [MOD_W-1:0] om);
-    return '{
-        valid: 1'b1,
-        release_row: 1'b0,
-        send: 1'b1,
-        mcast: 1'b1,
-        addr: addr,
-        link: link,
-        copies: MAX_MODULES'(1) << om,
-        lport: '0
-    };
-  endfunction
-
-  // SLOT PARITY
-  logic slot_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      slot_q <= 1'b0;
-    end else if (phase_i == 2'd3) begin
-      slot_q <= !slot_q;
-    end
-  end
-
-  // MULTICAST HEADS
-  // The head of each multicast queue keeps the set of OMs it has served. Its arrival number is
-  // the count of cells of its class that have left, because the queue is in arrival order.
-  // passed_q is one past the last marker taken from each unicast queue, never behind
-  // departed_q, so it differs from departed_q once the head's copy went at its marker.
-  logic [NUM_CLASSES-1:0][MAX_MODULES-1:0] sent_q;
-  logic [NUM_CLASSES-1:0][MC_NUMBER_W-1:0] departed_q;
-  logic [NUM_CLASSES-1:0][MAX_MODULES-1:0][MC_NUMBER_W-1:0] passed_q;
-  logic [NUM_CLASSES-1:0][MAX_MODULES-1:0] head_marked;
-  logic [NUM_CLASSES-1:0][MAX_MODULES-1:0] marker_taken;  // from stage 2
-  logic [NUM_CLASSES-1:0][MAX_MODULES-1:0][MC_NUMBER_W-1:0] marker_next;
-  logic [MAX_MODULES-1:0] usable;
-  logic [NUM_CLASSES-1:0] head_ok;
-  rsf_queue_entry_t [NUM_CLASSES-1:0] head_entry;
-  logic [NUM_CLASSES-1:0] head_parity_error;
-  logic [NUM_CLASSES-1:0][MAX_MODULES-1:0] remaining;
-  logic [NUM_CLASSES-1:0][MAX_MODULES-1:0] removed;
-  logic [NUM_CLASSES-1:0][MAX_MODULES-1:0] live_oms;
-  logic [NUM_CLASSES-1:0][MAX_MODULES-1:0] copies;
-  logic [NUM_CLASSES-1:0] mc_leave;
-  logic [NUM_CLASSES-1:0] mc_read;
-  logic [NUM_CLASSES-1:0][USE_W-1:0] mc_slot;
-  logic [N-1:0][USE_W-1:0] mc_used;
-
-  always_comb begin
-    for (int unsigned om = 0; om < MAX_MODULES; om++) begin
-      usable[om] = om < K && mask_i.direct[im_index_i][om] && mask_i.om[om];
-    end
-    for (int unsigned cls = 0; cls < NUM_CLASSES; cls++) begin
-      head_entry[cls] = front_i[mq_index(cls)][0];
-      head_ok[cls] = enable_i && phase_i == 2'd1 && front_count_i[mq_index(cls)] != '0
-                  && entry_ok(head_entry[cls]);
-      head_parity_error[cls] = phase_i == 2'd1 && front_count_i[mq_index(cls)] != '0
-                            && !entry_ok(head_entry[cls]);
-      for (int unsigned om = 0; om < MAX_MODULES; om++) begin
-        head_marked[cls][om] = passed_q[cls][om] != departed_q[cls];
-      end
-      remaining[cls] = head_ok[cls] ? head_entry[cls].oms & ~sent_q[cls] & ~head_marked[cls] : '0;
-      removed[cls] = remaining[cls] & ~usable;
-      live_oms[cls] = remaining[cls] & usable;
-    end
-  end
-
-  // A marker at a queue head is live when its cell heads the multicast queue and still owes
-  // this OM a copy, and stale when that copy was given up or its cell has left. A marker of a
-  // newer cell is read on its own, or given up when its path is out of service.
-  function automatic logic marker_live(rsf_queue_entry_t entry, logic cls, logic [MOD_W-1:0] om);
-    return entry.marker && head_ok[cls] && marker_number(entry) == departed_q[cls]
-        && live_oms[cls][om];
-  endfunction
-
-  function automatic logic marker_newer(rsf_queue_entry_t entry, logic cls);
-    logic [MC_NUMBER_W-1:0] age;
-    age = departed_q[cls] - marker_number(entry);
-    return entry.marker && age[MC_NUMBER_W-1];
-  endfunction
-
-  function automatic logic marker_stale(rsf_queue_entry_t entry, logic cls,
-                                        logic [MOD_W-1:0] om);
-    logic [MC_NUMBER_W-1:0] age;
-    age = departed_q[cls] - marker_number(entry);
-    return entry.marker && ((age != '0 && !age[MC_NUMBER_W-1])
-        || (age == '0 && head_ok[cls] && !live_oms[cls][om]));
-  endfunction
-
-  // STAGE 1: ITEMS AND BULK RUNS
-  logic [MOD_W-1:0] bulk_om;
-  logic bulk_direct;
-  logic [NUM_CLASSES-1:0][RUN_W-1:0] run_length;
-  logic [MAX_CMS-1:0] cm_in_service;
-  logic [MAX_CMS-1:0][CM_W-1:0] cm_rank;
-  item_t [BULK_ITEMS-1:0] bulk_item;
+  // STAGE 1 TO STAGE 2
+  logic stage_valid;
+  rsf_plan_item_t [BULK_ITEMS-1:0] bulk_item;
   logic [BULK_ITEMS-1:0] bulk_class;
-  item_t [MAX_MODULES-1:0] single_item;
-  logic [MAX_MODULES-1:0] single_request;
-  logic [IM_QUEUES-1:0][QCOUNT_W-1:0] requested;
-  logic [BULK_ITEMS-1:0] bulk_parity_error;
-  logic first_live;  // item 0 is a live marker
-  logic [MAX_MODULES-1:0] single_parity_error;
-
-  assign bulk_om = plan_i.bulk_om;
-  assign bulk_direct = plan_i.direct_valid[bulk_om] && !plan_i.direct_drop[bulk_om];
-
-  for (genvar cls = 0; cls < NUM_CLASSES; cls++) begin : g_run
-    assign run_length[cls] = plan_i.bulk_valid
-        ? RUN_W'(plan_i.bulk_count[cls]) + RUN_W'(bulk_direct && plan_i.direct_cls[bulk_om] == cls)
-        : '0;
-  end
-
-  always_comb begin
-    cm_in_service = '0;
-    cm_in_service[C-1:0] = mask_i.cm[C-1:0];
-    for (int unsigned cm = 0; cm < MAX_CMS; cm++) begin
-      cm_rank[cm] = '0;
-      for (int unsigned lower = 0; lower < cm; lower++) begin
-        cm_rank[cm] = cm_rank[cm] + CM_W'(cm_in_service[lower]);
-      end
-    end
-  end
-
-  // Items of the bulk OM in order: the direct cell of the fill, then the CM cells of class 0
-  // and of class 1. The direct cell takes the direct link when it is in service, and every
-  // other item takes the next CM in service.
-  always_comb begin
-    logic direct_link;
-    logic direct_used;
-    logic [RUN_W-1:0] cm_item;
-    logic [RUN_W-1:0] position;
-    logic [QUEUE_W-1:0] queue_index;
-    logic [DEQ_W-1:0] index;
-    rsf_queue_entry_t entry;
-    logic present;
-    logic link_ok;
-    logic [LINK_W-1:0] link;
-    cm_item = '0;
-    position = '0;
-    queue_index = '0;
-    index = '0;
-    entry = '0;
-    present = 1'b0;
-    link_ok = 1'b0;
-    link = '0;
-    direct_link = mask_i.direct[im_index_i][bulk_om];
-    direct_used = bulk_direct && direct_link;
-    bulk_parity_error = '0;
-    bulk_item = '0;
-    bulk_class = '0;
-    first_live = 1'b0;
-    if (plan_valid_i) begin
-      for (int unsigned item = 0; item < BULK_ITEMS; item++) begin
-        cm_item = RUN_W'(item) - RUN_W'(bulk_direct);
-        if (bulk_direct && item == 0) begin
-          bulk_class[item] = plan_i.direct_cls[bulk_om];
-          position = '0;
-        end else if (cm_item < RUN_W'(plan_i.bulk_count[0])) begin
-          bulk_class[item] = 1'b0;
-          position = cm_item + RUN_W'(bulk_direct && !plan_i.direct_cls[bulk_om]);
-        end else begin
-          bulk_class[item] = 1'b1;
-          position = cm_item - RUN_W'(plan_i.bulk_count[0])
-                   + RUN_W'(bulk_direct && plan_i.direct_cls[bulk_om]);
-        end
-        queue_index = QUEUE_W'(uq_index(32'(bulk_om), 32'(bulk_class[item])));
-        index = DEQ_W'(position);
-        entry = front_i[queue_index][32'(index)%PAGE_CELLS];
-        present = FRONT_W'(position) < front_count_i[queue_index];
-        link_ok = 1'b0;
-        link = '0;
-        if (direct_used && item == 0) begin
-          link_ok = 1'b1;
-          link = LINK_W'(bulk_om);
-        end else begin
-          for (int unsigned cm = 0; cm < C; cm++) begin
-            if (cm_in_service[cm] && 32'(cm_rank[cm]) + 32'(direct_used) == item) begin
-              link_ok = 1'b1;
-              link = LINK_W'(K + cm);
-            end
-          end
-        end
-        // A marker is taken only as the first item of its run, and then ends the run. A copy
-        // needs the direct link, a stale or given-up one is only removed.
-        bulk_item[item].marker = entry.marker;
-        bulk_item[item].copy = marker_newer(entry, bulk_class[item]) && usable[bulk_om];
-        bulk_item[item].give_up = marker_newer(entry, bulk_class[item]) && !usable[bulk_om];
-        bulk_item[item].advance = marker_newer(entry, bulk_class[item])
-            || marker_number(entry) == departed_q[bulk_class[item]];
-        bulk_item[item].number = marker_number(entry);
-        bulk_item[item].send = 1'b1;
-        if (item == 0) begin
-          first_live = marker_live(entry, bulk_class[item], bulk_om);
-        end
-        if (entry.marker) begin
-          link_ok = position == '0 && (marker_stale(entry, bulk_class[item], bulk_om)
-              || bulk_item[item].give_up
-              || ((marker_live(entry, bulk_class[item], bulk_om) || bulk_item[item].copy)
-                  && direct_link && item == 0));
-          if (bulk_item[item].copy) begin
-            link = LINK_W'(bulk_om);
-          end
-        end
-        bulk_item[item].ok = enable_i && plan_valid_i
-                          && RUN_W'(item) < run_length[0] + run_length[1]
-                          && link_ok && present && entry_ok(entry);
-        bulk_item[item].queue_index = queue_index;
-        bulk_item[item].addr = entry.addr;
-        bulk_item[item].link = link;
-        bulk_item[item].lport = entry.lport;
-        bulk_parity_error[item] = plan_valid_i && present && !entry_ok(entry) &&
-            RUN_W'(item) < run_length[0] + run_length[1];
-      end
-    end
-  end
-
-  // Direct cells of the other OMs, and the heads discarded toward OMs out of service.
-  always_comb begin
-    rsf_queue_entry_t entry;
-    logic [QUEUE_W-1:0] queue_index;
-    logic link_ok;
-    logic drop;
-    entry = '0;
-    queue_index = '0;
-    link_ok = 1'b0;
-    drop = 1'b0;
-    single_parity_error = '0;
-    single_item = '0;
-    single_request = '0;
-    if (plan_valid_i) begin
-      for (int unsigned om = 0; om < MAX_MODULES; om++) begin
-        queue_index = QUEUE_W'(uq_index(om, 32'(plan_i.direct_cls[om])));
-        entry = front_i[queue_index][0];
-        drop = plan_i.direct_drop[om];
-        single_request[om] = plan_valid_i && om < K && plan_i.direct_valid[om]
-                          && !(plan_i.bulk_valid && 32'(bulk_om) == om);
-        single_item[om].copy = marker_newer(entry, plan_i.direct_cls[om]) && usable[om];
-        single_item[om].give_up = marker_newer(entry, plan_i.direct_cls[om]) && !usable[om];
-        single_item[om].advance = marker_newer(entry, plan_i.direct_cls[om])
-            || marker_number(entry) == departed_q[plan_i.direct_cls[om]];
-        single_item[om].number = marker_number(entry);
-        if (entry.marker) begin
-          link_ok = marker_stale(entry, plan_i.direct_cls[om], MOD_W'(om))
-              || single_item[om].give_up
-              || (!drop && (marker_live(entry, plan_i.direct_cls[om], MOD_W'(om))
-                            || single_item[om].copy) && mask_i.direct[im_index_i][om]);
-        end else begin
-          link_ok = drop || mask_i.direct[im_index_i][om];
-        end
-        single_item[om].ok = enable_i && single_request[om] && link_ok
-                          && front_count_i[queue_index] != '0 && entry_ok(entry);
-        single_item[om].marker = entry.marker;
-        single_item[om].send = !drop;
-        single_item[om].queue_index = queue_index;
-        single_item[om].addr = entry.addr;
-        single_item[om].link = LINK_W'(om);
-        single_item[om].lport = entry.lport;
-        single_parity_error[om] = single_request[om] && front_count_i[queue_index] != '0 &&
-            !entry_ok(entry);
-      end
-    end
-  end
-
-  always_comb begin
-    requested = '0;
-    if (plan_valid_i) begin
-      for (int unsigned cls = 0; cls < NUM_CLASSES; cls++) begin
-        requested[uq_index(32'(bulk_om), cls)] = QCOUNT_W'(run_length[cls]);
-      end
-      for (int unsigned om = 0; om < MAX_MODULES; om++) begin
-        if (single_request[om]) begin
-          requested[single_item[om].queue_index] = requested[single_item[om].queue_index] + 1'b1;
-        end
-      end
-    end
-  end
-
-  // MULTICAST READS
-  // The copies of a class head are the live markers taken on direct links. Its read is placed
-  // before any unicast read, so with one read per class it always finds a start. A head whose
-  // last OMs were all removed takes a start only to free its row.
-
-  always_comb begin
-    logic [QUEUE_W-1:0] queue_index;
-    rsf_queue_entry_t entry;
-    copies = '0;
-    for (int unsigned om = 0; om < MAX_MODULES; om++) begin
-      queue_index = QUEUE_W'(uq_index(om, 32'(plan_i.direct_cls[om])));
-      entry = front_i[queue_index][0];
-      if (single_item[om].ok && marker_live(entry, plan_i.direct_cls[om], MOD_W'(om))
-          && single_item[om].send) begin
-        copies[plan_i.direct_cls[om]][om] = 1'b1;
-      end
-    end
-    // A marker taken as item 0 sits at position 0, so its entry is the queue head.
-    if (bulk_item[0].ok && bulk_item[0].marker && 32'(bulk_om) < K && first_live) begin
-      copies[bulk_class[0]][bulk_om] = 1'b1;
-    end
-    for (int unsigned cls = 0; cls < NUM_CLASSES; cls++) begin
-      mc_leave[cls] = head_ok[cls] && (live_oms[cls] & ~copies[cls]) == '0;
-      mc_read[cls] = head_ok[cls] && (copies[cls] != '0 || mc_leave[cls]);
-    end
-    mc_slot = '0;
-    mc_slot[1] = USE_W'(mc_read[0] && group_of(head_entry[0].addr) == group_of(head_entry[1].addr));
-    for (int unsigned group = 0; group < N; group++) begin
-      mc_used[group] = USE_W'(mc_read[0] && 32'(group_of(head_entry[0].addr)) == group)
-                     + USE_W'(mc_read[1] && 32'(group_of(head_entry[1].addr)) == group);
-    end
-  end
-
-  // PAIRS OF ITEMS
-  // Which earlier reads share an item's group, and which singles copy the same cell, are known
-  // in stage 1, so they are registered with the items and stage 2 only gates them with its
-  // decisions.
-  logic [BULK_ITEMS-1:0][BULK_ITEMS-1:0] bulk_pair;  // earlier item needs a start in the group
+  logic [MOD_W-1:0] bulk_om;
+  rsf_plan_item_t [MAX_MODULES-1:0] single_item;
+  logic [IM_QUEUES-1:0][PLAN_COUNT_W-1:0] requested;
+  logic [N-1:0][USE_W-1:0] mc_used;
+  logic [NUM_CLASSES-1:0] mc_read;
+  logic [NUM_CLASSES-1:0] mc_leave;
+  logic [NUM_CLASSES-1:0][MAX_MODULES-1:0] copies;
+  logic [NUM_CLASSES-1:0][MAX_MODULES-1:0] removed;
+  logic [NUM_CLASSES-1:0][USE_W-1:0] mc_slot;
+  rsf_queue_entry_t [NUM_CLASSES-1:0] head_entry;
+  logic [BULK_ITEMS-1:0][BULK_ITEMS-1:0] bulk_pair;
   logic [MAX_MODULES-1:0][BULK_ITEMS-1:0] bulk_single_pair;
-  logic [MAX_MODULES-1:0][MAX_MODULES-1:0] single_pair;  // earlier single takes a start there
-  logic [MAX_MODULES-1:0][MAX_MODULES-1:0] same_cell;  // earlier copy of the same cell
-  logic [MAX_MODULES-1:0] single_start;  // takes a start unless it copies bulk item 0
-  logic [MAX_MODULES-1:0] bulk_cell;  // copy of the cell of bulk item 0
+  logic [MAX_MODULES-1:0][MAX_MODULES-1:0] single_pair;
+  logic [MAX_MODULES-1:0][MAX_MODULES-1:0] same_cell;
+  logic [MAX_MODULES-1:0] single_start;
+  logic [MAX_MODULES-1:0] bulk_cell;
 
-  always_comb begin
-    logic [BULK_ITEMS-1:0] needs_start;
-    logic [MAX_MODULES-1:0] copy_ok;
-    bulk_pair = '0;
-    bulk_single_pair = '0;
-    single_pair = '0;
-    same_cell = '0;
-    for (int unsigned item = 0; item < BULK_ITEMS; item++) begin
-      needs_start[item] = !bulk_item[item].marker || bulk_item[item].copy;
-    end
-    for (int unsigned om = 0; om < MAX_MODULES; om++) begin
-      copy_ok[om] = single_item[om].ok && single_item[om].copy;
-    end
+  // STAGE 2 TO THE MULTICAST HEADS
+  logic [NUM_CLASSES-1:0][MAX_MODULES-1:0] marker_taken;
+  logic [NUM_CLASSES-1:0][MAX_MODULES-1:0][MC_NUMBER_W-1:0] marker_next;
 
-    for (int unsigned item = 0; item < BULK_ITEMS; item++) begin
-      for (int unsigned earlier = 0; earlier < item; earlier++) begin
-        bulk_pair[item][earlier] = needs_start[earlier]
-            && group_of(bulk_item[earlier].addr) == group_of(bulk_item[item].addr);
-      end
-    end
+  // STAGE 1
+  rsf_input_buffer_plan_items #(
+      .CFG   (CFG),
+      .PACKET(PACKET)
+  ) u_items (
+      .clk_i             (clk_i),
+      .rst_ni            (rst_ni),
+      .im_index_i        (im_index_i),
+      .phase_i           (phase_i),
+      .enable_i          (enable_i),
+      .mask_i            (mask_i),
+      .plan_valid_i      (plan_valid_i),
+      .plan_i            (plan_i),
+      .front_i           (front_i),
+      .front_count_i     (front_count_i),
+      .marker_taken_i    (marker_taken),
+      .marker_next_i     (marker_next),
+      .stage_valid_o     (stage_valid),
+      .bulk_item_o       (bulk_item),
+      .bulk_class_o      (bulk_class),
+      .bulk_om_o         (bulk_om),
+      .single_item_o     (single_item),
+      .requested_o       (requested),
+      .mc_used_o         (mc_used),
+      .mc_read_o         (mc_read),
+      .mc_leave_o        (mc_leave),
+      .copies_o          (copies),
+      .removed_o         (removed),
+      .mc_slot_o         (mc_slot),
+      .head_entry_o      (head_entry),
+      .bulk_pair_o       (bulk_pair),
+      .bulk_single_pair_o(bulk_single_pair),
+      .single_pair_o     (single_pair),
+      .same_cell_o       (same_cell),
+      .single_start_o    (single_start),
+      .bulk_cell_o       (bulk_cell),
+      .parity_error_o    (parity_error_o)
+  );
 
-    for (int unsigned om = 0; om < MAX_MODULES; om++) begin
-      for (int unsigned item = 0; item < BULK_ITEMS; item++) begin
-        bulk_single_pair[om][item] = needs_start[item]
-            && group_of(bulk_item[item].addr) == group_of(single_item[om].addr);
-      end
-      for (int unsigned earlier = 0; earlier < om; earlier++) begin
-        same_cell[om][earlier] = copy_ok[om] && copy_ok[earlier]
-                              && single_item[earlier].addr == single_item[om].addr;
-      end
-      bulk_cell[om] = copy_ok[om] && bulk_item[0].copy && bulk_item[0].addr == single_item[om].addr;
-      single_start[om] = single_item[om].ok && same_cell[om] == '0
-                      && !(single_item[om].marker && !single_item[om].copy);
-    end
-
-    for (int unsigned om = 0; om < MAX_MODULES; om++) begin
-      for (int unsigned earlier = 0; earlier < om; earlier++) begin
-        single_pair[om][earlier] = single_start[earlier]
-            && group_of(single_item[earlier].addr) == group_of(single_item[om].addr);
-      end
-    end
-  end
-
-  // STAGE 1 REGISTERS
-  item_t [BULK_ITEMS-1:0] bulk_item_q;
-  logic [BULK_ITEMS-1:0] bulk_class_q;
-  logic [N-1:0][USE_W-1:0] mc_used_q;
-  item_t [MAX_MODULES-1:0] single_item_q;
-  logic [IM_QUEUES-1:0][QCOUNT_W-1:0] requested_q;
-  logic [MOD_W-1:0] bulk_om_q;
-  logic stage_valid_q;
-  logic [NUM_CLASSES-1:0] mc_read_q;
-  logic [NUM_CLASSES-1:0] mc_leave_q;
-  logic [NUM_CLASSES-1:0][MAX_MODULES-1:0] copies_q;
-  logic [NUM_CLASSES-1:0][MAX_MODULES-1:0] removed_q;
-  logic [NUM_CLASSES-1:0][USE_W-1:0] mc_slot_q;
-  rsf_queue_entry_t [NUM_CLASSES-1:0] head_entry_q;
-  logic [BULK_ITEMS-1:0][BULK_ITEMS-1:0] bulk_pair_q;
-  logic [MAX_MODULES-1:0][BULK_ITEMS-1:0] bulk_single_pair_q;
-  logic [MAX_MODULES-1:0][MAX_MODULES-1:0] single_pair_q;
-  logic [MAX_MODULES-1:0][MAX_MODULES-1:0] same_cell_q;
-  logic [MAX_MODULES-1:0] single_start_q;
-  logic [MAX_MODULES-1:0] bulk_cell_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      single_item_q      <= '0;
-      requested_q        <= '0;
-      stage_valid_q      <= 1'b0;
-      bulk_item_q        <= '0;
-      bulk_class_q       <= '0;
-      mc_used_q          <= '0;
-      bulk_om_q          <= '0;
-      mc_read_q          <= '0;
-      mc_leave_q         <= '0;
-      copies_q           <= '0;
-      removed_q          <= '0;
-      mc_slot_q          <= '0;
-      head_entry_q       <= '0;
-      bulk_pair_q        <= '0;
-      bulk_single_pair_q <= '0;
-      single_pair_q      <= '0;
-      same_cell_q        <= '0;
-      single_start_q     <= '0;
-      bulk_cell_q        <= '0;
-      sent_q             <= '0;
-      departed_q         <= '0;
-      passed_q           <= '0;
-    end else begin
-      stage_valid_q      <= phase_i == 2'd1;
-      if (phase_i == 2'd1) begin
-        mc_read_q          <= mc_read;
-        mc_leave_q         <= mc_leave;
-        copies_q           <= copies;
-        removed_q          <= removed;
-        mc_slot_q          <= mc_slot;
-        head_entry_q       <= head_entry;
-        bulk_item_q        <= bulk_item;
-        bulk_class_q       <= bulk_class;
-        mc_used_q          <= mc_used;
-        single_item_q      <= single_item;
-        bulk_pair_q        <= bulk_pair;
-        bulk_single_pair_q <= bulk_single_pair;
-        single_pair_q      <= single_pair;
-        same_cell_q        <= same_cell;
-        single_start_q     <= single_start;
-        bulk_cell_q        <= bulk_cell;
-        requested_q        <= requested;
-        bulk_om_q          <= plan_i.bulk_valid ? bulk_om : '0;
-      end
-      if (stage_valid_q && phase_i == 2'd2) begin
-        for (int unsigned cls = 0; cls < NUM_CLASSES; cls++) begin
-          if (mc_leave_q[cls]) begin
-            sent_q[cls] <= '0;
-            departed_q[cls] <= departed_q[cls] + 1'b1;
-          end else begin
-            sent_q[cls] <= sent_q[cls] | copies_q[cls] | removed_q[cls];
-          end
-          for (int unsigned om = 0; om < MAX_MODULES; om++) begin
-            if (marker_taken[cls][om]) begin
-              passed_q[cls][om] <= marker_next[cls][om];
-            end else if (mc_leave_q[cls] && passed_q[cls][om] == departed_q[cls]) begin
-              passed_q[cls][om] <= departed_q[cls] + 1'b1;
-            end
-          end
-        end
-      end
-    end
-  end
-
-  // STAGE 2: BULK RUNS
-  logic [BULK_ITEMS-1:0] bulk_accept;
-  logic [BULK_ITEMS-1:0][USE_W-1:0] bulk_slot;
-  logic [BULK_ITEMS-1:0] bulk_starts;  // accepted and takes a start
-
-  // A run stops at its first cell that has no link, is not in the front or finds its group
-  // full. The cells after it in the same run are cut too. The runs are cut here in phase 2,
-  // from the items registered in phase 1, so plan_i only has to reach the item registers.
-  // The starts taken ahead of an item are counted in parallel rather than walked item by item.
-  // An earlier item of the same class is counted as taken, because the item is cut anyway when
-  // that one was not. Only item 0 and the class 0 items precede items of the other class, so
-  // the taken flags settle in three levels.
-  always_comb begin
-    logic [BULK_ITEMS-1:0][GROUP_AW-1:0] item_group;
-    logic [BULK_ITEMS-1:0] needs_start;
-    logic [BULK_ITEMS-1:0] fits;
-    logic [BULK_ITEMS-1:0] passes;
-    logic [BULK_ITEMS-1:0] alive;
-    logic [BULK_ITEMS-1:0][7:0] ahead;
-    logic [BULK_ITEMS-1:0][USE_W:0] count;
-    item_group = '0;
-    needs_start = '0;
-    fits = '0;
-    passes = '0;
-    alive = '0;
-    ahead = '0;
-    count = '0;
-    bulk_accept = '0;
-    bulk_slot = '0;
-    if (stage_valid_q) begin
-      for (int unsigned item = 0; item < BULK_ITEMS; item++) begin
-        item_group[item]  = group_of(bulk_item_q[item].addr);
-        needs_start[item] = !bulk_item_q[item].marker || bulk_item_q[item].copy;
-      end
-      passes = '0;
-      for (int unsigned item = 0; item < BULK_ITEMS; item++) begin
-        ahead[item] = '0;
-        alive[item] = 1'b1;
-        for (int unsigned earlier = 0; earlier < item; earlier++) begin
-          if (bulk_class_q[earlier] == bulk_class_q[item]) begin
-            ahead[item][earlier] = bulk_pair_q[item][earlier];
-            alive[item] = alive[item] && passes[earlier];
-          end else begin
-            ahead[item][earlier] = bulk_pair_q[item][earlier] && bulk_accept[earlier];
-          end
-        end
-        count[item] = (USE_W + 1)'(mc_used_q[item_group[item]])
-                    + (USE_W + 1)'(popcount8(ahead[item]));
-        fits[item] = 32'(count[item]) < BANKS_PER_GROUP;
-        bulk_accept[item] = alive[item] && bulk_item_q[item].ok
-                         && (!needs_start[item] || fits[item]);
-        passes[item] = bulk_item_q[item].ok && (!needs_start[item] || fits[item])
-                    && !bulk_item_q[item].marker;
-        if (needs_start[item]) begin
-          bulk_slot[item] = USE_W'(count[item]);
-        end
-      end
-    end
-    bulk_starts = bulk_accept & needs_start;
-  end
-
-  // STAGE 2: DIRECT LINKS OF THE OTHER OMS
-  // Each of these is a run of one cell, so it is cut only by its own group being full. A copy
-  // of a cell that another link already reads in this slot joins that read.
-  logic [MAX_MODULES-1:0] single_accept;
-  logic [MAX_MODULES-1:0] single_shared;
-  logic [MAX_MODULES-1:0][USE_W-1:0] single_slot;
-  rsf_read_start_t [N-1:0][BANKS_PER_GROUP-1:0] starts;
-  logic [IM_QUEUES-1:0][QCOUNT_W-1:0] accepted;
-  logic [IM_QUEUES-1:0][QCOUNT_W-1:0] accepted_markers;
-  logic [MAX_LINKS-1:0] bound;
-  logic [MAX_MODULES-1:0] bound_unicast_direct;
-  logic [MOD_W:0] om_drops;
-  logic [MOD_W:0] given_up;
-
-  // A single item takes a start when it is not a marker taken without a read and its cell is
-  // not read by the bulk run or by an earlier single in this slot. Its group is full when the
-  // bulk starts and the earlier singles that take a start reach four, so the singles are
-  // counted in parallel like the bulk items. Of the copies of one cell only the first single
-  // takes a start, and every later copy joins it when it fits, which avoids walking the
-  // earlier decisions one by one.
-  always_comb begin
-    logic [MAX_MODULES-1:0][GROUP_AW-1:0] group;
-    logic [MAX_MODULES-1:0] bulk_twin;
-    logic [MAX_MODULES-1:0] takes_start;
-    logic [MAX_MODULES-1:0] fits;
-    logic [MAX_MODULES-1:0][7:0] ahead;
-    logic [MAX_MODULES-1:0][7:0] bulk_ahead;
-    logic [MAX_MODULES-1:0][USE_W:0] count;
-    logic [MAX_MODULES-1:0] joins;
-    logic [MAX_MODULES-1:0][USE_W-1:0] join_slot;
-    group = '0;
-    bulk_twin = '0;
-    takes_start = '0;
-    fits = '0;
-    ahead = '0;
-    bulk_ahead = '0;
-    count = '0;
-    joins = '0;
-    join_slot = '0;
-    single_accept = '0;
-    single_shared = '0;
-    single_slot = '0;
-    if (stage_valid_q) begin
-      for (int unsigned om = 0; om < MAX_MODULES; om++) begin
-        group[om] = group_of(single_item_q[om].addr);
-        bulk_twin[om] = bulk_cell_q[om] && bulk_accept[0];
-        takes_start[om] = single_start_q[om] && !bulk_twin[om];
-      end
-
-      for (int unsigned om = 0; om < MAX_MODULES; om++) begin
-        for (int unsigned earlier = 0; earlier < om; earlier++) begin
-          ahead[om][earlier] = single_pair_q[om][earlier] && !bulk_twin[earlier];
-        end
-        bulk_ahead[om] = bulk_single_pair_q[om] & bulk_accept;
-        count[om] = (USE_W + 1)'(mc_used_q[group[om]]) + (USE_W + 1)'(popcount8(ahead[om]))
-                  + (USE_W + 1)'(popcount8(bulk_ahead[om]));
-        fits[om] = takes_start[om] && 32'(count[om]) < BANKS_PER_GROUP;
-      end
-
-      for (int unsigned om = 0; om < MAX_MODULES; om++) begin
-        for (int unsigned earlier = 0; earlier < om; earlier++) begin
-          if (same_cell_q[om][earlier] && fits[earlier]) begin
-            joins[om] = 1'b1;
-            join_slot[om] = join_slot[om] | USE_W'(count[earlier]);
-          end
-        end
-        single_shared[om] = bulk_twin[om] || joins[om];
-        single_accept[om] = single_shared[om] || fits[om]
-                         || (single_item_q[om].ok && single_item_q[om].marker
-                             && !single_item_q[om].copy);
-        if (bulk_twin[om]) begin
-          single_slot[om] = bulk_slot[0];
-        end else if (joins[om]) begin
-          single_slot[om] = join_slot[om];
-        end else if (fits[om]) begin
-          single_slot[om] = USE_W'(count[om]);
-        end
-      end
-    end
-  end
-
-  // START TABLE
-  // Every placed read has a start of its own, so each entry of the table is the OR of the
-  // reads placed on it. The reads are numbered multicast heads first, then bulk items, then
-  // singles, and every entry and link is reduced over all of them in parallel.
-  localparam int unsigned SOURCES = NUM_CLASSES + BULK_ITEMS + MAX_MODULES;
-  localparam int unsigned FIRST_BULK = NUM_CLASSES;
-  localparam int unsigned FIRST_SINGLE = NUM_CLASSES + BULK_ITEMS;
-
-  rsf_read_start_t [SOURCES-1:0] source_start;
-  logic [SOURCES-1:0] source_placed;
-  logic [SOURCES-1:0][GROUP_AW-1:0] source_group;
-  logic [SOURCES-1:0][USE_W-1:0] source_slot;
-  logic [SOURCES-1:0] source_binds;  // binds its link
-  logic [SOURCES-1:0][LINK_W-1:0] source_link;
-  logic [MAX_MODULES-1:0] mc_bound;
-
-  always_comb begin
-    source_start = '0;
-    source_placed = '0;
-    source_group = '0;
-    source_slot = '0;
-    source_binds = '0;
-    source_link = '0;
-    mc_bound = '0;
-    if (stage_valid_q) begin
-      for (int unsigned cls = 0; cls < NUM_CLASSES; cls++) begin
-        source_placed[cls] = mc_read_q[cls];
-        source_group[cls] = group_of(head_entry_q[cls].addr);
-        source_slot[cls] = mc_slot_q[cls];
-        source_start[cls] = '{
-            valid: 1'b1,
-            release_row: mc_leave_q[cls],
-            send: copies_q[cls] != '0,
-            mcast: 1'b1,
-            addr: head_entry_q[cls].addr,
-            link: '0,
-            copies: copies_q[cls],
-            lport: head_entry_q[cls].lport
-        };
-        if (mc_read_q[cls]) begin
-          mc_bound = mc_bound | copies_q[cls];
-        end
-      end
-
-      for (int unsigned item = 0; item < BULK_ITEMS; item++) begin
-        source_placed[FIRST_BULK+item] = bulk_starts[item];
-        source_group[FIRST_BULK+item] = group_of(bulk_item_q[item].addr);
-        source_slot[FIRST_BULK+item] = bulk_slot[item];
-        source_binds[FIRST_BULK+item] = bulk_starts[item];
-        source_link[FIRST_BULK+item] = bulk_item_q[item].link;
-        source_start[FIRST_BULK+item] = bulk_item_q[item].marker
-            ? copy_start(bulk_item_q[item].addr, bulk_item_q[item].link, bulk_om_q)
-            : unicast_start(bulk_item_q[item].addr, bulk_item_q[item].link,
-                            bulk_item_q[item].lport, 1'b1);
-      end
-
-      for (int unsigned om = 0; om < MAX_MODULES; om++) begin
-        source_group[FIRST_SINGLE+om] = group_of(single_item_q[om].addr);
-        source_slot[FIRST_SINGLE+om] = single_slot[om];
-        source_link[FIRST_SINGLE+om] = single_item_q[om].link;
-        if (single_item_q[om].marker) begin
-          source_placed[FIRST_SINGLE+om] = single_accept[om]
-              && (single_shared[om] || single_item_q[om].copy);
-          source_binds[FIRST_SINGLE+om] = source_placed[FIRST_SINGLE+om];
-          if (single_shared[om]) begin
-            source_start[FIRST_SINGLE+om].copies[om] = 1'b1;
-          end else begin
-            source_start[FIRST_SINGLE+om] = copy_start(single_item_q[om].addr, single_item_q[om].link,
-                                                      MOD_W'(om));
-          end
-        end else begin
-          source_placed[FIRST_SINGLE+om] = single_accept[om];
-          source_binds[FIRST_SINGLE+om] = single_accept[om] && single_item_q[om].send;
-          source_start[FIRST_SINGLE+om] = unicast_start(single_item_q[om].addr, single_item_q[om].link,
-                                                       single_item_q[om].lport, single_item_q[om].send);
-        end
-      end
-    end
-  end
-
-  always_comb begin
-    for (int unsigned group = 0; group < N; group++) begin
-      for (int unsigned slot = 0; slot < BANKS_PER_GROUP; slot++) begin
-        starts[group][slot] = '0;
-        for (int unsigned source = 0; source < SOURCES; source++) begin
-          if (source_placed[source] && 32'(source_group[source]) == group
-              && 32'(source_slot[source]) % BANKS_PER_GROUP == slot) begin
-            starts[group][slot] = starts[group][slot] | source_start[source];
-          end
-        end
-      end
-    end
-  end
-
-  // Links bound and multicast markers taken
-  always_comb begin
-    bound = '0;
-    bound[MAX_MODULES-1:0] = mc_bound;
-    for (int unsigned link = 0; link < MAX_LINKS; link++) begin
-      for (int unsigned source = FIRST_BULK; source < SOURCES; source++) begin
-        if (source_binds[source] && 32'(source_link[source]) == link) begin
-          bound[link] = 1'b1;
-        end
-      end
-    end
-
-    bound_unicast_direct = '0;
-    marker_taken = '0;
-    marker_next = '0;
-    if (stage_valid_q) begin
-      for (int unsigned om = 0; om < MAX_MODULES; om++) begin
-        for (int unsigned item = 0; item < BULK_ITEMS; item++) begin
-          if (bulk_accept[item] && !bulk_item_q[item].marker
-              && 32'(bulk_item_q[item].link) == om) begin
-            bound_unicast_direct[om] = 1'b1;
-          end
-        end
-        if (single_accept[om] && !single_item_q[om].marker && single_item_q[om].send) begin
-          bound_unicast_direct[om] = 1'b1;
-        end
-      end
-
-      for (int unsigned cls = 0; cls < NUM_CLASSES; cls++) begin
-        for (int unsigned om = 0; om < MAX_MODULES; om++) begin
-          for (int unsigned item = 0; item < BULK_ITEMS; item++) begin
-            if (bulk_accept[item] && bulk_item_q[item].marker && bulk_item_q[item].advance
-                && 32'(bulk_item_q[item].queue_index[0]) == cls && 32'(bulk_om_q) == om) begin
-              marker_taken[cls][om] = 1'b1;
-              marker_next[cls][om] = marker_next[cls][om] | (bulk_item_q[item].number + 1'b1);
-            end
-          end
-          if (single_accept[om] && single_item_q[om].marker && single_item_q[om].advance
-              && 32'(single_item_q[om].queue_index[0]) == cls) begin
-            marker_taken[cls][om] = 1'b1;
-            marker_next[cls][om] = marker_next[cls][om] | (single_item_q[om].number + 1'b1);
-          end
-        end
-      end
-    end
-  end
-
-  // DEQUEUE COUNTS
-  always_comb begin
-    logic [BULK_ITEMS-1:0] bulk_hit;
-    logic [BULK_ITEMS-1:0] bulk_marker;
-    logic [BULK_ITEMS-1:0] bulk_give_up;
-    logic [MAX_MODULES-1:0] single_hit;
-    logic [MAX_MODULES-1:0] single_marker;
-    logic [MAX_MODULES-1:0] single_give_up;
-    logic [MAX_MODULES-1:0] single_send;
-    logic [BULK_ITEMS-1:0] bulk_ok;
-    logic [MAX_MODULES-1:0] single_ok;
-    logic [NUM_CLASSES-1:0][QCOUNT_W-1:0] bulk_taken;
-    logic [NUM_CLASSES-1:0][QCOUNT_W-1:0] bulk_taken_markers;
-    bulk_taken = '0;
-    bulk_taken_markers = '0;
-    bulk_hit = '0;
-    single_hit = '0;
-    for (int unsigned item = 0; item < BULK_ITEMS; item++) begin
-      bulk_marker[item] = bulk_item_q[item].marker;
-      bulk_give_up[item] = bulk_item_q[item].give_up;
-      bulk_ok[item] = bulk_item_q[item].ok;
-    end
-    for (int unsigned om = 0; om < MAX_MODULES; om++) begin
-      single_marker[om] = single_item_q[om].marker;
-      single_give_up[om] = single_item_q[om].give_up;
-      single_send[om] = single_item_q[om].send;
-      single_ok[om] = single_item_q[om].ok;
-    end
-    accepted = '0;
-    accepted_markers = '0;
-    om_drops = '0;
-    given_up = '0;
-    if (stage_valid_q) begin
-      for (int unsigned cls = 0; cls < NUM_CLASSES; cls++) begin
-        accepted[mq_index(cls)] = QCOUNT_W'(mc_leave_q[cls]);
-      end
-      // Bulk items all belong to the bulk OM and each single to its own OM, so a queue adds at
-      // most one single to the count of its class in the bulk run.
-      for (int unsigned cls = 0; cls < NUM_CLASSES; cls++) begin
-        for (int unsigned item = 0; item < BULK_ITEMS; item++) begin
-          bulk_hit[item] = bulk_accept[item] && 32'(bulk_item_q[item].queue_index[0]) == cls;
-        end
-        bulk_taken[cls] = QCOUNT_W'(popcount8(bulk_hit));
-        bulk_taken_markers[cls] = QCOUNT_W'(popcount8(bulk_hit & bulk_marker));
-      end
-      for (int unsigned om = 0; om < MAX_MODULES; om++) begin
-        for (int unsigned cls = 0; cls < NUM_CLASSES; cls++) begin
-          single_hit[om] = single_accept[om] && 32'(single_item_q[om].queue_index[0]) == cls;
-          accepted[uq_index(om, cls)] = (32'(bulk_om_q) == om ? bulk_taken[cls] : '0)
-                                      + QCOUNT_W'(single_hit[om]);
-          accepted_markers[uq_index(om, cls)] =
-              (32'(bulk_om_q) == om ? bulk_taken_markers[cls] : '0)
-              + QCOUNT_W'(single_hit[om] && single_marker[om]);
-        end
-      end
-
-      // A given-up marker is always taken, because it needs no start and is the first item of
-      // its run, so the count does not wait for the acceptance.
-      given_up = (MOD_W + 1)'(popcount8(bulk_ok & bulk_marker & bulk_give_up))
-               + (MOD_W + 1)'(popcount8(single_ok & single_marker & single_give_up));
-      om_drops = (MOD_W + 1)'(popcount8(single_accept & ~single_marker & ~single_send));
-    end
-  end
-
-  // Copies given up for OMs out of service, and heads discarded toward them
-  logic [MOD_W+1:0] mc_no_path;
-
-  always_comb begin
-    mc_no_path = (MOD_W + 2)'(given_up);
-    for (int unsigned cls = 0; cls < NUM_CLASSES; cls++) begin
-      mc_no_path = mc_no_path + (MOD_W + 2)'(popcount8(8'(removed_q[cls])));
-    end
-  end
-
-  // DEQUEUE REGISTERS
-  // The queues drop the taken entries at the end of phase 3, a cycle after the plan, which
-  // keeps the plan logic off the queue inputs. The next plan reads the fronts in phase 1.
-  logic [IM_QUEUES-1:0][DEQ_W-1:0] deq_count_q;
-  logic [IM_QUEUES-1:0][DEQ_W-1:0] deq_markers_q;
-  logic [MOD_W+1:0] mc_no_path_q;
-  logic [MOD_W:0] om_drops_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      deq_count_q   <= '0;
-      deq_markers_q <= '0;
-      mc_no_path_q  <= '0;
-      om_drops_q    <= '0;
-    end else begin
-      deq_count_q   <= '0;
-      deq_markers_q <= '0;
-      mc_no_path_q  <= '0;
-      om_drops_q    <= '0;
-      if (stage_valid_q && phase_i == 2'd2) begin
-        for (int unsigned queue_index = 0; queue_index < IM_QUEUES; queue_index++) begin
-          deq_count_q[queue_index]   <= DEQ_W'(accepted[queue_index]);
-          deq_markers_q[queue_index] <= DEQ_W'(accepted_markers[queue_index]);
-        end
-        mc_no_path_q <= mc_no_path;
-        om_drops_q   <= om_drops;
-      end
-    end
-  end
-
-  assign deq_count_o   = deq_count_q;
-  assign deq_markers_o = deq_markers_q;
-  assign mc_no_path_o  = mc_no_path_q;
-  assign om_drops_o    = om_drops_q;
-
-  // OUTPUT REGISTERS
-  rsf_read_start_t [N-1:0][BANKS_PER_GROUP-1:0] starts_q;
-  logic starts_slot_q;
-  rsf_queue_counts_t credit_q;
-  logic credit_valid_q;
-  rsf_link_plan_t link_plan_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      starts_q       <= '0;
-      starts_slot_q  <= 1'b0;
-      credit_q       <= '0;
-      credit_valid_q <= 1'b0;
-      link_plan_q    <= '0;
-    end else begin
-      credit_valid_q    <= 1'b0;
-      link_plan_q.valid <= 1'b0;
-      if (phase_i == 2'd2) begin
-        starts_q            <= starts;
-        starts_slot_q       <= !slot_q;
-        credit_valid_q      <= stage_valid_q;
-        link_plan_q.valid   <= 1'b1;
-        link_plan_q.slot    <= !slot_q;
-        link_plan_q.bound   <= bound;
-        link_plan_q.bulk_om <= bulk_om_q;
-        for (int unsigned queue_index = 0; queue_index < IM_QUEUES; queue_index++) begin
-          credit_q.count[queue_index] <= (stage_valid_q && queue_index < 2 * MAX_MODULES) ?
-              requested_q[queue_index] - accepted[queue_index] : '0;
-        end
-      end
-    end
-  end
-
-  assign starts_o = starts_q;
-  assign starts_slot_o = starts_slot_q;
-  assign credit_valid_o = credit_valid_q;
-  assign credit_o = credit_q;
-  assign link_plan_o = link_plan_q;
-  // The freeze follows a cycle later, which the stage 2 reads do not depend on.
-  logic parity_error_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      parity_error_q <= 1'b0;
-    end else begin
-      parity_error_q <= |bulk_parity_error || |single_parity_error || |head_parity_error;
-    end
-  end
-
-  assign parity_error_o = parity_error_q;
-
-  // The arbiter sends no multicast direct cells.
-  logic unused_plan_bits;
-  assign unused_plan_bits = ^plan_i.direct_mcast;
-
-  // ASSERTIONS
-`ifndef SYNTHESIS
-  // verilator lint_off SYNCASYNCNET
-  default clocking cb @(posedge clk_i);
-  endclocking
-  default disable iff (!rst_ni); a_plan_phase :
-  assert property (plan_valid_i |-> phase_i == 2'd1);
-  for (genvar queue_index = 0; queue_index < IM_QUEUES; queue_index++) begin : g_checks
-    a_accept_le_request :
-    assert property (phase_i == 2'd2 && stage_valid_q && queue_index < 2 * MAX_MODULES
-                                           |-> accepted[queue_index] <= requested_q[queue_index]);
-  end
-  for (genvar cls = 0; cls < NUM_CLASSES; cls++) begin : g_mc_checks
-    // The multicast start is placed before any other, so it is never refused.
-    a_mc_read_placed :
-    assert property (phase_i == 2'd2 && stage_valid_q && mc_read_q[cls]
-        |-> 32'(mc_slot_q[cls]) < BANKS_PER_GROUP);
-    a_copies_live :
-    assert property (phase_i == 2'd1 |-> (copies[cls] & ~live_oms[cls]) == '0);
-    a_one_class_per_link :
-    assert property (phase_i == 2'd1 |-> (copies[0] & copies[1]) == '0);
-  end
-  a_copy_link_free :
-  assert property (phase_i == 2'd2 && stage_valid_q |-> ((copies_q[0] | copies_q[1])
-      & bound_unicast_direct) == '0);
-  // Open packets of the packet build close on top of the multicast admission limit.
-  localparam int unsigned MCAST_BOUND = mcast_limit(CFG) + (PACKET ? N * pkt_max_cells(CFG) : 0);
-  for (genvar om = 0; om < MAX_MODULES; om++) begin : g_copy_checks
-    a_copy_direct_only :
-    assert property (phase_i == 2'd2 && stage_valid_q && single_accept[om]
-        && single_item_q[om].copy |-> !(copies_q[0][om] || copies_q[1][om])
-        && !bound_unicast_direct[om]);
-    for (genvar cls = 0; cls < NUM_CLASSES; cls++) begin : g_passed
-      a_passed_ahead :
-      assert property (32'(MC_NUMBER_W'(passed_q[cls][om] - departed_q[cls])) <= MCAST_BOUND);
-    end
-  end
-  // verilator lint_on SYNCASYNCNET
-`endif
+  // STAGE 2
+  rsf_input_buffer_plan_accept #(
+      .CFG(CFG)
+  ) u_accept (
+      .clk_i             (clk_i),
+      .rst_ni            (rst_ni),
+      .phase_i           (phase_i),
+      .stage_valid_i     (stage_valid),
+      .bulk_item_i       (bulk_item),
+      .bulk_class_i      (bulk_class),
+      .bulk_om_i         (bulk_om),
+      .single_item_i     (single_item),
+      .requested_i       (requested),
+      .mc_used_i         (mc_used),
+      .mc_read_i         (mc_read),
+      .mc_leave_i        (mc_leave),
+      .copies_i          (copies),
+      .removed_i         (removed),
+      .mc_slot_i         (mc_slot),
+      .head_entry_i      (head_entry),
+      .bulk_pair_i       (bulk_pair),
+      .bulk_single_pair_i(bulk_single_pair),
+      .single_pair_i     (single_pair),
+      .same_cell_i       (same_cell),
+      .single_start_i    (single_start),
+      .bulk_cell_i       (bulk_cell),
+      .marker_taken_o    (marker_taken),
+      .marker_next_o     (marker_next),
+      .deq_count_o       (deq_count_o),
+      .deq_markers_o     (deq_markers_o),
+      .credit_valid_o    (credit_valid_o),
+      .credit_o          (credit_o),
+      .starts_o          (starts_o),
+      .starts_slot_o     (starts_slot_o),
+      .link_plan_o       (link_plan_o),
+      .mc_no_path_o      (mc_no_path_o),
+      .om_drops_o        (om_drops_o)
+  );
 
 endmodule

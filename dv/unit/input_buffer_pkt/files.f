@@ -14,6 +14,8 @@ rtl/im/rsf_input_buffer_queue.sv
 rtl/pkt/rsf_pkt_hold.sv
 rtl/im/rsf_input_buffer_queues.sv
 rtl/im/rsf_input_buffer_write.sv
+rtl/im/rsf_input_buffer_plan_items.sv
+rtl/im/rsf_input_buffer_plan_accept.sv
 rtl/im/rsf_input_buffer_plan.sv
 rtl/im/rsf_input_buffer_banks.sv
 rtl/im/rsf_input_buffer.sv
