@@ -41,7 +41,6 @@ module rsf_input_buffer_plan
   logic [MOD_W-1:0] bulk_om;
   rsf_plan_item_t [MAX_MODULES-1:0] single_item;
   logic [IM_QUEUES-1:0][PLAN_COUNT_W-1:0] requested;
-  logic [N-1:0][USE_W-1:0] mc_used;
   logic [NUM_CLASSES-1:0] mc_read;
   logic [NUM_CLASSES-1:0] mc_leave;
   logic [NUM_CLASSES-1:0][MAX_MODULES-1:0] copies;
@@ -82,7 +81,6 @@ module rsf_input_buffer_plan
       .bulk_om_o         (bulk_om),
       .single_item_o     (single_item),
       .requested_o       (requested),
-      .mc_used_o         (mc_used),
       .mc_read_o         (mc_read),
       .mc_leave_o        (mc_leave),
       .copies_o          (copies),
@@ -111,7 +109,6 @@ module rsf_input_buffer_plan
       .bulk_om_i         (bulk_om),
       .single_item_i     (single_item),
       .requested_i       (requested),
-      .mc_used_i         (mc_used),
       .mc_read_i         (mc_read),
       .mc_leave_i        (mc_leave),
       .copies_i          (copies),

@@ -20,7 +20,6 @@ module rsf_input_buffer_plan_accept
     input logic [MOD_W-1:0] bulk_om_i,
     input rsf_plan_item_t [MAX_MODULES-1:0] single_item_i,
     input logic [IM_QUEUES-1:0][QCOUNT_W-1:0] requested_i,
-    input logic [N-1:0][USE_W-1:0] mc_used_i,
     input logic [NUM_CLASSES-1:0] mc_read_i,
     input logic [NUM_CLASSES-1:0] mc_leave_i,
     input logic [NUM_CLASSES-1:0][MAX_MODULES-1:0] copies_i,
@@ -100,6 +99,18 @@ module rsf_input_buffer_plan_accept
     end
   end
 
+  // MULTICAST STARTS PER GROUP
+  // These come from the registered heads rather than from stage 1, where they would wait on
+  // the copies of both classes.
+  logic [N-1:0][USE_W-1:0] mc_used;
+
+  always_comb begin
+    for (int unsigned group = 0; group < N; group++) begin
+      mc_used[group] = USE_W'(mc_read_i[0] && 32'(group_of(head_entry_i[0].addr)) == group)
+                     + USE_W'(mc_read_i[1] && 32'(group_of(head_entry_i[1].addr)) == group);
+    end
+  end
+
   // STAGE 2: BULK RUNS
   logic [BULK_ITEMS-1:0] bulk_accept;
   logic [BULK_ITEMS-1:0][USE_W-1:0] bulk_slot;
@@ -111,7 +122,9 @@ module rsf_input_buffer_plan_accept
   // The starts taken ahead of an item are counted in parallel rather than walked item by item.
   // An earlier item of the same class is counted as taken, because the item is cut anyway when
   // that one was not. Only item 0 and the class 0 items precede items of the other class, so
-  // the taken flags settle in three levels.
+  // the taken flags settle in three levels. An item with fewer than BANKS_PER_GROUP -
+  // NUM_CLASSES items ahead of it always fits, because each class adds one multicast start at
+  // most, so the first items do not wait for their count.
   always_comb begin
     logic [BULK_ITEMS-1:0][GROUP_AW-1:0] item_group;
     logic [BULK_ITEMS-1:0] needs_start;
@@ -146,9 +159,9 @@ module rsf_input_buffer_plan_accept
             ahead[item][earlier] = bulk_pair_i[item][earlier] && bulk_accept[earlier];
           end
         end
-        count[item] = (USE_W + 1)'(mc_used_i[item_group[item]]) +
+        count[item] = (USE_W + 1)'(mc_used[item_group[item]]) +
             (USE_W + 1)'(popcount8(ahead[item]));
-        fits[item] = 32'(count[item]) < BANKS_PER_GROUP;
+        fits[item] = item + NUM_CLASSES < BANKS_PER_GROUP || 32'(count[item]) < BANKS_PER_GROUP;
         bulk_accept[item] = alive[item] && bulk_item_i[item].ok
                          && (!needs_start[item] || fits[item]);
         passes[item] = bulk_item_i[item].ok && (!needs_start[item] || fits[item])
@@ -217,7 +230,7 @@ module rsf_input_buffer_plan_accept
           ahead[om][earlier] = single_pair_i[om][earlier] && !bulk_twin[earlier];
         end
         bulk_ahead[om] = bulk_single_pair_i[om] & bulk_accept;
-        count[om] = (USE_W + 1)'(mc_used_i[group[om]]) + (USE_W + 1)'(popcount8(ahead[om])) +
+        count[om] = (USE_W + 1)'(mc_used[group[om]]) + (USE_W + 1)'(popcount8(ahead[om])) +
             (USE_W + 1)'(popcount8(bulk_ahead[om]));
         fits[om] = takes_start[om] && 32'(count[om]) < BANKS_PER_GROUP;
       end
@@ -571,6 +584,11 @@ module rsf_input_buffer_plan_accept
     a_mc_read_placed :
     assert property (phase_i == 2'd2 && stage_valid_i && mc_read_i[cls]
         |-> 32'(mc_slot_i[cls]) < BANKS_PER_GROUP);
+  end
+  for (genvar item = 0; item < BULK_ITEMS; item++) begin : g_item_checks
+    a_bulk_start_placed :
+    assert property (phase_i == 2'd2 && stage_valid_i && bulk_starts[item]
+        |-> 32'(bulk_slot[item]) < BANKS_PER_GROUP);
   end
   a_copy_link_free :
   assert property (phase_i == 2'd2 && stage_valid_i |-> ((copies_i[0] | copies_i[1])

@@ -31,7 +31,6 @@ module rsf_input_buffer_plan_items
     output logic             [      MOD_W-1:0]                                   bulk_om_o,
     output rsf_plan_item_t   [MAX_MODULES-1:0]                                   single_item_o,
     output logic             [  IM_QUEUES-1:0][   QCOUNT_W-1:0]                  requested_o,
-    output logic             [          N-1:0][      USE_W-1:0]                  mc_used_o,
     output logic             [NUM_CLASSES-1:0]                                   mc_read_o,
     output logic             [NUM_CLASSES-1:0]                                   mc_leave_o,
     output logic             [NUM_CLASSES-1:0][MAX_MODULES-1:0]                  copies_o,
@@ -78,7 +77,6 @@ module rsf_input_buffer_plan_items
   logic [NUM_CLASSES-1:0] mc_leave;
   logic [NUM_CLASSES-1:0] mc_read;
   logic [NUM_CLASSES-1:0][USE_W-1:0] mc_slot;
-  logic [N-1:0][USE_W-1:0] mc_used;
 
   always_comb begin
     for (int unsigned om = 0; om < MAX_MODULES; om++) begin
@@ -336,10 +334,6 @@ module rsf_input_buffer_plan_items
     end
     mc_slot = '0;
     mc_slot[1] = USE_W'(mc_read[0] && group_of(head_entry[0].addr) == group_of(head_entry[1].addr));
-    for (int unsigned group = 0; group < N; group++) begin
-      mc_used[group] = USE_W'(mc_read[0] && 32'(group_of(head_entry[0].addr)) == group) +
-          USE_W'(mc_read[1] && 32'(group_of(head_entry[1].addr)) == group);
-    end
   end
 
   // PAIRS OF ITEMS
@@ -399,7 +393,6 @@ module rsf_input_buffer_plan_items
   // STAGE 1 REGISTERS
   rsf_plan_item_t [BULK_ITEMS-1:0] bulk_item_q;
   logic [BULK_ITEMS-1:0] bulk_class_q;
-  logic [N-1:0][USE_W-1:0] mc_used_q;
   rsf_plan_item_t [MAX_MODULES-1:0] single_item_q;
   logic [IM_QUEUES-1:0][QCOUNT_W-1:0] requested_q;
   logic [MOD_W-1:0] bulk_om_q;
@@ -424,7 +417,6 @@ module rsf_input_buffer_plan_items
       stage_valid_q      <= 1'b0;
       bulk_item_q        <= '0;
       bulk_class_q       <= '0;
-      mc_used_q          <= '0;
       bulk_om_q          <= '0;
       mc_read_q          <= '0;
       mc_leave_q         <= '0;
@@ -452,7 +444,6 @@ module rsf_input_buffer_plan_items
         head_entry_q       <= head_entry;
         bulk_item_q        <= bulk_item;
         bulk_class_q       <= bulk_class;
-        mc_used_q          <= mc_used;
         single_item_q      <= single_item;
         bulk_pair_q        <= bulk_pair;
         bulk_single_pair_q <= bulk_single_pair;
@@ -489,7 +480,6 @@ module rsf_input_buffer_plan_items
   assign bulk_om_o          = bulk_om_q;
   assign single_item_o      = single_item_q;
   assign requested_o        = requested_q;
-  assign mc_used_o          = mc_used_q;
   assign mc_read_o          = mc_read_q;
   assign mc_leave_o         = mc_leave_q;
   assign copies_o           = copies_q;
