@@ -23,7 +23,11 @@ The RTL is split by job:
    * - ``rsf_input_buffer_queue``
      - one queue
    * - ``rsf_input_buffer_plan``
-     - read plan, credits, read-start table
+     - read plan, top of its two stages
+   * - ``rsf_input_buffer_plan_items``
+     - plan stage 1, multicast heads, planned items and their pairs
+   * - ``rsf_input_buffer_plan_accept``
+     - plan stage 2, acceptance, read-start table, link plan, dequeue counts and credits
    * - ``rsf_input_buffer_banks``
      - bank groups, write data stages, SECDED encoders
 
@@ -48,6 +52,13 @@ The buffer runs on the phase from the slot timer. Its read window for slot T
 is the four cycles from phase 3 of T-3 to phase 2 of T-2, so window cycle k
 falls in phase k - 1. The same four-cycle frame is used for intake.
 
+The start table is read through two one-hot window selects, one for the
+starts of the current cycle and one for the next cycle's, which blocks
+writes. Both are decoded from the phase a cycle ahead, which relies on the
+phase stepping by one every cycle (``a_window_ahead``). In the first cycle
+after reset the selects are not yet valid, but the start table is empty
+then.
+
 .. list-table::
    :header-rows: 1
 
@@ -70,11 +81,12 @@ falls in phase k - 1. The same four-cycle frame is used for intake.
      - 2
      - last bank read returns to the transfer
 
-The read plan takes phases 1 and 2 only. Stage 1 looks up the planned
-entries in the fronts and registers them with their links and marker
-classes, together with the multicast reads. Stage 2 cuts the runs at full
-groups and fills the start table, so ``plan_i`` only has to reach the stage 1
-registers. We start the reads one phase earlier
+The read plan takes phases 1 and 2 only. Stage 1
+(``rsf_input_buffer_plan_items``) looks up the planned entries in the fronts
+and registers them with their links and marker classes, together with the
+multicast reads. Stage 2 (``rsf_input_buffer_plan_accept``) cuts the runs at
+full groups and fills the start table, so ``plan_i`` only has to reach the
+stage 1 registers. We start the reads one phase earlier
 than the specification's pipeline table shows, because the transfer needs the
 last beat decoded by phase 2 of T-1 to send or withhold the CM setup in phase
 3.
@@ -391,8 +403,9 @@ single pending for the next write.
 Test input
 ----------
 
-``write_hold_i[g]`` keeps group g from taking write starts. The input module
-ties it to zero. The unit testbench uses it to bunch writes into a few groups
+``write_hold_i[g]`` keeps group g from taking write starts from the next
+cycle on. It is registered to keep it off the write placement. The input
+module ties it to zero. The unit testbench uses it to bunch writes into a few groups
 and to force the drop case.
 
 Registers

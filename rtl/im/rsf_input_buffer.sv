@@ -56,11 +56,32 @@ module rsf_input_buffer
 
   // WINDOW
   // Read starts of a slot run from phase 3 to phase 2, so window cycle k falls in phase k - 1.
-  logic [WINDOW_W-1:0] window_now;
-  logic [WINDOW_W-1:0] window_next;
+  // The phase steps by one every cycle, so the window cycles of this cycle and the next are
+  // decoded one cycle early and the start table is read through registered one-hot selects.
+  // This keeps phase_i off the write placement. The selects are wrong only in the first cycle
+  // after reset, when the start table is still empty.
+  logic [BANKS_PER_GROUP-1:0] window_now_q;
+  logic [BANKS_PER_GROUP-1:0] window_next_q;
 
-  assign window_now  = WINDOW_W'(phase_i + 2'd1);
-  assign window_next = WINDOW_W'(phase_i + 2'd2);
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      window_now_q  <= '0;
+      window_next_q <= '0;
+    end else begin
+      window_now_q  <= BANKS_PER_GROUP'(1) << WINDOW_W'(phase_i + 2'd2);
+      window_next_q <= BANKS_PER_GROUP'(1) << WINDOW_W'(phase_i + 2'd3);
+    end
+  end
+
+  function automatic rsf_read_start_t window_start(
+      rsf_read_start_t [BANKS_PER_GROUP-1:0] group_starts, logic [BANKS_PER_GROUP-1:0] window);
+    rsf_read_start_t start;
+    start = '0;
+    for (int unsigned cycle = 0; cycle < BANKS_PER_GROUP; cycle++) begin
+      start = start | (group_starts[cycle] & {$bits(rsf_read_start_t){window[cycle]}});
+    end
+    return start;
+  endfunction
 
   // FREEZE
   logic frozen_q;
@@ -133,6 +154,18 @@ module rsf_input_buffer
       .om_drops_o    (om_drops)
   );
 
+  // WRITE HOLD
+  // The test hold is registered, so it acts from the next cycle and stays off the placement.
+  logic [N-1:0] write_hold_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      write_hold_q <= '0;
+    end else begin
+      write_hold_q <= write_hold_i;
+    end
+  end
+
   // READ STARTS
   logic [N-1:0] read_valid;
   logic [N-1:0] read_release;
@@ -145,16 +178,24 @@ module rsf_input_buffer
   logic [N-1:0] write_blocked;
 
   for (genvar group = 0; group < N; group++) begin : g_read
-    assign read_valid[group] = starts[group][window_now].valid;
-    assign read_release[group] = starts[group][window_now].valid
-                              && starts[group][window_now].release_row;
-    assign read_send[group] = starts[group][window_now].send;
-    assign read_mcast[group] = starts[group][window_now].mcast;
-    assign read_copies[group] = starts[group][window_now].copies;
-    assign read_row[group] = starts[group][window_now].addr[ROW_AW-1:0];
-    assign read_link[group] = starts[group][window_now].link;
-    assign read_lport[group] = starts[group][window_now].lport;
-    assign write_blocked[group] = starts[group][window_next].valid || write_hold_i[group];
+    rsf_read_start_t start_now;
+    logic [BANKS_PER_GROUP-1:0] valid_next;
+
+    assign start_now = window_start(starts[group], window_now_q);
+    assign read_valid[group] = start_now.valid;
+    assign read_release[group] = start_now.valid && start_now.release_row;
+    assign read_send[group] = start_now.send;
+    assign read_mcast[group] = start_now.mcast;
+    assign read_copies[group] = start_now.copies;
+    assign read_row[group] = start_now.addr[ROW_AW-1:0];
+    assign read_link[group] = start_now.link;
+    assign read_lport[group] = start_now.lport;
+
+    for (genvar cycle = 0; cycle < BANKS_PER_GROUP; cycle++) begin : g_cycle
+      assign valid_next[cycle] = starts[group][cycle].valid;
+    end
+
+    assign write_blocked[group] = (valid_next & window_next_q) != '0 || write_hold_q[group];
   end
 
   // Rows of broken packets are freed in cycles without a releasing read in their group.
@@ -606,6 +647,10 @@ module rsf_input_buffer
       == 32'(reads_planned));
   a_frozen_sticky :
   assert property (frozen_q |=> frozen_q);
+  a_window_ahead :
+  assert property ($past(rst_ni)
+      |-> window_now_q == BANKS_PER_GROUP'(1) << WINDOW_W'(phase_i + 2'd1)
+      && window_next_q == BANKS_PER_GROUP'(1) << WINDOW_W'(phase_i + 2'd2));
   a_decide_ahead :
   assert property (!$past(rst_ni) || decide_q == (!frozen_q && phase_i != 2'd2));
   a_register_answer :
