@@ -417,6 +417,11 @@ value before a same-cycle increment, and a clear with an increment leaves the
 increment. Writes to status registers are ignored. Any other offset answers
 ``error``. ``ready`` follows one cycle after ``valid``.
 
+The cells placed in a cycle reach the CELLS_WRITTEN counter one cycle later,
+to keep its adder off the write placement. A read adds the step still in
+flight, and a clear empties the counter but keeps that step, so the register
+reads as if it were counted directly.
+
 .. list-table::
    :header-rows: 1
 
