@@ -38,6 +38,20 @@ package rsf_im_pkg;
     return ^entry == 1'b0;
   endfunction
 
+  // A multicast cell links a marker into the unicast queue of each of its OMs, so it moves only
+  // when every one of those tails is open.
+  function automatic logic marker_tails_open(logic [IM_QUEUES-1:0] tail_open,
+                                             logic [MAX_MODULES-1:0] oms, logic cls);
+    logic open;
+    open = 1'b1;
+    for (int unsigned om = 0; om < MAX_MODULES; om++) begin
+      if (oms[om] && !tail_open[uq_index(om, 32'(cls))]) begin
+        open = 1'b0;
+      end
+    end
+    return open;
+  endfunction
+
   // ---------------------------------------------------------------- READ PLAN
   localparam int unsigned PLAN_COUNT_W = 4;  // cells of one queue in one plan
 

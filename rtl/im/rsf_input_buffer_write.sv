@@ -120,18 +120,8 @@ module rsf_input_buffer_write
   // hold a backlogged tail overflows. A held cell does not count toward the drop and goes
   // first once it may move.
   for (genvar port = 0; port < N; port++) begin : g_open
-    logic [MAX_MODULES-1:0] marker_closed;
-
-    for (genvar om = 0; om < MAX_MODULES; om++) begin : g_om
-      if (om < K) begin : g_used
-        assign marker_closed[om] = port_oms[port][om]
-            && !tail_open_i[uq_index(om, 32'(cell_meta_i[port].cls))];
-      end else begin : g_unused
-        assign marker_closed[om] = 1'b0;
-      end
-    end
-
-    assign port_open[port] = tail_open_i[port_queue[port]] && marker_closed == '0
+    assign port_open[port] = tail_open_i[port_queue[port]]
+        && marker_tails_open(tail_open_i, port_oms[port], cell_meta_i[port].cls)
         && hold_room_i[port];
   end
 

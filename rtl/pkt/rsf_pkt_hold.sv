@@ -161,11 +161,8 @@ module rsf_pkt_hold
     logic open;
     open = tail_open_i[held.target];
     if (32'(held.target) >= 2 * MAX_MODULES) begin
-      for (int unsigned om = 0; om < K; om++) begin
-        if (held.entry.oms[om] && !tail_open_i[uq_index(om, 32'(held.target[0]))]) begin
-          open = 1'b0;
-        end
-      end
+      open = open && marker_tails_open(tail_open_i, held.entry.oms & MAX_MODULES'((1 << K) - 1),
+                                       held.target[0]);
     end
     return open;
   endfunction
