@@ -536,21 +536,12 @@ module rsf_input_buffer
   end
 
   // WRITTEN CELLS
-  // The cells placed in a cycle are added to the counter one cycle later, which keeps the
-  // counter adder off the placement. A read adds the step still in flight, and a clear empties
-  // the counter and keeps that step, so every read returns what a direct count would.
-  logic [WRITES_W-1:0] written_q;
+  // written counts the cells placed in the previous cycle, which are linked in this one, so the
+  // counter adder stays off the placement. A read adds this step still in flight, and a clear
+  // empties the counter and keeps the step, so every read returns what a direct count would.
   logic written_clear;
   logic [31:0] written_base;
   logic [32:0] written_sum;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      written_q <= '0;
-    end else begin
-      written_q <= written;
-    end
-  end
 
   assign written_clear = reg_write && reg_req_i.addr[11:0] == REG_WRITTEN;
 
@@ -560,11 +551,11 @@ module rsf_input_buffer
       .clk_i  (clk_i),
       .rst_ni (rst_ni),
       .clear_i(written_clear),
-      .step_i (written_clear ? '0 : written_q),
+      .step_i (written_clear ? '0 : written),
       .value_o(written_base)
   );
 
-  assign written_sum   = {1'b0, written_base} + 33'(written_q);
+  assign written_sum   = {1'b0, written_base} + 33'(written);
   assign written_count = written_sum[32] ? '1 : written_sum[31:0];
 
   rsf_counter #(

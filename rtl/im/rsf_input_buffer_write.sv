@@ -34,7 +34,7 @@ module rsf_input_buffer_write
     output logic             [WRITES_PER_CYCLE-1:0][QUEUE_W-1:0] enq_queue_o,
     output rsf_queue_entry_t [WRITES_PER_CYCLE-1:0]              enq_entry_o,
     // events
-    output logic             [        WRITES_W-1:0]              written_o,
+    output logic             [        WRITES_W-1:0]              written_o,  // linked this cycle
     output logic             [               N-1:0]              drop_o,
     output logic                                                 parity_error_o
 );
@@ -343,6 +343,14 @@ module rsf_input_buffer_write
   // STATE
   logic [N-1:0] take_q;
   logic [N-1:0] drop_q;
+  logic [N-1:0][FREE_W-1:0] rows_kept;
+  logic [N-1:0][FREE_W-1:0] rows_claimed;
+
+  // Both counts of unclaimed rows are formed ahead of the placement, which then only selects.
+  for (genvar group = 0; group < N; group++) begin : g_rows
+    assign rows_kept[group] = free_rows_q[group] + FREE_W'(free_push_i[group]);
+    assign rows_claimed[group] = free_rows_q[group] + FREE_W'(free_push_i[group]) - 1'b1;
+  end
 
   always_comb begin
     port_moved = '0;
@@ -394,8 +402,7 @@ module rsf_input_buffer_write
         if (start_valid_q[group] && from_init[group]) begin
           init_row_q[group] <= init_row_q[group] + 1'b1;
         end
-        free_rows_q[group] <= free_rows_q[group] - FREE_W'(group_write[group])
-                            + FREE_W'(free_push_i[group]);
+        free_rows_q[group] <= group_write[group] ? rows_claimed[group] : rows_kept[group];
       end
     end
   end
@@ -412,7 +419,7 @@ module rsf_input_buffer_write
   always_comb begin
     written_o = '0;
     for (int unsigned slot = 0; slot < WRITES_PER_CYCLE; slot++) begin
-      written_o = written_o + WRITES_W'(mover_granted[slot]);
+      written_o = written_o + WRITES_W'(link_valid_q[slot]);
     end
   end
 
