@@ -177,8 +177,8 @@ the macros (area in square microns). Every row comes from
 command column gives a setting. Wall time depends strongly on the load of the
 machine and is not given.
 
-The input arbiter and plan stage rows were taken by their designers with
-the same script, the plan stage before its stage-2 changes. The output buffer
+The input arbiter row was taken by its designer with the same script. The
+plan stage row is from the current RTL, split into its two stages. The output buffer
 changed after most of its rows were run (it gained a descriptor path,
 ``rsf_output_buffer_desc`` and ``rsf_output_buffer_desc_plan``, and its link
 block changed), so its submodule rows other than occupancy and inject
@@ -346,6 +346,11 @@ worst paths now run from ``phase_i`` (440 ps input budget) into the
 written-cell counter (``u_written_count``), and the plan stage no longer
 holds the worst group.
 
+The window selects, the written-cell counter and the plan stage have changed
+since (see "RTL changes for synthesis and timing"), and the whole buffer has
+not yet been timed on that RTL. The rows above describe the RTL before
+those changes.
+
 The output buffer was synthesized whole with the kept hierarchy and the
 flow's area script, on the RTL before the unpacked row arrays and the tag-first CRC of the link block. Synthesis
 took 100 minutes of wall time (27 minutes of CPU in Yosys), and timing took
@@ -433,11 +438,60 @@ show a submodule's own paths where the whole run is pessimistic or old.
      - +53.3
      - ``scripts/synth BUILD rsf_output_buffer_occupancy``
    * - ``rsf_input_buffer_plan``
-     - 59,848
-     - 6,473.2
-     - -77.5
-     - +36.2
+     - 59,234
+     - 6,463.1
+     - +183.2
+     - +36.5
      - ``scripts/synth BUILD rsf_input_buffer_plan``
+   * - ``rsf_input_buffer_write``
+     - 114,634
+     - 15,148.3
+     - -608.2
+     - +39.7
+     - ``scripts/synth BUILD rsf_input_buffer_write``
+
+The write placement row is from the RTL before the written count was taken
+from the linked movers and before the unclaimed-row select. Alone, every
+input of the placement carries the 440 ps input budget and ``written_o`` the
+output budget, so its worst path, from ``tail_open_i`` to ``written_o``
+(-608.2 ps), ends in a register inside the whole buffer, and ``tail_open_i``
+comes from registers of the queues there. A second OpenSTA pass on the same
+netlist gave the worst slack from each input to any endpoint:
+
+.. list-table::
+   :header-rows: 1
+
+   * - from
+     - worst slack
+     - to
+   * - ``tail_open_i``
+     - -608.2
+     - ``written_o``
+   * - ``cell_meta_i``
+     - -606.2
+     - ``written_o``
+   * - ``decide_i``
+     - -515.1
+     - ``written_o``
+   * - ``hold_room_i``
+     - -452.8
+     - ``written_o``
+   * - ``cell_valid_i``
+     - -430.2
+     - ``written_o``
+   * - ``read_busy_i``
+     - -97.7
+     - ``written_o``
+   * - registers
+     - -157.1
+     - ``written_o``
+
+``read_busy_i`` is where ``phase_i`` entered before the window selects were
+registered. ``cell_meta_i`` is the meta of ``cell_i``, a port of the whole
+buffer with the 440 ps budget, and it reaches the same placement as
+``tail_open_i``. Its paths into the placement registers (the unclaimed-row
+counts, worst -314.3 ps from ``tail_open_i`` in the run above) are the next
+candidates in the whole buffer.
 
 The packet units were run from the packet file list on the current RTL.
 
@@ -581,9 +635,15 @@ Every endpoint with less than 100 ps of setup slack is listed in
   acceptance. Run alone with the large ABC script (the speed script had not
   finished after 17 minutes of ABC), the plan stage went from -3,457.7 ps
   (124,549 cells) on the RTL of the whole-buffer run above to -77.5 ps
-  (59,848 cells). Its 646 failing endpoints are the bank starts
+  (59,848 cells). Its 646 failing endpoints were the bank starts
   (``starts_o``, worst -69.6 ps), four ``credit_o`` bits (-57.1 ps) and
   ``om_drops_o`` (-77.5 ps), all behind the stage-2 acceptance.
+
+  With the changes listed under "RTL changes for synthesis and timing" the
+  plan stage meets 2.2 ns alone with +183.2 ps (59,234 cells, 259 s, 315 MB,
+  ``scripts/synth BUILD rsf_input_buffer_plan``). Its worst path now runs
+  from ``plan_i`` (440 ps input budget) through the stage 1 item lookup into
+  the multicast read flag ``mc_read_q``, and stage 2 has more slack than that.
 
 - ``rsf_output_buffer`` fails by 1,126.1 ps, with 51,747 endpoints failing,
   in the run on the RTL before the unpacked row arrays. These are the groups
@@ -657,18 +717,12 @@ Every endpoint with less than 100 ps of setup slack is listed in
   Its worst hold path (+1.1 ps) is ``store_word_q`` of the descriptor block
   into its word macros.
 
-- ``rsf_input_buffer_plan`` fails by 475.5 ps. The 20 worst endpoints end
-  in ``bulk_used_q``, from ``plan_i`` (the arbiter's plan,
-  behind the 440 ps input budget) through the bulk acceptance. The queue
-  outputs are registered and no longer among the worst paths. Registering
-  ``plan_i`` on arrival moves the plan by one cycle, so the fix needs a slot
-  in the plan timing of the input buffer first.
-
 RTL changes for synthesis and timing
 ------------------------------------
 
-None of these changes moves a cycle at the ports, so no latency in the
-specification changes.
+None of these changes moves a cycle at the functional ports, so no latency
+in the specification changes. The one cycle that moves is at the test input
+``write_hold_i`` of the input buffer, which the input module ties to zero.
 
 - ``rsf_transfer``, stamps. The stamp of a link was the stored counter plus
   one for every earlier link with the same key, a chain of up to 14
@@ -700,6 +754,38 @@ specification changes.
   This is where the 1,252,316 gates before mapping came from. The beat is now
   sliced out of every link first (``beat_rows``), so each bank selects one
   row.
+- ``rsf_input_buffer``, window selects. The start table was read at
+  ``phase_i + 1`` for the reads of the cycle and at ``phase_i + 2`` for the
+  groups closed to writes, so ``phase_i`` (440 ps input budget) went through
+  a four-way select into the group availability of the write placement and
+  from there into every placement register and the written-cell counter.
+  The phase steps by one every cycle, so both selects are now one-hot
+  registers decoded a cycle ahead (``a_window_ahead``). They are not valid in
+  the first cycle after reset, when the start table is still empty. The test
+  input ``write_hold_i`` enters the same availability, so it is registered
+  too and acts one cycle later.
+- ``rsf_input_buffer``, written-cell counter. The cells placed in a cycle are
+  counted from the registered movers a cycle later, when they are linked,
+  and added to ``u_written_count`` then, which takes the popcount and the
+  32-bit adder off the placement. A register read adds the step in flight
+  with saturation, and a clear empties the counter and keeps that step, so
+  CELLS_WRITTEN reads as before.
+- ``rsf_input_buffer_write``, unclaimed rows. Each group's count of
+  unclaimed rows was updated by an adder behind the group's write grant. Both
+  results, with and without a claimed row, are now formed from the register
+  and the freed row, and the grant only selects one.
+- ``rsf_input_buffer_plan``. The plan is split into its stages,
+  ``rsf_input_buffer_plan_items`` (stage 1) and
+  ``rsf_input_buffer_plan_accept`` (stage 2). The OM drop count and the
+  credit are formed after their registers, from the registered drop flags
+  and the registered request and acceptance counts, so the popcount and the
+  subtraction leave the stage 2 acceptance. The multicast starts per group
+  are summed in stage 2 from the registered heads instead of in stage 1,
+  where they waited on the copies of both classes. A bulk item with fewer
+  than ``BANKS_PER_GROUP - NUM_CLASSES`` items ahead of it always finds a
+  start, because each class adds at most one multicast start, so the first
+  two items are accepted without waiting for their count
+  (``a_bulk_start_placed``).
 - ``rsf_input_buffer_queue``. Each tail index was
   ``(index + tail_removed) % TAIL_CELLS`` with a 32-bit sum and
   ``TAIL_CELLS = 24``, 432 remainders by 24 in one buffer. The sum never
