@@ -444,19 +444,20 @@ show a submodule's own paths where the whole run is pessimistic or old.
      - +36.5
      - ``scripts/synth BUILD rsf_input_buffer_plan``
    * - ``rsf_input_buffer_write``
-     - 114,634
-     - 15,148.3
-     - -608.2
-     - +39.7
+     - 114,522
+     - 15,148.6
+     - -288.6
+     - +37.8
      - ``scripts/synth BUILD rsf_input_buffer_write``
 
-The write placement row is from the RTL before the written count was taken
-from the linked movers and before the unclaimed-row select. Alone, every
-input of the placement carries the 440 ps input budget and ``written_o`` the
-output budget, so its worst path, from ``tail_open_i`` to ``written_o``
-(-608.2 ps), ends in a register inside the whole buffer, and ``tail_open_i``
-comes from registers of the queues there. A second OpenSTA pass on the same
-netlist gave the worst slack from each input to any endpoint:
+Alone, every input of the write placement carries the 440 ps input budget.
+Its worst path runs from ``cell_meta_i`` through the placement into the
+unclaimed-row counts (``open_rows_o``). The run before the written count was
+taken from the linked movers and before the unclaimed-row select gave
+114,634 cells and -608.2 ps, from ``tail_open_i`` to ``written_o``, which
+carries the output budget alone and ends in a register inside the whole
+buffer. A second OpenSTA pass on that netlist gave the worst slack from each
+input to any endpoint:
 
 .. list-table::
    :header-rows: 1
@@ -490,8 +491,8 @@ netlist gave the worst slack from each input to any endpoint:
 registered. ``cell_meta_i`` is the meta of ``cell_i``, a port of the whole
 buffer with the 440 ps budget, and it reaches the same placement as
 ``tail_open_i``. Its paths into the placement registers (the unclaimed-row
-counts, worst -314.3 ps from ``tail_open_i`` in the run above) are the next
-candidates in the whole buffer.
+counts, -288.6 ps in the current run) are the next candidates in the whole
+buffer, where ``tail_open_i`` comes from registers of the queues.
 
 The packet units were run from the packet file list on the current RTL.
 
