@@ -346,10 +346,16 @@ worst paths now run from ``phase_i`` (440 ps input budget) into the
 written-cell counter (``u_written_count``), and the plan stage no longer
 holds the worst group.
 
-The window selects, the written-cell counter and the plan stage have changed
-since (see "RTL changes for synthesis and timing"), and the whole buffer has
-not yet been timed on that RTL. The rows above describe the RTL before
-those changes.
+With the window selects, the written-cell counter, the write placement and
+the plan stage changed as listed under "RTL changes for synthesis and
+timing", the same command gave 735,919 cells (148 macros), 213,258.1 um2,
+-321.6 ps of setup slack and -1.5 ps of hold slack. Synthesis took 33
+minutes of wall time at a 2.4 GB peak. The paths from ``phase_i`` no longer
+fail. The worst paths now run from ``cell_i`` (the cell meta, 440 ps input
+budget) through the write placement into the unclaimed-row counts of
+``u_write``, which is the path the write placement shows alone. The worst
+hold path is still a bank macro data pin fed from ``stage2_q`` of
+``u_banks``.
 
 The output buffer was synthesized whole with the kept hierarchy and the
 flow's area script, on the RTL before the unpacked row arrays and the tag-first CRC of the link block. Synthesis
