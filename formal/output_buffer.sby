@@ -15,8 +15,8 @@ reuse: depth 18
 smtbmc yices
 
 [script]
-rows: read_slang -D SYNTHESIS rsf_pkg.sv rsf_ram_1r1w.sv rsf_counter.sv rsf_reg_window.sv rsf_ram_sp.sv rsf_output_buffer_link.sv rsf_output_buffer_free_list.sv rsf_output_buffer_queue.sv rsf_output_buffer_place.sv rsf_output_buffer_read_plan.sv rsf_output_buffer_occupancy.sv rsf_output_buffer_refs.sv rsf_output_buffer_order.sv rsf_ram_inject.sv rsf_output_buffer_inject.sv rsf_output_buffer_regs.sv rsf_output_buffer_tx.sv rsf_output_buffer.sv rsf_slot_timer.sv rsf_output_buffer_sva.sv rsf_output_buffer_refs_sva.sv rsf_free_list_sva.sv rsf_output_buffer_fv.sv --top rsf_output_buffer_fv
-reuse: read_slang -D SYNTHESIS rsf_pkg.sv rsf_ram_1r1w.sv rsf_counter.sv rsf_reg_window.sv rsf_ram_sp.sv rsf_output_buffer_link.sv rsf_output_buffer_free_list.sv rsf_output_buffer_queue.sv rsf_output_buffer_place.sv rsf_output_buffer_read_plan.sv rsf_output_buffer_occupancy.sv rsf_output_buffer_refs.sv rsf_output_buffer_order.sv rsf_ram_inject.sv rsf_output_buffer_inject.sv rsf_output_buffer_regs.sv rsf_output_buffer_tx.sv rsf_output_buffer.sv rsf_slot_timer.sv rsf_output_buffer_sva.sv rsf_output_buffer_refs_sva.sv rsf_free_list_sva.sv rsf_output_buffer_fv.sv --top rsf_output_buffer_fv
+rows: read_slang -D SYNTHESIS rsf_pkg.sv rsf_ram_1r1w.sv rsf_counter.sv rsf_reg_window.sv rsf_ram_sp.sv rsf_output_buffer_link.sv rsf_output_buffer_free_list.sv rsf_output_buffer_queue.sv rsf_output_buffer_place.sv rsf_output_buffer_read_plan.sv rsf_output_buffer_occupancy.sv rsf_output_buffer_refs.sv rsf_output_buffer_order.sv rsf_ram_inject.sv rsf_output_buffer_inject.sv rsf_output_buffer_regs.sv rsf_output_buffer_tx.sv rsf_output_buffer_input.sv rsf_output_buffer_events.sv rsf_output_buffer.sv rsf_slot_timer.sv rsf_output_buffer_sva.sv rsf_output_buffer_refs_sva.sv rsf_free_list_sva.sv rsf_output_buffer_fv.sv --top rsf_output_buffer_fv
+reuse: read_slang -D SYNTHESIS rsf_pkg.sv rsf_ram_1r1w.sv rsf_counter.sv rsf_reg_window.sv rsf_ram_sp.sv rsf_output_buffer_link.sv rsf_output_buffer_free_list.sv rsf_output_buffer_queue.sv rsf_output_buffer_place.sv rsf_output_buffer_read_plan.sv rsf_output_buffer_occupancy.sv rsf_output_buffer_refs.sv rsf_output_buffer_order.sv rsf_ram_inject.sv rsf_output_buffer_inject.sv rsf_output_buffer_regs.sv rsf_output_buffer_tx.sv rsf_output_buffer_input.sv rsf_output_buffer_events.sv rsf_output_buffer.sv rsf_slot_timer.sv rsf_output_buffer_sva.sv rsf_output_buffer_refs_sva.sv rsf_free_list_sva.sv rsf_output_buffer_fv.sv --top rsf_output_buffer_fv
 refs: read_slang -D SYNTHESIS rsf_pkg.sv rsf_ram_1r1w.sv rsf_output_buffer_refs.sv rsf_output_buffer_refs_sva.sv rsf_output_buffer_refs_fv.sv --top rsf_output_buffer_refs_fv
 rows: prep -top rsf_output_buffer_fv
 reuse: prep -top rsf_output_buffer_fv
@@ -42,6 +42,8 @@ cut/rsf_output_buffer_link.sv
 ../rtl/om/rsf_output_buffer_inject.sv
 ../rtl/om/rsf_output_buffer_regs.sv
 cut/rsf_output_buffer_tx.sv
+../rtl/om/rsf_output_buffer_input.sv
+../rtl/om/rsf_output_buffer_events.sv
 ../rtl/om/rsf_output_buffer.sv
 ../rtl/top/rsf_slot_timer.sv
 rsf_output_buffer_sva.sv

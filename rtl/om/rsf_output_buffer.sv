@@ -70,122 +70,51 @@ module rsf_output_buffer
     logic                  cls;
   } start_t;
 
-  // ---------------------------------------------------------------- SLOT PARITY
-  logic slot_parity_q;
-  logic frozen_q;
+  logic frozen_q;  // set by the first parity error
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      slot_parity_q <= 1'b0;
-    end else if (phase_i == 2'd3) begin
-      slot_parity_q <= !slot_parity_q;
-    end
-  end
+  // ---------------------------------------------------------------- INPUT STAGE
+  localparam int unsigned GAP_W = SEQ_W + $clog2(K + 1);
 
-  // ---------------------------------------------------------------- INPUT LINKS
-  logic [ROW_W-1:0] link_rows[LINK_SLOTS][2*BEATS];  // rows of links past L stay zero
+  logic slot_parity;
+  logic [ROW_W-1:0] link_rows[LINK_SLOTS][2*BEATS];
   logic [L-1:0] present;
   logic [L-1:0] good;
   logic [L-1:0] crc_drop;
   logic [L-1:0] wrong_om;
   logic [L-1:0] link_error;
-  rsf_tag_t link_tag[L];
-  logic [L-1:0][N-1:0] link_ports;
-  logic [L-1:0] link_cls;
-  logic [L-1:0] link_mcast;
+  logic links_idle;
   logic [LINK_SLOTS-1:0] good_by_number;
   logic [LINK_SLOTS-1:0] cls_by_number;
   logic [LINK_SLOTS-1:0] mcast_by_number;
   logic [LINK_SLOTS-1:0][N-1:0] ports_by_number;
-
-  assign good_by_number  = LINK_SLOTS'(good);
-  assign cls_by_number   = LINK_SLOTS'(link_cls);
-  assign mcast_by_number = LINK_SLOTS'(link_mcast);
-  assign ports_by_number = (LINK_SLOTS * N)'(link_ports);
-
-  for (genvar l = 0; l < L; l++) begin : g_link
-    rsf_output_buffer_link #(
-        .CFG(CFG)
-    ) u_link (
-        .clk_i        (clk_i),
-        .rst_ni       (rst_ni),
-        .om_index_i   (om_index_i),
-        .link_index_i (LINK_W'(l)),
-        .phase_i      (phase_i),
-        .slot_parity_i(slot_parity_q),
-        .link_i       (link_i[l]),
-        .rows_o       (link_rows[l]),
-        .present_o    (present[l]),
-        .good_o       (good[l]),
-        .crc_drop_o   (crc_drop[l]),
-        .wrong_om_o   (wrong_om[l]),
-        .link_error_o (link_error[l])
-    );
-
-    // Beat 0 of the cell in its write window sits in the buffer of the current slot parity.
-    assign link_tag[l]   = link_rows[l][{slot_parity_q, 2'd0}][BEAT_W+:SIDE_W];
-    assign link_cls[l]   = link_tag[l].cls;
-    assign link_mcast[l] = link_tag[l].mcast;
-    assign link_ports[l] = link_tag[l].dest_ports[N-1:0];
-  end
-
-  for (genvar l = L; l < LINK_SLOTS; l++) begin : g_no_link
-    for (genvar r = 0; r < 2 * BEATS; r++) begin : g_row
-      assign link_rows[l][r] = '0;
-    end
-  end
-
-  // ---------------------------------------------------------------- MULTICAST ORDER
-  // Copies come only on direct links, so each link checks the source ports of its own IM.
-  logic [K-1:0] order_lost;
-  logic [K-1:0][SEQ_W-1:0] order_lost_count;
   logic [K-1:0] order_reordered;
   logic [K-1:0] order_resync;
+  logic [GAP_W-1:0] gap_total;
 
-  for (genvar l = 0; l < K; l++) begin : g_order
-    rsf_output_buffer_order #(
-        .CFG(CFG)
-    ) u_order (
-        .clk_i       (clk_i),
-        .rst_ni      (rst_ni),
-        .phase_i     (phase_i),
-        .check_i     (good[l] && link_mcast[l]),
-        .tag_i       (link_tag[l]),
-        .lost_o      (order_lost[l]),
-        .lost_count_o(order_lost_count[l]),
-        .reordered_o (order_reordered[l]),
-        .resync_o    (order_resync[l])
-    );
-  end
-
-  // The gaps of one slot are summed over two phases to keep each stage to two adders.
-  localparam int unsigned PAIRS = (K + 1) / 2;
-  localparam int unsigned GAP_W = SEQ_W + $clog2(K + 1);
-
-  logic [PAIRS-1:0][GAP_W-1:0] gap_pair_q;
-  logic [GAP_W-1:0] gap_total_q;
-  logic unused_order_lost;
-
-  assign unused_order_lost = ^order_lost;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      gap_pair_q  <= '0;
-      gap_total_q <= '0;
-    end else begin
-      for (int pair = 0; pair < PAIRS; pair++) begin
-        gap_pair_q[pair] <= GAP_W'(order_lost_count[2*pair])
-            + ((2 * pair + 1 < K) ? GAP_W'(order_lost_count[2*pair+1]) : '0);
-      end
-      gap_total_q <= '0;
-      if (phase_i == 2'd3) begin
-        logic [GAP_W-1:0] total;
-        total = '0;
-        for (int pair = 0; pair < PAIRS; pair++) total += gap_pair_q[pair];
-        gap_total_q <= total;
-      end
-    end
-  end
+  rsf_output_buffer_input #(
+      .CFG(CFG)
+  ) u_input (
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .om_index_i       (om_index_i),
+      .phase_i          (phase_i),
+      .link_i           (link_i),
+      .slot_parity_o    (slot_parity),
+      .link_rows_o      (link_rows),
+      .present_o        (present),
+      .good_o           (good),
+      .crc_drop_o       (crc_drop),
+      .wrong_om_o       (wrong_om),
+      .link_error_o     (link_error),
+      .links_idle_o     (links_idle),
+      .good_by_number_o (good_by_number),
+      .cls_by_number_o  (cls_by_number),
+      .mcast_by_number_o(mcast_by_number),
+      .ports_by_number_o(ports_by_number),
+      .reordered_o      (order_reordered),
+      .resync_o         (order_resync),
+      .gap_total_o      (gap_total)
+  );
 
   // ---------------------------------------------------------------- QUEUES
   logic [N-1:0][NUM_CLASSES-1:0][G-1:0] append;
@@ -422,7 +351,7 @@ module rsf_output_buffer
             write: 1'b1,
             row: row_head[g],
             link: link,
-            buffer: slot_parity_q,
+            buffer: slot_parity,
             port: '0,
             slot: '0,
             cls: cls_by_number[link]
@@ -510,7 +439,7 @@ module rsf_output_buffer
       write_cls[g] = cls_by_number[link];
       write_mcast[g] = mcast_by_number[link];
       write_copies[g] = REF_W'($countones(write_ports[g]));
-      write_word[g] = link_rows[link][{slot_parity_q, 2'd0}][ROW_DATA_W-1:0];
+      write_word[g] = link_rows[link][{slot_parity, 2'd0}][ROW_DATA_W-1:0];
       write_flip[g] = row_flip[g][1:0];
       for (int p = 0; p < N; p++) begin
         for (int c = 0; c < NUM_CLASSES; c++) begin
@@ -647,14 +576,9 @@ module rsf_output_buffer
   logic [CELL_COUNT_W+3:0] rows_accounted;
   logic [CELL_COUNT_W:0] rows_in_use;
   logic [CELL_COUNT_W-1:0] transmit_cells;
-  logic links_idle;
 
   always_comb begin
     for (int g = 0; g < G; g++) read_cls[g] = PACKET ? start_cls[g] : active_read_q[g][phase_i].cls;
-    links_idle = present == '0 && good == '0;
-    for (int l = 0; l < L; l++) begin
-      if (link_i[l].kind != LINK_IDLE) links_idle = 1'b0;
-    end
   end
 
   rsf_output_buffer_occupancy #(
@@ -707,96 +631,38 @@ module rsf_output_buffer
     end
   end
 
-  // ---------------------------------------------------------------- EVENTS
-  localparam int unsigned INC_W = GAP_W;
-
-  typedef enum int unsigned {
-    CNT_WRITTEN         = 0,
-    CNT_WRONG_OM        = 1,
-    CNT_PLACEMENT       = 2,
-    CNT_CORRECTED       = 3,
-    CNT_ECC_DROP        = 4,
-    CNT_PARITY          = 5,
-    CNT_MCAST_CELLS     = 6,
-    CNT_MCAST_COPIES    = 7,
-    CNT_MCAST_LOST      = 8,
-    CNT_MCAST_REORDERED = 9,
-    CNT_MCAST_RESYNCS   = 10
-  } counter_e;
-
-  localparam int unsigned FIRST_COUNTERS = 6;
-  localparam int unsigned GLOBAL_COUNTERS = 11;
-  localparam int unsigned CRC_BASE = GLOBAL_COUNTERS;
-  localparam int unsigned LINK_BASE = GLOBAL_COUNTERS + L;
-  localparam int unsigned COUNTERS = GLOBAL_COUNTERS + 2 * L;
-
-  logic [COUNTERS-1:0][INC_W-1:0] increment;
-  logic window_start;
-  logic [L-1:0] crc_event;
-
-  assign window_start = phase_i == 2'd0;
-  assign crc_event = window_start ? crc_drop : '0;
-
-  always_comb begin
-    increment = '0;
-    increment[CNT_WRITTEN] = INC_W'($countones(write_start));
-    increment[CNT_WRONG_OM] = window_start ? INC_W'($countones(wrong_om)) : '0;
-    increment[CNT_PLACEMENT] = window_start ? INC_W'($countones(good & ~placed)) : '0;
-    for (int p = 0; p < N; p++) increment[CNT_CORRECTED] += INC_W'(tx_corrected[p]);
-    increment[CNT_ECC_DROP] = INC_W'($countones(tx_drop));
-    increment[CNT_PARITY]   = INC_W'(parity_error && !frozen_q);
-    for (int g = 0; g < G; g++) begin
-      if (write_start[g] && write_mcast[g]) begin
-        increment[CNT_MCAST_CELLS] += INC_W'(1);
-        increment[CNT_MCAST_COPIES] += INC_W'(write_copies[g]);
-      end
-    end
-    increment[CNT_MCAST_LOST] = gap_total_q;
-    increment[CNT_MCAST_REORDERED] = INC_W'($countones(order_reordered));
-    increment[CNT_MCAST_RESYNCS] = INC_W'($countones(order_resync));
-    for (int l = 0; l < L; l++) begin
-      increment[CRC_BASE+l]  = INC_W'(crc_event[l]);
-      increment[LINK_BASE+l] = INC_W'(link_error[l]);
-    end
-  end
-
-  // Error pulses: link bits, then ECC corrected, ECC uncorrectable, fatal and a message bit that
-  // the buffer leaves zero.
-  localparam int unsigned ERR_CORRECTED = MAX_LINKS;
-  localparam int unsigned ERR_UNCORRECTABLE = MAX_LINKS + 1;
-  localparam int unsigned ERR_FATAL = MAX_LINKS + 2;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      err_o <= '0;
-    end else begin
-      err_o                    <= '0;
-      err_o[L-1:0]             <= crc_event | link_error;
-      err_o[ERR_CORRECTED]     <= increment[CNT_CORRECTED] != '0;
-      err_o[ERR_UNCORRECTABLE] <= tx_drop != '0;
-      err_o[ERR_FATAL]         <= parity_error && !frozen_q;
-    end
-  end
-
-  // ---------------------------------------------------------------- REGISTERS
-  rsf_output_buffer_regs #(
-      .CFG            (CFG),
-      .reg_req_t      (reg_req_t),
-      .reg_rsp_t      (reg_rsp_t),
-      .INC_W          (INC_W),
-      .FIRST_COUNTERS (FIRST_COUNTERS),
-      .GLOBAL_COUNTERS(GLOBAL_COUNTERS)
-  ) u_regs (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .increment_i(increment),
-      .free_rows_i(32'(free_rows)),
-      .queued_i   (32'(queued_cells)),
-      .xoff_i     ({22'b0, guard_active, frozen_q, 6'b0, xoff_o}),
-      .accounted_i(32'(accounted)),
-      .transmit_i (32'(transmit_cells)),
-      .reg_req_i  (reg_req_i),
-      .reg_rsp_o  (reg_rsp_o)
+  // ---------------------------------------------------------------- EVENTS AND REGISTERS
+  rsf_output_buffer_events #(
+      .CFG      (CFG),
+      .reg_req_t(reg_req_t),
+      .reg_rsp_t(reg_rsp_t)
+  ) u_events (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .phase_i       (phase_i),
+      .write_start_i (write_start),
+      .write_mcast_i (write_mcast),
+      .write_copies_i(write_copies),
+      .good_i        (good),
+      .placed_i      (placed),
+      .crc_drop_i    (crc_drop),
+      .wrong_om_i    (wrong_om),
+      .link_error_i  (link_error),
+      .corrected_i   (tx_corrected),
+      .drop_i        (tx_drop),
+      .parity_error_i(parity_error),
+      .frozen_i      (frozen_q),
+      .gap_total_i   (gap_total),
+      .reordered_i   (order_reordered),
+      .resync_i      (order_resync),
+      .free_rows_i   (32'(free_rows)),
+      .queued_i      (32'(queued_cells)),
+      .xoff_i        ({22'b0, guard_active, frozen_q, 6'b0, xoff_o}),
+      .accounted_i   (32'(accounted)),
+      .transmit_i    (32'(transmit_cells)),
+      .reg_req_i     (reg_req_i),
+      .reg_rsp_o     (reg_rsp_o),
+      .err_o         (err_o)
   );
 
   // ---------------------------------------------------------------- ASSERTIONS
@@ -874,8 +740,6 @@ module rsf_output_buffer
     assert property (!write_start[g] |-> joined == '0);
   end
 
-  a_response_timing :
-  assert property (reg_req_i.valid |=> reg_rsp_o.ready);
   // verilator lint_on SYNCASYNCNET
 `endif
 
