@@ -26,7 +26,11 @@ The RTL is split by job:
    * - module
      - job
    * - ``rsf_output_buffer``
-     - group starts and banks, enqueue, freeze, counter events
+     - group starts and banks, enqueue, freeze
+   * - ``rsf_output_buffer_input``
+     - slot parity, the link blocks, multicast order checks and their gap sum
+   * - ``rsf_output_buffer_events``
+     - counter increments, ``err_o`` and the register block
    * - ``rsf_output_buffer_read_plan``
      - head requests in phase 0, the four reads per group in phase 1, the plan
        and active read windows, reads planned and not yet started
@@ -299,7 +303,12 @@ A read is planned only when the FIFO has a free cell slot, and the slot is
 reserved at the plan. The reserved read always gets its start. Beats are
 SECDED-corrected as they arrive. A cell is offered to the egress port only
 after its beat 3 has been decoded, and a cell with an uncorrectable row is
-dropped there and counted. Corrected rows are counted. Beats go to the egress
+dropped there and counted. Corrected rows are counted, with the single-error
+flags registered after the decoder, so ``ECC_CORRECTED`` and ``err_o`` bit 15
+follow the decode by one cycle. The decoder and the count do not fit into one
+cycle behind the bank read. Each FIFO picks its beats from the bank accesses
+of its port one cycle ahead of the words, so only the word select and the
+decoder remain between the bank read and the FIFO. Beats go to the egress
 port on ``beat_valid``/``beat_ready`` with the tag in ``side`` of beat 0, the
 CRC in ``side[31:0]`` of beat 3 and ``beat_last`` on beat 3.
 
@@ -520,7 +529,7 @@ Error outputs
      - link error or CRC drop on input link l (one pulse when both fall in one
        cycle)
    * - 15
-     - at least one row corrected in the cycle
+     - at least one row corrected, one cycle behind the decode
    * - 16
      - at least one cell dropped for an uncorrectable row
    * - 17

@@ -153,10 +153,10 @@ module rsf_output_buffer
   logic [N-1:0][TX_W-1:0] tx_slot;
   logic [N-1:0] tx_drop;
   logic [N-1:0][TX_W:0] tx_cells;
-  logic [BANKS-1:0] back_valid;
-  logic [BANKS-1:0][PORT_IW-1:0] back_port;
-  logic [BANKS-1:0][TX_W-1:0] back_slot;
-  logic [ROW_W-1:0] back_word[BANKS];
+  logic [BANKS-1:0] bank_read;  // read accesses, their words come a cycle later
+  logic [BANKS-1:0][PORT_IW-1:0] bank_read_port;
+  logic [BANKS-1:0][TX_W-1:0] bank_read_slot;
+  logic [ROW_W-1:0] bank_word[BANKS];
   logic [N-1:0][1:0] tx_corrected;
 
   for (genvar p = 0; p < N; p++) begin : g_tx
@@ -170,10 +170,10 @@ module rsf_output_buffer
         .reserve_i     (reserve[p]),
         .room_o        (tx_room[p]),
         .reserve_slot_o(tx_slot[p]),
-        .bank_valid_i  (back_valid),
-        .bank_port_i   (back_port),
-        .bank_slot_i   (back_slot),
-        .bank_word_i   (back_word),
+        .bank_valid_i  (bank_read),
+        .bank_port_i   (bank_read_port),
+        .bank_slot_i   (bank_read_slot),
+        .bank_word_i   (bank_word),
         .corrected_o   (tx_corrected[p]),
         .beat_valid_o  (beat_valid_o[p]),
         .beat_ready_i  (beat_ready_i[p]),
@@ -327,11 +327,33 @@ module rsf_output_buffer
       .placed_o    (placed)
   );
 
+  // ---------------------------------------------------------------- PLACED WRITES BY PHASE
+  // The tags of the writes placed for every phase are looked up before the phase select, so the
+  // late phase_i only picks one of four results for the starts, appends and counts.
+  logic [SLOT_CYCLES-1:0][G-1:0] phase_write;  // placed on a good cell
+  logic [SLOT_CYCLES-1:0][G-1:0][N-1:0] phase_ports;
+  logic [SLOT_CYCLES-1:0][G-1:0] phase_cls;
+  logic [SLOT_CYCLES-1:0][G-1:0] phase_mcast;
+  logic [SLOT_CYCLES-1:0][G-1:0][REF_W-1:0] phase_copies;
+
+  always_comb begin
+    for (int cycle = 0; cycle < SLOT_CYCLES; cycle++) begin
+      for (int g = 0; g < G; g++) begin
+        logic [LINK_W-1:0] link;
+        link = place_link[cycle][g];
+        phase_write[cycle][g] = place_write[cycle][g] && good_by_number[link];
+        phase_ports[cycle][g] = ports_by_number[link];
+        phase_cls[cycle][g] = cls_by_number[link];
+        phase_mcast[cycle][g] = mcast_by_number[link];
+        phase_copies[cycle][g] = REF_W'($countones(ports_by_number[link]));
+      end
+    end
+  end
+
   // ---------------------------------------------------------------- GROUP STARTS AND BANKS
   // A start in cycle t uses bank b of its group in cycle t + b.
   start_t [G-1:0] start;
   start_t [G-1:0][BANKS_PER_GROUP-1:1] history_q;
-  start_t [G-1:0][BANKS_PER_GROUP-1:0] back_q;
   logic [G-1:0] write_start;
   logic [G-1:0][ROW_W-1:0] row_flip;  // error injection into bank 0
 
@@ -341,7 +363,7 @@ module rsf_output_buffer
       link = place_link[phase_i][g];
       read_start[g] = active_busy_q[g][phase_i];
       freed_row[g] = active_read_q[g][phase_i].row;
-      write_start[g] = place_write[phase_i][g] && good_by_number[link] && !frozen_q;
+      write_start[g] = phase_write[phase_i][g] && !frozen_q;
       row_pop[g] = write_start[g];
       if (read_start[g]) begin
         start[g] = active_read_q[g][phase_i];
@@ -354,7 +376,7 @@ module rsf_output_buffer
             buffer: slot_parity,
             port: '0,
             slot: '0,
-            cls: cls_by_number[link]
+            cls: phase_cls[phase_i][g]
         };
       end
     end
@@ -363,13 +385,10 @@ module rsf_output_buffer
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       history_q <= '0;
-      back_q    <= '0;
     end else begin
       for (int g = 0; g < G; g++) begin
         history_q[g][1] <= start[g];
         for (int b = 2; b < BANKS_PER_GROUP; b++) history_q[g][b] <= history_q[g][b-1];
-        back_q[g][0] <= start[g];
-        for (int b = 1; b < BANKS_PER_GROUP; b++) back_q[g][b] <= history_q[g][b];
       end
     end
   end
@@ -399,7 +418,7 @@ module rsf_output_buffer
         assign access = history_q[g][b];
       end
 
-      assign unused_access = ^{access.port, access.slot, access.cls};
+      assign unused_access = access.cls;
       assign write_row = access.buffer ? beat_rows[BEATS+b][access.link] : beat_rows[b][access.link];
 
       rsf_ram_sp #(
@@ -411,12 +430,12 @@ module rsf_output_buffer
           .we_i   (access.write),
           .addr_i (access.row),
           .wdata_i(write_row ^ ((b == 0) ? row_flip[g] : '0)),
-          .rdata_o(back_word[g*BANKS_PER_GROUP+b])
+          .rdata_o(bank_word[g*BANKS_PER_GROUP+b])
       );
 
-      assign back_valid[g*BANKS_PER_GROUP+b] = back_q[g][b].valid && !back_q[g][b].write;
-      assign back_port[g*BANKS_PER_GROUP+b]  = back_q[g][b].port;
-      assign back_slot[g*BANKS_PER_GROUP+b]  = back_q[g][b].slot;
+      assign bank_read[g*BANKS_PER_GROUP+b]      = access.valid && !access.write;
+      assign bank_read_port[g*BANKS_PER_GROUP+b] = access.port;
+      assign bank_read_slot[g*BANKS_PER_GROUP+b] = access.slot;
     end
   end
 
@@ -435,10 +454,10 @@ module rsf_output_buffer
       logic [LINK_W-1:0] link;
       link = place_link[phase_i][g];
       append_addr[g] = {GROUP_IW'(g), row_head[g]};
-      write_ports[g] = ports_by_number[link];
-      write_cls[g] = cls_by_number[link];
-      write_mcast[g] = mcast_by_number[link];
-      write_copies[g] = REF_W'($countones(write_ports[g]));
+      write_ports[g] = phase_ports[phase_i][g];
+      write_cls[g] = phase_cls[phase_i][g];
+      write_mcast[g] = phase_mcast[phase_i][g];
+      write_copies[g] = phase_copies[phase_i][g];
       write_word[g] = link_rows[link][{slot_parity, 2'd0}][ROW_DATA_W-1:0];
       write_flip[g] = row_flip[g][1:0];
       for (int p = 0; p < N; p++) begin

@@ -56,21 +56,38 @@ module rsf_output_buffer_queue
   logic [CELL_COUNT_W-1:0] count_q;
 
   // ---------------------------------------------------------------- APPEND
-  entry_t merged[2**(FILL_W+1)];  // sized to the append position, the top half is never used
+  // Each append lands at the tail fill plus the number of appends below it. The positions are
+  // counted side by side and every entry is picked with an AND-OR, because a chain of eight
+  // position increments sat on the path from the link select to the head page.
+  localparam int unsigned MERGED = 2 * PAGE_CELLS;
+  localparam int unsigned POSITION_W = FILL_W + 1;
+
+  entry_t merged[MERGED];
   logic [APPEND_W-1:0] appended;
   logic complete;
   page_t completed_page;
   page_t overflow_page;
+  logic [APPENDS-1:0][POSITION_W-1:0] append_position;
+  entry_t append_entry[APPENDS];
 
   always_comb begin
-    logic [FILL_W:0] position;
-    for (int e = 0; e < 2 ** (FILL_W + 1); e++) merged[e] = (e < PAGE_CELLS) ? tail_q[e%PAGE_CELLS] : '0;
-    position = {1'b0, tail_fill_q};
     for (int a = 0; a < APPENDS; a++) begin
-      if (append_i[a]) begin
-        merged[position] = {^append_addr_i[a] ^ append_flip_i[a], append_addr_i[a]};
-        position = position + 1'b1;
+      logic [APPENDS-1:0] below;
+      below = (APPENDS'(1) << a) - APPENDS'(1);
+      append_position[a] = POSITION_W'(tail_fill_q) + POSITION_W'($countones(append_i & below));
+      append_entry[a] = {^append_addr_i[a] ^ append_flip_i[a], append_addr_i[a]};
+    end
+    for (int e = 0; e < MERGED; e++) begin
+      logic taken;
+      taken = 1'b0;
+      merged[e] = '0;
+      for (int a = 0; a < APPENDS; a++) begin
+        if (append_i[a] && 32'(append_position[a]) == e) begin
+          taken = 1'b1;
+          merged[e] |= append_entry[a];
+        end
       end
+      if (!taken && e < PAGE_CELLS) merged[e] = tail_q[e%PAGE_CELLS];
     end
     appended = APPEND_W'($countones(append_i));
     complete = 32'(tail_fill_q) + 32'(appended) >= PAGE_CELLS;

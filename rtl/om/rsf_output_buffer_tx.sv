@@ -9,23 +9,23 @@ module rsf_output_buffer_tx
     localparam int unsigned TX_W     = $clog2(TX_CELLS),
     localparam int unsigned LPORT_IW = $clog2(CFG.ports_per_module)
 ) (
-    input  logic                            clk_i,
-    input  logic                            rst_ni,
-    input  logic                            reserve_i,
-    output logic                            room_o,
-    output logic [  TX_W-1:0]               reserve_slot_o,
-    input  logic [ BANKS-1:0]               bank_valid_i,    // bank b of group g at g*4 + b
-    input  logic [ BANKS-1:0][LPORT_IW-1:0] bank_port_i,
-    input  logic [ BANKS-1:0][    TX_W-1:0] bank_slot_i,
-    input  logic [   ROW_W-1:0]             bank_word_i [BANKS],  // as read, before correction
-    output logic [       1:0]               corrected_o,
-    output logic                            beat_valid_o,
-    input  logic                            beat_ready_i,
-    output logic [BEAT_W-1:0]               beat_data_o,
-    output logic [SIDE_W-1:0]               beat_side_o,
-    output logic                            beat_last_o,
-    output logic                            drop_o,
-    output logic [    TX_W:0]               cells_o
+    input logic clk_i,
+    input logic rst_ni,
+    input logic reserve_i,
+    output logic room_o,
+    output logic [TX_W-1:0] reserve_slot_o,
+    input logic [BANKS-1:0] bank_valid_i,  // accesses, bank b of group g at g*4 + b
+    input logic [BANKS-1:0][LPORT_IW-1:0] bank_port_i,
+    input logic [BANKS-1:0][TX_W-1:0] bank_slot_i,
+    input logic [ROW_W-1:0] bank_word_i[BANKS],  // a cycle after the access
+    output logic [1:0] corrected_o,
+    output logic beat_valid_o,
+    input logic beat_ready_i,
+    output logic [BEAT_W-1:0] beat_data_o,
+    output logic [SIDE_W-1:0] beat_side_o,
+    output logic beat_last_o,
+    output logic drop_o,
+    output logic [TX_W:0] cells_o
 );
 
   // Kept as its own model class so the simulator builds it once for all instances.
@@ -49,14 +49,9 @@ module rsf_output_buffer_tx
   logic [1:0] beat_q;
   logic [TX_W:0] cells_q;
 
-  logic [BANKS-1:0] mine;
   logic sending;
   logic drop_head;
   logic release_head;
-
-  for (genvar b = 0; b < BANKS; b++) begin : g_mine
-    assign mine[b] = bank_valid_i[b] && 32'(bank_port_i[b]) == PORT;
-  end
 
   // A cell whose last beat leaves in this cycle already makes room.
   assign room_o = state_q[reserve_q] == SLOT_FREE || (release_head && send_q == reserve_q);
@@ -71,35 +66,77 @@ module rsf_output_buffer_tx
   assign drop_o = drop_head;
   assign cells_o = cells_q;
 
-  // ---------------------------------------------------------------- DECODE
-  // Two reads of one port can overlap by up to three cycles, so a cycle can bring two beats,
-  // which are picked out of all banks and corrected here.
-  localparam int unsigned BANK_IW = $clog2(BANKS);
+  // ---------------------------------------------------------------- LANES
+  // Two reads of one port can overlap by up to three cycles, so a cycle can bring two beats.
+  // The lanes are picked from the bank accesses and registered, so the words they select come
+  // out of the banks a cycle later through a one-hot AND-OR, and the pick stays off the
+  // decoder path.
   localparam int unsigned BEAT_LANES = 2;
 
-  logic [BEAT_LANES-1:0] lane_valid;
-  logic [BEAT_LANES-1:0][BANK_IW-1:0] lane_bank;
-  logic [BEAT_LANES-1:0][ROW_DATA_W-1:0] lane_row;
-  logic [BEAT_LANES-1:0] lane_single;
-  logic [BEAT_LANES-1:0] lane_double;
+  logic [BANKS-1:0] mine;
+  logic [BEAT_LANES-1:0] pick_valid;
+  logic [BEAT_LANES-1:0][BANKS-1:0] pick_select;
+  logic [BEAT_LANES-1:0][TX_W-1:0] pick_slot;
+  logic [BEAT_LANES-1:0][1:0] pick_beat;
+  logic [BEAT_LANES-1:0] lane_valid_q;
+  logic [BEAT_LANES-1:0][BANKS-1:0] lane_select_q;
+  logic [BEAT_LANES-1:0][TX_W-1:0] lane_slot_q;
+  logic [BEAT_LANES-1:0][1:0] lane_beat_q;
 
+  for (genvar b = 0; b < BANKS; b++) begin : g_mine
+    assign mine[b] = bank_valid_i[b] && 32'(bank_port_i[b]) == PORT;
+  end
+
+  // Each lane takes the lowest bank left.
   always_comb begin
     logic [BANKS-1:0] left;
     left = mine;
     for (int lane = 0; lane < BEAT_LANES; lane++) begin
-      lane_valid[lane] = left != '0;
-      lane_bank[lane]  = '0;
-      for (int b = BANKS - 1; b >= 0; b--) begin
-        if (left[b]) lane_bank[lane] = BANK_IW'(b);
+      pick_valid[lane]  = left != '0;
+      pick_select[lane] = left & (~left + BANKS'(1));
+      pick_slot[lane]   = '0;
+      pick_beat[lane]   = '0;
+      for (int b = 0; b < BANKS; b++) begin
+        if (pick_select[lane][b]) begin
+          pick_slot[lane] |= bank_slot_i[b];
+          pick_beat[lane] |= 2'(b % BANKS_PER_GROUP);
+        end
       end
-      left[lane_bank[lane]] = 1'b0;
+      left &= ~pick_select[lane];
     end
   end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      lane_valid_q  <= '0;
+      lane_select_q <= '0;
+      lane_slot_q   <= '0;
+      lane_beat_q   <= '0;
+    end else begin
+      lane_valid_q  <= pick_valid;
+      lane_select_q <= pick_select;
+      lane_slot_q   <= pick_slot;
+      lane_beat_q   <= pick_beat;
+    end
+  end
+
+  // ---------------------------------------------------------------- DECODE
+  // The single-error flags are registered before they are counted, because the decoder and the
+  // count do not fit into one cycle behind the bank read.
+  logic [BEAT_LANES-1:0][ROW_DATA_W-1:0] lane_row;
+  logic [BEAT_LANES-1:0] lane_single;
+  logic [BEAT_LANES-1:0] lane_double;
+  logic [BEAT_LANES-1:0] corrected_q;
 
   for (genvar lane = 0; lane < BEAT_LANES; lane++) begin : g_lane
     logic [ROW_W-1:0] word;
 
-    assign word = bank_word_i[lane_bank[lane]];
+    always_comb begin
+      word = '0;
+      for (int b = 0; b < BANKS; b++) begin
+        word |= bank_word_i[b] & {ROW_W{lane_select_q[lane][b]}};
+      end
+    end
 
     rsf_secded_dec #(
         .DATA_W(ROW_DATA_W)
@@ -112,13 +149,21 @@ module rsf_output_buffer_tx
     );
   end
 
-  assign corrected_o = 2'(lane_valid[0] && lane_single[0]) + 2'(lane_valid[1] && lane_single[1]);
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      corrected_q <= '0;
+    end else begin
+      corrected_q <= lane_valid_q & lane_single;
+    end
+  end
+
+  assign corrected_o = 2'(corrected_q[0]) + 2'(corrected_q[1]);
 
   // ---------------------------------------------------------------- STORE
   always_ff @(posedge clk_i) begin
     for (int lane = 0; lane < BEAT_LANES; lane++) begin
-      if (lane_valid[lane]) begin
-        store_q[bank_slot_i[lane_bank[lane]]][lane_bank[lane][1:0]] <= lane_row[lane];
+      if (lane_valid_q[lane]) begin
+        store_q[lane_slot_q[lane]][lane_beat_q[lane]] <= lane_row[lane];
       end
     end
   end
@@ -134,14 +179,14 @@ module rsf_output_buffer_tx
       cells_q   <= '0;
     end else begin
       for (int lane = 0; lane < BEAT_LANES; lane++) begin
-        if (lane_valid[lane]) begin
+        if (lane_valid_q[lane]) begin
           logic [TX_W-1:0] slot;
-          slot = bank_slot_i[lane_bank[lane]];
+          slot = lane_slot_q[lane];
           if (lane_double[lane]) begin
             bad_q[slot] <= 1'b1;
           end
           // Beat 3 is the last of a read, so it settles the cell.
-          if (lane_bank[lane][1:0] == LAST_BEAT) begin
+          if (lane_beat_q[lane] == LAST_BEAT) begin
             state_q[slot] <= (bad_q[slot] || lane_double[lane]) ? SLOT_DROP : SLOT_READY;
           end
         end
@@ -171,9 +216,11 @@ module rsf_output_buffer_tx
   assert property (reserve_i |-> room_o);
   a_cells_bound :
   assert property (32'(cells_q) <= TX_CELLS);
-  for (genvar b = 0; b < BANKS; b++) begin : g_bank_checks
+  for (genvar lane = 0; lane < BEAT_LANES; lane++) begin : g_lane_checks
     a_beat_to_reserved :
-    assert property (mine[b] |-> state_q[bank_slot_i[b]] == SLOT_RESERVED);
+    assert property (lane_valid_q[lane] |-> state_q[lane_slot_q[lane]] == SLOT_RESERVED);
+    a_one_bank_a_lane :
+    assert property ($onehot0(lane_select_q[lane]) && lane_valid_q[lane] == |lane_select_q[lane]);
   end
   a_two_beats_at_most :
   assert property ($countones(mine) <= 2);
