@@ -48,7 +48,8 @@ set by the caller.
   submodule is still mapped once per instance. Submodules under 1,000 NAND2
   equivalents are flattened into their parent (``SYNTH_MINIMUM_KEEP_SIZE``).
 - The same four modules map with ``syn/abc_large.script`` instead of the
-  flow's scripts. Both flow scripts start with a choice pass over the whole
+  flow's scripts, and so do the input buffer's plan stage and the output
+  buffer's transmit FIFO when they are run alone. Both flow scripts start with a choice pass over the whole
   network (``dch``), which took ABC to 8.7 GB on the output buffer's top
   module of 340,301 gates, and the speed script spent more than 16 minutes
   on one 56,000-gate transmit FIFO (``rsf_output_buffer_tx``) without
@@ -432,6 +433,12 @@ show a submodule's own paths where the whole run is pessimistic or old.
      - +229.5
      - +53.3
      - ``scripts/synth BUILD rsf_output_buffer_occupancy``
+   * - ``rsf_output_buffer_tx``
+     - 57,151
+     - 7,152.9
+     - +705.1
+     - +39.4
+     - ``scripts/synth BUILD rsf_output_buffer_tx``
    * - ``rsf_input_buffer_plan``
      - 59,848
      - 6,473.2
@@ -512,6 +519,20 @@ the large ABC script, gave 1,961,620 cells (224 macros), 378,368.1 um2,
 4.4 GB peak. Its worst path is the one of the earlier run, ``back_q``
 through the transmit FIFO and its SECDED decoder into the error counter
 ``u_regs/g_counter[3]``.
+
+Both whole buffers have not yet been timed on the RTL with the transmit FIFO,
+placed-write and append changes described under "RTL changes for synthesis and
+timing". Those runs use the commands above with the same settings
+(``SYNTH_TIMEOUT=7200 SYNTH_MEMORY_LIMIT_GB=10``), and each leaves its
+figures in ``build/syn/MODULE/result`` and its paths in ``sta.log`` next to
+it.
+
+The transmit FIFO row is from the RTL that picks the beats a cycle ahead and
+registers the single-error flags (see "RTL changes for synthesis and
+timing"), mapped with the large ABC script in 11 minutes at a 324 MB peak. Its
+worst path runs from ``bank_word_i`` (440 ps input budget) through the word
+select and the SECDED decoder into ``store_q`` and arrives at 1,486 ps. The
+single-error flags and the pick no longer reach an output in the same cycle.
 
 The occupancy and inject rows are from the current RTL. The occupancy block
 now registers the sum of accounted rows, so the path from ``row_count_i`` to
@@ -623,6 +644,11 @@ Every endpoint with less than 100 ps of setup slack is listed in
   1,477 ps, the decoder at 2,380 ps and the counter at 3,289 ps. The phase
   groups start at the 440 ps input budget.
 
+  Every group of this table and of the packet build below is addressed by an
+  RTL change under "RTL changes for synthesis and timing" (transmit FIFO beat
+  pick and error flags, placed writes, appends). The occupancy block already
+  registers the extra copies. Alone, the transmit FIFO now has +705.1 ps.
+
 - ``rsf_transfer`` failed by 551.9 ps before its single-error flags were
   registered, with 33 endpoints failing, all of them on one path. A bank row enters at ``return_row_i`` behind the 440 ps
   input budget, its SECDED decoder (``g_group[*].g_bank[*].u_decoder``) is
@@ -667,7 +693,8 @@ Every endpoint with less than 100 ps of setup slack is listed in
 RTL changes for synthesis and timing
 ------------------------------------
 
-None of these changes moves a cycle at the ports, so no latency in the
+Apart from the registered single-error flags of the output buffer's transmit
+FIFOs, none of these changes moves a cycle at the ports, so no latency in the
 specification changes.
 
 - ``rsf_transfer``, stamps. The stamp of a link was the stored counter plus
@@ -700,6 +727,24 @@ specification changes.
   This is where the 1,252,316 gates before mapping came from. The beat is now
   sliced out of every link first (``beat_rows``), so each bank selects one
   row.
+- ``rsf_output_buffer_tx``, beat pick and error flags. Each FIFO picked its
+  two lanes out of ``back_q`` with a priority chain over the 32 banks, selected
+  the words with the encoded bank numbers and summed the decoders' single-error
+  flags into the error counter in the same cycle. The lanes are now picked
+  from the bank accesses one cycle ahead and registered as one-hot selects, so
+  ``back_q`` is gone and the word select is an AND-OR. The single-error flags
+  are registered after the decoders, so ``ECC_CORRECTED`` and ``err_o`` bit 15
+  follow the decode by one cycle, as in the transfer stage. Beats and cells
+  reach the FIFO in the same cycle as before.
+- ``rsf_output_buffer``, placed writes. The write start, ports, class and copy
+  count of a group were looked up through ``place_link[phase_i]``, so the late
+  ``phase_i`` ran through the link select and the population count into the
+  queues and counters. They are now looked up for each of the four phases and
+  ``phase_i`` picks one of the four results.
+- ``rsf_output_buffer_queue``, appends. The appends of a cycle were placed in
+  the tail page by a chain of eight position increments. Each append's
+  position is now the tail fill plus the number of appends below it, and
+  every entry is picked with an AND-OR.
 - ``rsf_input_buffer_queue``. Each tail index was
   ``(index + tail_removed) % TAIL_CELLS`` with a 32-bit sum and
   ``TAIL_CELLS = 24``, 432 remainders by 24 in one buffer. The sum never
@@ -739,14 +784,15 @@ Inside the output buffer the submodules count as follows.
    * - submodule
      - per output buffer
    * - ``rsf_output_buffer_link``
-     - 15 (one per link)
+     - 15 (one per link, under ``rsf_output_buffer_input``)
    * - ``rsf_output_buffer_queue``
      - 16 (port and class)
    * - ``rsf_output_buffer_order``, ``rsf_output_buffer_tx``,
        ``rsf_output_buffer_free_list``, ``rsf_output_buffer_refs``
      - 8 each
-   * - ``rsf_output_buffer_place``, ``rsf_output_buffer_inject``,
-       ``rsf_output_buffer_regs``
+   * - ``rsf_output_buffer_input``, ``rsf_output_buffer_events``,
+       ``rsf_output_buffer_place``, ``rsf_output_buffer_inject``,
+       ``rsf_output_buffer_regs`` (under ``rsf_output_buffer_events``)
      - 1 each
 
 With the rows of this note, the cell build comes to 30,507,033 cells and
