@@ -41,7 +41,7 @@ export SIM_JOBS ?= $(JOBS)
 UNITS := $(sort $(notdir $(wildcard dv/unit/*)))
 TOPS  := rsf_fabric rsf_fabric_layout rsf_fabric_pkt rsf_fabric_pkt_layout
 
-.PHONY: all ci lint test targets coverage elab formal model mutants synth clean $(addprefix unit-,$(UNITS)) top top-layout \
+.PHONY: all ci lint test targets coverage elab formal model mutants synth pnr gate clean $(addprefix unit-,$(UNITS)) top top-layout \
         top-pkt top-pkt-layout
 
 all: lint test elab
@@ -188,6 +188,17 @@ model:
 # Needs FLOW_HOME (OpenROAD flow scripts). Per-module limits: SYNTH_TIMEOUT, SYNTH_CORES.
 synth:
 	@scripts/synth $(BUILD)/syn
+
+# ---------------------------------------------------------------- layout
+# Units of the layout build laid out one at a time (PNR_UNITS chooses them), then the
+# gate-level check of the control network netlist.
+PNR_UNITS ?=
+pnr:
+	@scripts/pnr $(BUILD)/pnr $(PNR_UNITS)
+	@scripts/gate_check $(BUILD)/pnr/rsf_control_network
+
+gate:
+	@scripts/gate_check $(BUILD)/pnr/rsf_control_network
 
 # ---------------------------------------------------------------- mutants
 mutants:

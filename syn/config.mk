@@ -8,7 +8,9 @@ RSF_FILE_LIST          ?= rtl/rsf_fabric_layout.f
 RSF_HOME := $(abspath $(dir $(DESIGN_CONFIG))/..)
 
 # SOURCES
-export VERILOG_FILES = $(addprefix $(RSF_HOME)/,$(shell grep -v '^[[:space:]]*$$' $(RSF_HOME)/$(RSF_FILE_LIST))) \
+# A line "-f LIST" of a file list is replaced by the lines of LIST.
+RSF_LIST_FILES = $(shell cd $(RSF_HOME) && awk '$$1 == "-f" { while ((getline line < $$2) > 0) if (line ~ /[^[:space:]]/) print line; next } NF' $(RSF_FILE_LIST))
+export VERILOG_FILES = $(addprefix $(RSF_HOME)/,$(RSF_LIST_FILES)) \
                        $(RSF_HOME)/rtl/common/rsf_ram_sp_asap7.sv \
                        $(RSF_HOME)/rtl/common/rsf_ram_1r1w_asap7.sv
 export VERILOG_DEFINES    = -DRSF_ASAP7_MACROS
@@ -29,6 +31,11 @@ ifeq ($(DESIGN_NAME),rsf_output_buffer_pkt)
   export ABC_AREA           = 1
 endif
 
+# LAYOUT TOP
+ifeq ($(DESIGN_NAME),rsf_fabric_layout)
+  override RSF_FILE_LIST := rtl/rsf_fabric_layout.f
+endif
+
 # SYNTHESIS
 # Arrays outside the RAM wrappers are register files, so slang leaves them as flops instead of
 # inferring memories. Resource sharing is skipped because it only trades timing for area. The
@@ -39,6 +46,13 @@ export SYNTH_SLANG_ARGS      = --no-implicit-memories
 export SYNTH_OPERATIONS_ARGS = -extra-map $(FLOW_HOME)/platforms/common/lcu_kogge_stone.v \
                                -extra-map $(RSF_HOME)/syn/narrow_mod_map.v
 export ADDER_MAP_FILE        =
+
+# UNIT SIZE
+# A unit laid out on its own takes the CFG named by RSF_CFG (RSF_CFG_LAYOUT for the layout
+# build). Without it a unit elaborates at its default, the full size.
+ifneq ($(RSF_CFG),)
+  export SYNTH_SLANG_ARGS += -G CFG=rsf_pkg::$(RSF_CFG)
+endif
 
 # MACROS
 RSF_MACROS = fakeram7_256x256 fakeram7_256x32 fakeram7_256x34 fakeram7_64x256 \
@@ -58,3 +72,8 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export CORE_UTILIZATION ?= 40
 export PLACE_DENSITY    ?= 0.60
 export MACRO_PLACE_HALO  = 2 2
+
+# TIMING REPAIR AND REPORTS
+export PRE_CTS_TCL           = $(RSF_HOME)/syn/hold_buffers.tcl
+export PRE_GLOBAL_ROUTE_TCL  = $(RSF_HOME)/syn/hold_buffers.tcl
+export POST_FINAL_REPORT_TCL = $(RSF_HOME)/syn/final_corners.tcl
