@@ -182,8 +182,8 @@ the same script, the plan stage before its stage-2 changes. The output buffer
 changed after most of its rows were run (it gained a descriptor path,
 ``rsf_output_buffer_desc`` and ``rsf_output_buffer_desc_plan``, and its link
 block changed), so its submodule rows other than occupancy and inject
-describe the previous RTL. The whole input buffer, the transfer stage and
-the egress port were run on the current RTL.
+describe the previous RTL. The whole input buffer, the transfer stage, the
+egress port and the central module were run on the current RTL.
 
 .. list-table::
    :header-rows: 1
@@ -219,9 +219,9 @@ the egress port were run on the current RTL.
      - +36.2
      - ``scripts/synth BUILD rsf_input_arbiter``
    * - ``rsf_central_module``
-     - 74,082
-     - 9,887.7
-     - +361.7
+     - 74,298
+     - 9,910.2
+     - +250.9
      - +35.8
      - ``scripts/synth BUILD rsf_central_module``
    * - ``rsf_control_network``
@@ -749,12 +749,143 @@ Inside the output buffer the submodules count as follows.
        ``rsf_output_buffer_regs``
      - 1 each
 
-With the rows of this note, the cell build comes to 30,507,033 cells and
-6,123,026.7 square microns. The output buffer row is from the RTL before its
-latest changes and gives half of that sum (15,521,808 cells), followed by the
-input buffers (6,338,768) and the transfer stages (4,980,976). The sum is
-worked out by hand from the table rows, because ``scripts/synth`` prints a
-fabric figure only when every unit finishes in one run.
+The fabric sum below takes each module's latest full-size run from this
+note. The revision column names the commit whose RTL the run describes.
+Where the module's RTL changed after that commit, the change is named.
+
+.. list-table::
+   :header-rows: 1
+
+   * - module
+     - instances
+     - cells
+     - area (um2)
+     - setup slack
+     - revision
+   * - ``rsf_output_buffer`` (224 macros)
+     - 8
+     - 1,961,620
+     - 378,368.1
+     - -1,270.0
+     - 630ca22, unchanged since
+   * - ``rsf_input_buffer`` (148 macros)
+     - 8
+     - 724,632
+     - 212,101.8
+     - -868.4
+     - 630ca22, before the plan stage built its read starts by function
+       (70dae14)
+   * - ``rsf_transfer``
+     - 8
+     - 635,210
+     - 86,114.7
+     - +201.3
+     - e2d1994, later changed only for the packet build (202d05f)
+   * - ``rsf_egress_port``
+     - 64
+     - 30,586
+     - 4,332.1
+     - +935.0
+     - 32d3e31, unchanged since
+   * - ``rsf_ingress_port``
+     - 64
+     - 12,732
+     - 1,824.8
+     - +787.7
+     - c9a2dd1, unchanged since
+   * - ``rsf_central_module``
+     - 7
+     - 74,298
+     - 9,910.2
+     - +250.9
+     - 285da6e, current
+   * - ``rsf_input_arbiter``
+     - 8
+     - 14,257
+     - 1,687.5
+     - +299.2
+     - 3e95128, unchanged since
+   * - ``rsf_link_delay``
+     - 64
+     - 1,611
+     - 295.8
+     - +1,628.2
+     - 425b597, unchanged since
+   * - ``rsf_link_inject``
+     - 176
+     - 373
+     - 44.1
+     - +1,169.7
+     - 89f982f, unchanged since
+   * - ``rsf_mcast_table``
+     - 8
+     - 4,106
+     - 11,957.8
+     - +871.5
+     - c9a2dd1, unchanged since
+   * - ``rsf_fault_manager``
+     - 1
+     - 25,919
+     - 3,496.0
+     - +873.3
+     - c9a2dd1, unchanged since
+   * - ``rsf_output_arbiter``
+     - 8
+     - 2,649
+     - 304.9
+     - +450.1
+     - c9a2dd1, unchanged since
+   * - ``rsf_control_network``
+     - 1
+     - 6,821
+     - 1,081.3
+     - +1,207.5
+     - c9a2dd1, unchanged since
+   * - ``rsf_regs``
+     - 1
+     - 3,821
+     - 430.3
+     - +1,296.2
+     - c9a2dd1, unchanged since
+   * - ``rsf_fault_inject``
+     - 1
+     - 1,067
+     - 146.7
+     - +1,130.1
+     - c9a2dd1, unchanged since
+   * - ``rsf_slot_timer``
+     - 1
+     - 74
+     - 12.0
+     - +1,601.7
+     - c9a2dd1, unchanged since
+   * - ``rsf_reset_sync``
+     - 1
+     - 5
+     - 0.9
+     - +1,643.6
+     - c9a2dd1, unchanged since
+
+"Unchanged since" means that neither the module's files nor its submodules'
+have changed after that commit. The package gained constants and types for
+other units in between, which these modules do not use. The central module
+changed after its earlier row (74,082 cells, +361.7 ps) with the unpacked row
+arrays and the tag-first CRC, so we ran it again at full size
+(``scripts/synth BUILD rsf_central_module``, 327 MB peak). Its worst path
+is now 110.8 ps tighter.
+
+The cell build comes to 30,238,689 cells and 6,019,551.4 square microns. The
+output buffers give half of it (15,692,960 cells), followed by the input
+buffers (5,797,056) and the transfer stages (5,081,680). Every module of
+``rtl/rsf_fabric.f`` is either one of the modules above or a submodule of
+one, except the wrappers ``rsf_input_module``, ``rsf_output_module`` and
+``rsf_fabric``, whose glue is not counted. The sum is worked out by hand from
+the table, because ``scripts/synth`` prints ``fabric_sum`` only when every
+unit finishes in one run.
+
+Two modules still miss 2.2 ns at full size: ``rsf_output_buffer`` by
+1,270.0 ps and ``rsf_input_buffer`` by 868.4 ps (its plan stage alone by
+77.5 ps). Every other module meets it with positive hold slack.
 
 Not run
 -------
