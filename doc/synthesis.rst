@@ -887,10 +887,266 @@ Two modules still miss 2.2 ns at full size: ``rsf_output_buffer`` by
 1,270.0 ps and ``rsf_input_buffer`` by 868.4 ps (its plan stage alone by
 77.5 ps). Every other module meets it with positive hold slack.
 
+Layout
+------
+
+The layout build (``rsf_fabric_layout``, 4 modules of 4 ports, 3 central
+modules, 256-cell buffers) is too large for one place-and-route run on our
+machines, so we lay it out unit by unit. Each unit is elaborated with
+``CFG = RSF_CFG_LAYOUT`` and runs through the stock flow with the same
+``syn/config.mk`` and ``syn/constraint.sdc`` as synthesis, so every port has
+its own minimum and maximum delay. ``make pnr`` runs ``scripts/pnr
+build/pnr`` and then the gate-level check below. ``make pnr PNR_UNITS="..."``
+lays out a chosen set.
+
+- ``syn/config.mk`` takes ``RSF_CFG`` and passes it to slang as
+  ``-G CFG=rsf_pkg::RSF_CFG_LAYOUT``. A unit without it elaborates at full
+  size, as in ``make synth``.
+- The flow runs from synthesis to ``finish`` with the fakeram LEFs and
+  libraries, both corners, a macro halo of 2 um and the GDS merge with empty
+  fakeram cells. The core is sized for 40% utilization and placed at 0.60
+  density. Units are flat and use the flow's speed script.
+- ``syn/final_corners.tcl`` runs after the flow's final report. It writes the
+  worst slack and total negative slack of setup and hold at each corner, and
+  whether every net is routed, to ``6_corners.rpt``, together with the worst
+  setup path at WC and hold path at BC. The flow's own report gives only the
+  worse of the two corners.
+- ``scripts/pnr_report`` prints these figures with the area and utilization
+  of the final report, the cell count without fill and tap cells, and the
+  DRC and antenna counts of the detailed router. It fails when a file or a
+  line it reads is missing, and when a unit misses the release rule, in
+  which case it also prints the start and end of the worst paths.
+- Each run is limited to 8 GB of virtual memory (``PNR_MEMORY_LIMIT_GB``),
+  14,400 s of wall time (``PNR_TIMEOUT``) and two cores (``PNR_CORES``). A
+  unit that finished is only reported again on a later call, unless
+  ``PNR_RERUN=1`` is given.
+
+The release rule for a unit is every net routed, no DRC violation after
+detailed routing, and no negative setup or hold slack at either corner, all
+at 2.2 ns.
+
+Hold repair
+~~~~~~~~~~~
+
+The minimum port delays (50 ps) are taken from the ideal clock edge, while a
+flop's clock arrives through the clock tree, so every flop fed straight from
+a port starts with a hold violation of about the tree's insertion delay. In
+the control network, which registers every hop, 431 endpoints started at
+down to -95.2 ps after clock tree synthesis. The flow stops hold repair once
+its buffers reach 20% of the instances, which left -40.8 ps. The layout runs
+therefore raise that limit to 100% (``syn/hold_buffers.tcl``, sourced before
+clock tree synthesis and global routing), and the SDC is left as it is. In
+the fabric the launching flop sits behind the same tree, so these buffers
+overstate the area of a unit laid out alone.
+
+Layout build synthesis
+~~~~~~~~~~~~~~~~~~~~~~
+
+The whole layout top was synthesized first, with the kept hierarchy and the
+large ABC script and 12 GB of memory (``SYNTH_LARGE_TIMEOUT=14400
+SYNTH_LARGE_MEMORY_LIMIT_GB=12 scripts/synth BUILD rsf_fabric_layout``). It
+did not finish. Yosys stopped in the technology mapping pass after 99
+minutes of wall time (48 minutes of CPU), before ABC, when it reached the
+12 GB limit (11.9 GB peak). A layout run gets at most about 8 GB here, so
+the layout build cannot be laid out or even synthesized in one run, and we
+did not try it again.
+
+Each unit was therefore synthesized and timed alone at the layout size with
+``RSF_CFG=RSF_CFG_LAYOUT scripts/synth BUILD MODULE...``, which uses the same
+flow and timing script as the full-size rows. The instance column counts the
+unit in the layout build (16 ports, 4 input and output modules, 3 central
+modules, and a link injection on each of the 16 direct links and on both
+sides of the 12 central links).
+
+.. list-table::
+   :header-rows: 1
+
+   * - module at layout size
+     - instances
+     - cells
+     - area (um2)
+     - setup slack
+     - hold slack
+   * - ``rsf_egress_port``
+     - 16
+     - 29,933
+     - 4,293.5
+     - +970.1
+     - +35.2
+   * - ``rsf_central_module``
+     - 3
+     - 28,098
+     - 4,146.7
+     - +474.8
+     - +36.8
+   * - ``rsf_ingress_port``
+     - 16
+     - 12,336
+     - 1,789.5
+     - +856.6
+     - +40.1
+   * - ``rsf_fault_manager``
+     - 1
+     - 10,919
+     - 1,517.5
+     - +1,068.3
+     - +34.9
+   * - ``rsf_input_arbiter``
+     - 4
+     - 7,464
+     - 905.3
+     - +335.4
+     - +36.5
+   * - ``rsf_mcast_table`` (40 macros)
+     - 4
+     - 3,291
+     - 11,901.4
+     - +863.7
+     - +34.4
+   * - ``rsf_regs``
+     - 1
+     - 3,003
+     - 355.0
+     - +1,301.4
+     - +32.9
+   * - ``rsf_control_network``
+     - 1
+     - 2,705
+     - 416.0
+     - +1,250.1
+     - +39.9
+   * - ``rsf_link_delay``
+     - 16
+     - 1,611
+     - 295.8
+     - +1,628.2
+     - +30.8
+   * - ``rsf_output_arbiter``
+     - 4
+     - 1,265
+     - 169.1
+     - +727.2
+     - +36.0
+   * - ``rsf_fault_inject``
+     - 1
+     - 1,012
+     - 137.7
+     - +1,117.5
+     - +40.1
+   * - ``rsf_link_inject``
+     - 40
+     - 373
+     - 44.1
+     - +1,169.7
+     - +115.1
+   * - ``rsf_slot_timer``
+     - 1
+     - 74
+     - 12.0
+     - +1,601.7
+     - +38.1
+   * - ``rsf_reset_sync``
+     - 1
+     - 5
+     - 0.9
+     - +1,643.6
+     - +34.3
+
+Without the input buffers, transfer stages and output buffers these units
+already come to 867,092 cells and 170,607.2 square microns over their
+instances in the layout build, about 29 times what one layout run routes in
+an hour here.
+
+The input buffer, transfer stage and output buffer have not been synthesized
+at the layout size. At full size they are 635,210 to 1,961,620 cells each.
+
+Layout results
+~~~~~~~~~~~~~~
+
+Slack is in picoseconds after detailed routing, with parasitics estimated
+from the global route. Cells exclude fill and tap cells, area is the area of
+the placed cells, and total negative slack is zero wherever the slack is
+positive. Every row comes from ``make pnr PNR_UNITS=MODULE``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - unit
+     - cells
+     - area (um2)
+     - utilization
+     - setup WC
+     - hold WC
+     - setup BC
+     - hold BC
+     - DRC
+     - antenna
+     - release rule
+   * - ``rsf_control_network``
+     - 5,329
+     - 609
+     - 59%
+     - +1,162.6
+     - +8.3
+     - +1,497.0
+     - +21.8
+     - 0
+     - 0
+     - met
+
+The control network's cells include 2,132 timing repair buffers, nearly all
+of them for hold on the hop flops (see "Hold repair"). The run took 41
+minutes of wall time on a machine shared with seven other builds, 25 of them
+in detailed routing, which needed four iterations (1,120 violations after the
+first). It peaked at 2.1 GB.
+
+These units were not laid out:
+
+- ``rsf_input_buffer``, ``rsf_transfer`` and ``rsf_output_buffer``, and so
+  the input and output modules that contain them. Each is several hundred
+  thousand cells at full size, far beyond what one run routes in the
+  memory (8 GB) and time a run gets here.
+- ``rsf_fault_manager``, ``rsf_ingress_port``, ``rsf_input_arbiter``,
+  ``rsf_output_arbiter``, ``rsf_central_module`` and ``rsf_egress_port``
+  were queued in that order after the control network.
+  Detailed routing of the control network alone took 25 minutes on the
+  shared machine, so the two largest units (28,098 and 29,933 cells before
+  hold repair) are not expected to finish in the time we had.
+- The small units (``rsf_mcast_table``, ``rsf_regs``, ``rsf_link_delay``,
+  ``rsf_link_inject``, ``rsf_fault_inject``, ``rsf_slot_timer``,
+  ``rsf_reset_sync``), because the time went to the larger units first.
+
+
+Gate-level check
+~~~~~~~~~~~~~~~~
+
+``make gate`` (also the last step of ``make pnr``) runs ``scripts/gate_check``
+on the synthesized netlist of the laid-out control network
+(``1_2_yosys.v``). Icarus Verilog compiles it with the ASAP7 cell models
+(``*RVT*.v`` and ``empty.v`` of the platform), whose flops start at X. The
+testbench ``syn/tb_gate_control_network.sv`` holds reset for four cycles with
+every input low and then checks the following.
+
+- Every output is known in the two cycles after reset.
+- For 400 cycles of random messages on every request, grant, accept,
+  confirm and xoff wire, each output is the input of the mirrored wire one
+  cycle earlier, and each xoff message carries its parity.
+- An injection of two messages on the lane 1 request wire from IM 2 to OM 3
+  flips the parity of exactly the next two valid requests there.
+- The request counter of the register window reads 2, and the remaining
+  count reads 0.
+
+The check passes with 58,757 comparisons. It fails if the reset is never
+asserted (the injection target then stays at X) and if two injections are
+expected but three are counted.
+
 Not run
 -------
 
 
 - Timing across module boundaries. Each module is timed against the port
-  budgets above, not against its neighbours.
-- A gate-level simulation of the synthesized netlists.
+  budgets above, not against its neighbours, and each laid-out unit is
+  routed alone.
+- A gate-level simulation of any netlist other than the control network's.
+- Synthesis of the whole layout top, which ran out of its 12 GB (see
+  "Layout build synthesis").

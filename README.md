@@ -53,6 +53,8 @@ A cell is 128 bytes (16-byte header, 112 bytes of payload) moved as four
 | `make coverage` | builds the test suite again with line and branch coverage and fails below 90% on rtl/ (not in CI) |
 | `make formal` | the SymbiYosys proofs (not in CI) |
 | `make synth` | synthesis and timing of each module on ASAP7 at full size, one module at a time |
+| `make pnr` | place and route of units of the layout build on ASAP7, one at a time (`PNR_UNITS` chooses them), with both corners, DRC and antenna counts checked against the release rule, then `make gate` |
+| `make gate` | the synthesized netlist of the laid-out control network simulated from X in Icarus with the ASAP7 cell models |
 | `make model` | the Murphi protocol models (needs the rumur package, outside CI) |
 | `make ci` | lint, test, then elab and mutants side by side; this is the test command that `.ci/run` calls |
 
@@ -172,8 +174,34 @@ doc/synthesis.rst. These are the large modules and the ones that miss:
 | rsf_egress_port | 30,586 | +935.0 ps | +35.2 ps | |
 
 Every other module meets 2.2 ns with positive hold slack; the tightest are
-rsf_output_buffer_occupancy (+229.5 ps), rsf_input_arbiter (+299.2 ps) and
+rsf_output_buffer_occupancy (+229.5 ps), rsf_central_module (+250.9 ps) and
 rsf_pkt_reassembly (+294.2 ps).
+
+The full-size fabric comes to 30,238,689 cells and 6,019,551.4 square
+microns, the sum over the instances of each module's full-size run (`make
+synth`, one module at a time). doc/synthesis.rst gives each figure with its
+count and the revision it describes. Glue in the input, output and top
+modules is not counted. rsf_output_buffer (-1,270.0 ps) and rsf_input_buffer
+(-868.4 ps) still miss 2.2 ns.
+
+The layout build is laid out unit by unit at its own size (`make pnr`) from
+the same syn/config.mk and syn/constraint.sdc. It does not fit one run here:
+its whole top ran out of 12 GB in synthesis, and its units without the
+buffers and transfer stages already add up to 867,092 cells. The release
+rule for a unit is every net routed, no DRC violation and no negative setup
+or hold slack at both corners at 2.2 ns.
+
+| unit at layout size | cells | setup WC / BC | hold WC / BC | DRC, antenna | release rule |
+|---|---|---|---|---|---|
+| rsf_control_network | 5,329 | +1,162.6 / +1,497.0 ps | +8.3 / +21.8 ps | 0, 0 | met |
+
+Not laid out: the input buffer, transfer stage and output buffer (and the
+input and output modules around them), each far beyond one run, and the
+small units, for time. The fault manager, ingress port, arbiters, central
+module and egress port were queued after the control network and had not
+finished. The synthesized control network netlist passes the gate-level
+check from X in Icarus (`make gate`). doc/synthesis.rst describes how the
+figures were put together.
 
 ## Releases
 
@@ -246,8 +274,9 @@ the packet variant is not part of the release.
   above). With the rebuilt plan stage the input buffer misses by 868.4 ps,
   on the write path from `phase_i`, and the plan stage alone by 77.5 ps.
   The output buffers miss by about 1.27 ns on the transmit FIFO's SECDED
-  check feeding the error counter in one cycle. There is no fabric total and no timing
-  across module boundaries. `make pnr` does not exist yet.
+  check feeding the error counter in one cycle. There is no timing across
+  module boundaries, and `make pnr` has laid out only part of the layout
+  build (see the measured results).
 - `make formal` and `make coverage` are not in CI, and neither ran on this
   revision. The output-buffer conservation proof is bounded at 12 cycles
   (before the first read) and the input-buffer one at 6, so reads and frees
