@@ -1052,13 +1052,49 @@ sides of the 12 central links).
      - +1,643.6
      - +34.3
 
-Without the input buffers, transfer stages and output buffers these units
-already come to 867,092 cells and 170,607.2 square microns over their
-instances in the layout build, about 29 times what one layout run routes in
-an hour here.
+These units come to 867,092 cells and 170,607.2 square microns over their
+instances in the layout build. The input buffer, transfer stage and output
+buffer were run the same way, with the kept hierarchy and the large ABC
+script of their full-size runs
+(``RSF_CFG=RSF_CFG_LAYOUT SYNTH_LARGE_MEMORY_LIMIT_GB=8 scripts/synth BUILD
+rsf_transfer rsf_input_buffer rsf_output_buffer``).
 
-The input buffer, transfer stage and output buffer have not been synthesized
-at the layout size. At full size they are 635,210 to 1,961,620 cells each.
+.. list-table::
+   :header-rows: 1
+
+   * - module at layout size
+     - instances
+     - cells
+     - area (um2)
+     - setup slack
+     - hold slack
+   * - ``rsf_output_buffer`` (32 macros)
+     - 4
+     - 687,879
+     - 133,660.0
+     - -428.1
+     - +12.8
+   * - ``rsf_input_buffer`` (36 macros)
+     - 4
+     - 463,962
+     - 102,422.8
+     - -269.1
+     - -1.5
+   * - ``rsf_transfer``
+     - 4
+     - 178,291
+     - 27,242.2
+     - +481.0
+     - +36.5
+
+With them the layout build comes to 6,187,620 cells and 1,223,907.2 square
+microns, about 200 times what one layout run routes in an hour here. The
+buffers fail on the same paths as at full size. The input buffer's worst
+setup path runs from ``phase_i`` (440 ps input budget) into the written-cell
+counter ``u_written_count``, and its hold violations are the ``stage1_q``
+flops of ``u_banks`` straight into the bank macros' data pins. The output
+buffer's worst path runs from ``back_q`` into the error counter
+``u_regs/g_counter[3]``.
 
 Layout results
 ~~~~~~~~~~~~~~
@@ -1103,9 +1139,10 @@ first). It peaked at 2.1 GB.
 These units were not laid out:
 
 - ``rsf_input_buffer``, ``rsf_transfer`` and ``rsf_output_buffer``, and so
-  the input and output modules that contain them. Each is several hundred
-  thousand cells at full size, far beyond what one run routes in the
-  memory (8 GB) and time a run gets here.
+  the input and output modules that contain them. At the layout size they
+  are 178,291 to 687,879 cells each, far beyond what one run routes in the
+  memory (8 GB) and time a run gets here, and both buffers already miss
+  2.2 ns before placement.
 - ``rsf_fault_manager``, ``rsf_ingress_port``, ``rsf_input_arbiter``,
   ``rsf_output_arbiter``, ``rsf_central_module`` and ``rsf_egress_port``
   were queued in that order after the control network.

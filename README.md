@@ -186,8 +186,9 @@ modules is not counted. rsf_output_buffer (-1,270.0 ps) and rsf_input_buffer
 
 The layout build is laid out unit by unit at its own size (`make pnr`) from
 the same syn/config.mk and syn/constraint.sdc. It does not fit one run here:
-its whole top ran out of 12 GB in synthesis, and its units without the
-buffers and transfer stages already add up to 867,092 cells. The release
+its whole top ran out of 12 GB in synthesis, and its units synthesized one
+at a time add up to 6,187,620 cells over their instances (each input buffer
+463,962, each output buffer 687,879). The release
 rule for a unit is every net routed, no DRC violation and no negative setup
 or hold slack at both corners at 2.2 ns.
 
