@@ -520,12 +520,20 @@ the large ABC script, gave 1,961,620 cells (224 macros), 378,368.1 um2,
 through the transmit FIFO and its SECDED decoder into the error counter
 ``u_regs/g_counter[3]``.
 
-Both whole buffers have not yet been timed on the RTL with the transmit FIFO,
-placed-write and append changes described under "RTL changes for synthesis and
-timing". Those runs use the commands above with the same settings
-(``SYNTH_TIMEOUT=7200 SYNTH_MEMORY_LIMIT_GB=10``), and each leaves its
-figures in ``build/syn/MODULE/result`` and its paths in ``sta.log`` next to
-it.
+On the RTL with the transmit FIFO, placed-write and append changes described
+under "RTL changes for synthesis and timing", the cell build's buffer was run
+again with ``SYNTH_TIMEOUT=7200 SYNTH_MEMORY_LIMIT_GB=10 scripts/synth BUILD
+rsf_output_buffer`` (large ABC script). It gave 1,841,938 cells (224 macros),
+369,464.0 um2, -494.4 ps of setup slack and +25.1 ps of hold slack, with
+3,469 endpoints failing, in 74 minutes at a 4.3 GB peak. No transmit FIFO
+path is left among the 200 worst endpoints. The worst paths now start at the
+slot parity flop, which selects the tag of every link, and run through the
+copy counts into ``u_occupancy/extra_copies_o`` (-494.4 ps) and the
+``MCAST_COPIES`` counter (``u_events/u_regs/g_counter[7]``), or through the
+appends into ``next_q`` and ``head_q`` of the port queues. The packet build's
+buffer was started with the same command and had not finished when these
+notes were written. Its figures will be in
+``build/syn/rsf_output_buffer_pkt/result``.
 
 The transmit FIFO row is from the RTL that picks the beats a cycle ahead and
 registers the single-error flags (see "RTL changes for synthesis and
@@ -647,7 +655,9 @@ Every endpoint with less than 100 ps of setup slack is listed in
   Every group of this table and of the packet build below is addressed by an
   RTL change under "RTL changes for synthesis and timing" (transmit FIFO beat
   pick and error flags, placed writes, appends). The occupancy block already
-  registers the extra copies. Alone, the transmit FIFO now has +705.1 ps.
+  registers the extra copies. Alone, the transmit FIFO now has +705.1 ps,
+  and the whole cell-build buffer fails by -494.4 ps on the slot parity paths
+  described under Results.
 
 - ``rsf_transfer`` failed by 551.9 ps before its single-error flags were
   registered, with 33 endpoints failing, all of them on one path. A bank row enters at ``return_row_i`` behind the 440 ps
