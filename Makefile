@@ -51,6 +51,7 @@ ci:
 	$(MAKE) lint
 	$(MAKE) test
 	$(MAKE) -j 2 elab mutants
+	$(MAKE) formal
 
 # ---------------------------------------------------------------- unit tests
 # Each dv/unit/NAME folder holds tb_NAME.sv, files.f and optionally runs
