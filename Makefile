@@ -101,7 +101,7 @@ $(BUILD)/top_pkt/Vtb_rsf_fabric_pkt: $(PKT_SOURCES)
 	  && $(call tests_O0,$(BUILD)/top_pkt) && $(VMAKE) $(BUILD)/top_pkt -f Vtb_rsf_fabric_pkt.mk -f tests_O0.mk) > $(BUILD)/top_pkt/build.log 2>&1 || (tail -40 $(BUILD)/top_pkt/build.log; echo "FAIL top_pkt/build" >> $(RESULTS); exit 1)
 
 top-pkt: $(BUILD)/top_pkt/Vtb_rsf_fabric_pkt
-	@scripts/run_sims $< dv/pkt/runs $(BUILD)/top_pkt
+	@SIM_TIMEOUT=$${SIM_TIMEOUT:-4000} scripts/run_sims $< dv/pkt/runs $(BUILD)/top_pkt
 
 $(BUILD)/top_pkt_layout/Vtb_rsf_fabric_pkt: $(PKT_SOURCES)
 	@mkdir -p $(BUILD)/top_pkt_layout
@@ -121,16 +121,16 @@ space := $(empty) $(empty)
 targets: $(BUILD)/top/Vtb_rsf_fabric
 	@grep -E '^(KNOWN |FULL |LONG )*($(subst $(space),|,$(TARGET_RUNS))) ' dv/top/runs > $(BUILD)/top/targets.runs
 	@[ $$(wc -l < $(BUILD)/top/targets.runs) -eq $(words $(TARGET_RUNS)) ] || { echo "FAIL top/targets (a target line is missing from dv/top/runs)" | tee -a $(RESULTS); exit 1; }
-	@scripts/run_sims $< $(BUILD)/top/targets.runs $(BUILD)/top
+	@SIM_TIMEOUT=$${SIM_TIMEOUT:-4000} scripts/run_sims $< $(BUILD)/top/targets.runs $(BUILD)/top
 
 # Everything is built first, one compiler per core, then every run of the unit benches goes
 # through one pool of SIM_JOBS runs, and then both layout suites through another. The two top
 # builds start first and the benches follow by the size of their sources, largest first, so
 # the short builds and runs fill the cores at the end instead of one long job running alone.
 # A build that failed in the pool is tried again on its own, which records it and prints its
-# log. The top-level suites run on the layout build. FULL=1 adds the fabric targets on the full
-# build, which CI leaves out because the full build does not fit its time budget (see the
-# README).
+# log. The top-level suites run on the layout build. FULL=1 adds the fabric targets and the
+# packet suite on the full build, which CI leaves out because the full builds do not fit its
+# time budget (see the README).
 FULL ?=
 UNITS_BY_SIZE := $(shell for u in $(UNITS); do echo "$$(cat $$(grep -v '^[-+]' dv/unit/$$u/files.f) 2>/dev/null | wc -c) $$u"; done | sort -rn | cut -d' ' -f2)
 UNIT_BINS := $(foreach u,$(UNITS_BY_SIZE),$(BUILD)/unit/$(u)/Vtb_$(u))
@@ -150,7 +150,8 @@ test:
 	  [ -x $(BUILD)/top_layout/Vtb_rsf_fabric ] && suites+=($(BUILD)/top_layout/Vtb_rsf_fabric dv/top/runs $(BUILD)/top_layout); \
 	  [ -x $(BUILD)/top_pkt_layout/Vtb_rsf_fabric_pkt ] && suites+=($(BUILD)/top_pkt_layout/Vtb_rsf_fabric_pkt dv/pkt/runs $(BUILD)/top_pkt_layout); \
 	  [ $${#suites[@]} -gt 0 ] && { RUN_SCOPE=layout SIM_ARGS=+quick scripts/run_sims "$${suites[@]}" || fail=1; }; \
-	  if [ -n "$(FULL)" ]; then $(MAKE) --no-print-directory targets || fail=1; fi; \
+	  if [ -n "$(FULL)" ]; then $(MAKE) --no-print-directory targets || fail=1; \
+	    $(MAKE) --no-print-directory top-pkt || fail=1; fi; \
 	  scripts/summary $(BUILD)/results.txt; exit $$fail
 
 # ---------------------------------------------------------------- coverage
