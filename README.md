@@ -44,19 +44,19 @@ A cell is 128 bytes (16-byte header, 112 bytes of payload) moved as four
 | target | what it does |
 |---|---|
 | `make lint` | Verilator -Wall and slang on each shipped build (both tops, full and layout sizes) |
-| `make test` | every unit test, the cell top-level suite on the layout build (`make top-layout`) and the packet top-level suite on the layout build (`make top-pkt-layout`); `make test FULL=1` adds the fabric targets on the full build (`make targets`) |
+| `make test` | every unit test, the cell top-level suite on the layout build (`make top-layout`) and the packet top-level suite on the layout build (`make top-pkt-layout`); `make test FULL=1` adds the fabric targets (`make targets`) and the packet suite (`make top-pkt`) on the full build |
 | `make targets` | the target lines of `dv/top/runs` at full length on the full build |
 | `make top` | the cell top-level suite on the full build at full length, including the runs marked `LONG` |
 | `make top-pkt` | the packet top-level suite on the full build |
 | `make elab` | Yosys reads both tops flattened at the layout sizes and fails on latches, loops, undriven or multiply driven nets |
 | `make mutants` | runs every row of `dv/mutants.tsv` against its test |
-| `make coverage` | builds the test suite again with line and branch coverage and fails below 90% on rtl/ (not in CI) |
-| `make formal` | the SymbiYosys proofs (not in CI) |
+| `make coverage` | builds the test suite again with line, branch and covergroup coverage, fails below 90% line or branch on rtl/ and lists every covergroup bin no run reaches (not in CI) |
+| `make formal` | the SymbiYosys proofs and bounded checks at four modules; a bounded task is reported as bounded, never as a proof |
 | `make synth` | synthesis and timing of each module on ASAP7 at full size, one module at a time |
 | `make pnr` | place and route of units of the layout build on ASAP7, one at a time (`PNR_UNITS` chooses them), with both corners, DRC and antenna counts checked against the release rule, then `make gate` |
 | `make gate` | the synthesized netlist of the laid-out control network simulated from X in Icarus with the ASAP7 cell models |
 | `make model` | the Murphi protocol models (needs the rumur package, outside CI) |
-| `make ci` | lint, test, then elab and mutants side by side; this is the test command that `.ci/run` calls |
+| `make ci` | lint, test, elab and mutants side by side, then formal; this is the test command that `.ci/run` calls |
 
 Tools: Verilator 5, slang, Yosys with read_slang, SymbiYosys with yices and
 bitwuzla, gcc, ccache and zlib (Debian packages ccache and zlib1g-dev).
@@ -66,6 +66,11 @@ and not fatal), `FULL` (full build only) or `LONG` (only in `make top`).
 
 ## Features
 
+- One fabric core (`rsf_fabric_core`) holds the modules, central stage,
+  links, control network, fault manager and registers of both variants, with
+  the packet choice as a parameter. The two tops are the port logic around
+  it. The restart reset of every IM, OM and CM is made by a reset gate
+  (`rsf_reset_gate`) that asserts at once and releases on the clock.
 - Cell variant top `rsf_fabric`: 64 AXI4-Stream 256-bit cell ports each way,
   APB4 registers and one interrupt. The layout build (4 modules of 4 ports,
   3 central modules, 256-cell buffers) is `rsf_fabric_layout`.
@@ -73,9 +78,11 @@ and not fatal), `FULL` (full build only) or `LONG` (only in `make top`).
   each way for packets of 64 to 9,216 bytes, segmentation into cells at
   ingress, complete-packet queueing in the input buffer (a packet is linked
   into its queue whole once its last cell is stored), reassembly at egress
-  with 128 contexts a port, a partial-packet bound and a timeout. The output
-  buffer of this build reads rows by address. Its layout build is
-  `rsf_fabric_pkt_layout`.
+  with 128 contexts a port, a partial-packet bound and a timeout. A
+  timed-out packet is counted once, sync markers move only the loss count of
+  their context, and a packet cut by a restart of its IM is dropped at the
+  segmenter and counted there (`RESTART_DISCARDS`). The output buffer of this
+  build reads rows by address. Its layout build is `rsf_fabric_pkt_layout`.
 - Ingress header check, class map, multicast group lookup, admission with a
   per-port reservation and a shared dynamic threshold, backpressure only
   between cells.
@@ -97,8 +104,8 @@ and not fatal), `FULL` (full build only) or `LONG` (only in `make top`).
 - Transfer stage with sequence stamps, CRC-32, central-module setup messages
   and trailing-loss sync markers for flows whose last cells may have been in a
   CM that left service or that went a whole age period of 1,024 slots
-  without a CM cell (cell build). Bufferless central modules with CRC, tag, setup and
-  link checks.
+  without a CM cell, in both builds. Bufferless central modules with CRC, tag,
+  setup and link checks.
 - Output buffer with 15 writes and 8 reads a slot, page queues per port and
   class, and xoff with the headroom derived in the specification.
 - Egress end-to-end CRC, sequence check with loss and reorder counts, sync
