@@ -1129,12 +1129,37 @@ positive. Every row comes from ``make pnr PNR_UNITS=MODULE``.
      - 0
      - 0
      - met
+   * - ``rsf_fault_manager``
+     - 13,298
+     - 1,706
+     - 45%
+     - +898.4
+     - +27.5
+     - +1,413.8
+     - +20.6
+     - 0
+     - 0
+     - met
+   * - ``rsf_output_arbiter``
+     - 1,565
+     - 194
+     - 47%
+     - +668.2
+     - +8.5
+     - +1,024.6
+     - +28.5
+     - 0
+     - 0
+     - met
 
 The control network's cells include 2,132 timing repair buffers, nearly all
 of them for hold on the hop flops (see "Hold repair"). The run took 41
 minutes of wall time on a machine shared with seven other builds, 25 of them
 in detailed routing, which needed four iterations (1,120 violations after the
-first). It peaked at 2.1 GB.
+first). It peaked at 2.1 GB. The fault manager took 61 minutes and peaked at
+4.3 GB, with 1,406 timing repair buffers, and its router needed five
+iterations (2,958 violations after the first). The output arbiter took 8
+minutes and peaked at 1.3 GB, with 192 timing repair buffers.
 
 These units were not laid out:
 
@@ -1143,12 +1168,12 @@ These units were not laid out:
   are 178,291 to 687,879 cells each, far beyond what one run routes in the
   memory (8 GB) and time a run gets here, and both buffers already miss
   2.2 ns before placement.
-- ``rsf_fault_manager``, ``rsf_ingress_port``, ``rsf_input_arbiter``,
-  ``rsf_output_arbiter``, ``rsf_central_module`` and ``rsf_egress_port``
-  were queued in that order after the control network.
-  Detailed routing of the control network alone took 25 minutes on the
-  shared machine, so the two largest units (28,098 and 29,933 cells before
-  hold repair) are not expected to finish in the time we had.
+- ``rsf_ingress_port``, ``rsf_input_arbiter``, ``rsf_central_module`` and
+  ``rsf_egress_port``, queued in that order after the fault manager. The
+  ingress port was still in the flow when these notes were written, and the
+  two largest units (28,098 and 29,933 cells before hold repair) would each
+  take well over an hour on the shared machine, where the fault manager
+  alone took 61 minutes.
 - The small units (``rsf_mcast_table``, ``rsf_regs``, ``rsf_link_delay``,
   ``rsf_link_inject``, ``rsf_fault_inject``, ``rsf_slot_timer``,
   ``rsf_reset_sync``), because the time went to the larger units first.

@@ -195,14 +195,15 @@ or hold slack at both corners at 2.2 ns.
 | unit at layout size | cells | setup WC / BC | hold WC / BC | DRC, antenna | release rule |
 |---|---|---|---|---|---|
 | rsf_control_network | 5,329 | +1,162.6 / +1,497.0 ps | +8.3 / +21.8 ps | 0, 0 | met |
+| rsf_fault_manager | 13,298 | +898.4 / +1,413.8 ps | +27.5 / +20.6 ps | 0, 0 | met |
+| rsf_output_arbiter | 1,565 | +668.2 / +1,024.6 ps | +8.5 / +28.5 ps | 0, 0 | met |
 
 Not laid out: the input buffer, transfer stage and output buffer (and the
 input and output modules around them), each far beyond one run, and the
-small units, for time. The fault manager, ingress port, arbiters, central
-module and egress port were queued after the control network and had not
-finished. The synthesized control network netlist passes the gate-level
-check from X in Icarus (`make gate`). doc/synthesis.rst describes how the
-figures were put together.
+small units, for time. The ingress port, input arbiter, central module and
+egress port were queued after these and had not finished. The synthesized
+control network netlist passes the gate-level check from X in Icarus (`make
+gate`). doc/synthesis.rst describes how the figures were put together.
 
 ## Releases
 
