@@ -591,10 +591,31 @@ path is left among the 200 worst endpoints. The worst paths now start at the
 slot parity flop, which selects the tag of every link, and run through the
 copy counts into ``u_occupancy/extra_copies_o`` (-494.4 ps) and the
 ``MCAST_COPIES`` counter (``u_events/u_regs/g_counter[7]``), or through the
-appends into ``next_q`` and ``head_q`` of the port queues. The packet build's
-buffer was started with the same command and had not finished when these
-notes were written. Its figures will be in
-``build/syn/rsf_output_buffer_pkt/result``.
+appends into ``next_q`` and ``head_q`` of the port queues. Most of the 200
+worst endpoints are the queue paths from ``phase_i`` (440 ps input budget),
+at -245.6 ps and better.
+
+The packet build's buffer on the same RTL, with the same command, gave
+2,049,086 cells (256 macros), 399,390.1 um2, -518.9 ps of setup slack and
++1.1 ps of hold slack, with 3,511 endpoints failing, in 49 minutes at a
+4.8 GB peak. Its worst paths are those of the cell build, from the slot
+parity flop into ``extra_copies_o``, and from ``phase_i`` into ``head_q`` of
+the port queues (-337.5 ps).
+
+We then tried registering each link's tag and port count at the phase-3
+parity flip, with a local phase flop for the window selects. The cell
+build's buffer, with the same command, gave 1,825,170 cells (224 macros),
+368,895.8 um2, -144.8 ps of setup slack and +34.8 ps of hold slack, with 3
+endpoints failing (``xoff_o`` and ``guard_o`` of the occupancy block, from
+the free-row counts of the groups). No slot parity or ``phase_i`` path was
+left failing. This RTL did not land. The output-buffer proof cuts the link
+blocks and draws a free tag and verdict every cycle, so a tag registered a
+cycle earlier no longer belongs to the verdict it is checked with, and task
+``rows`` fails ``a_write_ports`` at step 6. The cut link block must hold its
+tag and verdict through the write window, as the real one does, before the
+registered tags can come back. A variant with a slot parity copy per link
+passed the unit benches and the ``rows`` and ``reuse`` tasks, but its
+whole-buffer run had not finished, so it did not land either.
 
 The transmit FIFO row is from the RTL that picks the beats a cycle ahead and
 registers the single-error flags (see "RTL changes for synthesis and

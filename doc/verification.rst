@@ -1189,10 +1189,8 @@ build, not of these tests.
 Results
 -------
 
-The results below are from the unit benches and the cell suite of one
-``.ci/run`` and from ``make top-pkt-layout`` after the last change of the
-packet build, on the current RTL. The top-level suites run on the layout
-builds with ``+quick``.
+The results below are from one ``.ci/run`` of this revision in a clean clone
+on two cores. The top-level suites run on the layout builds with ``+quick``.
 
 .. list-table::
    :header-rows: 1
@@ -1201,16 +1199,16 @@ builds with ``+quick``.
      - runs
      - result
    * - unit benches (19 benches)
-     - 171
+     - 176
      - all pass
    * - ``make top-layout``
-     - 104
+     - 110
      - all pass
    * - ``make top-pkt-layout``
      - 29
-     - 24 pass, 5 known failures (the new lines ``cm_restart``, ``cm_fail``,
-       ``age_marker``, ``im_restart`` and ``timeout_late``), 85 CPU-seconds
-       in all, none above 9 s
+     - all pass, the five packet lines that were known failures
+       (``cm_restart``, ``cm_fail``, ``age_marker``, ``im_restart`` and
+       ``timeout_late``) among them
 
 C model files
 -------------
@@ -1250,11 +1248,12 @@ equivalent on every run by ``scripts/mutant_equiv``.
 Not covered yet
 ~~~~~~~~~~~~~~~
 
-- The fabric targets on the full build run only in ``make top`` and
-  ``make targets``, not in CI.
+- The fabric targets on the full build run only in ``make top``,
+  ``make targets`` and ``make test FULL=1``, not in CI.
 - The rest of ``dv/top/runs`` runs on the full build in ``make top`` only,
-  outside CI. In one run of ``make top`` with ``SIM_ARGS=+quick`` on the
-  cell build of this revision, all 104 lines passed.
+  outside CI, and has not run at full size on this revision. In one run of
+  ``make top`` with ``SIM_ARGS=+quick`` on the cell build of the revision
+  before, all 104 lines then in the file passed.
   ``mcast_xoff``, ``mcast_xoff_queue``, ``class_priority`` and
   ``fault_classes`` had expected what held only at the layout sizes (the
   fill of the stalled OM, the warm-up before the class window, a loss ahead
@@ -1264,15 +1263,9 @@ Not covered yet
   and ``mcast_all_groups`` had stopped on the input-buffer tail overflow that
   the hold at intake removed. The full cell build simulates about 240 cycles
   per CPU-second.
-- The packet suite at full size ran only in part on this revision. With
-  the binary of ``make top-pkt``, run one line at a time by
-  ``scripts/run_sims``, ``model_check``, ``smoke``, ``timeout``,
-  ``partial_bound``, ``lost_middle``, ``lost_last`` and
-  ``review_interleave`` pass. The other lines, the five new ones among them,
-  did not run at full size.
-- The age rule for sync markers is checked at the top level by the packet
-  line ``age_marker``, which fails on the current packet build (see the
-  README's known issues).
+- The packet suite at full size runs in ``make top-pkt`` (and
+  ``make test FULL=1``), outside CI. Its result on this revision is in the
+  README.
 - Cover properties in the RTL. Coverage is read from the Verilator coverage
   data by ``make coverage``.
 - ``fault_link_bits`` hits the kind bit on a quiet fabric only, so it lands
