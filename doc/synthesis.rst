@@ -935,17 +935,17 @@ Where the module's RTL changed after that commit, the change is named.
      - revision
    * - ``rsf_output_buffer`` (224 macros)
      - 8
-     - 1,961,620
-     - 378,368.1
-     - -1,270.0
-     - 630ca22, unchanged since
+     - 1,841,938
+     - 369,464.0
+     - -494.4
+     - e43e2e6 (the transmit FIFO retimed), unchanged since
    * - ``rsf_input_buffer`` (148 macros)
      - 8
-     - 724,632
-     - 212,101.8
-     - -868.4
-     - 630ca22, before the plan stage built its read starts by function
-       (70dae14)
+     - 735,919
+     - 213,258.1
+     - -321.6
+     - f2b6b7e (the plan split and the window selects retimed), unchanged
+       since
    * - ``rsf_transfer``
      - 8
      - 635,210
@@ -1045,9 +1045,11 @@ arrays and the tag-first CRC, so we ran it again at full size
 (``scripts/synth BUILD rsf_central_module``, 327 MB peak). Its worst path
 is now 110.8 ps tighter.
 
-The cell build comes to 30,238,689 cells and 6,019,551.4 square microns. The
-output buffers give half of it (15,692,960 cells), followed by the input
-buffers (5,797,056) and the transfer stages (5,081,680). Every module of
+The cell build comes to 29,371,529 cells and 5,957,569.0 square microns. The
+output buffers give half of it (14,735,504 cells), followed by the input
+buffers (5,887,352) and the transfer stages (5,081,680). The transfer stage's
+figure is from before its split into stage modules, and the ingress and egress
+ports' from before their counters moved to ``rsf_counter``. Every module of
 ``rtl/rsf_fabric.f`` is either one of the modules above or a submodule of
 one, except the wrappers ``rsf_input_module``, ``rsf_output_module`` and
 ``rsf_fabric``, whose glue is not counted. The sum is worked out by hand from
@@ -1055,8 +1057,8 @@ the table, because ``scripts/synth`` prints ``fabric_sum`` only when every
 unit finishes in one run.
 
 Two modules still miss 2.2 ns at full size: ``rsf_output_buffer`` by
-1,270.0 ps and ``rsf_input_buffer`` by 868.4 ps (its plan stage alone by
-77.5 ps). Every other module meets it with positive hold slack.
+494.4 ps and ``rsf_input_buffer`` by 321.6 ps. Every other module meets it
+with positive hold slack.
 
 Layout
 ------
