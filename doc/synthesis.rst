@@ -951,19 +951,19 @@ Where the module's RTL changed after that commit, the change is named.
      - 635,210
      - 86,114.7
      - +201.3
-     - e2d1994, later changed only for the packet build (202d05f)
+     - e2d1994, before its split into stage modules and the age rule in both builds
    * - ``rsf_egress_port``
      - 64
      - 30,586
      - 4,332.1
      - +935.0
-     - 32d3e31, unchanged since
+     - 32d3e31, before its counters moved to ``rsf_counter``
    * - ``rsf_ingress_port``
      - 64
      - 12,732
      - 1,824.8
      - +787.7
-     - c9a2dd1, unchanged since
+     - c9a2dd1, before its counters moved to ``rsf_counter``
    * - ``rsf_central_module``
      - 7
      - 74,298
