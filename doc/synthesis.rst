@@ -1049,7 +1049,9 @@ The cell build comes to 29,371,529 cells and 5,957,569.0 square microns. The
 output buffers give half of it (14,735,504 cells), followed by the input
 buffers (5,887,352) and the transfer stages (5,081,680). The transfer stage's
 figure is from before its split into stage modules, and the ingress and egress
-ports' from before their counters moved to ``rsf_counter``. Every module of
+ports' from before their counters moved to ``rsf_counter``. The 23 reset gates of
+the module restarts (``rsf_reset_gate``, a synchronizer and a gate each) are
+not in the sum. Every module of
 ``rtl/rsf_fabric.f`` is either one of the modules above or a submodule of
 one, except the wrappers ``rsf_input_module``, ``rsf_output_module`` and
 ``rsf_fabric``, whose glue is not counted. The sum is worked out by hand from
