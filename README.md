@@ -127,19 +127,19 @@ and not fatal), `FULL` (full build only) or `LONG` (only in `make top`).
 
 | what | figure | make target |
 |---|---|---|
-| unit and top-level runs on the layout build | 299 runs pass (171 unit, 104 cell top, 24 packet top), no known failure. The unit and cell lines come from the `.ci/run` below, the packet lines from `make top-pkt-layout` after the last change of the packet build | `make test` |
-| `.ci/run` in a clean clone on two cores (`taskset -c 0,1`, empty HOME), with other builds on the remaining six cores | lint 9 minutes with the package step, unit benches 27, cell layout build and suite 15. Its packet suite ran the revision before the packet build dropped the age markers, failed four lines and was stopped, and elab and mutants were then run side by side on the final revision in the same clone: 21 minutes, both tops clean and all 32 mutant rows pass (two waived, one proved equivalent). With the 8 minutes the packet layout part took in the previous timed run, the parts add up to about 80 minutes, over the 60-minute guidance | `make ci` |
-| formal proofs | 12 of 12 tasks pass: arbiters and control network by induction, both free lists and the output buffer's reference counts by induction, output-buffer conservation bounded at 12 cycles, input-buffer conservation bounded at 6, covers (an earlier revision, before the input buffer's tail hold and plan rewrite; the two input-buffer tasks passed again after the tail hold, not after the plan rewrite) | `make formal` |
-| line / branch coverage of rtl/, partial data | 95.6% / 94.1% (from an earlier revision, runs incomplete, not run on this revision) | `make coverage` |
+| unit and top-level runs on the layout build | 315 runs pass (176 unit, 110 cell top, 29 packet top), no known failure | `make test` |
+| `.ci/run` in a clean clone on two cores (`taskset -c 0,1`, empty HOME), with other builds on the remaining six cores | 2,908 s (48 minutes) with formal, on a revision that differed from this one only in the output buffer's registered link tags: lint, 315 test runs, elab and the 32 mutant rows passed, and the formal task `rows` failed, which is why that RTL was taken out. On this revision's RTL, lint, test, elab and mutants passed in 2,996 s (50 minutes) before formal joined `make ci`, and `make formal` passes on its own (next row). No single `.ci/run` of this exact revision was timed | `make ci` |
+| formal proofs and checks at four modules | 13 of 13 tasks pass on this revision: the control network, both free lists, both arbiters and the output buffer's reference counts by k-induction, buffer conservation as a bounded check (12 cycles for the output buffer, 6 for the input buffer in the cell and packet builds, not a proof), and three covers. The slowest task took 357 s on shared cores | `make formal` |
+| line / branch coverage of rtl/ | not run on this revision. On the revision before the buffer and transfer splits, the unit benches gave 99.0% / 98.5% and the unit benches with 103 of the 104 cell layout runs then in the suite 99.0% / 98.5%; the packet layout suite had not run, so that run failed its check for want of data on the packet tops | `make coverage` |
 | Murphi exchange model | 55,240 states, 56 s on a loaded machine (earlier revision, protocol unchanged) | `make model` |
 | Murphi counter-pipeline model | 410,561 states, 133 s on a loaded machine (earlier revision, protocol unchanged) | `make model` |
 
 The fabric targets are measured on the full build (8 modules of 8 ports, 7
 central modules, 2,048-cell buffers) by `make targets`, which `make test
 FULL=1` runs after the rest of the suite. These figures come from one run of
-`make targets` on this revision's cell build. The full build simulates about
-240 cycles per CPU-second (a 22,000-slot run simulates 92,019 cycles in 383
-CPU-seconds), and its build takes about 39 CPU-minutes.
+`make targets` on this revision's cell build (the same RTL as the layout
+figures below). The full build simulates about 240 cycles per CPU-second,
+and its build takes about 40 CPU-minutes.
 
 | full-build check, `make targets` | threshold, one iteration | eager, two iterations | target |
 |---|---|---|---|
@@ -151,10 +151,13 @@ CPU-seconds), and its build takes about 39 CPU-minutes.
 | CM failed by injection under uniform 0.9 (`fault_failover`), delivered / offered from 64 slots after removal | 1.00014, out of service 5 slots after its first error, 2 cells lost, both inside the CM and counted | | within 2% |
 | CM masked under uniform 0.9 (`cm_out`), delivered / offered from 64 slots on | 1.00071 | | within 2% |
 
+The packet suite on the full build (`make top-pkt`) ran on this revision's
+packet build: all 29 lines pass, the five lines added in this revision (`cm_restart`, `cm_fail`, `age_marker`, `im_restart`, `timeout_late`) among them. Because the machine was loaded, the lines were split over three `scripts/run_sims` runners on the `make top-pkt` binary with a time limit of 7,200 s, and the result of `multicast_bursty` (701 CPU-seconds, the longest) was read from its log by the runner's rule after its runner had been stopped.
+
 The top-level suites in `make test` run on the layout build (4 modules of 4
 ports, 3 central modules, 256-cell buffers) with runs shortened to 2,000
-slots after 200 of warm-up (`+quick`). These figures come from that run and
-are not the fabric targets.
+slots after 200 of warm-up (`+quick`). These figures come from the
+`.ci/run` above and are not the fabric targets.
 
 | layout-build check, `make top-layout` | threshold, one iteration | eager, two iterations | target on the full build |
 |---|---|---|---|
@@ -173,88 +176,136 @@ doc/synthesis.rst. These are the large modules and the ones that miss:
 
 | module | cells | setup slack | hold slack | note |
 |---|---|---|---|---|
-| rsf_input_buffer (148 macros) | 724,632 | -868.4 ps | -1.5 ps | with the rebuilt plan stage (-2,978.8 ps before it); the worst path is now `phase_i` into the written-cell counter |
-| rsf_input_buffer_plan (part of the input buffer, run alone) | 59,848 | -77.5 ps | +36.2 ps | after the rebuild (-3,457.7 ps before it) |
-| rsf_output_buffer (224 macros) | 1,961,620 | -1,270.0 ps | +35.3 ps | transmit FIFO and SECDED into the error counter |
-| rsf_output_buffer with PACKET on (256 macros) | 2,175,181 | -1,271.3 ps | +1.1 ps | transmit FIFO and SECDED into the error counter |
-| rsf_transfer | 635,210 | +201.3 ps | +36.5 ps | with the single-error flags registered (-551.9 ps before) |
-| rsf_egress_port | 30,586 | +935.0 ps | +35.2 ps | |
+| rsf_input_buffer (148 macros) | 735,919 | -321.6 ps | -1.5 ps | `cell_i` through the write placement (-868.4 ps before the window selects and the written-cell counter were retimed) |
+| rsf_input_buffer_plan, run alone | 59,234 | +183.2 ps | +36.5 ps | split into its two stages (-77.5 ps before) |
+| rsf_input_buffer_write, run alone | 114,522 | -288.6 ps | +37.8 ps | `cell_meta_i` into the row counts |
+| rsf_output_buffer (224 macros) | 1,841,938 | -494.4 ps | +25.1 ps | slot parity flop into the copy counts and port queues (-1,270.0 ps before the transmit FIFO was retimed) |
+| rsf_output_buffer with PACKET on (256 macros) | 2,049,086 | -518.9 ps | +1.1 ps | the same paths (-1,271.3 ps before) |
+| rsf_output_buffer_tx, run alone | 57,151 | +705.1 ps | +39.4 ps | beats picked a cycle ahead, single-error flags registered |
+| rsf_transfer | 635,210 | +201.3 ps | +36.5 ps | timed before its split into stage modules |
+| rsf_central_module | 74,298 | +250.9 ps | | |
+| rsf_egress_port | 30,586 | +935.0 ps | +35.2 ps | timed before its counters moved to the shared counter |
 
-Every other module meets 2.2 ns with positive hold slack; the tightest are
-rsf_output_buffer_occupancy (+229.5 ps), rsf_central_module (+250.9 ps) and
-rsf_pkt_reassembly (+294.2 ps).
+Every other module meets 2.2 ns with positive hold slack. A trial of the
+output buffer with each link's tag registered at the slot boundary reached
+-144.8 ps with 3 failing endpoints (1,825,170 cells), but it did not land,
+because the output-buffer proof's cut link block draws a free tag every cycle
+and then fails `a_write_ports`.
 
-The full-size fabric comes to 30,238,689 cells and 6,019,551.4 square
+The full-size fabric comes to 29,371,529 cells and 5,957,569.0 square
 microns, the sum over the instances of each module's full-size run (`make
-synth`, one module at a time). doc/synthesis.rst gives each figure with its
-count and the revision it describes. Glue in the input, output and top
-modules is not counted. rsf_output_buffer (-1,270.0 ps) and rsf_input_buffer
-(-868.4 ps) still miss 2.2 ns.
+synth`, one module at a time), with the output and input buffers above.
+doc/synthesis.rst gives each figure with its count and the revision it
+describes. Glue in the input, output and top modules is not counted.
 
 The layout build is laid out unit by unit at its own size (`make pnr`) from
 the same syn/config.mk and syn/constraint.sdc. It does not fit one run here:
 its whole top ran out of 12 GB in synthesis, and its units synthesized one
 at a time add up to 6,187,620 cells over their instances (each input buffer
-463,962, each output buffer 687,879). The release
-rule for a unit is every net routed, no DRC violation and no negative setup
-or hold slack at both corners at 2.2 ns.
+463,962, each output buffer 687,879). The release rule for a unit is every
+net routed, no DRC violation and no negative setup or hold slack at both
+corners at 2.2 ns.
 
-| unit at layout size | cells | setup WC / BC | hold WC / BC | DRC, antenna | release rule |
+| unit at layout size, `make pnr` | cells | setup WC / BC | hold WC / BC | DRC, antenna | release rule |
 |---|---|---|---|---|---|
 | rsf_control_network | 5,329 | +1,162.6 / +1,497.0 ps | +8.3 / +21.8 ps | 0, 0 | met |
 | rsf_fault_manager | 13,298 | +898.4 / +1,413.8 ps | +27.5 / +20.6 ps | 0, 0 | met |
 | rsf_output_arbiter | 1,565 | +668.2 / +1,024.6 ps | +8.5 / +28.5 ps | 0, 0 | met |
 
-Not laid out: the input buffer, transfer stage and output buffer (and the
-input and output modules around them), each far beyond one run, and the
-small units, for time. The ingress port, input arbiter, central module and
-egress port were queued after these and had not finished. The synthesized
-control network netlist passes the gate-level check from X in Icarus (`make
-gate`). doc/synthesis.rst describes how the figures were put together.
+Every net of these three is routed and their total negative slack is 0. Not
+laid out: the input buffer, transfer stage and output buffer (and the input
+and output modules around them), each far beyond one run, and the ingress
+port, input arbiter, central module and egress port, whose runs had not
+finished. The synthesized control network netlist passes the gate-level
+check from X in Icarus (`make gate`). doc/synthesis.rst describes how the
+figures were put together.
 
 ## Releases
 
-| tag | scope | proved by |
-|---|---|---|
-| `v0.1` | the cell variant end to end: direct links, central modules, threshold mode, unicast, CRC and sequence checks, with the throughput, zero-load latency and delay targets on the full build | `make lint`, `make test`, `make elab`, `make targets` |
+A fresh clone carries no tags, so this table is the record of each release
+and the commit it was made on.
 
-The tag also carries the rest of the RTL as it stands (multicast, eager mode,
-faults, the packet variant). Their state is given by the known issues, and
-the packet variant is not part of the release.
+| tag | commit | scope | proved by |
+|---|---|---|---|
+| `v0.1` | 630ca22 | the cell variant end to end: direct links, central modules, threshold mode, unicast, CRC and sequence checks, with the throughput, zero-load latency and delay targets on the full build | `make lint`, `make test`, `make elab`, `make targets` |
+| `v0.2` | c01affb | eager mode, two iterations, two classes with strict priority, admission thresholds, xoff and multicast, with bursty traffic and the spread pattern clean and the delay measured against the shadow switch in both request modes | `make lint`, `make test` (every mode, iteration count, pattern and arrival process, the class, admission, xoff and multicast lines on the layout build), `make elab`, `make mutants`, `make targets` (the full build, both modes) |
+
+Each tag also carries the rest of the RTL as it stands. The fault scope
+(SECDED, link health, service masks, quiesce and restart, the error log,
+failover) is not released yet: its failover target passes and every
+injection kind is detected and counted at the top level, but `make coverage`
+has not run on this revision and buffer conservation is checked only to a
+bound (see the known issues). No release passes `make pnr` yet, so there is
+no release 1.0.
 
 ## Known issues
 
-- The fabric targets on the full build run in `make test FULL=1` and
-  `make targets`, not in the plain `make test` that CI runs. The full build
-  takes 39 CPU-minutes to compile and each 22,000-slot target run about
-  400 CPU-seconds, which does not fit next to lint, the unit benches, both
-  layout suites, elab and mutants in the 60 minutes CI has on two cores.
-  Verilator 5.052 stops with an internal error when a hierarchical block has
-  a struct type parameter, so the modules cannot be compiled once each, and
-  marking the IM, OM, CM and arbiters as not inlined shrank the generated
-  code by only 4%.
-- The rest of `dv/top/runs` runs on the full build only in `make top`, outside
-  CI. In one run of `make top` with `SIM_ARGS=+quick` on this revision's cell
-  build, all 104 lines passed (`mcast_stamp_wrap`, the longest, simulates
-  272,129 cycles in 1,250 CPU-seconds).
-- Packet variant at full size (`make top-pkt`): on this revision only `model_check`, `smoke`, `timeout`, `partial_bound`, `lost_middle`, `lost_last` and `review_interleave` ran (one at a time on the `make top-pkt` binary), and all pass; the other 17 lines, the five new ones among them, have not run at full size since the last fixes of the packet build.
-- Packet variant: `review_interleave` now checks 2kM against the cells of
-  packets partly arrived at OM 0 and 2k(M - 1) against each port's open
-  contexts, and passes on the layout build. On the full build its bounds
-  held (643 against 1,328) in a run with the age rule on, which failed on
-  `INDEX_DISCARDS`; on this revision it passes at full size (643 against 1,328 again).
-- Packet variant: `timeout_late` (KNOWN) fails because reassembly counts a timed-out packet again in `MISSING_DISCARDS` when its late cells arrive (port 1 reads `TIMEOUT_DISCARDS` 1 and `MISSING_DISCARDS` 1 for one lost copy), where the packet specification counts it once.
+- Timing at 2.2 ns (`make synth`, full size, slow corner). The input buffer
+  misses by 321.6 ps after two rounds of fixes (-2,978.8 ps, then -868.4 ps,
+  now -321.6 ps). Its worst path runs from `cell_i` through the write
+  placement into `open_rows_o`, and closing it needs the intake pipelined or
+  the placement rebuilt. The output buffer misses by 494.4 ps, and by 518.9 ps with
+  PACKET on, after its transmit FIFO was retimed (-1,270.0 ps before). Its
+  worst paths run from the slot parity flop into the copy counts and port
+  queues. A second attempt, which registers each link's tag at the slot
+  boundary, reached -144.8 ps but did not land, because the output-buffer
+  proof's cut link block draws a free tag every cycle (doc/synthesis.rst). The hold slack
+  of -1.5 ps on the input buffer's bank macro data pin is left to layout
+  hold buffering. There is no timing across module boundaries, because the
+  full-size fabric does not fit one synthesis run here.
+- Synthesis figures that predate a change: the transfer stage (+201.3 ps)
+  was timed before it was split into stage modules and before the age rule
+  returned to the packet build, and the ingress and egress ports before
+  their counters moved to the shared counter and register window.
+- Layout (`make pnr`): only three units of the layout build are laid out (the control
+  network, the fault manager and the output arbiter), and
+  all of them meet the release rule. The input buffer, transfer stage and
+  output buffer are each too large for one place-and-route run here (463,962,
+  178,291 and 687,879 cells at the layout size), and the whole layout top ran
+  out of 12 GB in synthesis. The gate-level check (`make gate`) runs the
+  control network's netlist, not a top-level test on a netlist of a whole
+  top. No release therefore passes `make pnr`.
+- Formal (`make formal`): buffer conservation is proved by neither
+  k-induction nor pdr after two attempts, so it stays a bounded check, at 12
+  cycles for the output buffer and 6 for the input buffer in both builds.
+  The invariant that is missing says that every queue entry reached through
+  the page RAM has its copy bit set and good parity. The output buffer's
+  conservation is not set up for the packet build, which needs an
+  environment for reassembly's reads and releases by address.
+- Coverage: `make coverage` has not run on this revision, so its 90% line
+  and branch figures are not shown for it. The top-level covergroups have holes that the layout
+  build cannot reach (y above 3, multicast fan-out above 16 ports) and some
+  that no test drives yet (y = 0, y changes in eager mode, restarts of an
+  idle fabric); doc/verification.rst lists every bin. Lane 1 with one
+  iteration is unreachable by design.
+- Verilator 5.052 runs an `assert final` at once and does not flush it when
+  the process runs again, so a check can see outputs half updated in a
+  coverage build. `rsf_rr_pick` now checks its outputs in the process that
+  computes them. `dv/tests/cases/deferred_assert_run` shows the tool's
+  behaviour on a small pick and fails while it lasts.
+- The fabric targets and the packet suite on the full build run in
+  `make test FULL=1` (or `make targets` and `make top-pkt`), not in the plain
+  `make test` that CI runs, because the two full builds take about 40
+  CPU-minutes each to compile and a 22,000-slot target run about 400
+  CPU-seconds. Verilator 5.052 stops with an internal error when a
+  hierarchical block has a struct type parameter, so the modules cannot be
+  compiled once each.
+- The rest of `dv/top/runs` runs on the full build only in `make top`,
+  outside CI, and has not run at full size on this revision. On the
+  revision before it all 104 lines then in the file passed with
+  `SIM_ARGS=+quick`.
+- `fault_age_marker` and the packet line `age_marker` allow up to two age
+  periods (1,024 to 2,048 slots) for the loss to be counted, because a flow
+  becomes pending at any point of a period and is owed its marker only at
+  the end of the first whole period without a CM cell.
 - Packet variant: a multicast packet counts against the multicast admission
   limit only from its close, so the input buffer's page RAM has 664 more
   pages in the full packet build for the markers counted beyond the limit.
-- Packet variant: `im_restart` (KNOWN) fails because the segmenter has no `RESTART_DISCARDS` counter yet (offset 0x18 answers with an error) and sends the tail of a packet cut by an IM restart to the restarted IM, which counts it in `PKT_DISCARDS` (4 at IM 1), while `PACKETS` counts it as sent.
-- Packet variant: the hold store of open packets is in flops (128
-  entries a port), and the input-buffer conservation property of
-  `make formal` counts rows from their link, so it does not hold in the
-  packet build and is not run there.
-- The packet top repeats the core wiring of `rsf_fabric` (IMs, OMs, CMs,
-  arbiters, control network, fault manager and registers) instead of sharing
-  one core module with it, so a change of the core must be made in both tops.
+  The hold store of open packets is in flops (128 entries a port).
+- Packet variant: a cell of a packet cut by an IM restart that reached the
+  ingress port during the drain before the reset is dropped there and
+  counted in the IM's `NO_PATH`, so such a packet shows in cells there and
+  not in the segmenter's `RESTART_DISCARDS`.
 - Admission is blind to class, so while class 1 fills an input buffer up to
   its limit, class 0 cells wait behind it at the line cards. `class_priority`
   measures class 0 after the buffers are full (2 x `ib_cells` slots of
@@ -262,31 +313,9 @@ the packet variant is not part of the release.
 - `mcast_xoff` meets its limit on the last copy after the xoff fall (16
   slots) with no margin at full size, because the cells already in the
   stalled ports' transmit FIFOs and egress ports leave first.
-- Packet variant: `age_marker` (KNOWN) fails because the packet build sends no age marker, so the last cell of a flow lost on a CM that stays in service is never counted (`LOST` 0 after 2,117 slots, `SYNC_MARKERS` 0).
-- Packet variant: `cm_restart` and `cm_fail` (KNOWN) fail because reassembly takes the sync markers sent after a CM leaves service for bad cells, counting `INDEX_DISCARDS` and `REORDERED` with every copy delivered (up to 10 and 8 at a port in `cm_restart`); in `cm_fail` the `LOST` counts add up to the 6 cells dropped on the CM's links, but port 6 lost a copy with no stamp gap.
-- Timing: the input buffer and both output buffers miss 2.2 ns (table
-  above). With the rebuilt plan stage the input buffer misses by 868.4 ps,
-  on the write path from `phase_i`, and the plan stage alone by 77.5 ps.
-  The output buffers miss by about 1.27 ns on the transmit FIFO's SECDED
-  check feeding the error counter in one cycle. There is no timing across
-  module boundaries, and `make pnr` has laid out only part of the layout
-  build (see the measured results).
-- `make formal` and `make coverage` are not in CI, and neither ran on this
-  revision. The output-buffer conservation proof is bounded at 12 cycles
-  (before the first read) and the input-buffer one at 6, so reads and frees
-  are proved only by the reference-count and free-list inductions. Built with
-  Verilator's coverage counters, the arbiter bench fails an `rsf_rr_pick`
-  assertion that passes without them.
-- `make elab` reads both tops at the layout sizes only. Flattening the full
-  build in Yosys ran out of the machine's memory.
-- The fault tests inject control messages on lane 0 only.
 - Mutants 8 and 19 are waived with the reasons in `dv/mutants_waived.txt`.
   Mutant 12 is proved equivalent on every run by `scripts/mutant_equiv`.
   Rows whose lines are gone (and once a row that did not build) left the
-  table, and later draws added rows from 34 on. Rows 36 and 37 joined for
-  the packet units.
+  table, and later draws added rows from 34 on.
 - In the layout build the output buffer's group reserve (36 of 64 rows) makes
   xoff start near 112 cells.
-- `.ci/run` takes longer than the 60-minute guidance on two cores (see the
-  measured results), and longer than on the previous revision, whose run
-  took 64 minutes on a quieter machine. The unit benches are most of it.
