@@ -1323,9 +1323,17 @@ with the bins hit, and names every bin that no run reaches as a hole. It
 fails when a build whose generated model holds a covergroup wrote no bin of
 it in any run.
 
-Figures of this revision, from ``make coverage`` (``scripts/coverage`` over
-the data in ``build/coverage/build``, RTL of commit ``ade2ba7``, the benches
-that had read the earlier ``rsf_rr_pick`` run again after it):
+On this revision ``make coverage`` ran the whole suite of ``make test``
+(176 unit, 110 cell and 29 packet layout runs, all passing) and gave
+2,298 of 2,327 lines (98.8%) and 1,423 of 1,446 branches (98.4%) of rtl/,
+with the exclusions of ``dv/coverage_exclusions.txt``. The top-level
+covergroups hit 109 of their 235 bins: ``cg_top_corner`` 8 of 8,
+``cg_top_inject`` 31 of 31, ``cg_top_xoff`` 4 of 4, ``cg_top_message`` 24
+of 29, ``cg_top_restart`` 7 of 11, ``cg_top_mcast`` 5 of 8 and
+``cg_top_arb`` 30 of 144. The script prints each hole by name.
+
+Earlier figures, from ``make coverage`` on the RTL of commit ``ade2ba7``
+(the benches that had read the earlier ``rsf_rr_pick`` run again after it):
 
 .. list-table::
    :header-rows: 1
@@ -1343,10 +1351,9 @@ that had read the earlier ``rsf_rr_pick`` run again after it):
      - 1,406 of 1,427 (98.5%)
      - none built
 
-The packet layout suite had not run in the coverage build yet, so
-``rsf_fabric_pkt`` and ``rsf_pkt_reg_area`` have no data and the check fails
-on them. The figure with every suite has not been measured on this revision.
-The points missed are few and spread out. The largest are:
+In that earlier run the packet layout suite had not run in the coverage
+build, so ``rsf_fabric_pkt`` and ``rsf_pkt_reg_area`` had no data and the
+check failed on them. The points missed are few and spread out. The largest are:
 
 - ``rsf_egress_port``: the context select of the verdict (line 341), a
   counter cleared and stepped in the same cycle (395) and a saturating

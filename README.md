@@ -130,7 +130,7 @@ and not fatal), `FULL` (full build only) or `LONG` (only in `make top`).
 | unit and top-level runs on the layout build | 315 runs pass (176 unit, 110 cell top, 29 packet top), no known failure | `make test` |
 | `.ci/run` in a clean clone on two cores (`taskset -c 0,1`, empty HOME), with other builds on the remaining six cores | 2,908 s (48 minutes) with formal, on a revision that differed from this one only in the output buffer's registered link tags: lint, 315 test runs, elab and the 32 mutant rows passed, and the formal task `rows` failed, which is why that RTL was taken out. On this revision's RTL, lint, test, elab and mutants passed in 2,996 s (50 minutes) before formal joined `make ci`, and `make formal` passes on its own (next row). No single `.ci/run` of this exact revision was timed | `make ci` |
 | formal proofs and checks at four modules | 13 of 13 tasks pass on this revision: the control network, both free lists, both arbiters and the output buffer's reference counts by k-induction, buffer conservation as a bounded check (12 cycles for the output buffer, 6 for the input buffer in the cell and packet builds, not a proof), and three covers. The slowest task took 357 s on shared cores | `make formal` |
-| line / branch coverage of rtl/ | not run on this revision. On the revision before the buffer and transfer splits, the unit benches gave 99.0% / 98.5% and the unit benches with 103 of the 104 cell layout runs then in the suite 99.0% / 98.5%; the packet layout suite had not run, so that run failed its check for want of data on the packet tops | `make coverage` |
+| line / branch coverage of rtl/ | 98.8% / 98.4% (2,298 of 2,327 lines, 1,423 of 1,446 branches) over the 315 runs of `make test` built with coverage, all passing, with the exclusions and reasons of `dv/coverage_exclusions.txt`. The top-level covergroups hit 109 of their 235 bins; `make coverage` prints every hole | `make coverage` |
 | Murphi exchange model | 55,240 states, 56 s on a loaded machine (earlier revision, protocol unchanged) | `make model` |
 | Murphi counter-pipeline model | 410,561 states, 133 s on a loaded machine (earlier revision, protocol unchanged) | `make model` |
 
@@ -232,10 +232,10 @@ and the commit it was made on.
 
 Each tag also carries the rest of the RTL as it stands. The fault scope
 (SECDED, link health, service masks, quiesce and restart, the error log,
-failover) is not released yet: its failover target passes and every
-injection kind is detected and counted at the top level, but `make coverage`
-has not run on this revision and buffer conservation is checked only to a
-bound (see the known issues). No release passes `make pnr` yet, so there is
+failover) is not released yet: its failover target passes, every injection
+kind is detected and counted at the top level and line and branch coverage
+pass, but the top-level covergroups have holes and buffer conservation is
+checked only to a bound (see the known issues). No release passes `make pnr` yet, so there is
 no release 1.0.
 
 ## Known issues
@@ -272,12 +272,13 @@ no release 1.0.
   the page RAM has its copy bit set and good parity. The output buffer's
   conservation is not set up for the packet build, which needs an
   environment for reassembly's reads and releases by address.
-- Coverage: `make coverage` has not run on this revision, so its 90% line
-  and branch figures are not shown for it. The top-level covergroups have holes that the layout
-  build cannot reach (y above 3, multicast fan-out above 16 ports) and some
-  that no test drives yet (y = 0, y changes in eager mode, restarts of an
-  idle fabric); doc/verification.rst lists every bin. Lane 1 with one
-  iteration is unreachable by design.
+- Coverage: lines and branches pass, but the top-level covergroups hit only
+  109 of their 235 bins, so the test plan's cover points are not met. Most
+  holes are bins the layout build cannot reach (y above 3, multicast fan-out
+  above 16 ports), and the rest are cases no test drives yet (y = 0 in most
+  crosses, y changes in eager mode, restarts of an idle fabric).
+  `make coverage` prints every hole. Lane 1 with one iteration is
+  unreachable by design.
 - Verilator 5.052 runs an `assert final` at once and does not flush it when
   the process runs again, so a check can see outputs half updated in a
   coverage build. `rsf_rr_pick` now checks its outputs in the process that
