@@ -211,12 +211,13 @@ corners at 2.2 ns.
 | rsf_control_network | 5,329 | +1,162.6 / +1,497.0 ps | +8.3 / +21.8 ps | 0, 0 | met |
 | rsf_fault_manager | 13,298 | +898.4 / +1,413.8 ps | +27.5 / +20.6 ps | 0, 0 | met |
 | rsf_output_arbiter | 1,565 | +668.2 / +1,024.6 ps | +8.5 / +28.5 ps | 0, 0 | met |
+| rsf_ingress_port | 15,190 | +581.7 / +986.0 ps | +27.9 / +23.6 ps | 0, 0 | met, on its RTL before the counters moved to `rsf_counter` |
+| rsf_input_arbiter | 7,971 | +236.5 / +821.7 ps | +11.8 / +17.6 ps | 0, 0 | met |
 
-Every net of these three is routed and their total negative slack is 0. Not
+Every net of these five is routed and their total negative slack is 0. Not
 laid out: the input buffer, transfer stage and output buffer (and the input
-and output modules around them), each far beyond one run, and the ingress
-port, input arbiter, central module and egress port, whose runs had not
-finished. The synthesized control network netlist passes the gate-level
+and output modules around them), each far beyond one run, and the central
+module and egress port, whose runs had not finished. The synthesized control network netlist passes the gate-level
 check from X in Icarus (`make gate`). doc/synthesis.rst describes how the
 figures were put together.
 
@@ -257,8 +258,9 @@ no release 1.0.
   was timed before it was split into stage modules and before the age rule
   returned to the packet build, and the ingress and egress ports before
   their counters moved to the shared counter and register window.
-- Layout (`make pnr`): only three units of the layout build are laid out (the control
-  network, the fault manager and the output arbiter), and
+- Layout (`make pnr`): only five units of the layout build are laid out (the
+  control network, the fault manager, the output arbiter, the ingress port
+  and the input arbiter), and
   all of them meet the release rule. The input buffer, transfer stage and
   output buffer are each too large for one place-and-route run here (463,962,
   178,291 and 687,879 cells at the layout size), and the whole layout top ran
