@@ -1326,6 +1326,32 @@ positive. Every row comes from ``make pnr PNR_UNITS=MODULE``.
      - 0
      - 0
      - met
+   * - ``rsf_ingress_port``
+     - 15,190
+     - 2,079
+     - 47%
+     - +581.7
+     - +27.9
+     - +986.0
+     - +23.6
+     - 0
+     - 0
+     - met
+   * - ``rsf_input_arbiter``
+     - 7,971
+     - 956
+     - 43%
+     - +236.5
+     - +11.8
+     - +821.7
+     - +17.6
+     - 0
+     - 0
+     - met
+
+The ingress port was laid out on its RTL before its counters moved to
+``rsf_counter`` and its register answers to ``rsf_reg_window``, with 3,400
+timing repair buffers. The input arbiter has 490.
 
 The control network's cells include 2,132 timing repair buffers, nearly all
 of them for hold on the hop flops (see "Hold repair"). The run took 41
@@ -1343,12 +1369,10 @@ These units were not laid out:
   are 178,291 to 687,879 cells each, far beyond what one run routes in the
   memory (8 GB) and time a run gets here, and both buffers already miss
   2.2 ns before placement.
-- ``rsf_ingress_port``, ``rsf_input_arbiter``, ``rsf_central_module`` and
-  ``rsf_egress_port``, queued in that order after the fault manager. The
-  ingress port was still in the flow when these notes were written, and the
-  two largest units (28,098 and 29,933 cells before hold repair) would each
-  take well over an hour on the shared machine, where the fault manager
-  alone took 61 minutes.
+- ``rsf_central_module`` and ``rsf_egress_port``, queued after the input
+  arbiter. The central module was still in the flow when these notes were
+  written, and the two units (28,098 and 29,933 cells before hold repair)
+  each take well over an hour on the shared machine.
 - The small units (``rsf_mcast_table``, ``rsf_regs``, ``rsf_link_delay``,
   ``rsf_link_inject``, ``rsf_fault_inject``, ``rsf_slot_timer``,
   ``rsf_reset_sync``), because the time went to the larger units first.
