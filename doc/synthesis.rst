@@ -866,6 +866,18 @@ ties to zero.
   ``phase_i`` ran through the link select and the population count into the
   queues and counters. They are now looked up for each of the four phases and
   ``phase_i`` picks one of the four results.
+- ``rsf_output_buffer_input``, window tags. The tag of every link was read
+  out of its row buffer by the slot parity during the write window, so the
+  parity flop fanned out through a 2:1 select of each tag into the link
+  lookup, the population count, the queues and the counters. Each link now
+  registers its tag and its number of local ports in phase 3, when the parity
+  flips, from the buffer of the coming window. The buffer looks the copy
+  count up per link instead of counting the ports after the link select.
+- ``rsf_output_buffer``, local phase. The four-way phase select of the
+  starts, appends, copy counts and read-plan dequeues was driven by
+  ``phase_i``, which arrives with a 440 ps input budget. It is now driven by
+  ``phase_q``, a flop that follows ``phase_i`` (``a_phase_copy``). The read
+  plan and the descriptor block take the same copy.
 - ``rsf_output_buffer_queue``, appends. The appends of a cycle were placed in
   the tail page by a chain of eight position increments. Each append's
   position is now the tail fill plus the number of appends below it, and

@@ -100,7 +100,8 @@ window of slot U are planned in slot U - 1.
    * - T+1
      - 3
      - verdict per link, placement stage 3 (starts in time order, link per
-       start)
+       start), tag fields and port count of every link registered for the
+       window
    * - T+2
      - 0 to 3
      - write starts, each cell is linked into its queue in its start cycle
@@ -133,6 +134,15 @@ write window while the next slot arrives. The CRC runs over the tag and the
 four beats in zlib ``crc32`` order. The 8 tag bytes of beat 0 are folded in
 first, and one 32-byte data step serves every beat. The result is compared in
 phase 3 of T + 1 with ``side[31:0]`` of beat 3.
+
+The input stage registers each link's tag and its number of local ports in
+that same phase 3, when the slot parity flips. The starts, queues and counters
+of the window read these registers, so no tag is picked by slot parity in the
+cycle that uses it. The starts, appends and the dequeues of the read plan
+select by a copy of the phase held in a flop inside the buffer, because
+``phase_i`` reaches the buffer late. The copy equals ``phase_i`` from the
+second cycle after reset. In the first cycle it can differ after an OM
+restart, but no write, read or request is pending then.
 
 A cell starts with a beat 0 of kind ``LINK_CELL``. Its verdict is one of:
 

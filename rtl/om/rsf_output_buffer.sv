@@ -72,6 +72,21 @@ module rsf_output_buffer
 
   logic frozen_q;  // set by the first parity error
 
+  // ---------------------------------------------------------------- LOCAL PHASE
+  // The starts, appends and dequeues select by a local copy of the phase, because phase_i comes
+  // late and fans out to every queue. The copy follows phase_i from the cycle after reset on. In
+  // that first cycle it can differ after an OM restart, but every write, read and request is
+  // still idle then.
+  logic [1:0] phase_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      phase_q <= '0;
+    end else begin
+      phase_q <= phase_i + 2'd1;
+    end
+  end
+
   // ---------------------------------------------------------------- INPUT STAGE
   localparam int unsigned GAP_W = SEQ_W + $clog2(K + 1);
 
@@ -87,6 +102,7 @@ module rsf_output_buffer
   logic [LINK_SLOTS-1:0] cls_by_number;
   logic [LINK_SLOTS-1:0] mcast_by_number;
   logic [LINK_SLOTS-1:0][N-1:0] ports_by_number;
+  logic [LINK_SLOTS-1:0][REF_W-1:0] copies_by_number;
   logic [K-1:0] order_reordered;
   logic [K-1:0] order_resync;
   logic [GAP_W-1:0] gap_total;
@@ -94,26 +110,27 @@ module rsf_output_buffer
   rsf_output_buffer_input #(
       .CFG(CFG)
   ) u_input (
-      .clk_i            (clk_i),
-      .rst_ni           (rst_ni),
-      .om_index_i       (om_index_i),
-      .phase_i          (phase_i),
-      .link_i           (link_i),
-      .slot_parity_o    (slot_parity),
-      .link_rows_o      (link_rows),
-      .present_o        (present),
-      .good_o           (good),
-      .crc_drop_o       (crc_drop),
-      .wrong_om_o       (wrong_om),
-      .link_error_o     (link_error),
-      .links_idle_o     (links_idle),
-      .good_by_number_o (good_by_number),
-      .cls_by_number_o  (cls_by_number),
-      .mcast_by_number_o(mcast_by_number),
-      .ports_by_number_o(ports_by_number),
-      .reordered_o      (order_reordered),
-      .resync_o         (order_resync),
-      .gap_total_o      (gap_total)
+      .clk_i             (clk_i),
+      .rst_ni            (rst_ni),
+      .om_index_i        (om_index_i),
+      .phase_i           (phase_i),
+      .link_i            (link_i),
+      .slot_parity_o     (slot_parity),
+      .link_rows_o       (link_rows),
+      .present_o         (present),
+      .good_o            (good),
+      .crc_drop_o        (crc_drop),
+      .wrong_om_o        (wrong_om),
+      .link_error_o      (link_error),
+      .links_idle_o      (links_idle),
+      .good_by_number_o  (good_by_number),
+      .cls_by_number_o   (cls_by_number),
+      .mcast_by_number_o (mcast_by_number),
+      .ports_by_number_o (ports_by_number),
+      .copies_by_number_o(copies_by_number),
+      .reordered_o       (order_reordered),
+      .resync_o          (order_resync),
+      .gap_total_o       (gap_total)
   );
 
   // ---------------------------------------------------------------- QUEUES
@@ -239,7 +256,7 @@ module rsf_output_buffer
     ) u_read_plan (
         .clk_i              (clk_i),
         .rst_ni             (rst_ni),
-        .phase_i            (phase_i),
+        .phase_i            (phase_q),
         .frozen_i           (frozen_q),
         .tx_room_i          (tx_room),
         .tx_slot_i          (tx_slot),
@@ -329,7 +346,7 @@ module rsf_output_buffer
 
   // ---------------------------------------------------------------- PLACED WRITES BY PHASE
   // The tags of the writes placed for every phase are looked up before the phase select, so the
-  // late phase_i only picks one of four results for the starts, appends and counts.
+  // phase only picks one of four results for the starts, appends and counts.
   logic [SLOT_CYCLES-1:0][G-1:0] phase_write;  // placed on a good cell
   logic [SLOT_CYCLES-1:0][G-1:0][N-1:0] phase_ports;
   logic [SLOT_CYCLES-1:0][G-1:0] phase_cls;
@@ -345,7 +362,7 @@ module rsf_output_buffer
         phase_ports[cycle][g] = ports_by_number[link];
         phase_cls[cycle][g] = cls_by_number[link];
         phase_mcast[cycle][g] = mcast_by_number[link];
-        phase_copies[cycle][g] = REF_W'($countones(ports_by_number[link]));
+        phase_copies[cycle][g] = copies_by_number[link];
       end
     end
   end
@@ -360,13 +377,13 @@ module rsf_output_buffer
   always_comb begin
     for (int g = 0; g < G; g++) begin
       logic [LINK_W-1:0] link;
-      link = place_link[phase_i][g];
-      read_start[g] = active_busy_q[g][phase_i];
-      freed_row[g] = active_read_q[g][phase_i].row;
-      write_start[g] = phase_write[phase_i][g] && !frozen_q;
+      link = place_link[phase_q][g];
+      read_start[g] = active_busy_q[g][phase_q];
+      freed_row[g] = active_read_q[g][phase_q].row;
+      write_start[g] = phase_write[phase_q][g] && !frozen_q;
       row_pop[g] = write_start[g];
       if (read_start[g]) begin
-        start[g] = active_read_q[g][phase_i];
+        start[g] = active_read_q[g][phase_q];
       end else begin
         start[g] = '{
             valid: write_start[g],
@@ -376,7 +393,7 @@ module rsf_output_buffer
             buffer: slot_parity,
             port: '0,
             slot: '0,
-            cls: phase_cls[phase_i][g]
+            cls: phase_cls[phase_q][g]
         };
       end
     end
@@ -452,12 +469,12 @@ module rsf_output_buffer
   always_comb begin
     for (int g = 0; g < G; g++) begin
       logic [LINK_W-1:0] link;
-      link = place_link[phase_i][g];
+      link = place_link[phase_q][g];
       append_addr[g] = {GROUP_IW'(g), row_head[g]};
-      write_ports[g] = phase_ports[phase_i][g];
-      write_cls[g] = phase_cls[phase_i][g];
-      write_mcast[g] = phase_mcast[phase_i][g];
-      write_copies[g] = phase_copies[phase_i][g];
+      write_ports[g] = phase_ports[phase_q][g];
+      write_cls[g] = phase_cls[phase_q][g];
+      write_mcast[g] = phase_mcast[phase_q][g];
+      write_copies[g] = phase_copies[phase_q][g];
       write_word[g] = link_rows[link][{slot_parity, 2'd0}][ROW_DATA_W-1:0];
       write_flip[g] = row_flip[g][1:0];
       for (int p = 0; p < N; p++) begin
@@ -476,12 +493,12 @@ module rsf_output_buffer
 
   always_comb begin
     for (int g = 0; g < G; g++) begin
-      if (phase_i == 2'd3) begin
+      if (phase_q == 2'd3) begin
         next_read[g] = plan_busy_q[g][0];
         next_row[g]  = plan_read_q[g][0].row;
       end else begin
-        next_read[g] = active_busy_q[g][phase_i+2'd1];
-        next_row[g]  = active_read_q[g][phase_i+2'd1].row;
+        next_read[g] = active_busy_q[g][phase_q+2'd1];
+        next_row[g]  = active_read_q[g][phase_q+2'd1].row;
       end
     end
   end
@@ -532,7 +549,7 @@ module rsf_output_buffer
     ) u_desc (
         .clk_i              (clk_i),
         .rst_ni             (rst_ni),
-        .phase_i            (phase_i),
+        .phase_i            (phase_q),
         .frozen_i           (frozen_q),
         .write_start_i      (write_start),
         .write_row_i        (row_head),
@@ -597,7 +614,7 @@ module rsf_output_buffer
   logic [CELL_COUNT_W-1:0] transmit_cells;
 
   always_comb begin
-    for (int g = 0; g < G; g++) read_cls[g] = PACKET ? start_cls[g] : active_read_q[g][phase_i].cls;
+    for (int g = 0; g < G; g++) read_cls[g] = PACKET ? start_cls[g] : active_read_q[g][phase_q].cls;
   end
 
   rsf_output_buffer_occupancy #(
@@ -701,12 +718,16 @@ module rsf_output_buffer
   assert property (!frozen_q |-> 32'(queued_cells) + 32'(reads_pending_q) + 32'(held_copies)
       == 32'(rows_in_use) + 32'(extra_copies));
 
+  // The local phase steps with phase_i.
+  a_phase_copy :
+  assert property ($past(rst_ni) |-> phase_q == phase_i);
+
   // A planned read always gets its start, and a write never takes a read's start.
   for (genvar g = 0; g < G; g++) begin : g_start_checks
     a_reserved_read_kept :
     assert property (read_start[g] |-> (start[g].valid || PACKET) && !start[g].write);
     a_write_not_on_read :
-    assert property (read_start[g] |-> !place_write[phase_i][g]);
+    assert property (read_start[g] |-> !place_write[phase_q][g]);
     a_row_for_write :
     assert property (write_start[g] |-> row_available[g]);
   end

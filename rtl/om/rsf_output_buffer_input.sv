@@ -7,7 +7,8 @@ module rsf_output_buffer_input
     localparam int unsigned N          = CFG.ports_per_module,
     localparam int unsigned K          = CFG.modules,
     localparam int unsigned LINK_SLOTS = 2 ** LINK_W,
-    localparam int unsigned GAP_W      = SEQ_W + $clog2(K + 1)
+    localparam int unsigned GAP_W      = SEQ_W + $clog2(K + 1),
+    localparam int unsigned REF_W      = $clog2(MAX_PORTS_PER_MODULE + 1)
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -26,6 +27,7 @@ module rsf_output_buffer_input
     output logic [LINK_SLOTS-1:0] cls_by_number_o,
     output logic [LINK_SLOTS-1:0] mcast_by_number_o,
     output logic [LINK_SLOTS-1:0][N-1:0] ports_by_number_o,
+    output logic [LINK_SLOTS-1:0][REF_W-1:0] copies_by_number_o,
     output logic [K-1:0] reordered_o,
     output logic [K-1:0] resync_o,
     output logic [GAP_W-1:0] gap_total_o  // one cycle, phase 0
@@ -48,7 +50,8 @@ module rsf_output_buffer_input
   logic [ROW_W-1:0] link_rows[LINK_SLOTS][2*BEATS];  // rows of links past L stay zero
   logic [L-1:0] present;
   logic [L-1:0] good;
-  rsf_tag_t link_tag[L];
+  rsf_tag_t link_tag[L];  // tag of the cell in its write window
+  logic [L-1:0][REF_W-1:0] link_copies;
   logic [L-1:0][N-1:0] link_ports;
   logic [L-1:0] link_cls;
   logic [L-1:0] link_mcast;
@@ -72,8 +75,27 @@ module rsf_output_buffer_input
         .link_error_o (link_error_o[l])
     );
 
-    // Beat 0 of the cell in its write window sits in the buffer of the current slot parity.
-    assign link_tag[l]   = link_rows[l][{slot_parity_q, 2'd0}][BEAT_W+:SIDE_W];
+    // The tag of the next write window is copied out of its buffer at the parity flip, because
+    // a tag picked by slot parity in the window itself ran into the placement, queues and counts.
+    // Beat 0 of that cell sits in the buffer of the coming parity through the whole window.
+    rsf_tag_t window_tag;
+    rsf_tag_t tag_q;
+    logic [REF_W-1:0] copies_q;  // ports of the tag
+
+    assign window_tag = link_rows[l][{!slot_parity_q, 2'd0}][BEAT_W+:SIDE_W];
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        tag_q    <= '0;
+        copies_q <= '0;
+      end else if (phase_i == 2'd3) begin
+        tag_q    <= window_tag;
+        copies_q <= REF_W'($countones(window_tag.dest_ports[N-1:0]));
+      end
+    end
+
+    assign link_tag[l]    = tag_q;
+    assign link_copies[l] = copies_q;
     assign link_cls[l]   = link_tag[l].cls;
     assign link_mcast[l] = link_tag[l].mcast;
     assign link_ports[l] = link_tag[l].dest_ports[N-1:0];
@@ -91,12 +113,13 @@ module rsf_output_buffer_input
     end
   end
 
-  assign present_o         = present;
-  assign good_o            = good;
-  assign good_by_number_o  = LINK_SLOTS'(good);
-  assign cls_by_number_o   = LINK_SLOTS'(link_cls);
-  assign mcast_by_number_o = LINK_SLOTS'(link_mcast);
-  assign ports_by_number_o = (LINK_SLOTS * N)'(link_ports);
+  assign present_o          = present;
+  assign good_o             = good;
+  assign good_by_number_o   = LINK_SLOTS'(good);
+  assign cls_by_number_o    = LINK_SLOTS'(link_cls);
+  assign mcast_by_number_o  = LINK_SLOTS'(link_mcast);
+  assign ports_by_number_o  = (LINK_SLOTS * N)'(link_ports);
+  assign copies_by_number_o = (LINK_SLOTS * REF_W)'(link_copies);
 
   always_comb begin
     links_idle_o = present == '0 && good == '0;
