@@ -98,7 +98,8 @@ module rsf_output_buffer_occupancy
   // ---------------------------------------------------------------- OCCUPANCY AND XOFF
   logic [CELL_COUNT_W+2:0] queued_cells;  // copies, up to n per row
   logic [CELL_COUNT_W-1:0] free_rows;
-  logic [FREE_W-1:0] min_group_free;
+  logic [CELL_COUNT_W-1:0] free_rows_q;
+  logic [G-1:0] group_low;
   logic [N-1:0] port_over;
   logic guard;
   logic [NUM_CLASSES-1:0] xoff_q;
@@ -116,20 +117,25 @@ module rsf_output_buffer_occupancy
           >= ctrl_i.ob_port_xoff_on;
     end
     free_rows = '0;
-    min_group_free = row_count_i[0];
     for (int g = 0; g < G; g++) begin
       free_rows += CELL_COUNT_W'(row_count_i[g]);
-      if (row_count_i[g] < min_group_free) min_group_free = row_count_i[g];
+      group_low[g] = 32'(row_count_i[g]) <= GROUP_RESERVE;
     end
-    guard = 32'(free_rows) <= HEADROOM_CELLS || 32'(min_group_free) <= GROUP_RESERVE;
   end
+
+  // The reserve compares the free rows of the previous cycle, to keep the sum out of the xoff
+  // path. A cycle takes at most one row per group, so the threshold is raised by G and the
+  // reserve is still reached no later than on the current sum.
+  assign guard = 32'(free_rows_q) <= HEADROOM_CELLS + G || group_low != '0;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      xoff_q  <= '0;
-      guard_q <= 1'b0;
+      free_rows_q <= CELL_COUNT_W'(CFG.ob_cells);
+      xoff_q      <= '0;
+      guard_q     <= 1'b0;
     end else begin
-      guard_q <= guard;
+      free_rows_q <= free_rows;
+      guard_q     <= guard;
       for (int c = 0; c < NUM_CLASSES; c++) begin
         if (THRESHOLD_W'(class_rows_q[c]) >= ctrl_i.ob_xoff_on || port_over != '0 || guard) begin
           xoff_q[c] <= 1'b1;
