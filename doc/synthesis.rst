@@ -439,10 +439,10 @@ show a submodule's own paths where the whole run is pessimistic or old.
      - +39.4
      - ``scripts/synth BUILD rsf_output_buffer_regs``
    * - ``rsf_output_buffer_occupancy``
-     - 3,080
-     - 387.6
-     - +229.5
-     - +53.3
+     - 3,135
+     - 394.8
+     - +355.6
+     - +52.3
      - ``scripts/synth BUILD rsf_output_buffer_occupancy``
    * - ``rsf_output_buffer_tx``
      - 57,151
@@ -602,20 +602,28 @@ The packet build's buffer on the same RTL, with the same command, gave
 parity flop into ``extra_copies_o``, and from ``phase_i`` into ``head_q`` of
 the port queues (-337.5 ps).
 
-We then tried registering each link's tag and port count at the phase-3
-parity flip, with a local phase flop for the window selects. The cell
-build's buffer, with the same command, gave 1,825,170 cells (224 macros),
+We then registered each link's tag and port count at the phase-3 parity
+flip, with a local phase flop for the window selects. The cell build's
+buffer, with the same command, gave 1,825,170 cells (224 macros),
 368,895.8 um2, -144.8 ps of setup slack and +34.8 ps of hold slack, with 3
 endpoints failing (``xoff_o`` and ``guard_o`` of the occupancy block, from
 the free-row counts of the groups). No slot parity or ``phase_i`` path was
-left failing. This RTL did not land. The output-buffer proof cuts the link
-blocks and draws a free tag and verdict every cycle, so a tag registered a
-cycle earlier no longer belongs to the verdict it is checked with, and task
-``rows`` fails ``a_write_ports`` at step 6. The cut link block must hold its
-tag and verdict through the write window, as the real one does, before the
-registered tags can come back. A variant with a slot parity copy per link
-passed the unit benches and the ``rows`` and ``reuse`` tasks, but its
-whole-buffer run had not finished, so it did not land either.
+left failing. The output-buffer proof failed on this RTL at first, because
+its cut link block drew a free tag and verdict every cycle, so a tag
+registered a cycle earlier no longer belonged to the verdict it was checked
+with (``a_write_ports`` in task ``rows``). The cut block now writes its rows
+on the schedule of the real link block and draws each verdict with its tag,
+so both are held through the write window.
+
+With the reserve of the occupancy block registered as well (see "RTL changes
+for synthesis and timing"), the cell build's buffer
+(``scripts/synth BUILD rsf_output_buffer``, large ABC script) gave 1,824,967
+cells (224 macros), 368,892.4 um2, +251.9 ps of setup slack and +34.8 ps of
+hold slack, with no endpoint under 100 ps, in 45 minutes at a 4.2 GB peak.
+Its worst path starts at the verdict flop of link 7 (``u_link/good_o``) and
+runs through the write start and the append of a port queue into its
+``head_q``, arriving at 1,914 ps. The worst hold path is ``valid_q`` of a
+multicast order check into itself.
 
 The transmit FIFO row is from the RTL that picks the beats a cycle ahead and
 registers the single-error flags (see "RTL changes for synthesis and
@@ -625,9 +633,10 @@ select and the SECDED decoder into ``store_q`` and arrives at 1,486 ps. The
 single-error flags and the pick no longer reach an output in the same cycle.
 
 The occupancy and inject rows are from the current RTL. The occupancy block
-now registers the sum of accounted rows, so the path from ``row_count_i`` to
-``rows_accounted_o`` that failed by 51.1 ps alone is gone, and its worst path
-runs from ``queue_count_i`` to ``queued_cells_o``.
+now registers the sum of accounted rows and the free-row sum of the reserve,
+so the path from ``row_count_i`` to ``rows_accounted_o`` that failed by
+51.1 ps alone is gone, and its worst path runs from ``queue_count_i`` to
+``queued_cells_o`` (1,404 ps).
 
 ``rsf_output_buffer_read_plan`` does not elaborate on its own, because its
 ``start_t`` type parameter has no usable default (``logic``). It is timed
@@ -743,9 +752,10 @@ Every endpoint with less than 100 ps of setup slack is listed in
   Every group of this table and of the packet build below is addressed by an
   RTL change under "RTL changes for synthesis and timing" (transmit FIFO beat
   pick and error flags, placed writes, appends). The occupancy block already
-  registers the extra copies. Alone, the transmit FIFO now has +705.1 ps,
-  and the whole cell-build buffer fails by -494.4 ps on the slot parity paths
-  described under Results.
+  registers the extra copies. Alone, the transmit FIFO now has +705.1 ps.
+  The whole cell-build buffer failed by -494.4 ps on the slot parity paths
+  described under Results, and with the registered link tags and reserve it
+  meets 2.2 ns with +251.9 ps.
 
 - ``rsf_transfer`` failed by 551.9 ps before its single-error flags were
   registered, with 33 endpoints failing, all of them on one path. A bank row enters at ``return_row_i`` behind the 440 ps
@@ -785,8 +795,9 @@ RTL changes for synthesis and timing
 ------------------------------------
 
 Apart from the registered single-error flags of the output buffer's transmit
-FIFOs, none of these changes moves a cycle at the functional ports, so no
-latency in the specification changes. The one other cycle that moves is at
+FIFOs and the registered free-row sum of its reserve, none of these changes
+moves a cycle at the functional ports, so no latency in the specification
+changes. The reserve raises xoff no later than before. The one other cycle that moves is at
 the test input ``write_hold_i`` of the input buffer, which the input module
 ties to zero.
 
@@ -878,6 +889,12 @@ ties to zero.
   ``phase_i``, which arrives with a 440 ps input budget. It is now driven by
   ``phase_q``, a flop that follows ``phase_i`` (``a_phase_copy``). The read
   plan and the descriptor block take the same copy.
+- ``rsf_output_buffer_occupancy``, reserve. The free rows of the eight groups
+  were summed, and their minimum taken through a chain of compares, in the
+  cycle that sets xoff. The sum is now registered and compared with
+  ``HEADROOM_CELLS`` + G, the most a cycle can take from the groups, and each
+  group's count is compared with ``GROUP_RESERVE`` on its own. The reserve is
+  reached no later than before, so the headroom is unchanged.
 - ``rsf_output_buffer_queue``, appends. The appends of a cycle were placed in
   the tail page by a chain of eight position increments. Each append's
   position is now the tail fill plus the number of appends below it, and

@@ -343,13 +343,22 @@ when:
 - the class c occupancy reaches ``ob_xoff_on``, or
 - the total occupancy of any port (both classes) reaches ``ob_port_xoff_on``,
   or
-- the reserve is reached: free rows at most ``HEADROOM_CELLS``, or any group
-  with at most ``GROUP_RESERVE`` free rows.
+- the reserve is reached: free rows in the previous cycle at most
+  ``HEADROOM_CELLS`` + G, or any group with at most ``GROUP_RESERVE`` free
+  rows.
 
 It clears when the class occupancy is at most ``ob_xoff_off``, every port is
 below ``ob_port_xoff_on`` and the reserve is not reached. The reserve applies
 to both classes and does not depend on the registers, so no setting of the
 thresholds can make the buffer overflow.
+
+The sum of the free rows over the groups is registered before it is compared,
+to keep the adder out of the xoff path. A cycle takes at most one row from
+each group, so the registered sum is compared against ``HEADROOM_CELLS`` + G
+(143 in the full build, 67 in the layout build). The reserve is then reached
+no later than on the current sum, up to G rows early, and it clears a cycle
+late. Each group's count is compared with ``GROUP_RESERVE`` on its own,
+without a minimum over the groups. The derivation below does not change.
 
 Cells read into a transmit FIFO no longer count, but a port reads at most one
 cell a slot. A burst toward one OM (up to 15 arrivals a slot in the full build)
