@@ -625,6 +625,15 @@ runs through the write start and the append of a port queue into its
 ``head_q``, arriving at 1,914 ps. The worst hold path is ``valid_q`` of a
 multicast order check into itself.
 
+The packet build's buffer on the same RTL
+(``scripts/synth BUILD rsf_output_buffer_pkt``) gave 2,060,510 cells
+(256 macros), 401,712.5 um2, +188.2 ps of setup slack and +1.1 ps of hold
+slack, with no endpoint under 100 ps, in 47 minutes at a 4.9 GB peak. Its
+worst path runs from the verdict flop of link 5 through the write starts and
+the copy sum of the event block into the ``MCAST_COPIES`` counter
+(``u_events/u_regs/g_counter[7]``) and arrives at 1,973 ps. Its worst hold
+path is still ``store_word_q`` of the descriptor block into its word macros.
+
 The transmit FIFO row is from the RTL that picks the beats a cycle ahead and
 registers the single-error flags (see "RTL changes for synthesis and
 timing"), mapped with the large ABC script in 11 minutes at a 324 MB peak. Its
@@ -755,7 +764,7 @@ Every endpoint with less than 100 ps of setup slack is listed in
   registers the extra copies. Alone, the transmit FIFO now has +705.1 ps.
   The whole cell-build buffer failed by -494.4 ps on the slot parity paths
   described under Results, and with the registered link tags and reserve it
-  meets 2.2 ns with +251.9 ps.
+  meets 2.2 ns with +251.9 ps, and the packet build's buffer with +188.2 ps.
 
 - ``rsf_transfer`` failed by 551.9 ps before its single-error flags were
   registered, with 33 endpoints failing, all of them on one path. A bank row enters at ``return_row_i`` behind the 440 ps
