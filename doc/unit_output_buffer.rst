@@ -357,8 +357,12 @@ to keep the adder out of the xoff path. A cycle takes at most one row from
 each group, so the registered sum is compared against ``HEADROOM_CELLS`` + G
 (143 in the full build, 67 in the layout build). The reserve is then reached
 no later than on the current sum, up to G rows early, and it clears a cycle
-late. Each group's count is compared with ``GROUP_RESERVE`` on its own,
-without a minimum over the groups. The derivation below does not change.
+late (``a_reserve_not_late`` checks the first part). Each group's count is
+compared with ``GROUP_RESERVE`` on its own, without a minimum over the
+groups. The derivation below does not change. Note that with the present
+constants the group compare is always reached no later than the sum compare
+in both builds, because ``HEADROOM_CELLS`` + G free rows over G groups leave
+some group at 17 rows or fewer.
 
 Cells read into a transmit FIFO no longer count, but a port reads at most one
 cell a slot. A burst toward one OM (up to 15 arrivals a slot in the full build)

@@ -99,6 +99,7 @@ module rsf_output_buffer_occupancy
   logic [CELL_COUNT_W+2:0] queued_cells;  // copies, up to n per row
   logic [CELL_COUNT_W-1:0] free_rows;
   logic [CELL_COUNT_W-1:0] free_rows_q;
+  logic rows_low;
   logic [G-1:0] group_low;
   logic [N-1:0] port_over;
   logic guard;
@@ -126,7 +127,8 @@ module rsf_output_buffer_occupancy
   // The reserve compares the free rows of the previous cycle, to keep the sum out of the xoff
   // path. A cycle takes at most one row per group, so the threshold is raised by G and the
   // reserve is still reached no later than on the current sum.
-  assign guard = 32'(free_rows_q) <= HEADROOM_CELLS + G || group_low != '0;
+  assign rows_low = 32'(free_rows_q) <= HEADROOM_CELLS + G;
+  assign guard = rows_low || group_low != '0;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -196,6 +198,9 @@ module rsf_output_buffer_occupancy
   // verilator lint_off SYNCASYNCNET
   a_xoff_with_guard :
   assert property (@(posedge clk_i) disable iff (!rst_ni) guard_q |-> xoff_q == '1);
+  a_reserve_not_late :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      32'(free_rows) <= HEADROOM_CELLS |-> rows_low);
   // verilator lint_on SYNCASYNCNET
 `endif
 
