@@ -70,6 +70,30 @@ package rsf_im_pkg;
     logic [LPORT_W-1:0]     lport;
   } rsf_plan_item_t;
 
+  localparam int unsigned PLAN_SLOT_W = $clog2(BANKS_PER_GROUP + 1);  // start slot in a group
+
+  // Stage 1 registers of the plan, read by stage 2 in phase 2.
+  typedef struct packed {
+    logic valid;
+    rsf_plan_item_t [PAGE_CELLS-1:0] bulk_item;
+    logic [PAGE_CELLS-1:0] bulk_class;
+    logic [MOD_W-1:0] bulk_om;  // zero without a bulk run
+    rsf_plan_item_t [MAX_MODULES-1:0] single_item;
+    logic [IM_QUEUES-1:0][PLAN_COUNT_W-1:0] requested;  // cells planned from each queue
+    logic [NUM_CLASSES-1:0] mc_read;
+    logic [NUM_CLASSES-1:0] mc_leave;
+    logic [NUM_CLASSES-1:0][MAX_MODULES-1:0] copies;
+    logic [NUM_CLASSES-1:0][MAX_MODULES-1:0] removed;
+    logic [NUM_CLASSES-1:0][PLAN_SLOT_W-1:0] mc_slot;  // start slot of each head read
+    rsf_queue_entry_t [NUM_CLASSES-1:0] head_entry;
+    logic [PAGE_CELLS-1:0][PAGE_CELLS-1:0] bulk_pair;
+    logic [MAX_MODULES-1:0][PAGE_CELLS-1:0] bulk_single_pair;
+    logic [MAX_MODULES-1:0][MAX_MODULES-1:0] single_pair;
+    logic [MAX_MODULES-1:0][MAX_MODULES-1:0] same_cell;
+    logic [MAX_MODULES-1:0] single_start;
+    logic [MAX_MODULES-1:0] bulk_cell;
+  } rsf_plan_stage_t;
+
   // ---------------------------------------------------------------- READ STREAM
   // Tag of one bank read, returned with its row one cycle after the bank access.
   typedef struct packed {

@@ -14,24 +14,7 @@ module rsf_input_buffer_plan_accept
     input logic rst_ni,
     input logic [1:0] phase_i,
     // stage 1
-    input logic stage_valid_i,
-    input rsf_plan_item_t [BULK_ITEMS-1:0] bulk_item_i,
-    input logic [BULK_ITEMS-1:0] bulk_class_i,
-    input logic [MOD_W-1:0] bulk_om_i,
-    input rsf_plan_item_t [MAX_MODULES-1:0] single_item_i,
-    input logic [IM_QUEUES-1:0][QCOUNT_W-1:0] requested_i,
-    input logic [NUM_CLASSES-1:0] mc_read_i,
-    input logic [NUM_CLASSES-1:0] mc_leave_i,
-    input logic [NUM_CLASSES-1:0][MAX_MODULES-1:0] copies_i,
-    input logic [NUM_CLASSES-1:0][MAX_MODULES-1:0] removed_i,
-    input logic [NUM_CLASSES-1:0][USE_W-1:0] mc_slot_i,
-    input rsf_queue_entry_t [NUM_CLASSES-1:0] head_entry_i,
-    input logic [BULK_ITEMS-1:0][BULK_ITEMS-1:0] bulk_pair_i,
-    input logic [MAX_MODULES-1:0][BULK_ITEMS-1:0] bulk_single_pair_i,
-    input logic [MAX_MODULES-1:0][MAX_MODULES-1:0] single_pair_i,
-    input logic [MAX_MODULES-1:0][MAX_MODULES-1:0] same_cell_i,
-    input logic [MAX_MODULES-1:0] single_start_i,
-    input logic [MAX_MODULES-1:0] bulk_cell_i,
+    input rsf_plan_stage_t stage_i,
     output logic [NUM_CLASSES-1:0][MAX_MODULES-1:0] marker_taken_o,
     output logic [NUM_CLASSES-1:0][MAX_MODULES-1:0][MC_NUMBER_W-1:0] marker_next_o,
     // queues, arbiter and banks
@@ -106,8 +89,9 @@ module rsf_input_buffer_plan_accept
 
   always_comb begin
     for (int unsigned group = 0; group < N; group++) begin
-      mc_used[group] = USE_W'(mc_read_i[0] && 32'(group_of(head_entry_i[0].addr)) == group)
-                     + USE_W'(mc_read_i[1] && 32'(group_of(head_entry_i[1].addr)) == group);
+      mc_used[group] =
+          USE_W'(stage_i.mc_read[0] && 32'(group_of(stage_i.head_entry[0].addr)) == group) +
+          USE_W'(stage_i.mc_read[1] && 32'(group_of(stage_i.head_entry[1].addr)) == group);
     end
   end
 
@@ -142,30 +126,30 @@ module rsf_input_buffer_plan_accept
     count = '0;
     bulk_accept = '0;
     bulk_slot = '0;
-    if (stage_valid_i) begin
+    if (stage_i.valid) begin
       for (int unsigned item = 0; item < BULK_ITEMS; item++) begin
-        item_group[item]  = group_of(bulk_item_i[item].addr);
-        needs_start[item] = !bulk_item_i[item].marker || bulk_item_i[item].copy;
+        item_group[item]  = group_of(stage_i.bulk_item[item].addr);
+        needs_start[item] = !stage_i.bulk_item[item].marker || stage_i.bulk_item[item].copy;
       end
       passes = '0;
       for (int unsigned item = 0; item < BULK_ITEMS; item++) begin
         ahead[item] = '0;
         alive[item] = 1'b1;
         for (int unsigned earlier = 0; earlier < item; earlier++) begin
-          if (bulk_class_i[earlier] == bulk_class_i[item]) begin
-            ahead[item][earlier] = bulk_pair_i[item][earlier];
+          if (stage_i.bulk_class[earlier] == stage_i.bulk_class[item]) begin
+            ahead[item][earlier] = stage_i.bulk_pair[item][earlier];
             alive[item] = alive[item] && passes[earlier];
           end else begin
-            ahead[item][earlier] = bulk_pair_i[item][earlier] && bulk_accept[earlier];
+            ahead[item][earlier] = stage_i.bulk_pair[item][earlier] && bulk_accept[earlier];
           end
         end
         count[item] = (USE_W + 1)'(mc_used[item_group[item]]) +
             (USE_W + 1)'(popcount8(ahead[item]));
         fits[item] = item + NUM_CLASSES < BANKS_PER_GROUP || 32'(count[item]) < BANKS_PER_GROUP;
-        bulk_accept[item] = alive[item] && bulk_item_i[item].ok
+        bulk_accept[item] = alive[item] && stage_i.bulk_item[item].ok
                          && (!needs_start[item] || fits[item]);
-        passes[item] = bulk_item_i[item].ok && (!needs_start[item] || fits[item])
-                    && !bulk_item_i[item].marker;
+        passes[item] = stage_i.bulk_item[item].ok && (!needs_start[item] || fits[item])
+                    && !stage_i.bulk_item[item].marker;
         if (needs_start[item]) begin
           bulk_slot[item] = USE_W'(count[item]);
         end
@@ -218,18 +202,18 @@ module rsf_input_buffer_plan_accept
     single_accept = '0;
     single_shared = '0;
     single_slot = '0;
-    if (stage_valid_i) begin
+    if (stage_i.valid) begin
       for (int unsigned om = 0; om < MAX_MODULES; om++) begin
-        group[om] = group_of(single_item_i[om].addr);
-        bulk_twin[om] = bulk_cell_i[om] && bulk_accept[0];
-        takes_start[om] = single_start_i[om] && !bulk_twin[om];
+        group[om] = group_of(stage_i.single_item[om].addr);
+        bulk_twin[om] = stage_i.bulk_cell[om] && bulk_accept[0];
+        takes_start[om] = stage_i.single_start[om] && !bulk_twin[om];
       end
 
       for (int unsigned om = 0; om < MAX_MODULES; om++) begin
         for (int unsigned earlier = 0; earlier < om; earlier++) begin
-          ahead[om][earlier] = single_pair_i[om][earlier] && !bulk_twin[earlier];
+          ahead[om][earlier] = stage_i.single_pair[om][earlier] && !bulk_twin[earlier];
         end
-        bulk_ahead[om] = bulk_single_pair_i[om] & bulk_accept;
+        bulk_ahead[om] = stage_i.bulk_single_pair[om] & bulk_accept;
         count[om] = (USE_W + 1)'(mc_used[group[om]]) + (USE_W + 1)'(popcount8(ahead[om])) +
             (USE_W + 1)'(popcount8(bulk_ahead[om]));
         fits[om] = takes_start[om] && 32'(count[om]) < BANKS_PER_GROUP;
@@ -237,15 +221,15 @@ module rsf_input_buffer_plan_accept
 
       for (int unsigned om = 0; om < MAX_MODULES; om++) begin
         for (int unsigned earlier = 0; earlier < om; earlier++) begin
-          if (same_cell_i[om][earlier] && fits[earlier]) begin
+          if (stage_i.same_cell[om][earlier] && fits[earlier]) begin
             joins[om] = 1'b1;
             join_slot[om] = join_slot[om] | USE_W'(count[earlier]);
           end
         end
         single_shared[om] = bulk_twin[om] || joins[om];
         single_accept[om] = single_shared[om] || fits[om]
-                         || (single_item_i[om].ok && single_item_i[om].marker
-                             && !single_item_i[om].copy);
+                         || (stage_i.single_item[om].ok && stage_i.single_item[om].marker
+                             && !stage_i.single_item[om].copy);
         if (bulk_twin[om]) begin
           single_slot[om] = bulk_slot[0];
         end else if (joins[om]) begin
@@ -281,59 +265,67 @@ module rsf_input_buffer_plan_accept
     source_binds = '0;
     source_link = '0;
     mc_bound = '0;
-    if (stage_valid_i) begin
+    if (stage_i.valid) begin
       for (int unsigned cls = 0; cls < NUM_CLASSES; cls++) begin
-        source_placed[cls] = mc_read_i[cls];
-        source_group[cls] = group_of(head_entry_i[cls].addr);
-        source_slot[cls] = mc_slot_i[cls];
+        source_placed[cls] = stage_i.mc_read[cls];
+        source_group[cls] = group_of(stage_i.head_entry[cls].addr);
+        source_slot[cls] = stage_i.mc_slot[cls];
         source_start[cls] = '{
             valid: 1'b1,
-            release_row: mc_leave_i[cls],
-            send: copies_i[cls] != '0,
+            release_row: stage_i.mc_leave[cls],
+            send: stage_i.copies[cls] != '0,
             mcast: 1'b1,
-            addr: head_entry_i[cls].addr,
+            addr: stage_i.head_entry[cls].addr,
             link: '0,
-            copies: copies_i[cls],
-            lport: head_entry_i[cls].lport
+            copies: stage_i.copies[cls],
+            lport: stage_i.head_entry[cls].lport
         };
-        if (mc_read_i[cls]) begin
-          mc_bound = mc_bound | copies_i[cls];
+        if (stage_i.mc_read[cls]) begin
+          mc_bound = mc_bound | stage_i.copies[cls];
         end
       end
 
       for (int unsigned item = 0; item < BULK_ITEMS; item++) begin
         source_placed[FIRST_BULK+item] = bulk_starts[item];
-        source_group[FIRST_BULK+item] = group_of(bulk_item_i[item].addr);
-        source_slot[FIRST_BULK+item] = bulk_slot[item];
-        source_binds[FIRST_BULK+item] = bulk_starts[item];
-        source_link[FIRST_BULK+item] = bulk_item_i[item].link;
-        source_start[FIRST_BULK+item] = bulk_item_i[item].marker ?
-            copy_start(bulk_item_i[item].addr, bulk_item_i[item].link, bulk_om_i) : unicast_start(
-            bulk_item_i[item].addr, bulk_item_i[item].link, bulk_item_i[item].lport, 1'b1);
+        source_group[FIRST_BULK+item]  = group_of(stage_i.bulk_item[item].addr);
+        source_slot[FIRST_BULK+item]   = bulk_slot[item];
+        source_binds[FIRST_BULK+item]  = bulk_starts[item];
+        source_link[FIRST_BULK+item]   = stage_i.bulk_item[item].link;
+        if (stage_i.bulk_item[item].marker) begin
+          source_start[FIRST_BULK+item] = copy_start(stage_i.bulk_item[item].addr,
+                                                     stage_i.bulk_item[item].link, stage_i.bulk_om);
+        end else begin
+          source_start[FIRST_BULK+item] = unicast_start(
+            stage_i.bulk_item[item].addr,
+            stage_i.bulk_item[item].link,
+            stage_i.bulk_item[item].lport,
+            1'b1
+          );
+        end
       end
 
       for (int unsigned om = 0; om < MAX_MODULES; om++) begin
-        source_group[FIRST_SINGLE+om] = group_of(single_item_i[om].addr);
+        source_group[FIRST_SINGLE+om] = group_of(stage_i.single_item[om].addr);
         source_slot[FIRST_SINGLE+om]  = single_slot[om];
-        source_link[FIRST_SINGLE+om]  = single_item_i[om].link;
-        if (single_item_i[om].marker) begin
+        source_link[FIRST_SINGLE+om]  = stage_i.single_item[om].link;
+        if (stage_i.single_item[om].marker) begin
           source_placed[FIRST_SINGLE+om] = single_accept[om]
-              && (single_shared[om] || single_item_i[om].copy);
+              && (single_shared[om] || stage_i.single_item[om].copy);
           source_binds[FIRST_SINGLE+om] = source_placed[FIRST_SINGLE+om];
           if (single_shared[om]) begin
             source_start[FIRST_SINGLE+om].copies[om] = 1'b1;
           end else begin
             source_start[FIRST_SINGLE+om] =
-                copy_start(single_item_i[om].addr, single_item_i[om].link, MOD_W'(om));
+                copy_start(stage_i.single_item[om].addr, stage_i.single_item[om].link, MOD_W'(om));
           end
         end else begin
           source_placed[FIRST_SINGLE+om] = single_accept[om];
-          source_binds[FIRST_SINGLE+om] = single_accept[om] && single_item_i[om].send;
+          source_binds[FIRST_SINGLE+om] = single_accept[om] && stage_i.single_item[om].send;
           source_start[FIRST_SINGLE+om] = unicast_start(
-            single_item_i[om].addr,
-            single_item_i[om].link,
-            single_item_i[om].lport,
-            single_item_i[om].send
+            stage_i.single_item[om].addr,
+            stage_i.single_item[om].link,
+            stage_i.single_item[om].lport,
+            stage_i.single_item[om].send
           );
         end
       end
@@ -369,15 +361,16 @@ module rsf_input_buffer_plan_accept
     bound_unicast_direct = '0;
     marker_taken = '0;
     marker_next = '0;
-    if (stage_valid_i) begin
+    if (stage_i.valid) begin
       for (int unsigned om = 0; om < MAX_MODULES; om++) begin
         for (int unsigned item = 0; item < BULK_ITEMS; item++) begin
-          if (bulk_accept[item] && !bulk_item_i[item].marker
-              && 32'(bulk_item_i[item].link) == om) begin
+          if (bulk_accept[item] && !stage_i.bulk_item[item].marker
+              && 32'(stage_i.bulk_item[item].link) == om) begin
             bound_unicast_direct[om] = 1'b1;
           end
         end
-        if (single_accept[om] && !single_item_i[om].marker && single_item_i[om].send) begin
+        if (single_accept[om] && !stage_i.single_item[om].marker
+            && stage_i.single_item[om].send) begin
           bound_unicast_direct[om] = 1'b1;
         end
       end
@@ -385,16 +378,19 @@ module rsf_input_buffer_plan_accept
       for (int unsigned cls = 0; cls < NUM_CLASSES; cls++) begin
         for (int unsigned om = 0; om < MAX_MODULES; om++) begin
           for (int unsigned item = 0; item < BULK_ITEMS; item++) begin
-            if (bulk_accept[item] && bulk_item_i[item].marker && bulk_item_i[item].advance
-                && 32'(bulk_item_i[item].queue_index[0]) == cls && 32'(bulk_om_i) == om) begin
+            if (bulk_accept[item] && stage_i.bulk_item[item].marker
+                && stage_i.bulk_item[item].advance
+                && 32'(stage_i.bulk_item[item].queue_index[0]) == cls
+                && 32'(stage_i.bulk_om) == om) begin
               marker_taken[cls][om] = 1'b1;
-              marker_next[cls][om]  = marker_next[cls][om] | (bulk_item_i[item].number + 1'b1);
+              marker_next[cls][om] = marker_next[cls][om] | (stage_i.bulk_item[item].number + 1'b1);
             end
           end
-          if (single_accept[om] && single_item_i[om].marker && single_item_i[om].advance
-              && 32'(single_item_i[om].queue_index[0]) == cls) begin
+          if (single_accept[om] && stage_i.single_item[om].marker
+              && stage_i.single_item[om].advance
+              && 32'(stage_i.single_item[om].queue_index[0]) == cls) begin
             marker_taken[cls][om] = 1'b1;
-            marker_next[cls][om]  = marker_next[cls][om] | (single_item_i[om].number + 1'b1);
+            marker_next[cls][om]  = marker_next[cls][om] | (stage_i.single_item[om].number + 1'b1);
           end
         end
       end
@@ -419,40 +415,41 @@ module rsf_input_buffer_plan_accept
     bulk_hit = '0;
     single_hit = '0;
     for (int unsigned item = 0; item < BULK_ITEMS; item++) begin
-      bulk_marker[item] = bulk_item_i[item].marker;
-      bulk_give_up[item] = bulk_item_i[item].give_up;
-      bulk_ok[item] = bulk_item_i[item].ok;
+      bulk_marker[item] = stage_i.bulk_item[item].marker;
+      bulk_give_up[item] = stage_i.bulk_item[item].give_up;
+      bulk_ok[item] = stage_i.bulk_item[item].ok;
     end
     for (int unsigned om = 0; om < MAX_MODULES; om++) begin
-      single_marker[om] = single_item_i[om].marker;
-      single_give_up[om] = single_item_i[om].give_up;
-      single_send[om] = single_item_i[om].send;
-      single_ok[om] = single_item_i[om].ok;
+      single_marker[om] = stage_i.single_item[om].marker;
+      single_give_up[om] = stage_i.single_item[om].give_up;
+      single_send[om] = stage_i.single_item[om].send;
+      single_ok[om] = stage_i.single_item[om].ok;
     end
     accepted = '0;
     accepted_markers = '0;
     om_dropped = '0;
     given_up = '0;
-    if (stage_valid_i) begin
+    if (stage_i.valid) begin
       for (int unsigned cls = 0; cls < NUM_CLASSES; cls++) begin
-        accepted[mq_index(cls)] = QCOUNT_W'(mc_leave_i[cls]);
+        accepted[mq_index(cls)] = QCOUNT_W'(stage_i.mc_leave[cls]);
       end
       // Bulk items all belong to the bulk OM and each single to its own OM, so a queue adds at
       // most one single to the count of its class in the bulk run.
       for (int unsigned cls = 0; cls < NUM_CLASSES; cls++) begin
         for (int unsigned item = 0; item < BULK_ITEMS; item++) begin
-          bulk_hit[item] = bulk_accept[item] && 32'(bulk_item_i[item].queue_index[0]) == cls;
+          bulk_hit[item] = bulk_accept[item] && 32'(stage_i.bulk_item[item].queue_index[0]) == cls;
         end
         bulk_taken[cls] = QCOUNT_W'(popcount8(bulk_hit));
         bulk_taken_markers[cls] = QCOUNT_W'(popcount8(bulk_hit & bulk_marker));
       end
       for (int unsigned om = 0; om < MAX_MODULES; om++) begin
         for (int unsigned cls = 0; cls < NUM_CLASSES; cls++) begin
-          single_hit[om] = single_accept[om] && 32'(single_item_i[om].queue_index[0]) == cls;
-          accepted[uq_index(om, cls)] = (32'(bulk_om_i) == om ? bulk_taken[cls] : '0) +
+          single_hit[om] = single_accept[om] && 32'(stage_i.single_item[om].queue_index[0]) == cls;
+          accepted[uq_index(om, cls)] = (32'(stage_i.bulk_om) == om ? bulk_taken[cls] : '0) +
               QCOUNT_W'(single_hit[om]);
-          accepted_markers[uq_index(om, cls)] = (32'(bulk_om_i) == om ? bulk_taken_markers[cls] : '0
-              ) + QCOUNT_W'(single_hit[om] && single_marker[om]);
+          accepted_markers[uq_index(om, cls)] =
+              (32'(stage_i.bulk_om) == om ? bulk_taken_markers[cls] : '0) +
+              QCOUNT_W'(single_hit[om] && single_marker[om]);
         end
       end
 
@@ -470,7 +467,7 @@ module rsf_input_buffer_plan_accept
   always_comb begin
     mc_no_path = (MOD_W + 2)'(given_up);
     for (int unsigned cls = 0; cls < NUM_CLASSES; cls++) begin
-      mc_no_path = mc_no_path + (MOD_W + 2)'(popcount8(8'(removed_i[cls])));
+      mc_no_path = mc_no_path + (MOD_W + 2)'(popcount8(8'(stage_i.removed[cls])));
     end
   end
 
@@ -493,7 +490,7 @@ module rsf_input_buffer_plan_accept
       deq_markers_q <= '0;
       mc_no_path_q  <= '0;
       om_dropped_q  <= '0;
-      if (stage_valid_i && phase_i == 2'd2) begin
+      if (stage_i.valid && phase_i == 2'd2) begin
         for (int unsigned queue_index = 0; queue_index < IM_QUEUES; queue_index++) begin
           deq_count_q[queue_index]   <= DEQ_W'(accepted[queue_index]);
           deq_markers_q[queue_index] <= DEQ_W'(accepted_markers[queue_index]);
@@ -534,14 +531,14 @@ module rsf_input_buffer_plan_accept
       if (phase_i == 2'd2) begin
         starts_q            <= starts;
         starts_slot_q       <= !slot_q;
-        credit_valid_q      <= stage_valid_i;
+        credit_valid_q      <= stage_i.valid;
         link_plan_q.valid   <= 1'b1;
         link_plan_q.slot    <= !slot_q;
         link_plan_q.bound   <= bound;
-        link_plan_q.bulk_om <= bulk_om_i;
+        link_plan_q.bulk_om <= stage_i.bulk_om;
         for (int unsigned queue_index = 0; queue_index < IM_QUEUES; queue_index++) begin
-          if (stage_valid_i && queue_index < 2 * MAX_MODULES) begin
-            credit_requested_q[queue_index] <= requested_i[queue_index];
+          if (stage_i.valid && queue_index < 2 * MAX_MODULES) begin
+            credit_requested_q[queue_index] <= stage_i.requested[queue_index];
             credit_accepted_q[queue_index]  <= accepted[queue_index];
           end else begin
             credit_requested_q[queue_index] <= '0;
@@ -576,27 +573,27 @@ module rsf_input_buffer_plan_accept
 
   for (genvar queue_index = 0; queue_index < IM_QUEUES; queue_index++) begin : g_checks
     a_accept_le_request :
-    assert property (phase_i == 2'd2 && stage_valid_i && queue_index < 2 * MAX_MODULES
-                                           |-> accepted[queue_index] <= requested_i[queue_index]);
+    assert property (phase_i == 2'd2 && stage_i.valid && queue_index < 2 * MAX_MODULES
+        |-> accepted[queue_index] <= stage_i.requested[queue_index]);
   end
   for (genvar cls = 0; cls < NUM_CLASSES; cls++) begin : g_mc_checks
     // The multicast start is placed before any other, so it is never refused.
     a_mc_read_placed :
-    assert property (phase_i == 2'd2 && stage_valid_i && mc_read_i[cls]
-        |-> 32'(mc_slot_i[cls]) < BANKS_PER_GROUP);
+    assert property (phase_i == 2'd2 && stage_i.valid && stage_i.mc_read[cls]
+        |-> 32'(stage_i.mc_slot[cls]) < BANKS_PER_GROUP);
   end
   for (genvar item = 0; item < BULK_ITEMS; item++) begin : g_item_checks
     a_bulk_start_placed :
-    assert property (phase_i == 2'd2 && stage_valid_i && bulk_starts[item]
+    assert property (phase_i == 2'd2 && stage_i.valid && bulk_starts[item]
         |-> 32'(bulk_slot[item]) < BANKS_PER_GROUP);
   end
   a_copy_link_free :
-  assert property (phase_i == 2'd2 && stage_valid_i |-> ((copies_i[0] | copies_i[1])
+  assert property (phase_i == 2'd2 && stage_i.valid |-> ((stage_i.copies[0] | stage_i.copies[1])
       & bound_unicast_direct) == '0);
   for (genvar om = 0; om < MAX_MODULES; om++) begin : g_copy_checks
     a_copy_direct_only :
-    assert property (phase_i == 2'd2 && stage_valid_i && single_accept[om]
-        && single_item_i[om].copy |-> !(copies_i[0][om] || copies_i[1][om])
+    assert property (phase_i == 2'd2 && stage_i.valid && single_accept[om]
+        && stage_i.single_item[om].copy |-> !(stage_i.copies[0][om] || stage_i.copies[1][om])
         && !bound_unicast_direct[om]);
   end
   // verilator lint_on SYNCASYNCNET

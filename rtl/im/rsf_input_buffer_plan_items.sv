@@ -25,24 +25,7 @@ module rsf_input_buffer_plan_items
     // stage 2
     input  logic             [NUM_CLASSES-1:0][MAX_MODULES-1:0]                  marker_taken_i,
     input  logic             [NUM_CLASSES-1:0][MAX_MODULES-1:0][MC_NUMBER_W-1:0] marker_next_i,
-    output logic                                                                 stage_valid_o,
-    output rsf_plan_item_t   [ BULK_ITEMS-1:0]                                   bulk_item_o,
-    output logic             [ BULK_ITEMS-1:0]                                   bulk_class_o,
-    output logic             [      MOD_W-1:0]                                   bulk_om_o,
-    output rsf_plan_item_t   [MAX_MODULES-1:0]                                   single_item_o,
-    output logic             [  IM_QUEUES-1:0][   QCOUNT_W-1:0]                  requested_o,
-    output logic             [NUM_CLASSES-1:0]                                   mc_read_o,
-    output logic             [NUM_CLASSES-1:0]                                   mc_leave_o,
-    output logic             [NUM_CLASSES-1:0][MAX_MODULES-1:0]                  copies_o,
-    output logic             [NUM_CLASSES-1:0][MAX_MODULES-1:0]                  removed_o,
-    output logic             [NUM_CLASSES-1:0][      USE_W-1:0]                  mc_slot_o,
-    output rsf_queue_entry_t [NUM_CLASSES-1:0]                                   head_entry_o,
-    output logic             [ BULK_ITEMS-1:0][ BULK_ITEMS-1:0]                  bulk_pair_o,
-    output logic             [MAX_MODULES-1:0][ BULK_ITEMS-1:0]                  bulk_single_pair_o,
-    output logic             [MAX_MODULES-1:0][MAX_MODULES-1:0]                  single_pair_o,
-    output logic             [MAX_MODULES-1:0][MAX_MODULES-1:0]                  same_cell_o,
-    output logic             [MAX_MODULES-1:0]                                   single_start_o,
-    output logic             [MAX_MODULES-1:0]                                   bulk_cell_o,
+    output rsf_plan_stage_t                                                      stage_o,
     output logic                                                                 parity_error_o
 );
 
@@ -391,81 +374,54 @@ module rsf_input_buffer_plan_items
   end
 
   // STAGE 1 REGISTERS
-  rsf_plan_item_t [BULK_ITEMS-1:0] bulk_item_q;
-  logic [BULK_ITEMS-1:0] bulk_class_q;
-  rsf_plan_item_t [MAX_MODULES-1:0] single_item_q;
-  logic [IM_QUEUES-1:0][QCOUNT_W-1:0] requested_q;
-  logic [MOD_W-1:0] bulk_om_q;
-  logic stage_valid_q;
-  logic [NUM_CLASSES-1:0] mc_read_q;
-  logic [NUM_CLASSES-1:0] mc_leave_q;
-  logic [NUM_CLASSES-1:0][MAX_MODULES-1:0] copies_q;
-  logic [NUM_CLASSES-1:0][MAX_MODULES-1:0] removed_q;
-  logic [NUM_CLASSES-1:0][USE_W-1:0] mc_slot_q;
-  rsf_queue_entry_t [NUM_CLASSES-1:0] head_entry_q;
-  logic [BULK_ITEMS-1:0][BULK_ITEMS-1:0] bulk_pair_q;
-  logic [MAX_MODULES-1:0][BULK_ITEMS-1:0] bulk_single_pair_q;
-  logic [MAX_MODULES-1:0][MAX_MODULES-1:0] single_pair_q;
-  logic [MAX_MODULES-1:0][MAX_MODULES-1:0] same_cell_q;
-  logic [MAX_MODULES-1:0] single_start_q;
-  logic [MAX_MODULES-1:0] bulk_cell_q;
+  rsf_plan_stage_t stage;
+  rsf_plan_stage_t stage_q;
+
+  assign stage = '{
+          valid: 1'b1,
+          bulk_item: bulk_item,
+          bulk_class: bulk_class,
+          bulk_om: plan_i.bulk_valid ? bulk_om : '0,
+          single_item: single_item,
+          requested: requested,
+          mc_read: mc_read,
+          mc_leave: mc_leave,
+          copies: copies,
+          removed: removed,
+          mc_slot: mc_slot,
+          head_entry: head_entry,
+          bulk_pair: bulk_pair,
+          bulk_single_pair: bulk_single_pair,
+          single_pair: single_pair,
+          same_cell: same_cell,
+          single_start: single_start,
+          bulk_cell: bulk_cell
+      };
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      single_item_q      <= '0;
-      requested_q        <= '0;
-      stage_valid_q      <= 1'b0;
-      bulk_item_q        <= '0;
-      bulk_class_q       <= '0;
-      bulk_om_q          <= '0;
-      mc_read_q          <= '0;
-      mc_leave_q         <= '0;
-      copies_q           <= '0;
-      removed_q          <= '0;
-      mc_slot_q          <= '0;
-      head_entry_q       <= '0;
-      bulk_pair_q        <= '0;
-      bulk_single_pair_q <= '0;
-      single_pair_q      <= '0;
-      same_cell_q        <= '0;
-      single_start_q     <= '0;
-      bulk_cell_q        <= '0;
-      sent_q             <= '0;
-      departed_q         <= '0;
-      passed_q           <= '0;
+      stage_q    <= '0;
+      sent_q     <= '0;
+      departed_q <= '0;
+      passed_q   <= '0;
     end else begin
-      stage_valid_q <= phase_i == 2'd1;
       if (phase_i == 2'd1) begin
-        mc_read_q          <= mc_read;
-        mc_leave_q         <= mc_leave;
-        copies_q           <= copies;
-        removed_q          <= removed;
-        mc_slot_q          <= mc_slot;
-        head_entry_q       <= head_entry;
-        bulk_item_q        <= bulk_item;
-        bulk_class_q       <= bulk_class;
-        single_item_q      <= single_item;
-        bulk_pair_q        <= bulk_pair;
-        bulk_single_pair_q <= bulk_single_pair;
-        single_pair_q      <= single_pair;
-        same_cell_q        <= same_cell;
-        single_start_q     <= single_start;
-        bulk_cell_q        <= bulk_cell;
-        requested_q        <= requested;
-        bulk_om_q          <= plan_i.bulk_valid ? bulk_om : '0;
+        stage_q <= stage;
+      end else begin
+        stage_q.valid <= 1'b0;
       end
-      if (stage_valid_q && phase_i == 2'd2) begin
+      if (stage_q.valid && phase_i == 2'd2) begin
         for (int unsigned cls = 0; cls < NUM_CLASSES; cls++) begin
-          if (mc_leave_q[cls]) begin
+          if (stage_q.mc_leave[cls]) begin
             sent_q[cls] <= '0;
             departed_q[cls] <= departed_q[cls] + 1'b1;
           end else begin
-            sent_q[cls] <= sent_q[cls] | copies_q[cls] | removed_q[cls];
+            sent_q[cls] <= sent_q[cls] | stage_q.copies[cls] | stage_q.removed[cls];
           end
           for (int unsigned om = 0; om < MAX_MODULES; om++) begin
             if (marker_taken_i[cls][om]) begin
               passed_q[cls][om] <= marker_next_i[cls][om];
-            end else if (mc_leave_q[cls] && passed_q[cls][om] == departed_q[cls]) begin
+            end else if (stage_q.mc_leave[cls] && passed_q[cls][om] == departed_q[cls]) begin
               passed_q[cls][om] <= departed_q[cls] + 1'b1;
             end
           end
@@ -474,24 +430,7 @@ module rsf_input_buffer_plan_items
     end
   end
 
-  assign stage_valid_o      = stage_valid_q;
-  assign bulk_item_o        = bulk_item_q;
-  assign bulk_class_o       = bulk_class_q;
-  assign bulk_om_o          = bulk_om_q;
-  assign single_item_o      = single_item_q;
-  assign requested_o        = requested_q;
-  assign mc_read_o          = mc_read_q;
-  assign mc_leave_o         = mc_leave_q;
-  assign copies_o           = copies_q;
-  assign removed_o          = removed_q;
-  assign mc_slot_o          = mc_slot_q;
-  assign head_entry_o       = head_entry_q;
-  assign bulk_pair_o        = bulk_pair_q;
-  assign bulk_single_pair_o = bulk_single_pair_q;
-  assign single_pair_o      = single_pair_q;
-  assign same_cell_o        = same_cell_q;
-  assign single_start_o     = single_start_q;
-  assign bulk_cell_o        = bulk_cell_q;
+  assign stage_o = stage_q;
 
   // PARITY
   // The freeze follows a cycle later, which the stage 2 reads do not depend on.
