@@ -131,7 +131,6 @@ module rsf_input_buffer_plan_accept
         item_group[item]  = group_of(stage_i.bulk_item[item].addr);
         needs_start[item] = !stage_i.bulk_item[item].marker || stage_i.bulk_item[item].copy;
       end
-      passes = '0;
       for (int unsigned item = 0; item < BULK_ITEMS; item++) begin
         ahead[item] = '0;
         alive[item] = 1'b1;
