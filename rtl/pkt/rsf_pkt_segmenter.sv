@@ -19,8 +19,7 @@ module rsf_pkt_segmenter
     output logic                          cell_tvalid_o,
     output logic                          cell_tlast_o,
     input  logic                          cell_tready_i,
-    // Tied low by default for benches that have no IM behind the port.
-    input  logic                          im_reset_i = 1'b0,
+    input  logic                          im_reset_i,
     // A register write clears whatever its data.
     // verilator lint_off UNUSEDSIGNAL
     input  reg_req_t                      reg_req_i,

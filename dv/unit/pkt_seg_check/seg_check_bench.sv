@@ -15,6 +15,7 @@ module seg_check_bench
   // ---------------------------------------------------------------- CLOCK AND DUT
   logic clk = 1'b0;
   logic rst_n = 1'b1;
+  logic im_reset = 1'b0;  // no IM behind the port, so no restart
   longint cycle = 0;
   bit active = 1'b0;
 
@@ -51,6 +52,7 @@ module seg_check_bench
       .cell_tvalid_o  (cell_tvalid),
       .cell_tlast_o   (cell_tlast),
       .cell_tready_i  (cell_tready),
+      .im_reset_i     (im_reset),
       .reg_req_i      (reg_req),
       .reg_rsp_o      (reg_rsp)
   );
