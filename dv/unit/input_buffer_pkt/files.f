@@ -23,5 +23,6 @@ rtl/im/rsf_transfer_buffer.sv
 rtl/im/rsf_transfer_stamps.sv
 rtl/im/rsf_transfer_sync.sv
 rtl/im/rsf_transfer.sv
+formal/rsf_input_buffer_sva.sv
 dv/unit/input_buffer_pkt/crc_dpi.c
 dv/unit/input_buffer_pkt/tb_input_buffer_pkt.sv
