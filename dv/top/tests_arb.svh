@@ -719,6 +719,127 @@
     finish(result, expected);
   endtask
 
+  // ---------------------------------------------------------------- SETTINGS SWEEP
+  // y steps from C down to 0 (or stays at +y), and at each y every pattern runs
+  // under the four mode and iteration settings in turn for +hold slots. Every
+  // change is made under load, and each step is checked once the settings of
+  // the matches in flight have passed.
+  function automatic int sweep_mask(int y);
+    int order[8];
+    int mask = 0;
+    for (int c = 0; c < C; c++) order[c] = c;
+    for (int c = C - 1; c > 0; c--) begin
+      int other = tb_random(c + 1);
+      int swap = order[c];
+      order[c] = order[other];
+      order[other] = swap;
+    end
+    for (int c = 0; c < y; c++) mask |= 1 << order[c];
+    return mask;
+  endfunction
+
+  task automatic test_arb_sweep(test_result result);
+    int expected[DROP_REASONS];
+    pattern_e patterns[4] = '{PATTERN_UNIFORM, PATTERN_TRANS_DIAGONAL, PATTERN_BI_DIAGONAL, PATTERN_SPREAD};
+    int ys[$];
+    int one_y;
+    int hold;
+    int load_percent;
+    int steps = 0;
+    int cm_steps = 0;
+    int direct_steps = 0;
+    int bulks_at_y = 0;
+    int short_at_y = 0;
+    if (!$value$plusargs("hold=%d", hold)) hold = 40;
+    if (!$value$plusargs("load=%d", load_percent)) load_percent = 90;
+    if ($value$plusargs("y=%d", one_y)) ys.push_back(one_y);
+    else for (int y = C; y >= 0; y--) ys.push_back(y);
+
+    set_ctrl(1'b0, 1'b0);
+    clear_link_counts();
+    start_traffic(PATTERN_UNIFORM, 1'b0, real'(load_percent) / 100.0);
+    wait_slots(40);
+
+    foreach (ys[k]) begin
+      int y = ys[k];
+      int mask = sweep_mask(y);
+      set_cm_mask(mask);
+      for (int q = 0; q < 4; q++)
+        for (int s = 0; s < 4; s++) begin
+          // the order turns round at every y, so y changes in both modes
+          int setting = k % 2 == 0 ? s : 3 - s;
+          int cm_before[8];
+          int lane0_before;
+          int lane1_before;
+          int grants_before;
+          int lane0;
+          int lane1;
+          int grants;
+          int delivered_before;
+          int bulks_before;
+          int short_before;
+          int cm_cells = 0;
+          start_traffic(patterns[(q + k) % 4], 1'b0, real'(load_percent) / 100.0);
+          set_ctrl(setting[1], setting[0]);
+          wait_slots(8);
+
+          for (int c = 0; c < C; c++) cm_before[c] = cm_in_cells(c);
+          read_sum(REG_IA_LANE0_MATCHES, K, lane0_before);
+          read_sum(REG_IA_LANE1_MATCHES, K, lane1_before);
+          read_sum(REG_OA_GRANTS, K, grants_before);
+          delivered_before = tb_count(COUNT_DELIVERED);
+          bulks_before = bulks_seen;
+          short_before = bulks_short;
+          wait_slots(hold);
+          read_sum(REG_IA_LANE0_MATCHES, K, lane0);
+          read_sum(REG_IA_LANE1_MATCHES, K, lane1);
+          read_sum(REG_OA_GRANTS, K, grants);
+          lane0 -= lane0_before;
+          lane1 -= lane1_before;
+          grants -= grants_before;
+
+          for (int c = 0; c < C; c++) begin
+            cm_cells += cm_in_cells(c) - cm_before[c];
+            if (!mask[c])
+              result.check(cm_in_cells(c) == cm_before[c], $sformatf(
+                           "y = %0d, %s: CM %0d out of the mask took %0d cells", y, mode_fields(), c,
+                           cm_in_cells(c) - cm_before[c]));
+          end
+          if (y == 0) begin
+            result.check(grants == 0 && lane0 + lane1 == 0, $sformatf(
+                         "y = 0, %s: %0d grants, %0d lane 0 and %0d lane 1 commits", mode_fields(), grants, lane0,
+                         lane1));
+            result.check(cm_cells == 0, $sformatf("y = 0, %s: %0d cells on the CMs", mode_fields(), cm_cells));
+          end
+          if (!ctrl_two_iter)
+            result.check(lane1 == 0, $sformatf("y = %0d, %s: %0d lane 1 commits", y, mode_fields(), lane1));
+          result.check(tb_count(COUNT_DELIVERED) > delivered_before, $sformatf(
+                       "y = %0d, %s, pattern %0d: no cell left in %0d slots", y, mode_fields(),
+                       patterns[(q + k) % 4], hold));
+          if (y > 0 && !ctrl_eager) begin
+            bulks_at_y += bulks_seen - bulks_before;
+            short_at_y += bulks_short - short_before;
+          end
+          if (cm_cells > 0) cm_steps++;
+          else direct_steps++;
+          steps++;
+        end
+    end
+
+    // back to every CM for the drain
+    set_cm_mask((1 << C) - 1);
+    wait_slots(8);
+    drain(2000);
+    check_match_counters(result);
+    if (ys.size() > 1 || ys[0] > 0) result.check(cm_steps > 0, "no step carried cells on the CMs");
+    result_line(result, $sformatf(
+                "ys=%0d hold=%0d load=%0.2f steps=%0d cm_steps=%0d direct_only_steps=%0d threshold_bulks=%0d threshold_short=%0d accepted=%0d delivered=%0d",
+                ys.size(), hold, real'(load_percent) / 100.0, steps, cm_steps, direct_steps, bulks_at_y, short_at_y,
+                tb_count(COUNT_ACCEPTED), tb_count(COUNT_DELIVERED)));
+    no_drops(expected);
+    finish(result, expected);
+  endtask
+
   // ---------------------------------------------------------------- DISPATCH
   task automatic run_arb_tests(string name, test_result result, output bit found);
     found = 1'b1;
@@ -726,6 +847,7 @@
       "arb_traffic": test_arb_traffic(result);
       "arb_match": test_arb_match(result);
       "mode_change": test_mode_change(result);
+      "arb_sweep": test_arb_sweep(result);
       "class_priority": test_class_priority(result);
       "admission": test_admission(result);
       "om_xoff": test_om_xoff(result);
