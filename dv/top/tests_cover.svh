@@ -250,4 +250,5 @@
     if (low == 0 && high == 0) return;
     cover_fanout = $countones(low) + $countones(high);
     cover_mcast_group.sample();
+    if (cover_fanout <= P) fanout_copies[cover_fanout]++;
   endfunction

@@ -1196,6 +1196,56 @@
     finish(result, expected);
   endtask
 
+  // Groups of every fan-out from 2 to P, each used by +cells cells from random
+  // ports, with unicast behind. The egress count of copies by fan-out must be
+  // the fan-out times the cells of its group.
+  int fanout_copies[P+1];  // copies that left, by the fan-out of their cell
+
+  task automatic test_mcast_fanout(test_result result);
+    int expected[DROP_REASONS];
+    int first = 300;
+    int cells;
+    int wrong = 0;
+    if (!$value$plusargs("cells=%d", cells)) cells = 3;
+    wait_slots(MC_CLEAR_SLOTS);
+    for (int f = 2; f <= P; f++) begin
+      tb_mc_random_map(first + f, f, -1);
+      mc_program(first + f);
+      result.check(mc_fanout(first + f) == f, $sformatf("group %0d has %0d ports, wanted %0d", first + f,
+                                                        mc_fanout(first + f), f));
+    end
+    for (int f = 0; f <= P; f++) fanout_copies[f] = 0;
+
+    apb_write(24'(tb_reg(REG_CLASS_MAP, 0)), 32'h2);
+    tb_set_class_map(2);
+    start_traffic(PATTERN_UNIFORM, 1'b0, 0.2);
+    for (int k = 0; k < cells; k++)
+      for (int f = 2; f <= P; f++) begin
+        void'(tb_send_mcast(tb_random(P), first + f, (f + k) % 2));
+        wait_slots(f > N ? 2 : 1);
+      end
+    while (tb_mc_line_cells(-1) > 0) wait_slots(8);
+    drain(2000);
+
+    for (int f = 0; f <= P; f++)
+      if (fanout_copies[f] != (f >= 2 ? f * cells : 0)) begin
+        wrong++;
+        if (wrong <= 8)
+          $display("fan-out %0d: %0d copies left, expected %0d", f, fanout_copies[f], f >= 2 ? f * cells : 0);
+      end
+    result.check(wrong == 0, $sformatf("%0d fan-outs left the wrong number of copies", wrong));
+    result.check(tb_mc_count(MC_CELLS) == cells * (P - 1), $sformatf(
+                 "%0d multicast cells accepted of %0d sent", tb_mc_count(MC_CELLS), cells * (P - 1)));
+    result_line(result, $sformatf("fanouts=2..%0d cells_per_group=%0d mcast_cells=%0d copies=%0d", P, cells,
+                                  tb_mc_count(MC_CELLS), tb_mc_count(MC_COPIES_DELIVERED)));
+    mc_check_copies(result, 0);
+    mc_check_reorder(result);
+    mc_check_om_input(result);
+    mc_check_om_empty(result);
+    no_drops(expected);
+    finish(result, expected);
+  endtask
+
   task automatic run_mcast_tests(string name, test_result result, output bit found);
     found = 1'b1;
     case (name)
@@ -1214,6 +1264,7 @@
       "mcast_all_groups": test_mcast_all_groups(result);
       "mcast_stamp_wrap": test_mcast_stamp_wrap(result);
       "mcast_rewrite_load": test_mcast_rewrite_load(result);
+      "mcast_fanout": test_mcast_fanout(result);
       default: found = 1'b0;
     endcase
   endtask
