@@ -1082,11 +1082,12 @@
   endtask
 
   // y steps down by one CM at a time to C - 2 and back under load; bulks follow.
+  // +mode and +iters choose the request mode (threshold with one iteration by default).
   task automatic test_fault_y_steps(test_result result);
     int expected[DROP_REASONS];
     int steps[$];
     logic [31:0] mask;
-    set_ctrl(1'b0, 1'b0);
+    set_mode_from_args();
     for (int y = C; y >= (C > 2 ? C - 2 : 1); y--) steps.push_back(y);
     for (int y = steps[steps.size()-1] + 1; y <= C; y++) steps.push_back(y);
     fx_clear_wants();
@@ -1878,6 +1879,10 @@
       end
       if (result.failures == failures) cover_inject(COVER_MESSAGE + 1);
       set_ctrl(eager, 1'b0);
+
+      // xoff has no lane, so a hit with the lane field set lands at once
+      wait_slots(20);
+      fx_message_step(result, INJ_XOFF, 3 % K, 0, 1);
     end
 
     // no half match
@@ -2853,6 +2858,162 @@
     fx_end(expected);
   endtask
 
+  // An OM, a CM and an IM are each restarted on an empty fabric, and traffic
+  // then crosses the restarted module. The slot tables of the restarts hold
+  // with nothing to drain, no cell is discarded and none is lost.
+  task automatic fx_idle(test_result result, string what);
+    int backlog = 0;
+    traffic_on = 1'b0;
+    drain();
+    for (int p = 0; p < P; p++) backlog += tb_line_backlog(p);
+    result.check(backlog == 0 && tb_count(COUNT_ACCEPTED) == tb_count(COUNT_DELIVERED) + tb_count(COUNT_LOST),
+                 $sformatf("%s: fabric not empty before the restart, %0d cells at the line cards, %0d accepted, %0d left",
+                           what, backlog, tb_count(COUNT_ACCEPTED), tb_count(COUNT_DELIVERED)));
+  endtask
+
+  task automatic fx_restart_done(test_result result, string what, fault_reg_e restart, fault_reg_e active,
+                                 int index);
+    logic [31:0] value;
+    fx_rd(fr_addr(restart, 0), value);
+    result.check(!value[index], $sformatf("%s: restart register %02x at the end", what, value[7:0]));
+    fx_rd(fr_addr(active, 0), value);
+    result.check(value[index], $sformatf("%s: service bits %02x at the end", what, value[7:0]));
+    fx_rd(fr_addr(FR_IRQ_STATUS, 0), value);
+    result.check(value[IRQ_RESTART_DONE] && irq, $sformatf("%s: IRQ_STATUS %02x, irq_o %0d", what, value[7:0], irq));
+    fx_wr(fr_addr(FR_IRQ_STATUS, 0), value);
+  endtask
+
+  task automatic test_fault_restart_idle(test_result result);
+    int expected[DROP_REASONS];
+    int im = 1 % K;
+    int om = K - 1;
+    int cm = C / 2;
+    int drain_slots = CFG.ib_cells + CFG.ib_cells / 8;
+    int out;
+    int reset_slot;
+    int forwarded_base;
+    int cells_before;
+    int cells_after;
+    logic [31:0] value;
+    logic [31:0] epoch;
+    logic [23:0] addrs[$];
+    logic [31:0] values[$];
+    bit errors[$];
+    int slots[$];
+    no_drops(expected);
+    fx_clear_wants();
+    set_ctrl(1'b1, 1'b1);
+    start_traffic(PATTERN_UNIFORM, 1'b0, 0.6);
+    wait_slots(100);
+    fx_start_checks();
+    fx_calibrate_slot(result);
+    irq_enabled = 1'b1;
+    fx_wr(fr_addr(FR_IRQ_ENABLE, 0), 32'h1 << IRQ_RESTART_DONE);
+    fx_wr(fr_addr(FR_IRQ_STATUS, 0), 32'hff);
+
+    // OM: with nothing to send, the drain ends at the first boundary it may
+    fx_idle(result, "OM restart");
+    fx_write_in_slot(fr_addr(FR_RESTART_OM, 0), 32'h1 << om, dut_slot(cycle) + 1, out);
+    out = (out + 1) & 32'hffff;
+    addrs.delete();
+    for (int k = 0; k < 32; k++) addrs.push_back(fr_addr(FR_MODULE_RESET, 0));
+    fx_read_until(addrs, 32'h1 << (16 + om), values, errors, slots);
+    reset_slot = values.size() > 0 && !errors[$] && values[$][16+om] ? slots[$] : -1;
+    result.check(reset_slot >= 0 && slot_after(reset_slot, out) == 8, $sformatf(
+                 "idle OM %0d out of service from slot %0d, held in reset from slot %0d", om, out, reset_slot));
+    for (int p = om * N; p < om * N + N; p++) out_base[p] = tb_port_out(p);
+    wait_slots(4);
+    fx_restart_done(result, "idle OM", FR_RESTART_OM, FR_OM_ACTIVE, om);
+    fx_rd(fr_addr(FR_OB_FREE_ROWS, om), value);
+    result.check(value == CFG.ob_cells, $sformatf("OM %0d FREE_ROWS %0d after its restart", om, value));
+    for (int p = om * N; p < om * N + N; p++) begin
+      fx_rd(24'(tb_reg(REG_EGRESS_CELLS, p)), value);
+      result.check(value == 0, $sformatf("egress %0d CELLS %0d after the restart of OM %0d", p, value, om));
+    end
+    $display("RESULT name=%s figure=idle_om_restart out_of_service=%0d reset=%0d", result.name, out, reset_slot);
+    cells_before = 0;
+    for (int p = om * N; p < om * N + N; p++) cells_before += tb_port_out(p);
+    start_traffic(PATTERN_UNIFORM, 1'b0, 0.6);
+    wait_slots(scaled(1000));
+    cells_after = 0;
+    for (int p = om * N; p < om * N + N; p++) cells_after += tb_port_out(p);
+    result.check(cells_after > cells_before, $sformatf("OM %0d sent nothing after its restart", om));
+
+    // CM: the slot table runs as under load
+    fx_idle(result, "CM restart");
+    fx_write_in_slot(fr_addr(FR_RESTART_CM, 0), 32'h1 << cm, dut_slot(cycle) + 1, out);
+    out = (out + 1) & 32'hffff;
+    addrs.delete();
+    addrs.push_back(fr_addr(FR_CM_ACTIVE, 0));
+    fx_read_slots(addrs, out, values, errors, slots);
+    result.check(!errors[0] && !values[0][cm], $sformatf("CM_ACTIVE %02x in slot %0d, CM %0d out of service from %0d",
+                                                         values[0][7:0], slots[0], cm, out));
+    addrs.delete();
+    addrs.push_back(fr_addr(FR_CM_FORWARDED, cm));
+    fx_read_slots(addrs, out + 4, values, errors, slots);
+    result.check(errors[0], $sformatf("CM %0d answered in its reset, slot %0d", cm, slots[0]));
+    forwarded_base = cm_in_cells(cm);
+    fx_wait_slot(out + 8);
+    fx_restart_done(result, "idle CM", FR_RESTART_CM, FR_CM_ACTIVE, cm);
+    fx_rd(fr_addr(FR_CM_FORWARDED, cm), value);
+    result.check(value == 0, $sformatf("CM %0d CELLS_FORWARDED %0d after its restart", cm, value));
+    $display("RESULT name=%s figure=idle_cm_restart out_of_service=%0d", result.name, out);
+    start_traffic(PATTERN_UNIFORM, 1'b0, 0.9);
+    wait_slots(scaled(1000));
+    result.check(cm_in_cells(cm) > forwarded_base, $sformatf("CM %0d carried nothing after its restart", cm));
+
+    // IM: a drain with nothing to discard, then the reset and a new epoch
+    fx_idle(result, "IM restart");
+    fx_rd(fr_addr(FR_IM_EPOCH, 0), epoch);
+    fx_write_in_slot(fr_addr(FR_RESTART_IM, 0), 32'h1 << im, dut_slot(cycle) + 1, out);
+    out = (out + 1) & 32'hffff;
+    marker_reset_slot[im] = (out + drain_slots) & 32'hffff;
+    fx_wait_slot(out + drain_slots - 12 - 2 * N);
+    want_reg(FR_IB_QUEUED_CELLS, im, 0, $sformatf("idle IM %0d QUEUED_CELLS before its reset", im));
+    want_reg(FR_IB_OM_DROPS, im, 0, $sformatf("idle IM %0d OM_DROPS before its reset", im));
+    want_reg(FR_IB_MC_NO_PATH, im, 0, $sformatf("idle IM %0d MC_NO_PATH before its reset", im));
+    for (int l = 0; l < N; l++)
+      want_reg(FR_IN_NO_PATH, im * N + l, 0, $sformatf("idle IM %0d port %0d NO_PATH before its reset", im, l));
+    fx_run_wants(result);
+    // nothing leaves the IM in its reset, so its bases are taken there
+    fx_wait_slot(out + drain_slots + 1);
+    for (int l = 0; l < N; l++) in_base[im*N+l] = tb_port_in(im * N + l);
+    direct_base[im] = 0;
+    central_base[im] = 0;
+    for (int j = 0; j < K; j++) direct_base[im] += link_cells[im*K+j];
+    for (int c = 0; c < C; c++) central_base[im] += link_cells[CM_IN_FIRST+c*K+im];
+    marker_base[im] = markers_sent[im];
+    fx_wait_slot(out + drain_slots + 4);
+    fx_restart_done(result, "idle IM", FR_RESTART_IM, FR_IM_ACTIVE, im);
+    fx_rd(fr_addr(FR_IM_EPOCH, 0), value);
+    result.check(value[4*im+:4] == 4'(epoch[4*im+:4] + 1) && (value & ~(32'hf << (4 * im))) ==
+                 (epoch & ~(32'hf << (4 * im))), $sformatf("IM_EPOCH %08x after %08x, IM %0d restarted", value,
+                                                            epoch, im));
+    for (int l = 0; l < N; l++) begin
+      fx_rd(fr_addr(FR_IN_CELLS, im * N + l), value);
+      result.check(value == 0, $sformatf("ingress %0d CELLS %0d after the restart of IM %0d", im * N + l, value, im));
+    end
+    $display("RESULT name=%s figure=idle_im_restart out_of_service=%0d reset=%0d", result.name, out,
+             out + drain_slots);
+    cells_before = 0;
+    for (int l = 0; l < N; l++) cells_before += tb_port_in(im * N + l);
+    start_traffic(PATTERN_UNIFORM, 1'b0, 0.6);
+    wait_slots(scaled(1000));
+    cells_after = 0;
+    for (int l = 0; l < N; l++) cells_after += tb_port_in(im * N + l);
+    result.check(cells_after > cells_before, $sformatf("IM %0d took nothing after its restart", im));
+
+    drain();
+    result.check(tb_count(COUNT_LOST) == 0, $sformatf("%0d cells lost", tb_count(COUNT_LOST)));
+    for (int c = 0; c < C; c++)
+      want_reg(FR_CM_FORWARDED, c, cm_in_cells(c) - (c == cm ? forwarded_base : 0), $sformatf(
+               "CM %0d CELLS_FORWARDED", c));
+    fx_run_wants(result);
+    fx_wr(fr_addr(FR_IRQ_ENABLE, 0), 0);
+    irq_enabled = 1'b0;
+    fx_end(expected);
+  endtask
+
   // Reset in mid-traffic with multicast, then unit and table access in the first cycles after it.
   task automatic test_fault_reset_mcast(test_result result);
     int expected[DROP_REASONS];
@@ -2911,6 +3072,7 @@
       "fault_trailing_loss": test_fault_trailing_loss(result);
       "fault_im_restart": test_fault_im_restart(result);
       "fault_om_restart": test_fault_om_restart(result);
+      "fault_restart_idle": test_fault_restart_idle(result);
       "fault_messages": test_fault_messages(result);
       "fault_link_bits": test_fault_link_bits(result);
       "fault_age_marker": test_fault_age_marker(result);
