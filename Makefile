@@ -158,8 +158,17 @@ test:
 # The test suite built again with coverage in its own folder, then line and branch coverage of
 # rtl/ with the exclusions and their reasons in dv/coverage_exclusions.txt. Test failures there
 # are printed, and the verdict is the coverage figure.
+# Some covergroup bins need the full build (y above 3, multicast fan-out above 16 ports), so the
+# full cell top is also built with coverage and runs the lines of dv/top/runs marked FULL whose
+# label starts with cover_. That build takes about 40 CPU-minutes to compile.
 coverage:
 	@$(MAKE) --no-print-directory test BUILD=$(BUILD)/coverage/build COVERAGE=1 || true
+	@top=$(BUILD)/coverage/build/top; \
+	  $(MAKE) --no-print-directory BUILD=$(BUILD)/coverage/build COVERAGE=1 $$top/Vtb_rsf_fabric || exit 0; \
+	  grep -E '^((KNOWN|LONG) )*FULL ((KNOWN|LONG) )*cover_' dv/top/runs > $$top/cover.runs \
+	    || { echo "FAIL top/cover (no line marked FULL with a cover_ label in dv/top/runs)"; exit 0; }; \
+	  RESULTS=$(BUILD)/coverage/build/results.txt SIM_TIMEOUT=$${SIM_TIMEOUT:-4000} \
+	    scripts/run_sims $$top/Vtb_rsf_fabric $$top/cover.runs $$top || true
 	@scripts/coverage $(BUILD)/coverage $(addprefix $(BUILD)/coverage/build/,unit top top_layout top_pkt_layout)
 
 # ---------------------------------------------------------------- lint
