@@ -223,6 +223,7 @@ module rsf_input_buffer
   logic [WRITES_W-1:0] written;
   logic [N-1:0] drop;
   logic [IM_QUEUES-1:0] tail_open;
+  logic [IM_QUEUES-1:0] tail_open_next;
   logic [N-1:0] hold_room;
 
   for (genvar port = 0; port < N; port++) begin : g_meta
@@ -232,29 +233,30 @@ module rsf_input_buffer
   rsf_input_buffer_write #(
       .CFG(CFG)
   ) u_write (
-      .clk_i         (clk_i),
-      .rst_ni        (rst_ni),
-      .phase_i       (phase_i),
-      .decide_i      (decide_q),
-      .cell_valid_i  (cell_valid_i),
-      .cell_meta_i   (cell_meta),
-      .cell_ready_o  (cell_ready_o),
-      .tail_open_i   (tail_open),
-      .hold_room_i   (hold_room),
-      .read_busy_i   (write_blocked),
-      .free_push_i   (free_push),
-      .free_row_i    (free_row),
-      .start_valid_o (write_valid),
-      .start_port_o  (write_port),
-      .start_row_o   (write_row),
-      .open_rows_o   (open_rows),
-      .free_rows_o   (free_rows),
-      .enq_valid_o   (enq_valid),
-      .enq_queue_o   (enq_queue),
-      .enq_entry_o   (enq_entry),
-      .written_o     (written),
-      .drop_o        (drop),
-      .parity_error_o(write_parity_error)
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .phase_i         (phase_i),
+      .decide_i        (decide_q),
+      .cell_valid_i    (cell_valid_i),
+      .cell_meta_i     (cell_meta),
+      .cell_ready_o    (cell_ready_o),
+      .tail_open_i     (tail_open),
+      .tail_open_next_i(tail_open_next),
+      .hold_room_i     (hold_room),
+      .read_busy_i     (write_blocked),
+      .free_push_i     (free_push),
+      .free_row_i      (free_row),
+      .start_valid_o   (write_valid),
+      .start_port_o    (write_port),
+      .start_row_o     (write_row),
+      .open_rows_o     (open_rows),
+      .free_rows_o     (free_rows),
+      .enq_valid_o     (enq_valid),
+      .enq_queue_o     (enq_queue),
+      .enq_entry_o     (enq_entry),
+      .written_o       (written),
+      .drop_o          (drop),
+      .parity_error_o  (write_parity_error)
   );
 
   // ERROR INJECTION
@@ -331,32 +333,33 @@ module rsf_input_buffer
       .CFG   (CFG),
       .PACKET(PACKET)
   ) u_queues (
-      .clk_i          (clk_i),
-      .rst_ni         (rst_ni),
-      .phase_i        (phase_i),
-      .enable_i       (!frozen_q),
-      .enq_valid_i    (enq_valid),
-      .enq_queue_i    (enq_queue),
-      .enq_entry_i    (link_entry),
-      .enq_seg_i      (enq_seg),
-      .free_busy_i    (read_release),
-      .free_valid_o   (packet_free),
-      .free_row_o     (packet_free_row),
-      .free_port_o    (packet_free_port),
-      .discards_o     (packet_discards),
-      .deq_count_i    (deq_count),
-      .deq_markers_i  (deq_markers),
-      .front_o        (front),
-      .front_count_o  (front_count),
-      .enq_counts_o   (enq_counts_o),
-      .mc_head_valid_o(mc_head_valid_o),
-      .mc_head_oms_o  (mc_head_oms_o),
-      .tail_open_o    (tail_open),
-      .hold_room_o    (hold_room),
-      .cells_o        (queue_cells),
-      .mc_enq_o       (mc_enq),
-      .mc_closed_o    (mc_closed),
-      .parity_error_o (queue_parity_error)
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .phase_i         (phase_i),
+      .enable_i        (!frozen_q),
+      .enq_valid_i     (enq_valid),
+      .enq_queue_i     (enq_queue),
+      .enq_entry_i     (link_entry),
+      .enq_seg_i       (enq_seg),
+      .free_busy_i     (read_release),
+      .free_valid_o    (packet_free),
+      .free_row_o      (packet_free_row),
+      .free_port_o     (packet_free_port),
+      .discards_o      (packet_discards),
+      .deq_count_i     (deq_count),
+      .deq_markers_i   (deq_markers),
+      .front_o         (front),
+      .front_count_o   (front_count),
+      .enq_counts_o    (enq_counts_o),
+      .mc_head_valid_o (mc_head_valid_o),
+      .mc_head_oms_o   (mc_head_oms_o),
+      .tail_open_o     (tail_open),
+      .tail_open_next_o(tail_open_next),
+      .hold_room_o     (hold_room),
+      .cells_o         (queue_cells),
+      .mc_enq_o        (mc_enq),
+      .mc_closed_o     (mc_closed),
+      .parity_error_o  (queue_parity_error)
   );
 
   // BANKS

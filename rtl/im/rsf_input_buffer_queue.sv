@@ -38,6 +38,7 @@ module rsf_input_buffer_queue
     input  logic             [           PTR_W-1:0] refill_next_i,
     // status
     output logic                                    tail_open_o,
+    output logic                                    tail_open_next_o,
     output logic             [         CELLS_W-1:0] cells_o,
     output logic                                    parity_error_o
 );
@@ -69,6 +70,7 @@ module rsf_input_buffer_queue
   logic [PTR_W-1:0] spare_q;
   logic refill_inflight_q;
   logic tail_open_q;
+  logic tail_open_next;
 
   // MOVES
   logic [FRONT_W-1:0] front_room;
@@ -152,6 +154,8 @@ module rsf_input_buffer_queue
   end
 
   // CONTROL
+  assign tail_open_next = 32'(tail_count_q) + 32'(enq_count_i) <= OPEN_COUNT;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       front_count_q     <= '0;
@@ -164,7 +168,7 @@ module rsf_input_buffer_queue
     end else begin
       front_count_q <= front_kept + append_count;
       tail_count_q  <= tail_kept + TAIL_W'(enq_count_i);
-      tail_open_q   <= 32'(tail_count_q) + 32'(enq_count_i) <= OPEN_COUNT;
+      tail_open_q   <= tail_open_next;
       mid_pages_q   <= mid_pages_q + MID_W'(flush_grant_i) - MID_W'(refill_grant_i);
       if (flush_grant_i) begin
         spare_q <= new_spare_i;
@@ -188,6 +192,7 @@ module rsf_input_buffer_queue
 
   assign front_count_o = front_count_q;
   assign tail_open_o = tail_open_q;
+  assign tail_open_next_o = tail_open_next;
   assign flush_page_o = spare_q;
   assign refill_page_o = mid_head_q;
   assign cells_o = CELLS_W'(front_count_q) + CELLS_W'(tail_count_q)

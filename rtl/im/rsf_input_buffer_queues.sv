@@ -38,6 +38,7 @@ module rsf_input_buffer_queues
     output logic              [     NUM_CLASSES-1:0][MAX_MODULES-1:0] mc_head_oms_o,
     // placement
     output logic              [       IM_QUEUES-1:0]                  tail_open_o,
+    output logic              [       IM_QUEUES-1:0]                  tail_open_next_o,
     output logic              [               N-1:0]                  hold_room_o,
     // status
     output logic              [         CELLS_W-1:0]                  cells_o,
@@ -247,6 +248,7 @@ module rsf_input_buffer_queues
         .refill_entries_i(read_row.entries),
         .refill_next_i   (read_row.next),
         .tail_open_o     (tail_open_o[queue_index]),
+        .tail_open_next_o(tail_open_next_o[queue_index]),
         .cells_o         (queue_cells[queue_index]),
         .parity_error_o  (queue_parity_error[queue_index])
     );

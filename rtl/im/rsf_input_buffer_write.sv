@@ -19,6 +19,7 @@ module rsf_input_buffer_write
     input  rsf_cell_meta_t   [               N-1:0]              cell_meta_i,
     output logic             [               N-1:0]              cell_ready_o,
     input  logic             [       IM_QUEUES-1:0]              tail_open_i,
+    input  logic             [       IM_QUEUES-1:0]              tail_open_next_i,
     input  logic             [               N-1:0]              hold_room_i,  // packet build
     // groups
     input  logic             [               N-1:0]              read_busy_i,
@@ -59,6 +60,67 @@ module rsf_input_buffer_write
 
   assign decide = decide_i;
 
+  // INTAKE
+  // The meta of every presented cell is registered, so the placement starts from flops and not
+  // from cell_meta_i. A port holds its cell until it is taken, so a cell presented and not
+  // taken in the previous cycle is still there with the same meta. A new cell therefore joins
+  // the decisions one cycle after it is presented.
+  logic [N-1:0] seen_q;  // presented and not taken in the previous cycle
+  logic [N-1:0][QUEUE_W-1:0] queue_q;
+  logic [N-1:0][MAX_MODULES-1:0] oms_q;  // multicast OM set
+  logic [N-1:0] cls_q;
+  logic [N-1:0] tails_open_q;
+  logic [N-1:0] take_q;
+
+  function automatic logic [QUEUE_W-1:0] cell_queue(logic mcast, logic cls,
+                                                    logic [MOD_W-1:0] dest_om);
+    if (mcast) begin
+      return QUEUE_W'(mq_index(32'(cls)));
+    end
+    return QUEUE_W'(uq_index(32'(dest_om), 32'(cls)));
+  endfunction
+
+  function automatic logic [MAX_MODULES-1:0] cell_oms(logic mcast,
+                                                     logic [MAX_PORTS-1:0] port_map);
+    logic [MAX_MODULES-1:0] oms;
+    oms = '0;
+    for (int unsigned om = 0; om < K; om++) begin
+      oms[om] = mcast && port_map[om*N+:N] != '0;
+    end
+    return oms;
+  endfunction
+
+  // Tail flags of the next cycle, looked up for the registered meta
+  logic [N-1:0][QUEUE_W-1:0] meta_queue;
+  logic [N-1:0][MAX_MODULES-1:0] meta_oms;
+  logic [N-1:0] meta_tails_open;
+
+  for (genvar port = 0; port < N; port++) begin : g_intake
+    assign meta_queue[port] = cell_queue(cell_meta_i[port].mcast, cell_meta_i[port].cls,
+                                         cell_meta_i[port].dest_om);
+    assign meta_oms[port] = cell_oms(cell_meta_i[port].mcast, cell_meta_i[port].port_map);
+    assign meta_tails_open[port] = tail_open_next_i[meta_queue[port]]
+        && marker_tails_open(tail_open_next_i, meta_oms[port], cell_meta_i[port].cls);
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      seen_q       <= '0;
+      queue_q      <= '0;
+      oms_q        <= '0;
+      cls_q        <= '0;
+      tails_open_q <= '1;
+    end else begin
+      seen_q       <= cell_valid_i & ~take_q;
+      queue_q      <= meta_queue;
+      oms_q        <= meta_oms;
+      tails_open_q <= meta_tails_open;
+      for (int unsigned port = 0; port < N; port++) begin
+        cls_q[port] <= cell_meta_i[port].cls;
+      end
+    end
+  end
+
   // PENDING CELLS
   logic [N-1:0] taken_q;
   logic [N-1:0][WAIT_W-1:0] wait_q;
@@ -71,7 +133,7 @@ module rsf_input_buffer_write
   logic [N-1:0] port_moved;
 
   for (genvar port = 0; port < N; port++) begin : g_pending
-    assign pending[port] = cell_valid_i[port] && !taken_q[port];
+    assign pending[port] = seen_q[port] && !taken_q[port];
     assign drop_now[port] = decide && pending[port] && port_open[port]
                          && wait_q[port] >= DROP_WAIT && !port_moved[port];
     assign old_request[port] = decide && pending[port] && port_open[port]
@@ -79,14 +141,6 @@ module rsf_input_buffer_write
     assign young_request[port] = decide && pending[port] && port_open[port]
                               && wait_q[port] == '0 && !held_q[port];
   end
-
-  function automatic logic [QUEUE_W-1:0] cell_queue(logic mcast, logic cls,
-                                                    logic [MOD_W-1:0] dest_om);
-    if (mcast) begin
-      return QUEUE_W'(mq_index(32'(cls)));
-    end
-    return QUEUE_W'(uq_index(32'(dest_om), 32'(cls)));
-  endfunction
 
   // PREFERRED GROUPS
   // The group after the one used by the previous cell of the same queue. It is looked up for
@@ -100,67 +154,21 @@ module rsf_input_buffer_write
     return (32'(group) == N - 1) ? '0 : group + 1'b1;
   endfunction
 
+  assign port_queue = queue_q;
+  assign port_oms = oms_q;
+
   for (genvar port = 0; port < N; port++) begin : g_preferred
-    assign port_queue[port] = cell_queue(cell_meta_i[port].mcast, cell_meta_i[port].cls,
-                                         cell_meta_i[port].dest_om);
     assign port_preferred[port] = next_group(last_group_q[port_queue[port]]);
-    for (genvar om = 0; om < MAX_MODULES; om++) begin : g_om
-      if (om < K) begin : g_used
-        assign port_oms[port][om] = cell_meta_i[port].mcast
-                                 && |cell_meta_i[port].port_map[om*N+:N];
-      end else begin : g_unused
-        assign port_oms[port][om] = 1'b0;
-      end
-    end
   end
 
   // TAIL ROOM
   // A cell moves only when the tails of its queue and of its marker queues are open. The page
   // RAM takes 32 entries a slot and eight multicast cells to every OM bring 72, so without this
   // hold a backlogged tail overflows. A held cell does not count toward the drop and goes
-  // first once it may move.
+  // first once it may move. The tail flags are looked up a cycle early from the queues' next
+  // flags, which gives exactly the lookup of tail_open_i in this cycle (a_tails_ahead).
   for (genvar port = 0; port < N; port++) begin : g_open
-    assign port_open[port] = tail_open_i[port_queue[port]]
-        && marker_tails_open(tail_open_i, port_oms[port], cell_meta_i[port].cls)
-        && hold_room_i[port];
-  end
-
-  // MOVERS
-  // Cells that waited go first, then new ones, each in port order. The first WRITES_PER_CYCLE
-  // of them move in this cycle if groups allow.
-  logic [N-1:0][RANK_W-1:0] port_rank;
-  logic [WRITES_PER_CYCLE-1:0] mover_valid;
-  logic [WRITES_PER_CYCLE-1:0][LPORT_W-1:0] mover_port;
-  logic [WRITES_PER_CYCLE-1:0][QUEUE_W-1:0] mover_queue;
-  logic [WRITES_PER_CYCLE-1:0][GROUP_AW-1:0] mover_preferred;
-  logic [WRITES_PER_CYCLE-1:0][MAX_MODULES-1:0] mover_oms;
-
-  always_comb begin
-    logic [N-1:0] below;
-    for (int unsigned port = 0; port < N; port++) begin
-      below = N'((1 << port) - 1);
-      if (young_request[port]) begin
-        port_rank[port] = RANK_W'($countones(old_request))
-                        + RANK_W'($countones(young_request & below));
-      end else begin
-        port_rank[port] = RANK_W'($countones(old_request & below));
-      end
-    end
-    mover_valid = '0;
-    mover_port  = '0;
-    mover_queue = '0;
-    mover_preferred = '0;
-    mover_oms = '0;
-    for (int unsigned port = 0; port < N; port++) begin
-      if ((old_request[port] || young_request[port]) && 32'(port_rank[port]) < WRITES_PER_CYCLE)
-      begin
-        mover_valid[32'(port_rank[port])%WRITES_PER_CYCLE] = 1'b1;
-        mover_port[32'(port_rank[port])%WRITES_PER_CYCLE] = LPORT_W'(port);
-        mover_queue[32'(port_rank[port])%WRITES_PER_CYCLE] = port_queue[port];
-        mover_preferred[32'(port_rank[port])%WRITES_PER_CYCLE] = port_preferred[port];
-        mover_oms[32'(port_rank[port])%WRITES_PER_CYCLE] = port_oms[port];
-      end
-    end
+    assign port_open[port] = tails_open_q[port] && hold_room_i[port];
   end
 
   // GROUP RANKING
@@ -187,6 +195,56 @@ module rsf_input_buffer_write
     assign within_slack[group] = (available & far_above) == '0;
   end
 
+  // The preferred group is checked for every port before the movers are picked, which keeps
+  // the group lookup off the mover select.
+  logic [N-1:0] port_prefer_ok;
+
+  for (genvar port = 0; port < N; port++) begin : g_prefer
+    assign port_prefer_ok[port] = available[port_preferred[port]]
+                               && within_slack[port_preferred[port]];
+  end
+
+  // MOVERS
+  // Cells that waited go first, then new ones, each in port order. The first WRITES_PER_CYCLE
+  // of them move in this cycle if groups allow.
+  logic [N-1:0][RANK_W-1:0] port_rank;
+  logic [WRITES_PER_CYCLE-1:0] mover_valid;
+  logic [WRITES_PER_CYCLE-1:0][LPORT_W-1:0] mover_port;
+  logic [WRITES_PER_CYCLE-1:0][QUEUE_W-1:0] mover_queue;
+  logic [WRITES_PER_CYCLE-1:0][GROUP_AW-1:0] mover_preferred;
+  logic [WRITES_PER_CYCLE-1:0][MAX_MODULES-1:0] mover_oms;
+  logic [WRITES_PER_CYCLE-1:0] mover_prefer_ok;
+
+  always_comb begin
+    logic [N-1:0] below;
+    for (int unsigned port = 0; port < N; port++) begin
+      below = N'((1 << port) - 1);
+      if (young_request[port]) begin
+        port_rank[port] = RANK_W'($countones(old_request))
+                        + RANK_W'($countones(young_request & below));
+      end else begin
+        port_rank[port] = RANK_W'($countones(old_request & below));
+      end
+    end
+    mover_valid = '0;
+    mover_port  = '0;
+    mover_queue = '0;
+    mover_preferred = '0;
+    mover_oms = '0;
+    mover_prefer_ok = '0;
+    for (int unsigned port = 0; port < N; port++) begin
+      if ((old_request[port] || young_request[port]) && 32'(port_rank[port]) < WRITES_PER_CYCLE)
+      begin
+        mover_valid[32'(port_rank[port])%WRITES_PER_CYCLE] = 1'b1;
+        mover_port[32'(port_rank[port])%WRITES_PER_CYCLE] = LPORT_W'(port);
+        mover_queue[32'(port_rank[port])%WRITES_PER_CYCLE] = port_queue[port];
+        mover_preferred[32'(port_rank[port])%WRITES_PER_CYCLE] = port_preferred[port];
+        mover_oms[32'(port_rank[port])%WRITES_PER_CYCLE] = port_oms[port];
+        mover_prefer_ok[32'(port_rank[port])%WRITES_PER_CYCLE] = port_prefer_ok[port];
+      end
+    end
+  end
+
   // PLACEMENT
   // First the preferred group, when it is close to the emptiest. The other movers take the
   // remaining groups in order of free rows.
@@ -203,8 +261,7 @@ module rsf_input_buffer_write
   // parallel rather than one after the other.
   always_comb begin
     for (int unsigned slot = 0; slot < WRITES_PER_CYCLE; slot++) begin
-      prefer_ok[slot] = mover_valid[slot] && available[mover_preferred[slot]]
-                     && within_slack[mover_preferred[slot]];
+      prefer_ok[slot] = mover_valid[slot] && mover_prefer_ok[slot];
     end
     group_taken = '0;
     for (int unsigned slot = 0; slot < WRITES_PER_CYCLE; slot++) begin
@@ -341,7 +398,6 @@ module rsf_input_buffer_write
   end
 
   // STATE
-  logic [N-1:0] take_q;
   logic [N-1:0] drop_q;
   logic [N-1:0][FREE_W-1:0] rows_kept;
   logic [N-1:0][FREE_W-1:0] rows_claimed;
@@ -437,6 +493,19 @@ module rsf_input_buffer_write
     assert property (fifo_pop[group] |-> fifo_valid[group]);
     a_no_write_over_read :
     assert property (group_write[group] |-> !read_busy_i[group]);
+  end
+
+  // The intake registers rely on the port holding its cell until it is taken.
+  for (genvar port = 0; port < N; port++) begin : g_port_checks
+    a_tails_ahead :
+    assert property (tails_open_q[port] == (tail_open_i[queue_q[port]]
+        && marker_tails_open(tail_open_i, oms_q[port], cls_q[port])));
+    a_cell_held :
+    assert property (seen_q[port] |-> cell_valid_i[port]
+        && queue_q[port] == cell_queue(cell_meta_i[port].mcast, cell_meta_i[port].cls,
+                                       cell_meta_i[port].dest_om)
+        && oms_q[port] == cell_oms(cell_meta_i[port].mcast, cell_meta_i[port].port_map)
+        && cls_q[port] == cell_meta_i[port].cls);
   end
 
   a_one_take_per_frame :
