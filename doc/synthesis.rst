@@ -358,6 +358,19 @@ budget) through the write placement into the unclaimed-row counts of
 hold path is still a bank macro data pin fed from ``stage2_q`` of
 ``u_banks``.
 
+With the write intake registered, the same command gave 736,897 cells (148
+macros), 213,328.1 um2, -41.2 ps of setup slack and -1.5 ps of hold slack.
+Synthesis and timing took 22 minutes of wall time at a 2.4 GB peak. No path
+from ``cell_i`` and no path into the write placement fails now. The 33
+failing endpoints are all in the plan stage: ``head_entry_o`` of stage 1
+(``u_plan.u_items``) into its own ``passed_q`` (worst -41.2 ps) and into the
+start table of stage 2 (``starts_o`` of ``u_plan.u_accept``). A second
+OpenSTA pass on the same netlist puts the worst path into ``u_write`` between
+its own registers, from the unclaimed-row counts through the placement into
+``held_q``, at +105.3 ps. The closest endpoints behind the write stage are
+``min_free_q`` of the occupancy, fed by those counts (+28.6 ps). The worst
+hold path has not changed.
+
 The output buffer was synthesized whole with the kept hierarchy and the
 flow's area script, on the RTL before the unpacked row arrays and the tag-first CRC of the link block. Synthesis
 took 100 minutes of wall time (27 minutes of CPU in Yosys), and timing took
@@ -457,55 +470,67 @@ show a submodule's own paths where the whole run is pessimistic or old.
      - +36.5
      - ``scripts/synth BUILD rsf_input_buffer_plan``
    * - ``rsf_input_buffer_write``
-     - 114,522
-     - 15,148.6
-     - -288.6
-     - +37.8
+     - 115,355
+     - 15,267.7
+     - -119.3
+     - +37.5
      - ``scripts/synth BUILD rsf_input_buffer_write``
 
 Alone, every input of the write placement carries the 440 ps input budget.
-Its worst path runs from ``cell_meta_i`` through the placement into the
-unclaimed-row counts (``open_rows_o``). The run before the written count was
-taken from the linked movers and before the unclaimed-row select gave
-114,634 cells and -608.2 ps, from ``tail_open_i`` to ``written_o``, which
-carries the output budget alone and ends in a register inside the whole
-buffer. A second OpenSTA pass on that netlist gave the worst slack from each
-input to any endpoint:
+The row is from the RTL with the registered intake (see "RTL changes for
+synthesis and timing"). Before it, the same command gave 114,522 cells,
+15,148.6 um2 and -288.6 ps, on a path from ``cell_meta_i`` through the queue
+lookup, the tail flags and the placement into the unclaimed-row counts
+(``open_rows_o``). The worst path now starts at ``decide_i`` and ends in the
+same counts. A second OpenSTA pass on both netlists gave the worst slack from
+each input to any endpoint:
 
 .. list-table::
    :header-rows: 1
 
    * - from
-     - worst slack
-     - to
-   * - ``tail_open_i``
-     - -608.2
-     - ``written_o``
+     - before
+     - after
+     - endpoint after
    * - ``cell_meta_i``
-     - -606.2
-     - ``written_o``
+     - -288.6
+     - +1,313.3
+     - ``tails_open_q``
+   * - ``tail_open_i``
+     - -278.1
+     - not timed
+     - (read by an assertion only)
+   * - ``tail_open_next_i``
+     -
+     - +1,314.5
+     - ``tails_open_q``
    * - ``decide_i``
-     - -515.1
-     - ``written_o``
+     - -178.5
+     - -119.3
+     - ``open_rows_o``
    * - ``hold_room_i``
-     - -452.8
-     - ``written_o``
+     - -135.9
+     - -89.9
+     - ``open_rows_o``
    * - ``cell_valid_i``
-     - -430.2
-     - ``written_o``
+     - -128.2
+     - +1,698.2
+     - ``seen_q``
    * - ``read_busy_i``
-     - -97.7
-     - ``written_o``
+     - +184.9
+     - +74.4
+     - ``open_rows_o``
    * - registers
-     - -157.1
-     - ``written_o``
+     - +189.1
+     - +221.6
+     - ``open_rows_o``
 
-``read_busy_i`` is where ``phase_i`` entered before the window selects were
-registered. ``cell_meta_i`` is the meta of ``cell_i``, a port of the whole
-buffer with the 440 ps budget, and it reaches the same placement as
-``tail_open_i``. Its paths into the placement registers (the unclaimed-row
-counts, -288.6 ps in the current run) are the next candidates in the whole
-buffer, where ``tail_open_i`` comes from registers of the queues.
+Inside the whole buffer ``decide_i`` is the register ``decide_q`` and
+``hold_room_i`` is a constant (cell build) or a compare on a register
+(packet build), so the placement there starts from registers and has about
+the slack of the last row. An earlier run, before the written count was taken
+from the linked movers and before the unclaimed-row select, gave 114,634
+cells and -608.2 ps from ``tail_open_i`` to ``written_o``.
 
 The packet units were run from the packet file list on the current RTL.
 
@@ -701,6 +726,9 @@ Every endpoint with less than 100 ps of setup slack is listed in
   ``scripts/synth BUILD rsf_input_buffer_plan``). Its worst path now runs
   from ``plan_i`` (440 ps input budget) through the stage 1 item lookup into
   the multicast read flag ``mc_read_q``, and stage 2 has more slack than that.
+  Inside the whole buffer with the registered write intake, the plan stage
+  holds the only failing paths, from ``head_entry_o`` of stage 1 (-41.2 ps,
+  33 endpoints, see Results).
 
 - ``rsf_output_buffer`` fails by 1,126.1 ps, with 51,747 endpoints failing,
   in the run on the RTL before the unpacked row arrays. These are the groups
@@ -785,10 +813,11 @@ RTL changes for synthesis and timing
 ------------------------------------
 
 Apart from the registered single-error flags of the output buffer's transmit
-FIFOs, none of these changes moves a cycle at the functional ports, so no
-latency in the specification changes. The one other cycle that moves is at
-the test input ``write_hold_i`` of the input buffer, which the input module
-ties to zero.
+FIFOs and the registered intake of the input buffer, none of these changes
+moves a cycle at the functional ports. The intake change lets a new cell take
+part in write decisions one cycle after it is presented instead of at once.
+The one other cycle that moves is at the test input ``write_hold_i`` of the
+input buffer, which the input module ties to zero.
 
 - ``rsf_transfer``, stamps. The stamp of a link was the stored counter plus
   one for every earlier link with the same key, a chain of up to 14
@@ -840,6 +869,17 @@ ties to zero.
   unclaimed rows was updated by an adder behind the group's write grant. Both
   results, with and without a claimed row, are now formed from the register
   and the freed row, and the grant only selects one.
+- ``rsf_input_buffer_write``, intake. The placement decoded the queue of each
+  cell from ``cell_meta_i`` in the decision cycle and looked up the tail
+  flags of that queue and of its marker queues, so the 440 ps budget of
+  ``cell_i`` and an 18-way lookup came ahead of the mover ranking and the
+  group choice. The queue, class and OM set of every presented cell are now
+  registered, and so are its tail flags, which the queues give one cycle
+  early (``tail_open_next``), so the flags are the ones the old lookup saw
+  (``a_tails_ahead``). A cell presented and not taken in the previous cycle
+  is still presented with the same meta (``a_cell_held``), so pending cells
+  come from ``seen_q`` and ``cell_valid_i`` leaves the placement too. The
+  preferred group is also checked for every port before the mover select.
 - ``rsf_input_buffer_plan``. The plan is split into its stages,
   ``rsf_input_buffer_plan_items`` (stage 1) and
   ``rsf_input_buffer_plan_accept`` (stage 2). The OM drop count and the
@@ -941,11 +981,10 @@ Where the module's RTL changed after that commit, the change is named.
      - e43e2e6 (the transmit FIFO retimed), unchanged since
    * - ``rsf_input_buffer`` (148 macros)
      - 8
-     - 735,919
-     - 213,258.1
-     - -321.6
-     - f2b6b7e (the plan split and the window selects retimed), unchanged
-       since
+     - 736,897
+     - 213,328.1
+     - -41.2
+     - 524df25 (the write intake registered), current
    * - ``rsf_transfer``
      - 8
      - 635,210
@@ -1045,9 +1084,9 @@ arrays and the tag-first CRC, so we ran it again at full size
 (``scripts/synth BUILD rsf_central_module``, 327 MB peak). Its worst path
 is now 110.8 ps tighter.
 
-The cell build comes to 29,371,529 cells and 5,957,569.0 square microns. The
+The cell build comes to 29,379,353 cells and 5,958,129.0 square microns. The
 output buffers give half of it (14,735,504 cells), followed by the input
-buffers (5,887,352) and the transfer stages (5,081,680). The transfer stage's
+buffers (5,895,176) and the transfer stages (5,081,680). The transfer stage's
 figure is from before its split into stage modules, and the ingress and egress
 ports' from before their counters moved to ``rsf_counter``. The 23 reset gates of
 the module restarts (``rsf_reset_gate``, a synchronizer and a gate each) are
@@ -1059,8 +1098,8 @@ the table, because ``scripts/synth`` prints ``fabric_sum`` only when every
 unit finishes in one run.
 
 Two modules still miss 2.2 ns at full size: ``rsf_output_buffer`` by
-494.4 ps and ``rsf_input_buffer`` by 321.6 ps. Every other module meets it
-with positive hold slack.
+494.4 ps and ``rsf_input_buffer`` by 41.2 ps, the latter in its plan stage.
+Every other module meets it with positive hold slack.
 
 Layout
 ------

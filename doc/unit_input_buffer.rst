@@ -104,6 +104,16 @@ phase 0, 1 or 2, one cycle after its cell was placed. No write starts in phase
 3, because the read starts of that cycle are written to the start table only
 at the end of phase 2.
 
+The placement does not read ``cell_i`` in the decision cycle. The queue,
+class and multicast OM set of every presented cell are registered, together
+with the tail flags that the cell needs (see Tail room), and a cell takes part
+in decisions from the cycle after it is first presented. This relies on the
+ingress port holding a cell until it is taken (``a_cell_held``). A cell
+presented in phase 1 therefore waits for phase 3, and the next cell of a port
+is seen one cycle after the previous one was taken. We accept that cycle
+because the path from ``cell_i`` through the placement into the row counts did
+not fit the clock.
+
 A placed cell takes its row from the group's free list in the next cycle,
 when its write starts, and its entry is linked into its queue in that same
 cycle. The decision itself only claims a row of the group. We keep the row
@@ -126,7 +136,10 @@ waited once its tails open.
 A tail is open when its entry count plus the entries linked in that cycle is
 at most ``TAIL_CELLS - 2 * WRITES_PER_CYCLE`` (16). The flag is registered, so
 a decision sees the tail as it was one cycle earlier, and its cells are linked
-one cycle later, behind at most one more decision cycle of entries. Each of
+one cycle later, behind at most one more decision cycle of entries. The write
+stage looks the flags up for the registered meta one cycle early, from the
+queues' next flags (``tail_open_next``), which gives the same result as a
+lookup in the decision cycle (``a_tails_ahead``). Each of
 those adds at most four entries to a queue, so a tail never exceeds 24
 (``a_tail_bound``).
 
