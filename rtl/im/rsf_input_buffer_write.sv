@@ -495,11 +495,11 @@ module rsf_input_buffer_write
     assert property (group_write[group] |-> !read_busy_i[group]);
   end
 
-  // The intake registers rely on the port holding its cell until it is taken.
   for (genvar port = 0; port < N; port++) begin : g_port_checks
     a_tails_ahead :
     assert property (tails_open_q[port] == (tail_open_i[queue_q[port]]
         && marker_tails_open(tail_open_i, oms_q[port], cls_q[port])));
+    // The intake registers rely on the port holding its cell until it is taken.
     a_cell_held :
     assert property (seen_q[port] |-> cell_valid_i[port]
         && queue_q[port] == cell_queue(cell_meta_i[port].mcast, cell_meta_i[port].cls,
