@@ -880,6 +880,14 @@ input buffer, which the input module ties to zero.
   is still presented with the same meta (``a_cell_held``), so pending cells
   come from ``seen_q`` and ``cell_valid_i`` leaves the placement too. The
   preferred group is also checked for every port before the mover select.
+  On the layout build (``make top-layout``) the zero-load latency went from
+  13.00 to 13.75 slots at most and from 13.00 to 13.01 on average, the
+  measured pipeline latency from 12.98 to 13.05 slots, and the mean delay
+  over the shadow switch at load 0.8 from 0.51 to 1.40 slots in threshold
+  mode and from -0.10 to 0.80 slots in eager mode with two iterations. The
+  limits are 16 and 3 slots. A port's next cell is seen one cycle after its
+  take, so a port with a backlog has two decision cycles left in a frame
+  instead of three, which costs more under load than at zero load.
 - ``rsf_input_buffer_plan``. The plan is split into its stages,
   ``rsf_input_buffer_plan_items`` (stage 1) and
   ``rsf_input_buffer_plan_accept`` (stage 2). The OM drop count and the
