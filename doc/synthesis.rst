@@ -885,9 +885,9 @@ input buffer, which the input module ties to zero.
   measured pipeline latency from 12.98 to 13.05 slots, and the mean delay
   over the shadow switch at load 0.8 from 0.51 to 1.40 slots in threshold
   mode and from -0.10 to 0.80 slots in eager mode with two iterations. The
-  limits are 16 and 3 slots. A port's next cell is seen one cycle after its
-  take, so a port with a backlog has two decision cycles left in a frame
-  instead of three, which costs more under load than at zero load.
+  limits are 16 and 3 slots. After a take in phase 2 the port's next cell is
+  seen only in phase 0, so a port with a backlog can lose one of the three
+  decision cycles of a frame, which costs more under load than for lone cells.
 - ``rsf_input_buffer_plan``. The plan is split into its stages,
   ``rsf_input_buffer_plan_items`` (stage 1) and
   ``rsf_input_buffer_plan_accept`` (stage 2). The OM drop count and the
