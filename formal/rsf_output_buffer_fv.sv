@@ -2,15 +2,22 @@
 module rsf_output_buffer_fv
   import rsf_pkg::*;
 #(
-    parameter  int unsigned PORTS = 2,
-    localparam int unsigned LINKS = 4
+    parameter  int unsigned PORTS  = 2,
+    parameter  bit          PACKET = 1'b0,
+    localparam int unsigned LINKS  = 4,
+    localparam int unsigned ADDR_W = $clog2(8 * PORTS)
 ) (
-    input logic           clk_i,
-    input logic           rst_ni,
-    input rsf_ctrl_t      ctrl_i,
-    input rsf_link_beat_t link_i      [LINKS],
-    input logic           beat_ready_i[PORTS],
-    input rsf_reg_req_t   reg_req_i
+    input logic                        clk_i,
+    input logic                        rst_ni,
+    input rsf_ctrl_t                   ctrl_i,
+    input rsf_link_beat_t              link_i         [LINKS],
+    input logic                        beat_ready_i   [PORTS],
+    input logic                        desc_ready_i   [PORTS],
+    input logic                        read_valid_i   [PORTS],
+    input logic           [ADDR_W-1:0] read_addr_i    [PORTS],
+    input logic                        release_valid_i[PORTS],
+    input logic           [ADDR_W-1:0] release_addr_i [PORTS],
+    input rsf_reg_req_t                reg_req_i
 );
 
   localparam rsf_cfg_t CFG = '{
@@ -68,31 +75,93 @@ module rsf_output_buffer_fv
   logic [MAX_LINKS+3:0] err;
   logic drained;
 
+  logic desc_valid[PORTS];
+  rsf_pkt_desc_t desc[PORTS];
+  logic read_ready[PORTS];
+  logic release_ready[PORTS];
+
   rsf_output_buffer #(
-      .CFG(CFG)
+      .CFG   (CFG),
+      .PACKET(PACKET)
   ) u_dut (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
-      .om_index_i  (MOD_W'(1)),
-      .ram_inject_i('0),
-      .phase_i     (phase),
-      .ctrl_i      (ctrl_i),
-      .link_i      (link_i),
-      .xoff_o      (xoff),
-      .beat_valid_o(beat_valid),
-      .beat_ready_i(beat_ready_i),
-      .beat_data_o (beat_data),
-      .beat_side_o (beat_side),
-      .beat_last_o (beat_last),
-      .reg_req_i   (reg_req_i),
-      .reg_rsp_o   (reg_rsp),
-      .err_o       (err),
-      .drained_o   (drained)
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .om_index_i     (MOD_W'(1)),
+      .ram_inject_i   ('0),
+      .phase_i        (phase),
+      .ctrl_i         (ctrl_i),
+      .link_i         (link_i),
+      .xoff_o         (xoff),
+      .beat_valid_o   (beat_valid),
+      .beat_ready_i   (beat_ready_i),
+      .beat_data_o    (beat_data),
+      .beat_side_o    (beat_side),
+      .beat_last_o    (beat_last),
+      .desc_valid_o   (desc_valid),
+      .desc_ready_i   (desc_ready_i),
+      .desc_o         (desc),
+      .read_valid_i   (read_valid_i),
+      .read_ready_o   (read_ready),
+      .read_addr_i    (read_addr_i),
+      .release_valid_i(release_valid_i),
+      .release_ready_o(release_ready),
+      .release_addr_i (release_addr_i),
+      .reg_req_i      (reg_req_i),
+      .reg_rsp_o      (reg_rsp),
+      .err_o          (err),
+      .drained_o      (drained)
   );
 
   // Without injection no pointer fails parity, so the accounting checks never switch off.
   a_never_frozen :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !u_dut.frozen_q);
+
+  // Injection is tied off, so no request is pending and no entry was stored with a flip.
+  logic [2*PORTS-1:0] queue_tainted;
+
+  for (genvar p = 0; p < PORTS; p++) begin : g_taint
+    for (genvar c = 0; c < 2; c++) begin : g_class
+      assign queue_tainted[2*p+c] = u_dut.g_port_queues[p].g_class[c].u_queue.u_queue_sva.tainted_q;
+    end
+  end
+
+  a_no_injection :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      !u_dut.u_inject.u_pending.pointer_q && !u_dut.u_output_buffer_sva.tainted_q
+      && queue_tainted == '0);
+
+  // ---------------------------------------------------------------- READS AND RELEASES
+  // Reassembly reads or releases only a copy it was given with a descriptor and still holds,
+  // never both at once, and holds valid and address until the grant. In the cell build the
+  // requests are ignored.
+  localparam int unsigned ROWS_PER_GROUP = CFG.ob_cells / PORTS;
+  localparam int unsigned ROW_ADDR_W = $clog2(ROWS_PER_GROUP);
+
+  for (genvar p = 0; p < PORTS; p++) begin : g_requester
+    logic read_waiting_q;
+    logic release_waiting_q;
+    logic [ADDR_W-1:0] read_addr_q;
+    logic [ADDR_W-1:0] release_addr_q;
+
+    always_ff @(posedge clk_i) begin
+      read_waiting_q    <= rst_ni && read_valid_i[p] && !read_ready[p];
+      release_waiting_q <= rst_ni && release_valid_i[p] && !release_ready[p];
+      read_addr_q       <= read_addr_i[p];
+      release_addr_q    <= release_addr_i[p];
+    end
+
+    always_comb begin
+      if (rst_ni && PACKET) begin
+        assume (!read_valid_i[p] || u_dut.u_output_buffer_sva.given_q
+            [read_addr_i[p][ADDR_W-1:ROW_ADDR_W]][read_addr_i[p][ROW_ADDR_W-1:0]][p]);
+        assume (!release_valid_i[p] || u_dut.u_output_buffer_sva.given_q
+            [release_addr_i[p][ADDR_W-1:ROW_ADDR_W]][release_addr_i[p][ROW_ADDR_W-1:0]][p]);
+        assume (!(read_valid_i[p] && release_valid_i[p] && read_addr_i[p] == release_addr_i[p]));
+        assume (!read_waiting_q || read_valid_i[p] && read_addr_i[p] == read_addr_q);
+        assume (!release_waiting_q || release_valid_i[p] && release_addr_i[p] == release_addr_q);
+      end
+    end
+  end
 
   // ---------------------------------------------------------------- COVER
   // A multicast cell takes one row for copies in both port queues, a group takes writes in two

@@ -25,5 +25,8 @@ rtl/om/rsf_output_buffer_events.sv
 rtl/om/rsf_output_buffer.sv
 formal/rsf_free_list_sva.sv
 formal/rsf_output_buffer_refs_sva.sv
+formal/rsf_output_buffer_queue_sva.sv
+formal/rsf_output_buffer_request_sva.sv
+formal/rsf_output_buffer_sva.sv
 dv/unit/output_buffer_pkt/tb_output_buffer_pkt.sv
 dv/unit/output_buffer/cell_crc.c
