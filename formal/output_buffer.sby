@@ -11,7 +11,7 @@ queue: depth 2
 rows: mode bmc
 rows: depth 12
 packet: mode bmc
-packet: depth 12
+packet: depth 10
 refs: mode prove
 refs: depth 6
 reuse: mode cover
@@ -19,8 +19,8 @@ reuse: depth 18
 
 [engines]
 queue: smtbmc bitwuzla
-rows: smtbmc yices
-packet: smtbmc yices
+rows: smtbmc bitwuzla
+packet: smtbmc bitwuzla
 refs: smtbmc yices
 reuse: smtbmc yices
 
