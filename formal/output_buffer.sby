@@ -11,7 +11,7 @@ queue: depth 2
 rows: mode bmc
 rows: depth 12
 packet: mode bmc
-packet: depth 10
+packet: depth 14
 refs: mode prove
 refs: depth 6
 reuse: mode cover
