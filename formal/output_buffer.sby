@@ -9,13 +9,13 @@ reuse
 queue: mode prove
 queue: depth 2
 rows: mode bmc
-rows: depth 12
+rows: depth 16
 packet: mode bmc
 packet: depth 14
 refs: mode prove
 refs: depth 6
 reuse: mode cover
-reuse: depth 18
+reuse: depth 22
 
 [engines]
 queue: smtbmc bitwuzla
