@@ -1091,14 +1091,14 @@ lays out a chosen set.
   DRC and antenna counts of the detailed router. It fails when a file or a
   line it reads is missing, and when a unit misses the release rule, in
   which case it also prints the start and end of the worst paths.
-- Each run is limited to 8 GB of virtual memory (``PNR_MEMORY_LIMIT_GB``),
+- Each run is limited to 12 GB of virtual memory (``PNR_MEMORY_LIMIT_GB``),
   14,400 s of wall time (``PNR_TIMEOUT``) and two cores (``PNR_CORES``). A
   unit that finished is only reported again on a later call, unless
   ``PNR_RERUN=1`` is given.
 
-The release rule for a unit is every net routed, no DRC violation after
-detailed routing, and no negative setup or hold slack at either corner, all
-at 2.2 ns.
+The release rule for a unit is every net routed, no DRC or antenna
+violation after detailed routing, and no negative setup or hold slack at
+either corner, all at 2.2 ns.
 
 Hold repair
 ~~~~~~~~~~~
@@ -1114,6 +1114,20 @@ clock tree synthesis and global routing), and the SDC is left as it is. In
 the fabric the launching flop sits behind the same tree, so these buffers
 overstate the area of a unit laid out alone.
 
+The central module registers all 1,288 bits of ``in_i``, and at BC its
+clock reaches these flops about 210 ps after the edge. Hold repair after
+clock tree synthesis found 2,238 endpoints down to -270.1 ps and inserted
+17,054 buffers, most of them in chains in front of ``in_q`` and on
+``rst_ni``. Sized for the common 40%, the unit went from 43% to 57%
+utilization, and global routing
+stopped after its 30 extra iterations with 111 overflows on M2, M4 and M6
+along the right edge of the core, where the ``in_i`` and ``out_o`` nets
+run (71 minutes of wall time, 1.4 GB peak). A looser placement did not
+help. Sized for 30% and placed at 0.50 density, the unit got 19,335 hold
+buffers (44% utilization after clock tree synthesis) and the congestion
+moved to the die edges, with 169 overflows left after 30 iterations (42
+minutes). Both runs stopped before detailed routing.
+
 Layout build synthesis
 ~~~~~~~~~~~~~~~~~~~~~~
 
@@ -1122,7 +1136,7 @@ large ABC script and 12 GB of memory (``SYNTH_LARGE_TIMEOUT=14400
 SYNTH_LARGE_MEMORY_LIMIT_GB=12 scripts/synth BUILD rsf_fabric_layout``). It
 did not finish. Yosys stopped in the technology mapping pass after 99
 minutes of wall time (48 minutes of CPU), before ABC, when it reached the
-12 GB limit (11.9 GB peak). A layout run gets at most about 8 GB here, so
+12 GB limit (11.9 GB peak). A layout run gets at most 12 GB here, so
 the layout build cannot be laid out or even synthesized in one run, and we
 did not try it again.
 
@@ -1367,12 +1381,16 @@ These units were not laid out:
 - ``rsf_input_buffer``, ``rsf_transfer`` and ``rsf_output_buffer``, and so
   the input and output modules that contain them. At the layout size they
   are 178,291 to 687,879 cells each, far beyond what one run routes in the
-  memory (8 GB) and time a run gets here, and both buffers already miss
+  memory (12 GB) and time a run gets here, and both buffers already miss
   2.2 ns before placement.
-- ``rsf_central_module`` and ``rsf_egress_port``, queued after the input
-  arbiter. The central module was still in the flow when these notes were
-  written, and the two units (28,098 and 29,933 cells before hold repair)
-  each take well over an hour on the shared machine.
+- ``rsf_central_module``, whose global routing does not converge at 40% or
+  at 30% utilization (see "Hold repair").
+- ``rsf_egress_port``, which did not finish detailed routing in 131 minutes
+  of wall time. It met timing through global routing, with +428.7 ps of
+  setup slack and no hold violation left after 3,085 hold buffers at 43%
+  utilization. The router's first iteration took 40 minutes and left 7,557
+  violations, and the second was at 3,952 when the run was stopped. The
+  router held 9.5 to 10.0 GB, which is why a run is now allowed 12 GB.
 - The small units (``rsf_mcast_table``, ``rsf_regs``, ``rsf_link_delay``,
   ``rsf_link_inject``, ``rsf_fault_inject``, ``rsf_slot_timer``,
   ``rsf_reset_sync``), because the time went to the larger units first.
