@@ -1114,19 +1114,18 @@ clock tree synthesis and global routing), and the SDC is left as it is. In
 the fabric the launching flop sits behind the same tree, so these buffers
 overstate the area of a unit laid out alone.
 
-The central module registers all 1,288 bits of ``in_i``, and at BC its
-clock reaches these flops about 210 ps after the edge. Hold repair after
-clock tree synthesis found 2,238 endpoints down to -270.1 ps and inserted
-17,054 buffers, most of them in chains in front of ``in_q`` and on
-``rst_ni``. Sized for the common 40%, the unit went from 43% to 57%
-utilization, and global routing
-stopped after its 30 extra iterations with 111 overflows on M2, M4 and M6
-along the right edge of the core, where the ``in_i`` and ``out_o`` nets
-run (71 minutes of wall time, 1.4 GB peak). A looser placement did not
-help. Sized for 30% and placed at 0.50 density, the unit got 19,335 hold
-buffers (44% utilization after clock tree synthesis) and the congestion
-moved to the die edges, with 169 overflows left after 30 iterations (42
-minutes). Both runs stopped before detailed routing.
+The central module registers all 1,288 bits of ``in_i``, and at BC its clock
+reaches these flops about 210 ps after the edge. Hold repair after clock
+tree synthesis found 2,238 endpoints down to -270.1 ps and inserted 17,054
+buffers, most of them in chains in front of ``in_q`` and on ``rst_ni``.
+Sized for the common 40%, the unit went from 43% to 57% utilization, and
+global routing stopped after its 30 extra iterations with 111 overflows on
+M2, M4 and M6 along the right edge of the core, where the ``in_i`` and
+``out_o`` nets run (71 minutes of wall time, 1.4 GB peak). A looser
+placement did not help. Sized for 30% and placed at 0.50 density, the unit
+got 19,335 hold buffers (44% utilization after clock tree synthesis) and the
+congestion moved to the die edges, with 169 overflows left after 30
+iterations (42 minutes). Both runs stopped before detailed routing.
 
 Layout build synthesis
 ~~~~~~~~~~~~~~~~~~~~~~
