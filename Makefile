@@ -164,9 +164,10 @@ test:
 coverage:
 	@$(MAKE) --no-print-directory test BUILD=$(BUILD)/coverage/build COVERAGE=1 || true
 	@top=$(BUILD)/coverage/build/top; \
-	  $(MAKE) --no-print-directory BUILD=$(BUILD)/coverage/build COVERAGE=1 $$top/Vtb_rsf_fabric || exit 0; \
+	  $(MAKE) --no-print-directory BUILD=$(BUILD)/coverage/build COVERAGE=1 $$top/Vtb_rsf_fabric \
+	    || { echo "FAIL top/cover (the full build with coverage did not build)"; exit 1; }; \
 	  grep -E '^((KNOWN|LONG) )*FULL ((KNOWN|LONG) )*cover_' dv/top/runs > $$top/cover.runs \
-	    || { echo "FAIL top/cover (no line marked FULL with a cover_ label in dv/top/runs)"; exit 0; }; \
+	    || { echo "FAIL top/cover (no line marked FULL with a cover_ label in dv/top/runs)"; exit 1; }; \
 	  RESULTS=$(BUILD)/coverage/build/results.txt SIM_TIMEOUT=$${SIM_TIMEOUT:-4000} \
 	    scripts/run_sims $$top/Vtb_rsf_fabric $$top/cover.runs $$top || true
 	@scripts/coverage $(BUILD)/coverage $(addprefix $(BUILD)/coverage/build/,unit top top_layout top_pkt_layout)

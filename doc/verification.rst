@@ -1454,7 +1454,8 @@ past ``FORMAL_TIMEOUT`` (1,800 s).
      - ``free_list.sby rows``, ``free_list.sby pages``
      - k-induction, depth 4
      - the user gives back only items it holds and pops only when an item is
-       available
+       available. The checker also asserts that every free item except the
+       two given back in the last two cycles can be taken at once
      - exclusive ownership, conservation of rows and pages
    * - a read never finds a count of zero, the row is freed by the read of
        its last copy and by no other, and the stored count of every row in
@@ -1469,11 +1470,30 @@ past ``FORMAL_TIMEOUT`` (1,800 s).
        same sums per group and port. A write takes a row with no copy left
        and joins exactly the queues of its tag, a read takes a copy its port
        holds, and only the last copy's read frees the row. The buffer never
-       freezes
+       freezes. Every copy is tied in both directions to its queue entry
+       (class, page and slot) or to a pending read
      - ``output_buffer.sby rows``
-     - bounded, depth 12 (induction missed, see below)
+     - bounded, depth 16 (induction missed, see below)
      - tag rule of a good verdict, injection tied off
      - buffer conservation, exclusive ownership of rows
+   * - the same sums in the packet build, where a copy may also be held by
+       a descriptor of reassembly
+     - ``output_buffer.sby packet``
+     - bounded, depth 14
+     - as ``rows``, and reassembly reads or releases only a copy it was
+       given and still holds, never both at once, with valid and address
+       held until the grant
+     - buffer conservation, exclusive ownership of rows
+   * - every page of a port queue from the head to the tail's successor has
+       a rank one above the page it follows, so the pages form one acyclic
+       chain, and every page before the tail links to the next with good
+       parity. The head, prefetched and in-flight pages match their RAM
+       words, and every live entry has good parity
+     - ``output_buffer.sby queue``
+     - k-induction, depth 2
+     - a dequeue only of a ready head, never more entries than cells, no
+       injected flip
+     - exclusive ownership, nothing lost or duplicated (queue entries)
    * - free rows plus queued cells plus cells dequeued and not yet freed
        equal the capacity. Rows held from their link until they return to
        the free list equal the capacity less the free rows, per group too. A
@@ -1486,10 +1506,22 @@ past ``FORMAL_TIMEOUT`` (1,800 s).
        a multicast cell has a nonempty port map, a plan comes in phase 1 and
        names existing OMs
      - buffer conservation, exclusive ownership of rows
+   * - every page is exactly one of never handed out, free, a queue's spare
+       or in use, and a page in use links to the next page of its queue.
+       Every word of a front, a tail, a page in use or the read in flight has
+       good parity. Every row the checker holds is in exactly one queue, read
+       start or (packet build) open-packet store. The plan items match the
+       front entries they name, and the cells dequeued in phase 3 are exactly
+       the rows of the reads that free them
+     - ``input_buffer.sby cells``, ``input_buffer.sby packet`` (stated in the
+       harness)
+     - bounded, depth 6 each
+     - as above
+     - the structure an induction proof of conservation needs
    * - covers: the round-robin wait reaches k - 1 slots, both lanes grant,
        accept and commit. A multicast cell is written once for two port
        queues, a group takes two writes in a window, a freed row is written
-       again (depth 18). A multicast cell is linked with its markers
+       again (depth 22). A multicast cell is linked with its markers
      - ``output_arbiter.sby cover``, ``input_arbiter.sby cover``,
        ``output_buffer.sby reuse``, ``input_buffer.sby linked``
      - cover
@@ -1529,9 +1561,13 @@ bound, and a second assertion (the pointer distance plus the wait stays below
 k) makes it inductive.
 
 In the output-buffer proof the input links, the bank RAMs and the transmit
-FIFOs are replaced by cut points (``formal/cut``). A link's arrival, verdicts
-and tag come straight from its free input, a bank returns zero, and a transmit
-FIFO has room whenever its ready input is high. The row accounting does not
+FIFOs are replaced by cut points (``formal/cut``). The cut link block writes
+its rows on the schedule of the real block with free data, and draws each
+link's verdict together with its tag in the beat-0 cycle. The verdict waits
+one slot, as in the real block, and is then held through the write window,
+because the buffer registers each link's tag and port count when the slot
+parity flips. A bank returns zero, and a transmit FIFO has room whenever its
+ready input is high. The row accounting does not
 depend on cell data. The harness assumes only the tag rule of a good verdict:
 a unicast cell names one local port, a multicast cell a nonempty set of local
 ports and only on a direct link. Error injection is tied off, which is why the
@@ -1541,39 +1577,61 @@ read of the row starts, and takes every count it compares from these bits or
 from its own count of reads planned and not started.
 
 Buffer conservation by induction is a miss in both buffers. The proofs stay
-bounded, at depth 12 for the output buffer and depth 6 for each input-buffer
-build. We made two attempts at each on this revision:
+bounded, at depth 16 for the output buffer in the cell build, 14 in the packet
+build, and depth 6 for each input-buffer build. We made three attempts at
+each:
 
-- k-induction on the checkers as they stand (``mode prove``, the bounded
-  depth). The output buffer fails the induction step at depth 12 on
+- k-induction on the checkers as they first stood (``mode prove``, the
+  bounded depth). The output buffer failed the induction step at depth 12 on
   ``a_never_frozen``, because an arbitrary start state can hold a queue word
-  with bad pointer parity. With the freeze assumed away it fails next on
+  with bad pointer parity. With the freeze assumed away it failed next on
   ``a_read_own_copy``: a queue may hold a row that the checker's copy bits do
-  not know. Both input-buffer builds pass the base case to depth 6 and leave
+  not know. Both input-buffer builds passed the base case to depth 6 and left
   the last induction step undecided after 13 to 16 minutes in the solver.
 - ``abc pdr`` on the same models. On the output buffer it proved 4 of the 48
   assertions (the copy range of the reference counts and the write-port rule
   of each group), none of the sums, and was still in frame 16 after 22
-  minutes. On the
-  input buffer, writing the AIGER model alone took more than 8 minutes and
-  2.5 GB, and we stopped it there.
+  minutes. On the input buffer, writing the AIGER model alone took more than
+  8 minutes and 2.5 GB, and we stopped it there.
+- The missing invariant written out, as the table above gives it. In the
+  output buffer every copy is tied to its queue entry in both directions, and
+  the queues alone are now proved by induction (``queue``, 13 s). With all of
+  it, the first induction step of ``rows`` (depth 2, the first real step,
+  because a clocked assertion checks the cycle before) gave no result after
+  12 minutes in bitwuzla, nor after 13 minutes with the queue and free-list
+  checks assumed from their own proofs; yices and boolector gave none either,
+  and ``abc pdr`` on all properties was at frame 8 after 3 minutes. In the
+  input buffer the checker without the new properties fails the step at
+  depth 2 in 31 s on the sums, because an arbitrary start state holds entries
+  the checker does not know. With the structure properties of the harness the
+  step was undecided after 1,700 s in bitwuzla at 1.9 GB, yices stopped on
+  its memory limit of 2.5 GB while loading the model, and the packet build ran
+  out of the same limit in bitwuzla. No attempt gave a counterexample.
 
-Both failures name the invariant that is missing: every entry of every port
-queue, walked from its head through the page RAM, is a row whose copy bit for
-that port is set, each row at most once per port, and every word on such a
-walk has good parity. The queues keep their entries in RAM, so the invariant
-ranges over RAM words reached through pointers, and we have not written it.
-Cutting the page RAMs instead would cut the queues themselves.
+The structure properties hold in every bounded run, and the input-buffer
+harness held them over 20,000 cycles per seed of a random simulation in both
+builds with pages written, read back and reused (a bench kept outside the
+repository). We expect the solvers to struggle with the sums over many rows,
+each changed at one unknown row, but have not shown it. The input-buffer
+model also holds 18 queues of 40 entries and a plan sized for 8 modules, so
+8 of its queues are never used at 4 modules. Sizing them by the
+configuration is the next step for a proof. Four ports per module were not
+tried, because induction did not close at two.
 
-At depth 12 the output-buffer proof covers every write, multicast join and
-free-list handout up to cycle 11 (the first writes are in cycle 6). The cover
-task shows that the first read starts and frees a row in cycle 14 and that a
-freed row is first written again in cycle 17, so reads are outside the bound.
-Reads and frees are covered instead by the reference-count proof, which holds
-by induction for any sequence of writes and reads that the buffer can issue,
-by the free-list proof, and by simulation. The three buffer checkers are
-compiled into the output-buffer testbench, and all 13 of its runs pass with
-them, with rows reused throughout.
+With the held verdict the first writes reach the output buffer in cycle 10.
+At depth 16 the ``rows`` proof covers every write, multicast join and
+free-list handout up to cycle 15. The cover task shows that the first read
+starts and frees a row in cycle 18 and that a freed row is first written
+again in cycle 21, so reads are outside the bound. Reads and frees are
+covered instead by the reference-count proof, which holds by induction for
+any sequence of writes and reads that the buffer can issue, by the free-list
+and queue proofs, and by simulation. The packet task at depth 14 reaches the
+first grant of a read or release by address but not its start. The per-entry
+checks are generated only at the small sizes of the proofs (at most 64
+cells, 16 pages or 64 items), so the testbenches run the rest of the
+checkers. The buffer checkers are compiled into both output-buffer
+testbenches, and all 13 and 7 of their runs pass with them, with rows reused
+throughout.
 
 The input-buffer proof cuts only the bank RAMs. The ports, the admission
 pulses, the write hold, the mask and the slot plan are free, except that a
@@ -1592,9 +1650,8 @@ build, where broken packets return rows without a read. The bounded proof
 reaches depth 6, which covers the first cells linked but no read. We ran it
 at 4 modules with 2 ports per module and 16 cells. The input-buffer checker is
 compiled into the input-buffer testbench, and all 18 of its runs pass with
-it. Compiled into the packet input-buffer bench (its file list does not name
-the checker yet), all 13 of that bench's runs pass with it, broken packets
-included.
+it. The packet input-buffer bench compiles it too, and all 13 of that
+bench's runs pass with it, broken packets included.
 
 ``make formal FORMAL_JOBS=2`` on this revision took 1,585 s (26 minutes) of
 wall time with two proofs at a time, on a shared machine whose load stayed
@@ -1636,8 +1693,10 @@ counted as failed.
 
 The input arbiter, output arbiter and network checkers are compiled into
 ``dv/unit/arbiters``. The buffer checkers (``rsf_output_buffer_sva``,
-``rsf_output_buffer_refs_sva``, ``rsf_free_list_sva`` and
+``rsf_output_buffer_refs_sva``, ``rsf_output_buffer_queue_sva``,
+``rsf_output_buffer_request_sva``, ``rsf_free_list_sva`` and
 ``rsf_input_buffer_sva``) bind themselves into the RTL from the file lists of
-``dv/unit/output_buffer`` and ``dv/unit/input_buffer``, so every run of those
-benches checks them. ``dv/unit/input_buffer_pkt`` does not list
-``rsf_input_buffer_sva`` yet.
+``dv/unit/output_buffer``, ``dv/unit/output_buffer_pkt``,
+``dv/unit/input_buffer`` and ``dv/unit/input_buffer_pkt``, so every run of
+those benches checks them. The structure properties of the input-buffer
+harness (``rsf_input_buffer_fv``) run only in the proofs.
