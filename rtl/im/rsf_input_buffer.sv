@@ -394,13 +394,21 @@ module rsf_input_buffer
   logic [READS_W-1:0] reads_now;
   logic [OCC_W-1:0] lowest_free;
 
+  // Fullest group by a tree of pairwise minima, so eight groups take three compares in a row
+  // rather than seven. Node n has the children 2n and 2n + 1, and the leaves past N are full.
+  localparam int unsigned MIN_LEAVES = 1 << $clog2(N);
+  logic [2*MIN_LEAVES-1:0][OCC_W-1:0] min_tree;
+
   always_comb begin
-    lowest_free = OCC_W'(open_rows[0]);
-    for (int unsigned group = 1; group < N; group++) begin
-      if (OCC_W'(open_rows[group]) < lowest_free) begin
-        lowest_free = OCC_W'(open_rows[group]);
-      end
+    min_tree = '0;
+    for (int unsigned leaf = 0; leaf < MIN_LEAVES; leaf++) begin
+      min_tree[MIN_LEAVES+leaf] = (leaf < N) ? OCC_W'(open_rows[leaf]) : OCC_W'(ROWS);
     end
+    for (int node = int'(MIN_LEAVES) - 1; node >= 1; node--) begin
+      min_tree[node] = (min_tree[2*node+1] < min_tree[2*node]) ? min_tree[2*node+1]
+                                                               : min_tree[2*node];
+    end
+    lowest_free = min_tree[1];
   end
 
   always_comb begin
