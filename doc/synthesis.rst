@@ -371,6 +371,15 @@ its own registers, from the unclaimed-row counts through the placement into
 ``min_free_q`` of the occupancy, fed by those counts (+28.6 ps). The worst
 hold path has not changed.
 
+With the plan's stage registers in one struct, the same run put the plan
+paths at +18.2 ps and failed instead on 8 endpoints of ``min_free_q``
+(-46.8 ps), behind a chain of seven compares over the free rows of the
+groups. With that minimum found by a tree of pairwise compares, the same
+command gave 714,360 cells (148 macros), 212,077.3 um2, +92.4 ps of setup
+slack and -1.5 ps of hold slack, in 616 s at a 2.4 GB peak. The worst setup
+paths run from the dequeue counts of the plan's second stage into
+``freed_page_q`` of the queues. The worst hold path has not changed.
+
 The output buffer was synthesized whole with the kept hierarchy and the
 flow's area script, on the RTL before the unpacked row arrays and the tag-first CRC of the link block. Synthesis
 took 100 minutes of wall time (27 minutes of CPU in Yosys), and timing took
@@ -745,8 +754,8 @@ Every endpoint with less than 100 ps of setup slack is listed in
   from ``plan_i`` (440 ps input budget) through the stage 1 item lookup into
   the multicast read flag ``mc_read_q``, and stage 2 has more slack than that.
   Inside the whole buffer with the registered write intake, the plan stage
-  holds the only failing paths, from ``head_entry_o`` of stage 1 (-41.2 ps,
-  33 endpoints, see Results).
+  held the only failing paths, from ``head_entry_o`` of stage 1 (-41.2 ps,
+  33 endpoints, see Results), until its stage registers became one struct.
 
 - ``rsf_output_buffer`` fails by 1,126.1 ps, with 51,747 endpoints failing,
   in the run on the RTL before the unpacked row arrays. These are the groups
@@ -1023,16 +1032,18 @@ Where the module's RTL changed after that commit, the change is named.
      - revision
    * - ``rsf_output_buffer`` (224 macros)
      - 8
-     - 1,841,938
-     - 369,464.0
-     - -494.4
-     - e43e2e6 (the transmit FIFO retimed), unchanged since
+     - 1,824,967
+     - 368,892.4
+     - +251.9
+     - 01885be (link tags registered, the reserve on the registered sum); the
+       later commits add an assertion only
    * - ``rsf_input_buffer`` (148 macros)
      - 8
-     - 736,897
-     - 213,328.1
-     - -41.2
-     - 524df25 (the write intake registered), current
+     - 714,360
+     - 212,077.3
+     - +92.4
+     - the fullest group found by a tree of compares, with the plan stage
+       registers in one struct, current
    * - ``rsf_transfer``
      - 8
      - 635,210
@@ -1132,9 +1143,9 @@ arrays and the tag-first CRC, so we ran it again at full size
 (``scripts/synth BUILD rsf_central_module``, 327 MB peak). Its worst path
 is now 110.8 ps tighter.
 
-The cell build comes to 29,379,353 cells and 5,958,129.0 square microns. The
-output buffers give half of it (14,735,504 cells), followed by the input
-buffers (5,895,176) and the transfer stages (5,081,680). The transfer stage's
+The cell build comes to 29,063,289 cells and 5,943,549.8 square microns. The
+output buffers give half of it (14,599,736 cells), followed by the input
+buffers (5,714,880) and the transfer stages (5,081,680). The transfer stage's
 figure is from before its split into stage modules, and the ingress and egress
 ports' from before their counters moved to ``rsf_counter``. The 23 reset gates of
 the module restarts (``rsf_reset_gate``, a synchronizer and a gate each) are
@@ -1145,9 +1156,9 @@ one, except the wrappers ``rsf_input_module``, ``rsf_output_module`` and
 the table, because ``scripts/synth`` prints ``fabric_sum`` only when every
 unit finishes in one run.
 
-Two modules still miss 2.2 ns at full size: ``rsf_output_buffer`` by
-494.4 ps and ``rsf_input_buffer`` by 41.2 ps, the latter in its plan stage.
-Every other module meets it with positive hold slack.
+Every module meets 2.2 ns at full size in its latest run. Every module but
+the input buffer has positive hold slack, and the input buffer's -1.5 ps on
+a bank macro data pin is left to hold buffering in layout.
 
 Layout
 ------

@@ -801,31 +801,32 @@ The corner cases are taken as follows.
   cell deliver its copies to the other OMs while one of its OMs stayed in
   xoff and got none.
 
-The holes below are the bins that no line of the layout suite reaches by
-the sampling rules above, worked out from the tests. The covergroups have not
-yet been read from a coverage run, so a bin listed as reached here is not yet
-measured.
+Four lines aim at the crosses and the restart bins. ``arb_sweep_y0`` to
+``arb_sweep_y3`` hold y at one value with the CMs chosen at random, and run
+every pattern under each request mode and iteration count for 40 slots at
+Bernoulli 0.9. CMs out of the mask must take no cell, y = 0 must give no
+grant, commit or CM cell, one iteration must give no lane 1 commit, and cells
+must keep leaving. ``mcast_fanout`` sends three cells to a group of every
+fan-out from 2 to P ports, and the egress count of copies by fan-out must
+equal fan-out times cells. ``fault_restart_idle`` restarts an OM, a CM and
+an IM on an empty fabric. The OM's reset starts 8 slots after it leaves
+service, nothing is discarded, the IM's epoch advances by one, and traffic
+then crosses each module. ``fault_y_steps_eag1`` and ``fault_y_steps_eag2``
+repeat ``fault_y_steps`` in eager mode.
 
-- ``cg_top_arb``: every bin with y = 0 (no test clears the whole CM mask
-  under traffic) and with y = 4 to 7 (three CMs in the layout build). At
-  y = 1 and y = 2 only threshold mode with one iteration and uniform traffic
-  is reached (``cm_out``, ``fault_cm_remove_match``, ``fault_y_steps``), so
-  the other 15 combinations of each are holes. y also follows only the mask
-  that software writes, so a trip or a CM restart leaves it unchanged.
-- ``cg_top_corner``: ``y_down_eager`` and ``y_up_eager``, because every test
-  that changes the CM mask under load runs in threshold mode.
-- ``cg_top_message``: lane 1 with one iteration. Requests, grants, accepts
-  and confirms never travel on lane 1 then (``fault_messages_*1`` checks that
-  a hit aimed there waits), and no test aims an xoff hit at lane 1 with one
-  iteration.
-- ``cg_top_mcast``: ``seventeen_to_32``, ``thirty_three_to_63`` and
-  ``all_64``, because the layout build has 16 ports.
-- ``cg_top_restart``: ``idle`` for all three module kinds, because every
-  restart test restarts under traffic.
-- ``cg_top_xoff``: ``class1_fall`` may not be reached. ``OB_XOFF`` is read
-  by ``arb_match`` (both classes rise), ``class_priority``, ``om_xoff``,
-  ``mcast_xoff`` and ``mcast_xoff_queue``, and only the last four read it
-  again after a fall.
+The layout build has 3 CMs and 16 ports, so y above 3 and fan-out above 16
+are reached only on the full build. ``make coverage`` therefore also builds
+the full cell top with coverage and runs the lines marked ``FULL`` whose
+label starts with ``cover_``: ``cover_arb_sweep`` steps y from 7 to 0 with
+every mode, iteration count and pattern at each step, and
+``cover_mcast_fanout`` runs the fan-out test with 64 ports.
+
+The remaining holes are requests, grants, accepts and confirms on lane 1
+with one iteration. The specification rules them out (Counter pipeline),
+because the second lane carries only iteration 2. ``fault_messages_thr1``
+and ``fault_messages_eag1`` check that a hit aimed there waits armed and is
+counted once two iterations run. An xoff has no lane, so its lane 1 bin is
+reached.
 
 Unit benches
 ------------

@@ -137,19 +137,20 @@ and not fatal), `FULL` (full build only) or `LONG` (only in `make top`).
 The fabric targets are measured on the full build (8 modules of 8 ports, 7
 central modules, 2,048-cell buffers) by `make targets`, which `make test
 FULL=1` runs after the rest of the suite. These figures come from one run of
-`make targets` on this revision's cell build (the same RTL as the layout
-figures below). The full build simulates about 240 cycles per CPU-second,
+`make targets` on this revision's cell build, taken before the input
+buffer's fullest-group minimum became a tree of compares (the same value,
+fewer logic levels), which is the only later RTL change. The full build simulates about 240 cycles per CPU-second,
 and its build takes about 40 CPU-minutes.
 
 | full-build check, `make targets` | threshold, one iteration | eager, two iterations | target |
 |---|---|---|---|
-| zero-load latency, ingress last beat to egress first beat (`zero_load`) | max 13.00, mean 13.00 slots | max 13.00, mean 13.00 slots | at most 16 slots |
-| delivered / offered, Bernoulli 0.9, uniform, 20,000 slots after 2,000 (`throughput_uniform`) | 0.99995, no drop | 0.99996, no drop | within 0.5%, no drop |
+| zero-load latency, ingress last beat to egress first beat (`zero_load`) | max 13.75, mean 13.01 slots | max 13.75, mean 13.01 slots | at most 16 slots |
+| delivered / offered, Bernoulli 0.9, uniform, 20,000 slots after 2,000 (`throughput_uniform`) | 0.99995, no drop | 0.99995, no drop | within 0.5%, no drop |
 | delivered / offered, Bernoulli 0.9, trans-diagonal | 1.00000, no drop | 1.00001, no drop | within 0.5%, no drop |
-| delivered / offered, Bernoulli 0.9, bi-diagonal | 0.99996, no drop | 0.99997, no drop | within 0.5%, no drop |
-| mean delay over the shadow switch, uniform 0.8, less 12.98 slots of pipeline (`delay_shadow`) | 1.66 slots | 0.61 slots | within 3 slots |
-| CM failed by injection under uniform 0.9 (`fault_failover`), delivered / offered from 64 slots after removal | 1.00014, out of service 5 slots after its first error, 2 cells lost, both inside the CM and counted | | within 2% |
-| CM masked under uniform 0.9 (`cm_out`), delivered / offered from 64 slots on | 1.00071 | | within 2% |
+| delivered / offered, Bernoulli 0.9, bi-diagonal | 0.99997, no drop | 0.99997, no drop | within 0.5%, no drop |
+| mean delay over the shadow switch, uniform 0.8, less 13.05 slots of pipeline (`delay_shadow`) | 2.10 slots | 1.05 slots | within 3 slots |
+| CM failed by injection under uniform 0.9 (`fault_failover`), delivered / offered from 64 slots after removal | 1.00019, out of service 5 slots after its first error, 1 cell lost, inside the CM and counted | | within 2% |
+| CM masked under uniform 0.9 (`cm_out`), delivered / offered from 64 slots on | 1.00074 | | within 2% |
 
 The packet suite on the full build (`make top-pkt`) ran on this revision's
 packet build: all 29 lines pass, the five lines added in this revision (`cm_restart`, `cm_fail`, `age_marker`, `im_restart`, `timeout_late`) among them. Because the machine was loaded, the lines were split over three `scripts/run_sims` runners on the `make top-pkt` binary with a time limit of 7,200 s, and the result of `multicast_bursty` (701 CPU-seconds, the longest) was read from its log by the runner's rule after its runner had been stopped.
@@ -176,23 +177,25 @@ doc/synthesis.rst. These are the large modules and the ones that miss:
 
 | module | cells | setup slack | hold slack | note |
 |---|---|---|---|---|
-| rsf_input_buffer (148 macros) | 735,919 | -321.6 ps | -1.5 ps | `cell_i` through the write placement (-868.4 ps before the window selects and the written-cell counter were retimed) |
-| rsf_input_buffer_plan, run alone | 59,234 | +183.2 ps | +36.5 ps | split into its two stages (-77.5 ps before) |
-| rsf_input_buffer_write, run alone | 114,522 | -288.6 ps | +37.8 ps | `cell_meta_i` into the row counts |
-| rsf_output_buffer (224 macros) | 1,841,938 | -494.4 ps | +25.1 ps | slot parity flop into the copy counts and port queues (-1,270.0 ps before the transmit FIFO was retimed) |
-| rsf_output_buffer with PACKET on (256 macros) | 2,049,086 | -518.9 ps | +1.1 ps | the same paths (-1,271.3 ps before) |
+| rsf_input_buffer (148 macros) | 714,360 | +92.4 ps | -1.5 ps | write intake registered, fullest group found by a tree of compares (-321.6 ps before) |
+| rsf_input_buffer_plan, run alone | 60,381 | +282.1 ps | +36.5 ps | stage registers in one struct (+183.2 ps before) |
+| rsf_input_buffer_write, run alone | 115,355 | -119.3 ps | +37.5 ps | from `decide_i`, a register inside the whole buffer, with the input budget of a port (-288.6 ps from `cell_meta_i` before) |
+| rsf_output_buffer (224 macros) | 1,824,967 | +251.9 ps | +34.8 ps | link tags and port counts registered when the slot parity flips, the reserve compared on the registered free-row sum (-494.4 ps before) |
+| rsf_output_buffer with PACKET on (256 macros) | 2,060,510 | +188.2 ps | +1.1 ps | the same changes (-518.9 ps before) |
 | rsf_output_buffer_tx, run alone | 57,151 | +705.1 ps | +39.4 ps | beats picked a cycle ahead, single-error flags registered |
 | rsf_transfer | 635,210 | +201.3 ps | +36.5 ps | timed before its split into stage modules |
 | rsf_central_module | 74,298 | +250.9 ps | | |
 | rsf_egress_port | 30,586 | +935.0 ps | +35.2 ps | timed before its counters moved to the shared counter |
 
-Every other module meets 2.2 ns with positive hold slack. A trial of the
-output buffer with each link's tag registered at the slot boundary reached
--144.8 ps with 3 failing endpoints (1,825,170 cells), but it did not land,
-because the output-buffer proof's cut link block draws a free tag every cycle
-and then fails `a_write_ports`.
+Every module meets 2.2 ns at full size in these runs. Every other module
+has positive hold slack, and the -1.5 ps on the input buffer's bank macro
+data pin is left to hold buffering in layout. Registering the input buffer's
+intake costs latency: the zero-load maximum rose from 13.00 to 13.75 slots
+and the mean delay over the shadow switch from 1.66 to 2.10 slots in
+threshold mode on the full build (`make targets`), against limits of 16 and
+3 slots.
 
-The full-size fabric comes to 29,371,529 cells and 5,957,569.0 square
+The full-size fabric comes to 29,063,289 cells and 5,943,549.8 square
 microns, the sum over the instances of each module's full-size run (`make
 synth`, one module at a time), with the output and input buffers above.
 doc/synthesis.rst gives each figure with its count and the revision it
@@ -203,8 +206,8 @@ the same syn/config.mk and syn/constraint.sdc. It does not fit one run here:
 its whole top ran out of 12 GB in synthesis, and its units synthesized one
 at a time add up to 6,187,620 cells over their instances (each input buffer
 463,962, each output buffer 687,879). The release rule for a unit is every
-net routed, no DRC violation and no negative setup or hold slack at both
-corners at 2.2 ns.
+net routed, no DRC or antenna violation and no negative setup or hold slack
+at both corners at 2.2 ns.
 
 | unit at layout size, `make pnr` | cells | setup WC / BC | hold WC / BC | DRC, antenna | release rule |
 |---|---|---|---|---|---|
@@ -216,10 +219,15 @@ corners at 2.2 ns.
 
 Every net of these five is routed and their total negative slack is 0. Not
 laid out: the input buffer, transfer stage and output buffer (and the input
-and output modules around them), each far beyond one run, and the central
-module and egress port, whose runs had not finished. The synthesized control network netlist passes the gate-level
-check from X in Icarus (`make gate`). doc/synthesis.rst describes how the
-figures were put together.
+and output modules around them), each far beyond one run. The central module
+does not pass global routing (111 overflows at 40% utilization, 169 at 30%),
+because hold repair adds about 17,000 buffers in front of its 1,288 input
+flops, whose clock arrives about 210 ps late at the fast corner. The egress
+port meets setup through global routing (+428.7 ps) but still had 3,952
+router violations when its detailed routing was stopped after 131 minutes.
+The synthesized control network netlist passes the gate-level check from X
+in Icarus on this revision (`make gate`, 58,757 checks). doc/synthesis.rst
+describes how the figures were put together.
 
 ## Releases
 
@@ -241,46 +249,44 @@ no release 1.0.
 
 ## Known issues
 
-- Timing at 2.2 ns (`make synth`, full size, slow corner). The input buffer
-  misses by 321.6 ps after two rounds of fixes (-2,978.8 ps, then -868.4 ps,
-  now -321.6 ps). Its worst path runs from `cell_i` through the write
-  placement into `open_rows_o`, and closing it needs the intake pipelined or
-  the placement rebuilt. The output buffer misses by 494.4 ps, and by 518.9 ps with
-  PACKET on, after its transmit FIFO was retimed (-1,270.0 ps before). Its
-  worst paths run from the slot parity flop into the copy counts and port
-  queues. A second attempt, which registers each link's tag at the slot
-  boundary, reached -144.8 ps but did not land, because the output-buffer
-  proof's cut link block draws a free tag every cycle (doc/synthesis.rst). The hold slack
-  of -1.5 ps on the input buffer's bank macro data pin is left to layout
-  hold buffering. There is no timing across module boundaries, because the
-  full-size fabric does not fit one synthesis run here.
+- Timing at 2.2 ns (`make synth`): every module meets setup at full size
+  and the slow corner, but only module by module. There is no timing across
+  module boundaries, because the full-size fabric does not fit one
+  synthesis run here. The hold slack of -1.5 ps on the input buffer's bank
+  macro data pin is left to hold buffering in layout.
 - Synthesis figures that predate a change: the transfer stage (+201.3 ps)
   was timed before it was split into stage modules and before the age rule
   returned to the packet build, and the ingress and egress ports before
   their counters moved to the shared counter and register window.
 - Layout (`make pnr`): only five units of the layout build are laid out (the
   control network, the fault manager, the output arbiter, the ingress port
-  and the input arbiter), and
-  all of them meet the release rule. The input buffer, transfer stage and
-  output buffer are each too large for one place-and-route run here (463,962,
-  178,291 and 687,879 cells at the layout size), and the whole layout top ran
-  out of 12 GB in synthesis. The gate-level check (`make gate`) runs the
-  control network's netlist, not a top-level test on a netlist of a whole
-  top. No release therefore passes `make pnr`.
+  and the input arbiter), and all of them meet the release rule. The central
+  module fails global routing after hold repair (about 17,000 hold buffers
+  in front of its input flops), and the egress port had 3,952 router
+  violations left when its detailed routing was stopped after 131 minutes.
+  Routing the central module on more layers or with the platform's hold
+  delay cells has not been tried. The input buffer, transfer stage and
+  output buffer are each too large for one place-and-route run here
+  (463,962, 178,291 and 687,879 cells at the layout size), and the whole
+  layout top ran out of 12 GB in synthesis. The gate-level check (`make
+  gate`) runs the control network's netlist, not a top-level test on a
+  netlist of a whole top. No release therefore passes `make pnr`.
 - Formal (`make formal`): buffer conservation is proved by neither
-  k-induction nor pdr after two attempts, so it stays a bounded check, at 12
-  cycles for the output buffer and 6 for the input buffer in both builds.
-  The invariant that is missing says that every queue entry reached through
-  the page RAM has its copy bit set and good parity. The output buffer's
-  conservation is not set up for the packet build, which needs an
-  environment for reassembly's reads and releases by address.
-- Coverage: lines and branches pass, but the top-level covergroups hit only
-  109 of their 235 bins, so the test plan's cover points are not met. Most
-  holes are bins the layout build cannot reach (y above 3, multicast fan-out
-  above 16 ports), and the rest are cases no test drives yet (y = 0 in most
-  crosses, y changes in eager mode, restarts of an idle fabric).
-  `make coverage` prints every hole. Lane 1 with one iteration is
-  unreachable by design.
+  k-induction nor pdr after three attempts, so it stays a bounded check, at
+  16 cycles for the output buffer, 14 for the output buffer of the packet
+  build and 6 for the input buffer in both builds. The invariant that was
+  missing is now written (queue structure, page ownership, parity of every
+  live word, every copy tied to its queue entry), and the output queues
+  alone are proved by induction with it, but the induction step of the
+  whole buffer stays undecided in the solvers (doc/verification.rst,
+  Formal). The buffer proofs run at 2 ports per module and 16 cells, not 4
+  ports, and the input-buffer model carries the queues and plan of 8
+  modules.
+- Coverage: the top-level covergroups miss 4 of their 235 bins, requests,
+  grants, accepts and confirms on lane 1 with one iteration, which the
+  specification rules out. The bins above y = 3 and above 16 multicast
+  ports are reached only by the two `cover_` lines on the full build, which
+  `make coverage` runs and `make test` does not.
 - Verilator 5.052 runs an `assert final` at once and does not flush it when
   the process runs again, so a check can see outputs half updated in a
   coverage build. `rsf_rr_pick` now checks its outputs in the process that
@@ -294,9 +300,8 @@ no release 1.0.
   hierarchical block has a struct type parameter, so the modules cannot be
   compiled once each.
 - The rest of `dv/top/runs` runs on the full build only in `make top`,
-  outside CI, and has not run at full size on this revision. On the
-  revision before it all 104 lines then in the file passed with
-  `SIM_ARGS=+quick`.
+  outside CI, and has not run at full size on this revision. On an earlier
+  revision all 104 lines then in the file passed with `SIM_ARGS=+quick`.
 - `fault_age_marker` and the packet line `age_marker` allow up to two age
   periods (1,024 to 2,048 slots) for the loss to be counted, because a flow
   becomes pending at any point of a period and is owed its marker only at
