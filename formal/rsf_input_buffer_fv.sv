@@ -633,11 +633,11 @@ module rsf_input_buffer_fv
     logic bulk_taken;
     rsf_queue_entry_t [NUM_CLASSES-1:0] head;
 
-    bulk = u_dut.u_plan.u_items.bulk_item_q;
-    single = u_dut.u_plan.u_items.single_item_q;
-    bulk_class = u_dut.u_plan.u_items.bulk_class_q;
-    bulk_om = u_dut.u_plan.u_items.bulk_om_q;
-    head = u_dut.u_plan.u_items.head_entry_q;
+    bulk = u_dut.u_plan.u_items.stage_q.bulk_item;
+    single = u_dut.u_plan.u_items.stage_q.single_item;
+    bulk_class = u_dut.u_plan.u_items.stage_q.bulk_class;
+    bulk_om = u_dut.u_plan.u_items.stage_q.bulk_om;
+    head = u_dut.u_plan.u_items.stage_q.head_entry;
     plan_good = 1'b1;
 
     bulk_pair = '0;
@@ -676,17 +676,17 @@ module rsf_input_buffer_fv
       end
     end
 
-    if (u_dut.u_plan.u_items.stage_valid_q) begin
+    if (u_dut.u_plan.u_items.stage_q.valid) begin
       plan_good &= phase == 2'd2
-          && u_dut.u_plan.u_items.bulk_pair_q == bulk_pair
-          && u_dut.u_plan.u_items.bulk_single_pair_q == bulk_single_pair
-          && u_dut.u_plan.u_items.single_pair_q == single_pair
-          && u_dut.u_plan.u_items.same_cell_q == same_cell
-          && u_dut.u_plan.u_items.single_start_q == single_start
-          && u_dut.u_plan.u_items.bulk_cell_q == bulk_cell
-          && u_dut.u_plan.u_items.mc_slot_q[0] == '0
-          && 32'(u_dut.u_plan.u_items.mc_slot_q[1])
-             == 32'(u_dut.u_plan.u_items.mc_read_q[0] && group_of(head[0].addr) == group_of(head[1].addr));
+          && u_dut.u_plan.u_items.stage_q.bulk_pair == bulk_pair
+          && u_dut.u_plan.u_items.stage_q.bulk_single_pair == bulk_single_pair
+          && u_dut.u_plan.u_items.stage_q.single_pair == single_pair
+          && u_dut.u_plan.u_items.stage_q.same_cell == same_cell
+          && u_dut.u_plan.u_items.stage_q.single_start == single_start
+          && u_dut.u_plan.u_items.stage_q.bulk_cell == bulk_cell
+          && u_dut.u_plan.u_items.stage_q.mc_slot[0] == '0
+          && 32'(u_dut.u_plan.u_items.stage_q.mc_slot[1])
+             == 32'(u_dut.u_plan.u_items.stage_q.mc_read[0] && group_of(head[0].addr) == group_of(head[1].addr));
 
       bulk_taken = 1'b0;
       for (int unsigned item = 0; item < PAGE_CELLS; item++) begin
@@ -721,10 +721,10 @@ module rsf_input_buffer_fv
       end
 
       for (int unsigned cls = 0; cls < NUM_CLASSES; cls++) begin
-        if (u_dut.u_plan.u_items.mc_leave_q[cls]) begin
-          plan_good &= u_dut.u_plan.u_items.mc_read_q[cls];
+        if (u_dut.u_plan.u_items.stage_q.mc_leave[cls]) begin
+          plan_good &= u_dut.u_plan.u_items.stage_q.mc_read[cls];
         end
-        if (u_dut.u_plan.u_items.mc_read_q[cls]) begin
+        if (u_dut.u_plan.u_items.stage_q.mc_read[cls]) begin
           plan_good &= front_count[mq_index(cls)] != '0 && head[cls] == front[mq_index(cls)][0];
         end
       end
