@@ -327,6 +327,13 @@ the link monitors and the drop counters as above.
      - cells held in the IMs by xoff on every OM, then released at once
      - every slot plan of the arbitration model shows on the links from the
        release on
+   * - ``arb_sweep_y0`` to ``arb_sweep_y3``; ``cover_arb_sweep`` (full build)
+     - y held at one value with the CMs in the mask chosen at random (on the
+       full build y steps from 7 to 0), every pattern under each mode and
+       iteration count for 40 slots at Bernoulli 0.9
+     - CMs out of the mask take no cell, y = 0 gives no grant, commit or CM
+       cell, no lane 1 commit with one iteration, cells keep leaving, match
+       counters agree
    * - ``mode_change``
      - load, with every ordered pair of the four mode and iteration settings
        written at a random APB phase
@@ -414,6 +421,10 @@ only.
        classes. Every copy leaves once, the OM input stamp checks and the
        egress reorder counts stay zero, and the OMs wrote exactly the cells
        and copies of the scoreboard
+   * - ``mcast_fanout``; ``cover_mcast_fanout`` (full build)
+     - three cells to a group of every fan-out from 2 to P ports
+     - the egress count of copies by fan-out equals fan-out times cells, OM
+       input stamps and egress order clean
    * - ``mcast_all_groups``
      - all 1,024 groups written with random maps of 1 to P ports, 64 of them
        read back, and each used by one cell, with unicast behind
@@ -471,8 +482,14 @@ like a cell but is not a lost cell.
    * - ``fault_cm_remove_match``
      - CM mask writes at each APB phase under load meet accepted matches, and
        nothing is lost
-   * - ``fault_y_steps``
-     - y steps down one CM at a time to C - 2 and back, and bulks follow it
+   * - ``fault_y_steps``, ``fault_y_steps_eag1``, ``fault_y_steps_eag2``
+     - y steps down one CM at a time to C - 2 and back, and bulks follow it,
+       in threshold mode and in eager mode with one and two iterations
+   * - ``fault_restart_idle``
+     - an OM, a CM and an IM are restarted on an empty fabric, then traffic
+       crosses each. The OM's reset starts 8 slots after it leaves service,
+       the CM answers ``pslverr`` in its reset and counts from zero after it,
+       nothing is discarded, and the IM's epoch advances by one
    * - ``fault_direct``
      - a direct link fails by injection and trips, and the pair keeps
        unloading to its OM over the CMs
