@@ -422,9 +422,9 @@ only.
        egress reorder counts stay zero, and the OMs wrote exactly the cells
        and copies of the scoreboard
    * - ``mcast_fanout``; ``cover_mcast_fanout`` (full build)
-     - three cells to a group of every fan-out from 2 to P ports
-     - the egress count of copies by fan-out equals fan-out times cells, OM
-       input stamps and egress order clean
+     - three cells to a group of every fan-out from 2 to P ports. The egress
+       count of copies by fan-out equals fan-out times cells, and the OM
+       input stamps and egress order stay clean
    * - ``mcast_all_groups``
      - all 1,024 groups written with random maps of 1 to P ports, 64 of them
        read back, and each used by one cell, with unicast behind
