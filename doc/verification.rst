@@ -1342,13 +1342,14 @@ fails when a build whose generated model holds a covergroup wrote no bin of
 it in any run.
 
 On this revision ``make coverage`` ran the whole suite of ``make test``
-(176 unit, 110 cell and 29 packet layout runs, all passing) and gave
-2,298 of 2,327 lines (98.8%) and 1,423 of 1,446 branches (98.4%) of rtl/,
-with the exclusions of ``dv/coverage_exclusions.txt``. The top-level
-covergroups hit 109 of their 235 bins: ``cg_top_corner`` 8 of 8,
-``cg_top_inject`` 31 of 31, ``cg_top_xoff`` 4 of 4, ``cg_top_message`` 24
-of 29, ``cg_top_restart`` 7 of 11, ``cg_top_mcast`` 5 of 8 and
-``cg_top_arb`` 30 of 144. The script prints each hole by name.
+(176 unit, 118 cell and 29 packet layout runs, all passing) and the two
+``cover_`` lines on the full build (both passing). It gave 2,309 of 2,338
+lines (98.8%) and 1,427 of 1,450 branches (98.4%) of rtl/, with the
+exclusions of ``dv/coverage_exclusions.txt``. The top-level covergroups hit
+231 of their 235 bins: ``cg_top_arb`` 144 of 144, ``cg_top_corner`` 8 of 8,
+``cg_top_inject`` 31 of 31, ``cg_top_mcast`` 8 of 8, ``cg_top_restart`` 11
+of 11, ``cg_top_xoff`` 4 of 4 and ``cg_top_message`` 25 of 29. The four
+holes are the lane 1 bins with one iteration named above.
 
 Earlier figures, from ``make coverage`` on the RTL of commit ``ade2ba7``
 (the benches that had read the earlier ``rsf_rr_pick`` run again after it):
