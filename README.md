@@ -239,14 +239,10 @@ and the commit it was made on.
 |---|---|---|---|
 | `v0.1` | 630ca22 | the cell variant end to end: direct links, central modules, threshold mode, unicast, CRC and sequence checks, with the throughput, zero-load latency and delay targets on the full build | `make lint`, `make test`, `make elab`, `make targets` |
 | `v0.2` | c01affb | eager mode, two iterations, two classes with strict priority, admission thresholds, xoff and multicast, with bursty traffic and the spread pattern clean and the delay measured against the shadow switch in both request modes | `make lint`, `make test` (every mode, iteration count, pattern and arrival process, the class, admission, xoff and multicast lines on the layout build), `make elab`, `make mutants`, `make targets` (the full build, both modes) |
+| `v0.3` | da6bb2e | error detection and recovery: SECDED on both buffers, link health with per-link thresholds, service masks at slot boundaries, quiesce and restart of an IM, OM or CM, interrupts, first-error capture and the error log, with failover within 2% and every injection kind detected and counted at the top level. Miss: buffer conservation is proved by induction in neither buffer after three attempts and stays a bounded check (16 and 14 cycles for the output buffer, 6 for the input buffer); the arbiters, control network, free lists, reference counts and output queues are proved by k-induction | `make lint`, `make test`, `make elab`, `make mutants`, `make formal`, `make coverage` (98.8% lines, 98.4% branches, 231 of 235 covergroup bins, the 4 holes ruled out by the specification), `make targets` (`fault_failover`, `cm_out`) |
 
-Each tag also carries the rest of the RTL as it stands. The fault scope
-(SECDED, link health, service masks, quiesce and restart, the error log,
-failover) is not released yet: its failover target passes, every injection
-kind is detected and counted at the top level and line and branch coverage
-pass, but the top-level covergroups have holes and buffer conservation is
-checked only to a bound (see the known issues). No release passes `make pnr` yet, so there is
-no release 1.0.
+Each tag also carries the rest of the RTL as it stands. No release passes
+`make pnr` yet, so there is no release 1.0.
 
 ## Known issues
 
