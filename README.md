@@ -127,7 +127,7 @@ and not fatal), `FULL` (full build only) or `LONG` (only in `make top`).
 
 | what | figure | make target |
 |---|---|---|
-| unit and top-level runs on the layout build | 315 runs pass (176 unit, 110 cell top, 29 packet top), no known failure | `make test` |
+| unit and top-level runs on the layout build | 323 runs pass (176 unit, 118 cell top, 29 packet top), no known failure; the two `cover_` lines are left to the full build | `make test` |
 | `.ci/run` in a clean clone on two cores (`taskset -c 0,1`, empty HOME), with the other six cores nearly idle | 2,856 s (48 minutes) on the code of this revision: lint, 315 test runs, elab of both tops, 32 mutant rows and 13 formal tasks, all passing | `make ci` |
 | formal proofs and checks at four modules | 13 of 13 tasks pass on this revision: the control network, both free lists, both arbiters and the output buffer's reference counts by k-induction, buffer conservation as a bounded check (12 cycles for the output buffer, 6 for the input buffer in the cell and packet builds, not a proof), and three covers. The slowest task took 357 s on shared cores | `make formal` |
 | line / branch coverage of rtl/ | 98.8% / 98.4% (2,309 of 2,338 lines, 1,427 of 1,450 branches) over the 323 runs of `make test` and the two `cover_` lines of the full build, built with coverage, all passing, with the exclusions and reasons of `dv/coverage_exclusions.txt`. The top-level covergroups hit 231 of their 235 bins; the 4 holes are lane 1 with one iteration, which the specification rules out | `make coverage` |
@@ -163,12 +163,12 @@ slots after 200 of warm-up (`+quick`). These figures come from the
 
 | layout-build check, `make top-layout` | threshold, one iteration | eager, two iterations | target on the full build |
 |---|---|---|---|
-| zero-load latency, ingress last beat to egress first beat (`zero_load`) | max 13.00, mean 13.00 slots | max 13.00, mean 13.00 slots | at most 16 slots |
-| delivered / offered, Bernoulli 0.9, uniform (`throughput_uniform`) | 0.99951, no drop | 0.99951, no drop | within 0.5%, no drop |
-| delivered / offered, Bernoulli 0.9, trans-diagonal | 0.99993, no drop | 0.99997, no drop | within 0.5%, no drop |
-| delivered / offered, Bernoulli 0.9, bi-diagonal | 0.99979, no drop | 0.99993, no drop | within 0.5%, no drop |
-| mean delay over the shadow switch, uniform 0.8, less 12.98 slots of pipeline (`delay_shadow`) | 0.51 slots | -0.10 slots | within 3 slots |
-| CM failed by injection under uniform 0.9 (`fault_failover`), delivered / offered from 64 slots after removal | 1.00174, out of service 5 slots after its first error, 8 cells lost, all inside the CM and counted | | within 2% |
+| zero-load latency, ingress last beat to egress first beat (`zero_load`) | max 13.75, mean 13.01 slots | max 13.75, mean 13.01 slots | at most 16 slots |
+| delivered / offered, Bernoulli 0.9, uniform (`throughput_uniform`) | 0.99951, no drop | 0.99948, no drop | within 0.5%, no drop |
+| delivered / offered, Bernoulli 0.9, trans-diagonal | 0.99990, no drop | 0.99993, no drop | within 0.5%, no drop |
+| delivered / offered, Bernoulli 0.9, bi-diagonal | 0.99969, no drop | 0.99993, no drop | within 0.5%, no drop |
+| mean delay over the shadow switch, uniform 0.8, less 13.05 slots of pipeline (`delay_shadow`) | 1.40 slots | 0.80 slots | within 3 slots |
+| CM failed by injection under uniform 0.9 (`fault_failover`), delivered / offered from 64 slots after removal | 1.00174, out of service 5 slots after its first error, 9 cells lost, all inside the CM and counted | | within 2% |
 | CM masked under uniform 0.9 (`cm_out`), delivered / offered from 64 slots on | 1.00314 | | within 2% |
 
 Synthesis on ASAP7 at 2.2 ns, slow corner for setup and fast corner for hold,
