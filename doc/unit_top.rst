@@ -496,7 +496,9 @@ result into the asynchronous clear of a one-stage ``rsf_reset_sync``, and
 outputs the AND of the gated reset and that stage. The AND keeps the module
 reset low from time 0 in simulation, where a clear that is low from the start
 has no falling edge and the stage holds its power-up value until the first
-clock.
+clock. With the output taken from the stage alone, every cell top-level run
+stopped at the first rising edge on a central-module check
+(``a_idle_without_route``), so the AND stays.
 
 .. list-table::
    :header-rows: 1
