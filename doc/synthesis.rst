@@ -919,6 +919,12 @@ to zero.
   limits are 16 and 3 slots. After a take in phase 2 the port's next cell is
   seen only in phase 0, so a port with a backlog can lose one of the three
   decision cycles of a frame, which costs more under load than for lone cells.
+  On the full build (``make targets``) the delay over the shadow switch went
+  from 1.66 to 2.10 slots in threshold mode and from 0.61 to 1.05 slots in
+  eager mode with two iterations.
+- ``rsf_input_buffer``, fullest group. ``min_free_q`` took the minimum of the
+  groups' unclaimed rows through a chain of seven compares. A tree of
+  pairwise compares gives the same value three compares deep.
 - ``rsf_input_buffer_plan``. The plan is split into its stages,
   ``rsf_input_buffer_plan_items`` (stage 1) and
   ``rsf_input_buffer_plan_accept`` (stage 2). The OM drop count and the
