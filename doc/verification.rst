@@ -1672,11 +1672,9 @@ compiled into the input-buffer testbench, and all 18 of its runs pass with
 it. The packet input-buffer bench compiles it too, and all 13 of that
 bench's runs pass with it, broken packets included.
 
-``make formal FORMAL_JOBS=2`` on this revision took 1,585 s (26 minutes) of
-wall time with two proofs at a time, on a shared machine whose load stayed
-near 30 on 8 cores, so an idle two-core machine should be faster. All 13
-tasks passed, 3 of them bounded only. The task times, each run next to one
-other, were:
+``make formal`` on this revision, inside the timed ``.ci/run`` on two
+cores, took about 11 minutes of wall time with two proofs at a time. All 15
+tasks passed, 4 of them bounded only. The task times were:
 
 .. list-table::
    :header-rows: 1
@@ -1686,28 +1684,29 @@ other, were:
      - time
    * - ``control_network``
      - k-induction, depth 3
-     - 20 s
+     - 4 s
    * - ``free_list rows``, ``free_list pages``
      - k-induction, depth 4
-     - 353 s, 229 s
+     - 61 s, 34 s
    * - ``input_arbiter prove``, ``input_arbiter cover``
      - k-induction, depth 6, and cover, depth 12
-     - 442 s, 16 s
+     - 76 s, 3 s
    * - ``output_arbiter prove``, ``output_arbiter cover``
      - k-induction, depth 12, and cover, depth 24
-     - 9 s, 17 s
-   * - ``output_buffer refs``
-     - k-induction, depth 6
-     - 3 s
-   * - ``output_buffer rows``, ``output_buffer reuse``
-     - bounded, depth 12, and cover, depth 18
-     - 293 s, 89 s
+     - 2 s, 3 s
+   * - ``output_buffer queue``, ``output_buffer refs``
+     - k-induction, depth 2 and depth 6
+     - 5 s, 0 s
+   * - ``output_buffer rows``, ``output_buffer packet``,
+       ``output_buffer reuse``
+     - bounded, depth 16 and depth 14, and cover, depth 22
+     - 187 s, 134 s, 62 s
    * - ``input_buffer cells``, ``input_buffer packet``, ``input_buffer linked``
      - bounded, depth 6 each, and cover, depth 6
-     - 483 s, 554 s, 635 s
+     - 205 s, 209 s, 164 s
 
-The three input-buffer tasks take 53% of the total, about half of it in
-building the model. A proof that runs past ``FORMAL_TIMEOUT`` is stopped and
+The three input-buffer tasks take 54% of the total, much of it in building
+the model. A proof that runs past ``FORMAL_TIMEOUT`` is stopped and
 counted as failed.
 
 The input arbiter, output arbiter and network checkers are compiled into

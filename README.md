@@ -128,8 +128,8 @@ and not fatal), `FULL` (full build only) or `LONG` (only in `make top`).
 | what | figure | make target |
 |---|---|---|
 | unit and top-level runs on the layout build | 323 runs pass (176 unit, 118 cell top, 29 packet top), no known failure; the two `cover_` lines are left to the full build | `make test` |
-| `.ci/run` in a clean clone on two cores (`taskset -c 0,1`, empty HOME), with the other six cores nearly idle | 2,856 s (48 minutes) on the code of this revision: lint, 315 test runs, elab of both tops, 32 mutant rows and 13 formal tasks, all passing | `make ci` |
-| formal proofs and checks at four modules | 13 of 13 tasks pass on this revision: the control network, both free lists, both arbiters and the output buffer's reference counts by k-induction, buffer conservation as a bounded check (12 cycles for the output buffer, 6 for the input buffer in the cell and packet builds, not a proof), and three covers. The slowest task took 357 s on shared cores | `make formal` |
+| `.ci/run` in a clean clone on two cores (`taskset -c 0,1`, empty HOME), with coverage and full-build runs on the other six cores | 3,475 s (58 minutes) on the code of this revision: lint, 323 test runs, elab of both tops, 32 mutant rows and 15 formal tasks, all passing | `make ci` |
+| formal proofs and checks at four modules | 15 of 15 tasks pass on this revision: the control network, both free lists, both arbiters, the output buffer's reference counts and its port queues by k-induction, buffer conservation as a bounded check (16 cycles for the output buffer, 14 for its packet build, 6 for the input buffer in the cell and packet builds, not a proof), and four covers. The slowest task took 209 s, and all of them 11 minutes with two at a time | `make formal` |
 | line / branch coverage of rtl/ | 98.8% / 98.4% (2,309 of 2,338 lines, 1,427 of 1,450 branches) over the 323 runs of `make test` and the two `cover_` lines of the full build, built with coverage, all passing, with the exclusions and reasons of `dv/coverage_exclusions.txt`. The top-level covergroups hit 231 of their 235 bins; the 4 holes are lane 1 with one iteration, which the specification rules out | `make coverage` |
 | Murphi exchange model | 55,240 states, 56 s on a loaded machine (earlier revision, protocol unchanged) | `make model` |
 | Murphi counter-pipeline model | 410,561 states, 133 s on a loaded machine (earlier revision, protocol unchanged) | `make model` |
