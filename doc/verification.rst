@@ -1705,7 +1705,7 @@ tasks passed, 4 of them bounded only. The task times were:
      - bounded, depth 6 each, and cover, depth 6
      - 205 s, 209 s, 164 s
 
-The three input-buffer tasks take 54% of the total, much of it in building
+The three input-buffer tasks take half of the total, much of it in building
 the model. A proof that runs past ``FORMAL_TIMEOUT`` is stopped and
 counted as failed.
 
