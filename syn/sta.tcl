@@ -40,6 +40,47 @@ proc worst_line { kind corner } {
   return [path_line [lindex $ends 0]]
 }
 
+# Flops and macros launch on their clock pins. A path from an input port to an output port is a
+# feedthrough and is reported with its port-to-port delay, because its budget is the whole path
+# between the two neighbours and not the output delay alone.
+set launch_pins [get_pins -hierarchical * -filter "is_clock==1 && is_hierarchical==0"]
+set data_ports [all_inputs -no_clocks]
+set output_count [llength [all_outputs]]
+
+proc output_paths { from } {
+  global output_count
+  if { [llength $from] == 0 || $output_count == 0 } {
+    return {}
+  }
+  return [find_timing_paths -path_delay max -corner WC -from $from -to [all_outputs] \
+    -group_path_count $output_count -endpoint_path_count 1]
+}
+
+# Arrival from the clock edge for a launch, delay from the input port for a feedthrough
+proc output_figure { path_end feedthrough } {
+  set arrival [$path_end data_arrival_time]
+  if { $feedthrough } {
+    set arrival [expr { $arrival - [[[$path_end path] start_path] arrival] }]
+  }
+  return $arrival
+}
+
+proc output_lines { kind paths feedthrough } {
+  set worst "none"
+  set worst_figure ""
+  foreach path_end $paths {
+    set figure [output_figure $path_end $feedthrough]
+    set fields [path_line $path_end]
+    set line "[sta::format_time $figure 1] [join [lrange $fields 1 2]]"
+    puts "$kind $line"
+    if { $worst_figure eq "" || $figure > $worst_figure } {
+      set worst_figure $figure
+      set worst $line
+    }
+  }
+  return $worst
+}
+
 # CHECKS
 puts "== unconstrained"
 check_setup -verbose -unconstrained_endpoints
@@ -62,5 +103,12 @@ report_checks -path_delay max -corner WC -fields {fanout cap slew} -digits 1
 
 puts "== worst hold path"
 report_checks -path_delay min -corner BC -digits 1
+
+# Every output port with its latest arrival, then every feedthrough with its delay
+puts "== outputs"
+set output_worst [output_lines arrival [output_paths $launch_pins] 0]
+set through_worst [output_lines through [output_paths $data_ports] 1]
+puts "output WC $output_worst"
+puts "feedthrough WC $through_worst"
 
 puts "== end"
