@@ -17,7 +17,11 @@ submodule. For each module the script runs the synthesis step of the stock
 OpenROAD flow scripts on ASAP7 with ``syn/config.mk`` and then times the
 netlist in OpenSTA with ``syn/sta.tcl`` and ``syn/constraint.sdc``. The
 libraries are RVT. Setup is timed at the slow corner (WC) and hold at the
-fast corner (BC).
+fast corner (BC). The timing step also gives the worst output arrival, the
+latest time at WC, counted from the clock edge, at which data launched by a
+flop or macro of the module reaches an output port, and names that port. A
+path from an input port straight to an output port is a feedthrough and is
+reported apart by its port-to-port delay, since its budget is 1,320 ps.
 
 We depart from the stock flow in these points:
 
@@ -113,9 +117,13 @@ The large modules are the input buffer, the transfer stage, both output
 buffers and the input and output module wrappers. They run one at a time
 even with ``SYNTH_JOBS`` above 1. The script prints one line per module with
 cells, macros, area in square microns (macros included), worst setup and hold
-slack, wall time and peak memory, and writes the same with the start and end
-of the worst paths to ``build/syn/summary.txt``. Endpoints below
-``SYNTH_TIGHT_PS`` go to ``build/syn/tight.txt``, up to 200 per module. A run
+slack, worst output arrival and feedthrough delay, wall time, peak memory and
+the output port of the worst arrival. It writes the same with the start and
+end of every worst path to ``build/syn/summary.txt``. Endpoints below
+``SYNTH_TIGHT_PS`` go to ``build/syn/tight.txt``, up to 200 per module, and
+the latest arrival and feedthrough delay of every output bit go to
+``build/syn/outputs.txt``. A module with no flop or macro behind an output,
+or with no feedthrough, shows ``none`` for that figure. A run
 that fails, times out, is killed or leaves a report section missing is
 printed with its reason and the last Yosys pass, and the script exits
 non-zero. Negative slack is printed and is not a failure of the run.
@@ -296,7 +304,18 @@ Worst paths
      -
 
 The hold paths into macro data pins (-1.5 ps on the input buffer, +1.1 ps and
-+2.3 ps on the packet units) are left to hold buffering in layout.
++2.3 ps on the packet units) come from the fakeram models and not from the
+logic. Every data pin of these macros has a hold time of 50 ps, the same in
+the WC and BC libraries and for any slew, and before clock tree synthesis
+the macro's clock pin sees the same ideal edge as the launching flop. A flop
+that drives a data pin with no logic between therefore has its clock-to-output
+at BC less 50 ps as slack (51.1 ps for ``store_word_q`` of the descriptor
+block, a ``DFFHQx4``). The input buffer's ``stage2_q`` drives the data pin of
+bank 2 in the same way and is 1.5 ps faster. We leave the SDC as it is,
+because the hold time is the macro's own requirement and a margin for it
+would hide real hold paths as well. Layout repairs such a bit with a hold
+buffer once the clock tree is built, as it does for the port-fed flops. The
+input buffer has not been laid out, so this repair is not yet shown on it.
 
 Timing structures
 ~~~~~~~~~~~~~~~~~
@@ -327,6 +346,183 @@ parity flips, appends placed by a prefix count, the input buffer's fullest
 group found by a tree of pairwise minima, and the plan stage split into
 ``rsf_input_buffer_plan_items`` and ``rsf_input_buffer_plan_accept``. The
 unit notes describe each block.
+
+Unit boundaries
+~~~~~~~~~~~~~~~
+
+Every unit assumes that its inputs arrive 440 ps after the clock edge, so the
+unit budgets only compose into a timed top level if every output that feeds
+another unit arrives within those 440 ps. The table gives, for every output
+of the units below, the worst output arrival of ``syn/sta.tcl`` (WC, from the
+clock edge, from a flop or macro of the unit), its receivers as connected in
+``rsf_fabric_core``, ``rsf_input_module``, ``rsf_output_module`` and
+``rsf_fabric_pkt``, and whether it fits. A top-level port has no receiver on
+the die. The inputs need no new check, because each unit's own setup run
+already times every input cone against 2,200 - 440 ps.
+
+The figures come from ``scripts/synth build/syn MODULE...`` (the per-module
+form of ``make synth``) with ``SYNTH_JOBS=2 SYNTH_MEMORY_LIMIT_GB=6
+SYNTH_MEMORY_GB=6``, at full size, on f635961 (RTL of 4bc5cd7).
+
+.. csv-table:: Unit runs with the output figures, ``scripts/synth``
+   :header: "module", "cells", "setup", "hold", "worst output arrival", "port", "feedthrough", "seconds", "MB"
+
+   "``rsf_central_module``", "74,298", "+250.9", "+35.8", 118.1, "``err_o[0]``", "none", 400, 346
+   "``rsf_output_buffer_desc`` (32 macros)", "51,814", "+816.8", "+1.1", 943.2, "``held_o[13]``", "378.0 (``phase_i``)", 332, 395
+   "``rsf_egress_port``", "30,417", "+876.0", "+35.2", 539.4, "``m_axis_tdata_o[0]``", "none", 168, 215
+   "``rsf_pkt_reassembly`` (18 macros)", "26,619", "+350.3", "+5.2", 841.1, "``m_axis_tkeep_o[5]``", "147.2 (``phase_i``)", 150, 238
+   "``rsf_fault_manager``", "25,919", "+873.3", "+36.8", 161.0, "``om_rst_no[4]``", "none", 186, 245
+   "``rsf_pkt_segmenter``", "16,015", "+994.2", "+36.6", 585.2, "``cell_tdata_o[18]``", "169.9 (``im_reset_i``)", 78, 184
+   "``rsf_pkt_reg_area``", "15,553", "+1,044.1", "+32.9", 715.9, "``reasm_req_o[1000]``", "none", 83, 166
+   "``rsf_input_arbiter``", "14,291", "+236.8", "+36.9", "1,212.1", "``req_o[16]``", "1,083.2 (``cnf_i``)", 117, 198
+   "``rsf_ingress_port``", "12,757", "+801.9", "+38.6", 597.9, "``admit_o``", "518.1 (``port_index_i``)", 60, 175
+   "``rsf_control_network``", "6,821", "+1,207.5", "+42.9", 202.5, "``im_xoff_o[100]``", "none", 55, 169
+   "``rsf_mcast_table`` (40 macros)", "4,106", "+871.5", "+34.4", 454.1, "``lookup_map_o[137]``", "none", 35, 161
+   "``rsf_regs``", "3,821", "+1,296.2", "+32.9", 419.2, "``cm_req_o[299]``", "none", 47, 162
+   "``rsf_output_arbiter``", "2,697", "+454.0", "+36.5", 912.5, "``gnt_o[13]``", "866.0 (``req_i``)", 55, 168
+   "``rsf_link_delay``", "1,611", "+1,628.2", "+30.8", 131.8, "``beat_o[0]``", "none", 56, 159
+   "``rsf_fault_inject``", "1,067", "+1,130.1", "+42.8", 354.0, "``om_ram_o[11]``", "189.9 (``phase_i``)", 50, 161
+   "``rsf_link_inject``", 373, "+1,169.7", "+115.1", "none", "", "150.3 (``silent_i``)", 30, 158
+   "``rsf_slot_timer``", 74, "+1,601.7", "+38.1", 158.3, "``phase_o[0]``", "none", 46, 157
+   "``rsf_reset_sync``", 5, "+1,643.6", "+34.3", 116.4, "``rst_no``", "none", 44, 157
+
+Every feedthrough is within its 1,320 ps. The ingress port's comes from
+``port_index_i``, which is a constant in the fabric.
+
+Several outputs reach their receiver through logic of a wrapper or of the
+core that no unit run times: the register decode and response select of the
+input and output modules, the error ORs, the input module's mask gate, the
+core's port hold gate and the link match of the error injection. The links
+from the input modules and central modules also pass the link injection,
+whose 143.1 ps from ``beat_i`` to ``beat_o`` is charged to the sender in the
+table. An output fed by the phase adds the slot timer's 158.3 ps to its
+feedthrough, and the table uses that sum where it is the later arrival.
+
+.. csv-table:: Output arrivals against the receiver's budget, cell and packet builds
+   :header: "unit", "output", "arrival", "receiver", "budget", "fits"
+
+   "``rsf_slot_timer``", "``phase_o``, ``slot_o``", 158.3, "every unit with ``phase_i`` or ``slot_i``, top ``phase_o``", 440, "yes"
+   "``rsf_reset_sync``", "``rst_no``", 116.4, "asynchronous resets and reset gates, top ``rst_no``", "untimed before layout", "n/a"
+   "``rsf_regs``", "``ctrl_o``", 135.9, "input and output module units, reassembly, top ``ctrl_o``", 440, "yes"
+   "``rsf_regs``", "``fm_req_o``, ``cn_req_o``, ``mc_req_o``, ``inj_req_o``", 394.3, "fault manager, control network, multicast tables, fault injection", 440, "yes"
+   "``rsf_regs``", "``cm_req_o``", 419.2, "central modules", 440, "yes"
+   "``rsf_regs``", "``im_req_o``, ``om_req_o``", 419.2, "module units through the register decode", 440, "yes, 20.8 ps left for the decode"
+   "``rsf_regs``", "``prdata_o``, ``pready_o``, ``pslverr_o``, ``irq_o``", 201.6, "top ports (packet build through the read select)", "top port", "n/a"
+   "``rsf_fault_manager``", "``mask_o``, ``im_active_o``", 142.7, "central modules, output arbiters, input module units through the mask gate", 440, "yes"
+   "``rsf_fault_manager``", "``cm_rst_no``, ``im_rst_no``, ``om_rst_no``", 161.0, "reset gates, top ``im_reset_o``, segmenters (packet build)", "440 at the segmenters", "yes"
+   "``rsf_fault_manager``", "``epoch_o``, ``irq_o``, ``reg_rsp_o``", 156.6, "transfer stages, register block", 440, "yes"
+   "``rsf_fault_inject``", "``link_hit_o`` and the link fields", 299.6, "link injections through the link match", "440 - 127.2", "yes, 13.2 ps left for the match"
+   "``rsf_fault_inject``", "``setup_hit_o``, ``setup_im_o``, ``setup_cm_o``", 331.4, "central modules through the setup parity flip", 440, "yes"
+   "``rsf_fault_inject``", "``cm_fail_o``, ``cm_silent_o``", 140.9, "link injections", "440 - 150.3", "yes"
+   "``rsf_fault_inject``", "``msg_inject_o``", 274.2, "control network", 440, "yes"
+   "``rsf_fault_inject``", "``im_ram_o``, ``om_ram_o``", 354.0, "input and output buffers", 440, "yes"
+   "``rsf_control_network``", "every output", 202.5, "input and output arbiters, register block", 440, "yes"
+   "``rsf_central_module``", "``out_o``", 118.1, "output buffers through the link injection", "440 - 143.1", "yes"
+   "``rsf_central_module``", "``reg_rsp_o``, ``err_o``", 118.1, "register block, fault manager", 440, "yes"
+   "``rsf_link_delay``", "``beat_o``", 131.8, "output buffers", 440, "yes"
+   "``rsf_ingress_port``", "``admit_o``", 597.9, "input buffer", 440, "**no**"
+   "``rsf_ingress_port``", "``cell_o``", 469.0, "input buffer", 440, "**no**"
+   "``rsf_ingress_port``", "``cell_valid_o``", 309.6, "input buffer", 440, "yes"
+   "``rsf_ingress_port``", "``lookup_group_o``", 470.4, "multicast table", 440, "**no**"
+   "``rsf_ingress_port``", "``lookup_valid_o``", 287.4, "multicast table", 440, "yes"
+   "``rsf_ingress_port``", "``reg_rsp_o``", 118.1, "register block through the response select", 440, "yes"
+   "``rsf_ingress_port``", "``s_axis_tready_o``", 326.0, "top ``cell_tready_o`` or segmenter, through the port hold gate", 440, "yes"
+   "``rsf_mcast_table``", "``lookup_map_o``", 454.1, "ingress ports", 440, "**no**"
+   "``rsf_mcast_table``", "``reg_rsp_o``", 370.8, "register block", 440, "yes"
+   "``rsf_input_arbiter``", "``req_o``", "1,212.1", "control network", 440, "**no**"
+   "``rsf_input_arbiter``", "``acc_o``", 889.1, "control network", 440, "**no**"
+   "``rsf_input_arbiter``", "``plan_valid_o``", 500.8, "input buffer", 440, "**no**"
+   "``rsf_input_arbiter``", "``plan_o``", 135.7, "input buffer", 440, "yes"
+   "``rsf_output_arbiter``", "``gnt_o``", 984.1, "control network", 440, "**no**"
+   "``rsf_output_arbiter``", "``cnf_o``", 529.7, "control network", 440, "**no**"
+   "``rsf_input_arbiter``, ``rsf_output_arbiter``", "``reg_rsp_o``, ``parity_error_o``", 118.1, "register block, fault manager", 440, "yes"
+   "``rsf_egress_port``", "``beat_ready_o``", 381.5, "output buffer", 440, "yes"
+   "``rsf_egress_port``", "``idle_o``, ``reg_rsp_o``", 252.8, "fault manager through the drained AND, register block", 440, "yes"
+   "``rsf_egress_port``", "``m_axis_tdata_o``, ``m_axis_tlast_o``", 539.4, "top ports", "top port", "n/a"
+   "``rsf_egress_port``", "``m_axis_tuser_o``, ``m_axis_tvalid_o``", 410.4, "top ports", "top port", "n/a"
+   "``rsf_pkt_segmenter``", "``cell_tdata_o``", 585.2, "ingress ports", 440, "**no**"
+   "``rsf_pkt_segmenter``", "``cell_tvalid_o``, ``cell_tlast_o``", 266.7, "ingress ports, ``tvalid`` through the port hold gate", 440, "yes"
+   "``rsf_pkt_segmenter``", "``reg_rsp_o``", 118.1, "packet register area", 440, "yes"
+   "``rsf_pkt_segmenter``", "``s_axis_tready_o``", 297.4, "top ports", "top port", "n/a"
+   "``rsf_pkt_reg_area``", "``seg_req_o``, ``reasm_req_o``", 715.9, "segmenters, reassembly units", 440, "**no**"
+   "``rsf_pkt_reg_area``", "``prdata_o``, ``pready_o``, ``pslverr_o``", 140.2, "top ports through the read select", "top port", "n/a"
+   "``rsf_pkt_reassembly``", "``desc_ready_o``, ``read_*``, ``release_*``, ``beat_ready_o``", 305.5, "packet output buffer", 440, "yes"
+   "``rsf_pkt_reassembly``", "``reg_rsp_o``", 118.1, "packet register area", 440, "yes"
+   "``rsf_pkt_reassembly``", "``m_axis_*``", 841.1, "top ports", "top port", "n/a"
+   "``rsf_output_buffer_desc``", "``desc_valid_o``, ``desc_o``", 305.5, "reassembly units", 440, "yes"
+   "``rsf_output_buffer_desc``", "``dequeue_o``, ``start_cls_o``, ``held_o``, ``head_parity_error_o``", 943.2, "inside the packet output buffer", "its own run", "n/a"
+
+The input buffer, transfer stage and output buffers were not run here, so
+their outputs are not in the table. The ingress port's ``lookup_valid_o``,
+the arbiters' ``acc_o``, ``plan_valid_o`` and ``cnf_o`` and the error
+injection's link and setup fields are given with the phase feedthrough, and
+the output arbiter's ``gnt_o`` with the request feedthrough after the
+control network's 118.1 ps.
+
+Misses
+^^^^^^
+
+Twelve outputs miss the budget. The receiver slack is the receiver's own
+worst setup slack from that input at the 440 ps budget, less the excess of
+the arrival over 440 ps. Where it is positive the two units together meet
+2.2 ns before placement, and the miss is a matter of how the cycle is split.
+
+.. csv-table:: Outputs over 440 ps
+   :header: "output", "arrival", "path", "receiver slack"
+
+   "``rsf_input_arbiter`` ``req_o``", "1,212.1", "``reservation`` flop, confirm check on ``cnf_i``, returned cells added to the open count (``after_fill``), compare with y, count select and parity", "+496.3 (control network ``im_req_i``)"
+   "``rsf_output_arbiter`` ``gnt_o``", 984.1, "``om_req_o`` of the control network (118.1 ps), then ``req_i`` through the below-y and eager picks to the one-hot grant (866.0 ps)", "+697.5 (``om_gnt_i``)"
+   "``rsf_input_arbiter`` ``acc_o``", 889.1, "phase decode, then the grant-eligible offers (``offer``) into the accept pick (``pick_onehot``)", "+758.4 (``im_acc_i``)"
+   "``rsf_pkt_reg_area`` ``seg_req_o``, ``reasm_req_o``", 715.9, "``req_wdata_q`` through two cells to the requests of all 128 packet units, mostly the slew of that net", "+945.5 (segmenter), +952.8 (reassembly)"
+   "``rsf_ingress_port`` ``admit_o``", 597.9, "``meta_q`` of the candidate buffer through the path and multicast checks and the admission AND", "input buffer not run"
+   "``rsf_pkt_segmenter`` ``cell_tdata_o``", 585.2, "``send_sel_q`` selecting the payload beat of the sending buffer", "+1,076.4 (ingress ``s_axis_tdata_i``)"
+   "``rsf_output_arbiter`` ``cnf_o``", 529.7, "phase decode into the confirm, compared with ``grant_q``", "+1,128.1 (``om_cnf_i``)"
+   "``rsf_input_arbiter`` ``plan_valid_o``", 500.8, "phase decode into the plan valid", "input buffer not run"
+   "``rsf_ingress_port`` ``lookup_group_o``, ``cell_o``", 470.4, "``head`` or ``lookup_select`` selecting an entry of ``meta_q`` and ``beats_q``", "+1,157.9 (multicast table), input buffer not run"
+   "``rsf_mcast_table`` ``lookup_map_o``", 454.1, "macro read (``rclk`` to ``rd_out``) through the copy and sweep select", "+1,664.7 (ingress ``lookup_map_i``)"
+
+The receivers that were run have at least 496 ps left, so none of these
+misses breaks setup before placement.
+
+The four arbiter outputs are the request-grant-accept round itself. Each
+message is computed in the cycle it arrives, and the control network adds
+the one register of each hop, so the round fills the four phases of a slot
+(request in phase 0, grant in 1, accept in 2, confirm in 3). Registering any
+of them would add a cycle to its hop, and the round would no longer fit the
+slot. We propose budgets of their own for these ports instead. The control
+network's outputs are registered (at most 202.5 ps) and its input cones take
+at most 553 ps with setup, so an arbiter has about 1,445 ps for a launch or a
+feedthrough, against 1,212.1 ps for ``req_o`` and 1,083.2 ps from ``cnf_i``
+to ``req_o``. The longest chain, from a control network register through the
+confirm and the request into a control network register, takes 118.1 +
+1,083.2 + 553 = 1,754 ps before placement.
+
+The other misses can be fixed in the RTL at little cost:
+
+- ``admit_o``, ``cell_o`` and ``lookup_group_o`` select from the ingress
+  buffers. A registered head entry would add one cycle from header to
+  admission and to the lookup.
+- ``lookup_map_o`` misses by 14.1 ps after the macro's read time. The
+  ingress port writes the map into ``meta_q`` in the cycle it arrives, so
+  the copy and sweep select could move there at no cost in cycles.
+- ``cell_tdata_o`` is a select over the segmenter buffers, and a registered
+  beat adds one cycle of latency per cell.
+- ``seg_req_o`` and ``reasm_req_o`` come from one register. Copies of
+  ``req_wdata_q`` for groups of ports cost no cycle.
+- ``plan_valid_o`` starts at the phase decode. A phase 1 flag registered
+  one cycle ahead costs no cycle and leaves 207.6 ps.
+
+The input buffer's run must give the receiver side of ``admit_o``,
+``cell_o`` and ``plan_valid_o`` before these three can be settled.
+
+Some outputs over 440 ps have no unit receiver. The egress port's
+``m_axis_tdata_o`` and ``m_axis_tlast_o`` (539.4 ps, from ``slot_ready_q``
+through the beat select) and the reassembly unit's ``m_axis_*`` (841.1 ps,
+from ``u_send.send_sel_q`` through the send select) are top-level ports, and
+their budget is set by whatever sits outside the die. The descriptor block's
+``held_o`` (943.2 ps from ``held_q``), ``head_parity_error_o`` (747.7 ps) and
+``dequeue_o`` (655.1 ps, both from ``request_addr_q``) end inside the packet
+output buffer, whose own run times them.
 
 Full-size figure
 ----------------
@@ -585,9 +781,10 @@ the link delay netlist made both lines fail.
 Not run
 -------
 
-- Timing across module boundaries. Each module is timed against the port
-  budgets, not against its neighbours, and each laid-out unit is routed
-  alone.
+- Timing across module boundaries beyond the output arrivals of "Unit
+  boundaries". Each module is timed against the port budgets, not against
+  its neighbours, and each laid-out unit is routed alone. The input buffer,
+  transfer stage and output buffers have no output figures yet.
 - Synthesis of the whole layout top. With the kept hierarchy, the large ABC
   script and 12 GB (``SYNTH_LARGE_TIMEOUT=14400
   SYNTH_LARGE_MEMORY_LIMIT_GB=12 scripts/synth BUILD rsf_fabric_layout``)
