@@ -314,8 +314,9 @@ block, a ``DFFHQx4``). The input buffer's ``stage2_q`` drives the data pin of
 bank 2 in the same way and is 1.5 ps faster. We leave the SDC as it is,
 because the hold time is the macro's own requirement and a margin for it
 would hide real hold paths as well. Layout repairs such a bit with a hold
-buffer once the clock tree is built, as it does for the port-fed flops. The
-input buffer has not been laid out, so this repair is not yet shown on it.
+buffer once the clock tree is built, as it does for the port-fed flops. No
+unit with macros has met the release rule yet, so this repair is not yet
+shown on a macro pin.
 
 Timing structures
 ~~~~~~~~~~~~~~~~~
