@@ -2,10 +2,11 @@
 module rsf_output_buffer_fv
   import rsf_pkg::*;
 #(
-    parameter  int unsigned PORTS  = 2,
-    parameter  bit          PACKET = 1'b0,
-    localparam int unsigned LINKS  = 4,
-    localparam int unsigned ADDR_W = $clog2(8 * PORTS)
+    parameter  int unsigned PORTS    = 2,
+    parameter  bit          PACKET   = 1'b0,
+    parameter  bit          CONTRACT = 1'b0,              // blocks cut to their contracts
+    localparam int unsigned LINKS    = 4,
+    localparam int unsigned ADDR_W   = $clog2(8 * PORTS)
 ) (
     input logic                        clk_i,
     input logic                        rst_ni,
@@ -112,93 +113,108 @@ module rsf_output_buffer_fv
       .drained_o      (drained)
   );
 
-  // Without injection no pointer fails parity, so the accounting checks never switch off.
-  a_never_frozen :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !u_dut.frozen_q);
-
-  // Injection is tied off, so no request is pending and no entry was stored with a flip.
+  // ---------------------------------------------------------------- NO INJECTION
+  // Injection is tied off, so no request is pending, nothing is stored with a flip and no
+  // pointer fails parity. The buffer must never freeze, or the accounting checks would stop.
   logic [2*PORTS-1:0] queue_tainted;
+  logic buffer_tainted;
 
   for (genvar p = 0; p < PORTS; p++) begin : g_taint
     for (genvar c = 0; c < 2; c++) begin : g_class
-      assign queue_tainted[2*p+c] = u_dut.g_port_queues[p].g_class[c].u_queue.u_queue_sva.tainted_q;
+      if (CONTRACT) begin : g_contract
+        assign queue_tainted[2*p+c] =
+            u_dut.g_port_queues[p].g_class[c].u_queue.u_queue_contract.tainted_q;
+      end else begin : g_checker
+        assign queue_tainted[2*p+c] =
+            u_dut.g_port_queues[p].g_class[c].u_queue.u_queue_sva.tainted_q;
+      end
     end
   end
 
   a_no_injection :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      !u_dut.u_inject.u_pending.pointer_q && !u_dut.u_output_buffer_sva.tainted_q
-      && queue_tainted == '0);
+      !u_dut.u_inject.u_pending.pointer_q && !buffer_tainted && queue_tainted == '0);
 
-  // ---------------------------------------------------------------- READS AND RELEASES
-  // Reassembly reads or releases only a copy it was given with a descriptor and still holds,
-  // never both at once, and holds valid and address until the grant. In the cell build the
-  // requests are ignored.
-  localparam int unsigned ROWS_PER_GROUP = CFG.ob_cells / PORTS;
-  localparam int unsigned ROW_ADDR_W = $clog2(ROWS_PER_GROUP);
+  a_never_frozen :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !u_dut.frozen_q);
 
-  for (genvar p = 0; p < PORTS; p++) begin : g_requester
-    logic read_waiting_q;
-    logic release_waiting_q;
-    logic [ADDR_W-1:0] read_addr_q;
-    logic [ADDR_W-1:0] release_addr_q;
+  // Only the build without contracts binds the buffer checker. The contract build takes its
+  // reassembly requests from the descriptor contract and runs no cover.
+  if (CONTRACT) begin : g_contract
+    assign buffer_tainted = 1'b0;
+  end else begin : g_checker
+    assign buffer_tainted = u_dut.u_output_buffer_sva.tainted_q;
 
-    always_ff @(posedge clk_i) begin
-      read_waiting_q    <= rst_ni && read_valid_i[p] && !read_ready[p];
-      release_waiting_q <= rst_ni && release_valid_i[p] && !release_ready[p];
-      read_addr_q       <= read_addr_i[p];
-      release_addr_q    <= release_addr_i[p];
-    end
+    // ---------------------------------------------------------------- READS AND RELEASES
+    // Reassembly reads or releases only a copy it was given with a descriptor and still holds,
+    // never both at once, and holds valid and address until the grant. In the cell build the
+    // requests are ignored.
+    localparam int unsigned ROWS_PER_GROUP = CFG.ob_cells / PORTS;
+    localparam int unsigned ROW_ADDR_W = $clog2(ROWS_PER_GROUP);
 
-    always_comb begin
-      if (rst_ni && PACKET) begin
-        assume (!read_valid_i[p] || u_dut.u_output_buffer_sva.given_q
-            [read_addr_i[p][ADDR_W-1:ROW_ADDR_W]][read_addr_i[p][ROW_ADDR_W-1:0]][p]);
-        assume (!release_valid_i[p] || u_dut.u_output_buffer_sva.given_q
-            [release_addr_i[p][ADDR_W-1:ROW_ADDR_W]][release_addr_i[p][ROW_ADDR_W-1:0]][p]);
-        assume (!(read_valid_i[p] && release_valid_i[p] && read_addr_i[p] == release_addr_i[p]));
-        assume (!read_waiting_q || read_valid_i[p] && read_addr_i[p] == read_addr_q);
-        assume (!release_waiting_q || release_valid_i[p] && release_addr_i[p] == release_addr_q);
+    for (genvar p = 0; p < PORTS; p++) begin : g_requester
+      logic read_waiting_q;
+      logic release_waiting_q;
+      logic [ADDR_W-1:0] read_addr_q;
+      logic [ADDR_W-1:0] release_addr_q;
+
+      always_ff @(posedge clk_i) begin
+        read_waiting_q    <= rst_ni && read_valid_i[p] && !read_ready[p];
+        release_waiting_q <= rst_ni && release_valid_i[p] && !release_ready[p];
+        read_addr_q       <= read_addr_i[p];
+        release_addr_q    <= release_addr_i[p];
+      end
+
+      always_comb begin
+        if (rst_ni && PACKET) begin
+          assume (!read_valid_i[p] || u_dut.u_output_buffer_sva.given_q
+              [read_addr_i[p][ADDR_W-1:ROW_ADDR_W]][read_addr_i[p][ROW_ADDR_W-1:0]][p]);
+          assume (!release_valid_i[p] || u_dut.u_output_buffer_sva.given_q
+              [release_addr_i[p][ADDR_W-1:ROW_ADDR_W]][release_addr_i[p][ROW_ADDR_W-1:0]][p]);
+          assume (!(read_valid_i[p] && release_valid_i[p] && read_addr_i[p] == release_addr_i[p]));
+          assume (!read_waiting_q || read_valid_i[p] && read_addr_i[p] == read_addr_q);
+          assume (!release_waiting_q || release_valid_i[p] && release_addr_i[p] == release_addr_q);
+        end
       end
     end
-  end
 
-  // ---------------------------------------------------------------- COVER
-  // A multicast cell takes one row for copies in both port queues, a group takes writes in two
-  // phases of one window, and a row is read, freed and written again.
-  localparam int unsigned ROWS = CFG.ob_cells / PORTS;
+    // ---------------------------------------------------------------- COVER
+    // A multicast cell takes one row for copies in both port queues, a group takes writes in two
+    // phases of one window, and a row is read, freed and written again.
+    localparam int unsigned ROWS = CFG.ob_cells / PORTS;
 
-  logic [PORTS-1:0] written_q;
-  logic [PORTS-1:0][ROWS-1:0] returned_q;
-  logic [PORTS-1:0] reused;
+    logic [PORTS-1:0] written_q;
+    logic [PORTS-1:0][ROWS-1:0] returned_q;
+    logic [PORTS-1:0] reused;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      written_q  <= '0;
-      returned_q <= '0;
-    end else begin
-      written_q <= written_q | u_dut.write_start;
-      for (int g = 0; g < PORTS; g++) begin
-        if (u_dut.row_free[g]) returned_q[g][u_dut.freed_row[g]] <= 1'b1;
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        written_q  <= '0;
+        returned_q <= '0;
+      end else begin
+        written_q <= written_q | u_dut.write_start;
+        for (int g = 0; g < PORTS; g++) begin
+          if (u_dut.row_free[g]) returned_q[g][u_dut.freed_row[g]] <= 1'b1;
+        end
       end
     end
+
+    for (genvar g = 0; g < PORTS; g++) begin : g_reuse
+      assign reused[g] = u_dut.row_pop[g] && returned_q[g][u_dut.row_head[g]];
+    end
+
+    c_multicast_written :
+    cover property (@(posedge clk_i) disable iff (!rst_ni)
+        u_dut.write_start[0] && u_dut.write_mcast[0] && u_dut.write_copies[0] == 4'd2);
+
+    c_group_written_twice :
+    cover property (@(posedge clk_i) disable iff (!rst_ni) u_dut.write_start[1] && written_q[1]);
+
+    c_row_freed :
+    cover property (@(posedge clk_i) disable iff (!rst_ni) u_dut.row_free != '0);
+
+    c_row_reused :
+    cover property (@(posedge clk_i) disable iff (!rst_ni) reused != '0);
   end
-
-  for (genvar g = 0; g < PORTS; g++) begin : g_reuse
-    assign reused[g] = u_dut.row_pop[g] && returned_q[g][u_dut.row_head[g]];
-  end
-
-  c_multicast_written :
-  cover property (@(posedge clk_i) disable iff (!rst_ni)
-      u_dut.write_start[0] && u_dut.write_mcast[0] && u_dut.write_copies[0] == 4'd2);
-
-  c_group_written_twice :
-  cover property (@(posedge clk_i) disable iff (!rst_ni) u_dut.write_start[1] && written_q[1]);
-
-  c_row_freed :
-  cover property (@(posedge clk_i) disable iff (!rst_ni) u_dut.row_free != '0);
-
-  c_row_reused :
-  cover property (@(posedge clk_i) disable iff (!rst_ni) reused != '0);
 
 endmodule
