@@ -36,7 +36,7 @@ place: smtbmc yices
 [script]
 free: read_slang -D SYNTHESIS -G ITEMS=8 -G FIRST=0 rsf_ram_1r1w.sv rsf_output_buffer_free_list.sv rsf_free_list_sva.sv rsf_output_buffer_free_contract.sv rsf_output_buffer_free_fv.sv --top rsf_output_buffer_free_fv
 free: chformal -assert2assume */c:u_dut.u_free_contract.*a_takes_*
-queue: read_slang -D SYNTHESIS rsf_pkg.sv rsf_ram_1r1w.sv rsf_output_buffer_free_list.sv rsf_output_buffer_queue.sv rsf_output_buffer_queue_sva.sv rsf_free_list_sva.sv rsf_output_buffer_free_contract.sv rsf_output_buffer_queue_contract.sv rsf_output_buffer_queue_contract_fv.sv --top rsf_output_buffer_queue_contract_fv
+queue: read_slang -D SYNTHESIS rsf_pkg.sv rsf_ram_1r1w.sv rsf_output_buffer_free_list.sv rsf_output_buffer_queue.sv rsf_output_buffer_queue_sva.sv rsf_free_list_sva.sv rsf_output_buffer_free_contract.sv rsf_output_buffer_queue_contract.sv rsf_output_buffer_queue_fv.sv -G CONTRACT=1 --top rsf_output_buffer_queue_fv
 queue: chformal -assert2assume */c:u_dut.u_queue_contract.*a_takes_*
 refs: read_slang -D SYNTHESIS rsf_pkg.sv rsf_ram_1r1w.sv rsf_output_buffer_refs.sv rsf_output_buffer_refs_contract.sv rsf_output_buffer_refs_contract_fv.sv --top rsf_output_buffer_refs_contract_fv
 refs: chformal -assert2assume */c:u_dut.u_refs_contract.*a_takes_*
@@ -52,7 +52,7 @@ sum_check: chformal -remove */c:*a_extra_copies
 owner_check: chformal -remove */c:*a_conservation
 composed: setundef -undriven -anyseq
 free: prep -top rsf_output_buffer_free_fv
-queue: prep -top rsf_output_buffer_queue_contract_fv
+queue: prep -top rsf_output_buffer_queue_fv
 refs: prep -top rsf_output_buffer_refs_contract_fv
 plan: prep -top rsf_output_buffer_plan_contract_fv
 composed: prep -top rsf_output_buffer_fv
@@ -103,7 +103,7 @@ rsf_output_buffer_desc_contract.sv
 rsf_output_buffer_write_contract.sv
 rsf_output_buffer_conservation_sva.sv
 rsf_output_buffer_free_fv.sv
-rsf_output_buffer_queue_contract_fv.sv
+rsf_output_buffer_queue_fv.sv
 rsf_output_buffer_refs_contract_fv.sv
 rsf_output_buffer_plan_contract_fv.sv
 rsf_output_buffer_fv.sv
