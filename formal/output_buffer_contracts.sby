@@ -34,7 +34,7 @@ placement_cut: smtbmc bitwuzla
 place: smtbmc yices
 
 [script]
-free: read_slang -D SYNTHESIS -G ITEMS=8 -G FIRST=0 rsf_ram_1r1w.sv rsf_output_buffer_free_list.sv rsf_free_list_sva.sv rsf_output_buffer_free_contract.sv rsf_output_buffer_free_fv.sv --top rsf_output_buffer_free_fv
+free: read_slang -D SYNTHESIS -G ITEMS=8 -G FIRST=0 rsf_ram_1r1w.sv rsf_output_buffer_free_list.sv rsf_free_list_sva.sv rsf_output_buffer_free_contract.sv rsf_free_list_fv.sv -G CONTRACT=1 --top rsf_free_list_fv
 free: chformal -assert2assume */c:u_dut.u_free_contract.*a_takes_*
 queue: read_slang -D SYNTHESIS rsf_pkg.sv rsf_ram_1r1w.sv rsf_output_buffer_free_list.sv rsf_output_buffer_queue.sv rsf_output_buffer_queue_sva.sv rsf_free_list_sva.sv rsf_output_buffer_free_contract.sv rsf_output_buffer_queue_contract.sv rsf_output_buffer_queue_fv.sv -G CONTRACT=1 --top rsf_output_buffer_queue_fv
 queue: chformal -assert2assume */c:u_dut.u_queue_contract.*a_takes_*
@@ -51,7 +51,7 @@ packet: chformal -assert2assume */c:*a_takes_reassembly_*
 sum_check: chformal -remove */c:*a_extra_copies
 owner_check: chformal -remove */c:*a_conservation
 composed: setundef -undriven -anyseq
-free: prep -top rsf_output_buffer_free_fv
+free: prep -top rsf_free_list_fv
 queue: prep -top rsf_output_buffer_queue_fv
 refs: prep -top rsf_output_buffer_refs_contract_fv
 plan: prep -top rsf_output_buffer_plan_contract_fv
@@ -102,7 +102,7 @@ rsf_output_buffer_plan_contract.sv
 rsf_output_buffer_desc_contract.sv
 rsf_output_buffer_write_contract.sv
 rsf_output_buffer_conservation_sva.sv
-rsf_output_buffer_free_fv.sv
+rsf_free_list_fv.sv
 rsf_output_buffer_queue_fv.sv
 rsf_output_buffer_refs_contract_fv.sv
 rsf_output_buffer_plan_contract_fv.sv
