@@ -1308,7 +1308,9 @@ assertions. Every property is one clocked expression, which is the form Yosys
 proves. ``make formal`` runs ``scripts/formal``, which prints one line per
 proof with its status, method and time, counts the proofs that are bounded
 only, and fails on any proof that fails, is undecided, did not run or runs
-past ``FORMAL_TIMEOUT`` (1,800 s).
+past ``FORMAL_TIMEOUT`` (1,800 s). Proofs named in ``FORMAL_SKIP``
+(``NAME:TASK``) are left out and reported as skipped. A name there that
+matches no proof fails the run before any proof starts.
 
 .. list-table::
    :header-rows: 1
@@ -1518,7 +1520,12 @@ every block cut to its contract (``formal/cut``), where the gives are assumed
 and every take is asserted. Both directions use one set of checkers
 (``formal/rsf_output_buffer_*_contract.sv``), and ``chformal`` turns the
 chosen side into assumptions before ``prep``, so an assertion is never merged
-with an identical assumption.
+with an identical assumption. The ``free``, ``queue`` and composed tasks run
+the harnesses of the block proofs (``rsf_free_list_fv``,
+``rsf_output_buffer_queue_fv`` and ``rsf_output_buffer_fv``) with
+``CONTRACT`` set. The contract's takes then replace what the harness assumes
+of the block's neighbours, and the free-list and queue harnesses check that
+the block checker and the contract agree on ownership.
 
 .. list-table::
    :header-rows: 1
