@@ -111,13 +111,15 @@ module tb_central_module;
     beats[BEATS-1].side[31:0] = tb_cell_crc(tag, cell_bits);
   endfunction
 
-  // Per beat, the link rule: a valid idle or a beat of a cell that started at beat 0.
+  // Per beat, the link rule: a valid idle or a beat of a cell that started at beat 0, with zero
+  // side on beats 1 and 2.
   function automatic int unsigned link_errors(input rsf_link_beat_t beats[BEATS]);
     int unsigned count = 0;
     bit started = beats[0].kind == LINK_CELL;
     for (int b = 0; b < BEATS; b++) begin
       if (beats[b].kind == LINK_CELL) begin
         if (b != 0 && !started) count++;
+        else if ((b == 1 || b == 2) && beats[b].side != '0) count++;
       end else if (beats[b].kind == LINK_IDLE) begin
         if (beats[b].data != IDLE_DATA || beats[b].side != IDLE_SIDE || (b != 0 && started))
           count++;
@@ -141,11 +143,54 @@ module tb_central_module;
   input_plan_t plan_next[K];
   input_plan_t plan_now[K];
   logic masked_next;
+  string mode;
+
+  // Side cases, one every SIDE_PERIOD slots so the counters are read and cleared while the CM
+  // is empty
+  localparam int unsigned SIDE_PERIOD = 32;
+  localparam int unsigned SIDE_BITS[3] = '{0, SIDE_W / 2, SIDE_W - 1};
+
+  typedef struct {
+    int unsigned input_index;
+    logic [BEATS-1:0] beats;  // beats with the side bit set
+    int unsigned bit_index;
+  } side_case_t;
+
+  side_case_t side_cases[$];
+
+  // A slot of clean cells with one side bit set on beat 1, beat 2 or both of one input.
+  task automatic make_side_plan(input int unsigned slot);
+    int unsigned order[K];
+    side_case_t hit;
+    for (int i = 0; i < K; i++) begin
+      order[i] = i;
+      for (int b = 0; b < BEATS; b++) plan_next[i].beats[b] = IDLE_BEAT;
+      plan_next[i].setup = make_setup(1'b0, '0);
+    end
+    masked_next = 1'b0;
+    if (slot % SIDE_PERIOD != 1 || slot / SIDE_PERIOD >= side_cases.size()) return;
+
+    order.shuffle();
+    hit = side_cases[slot/SIDE_PERIOD];
+    for (int i = 0; i < K; i++) begin
+      if (i == hit.input_index || $urandom_range(0, 99) < 75) begin
+        make_cell(i, MOD_W'(order[i]), plan_next[i].beats);
+        plan_next[i].setup = make_setup(1'b1, MOD_W'(order[i]));
+      end
+    end
+    for (int b = 0; b < BEATS; b++) begin
+      if (hit.beats[b]) plan_next[hit.input_index].beats[b].side[hit.bit_index] = 1'b1;
+    end
+  endtask
 
   task automatic make_plan(input int unsigned slot);
     int unsigned order[K];
     int unsigned cells[$];
     fault_e fault;
+    if (mode == "side") begin
+      make_side_plan(slot);
+      return;
+    end
     for (int i = 0; i < K; i++) order[i] = i;
     order.shuffle();
     for (int i = 0; i < K; i++) begin
@@ -248,6 +293,12 @@ module tb_central_module;
           expected_out[(base+b+LATENCY)%RING][j] = plan_now[i].beats[b];
         end
         if (plan_now[i].beats[0].kind == LINK_CELL) begin
+          // Beats 1 and 2 leave with zero side, so a side error is not charged again at the OM.
+          for (int b = 1; b <= 2; b++) begin
+            if (plan_now[i].beats[b].kind == LINK_CELL) begin
+              expected_out[(base+b+LATENCY)%RING][j].side = '0;
+            end
+          end
           expected_count[0]++;
           if (masked) expected_count[5]++;
           if (!passes) begin
@@ -401,11 +452,59 @@ module tb_central_module;
     int unsigned first_slots;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     if (!$value$plusargs("slots=%d", slots)) slots = 4000;
+    if (!$value$plusargs("mode=%s", mode)) mode = "random";
     process::self().srandom(seed);
     first_slots = slots / 3;
     reg_req = '0;
     mask = '1;
     clear_model();
+
+    if (mode == "side") begin
+      int unsigned failed_cases = 0;
+      for (int i = 0; i < K; i++) begin
+        for (int beats = 1; beats <= 3; beats++) begin
+          foreach (SIDE_BITS[s]) begin
+            side_cases.push_back('{input_index: i, beats: BEATS'(beats << 1),
+                                   bit_index: SIDE_BITS[s]});
+          end
+        end
+      end
+      repeat (3) @(posedge clk);
+      #3 rst_n = 1'b1;
+      fork
+        run_slots(side_cases.size() * SIDE_PERIOD);
+      join_none
+
+      // Counters, link errors and pulses after each case, then cleared for the next
+      foreach (side_cases[c]) begin
+        automatic int unsigned errors_before = errors;
+        wait (cycle >= (c * SIDE_PERIOD + 4) * SLOT_CYCLES);
+        if (expected_link[side_cases[c].input_index] != $countones(side_cases[c].beats)
+            || expected_count[0] == 0) begin
+          fail("side case not planned");
+        end
+        check_counters();
+        for (int r = 0; r < COUNTERS; r++) begin
+          reg_access(1'b1, r == 6 ? 16'h001C : 16'(4 * r), value, error);
+        end
+        for (int i = 0; i < K; i++) reg_access(1'b1, 16'(8'h20 + 4 * i), value, error);
+        clear_model();
+        if (errors != errors_before) begin
+          failed_cases++;
+          fail($sformatf("side case %0d: input %0d beats %b bit %0d", c,
+                         side_cases[c].input_index, side_cases[c].beats, side_cases[c].bit_index));
+        end
+      end
+      wait fork;
+      running = 1'b0;
+      check_counters();
+
+      $display("side cases %0d, failed %0d, cells compared %0d", side_cases.size(), failed_cases,
+               compared_cells);
+      if (compared_cells < side_cases.size()) fail("too few cells compared");
+      if (errors == 0) $display("TEST PASSED");
+      $finish;
+    end
 
     // Traffic, then a reset in mid-traffic.
     repeat (3) @(posedge clk);
