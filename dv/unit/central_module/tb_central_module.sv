@@ -315,9 +315,16 @@ module tb_central_module;
   // ---------------------------------------------------------------- DRIVE AND COMPARE
   int unsigned cycle;
   bit running = 1'b0;
+  bit seeded = 1'b0;
 
   always @(posedge clk) begin
     if (!rst_n || !running) begin
+      // The plans are drawn in this process, which has its own generator and would otherwise
+      // ignore +seed.
+      if (!seeded) begin
+        process::self().srandom(seed);
+        seeded = 1'b1;
+      end
       cycle = 0;
       phase <= 2'd0;
       for (int i = 0; i < K; i++) begin
