@@ -866,8 +866,9 @@ full and the layout configuration.
        arbitration model, directed and random, with message loss
        (``+inject``), and the arbiter and network checkers compiled in
    * - ``central_module``
-     - 3
-     - a slot model of routes, drops, marked cells, link errors and counters
+     - 4
+     - a slot model of routes, drops, marked cells, link errors and counters,
+       and a side bit on beat 1 or 2 of a cell on every input, one case at a time
    * - ``crc32``
      - 2
      - zlib ``crc32()`` over random cells and byte strings
@@ -891,11 +892,11 @@ full and the layout configuration.
      - 2
      - a reference map array
    * - ``output_buffer``
-     - 13
+     - 14
      - a flow scoreboard under full link load, with multicast, overload,
-       order, a 34,000-slot sparse run, injection, pointer parity and sync
-       markers, with the buffer, reference-count and free-list checkers bound
-       in
+       order, a 34,000-slot sparse run, injection, pointer parity, sync
+       markers and side bits on beats 1 and 2 of cells and markers, with the
+       buffer, reference-count and free-list checkers bound in
    * - ``protocol_replay``
      - 12
      - the Murphi counterexample traces of ``dv/tests/cases`` replayed on the
@@ -922,8 +923,9 @@ from its own section. The check benches (``pkt_seg_check``, 15 runs, and ``pkt_r
 their traffic with the helpers of ``rsf_tb_common.c``. They cover
 errors, size limits, line rate, reset, multicast, packet number wrap, cuts,
 timeouts, stalls, slow reads and the read rates of 64 and 113 cells.
-``output_buffer_pkt`` (7 runs) checks the output buffer of the packet build
-against a scoreboard of descriptors, reads and releases. ``input_buffer_pkt``
+``output_buffer_pkt`` (8 runs) checks the output buffer of the packet build
+against a scoreboard of descriptors, reads and releases, and counts side bits
+on beats 1 and 2 of a cell as link errors of its link. ``input_buffer_pkt``
 (13 runs) checks complete-packet queueing in the input buffer and transfer
 stage of the packet build, with broken packets counted in ``PKT_DISCARDS``.
 All six run in ``make test`` through their ``make unit-NAME`` targets.
