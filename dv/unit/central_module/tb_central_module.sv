@@ -292,13 +292,13 @@ module tb_central_module;
         for (int b = 0; b < BEATS; b++) begin
           expected_out[(base+b+LATENCY)%RING][j] = plan_now[i].beats[b];
         end
-        if (plan_now[i].beats[0].kind == LINK_CELL) begin
-          // Beats 1 and 2 leave with zero side, so a side error is not charged again at the OM.
-          for (int b = 1; b <= 2; b++) begin
-            if (plan_now[i].beats[b].kind == LINK_CELL) begin
-              expected_out[(base+b+LATENCY)%RING][j].side = '0;
-            end
+        // Cell beats 1 and 2 leave with zero side, so a side error is not charged again at the OM.
+        for (int b = 1; b <= 2; b++) begin
+          if (plan_now[i].beats[b].kind == LINK_CELL) begin
+            expected_out[(base+b+LATENCY)%RING][j].side = '0;
           end
+        end
+        if (plan_now[i].beats[0].kind == LINK_CELL) begin
           expected_count[0]++;
           if (masked) expected_count[5]++;
           if (!passes) begin

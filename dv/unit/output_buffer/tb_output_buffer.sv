@@ -121,6 +121,7 @@ module tb_output_buffer;
   int unsigned gap_percent = 0;  // multicast stamps skipped
   int unsigned late_percent = 0;  // multicast stamps repeated from the past
   int unsigned epoch_percent = 0;  // source restarts
+  int unsigned side_percent = 0;  // good cells and markers with side bits set on beats 1 and 2
 
   cell_t expected[FLOWS][$];
   logic [SEQ_W-1:0] next_seq[FLOWS];
@@ -328,6 +329,65 @@ module tb_output_buffer;
     end
   endtask
 
+  // ---------------------------------------------------------------- SIDE ERRORS
+  localparam int unsigned SIDE_BITS[3] = '{0, SIDE_W / 2, SIDE_W - 1};
+
+  typedef struct {
+    int unsigned link;
+    logic [BEATS-1:0] beats;  // beats with the side bit set
+    int unsigned bit_index;
+    bit marker;
+  } side_case_t;
+
+  side_case_t side_request;
+  bit side_pending = 1'b0;
+  longint unsigned side_hits = 0;
+  longint unsigned seen_spare_pulses = 0;
+
+  function automatic void set_side(input int unsigned l, input logic [BEATS-1:0] beats,
+                                   input int unsigned bit_index);
+    for (int b = 0; b < BEATS; b++) begin
+      if (beats[b]) begin
+        plan[l][b].side[bit_index] ^= 1'b1;
+        expect_link[l]++;
+        side_hits++;
+      end
+    end
+  endfunction
+
+  // Beat 1, beat 2 or both of a good cell or marker get one random side bit.
+  function automatic void random_side(input int unsigned l);
+    if (side_percent == 0 || $urandom_range(0, 99) >= side_percent) return;
+    set_side(l, BEATS'($urandom_range(1, 3) << 1), $urandom_range(0, SIDE_W - 1));
+  endfunction
+
+  // The requested case alone on its link, a unicast cell or a marker that the buffer must deliver.
+  function automatic void send_side_case();
+    int unsigned l = side_request.link;
+    int unsigned flow;
+    rsf_tag_t tag;
+    logic [CELL_W-1:0] data;
+    tag = '0;
+    tag.src_port = PORT_W'(((l < K) ? l : $urandom_range(0, K - 1)) * N + $urandom_range(0, N - 1));
+    tag.dest_om = MOD_W'(OM);
+    tag.dest_ports = 8'(1) << $urandom_range(0, N - 1);
+    tag.cls = 1'($urandom_range(0, 1));
+    flow = flow_of(tag, port_of(tag));
+    tag.seq = next_seq[flow];
+    if (side_request.marker) begin
+      build_marker(tag, plan[l], data);
+      markers_sent++;
+    end else begin
+      build_cell(tag, plan[l], data);
+      next_seq[flow]++;
+    end
+    expected[flow].push_back('{tag: tag, data: data, sync: side_request.marker});
+    sent_good++;
+    sent_rows++;
+    set_side(l, side_request.beats, side_request.bit_index);
+    side_pending = 1'b0;
+  endfunction
+
   // One slot of arrivals: a cell per direct link and a bulk run from one IM on the CM links.
   task automatic make_slot(input int unsigned slot);
     logic [NUM_CLASSES-1:0] seen_xoff;
@@ -346,6 +406,10 @@ module tb_output_buffer;
       rsf_tag_t tag;
       logic [CELL_W-1:0] data;
       for (int b = 0; b < BEATS; b++) plan[l][b] = IDLE_BEAT;
+      if (side_pending && l == side_request.link) begin
+        send_side_case();
+        continue;
+      end
       if (sparse && l != 0) continue;
       im  = (l < K) ? l : bulk_im;
       cls = $urandom_range(0, 1);
@@ -381,6 +445,7 @@ module tb_output_buffer;
       tag.cls = 1'(cls);
       if (l < K && mcast_percent != 0 && $urandom_range(0, 99) < mcast_percent) begin
         make_mcast(l, tag, fault);
+        if (fault == 0) random_side(l);
         continue;
       end
       as_marker = fault == 0 && l < K && sync_percent != 0 && $urandom_range(0, 99) < sync_percent;
@@ -419,6 +484,7 @@ module tb_output_buffer;
           sent_rows++;
         end
       end
+      if (fault == 0) random_side(l);
     end
   endtask
 
@@ -437,6 +503,10 @@ module tb_output_buffer;
       if (err[ERR_CORRECTED]) seen_corrected_pulses++;
       if (err[ERR_UNCORRECTABLE]) seen_uncorrectable_pulses++;
       if (err[ERR_FATAL]) seen_fatal_pulses++;
+      for (int b = L; b < ERR_W; b++) begin
+        if (b != ERR_CORRECTED && b != ERR_UNCORRECTABLE && b != ERR_FATAL && err[b])
+          seen_spare_pulses++;
+      end
       cycle++;
       phase <= 2'(cycle % SLOT_CYCLES);
       if (cycle >= 2 && (cycle - 2) % SLOT_CYCLES == 0) make_slot((cycle - 2) / SLOT_CYCLES);
@@ -757,6 +827,54 @@ module tb_output_buffer;
     #3 rst_n = 1'b1;
   endtask
 
+  // One side case on idle links: exactly its own link error count and pulse, nothing else, and
+  // the cell or marker delivered intact.
+  task automatic run_side_case(input side_case_t hit);
+    automatic int unsigned errors_before = errors;
+    automatic int unsigned waited = 0;
+    automatic longint unsigned left = 1;
+    logic [31:0] data;
+    logic error;
+    side_request = hit;
+    side_pending = 1'b1;
+    wait (!side_pending);
+    while (left != 0 && waited < 50 * SLOT_CYCLES) begin
+      @(posedge clk);
+      waited++;
+      left = 0;
+      for (int f = 0; f < FLOWS; f++) left += expected[f].size();
+    end
+    run_slots(2);
+
+    if (left != 0 || lost != 0) fail($sformatf("%0d left and %0d lost", left, lost));
+    for (int l = 0; l < L; l++) begin
+      expect_reg(REG_LINK + 16'(4 * l), expect_link[l], $sformatf("link errors link %0d", l));
+      expect_reg(REG_CRC + 16'(4 * l), 0, $sformatf("CRC drops link %0d", l));
+      if (seen_link_pulses[l] != expect_link[l]) begin
+        fail($sformatf(
+             "link %0d pulses %0d, expected %0d", l, seen_link_pulses[l], expect_link[l]));
+      end
+    end
+    expect_reg(REG_WRONG_OM, 0, "wrong OM drops");
+    expect_reg(REG_PLACEMENT, 0, "placement drops");
+    if (seen_corrected_pulses + seen_uncorrectable_pulses + seen_fatal_pulses
+        + seen_spare_pulses != 0) begin
+      fail("err_o pulse outside the link bits");
+    end
+    if (errors != errors_before) begin
+      fail($sformatf("side case link %0d beats %b bit %0d marker %b", hit.link, hit.beats,
+                     hit.bit_index, hit.marker));
+    end
+
+    // Clear so the next case starts from zero
+    for (int l = 0; l < L; l++) begin
+      reg_access(1'b1, REG_LINK + 16'(4 * l), data, error);
+      reg_access(1'b1, REG_CRC + 16'(4 * l), data, error);
+      expect_link[l] = 0;
+      seen_link_pulses[l] = 0;
+    end
+  endtask
+
   task automatic final_checks(input bit exact);
     longint unsigned left = 0;
     for (int f = 0; f < FLOWS; f++) left += expected[f].size();
@@ -1069,6 +1187,48 @@ module tb_output_buffer;
         expect_reg(REG_WRITTEN, sent_rows, "cells written");
         $display("markers sent %0d delivered %0d", markers_sent, markers_delivered);
         if (markers_sent < 1000 || markers_delivered != markers_sent) fail("markers went missing");
+      end
+      "side": begin
+        // Side bits on beats 1 and 2, one case at a time on every link, then under load.
+        side_case_t cases[$];
+        int unsigned failed_cases = 0;
+        for (int l = 0; l < L; l++) begin
+          for (int beats = 1; beats <= 3; beats++) begin
+            foreach (SIDE_BITS[s]) begin
+              cases.push_back('{link: l, beats: BEATS'(beats << 1), bit_index: SIDE_BITS[s],
+                                marker: 1'b0});
+              if (l < K) begin
+                cases.push_back('{link: l, beats: BEATS'(beats << 1), bit_index: SIDE_BITS[s],
+                                  marker: 1'b1});
+              end
+            end
+          end
+        end
+        foreach (cases[c]) begin
+          automatic int unsigned errors_before = errors;
+          run_side_case(cases[c]);
+          if (errors != errors_before) failed_cases++;
+        end
+        $display("side cases %0d, failed %0d, side hits %0d", cases.size(), failed_cases,
+                 side_hits);
+        if (markers_sent != 9 * K) fail("side cases without their markers");
+
+        side_percent = 20;
+        sync_percent = 20;
+        mcast_percent = 20;
+        random_ready = 1'b1;
+        for (int p = 0; p < N; p++) ready_percent[p] = $urandom_range(30, 100);
+        sending = 1'b1;
+        watch_rows = 1'b1;
+        run_slots(slots);
+        drain();
+        final_checks(1'b1);
+        expect_reg(REG_PLACEMENT, 0, "placement drops");
+        expect_reg(REG_WRITTEN, sent_rows, "cells written");
+        $display("side hits %0d, markers sent %0d delivered %0d", side_hits, markers_sent,
+                 markers_delivered);
+        if (side_hits < 2000 || markers_delivered != markers_sent) fail("side run too thin");
+        if (seen_spare_pulses != 0) fail("err_o pulse on a spare bit");
       end
       default: fail($sformatf("unknown mode %s", mode));
     endcase

@@ -26,6 +26,9 @@ module tb_output_buffer_pkt;
   localparam logic [15:0] REG_QUEUED = 16'h1C;
   localparam logic [15:0] REG_ACCOUNTED = 16'h24;
   localparam logic [15:0] REG_TX = 16'h28;
+  localparam logic [15:0] REG_WRONG_OM = 16'h04;
+  localparam logic [15:0] REG_CRC = 16'h40;
+  localparam logic [15:0] REG_LINK = 16'h80;
 
   import "DPI-C" function int unsigned tb_cell_crc(
     input bit [SIDE_W-1:0] tag,
@@ -118,6 +121,7 @@ module tb_output_buffer_pkt;
   bit holding[N];  // the port takes descriptors and neither reads nor releases
   bit any_phase = 1'b0;  // descriptors taken in every phase, not only phase 0
   int unsigned ready_percent = 100;
+  int unsigned side_percent = 0;  // cells with side bits set on beats 1 and 2
 
   cell_t expected[FLOWS][$];
   held_t to_read[N][$];
@@ -137,6 +141,9 @@ module tb_output_buffer_pkt;
   longint unsigned injected_single = 0;
   longint unsigned injected_double = 0;
   logic [NUM_CLASSES-1:0] xoff_history[HISTORY];
+  longint unsigned expect_link[L];
+  longint unsigned seen_link_pulses[L];
+  longint unsigned seen_other_pulses = 0;
 
   task automatic fail(input string message);
     errors++;
@@ -169,6 +176,30 @@ module tb_output_buffer_pkt;
     beats[BEATS-1].side[31:0] = tb_cell_crc(tag, data);
   endfunction
 
+  // ---------------------------------------------------------------- SIDE ERRORS
+  localparam int unsigned SIDE_BITS[3] = '{0, SIDE_W / 2, SIDE_W - 1};
+
+  typedef struct {
+    int unsigned link;
+    logic [BEATS-1:0] beats;  // beats with the side bit set
+    int unsigned bit_index;
+  } side_case_t;
+
+  side_case_t side_request;
+  bit side_pending = 1'b0;
+  longint unsigned side_hits = 0;
+
+  function automatic void set_side(input int unsigned l, input logic [BEATS-1:0] beats,
+                                   input int unsigned bit_index);
+    for (int b = 0; b < BEATS; b++) begin
+      if (beats[b]) begin
+        plan[l][b].side[bit_index] ^= 1'b1;
+        expect_link[l]++;
+        side_hits++;
+      end
+    end
+  endfunction
+
   // A cell per direct link, some of them multicast, and a bulk run of one IM on the CM links.
   task automatic make_slot(input int unsigned slot);
     logic [NUM_CLASSES-1:0] seen_xoff;
@@ -184,7 +215,11 @@ module tb_output_buffer_pkt;
       for (int b = 0; b < BEATS; b++) plan[l][b] = IDLE_BEAT;
       cls = $urandom_range(0, 1);
       if (seen_xoff[cls]) cls = 1 - cls;
-      if (!sending || seen_xoff[cls] || $urandom_range(0, 99) >= load_percent) continue;
+      if (side_pending && l == side_request.link) begin
+        cls = $urandom_range(0, 1);
+      end else if (!sending || seen_xoff[cls] || $urandom_range(0, 99) >= load_percent) begin
+        continue;
+      end
       tag = '0;
       tag.src_port = PORT_W'(((l < K) ? l : bulk_im) * N + $urandom_range(0, N - 1));
       tag.dest_om = MOD_W'(OM);
@@ -198,6 +233,12 @@ module tb_output_buffer_pkt;
         tag.dest_ports = 8'(1) << $urandom_range(0, N - 1);
       end
       build_cell(tag, plan[l], data);
+      if (side_pending && l == side_request.link) begin
+        set_side(l, side_request.beats, side_request.bit_index);
+        side_pending = 1'b0;
+      end else if (side_percent != 0 && $urandom_range(0, 99) < side_percent) begin
+        set_side(l, BEATS'($urandom_range(1, 3) << 1), $urandom_range(0, SIDE_W - 1));
+      end
       sent_rows++;
       for (int p = 0; p < N; p++) begin
         if (tag.dest_ports[p]) begin
@@ -217,6 +258,10 @@ module tb_output_buffer_pkt;
       for (int h = 0; h < HISTORY; h++) xoff_history[h] = '0;
     end else begin
       xoff_history[cycle%HISTORY] = xoff;
+      for (int b = 0; b < ERR_W; b++) begin
+        if (b < L && err[b]) seen_link_pulses[b]++;
+        else if (b >= L && err[b]) seen_other_pulses++;
+      end
       cycle++;
       phase <= 2'(cycle % SLOT_CYCLES);
       if (cycle >= 2 && (cycle - 2) % SLOT_CYCLES == 0) make_slot((cycle - 2) / SLOT_CYCLES);
@@ -341,6 +386,8 @@ module tb_output_buffer_pkt;
           b = rx_beat[p];
           rx_data[p][b] = beat_data[p];
           if (b == 0) rx_tag[p] = beat_side[p];
+          if (mode == "side" && (b == 1 || b == 2) && beat_side[p] != '0)
+            fail($sformatf("port %0d side %h on beat %0d", p, beat_side[p], b));
           if (beat_last[p] != (b == BEATS - 1)) fail($sformatf("port %0d last on beat %0d", p, b));
           if (b == BEATS - 1) begin
             check_cell(p, rx_tag[p], rx_data[p], beat_side[p][31:0]);
@@ -368,6 +415,18 @@ module tb_output_buffer_pkt;
     #1;
     if (!reg_rsp.ready || reg_rsp.error) fail($sformatf("register %h did not answer", addr));
     data = reg_rsp.rdata;
+    reg_busy = 1'b0;
+  endtask
+
+  task automatic reg_write(input logic [15:0] addr);
+    wait (!reg_busy);
+    reg_busy = 1'b1;
+    @(posedge clk);
+    reg_req <= '{valid: 1'b1, write: 1'b1, addr: addr, wdata: '0};
+    @(posedge clk);
+    reg_req <= '0;
+    #1;
+    if (!reg_rsp.ready || reg_rsp.error) fail($sformatf("register %h did not take a write", addr));
     reg_busy = 1'b0;
   endtask
 
@@ -440,6 +499,49 @@ module tb_output_buffer_pkt;
     repeat (40) @(posedge clk);
   endtask
 
+  task automatic check_links();
+    for (int l = 0; l < L; l++) begin
+      expect_reg(REG_LINK + 16'(4 * l), expect_link[l], $sformatf("link errors link %0d", l));
+      expect_reg(REG_CRC + 16'(4 * l), 0, $sformatf("CRC drops link %0d", l));
+      if (seen_link_pulses[l] != expect_link[l]) begin
+        fail($sformatf(
+             "link %0d pulses %0d, expected %0d", l, seen_link_pulses[l], expect_link[l]));
+      end
+    end
+    expect_reg(REG_WRONG_OM, 0, "wrong OM drops");
+    if (seen_other_pulses != 0) begin
+      fail($sformatf("%0d pulses outside the link bits", seen_other_pulses));
+    end
+  endtask
+
+  // One side case on idle links: its own link error count and pulse, and the cell read back
+  // intact.
+  task automatic run_side_case(input side_case_t hit);
+    automatic int unsigned errors_before = errors;
+    automatic int unsigned waited = 0;
+    side_request = hit;
+    side_pending = 1'b1;
+    wait (!side_pending);
+    while ((left_in_queues() != 0 || left_with_ports() != 0) && waited < 50 * SLOT_CYCLES) begin
+      @(posedge clk);
+      waited++;
+    end
+    run_slots(2);
+    if (left_in_queues() != 0 || left_with_ports() != 0) fail("cell not read back");
+    check_links();
+    if (errors != errors_before) begin
+      fail($sformatf("side case link %0d beats %b bit %0d", hit.link, hit.beats, hit.bit_index));
+    end
+
+    // Clear so the next case starts from zero
+    for (int l = 0; l < L; l++) begin
+      reg_write(REG_LINK + 16'(4 * l));
+      reg_write(REG_CRC + 16'(4 * l));
+      expect_link[l] = 0;
+      seen_link_pulses[l] = 0;
+    end
+  endtask
+
   task automatic final_checks();
     logic [31:0] data;
     $display("rows %0d copies %0d descriptors %0d reads %0d releases %0d delivered %0d", sent_rows,
@@ -480,6 +582,10 @@ module tb_output_buffer_pkt;
     ctrl.ob_xoff_off = 12'd1500;
     ctrl.ob_port_xoff_on = 12'd1700;
     for (int a = 0; a < CAPACITY; a++) row_copies[a] = 0;
+    for (int l = 0; l < L; l++) begin
+      expect_link[l] = 0;
+      seen_link_pulses[l] = 0;
+    end
     for (int p = 0; p < N; p++) begin
       holding[p] = 1'b0;
       read_valid[p] = 1'b0;
@@ -590,6 +696,40 @@ module tb_output_buffer_pkt;
         if (desc_errors != injected_double) fail("descriptor errors differ from double flips");
         expect_reg(REG_ECC_DROP, dropped_reads, "ECC drops");
         expect_reg(REG_CORRECTED, injected_single, "ECC corrected");
+      end
+      "side": begin
+        // Side bits on beats 1 and 2, one case at a time on every link, then under load.
+        side_case_t cases[$];
+        int unsigned failed_cases = 0;
+        release_percent = 0;
+        draining = 1'b1;
+        for (int l = 0; l < L; l++) begin
+          for (int beats = 1; beats <= 3; beats++) begin
+            foreach (SIDE_BITS[s]) begin
+              cases.push_back('{link: l, beats: BEATS'(beats << 1), bit_index: SIDE_BITS[s]});
+            end
+          end
+        end
+        foreach (cases[c]) begin
+          automatic int unsigned errors_before = errors;
+          run_side_case(cases[c]);
+          if (errors != errors_before) failed_cases++;
+        end
+        $display("side cases %0d, failed %0d, side hits %0d", cases.size(), failed_cases,
+                 side_hits);
+
+        draining = 1'b0;
+        release_percent = 10;
+        side_percent = 20;
+        mcast_percent = 20;
+        sending = 1'b1;
+        watch_rows = 1'b1;
+        run_slots(slots);
+        settle();
+        final_checks();
+        check_links();
+        $display("side hits %0d", side_hits);
+        if (side_hits < 2000) fail("side run too thin");
       end
       default: fail($sformatf("unknown mode %s", mode));
     endcase
