@@ -139,9 +139,13 @@ module rsf_central_module
   logic [K-1:0][31:0] crc_tag;
   logic [K-1:0][31:0] crc_next;
   logic [K-1:0] link_error;
+  logic [K-1:0] side_error;
   logic [K-1:0] check_fail;  // valid with beat 3 in in_q
+  logic middle_beat;  // beat 1 or 2 in in_q
   logic [K-1:0] starts_cell;
   rsf_tag_t in_tag[K];
+
+  assign middle_beat = in_beat == 2'd1 || in_beat == 2'd2;
 
   for (genvar i = 0; i < K; i++) begin : g_check
     // The tag bytes enter the CRC ahead of the data, so beat 0 takes the tag step and then the
@@ -166,10 +170,11 @@ module rsf_central_module
     assign starts_cell[i] = in_beat == '0 && in_q[i].kind == LINK_CELL;
     assign check_fail[i] = cell_q[i]
         && (!tag_ok_q[i] || (crc_next[i] ^ CRC_INVERT) != in_q[i].side[31:0]);
+    assign side_error[i] = middle_beat && in_q[i].side != '0;
 
     always_comb begin
       unique case (in_q[i].kind)
-        LINK_CELL: link_error[i] = in_beat != '0 && !cell_q[i];
+        LINK_CELL: link_error[i] = (in_beat != '0 && !cell_q[i]) || side_error[i];
         LINK_IDLE: begin
           link_error[i] = in_q[i].data != IDLE_DATA || in_q[i].side != IDLE_SIDE
               || (in_beat != '0 && cell_q[i]);
@@ -207,6 +212,11 @@ module rsf_central_module
       if (route_valid_q[j]) begin
         out_d[j] = in_q[route_input_q[j]];
         input_routed[route_input_q[j]] = 1'b1;
+        // Clear the side of beats 1 and 2 so that a side error is counted at this input only and not
+        // again at the OM.
+        if (middle_beat && in_q[route_input_q[j]].kind == LINK_CELL) begin
+          out_d[j].side = '0;
+        end
         if (in_beat == LAST_BEAT && check_fail[route_input_q[j]]
             && in_q[route_input_q[j]].kind == LINK_CELL) begin
           out_d[j].side[31:0] = in_q[route_input_q[j]].side[31:0] ^ CRC_INVERT;
@@ -357,6 +367,8 @@ module rsf_central_module
     assert property (!$past(route_valid_q[j]) |-> out_q[j] == IDLE_BEAT);
     a_cell_only_on_route :
     assert property (out_q[j].kind == LINK_CELL |-> $past(route_valid_q[j]));
+    a_middle_side_zero :
+    assert property ($past(middle_beat) && out_q[j].kind == LINK_CELL |-> out_q[j].side == '0);
   end
 
   a_no_drop_and_route :

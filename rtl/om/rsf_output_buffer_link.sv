@@ -40,15 +40,17 @@ module rsf_output_buffer_link
   logic [ROW_W-1:0] rows_q[2*BEATS];
   logic [SIDE_W-1:0] stored_side;
   logic sync_q;  // the item in assembly is a sync marker
+  logic middle_beat;  // beat 1 or 2 in link_q
 
   assign beat = phase_i + 2'd1;
+  assign middle_beat = beat == 2'd1 || beat == 2'd2;
   assign buffer_index = (beat == '0) ? slot_parity_i : !slot_parity_i;
 
-  // Beats 1 and 2 carry no side on the link and none is checked, so they are stored as zero,
-  // except for the bit in beat 1 that tells the egress port the row holds a sync marker.
+  // Beats 1 and 2 must arrive with zero side, which the link monitor checks. They are stored with
+  // zero side whatever came, apart from the beat 1 bit that marks a sync marker for the egress port.
   always_comb begin
     stored_side = link_q.side;
-    if (beat == 2'd1 || beat == 2'd2) begin
+    if (middle_beat) begin
       stored_side = '0;
       stored_side[SIDE_SYNC_BIT] = beat == 2'd1 && sync_q;
     end
@@ -103,6 +105,7 @@ module rsf_output_buffer_link
   logic tag_ok_q;
   logic [31:0] crc_sent_q;
   logic link_error;
+  logic side_error;
   logic direct;
   logic sync_start;
   rsf_tag_t tag;
@@ -130,6 +133,9 @@ module rsf_output_buffer_link
   // link of that IM. A marker beat 0 with cell data is taken as a damaged cell, not as a marker.
   assign sync_start = link_q.kind == LINK_SYNC && link_q.data == IDLE_DATA && direct;
 
+  assign side_error = middle_beat && (link_q.kind == LINK_CELL || link_q.kind == LINK_SYNC)
+      && link_q.side != '0;
+
   always_comb begin
     unique case (link_q.kind)
       LINK_CELL: link_error = beat != '0 && !cell_q;
@@ -140,6 +146,7 @@ module rsf_output_buffer_link
       end
       default:   link_error = 1'b1;
     endcase
+    link_error |= side_error;
   end
 
   // ---------------------------------------------------------------- VERDICT
