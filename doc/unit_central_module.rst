@@ -35,7 +35,9 @@ A setup is good when its even parity over ``valid``, ``dest_om`` and
 from input i when i is the only input with a good setup naming j. Every other
 output carries the idle code (``LINK_IDLE``, ``IDLE_DATA``, ``IDLE_SIDE``) for
 the whole slot. A routed output carries the input's four beats unchanged,
-whatever their kind, apart from the CRC marking below.
+whatever their kind, with two exceptions. Beats 1 and 2 of kind ``LINK_CELL``
+leave with zero side (see "Link monitor"), and beat 3 of a cell can have its
+CRC inverted (see "Cell checks").
 
 Each input whose beat 0 is a cell beat is counted once per slot:
 
@@ -77,12 +79,24 @@ inversion is applied only to a beat 3 of kind ``LINK_CELL``.
 Link monitor
 ------------
 
-A beat on an input is a link error when its kind is neither ``LINK_IDLE`` nor
-``LINK_CELL``, when an idle beat does not carry ``IDLE_DATA`` and
-``IDLE_SIDE``, when beat 1, 2 or 3 is an idle inside a cell, or when beat 1, 2
-or 3 is a cell beat after an idle beat 0. Each error counts once in that
-input's ``LINK_ERRORS`` counter and pulses its link bit on ``err_o``. A dead
-link shows errors on most beats, so the fault manager sees it within a slot.
+A beat on an input is a link error in any of these cases:
+
+- its kind is neither ``LINK_IDLE`` nor ``LINK_CELL``
+- it is an idle beat without ``IDLE_DATA`` and ``IDLE_SIDE``
+- beat 1, 2 or 3 is an idle inside a cell
+- beat 1, 2 or 3 is a cell beat after an idle beat 0
+- beat 1 or 2 is a cell beat with a nonzero ``side``
+
+A beat that matches several cases is one error. Each error counts once in
+that input's ``LINK_ERRORS`` counter and pulses its link bit on ``err_o``. A
+dead link shows errors on most beats, so the fault manager sees it within a
+slot.
+
+Link errors do not change the cell checks or the route. The CRC covers the
+tag and the data only, and a cell with a bad side on beat 1 or 2 and a good
+CRC is forwarded as good. We send beats 1 and 2 of every forwarded cell with
+zero side. The error is then charged to the input link it hit, and the OM
+does not count it again on the CM output link.
 
 Out of service
 --------------

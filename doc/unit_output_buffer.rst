@@ -163,18 +163,26 @@ it is broken when a later beat is not a ``LINK_SYNC`` beat with
 a unicast cell, so it keeps its place behind the cells of its flow. It takes a
 row from its write to its read, which the headroom allows for, because a
 direct link carries a marker only in a slot without a cell. The link module
-stores beats 1 and 2 with a zero side, since the links carry none there, and
-sets bit ``SIDE_SYNC_BIT`` of beat 1 for a marker. The egress port takes the
-marker from that bit and sends nothing for it.
+stores beats 1 and 2 with a zero side whatever arrived, and sets bit
+``SIDE_SYNC_BIT`` of beat 1 for a marker. The egress port takes the marker
+from that bit and sends nothing for it.
 
-A beat is a link error when its kind is ``LINK_CELL`` at beat 1, 2 or 3
-outside a cell, ``LINK_SYNC`` without ``IDLE_DATA``, on a CM link, or at beat
-1, 2 or 3 outside a marker, ``LINK_IDLE`` without ``IDLE_DATA`` and
-``IDLE_SIDE`` or at beat 1, 2 or 3 inside a cell or marker, or any other
-kind. Link errors are counted per link and pulsed on ``err_o``. They do not
-change the verdict rules above. A ``LINK_SYNC`` beat 0 that carries cell data
-(a cell beat with its kind bit flipped) starts no marker, so such a cell is
-lost with link errors only, as before.
+A beat is a link error in any of these cases:
+
+- ``LINK_CELL`` at beat 1, 2 or 3 outside a cell
+- ``LINK_SYNC`` without ``IDLE_DATA``, on a CM link, or at beat 1, 2 or 3
+  outside a marker
+- ``LINK_IDLE`` without ``IDLE_DATA`` and ``IDLE_SIDE``, or at beat 1, 2 or 3
+  inside a cell or marker
+- ``LINK_CELL`` or ``LINK_SYNC`` at beat 1 or 2 with a nonzero ``side``
+- any other kind
+
+A beat that matches several cases is one error. Link errors are counted per
+link and pulsed on ``err_o``. They do not change the verdict rules above. The
+CRC covers the tag and the data only, and a cell or marker whose only fault is
+a nonzero side on beat 1 or 2 is still good. A ``LINK_SYNC`` beat 0 that
+carries cell data (a cell beat with its kind bit flipped) starts no marker, so
+such a cell is lost with link errors only, as before.
 
 Write placement
 ---------------
