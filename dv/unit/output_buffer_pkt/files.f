@@ -28,5 +28,12 @@ formal/rsf_output_buffer_refs_sva.sv
 formal/rsf_output_buffer_queue_sva.sv
 formal/rsf_output_buffer_request_sva.sv
 formal/rsf_output_buffer_sva.sv
+formal/rsf_output_buffer_free_contract.sv
+formal/rsf_output_buffer_queue_contract.sv
+formal/rsf_output_buffer_refs_contract.sv
+formal/rsf_output_buffer_plan_contract.sv
+formal/rsf_output_buffer_desc_contract.sv
+formal/rsf_output_buffer_write_contract.sv
+formal/rsf_output_buffer_conservation_sva.sv
 dv/unit/output_buffer_pkt/tb_output_buffer_pkt.sv
 dv/unit/output_buffer/cell_crc.c
