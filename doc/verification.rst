@@ -1607,13 +1607,47 @@ contracts of the free list, reference counts and read plan are proved on
 their blocks. The queue and placement contracts are bounded, and the
 descriptor block has no proof of its own, so the ownership proof rests on
 those three as assumptions. The capacity sum is bounded at 12 cycles. The
-contracts are bound as assertions into the cell output-buffer testbench
-(``dv/unit/output_buffer``), and all 13 of its runs pass with them. They are
-not yet bound into the packet output-buffer testbench or the top-level
-suites: the first top-level build with them stopped every run on the read
-plan's phase contract, because the buffer's phase jumps once after its reset
-gate releases, which the contract now allows but which has not been rebuilt
-and run at the top level.
+contracts are bound as assertions into both output-buffer testbenches and
+both top-level testbenches, so every OM of a top-level run checks them. The
+cell top also reads the two descriptor blocks of the packet build, which it
+never instantiates, because the conservation checker names their contracts
+in a branch that the cell build does not elaborate. All 13 runs of
+``dv/unit/output_buffer``, all 7 of ``dv/unit/output_buffer_pkt``, the 118
+of ``make top-layout`` and the 29 of ``make top-pkt-layout`` pass with them,
+and no contract fired. The full builds (``make top``, ``make top-pkt``) read
+the same file lists but have not been run with the contracts.
+
+The contracts add about a sixth to the generated C++ of each layout top and
+leave its build time within the noise of a shared machine. The cell build
+peaks at 4.5 GB with and without them. They slow the simulation by about a
+tenth, which shows only when both binaries run side by side, one run each on
+one core, because the load of the machine changed more than that between
+whole suites. Times are wall time on two cores with CPU time in parentheses.
+
+.. list-table::
+   :header-rows: 1
+
+   * - measure
+     - without
+     - with
+   * - ``make build/top_layout/Vtb_rsf_fabric``
+     - 350 s (454 s)
+     - 351 s (396 s)
+   * - ``make build/top_pkt_layout/Vtb_rsf_fabric_pkt``
+     - 357 s (370 s)
+     - 417 s (370 s)
+   * - ``make top-layout``
+     - 368 s (416 s)
+     - 352 s (390 s)
+   * - ``make top-pkt-layout``
+     - 63 s (69 s)
+     - 75 s (74 s)
+   * - ``mcast_stamp_wrap`` of ``make top-layout``, side by side
+     - 128 s (87 s)
+     - 137 s (97 s)
+   * - ``make top-pkt-layout`` one run at a time, side by side
+     - 92 s (61 s)
+     - 97 s (68 s)
 
 The input-buffer proof cuts only the bank RAMs. The ports, the admission
 pulses, the write hold, the mask and the slot plan are free, except that a
