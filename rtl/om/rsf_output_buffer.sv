@@ -373,6 +373,7 @@ module rsf_output_buffer
   start_t [G-1:0][BANKS_PER_GROUP-1:1] history_q;
   logic [G-1:0] write_start;
   logic [G-1:0][ROW_W-1:0] row_flip;  // error injection into bank 0
+  logic [BANKS_PER_GROUP-1:1] parity_q;  // slot parity of the starts in history_q
 
   always_comb begin
     for (int g = 0; g < G; g++) begin
@@ -402,23 +403,33 @@ module rsf_output_buffer
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       history_q <= '0;
+      parity_q  <= '0;
     end else begin
       for (int g = 0; g < G; g++) begin
         history_q[g][1] <= start[g];
         for (int b = 2; b < BANKS_PER_GROUP; b++) history_q[g][b] <= history_q[g][b-1];
       end
+      parity_q[1] <= slot_parity;
+      for (int b = 2; b < BANKS_PER_GROUP; b++) parity_q[b] <= parity_q[b-1];
     end
   end
 
-  // Each bank takes one beat of one link. The beat is sliced out of every link before the link
-  // select, because selecting whole links first left synthesis with 32 selects of eight rows
-  // each, most of them thrown away.
-  logic [ROW_W-1:0] beat_rows[2*BEATS][LINK_SLOTS];
+  // Bank b only ever writes beat b, and every write start reads the buffer of the slot parity in
+  // its start cycle, the same for all groups. The buffer is therefore picked once per beat and
+  // link from a delayed copy of the parity, and each bank only selects the link.
+  localparam int unsigned LINK_IW = (L > 1) ? $clog2(L) : 1;
+  localparam int unsigned LINK_PICKS = 2 ** LINK_IW;
+
+  logic [BANKS_PER_GROUP-1:0] beat_parity;
+  logic [ROW_W-1:0] window_rows[BANKS_PER_GROUP][LINK_PICKS];  // numbers past L stay zero
+
+  assign beat_parity = {parity_q, slot_parity};
 
   always_comb begin
-    for (int l = 0; l < LINK_SLOTS; l++) begin
-      for (int r = 0; r < 2 * BEATS; r++) begin
-        beat_rows[r][l] = link_rows[l][r];
+    for (int b = 0; b < BANKS_PER_GROUP; b++) begin
+      for (int l = 0; l < LINK_PICKS; l++) begin
+        window_rows[b][l] = '0;
+        if (l < L) window_rows[b][l] = beat_parity[b] ? link_rows[l][BEATS+b] : link_rows[l][b];
       end
     end
   end
@@ -435,8 +446,8 @@ module rsf_output_buffer
         assign access = history_q[g][b];
       end
 
-      assign unused_access = access.cls;
-      assign write_row = access.buffer ? beat_rows[BEATS+b][access.link] : beat_rows[b][access.link];
+      assign unused_access = ^{access.cls, access.buffer};
+      assign write_row = window_rows[b][access.link[LINK_IW-1:0]];
 
       rsf_ram_sp #(
           .WIDTH(ROW_W),
@@ -730,6 +741,18 @@ module rsf_output_buffer
     assert property (read_start[g] |-> !place_write[phase_q][g]);
     a_row_for_write :
     assert property (write_start[g] |-> row_available[g]);
+  end
+
+  // A bank write takes the buffer of its start parity, from a link that exists.
+  for (genvar g = 0; g < G; g++) begin : g_bank_checks
+    for (genvar b = 0; b < BANKS_PER_GROUP; b++) begin : g_bank
+      a_write_buffer :
+      assert property (g_group[g].g_bank[b].access.valid && g_group[g].g_bank[b].access.write
+          |-> g_group[g].g_bank[b].access.buffer == beat_parity[b]);
+      a_write_link :
+      assert property (g_group[g].g_bank[b].access.valid && g_group[g].g_bank[b].access.write
+          |-> 32'(g_group[g].g_bank[b].access.link) < L);
+    end
   end
 
   // No link brings two cells in one slot, so no link is written twice in a window.

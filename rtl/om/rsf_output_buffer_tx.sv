@@ -160,10 +160,28 @@ module rsf_output_buffer_tx
   assign corrected_o = 2'(corrected_q[0]) + 2'(corrected_q[1]);
 
   // ---------------------------------------------------------------- STORE
-  always_ff @(posedge clk_i) begin
+  // The write enables are decoded per entry, so every entry has one lane select and a hold. Two
+  // indexed writes into the whole store elaborate as six selects per stored bit.
+  logic [BEAT_LANES-1:0][TX_CELLS-1:0][BEATS-1:0] lane_hit;
+
+  always_comb begin
     for (int lane = 0; lane < BEAT_LANES; lane++) begin
-      if (lane_valid_q[lane]) begin
-        store_q[lane_slot_q[lane]][lane_beat_q[lane]] <= lane_row[lane];
+      for (int slot = 0; slot < TX_CELLS; slot++) begin
+        for (int beat = 0; beat < BEATS; beat++) begin
+          lane_hit[lane][slot][beat] = lane_valid_q[lane] && 32'(lane_slot_q[lane]) == slot
+              && 32'(lane_beat_q[lane]) == beat;
+        end
+      end
+    end
+  end
+
+  // Lane 1 is applied last, as an indexed write after lane 0 would be.
+  always_ff @(posedge clk_i) begin
+    for (int slot = 0; slot < TX_CELLS; slot++) begin
+      for (int beat = 0; beat < BEATS; beat++) begin
+        if (lane_hit[0][slot][beat] || lane_hit[1][slot][beat]) begin
+          store_q[slot][beat] <= lane_hit[1][slot][beat] ? lane_row[1] : lane_row[0];
+        end
       end
     end
   end
