@@ -42,8 +42,8 @@ refs: read_slang -D SYNTHESIS rsf_pkg.sv rsf_ram_1r1w.sv rsf_output_buffer_refs.
 refs: chformal -assert2assume */c:u_dut.u_refs_contract.*a_takes_*
 plan: read_slang -D SYNTHESIS rsf_pkg.sv rsf_ram_1r1w.sv rsf_secded_enc.sv rsf_secded_dec.sv rsf_output_buffer_desc.sv rsf_output_buffer_desc_plan.sv rsf_output_buffer_read_plan.sv rsf_output_buffer_request_sva.sv rsf_output_buffer_plan_contract.sv rsf_output_buffer_plan_contract_fv.sv --top rsf_output_buffer_plan_contract_fv
 plan: chformal -assert2assume */c:u_dut.u_plan_contract.*a_takes_*
-cell_build: read_slang -D SYNTHESIS rsf_pkg.sv rsf_ram_1r1w.sv rsf_counter.sv rsf_reg_window.sv rsf_ram_sp.sv rsf_output_buffer_link.sv rsf_output_buffer_free_list.sv rsf_output_buffer_queue.sv rsf_output_buffer_place.sv rsf_output_buffer_read_plan.sv rsf_output_buffer_occupancy.sv rsf_output_buffer_refs.sv rsf_output_buffer_order.sv rsf_secded_enc.sv rsf_secded_dec.sv rsf_output_buffer_desc.sv rsf_output_buffer_desc_plan.sv rsf_ram_inject.sv rsf_output_buffer_inject.sv rsf_output_buffer_regs.sv rsf_output_buffer_tx.sv rsf_output_buffer_input.sv rsf_output_buffer_events.sv rsf_output_buffer.sv rsf_slot_timer.sv rsf_output_buffer_free_contract.sv rsf_output_buffer_queue_contract.sv rsf_output_buffer_refs_contract.sv rsf_output_buffer_plan_contract.sv rsf_output_buffer_desc_contract.sv rsf_output_buffer_write_contract.sv rsf_output_buffer_conservation_sva.sv rsf_output_buffer_contract_fv.sv --top rsf_output_buffer_contract_fv
-packet: read_slang -D SYNTHESIS rsf_pkg.sv rsf_ram_1r1w.sv rsf_counter.sv rsf_reg_window.sv rsf_ram_sp.sv rsf_output_buffer_link.sv rsf_output_buffer_free_list.sv rsf_output_buffer_queue.sv rsf_output_buffer_place.sv rsf_output_buffer_read_plan.sv rsf_output_buffer_occupancy.sv rsf_output_buffer_refs.sv rsf_output_buffer_order.sv rsf_secded_enc.sv rsf_secded_dec.sv rsf_output_buffer_desc.sv rsf_output_buffer_desc_plan.sv rsf_ram_inject.sv rsf_output_buffer_inject.sv rsf_output_buffer_regs.sv rsf_output_buffer_tx.sv rsf_output_buffer_input.sv rsf_output_buffer_events.sv rsf_output_buffer.sv rsf_slot_timer.sv rsf_output_buffer_free_contract.sv rsf_output_buffer_queue_contract.sv rsf_output_buffer_refs_contract.sv rsf_output_buffer_plan_contract.sv rsf_output_buffer_desc_contract.sv rsf_output_buffer_write_contract.sv rsf_output_buffer_conservation_sva.sv rsf_output_buffer_contract_fv.sv -G PACKET=1 --top rsf_output_buffer_contract_fv
+cell_build: read_slang -D SYNTHESIS rsf_pkg.sv rsf_ram_1r1w.sv rsf_counter.sv rsf_reg_window.sv rsf_ram_sp.sv rsf_output_buffer_link.sv rsf_output_buffer_free_list.sv rsf_output_buffer_queue.sv rsf_output_buffer_place.sv rsf_output_buffer_read_plan.sv rsf_output_buffer_occupancy.sv rsf_output_buffer_refs.sv rsf_output_buffer_order.sv rsf_secded_enc.sv rsf_secded_dec.sv rsf_output_buffer_desc.sv rsf_output_buffer_desc_plan.sv rsf_ram_inject.sv rsf_output_buffer_inject.sv rsf_output_buffer_regs.sv rsf_output_buffer_tx.sv rsf_output_buffer_input.sv rsf_output_buffer_events.sv rsf_output_buffer_write_rows.sv rsf_output_buffer.sv rsf_slot_timer.sv rsf_output_buffer_free_contract.sv rsf_output_buffer_queue_contract.sv rsf_output_buffer_refs_contract.sv rsf_output_buffer_plan_contract.sv rsf_output_buffer_desc_contract.sv rsf_output_buffer_write_contract.sv rsf_output_buffer_conservation_sva.sv rsf_output_buffer_contract_fv.sv --top rsf_output_buffer_contract_fv
+packet: read_slang -D SYNTHESIS rsf_pkg.sv rsf_ram_1r1w.sv rsf_counter.sv rsf_reg_window.sv rsf_ram_sp.sv rsf_output_buffer_link.sv rsf_output_buffer_free_list.sv rsf_output_buffer_queue.sv rsf_output_buffer_place.sv rsf_output_buffer_read_plan.sv rsf_output_buffer_occupancy.sv rsf_output_buffer_refs.sv rsf_output_buffer_order.sv rsf_secded_enc.sv rsf_secded_dec.sv rsf_output_buffer_desc.sv rsf_output_buffer_desc_plan.sv rsf_ram_inject.sv rsf_output_buffer_inject.sv rsf_output_buffer_regs.sv rsf_output_buffer_tx.sv rsf_output_buffer_input.sv rsf_output_buffer_events.sv rsf_output_buffer_write_rows.sv rsf_output_buffer.sv rsf_slot_timer.sv rsf_output_buffer_free_contract.sv rsf_output_buffer_queue_contract.sv rsf_output_buffer_refs_contract.sv rsf_output_buffer_plan_contract.sv rsf_output_buffer_desc_contract.sv rsf_output_buffer_write_contract.sv rsf_output_buffer_conservation_sva.sv rsf_output_buffer_contract_fv.sv -G PACKET=1 --top rsf_output_buffer_contract_fv
 place: chformal -assert2assume */c:*a_gives_* */c:u_dut.u_write_contract.* %d
 place: chformal -assert -remove */c:*a_takes_* */c:*a_one_owner */c:*a_conservation */c:*a_extra_copies
 placement_cut: chformal -assert2assume */c:*a_gives_*
@@ -90,6 +90,7 @@ packet: cut/rsf_output_buffer_desc_plan.sv
 cut/rsf_output_buffer_tx.sv
 ../rtl/om/rsf_output_buffer_input.sv
 ../rtl/om/rsf_output_buffer_events.sv
+../rtl/om/rsf_output_buffer_write_rows.sv
 ../rtl/om/rsf_output_buffer.sv
 ../rtl/top/rsf_slot_timer.sv
 rsf_free_list_sva.sv

@@ -47,6 +47,7 @@ rtl/om/rsf_output_buffer_desc.sv
 rtl/om/rsf_output_buffer_desc_plan.sv
 rtl/om/rsf_output_buffer_input.sv
 rtl/om/rsf_output_buffer_events.sv
+rtl/om/rsf_output_buffer_write_rows.sv
 rtl/om/rsf_output_buffer.sv
 rtl/om/rsf_output_module.sv
 rtl/top/rsf_slot_timer.sv

@@ -373,7 +373,6 @@ module rsf_output_buffer
   start_t [G-1:0][BANKS_PER_GROUP-1:1] history_q;
   logic [G-1:0] write_start;
   logic [G-1:0][ROW_W-1:0] row_flip;  // error injection into bank 0
-  logic [BANKS_PER_GROUP-1:1] parity_q;  // slot parity of the starts in history_q
 
   always_comb begin
     for (int g = 0; g < G; g++) begin
@@ -403,42 +402,33 @@ module rsf_output_buffer
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       history_q <= '0;
-      parity_q  <= '0;
     end else begin
       for (int g = 0; g < G; g++) begin
         history_q[g][1] <= start[g];
         for (int b = 2; b < BANKS_PER_GROUP; b++) history_q[g][b] <= history_q[g][b-1];
       end
-      parity_q[1] <= slot_parity;
-      for (int b = 2; b < BANKS_PER_GROUP; b++) parity_q[b] <= parity_q[b-1];
     end
   end
 
-  // Bank b only ever writes beat b, and every write start reads the buffer of the slot parity in
-  // its start cycle, the same for all groups. The buffer is therefore picked once per beat and
-  // link from a delayed copy of the parity, and each bank only selects the link.
-  localparam int unsigned LINK_IW = (L > 1) ? $clog2(L) : 1;
-  localparam int unsigned LINK_PICKS = 2 ** LINK_IW;
+  // Write row of every bank
+  logic [LINK_W-1:0] bank_link[BANKS];
+  logic [ROW_W-1:0] bank_write_row[BANKS];
 
-  logic [BANKS_PER_GROUP-1:0] beat_parity;
-  logic [ROW_W-1:0] window_rows[BANKS_PER_GROUP][LINK_PICKS];  // numbers past L stay zero
-
-  assign beat_parity = {parity_q, slot_parity};
-
-  always_comb begin
-    for (int b = 0; b < BANKS_PER_GROUP; b++) begin
-      for (int l = 0; l < LINK_PICKS; l++) begin
-        window_rows[b][l] = '0;
-        if (l < L) window_rows[b][l] = beat_parity[b] ? link_rows[l][BEATS+b] : link_rows[l][b];
-      end
-    end
-  end
+  rsf_output_buffer_write_rows #(
+      .CFG(CFG)
+  ) u_write_rows (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .slot_parity_i(slot_parity),
+      .link_rows_i  (link_rows),
+      .bank_link_i  (bank_link),
+      .write_row_o  (bank_write_row)
+  );
 
   for (genvar g = 0; g < G; g++) begin : g_group
     for (genvar b = 0; b < BANKS_PER_GROUP; b++) begin : g_bank
-      start_t             access;
-      logic               unused_access;
-      logic   [ROW_W-1:0] write_row;
+      start_t access;
+      logic   unused_access;
 
       if (b == 0) begin : g_first
         assign access = start[g];
@@ -447,7 +437,7 @@ module rsf_output_buffer
       end
 
       assign unused_access = ^{access.cls, access.buffer};
-      assign write_row = window_rows[b][access.link[LINK_IW-1:0]];
+      assign bank_link[g*BANKS_PER_GROUP+b] = access.link;
 
       rsf_ram_sp #(
           .WIDTH(ROW_W),
@@ -457,7 +447,7 @@ module rsf_output_buffer
           .req_i  (access.valid),
           .we_i   (access.write),
           .addr_i (access.row),
-          .wdata_i(write_row ^ ((b == 0) ? row_flip[g] : '0)),
+          .wdata_i(bank_write_row[g*BANKS_PER_GROUP+b] ^ ((b == 0) ? row_flip[g] : '0)),
           .rdata_o(bank_word[g*BANKS_PER_GROUP+b])
       );
 
@@ -743,15 +733,24 @@ module rsf_output_buffer
     assert property (write_start[g] |-> row_available[g]);
   end
 
-  // A bank write takes the buffer of its start parity, from a link that exists.
+  // A bank write takes the buffer of the slot parity at its start, from a link that exists,
+  // because the write rows pick the buffer by beat and fold the link select to L.
   for (genvar g = 0; g < G; g++) begin : g_bank_checks
     for (genvar b = 0; b < BANKS_PER_GROUP; b++) begin : g_bank
-      a_write_buffer :
-      assert property (g_group[g].g_bank[b].access.valid && g_group[g].g_bank[b].access.write
-          |-> g_group[g].g_bank[b].access.buffer == beat_parity[b]);
+      logic write;
+
+      assign write = g_group[g].g_bank[b].access.valid && g_group[g].g_bank[b].access.write;
+
+      if (b == 0) begin : g_now
+        a_write_buffer :
+        assert property (write |-> g_group[g].g_bank[b].access.buffer == slot_parity);
+      end else begin : g_past
+        a_write_buffer :
+        assert property (write |-> g_group[g].g_bank[b].access.buffer == $past(slot_parity, b));
+      end
+
       a_write_link :
-      assert property (g_group[g].g_bank[b].access.valid && g_group[g].g_bank[b].access.write
-          |-> 32'(g_group[g].g_bank[b].access.link) < L);
+      assert property (write |-> 32'(g_group[g].g_bank[b].access.link) < L);
     end
   end
 

@@ -22,6 +22,7 @@ rtl/om/rsf_output_buffer_desc.sv
 rtl/om/rsf_output_buffer_desc_plan.sv
 rtl/om/rsf_output_buffer_input.sv
 rtl/om/rsf_output_buffer_events.sv
+rtl/om/rsf_output_buffer_write_rows.sv
 rtl/om/rsf_output_buffer.sv
 formal/rsf_free_list_sva.sv
 formal/rsf_output_buffer_refs_sva.sv
