@@ -67,42 +67,33 @@ module rsf_output_buffer_tx
   assign cells_o = cells_q;
 
   // ---------------------------------------------------------------- LANES
-  // Two reads of one port can overlap by up to three cycles, so a cycle can bring two beats.
-  // The lanes are picked from the bank accesses and registered, so the words they select come
-  // out of the banks a cycle later through a one-hot AND-OR, and the pick stays off the
-  // decoder path.
-  localparam int unsigned BEAT_LANES = 2;
+  // Two reads of one port can overlap by up to three cycles, so a cycle can bring two beats. A
+  // port starts at most one read a slot, so the overlapping reads started in different cycles
+  // and bring different beats. There is one lane per beat, which only selects among the groups,
+  // and each stored beat has a single lane. The lanes are picked from the bank accesses and
+  // registered, so the words they select come out of the banks a cycle later through a one-hot
+  // AND-OR, and the pick stays off the decoder path.
+  localparam int unsigned G = CFG.ports_per_module;
+  localparam int unsigned BEAT_LANES = BANKS_PER_GROUP;
 
   logic [BANKS-1:0] mine;
-  logic [BEAT_LANES-1:0] pick_valid;
-  logic [BEAT_LANES-1:0][BANKS-1:0] pick_select;
+  logic [BEAT_LANES-1:0][G-1:0] pick_select;
   logic [BEAT_LANES-1:0][TX_W-1:0] pick_slot;
-  logic [BEAT_LANES-1:0][1:0] pick_beat;
   logic [BEAT_LANES-1:0] lane_valid_q;
-  logic [BEAT_LANES-1:0][BANKS-1:0] lane_select_q;
+  logic [BEAT_LANES-1:0][G-1:0] lane_select_q;
   logic [BEAT_LANES-1:0][TX_W-1:0] lane_slot_q;
-  logic [BEAT_LANES-1:0][1:0] lane_beat_q;
 
   for (genvar b = 0; b < BANKS; b++) begin : g_mine
     assign mine[b] = bank_valid_i[b] && 32'(bank_port_i[b]) == PORT;
   end
 
-  // Each lane takes the lowest bank left.
   always_comb begin
-    logic [BANKS-1:0] left;
-    left = mine;
-    for (int lane = 0; lane < BEAT_LANES; lane++) begin
-      pick_valid[lane]  = left != '0;
-      pick_select[lane] = left & (~left + BANKS'(1));
-      pick_slot[lane]   = '0;
-      pick_beat[lane]   = '0;
-      for (int b = 0; b < BANKS; b++) begin
-        if (pick_select[lane][b]) begin
-          pick_slot[lane] |= bank_slot_i[b];
-          pick_beat[lane] |= 2'(b % BANKS_PER_GROUP);
-        end
+    for (int beat = 0; beat < BEAT_LANES; beat++) begin
+      pick_slot[beat] = '0;
+      for (int g = 0; g < G; g++) begin
+        pick_select[beat][g] = mine[g*BANKS_PER_GROUP+beat];
+        if (pick_select[beat][g]) pick_slot[beat] |= bank_slot_i[g*BANKS_PER_GROUP+beat];
       end
-      left &= ~pick_select[lane];
     end
   end
 
@@ -111,12 +102,12 @@ module rsf_output_buffer_tx
       lane_valid_q  <= '0;
       lane_select_q <= '0;
       lane_slot_q   <= '0;
-      lane_beat_q   <= '0;
     end else begin
-      lane_valid_q  <= pick_valid;
+      for (int beat = 0; beat < BEAT_LANES; beat++) begin
+        lane_valid_q[beat] <= pick_select[beat] != '0;
+      end
       lane_select_q <= pick_select;
       lane_slot_q   <= pick_slot;
-      lane_beat_q   <= pick_beat;
     end
   end
 
@@ -128,13 +119,13 @@ module rsf_output_buffer_tx
   logic [BEAT_LANES-1:0] lane_double;
   logic [BEAT_LANES-1:0] corrected_q;
 
-  for (genvar lane = 0; lane < BEAT_LANES; lane++) begin : g_lane
+  for (genvar beat = 0; beat < BEAT_LANES; beat++) begin : g_lane
     logic [ROW_W-1:0] word;
 
     always_comb begin
       word = '0;
-      for (int b = 0; b < BANKS; b++) begin
-        word |= bank_word_i[b] & {ROW_W{lane_select_q[lane][b]}};
+      for (int g = 0; g < G; g++) begin
+        word |= bank_word_i[g*BANKS_PER_GROUP+beat] & {ROW_W{lane_select_q[beat][g]}};
       end
     end
 
@@ -143,9 +134,9 @@ module rsf_output_buffer_tx
     ) u_decode (
         .data_i  (word[ROW_DATA_W-1:0]),
         .check_i (word[ROW_W-1:ROW_DATA_W]),
-        .data_o  (lane_row[lane]),
-        .single_o(lane_single[lane]),
-        .double_o(lane_double[lane])
+        .data_o  (lane_row[beat]),
+        .single_o(lane_single[beat]),
+        .double_o(lane_double[beat])
     );
   end
 
@@ -157,30 +148,18 @@ module rsf_output_buffer_tx
     end
   end
 
-  assign corrected_o = 2'(corrected_q[0]) + 2'(corrected_q[1]);
-
-  // ---------------------------------------------------------------- STORE
-  // The write enables are decoded per entry, so every entry has one lane select and a hold. Two
-  // indexed writes into the whole store elaborate as six selects per stored bit.
-  logic [BEAT_LANES-1:0][TX_CELLS-1:0][BEATS-1:0] lane_hit;
-
+  // At most two lanes carry a beat, so the sum fits.
   always_comb begin
-    for (int lane = 0; lane < BEAT_LANES; lane++) begin
-      for (int slot = 0; slot < TX_CELLS; slot++) begin
-        for (int beat = 0; beat < BEATS; beat++) begin
-          lane_hit[lane][slot][beat] = lane_valid_q[lane] && 32'(lane_slot_q[lane]) == slot
-              && 32'(lane_beat_q[lane]) == beat;
-        end
-      end
-    end
+    corrected_o = '0;
+    for (int beat = 0; beat < BEAT_LANES; beat++) corrected_o += 2'(corrected_q[beat]);
   end
 
-  // Lane 1 is applied last, as an indexed write after lane 0 would be.
+  // ---------------------------------------------------------------- STORE
   always_ff @(posedge clk_i) begin
     for (int slot = 0; slot < TX_CELLS; slot++) begin
-      for (int beat = 0; beat < BEATS; beat++) begin
-        if (lane_hit[0][slot][beat] || lane_hit[1][slot][beat]) begin
-          store_q[slot][beat] <= lane_hit[1][slot][beat] ? lane_row[1] : lane_row[0];
+      for (int beat = 0; beat < BEAT_LANES; beat++) begin
+        if (lane_valid_q[beat] && 32'(lane_slot_q[beat]) == slot) begin
+          store_q[slot][beat] <= lane_row[beat];
         end
       end
     end
@@ -196,16 +175,16 @@ module rsf_output_buffer_tx
       beat_q    <= '0;
       cells_q   <= '0;
     end else begin
-      for (int lane = 0; lane < BEAT_LANES; lane++) begin
-        if (lane_valid_q[lane]) begin
+      for (int beat = 0; beat < BEAT_LANES; beat++) begin
+        if (lane_valid_q[beat]) begin
           logic [TX_W-1:0] slot;
-          slot = lane_slot_q[lane];
-          if (lane_double[lane]) begin
+          slot = lane_slot_q[beat];
+          if (lane_double[beat]) begin
             bad_q[slot] <= 1'b1;
           end
           // Beat 3 is the last of a read, so it settles the cell.
-          if (lane_beat_q[lane] == LAST_BEAT) begin
-            state_q[slot] <= (bad_q[slot] || lane_double[lane]) ? SLOT_DROP : SLOT_READY;
+          if (2'(beat) == LAST_BEAT) begin
+            state_q[slot] <= (bad_q[slot] || lane_double[beat]) ? SLOT_DROP : SLOT_READY;
           end
         end
       end
@@ -234,14 +213,16 @@ module rsf_output_buffer_tx
   assert property (reserve_i |-> room_o);
   a_cells_bound :
   assert property (32'(cells_q) <= TX_CELLS);
-  for (genvar lane = 0; lane < BEAT_LANES; lane++) begin : g_lane_checks
+  for (genvar beat = 0; beat < BEAT_LANES; beat++) begin : g_lane_checks
     a_beat_to_reserved :
-    assert property (lane_valid_q[lane] |-> state_q[lane_slot_q[lane]] == SLOT_RESERVED);
+    assert property (lane_valid_q[beat] |-> state_q[lane_slot_q[beat]] == SLOT_RESERVED);
     a_one_bank_a_lane :
-    assert property ($onehot0(lane_select_q[lane]) && lane_valid_q[lane] == |lane_select_q[lane]);
+    assert property ($onehot0(pick_select[beat]));
   end
   a_two_beats_at_most :
   assert property ($countones(mine) <= 2);
+  a_two_lanes_at_most :
+  assert property ($countones(lane_valid_q) <= 2);
   a_beat_held :
   assert property (beat_valid_o && !beat_ready_i |=> beat_valid_o && $stable(
       beat_data_o
