@@ -57,6 +57,8 @@ The RTL is split by job:
      - one queue of pages, with its page RAM and page free list
    * - ``rsf_output_buffer_tx``
      - transmit FIFO of one port, SECDED decode, egress handshake
+   * - ``rsf_output_buffer_write_rows``
+     - the write row of every bank, beat by parity and then link
    * - ``rsf_output_module``
      - OM wrapper and register decode
 
@@ -70,6 +72,14 @@ the SECDED check bits above. Bank 0 therefore holds the tag and bank 3 the CRC
 in its low sideband word, as they came on the link. An access started in cycle
 t uses bank b in cycle t + b, so a group takes one start per cycle, read or
 write.
+
+The write rows of all banks come from ``rsf_output_buffer_write_rows``. Bank b
+only ever writes beat b, and every write reads the link buffer of the slot
+parity in its start cycle, which is the same in every group. The module
+therefore picks the buffer once per beat and link, from the parity delayed by
+b cycles, and each bank selects only among the L links. Selecting both buffer
+and link in every bank made up almost all of the logic of
+``rsf_output_buffer`` itself.
 
 Slot timing
 -----------
@@ -318,7 +328,11 @@ flags registered after the decoder, so ``ECC_CORRECTED`` and ``err_o`` bit 15
 follow the decode by one cycle. The decoder and the count do not fit into one
 cycle behind the bank read. Each FIFO picks its beats from the bank accesses
 of its port one cycle ahead of the words, so only the word select and the
-decoder remain between the bank read and the FIFO. Beats go to the egress
+decoder remain between the bank read and the FIFO. A port starts at most one
+read a slot, so two overlapping reads of a port never bring the same beat in
+one cycle. Each FIFO therefore has one lane and one decoder per beat. A lane
+selects only among the n banks of its beat, and each stored beat is written
+from its own lane alone. Beats go to the egress
 port on ``beat_valid``/``beat_ready`` with the tag in ``side`` of beat 0, the
 CRC in ``side[31:0]`` of beat 3 and ``beat_last`` on beat 3.
 
