@@ -410,24 +410,25 @@ module rsf_output_buffer
     end
   end
 
-  // Each bank takes one beat of one link. The beat is sliced out of every link before the link
-  // select, because selecting whole links first left synthesis with 32 selects of eight rows
-  // each, most of them thrown away.
-  logic [ROW_W-1:0] beat_rows[2*BEATS][LINK_SLOTS];
+  // Write row of every bank
+  logic [LINK_W-1:0] bank_link[BANKS];
+  logic [ROW_W-1:0] bank_write_row[BANKS];
 
-  always_comb begin
-    for (int l = 0; l < LINK_SLOTS; l++) begin
-      for (int r = 0; r < 2 * BEATS; r++) begin
-        beat_rows[r][l] = link_rows[l][r];
-      end
-    end
-  end
+  rsf_output_buffer_write_rows #(
+      .CFG(CFG)
+  ) u_write_rows (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .slot_parity_i(slot_parity),
+      .link_rows_i  (link_rows),
+      .bank_link_i  (bank_link),
+      .write_row_o  (bank_write_row)
+  );
 
   for (genvar g = 0; g < G; g++) begin : g_group
     for (genvar b = 0; b < BANKS_PER_GROUP; b++) begin : g_bank
-      start_t             access;
-      logic               unused_access;
-      logic   [ROW_W-1:0] write_row;
+      start_t access;
+      logic   unused_access;
 
       if (b == 0) begin : g_first
         assign access = start[g];
@@ -435,8 +436,8 @@ module rsf_output_buffer
         assign access = history_q[g][b];
       end
 
-      assign unused_access = access.cls;
-      assign write_row = access.buffer ? beat_rows[BEATS+b][access.link] : beat_rows[b][access.link];
+      assign unused_access = ^{access.cls, access.buffer};
+      assign bank_link[g*BANKS_PER_GROUP+b] = access.link;
 
       rsf_ram_sp #(
           .WIDTH(ROW_W),
@@ -446,7 +447,7 @@ module rsf_output_buffer
           .req_i  (access.valid),
           .we_i   (access.write),
           .addr_i (access.row),
-          .wdata_i(write_row ^ ((b == 0) ? row_flip[g] : '0)),
+          .wdata_i(bank_write_row[g*BANKS_PER_GROUP+b] ^ ((b == 0) ? row_flip[g] : '0)),
           .rdata_o(bank_word[g*BANKS_PER_GROUP+b])
       );
 
@@ -730,6 +731,27 @@ module rsf_output_buffer
     assert property (read_start[g] |-> !place_write[phase_q][g]);
     a_row_for_write :
     assert property (write_start[g] |-> row_available[g]);
+  end
+
+  // A bank write takes the buffer of the slot parity at its start, from a link that exists,
+  // because the write rows pick the buffer by beat and fold the link select to L.
+  for (genvar g = 0; g < G; g++) begin : g_bank_checks
+    for (genvar b = 0; b < BANKS_PER_GROUP; b++) begin : g_bank
+      logic write;
+
+      assign write = g_group[g].g_bank[b].access.valid && g_group[g].g_bank[b].access.write;
+
+      if (b == 0) begin : g_now
+        a_write_buffer :
+        assert property (write |-> g_group[g].g_bank[b].access.buffer == slot_parity);
+      end else begin : g_past
+        a_write_buffer :
+        assert property (write |-> g_group[g].g_bank[b].access.buffer == $past(slot_parity, b));
+      end
+
+      a_write_link :
+      assert property (write |-> 32'(g_group[g].g_bank[b].access.link) < L);
+    end
   end
 
   // No link brings two cells in one slot, so no link is written twice in a window.
