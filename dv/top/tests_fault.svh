@@ -306,6 +306,8 @@
         if (b.kind == SYNC_KIND && (l >= CM_IN_FIRST || b.data != IDLE_DATA)) error = 1'b1;
         if (beat != 0 && b.kind == LINK_IDLE && rx_cell[l]) error = 1'b1;
         if (beat != 0 && b.kind != LINK_IDLE && (!rx_cell[l] || b.kind != rx_kind[l])) error = 1'b1;
+        if ((beat == 1 || beat == 2) && (b.kind == LINK_CELL || b.kind == SYNC_KIND) && b.side != '0)
+          error = 1'b1;
         if (error && rx_synced[l]) rx_link_errors[l]++;
 
         // cell verdict
