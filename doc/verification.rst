@@ -1390,18 +1390,25 @@ past ``FORMAL_TIMEOUT`` (1,800 s).
      - a dequeue only of a ready head, never more entries than cells, no
        injected flip
      - exclusive ownership, nothing lost or duplicated (queue entries)
-   * - free rows plus queued cells plus cells dequeued and not yet freed
-       equal the capacity. Rows held from their link until they return to
-       the free list equal the capacity less the free rows, per group too. A
-       row is linked only when free and returned only when held, and the
-       buffer never freezes
+   * - rows held from their link until they return to the free list equal
+       the capacity less the free rows, per group too. A row is linked only
+       when free and returned only when held
      - ``input_buffer.sby cells`` (cell build), ``input_buffer.sby packet``
-       (packet build)
-     - bounded, depth 7 each (induction missed, see below)
+       (packet build), ``input_buffer.sby cells_rows`` and ``packet_rows``
+     - bounded, depth 7 each, and depth 12 each in the ``_rows`` tasks
+       (induction missed, see below)
      - a port holds its cell until taken, cells name existing ports and OMs,
        a multicast cell has a nonempty port map, a plan comes in phase 1 and
        names existing OMs
-     - buffer conservation, exclusive ownership of rows
+     - exclusive ownership of rows
+   * - free rows plus queued cells plus cells dequeued and not yet freed
+       equal the capacity, the cells entered less those dequeued match the
+       queues' own count, and the buffer never freezes
+     - ``input_buffer.sby cells``, ``input_buffer.sby packet``,
+       ``input_buffer.sby cells_counts`` and ``packet_counts``
+     - bounded, depth 7 each, and depth 10 each in the ``_counts`` tasks
+     - as above
+     - buffer conservation
    * - every page is exactly one of never handed out, free, a queue's spare
        or in use, and a page in use links to the next page of its queue.
        Every word of a front, a tail, a page in use or the read in flight has
@@ -1628,12 +1635,42 @@ less rows of broken packets, with the markers that the read plan reports
 left out. The queues' own count includes the cells that the packet build
 holds for open packets, so the same sums hold in both builds. Rows are not
 counted from their link to their freeing read, because in the packet build
-broken packets return rows without a read. The bounded checks reach depth
-7, at 4 modules with 2 ports per module and 8 cells. A group hands out each
-of its four rows once before it takes a freed row again, and the covers
-reach the first reuse at step 11, so the bounded checks stop short of a row's
-return. Step 7 of a depth-12 run had not finished after 13 to 17 minutes on
-one core. The input-buffer checker is
+broken packets return rows without a read.
+
+The proof runs at 4 modules with 2 ports per module and 8 cells. A group
+hands out each of its four rows once before it takes a freed row again, and
+the covers reach the first reuse at step 11. The ``cells`` and ``packet``
+tasks check every property of the harness and the checker with yices and
+reach depth 7, short of a row's return. A smaller buffer does not bring the
+reuse closer. With 4 cells (two rows a group) the cell-build cover still
+reaches it at step 11, because the first freeing read sets that step and
+not the fill of a group.
+
+Instead we split the checks by what they read. The ``_rows`` and
+``_counts`` tasks remove the harness properties with ``chformal`` before
+``prep``, so Yosys also drops the page owners and the other state that only
+the harness reads, and run bitwuzla. The ``_rows`` tasks keep the checker's
+row properties (rows held per group and in total, a row linked only when
+free and returned only when held) and reach depth 12 in both builds, which
+takes in the first reuse. The ``_counts`` tasks keep the three sums, the
+bound on reads pending and the freeze check, and reach depth 10 in both
+builds. At depth 11 step 10 of the sums had not finished after 6 minutes in
+either build on a loaded machine, so the sums still stop short of the first
+reuse. The capacity sum follows from the row total, which is checked to
+depth 12, and the other two sums, so steps 10 and 11 lack the queues' count
+(``a_queue_count``), the cells-to-rows count (``a_cells_hold_rows``), the
+bound on reads pending and the freeze check. With every property in one
+task, bitwuzla spent more than 5 minutes on step 8. On the reduced models
+yices and abc ``bmc3`` were slower than bitwuzla, and boolector much slower.
+
+A planted fault was run against the ``_rows`` tasks in a scratch copy of
+the write stage, which is not committed: the free list of group 0 drops
+every push of row 0. The cell build fails ``a_rows_held`` and
+``a_group_rows_held`` at step 10, after the first freeing read, which the
+depth-7 check cannot reach. The packet build fails the same two at step 6,
+where a broken packet returns its row without a read.
+
+The input-buffer checker is
 compiled into the input-buffer testbench, and all 18 of its runs pass with
 it. The packet input-buffer bench compiles it too, and all 13 of that
 bench's runs pass with it, broken packets included.
@@ -1642,7 +1679,10 @@ The formal step of ``make ci`` (``scripts/formal`` with the two input-buffer
 row-reuse covers left out by ``FORMAL_SKIP``) was run on b3530ee four tasks
 at a time on a shared machine: 23 tasks passed (8 of them bounded only), none
 failed, and 2 were reported as skipped. The tasks took 1,937 s of wall time
-added up, so the step takes about 16 minutes at two at a time.
+added up, so the step takes about 16 minutes at two at a time. The four
+``_rows`` and ``_counts`` tasks of the input buffer were added later and
+timed on their own with ``scripts/formal``, two at a time. All four passed
+in 844 s added up, which adds about 7 minutes to the step.
 
 .. list-table::
    :header-rows: 1
@@ -1683,6 +1723,12 @@ added up, so the step takes about 16 minutes at two at a time.
    * - ``input_buffer reuse``, ``input_buffer packet_reuse``
      - cover, depth 12 each, in ``make formal`` only
      - 688 s, 1,399 s (single runs on a loaded machine)
+   * - ``input_buffer cells_rows``, ``input_buffer packet_rows``
+     - bounded, depth 12 each
+     - 273 s, 275 s
+   * - ``input_buffer cells_counts``, ``input_buffer packet_counts``
+     - bounded, depth 10 each
+     - 196 s, 100 s
 
 A proof that runs past ``FORMAL_TIMEOUT`` is stopped and counted as
 failed.
