@@ -1654,10 +1654,11 @@ row properties (rows held per group and in total, a row linked only when
 free and returned only when held) and reach depth 12 in both builds, which
 takes in the first reuse. The ``_counts`` tasks keep the three sums, the
 bound on reads pending and the freeze check, and reach depth 10 in both
-builds. At depth 11 step 10 of the sums had not finished after 6 minutes in
-either build on a loaded machine, so the sums still stop short of the first
-reuse. The capacity sum follows from the row total, which is checked to
-depth 12, and the other two sums, so steps 10 and 11 lack the queues' count
+builds. Runs of the same tasks at depth 11 with ``sby`` alone passed in
+688 s (cell build) and 565 s (packet build), which is over the CI budget, so
+the files keep depth 10. Depth 12 of the sums has not been run, so the sums
+still stop short of the first reuse. The capacity sum follows from the row
+total, which is checked to depth 12, and the other two sums, so steps 10 and 11 lack the queues' count
 (``a_queue_count``), the cells-to-rows count (``a_cells_hold_rows``), the
 bound on reads pending and the freeze check. With every property in one
 task, bitwuzla spent more than 5 minutes on step 8. On the reduced models
