@@ -1104,6 +1104,10 @@
       wait_slots(8);
       fx_clear_bulks();
       fx_y_limit = y;
+
+      // One pair loaded well past y, because uniform 0.9 in eager mode with
+      // two iterations forms a bulk of 7 only about once in 1,500 slots.
+      fx_burst(s % K, (s + 1) % K, 4);
       wait_slots(scaled(1500));
       $display("RESULT name=%s figure=bulks_of_y y=%0d value=%0d smaller=%0d larger=%0d", result.name, y,
                fx_bulk_sizes[y], bulks_below(y), fx_bulk_over);
@@ -1862,6 +1866,11 @@
       result.check(value == 0, $sformatf("IM %0d made %0d lane 1 commits with one iteration", im, value));
       failures = result.failures;
       set_ctrl(eager, 1'b1);
+
+      // The first burst has left by now, and in threshold mode at full size the
+      // background load rarely fills the pair to y, so the pair gets a second one.
+      wait_slots(2);
+      fx_burst(im, om, 4);
       for (int t = 0; t < 2000 && waiting != 0; t++) begin
         wait_slots(1);
         fx_rd(fr_addr(FR_CN_INJECT_REMAINING, 0), waiting);
