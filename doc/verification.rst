@@ -866,8 +866,9 @@ full and the layout configuration.
        arbitration model, directed and random, with message loss
        (``+inject``), and the arbiter and network checkers compiled in
    * - ``central_module``
-     - 3
-     - a slot model of routes, drops, marked cells, link errors and counters
+     - 4
+     - a slot model of routes, drops, marked cells, link errors and counters,
+       and a side bit on beat 1 or 2 of a cell on every input, one case at a time
    * - ``crc32``
      - 2
      - zlib ``crc32()`` over random cells and byte strings
@@ -891,11 +892,11 @@ full and the layout configuration.
      - 2
      - a reference map array
    * - ``output_buffer``
-     - 13
+     - 14
      - a flow scoreboard under full link load, with multicast, overload,
-       order, a 34,000-slot sparse run, injection, pointer parity and sync
-       markers, with the buffer, reference-count and free-list checkers bound
-       in
+       order, a 34,000-slot sparse run, injection, pointer parity, sync
+       markers and side bits on beats 1 and 2 of cells and markers, with the
+       buffer, reference-count and free-list checkers bound in
    * - ``protocol_replay``
      - 12
      - the Murphi counterexample traces of ``dv/tests/cases`` replayed on the
@@ -922,8 +923,9 @@ from its own section. The check benches (``pkt_seg_check``, 15 runs, and ``pkt_r
 their traffic with the helpers of ``rsf_tb_common.c``. They cover
 errors, size limits, line rate, reset, multicast, packet number wrap, cuts,
 timeouts, stalls, slow reads and the read rates of 64 and 113 cells.
-``output_buffer_pkt`` (7 runs) checks the output buffer of the packet build
-against a scoreboard of descriptors, reads and releases. ``input_buffer_pkt``
+``output_buffer_pkt`` (8 runs) checks the output buffer of the packet build
+against a scoreboard of descriptors, reads and releases, and counts side bits
+on beats 1 and 2 of a cell as link errors of its link. ``input_buffer_pkt``
 (13 runs) checks complete-packet queueing in the input buffer and transfer
 stage of the packet build, with broken packets counted in ``PKT_DISCARDS``.
 All six run in ``make test`` through their ``make unit-NAME`` targets.
@@ -1308,7 +1310,9 @@ assertions. Every property is one clocked expression, which is the form Yosys
 proves. ``make formal`` runs ``scripts/formal``, which prints one line per
 proof with its status, method and time, counts the proofs that are bounded
 only, and fails on any proof that fails, is undecided, did not run or runs
-past ``FORMAL_TIMEOUT`` (1,800 s).
+past ``FORMAL_TIMEOUT`` (1,800 s). Proofs named in ``FORMAL_SKIP``
+(``NAME:TASK``) are left out and reported as skipped. A name there that
+matches no proof fails the run before any proof starts.
 
 .. list-table::
    :header-rows: 1
@@ -1518,7 +1522,12 @@ every block cut to its contract (``formal/cut``), where the gives are assumed
 and every take is asserted. Both directions use one set of checkers
 (``formal/rsf_output_buffer_*_contract.sv``), and ``chformal`` turns the
 chosen side into assumptions before ``prep``, so an assertion is never merged
-with an identical assumption.
+with an identical assumption. The ``free``, ``queue`` and composed tasks run
+the harnesses of the block proofs (``rsf_free_list_fv``,
+``rsf_output_buffer_queue_fv`` and ``rsf_output_buffer_fv``) with
+``CONTRACT`` set. The contract's takes then replace what the harness assumes
+of the block's neighbours, and the free-list and queue harnesses check that
+the block checker and the contract agree on ownership.
 
 .. list-table::
    :header-rows: 1
@@ -1607,13 +1616,47 @@ contracts of the free list, reference counts and read plan are proved on
 their blocks. The queue and placement contracts are bounded, and the
 descriptor block has no proof of its own, so the ownership proof rests on
 those three as assumptions. The capacity sum is bounded at 12 cycles. The
-contracts are bound as assertions into the cell output-buffer testbench
-(``dv/unit/output_buffer``), and all 13 of its runs pass with them. They are
-not yet bound into the packet output-buffer testbench or the top-level
-suites: the first top-level build with them stopped every run on the read
-plan's phase contract, because the buffer's phase jumps once after its reset
-gate releases, which the contract now allows but which has not been rebuilt
-and run at the top level.
+contracts are bound as assertions into both output-buffer testbenches and
+both top-level testbenches, so every OM of a top-level run checks them. The
+cell top also reads the two descriptor blocks of the packet build, which it
+never instantiates, because the conservation checker names their contracts
+in a branch that the cell build does not elaborate. All 13 runs of
+``dv/unit/output_buffer``, all 7 of ``dv/unit/output_buffer_pkt``, the 118
+of ``make top-layout`` and the 29 of ``make top-pkt-layout`` pass with them,
+and no contract fired. The full builds (``make top``, ``make top-pkt``) read
+the same file lists but have not been run with the contracts.
+
+The contracts add about a sixth to the generated C++ of each layout top and
+leave its build time within the noise of a shared machine. The cell build
+peaks at 4.5 GB with and without them. They slow the simulation by about a
+tenth, which shows only when both binaries run side by side, one run each on
+one core, because the load of the machine changed more than that between
+whole suites. Times are wall time on two cores with CPU time in parentheses.
+
+.. list-table::
+   :header-rows: 1
+
+   * - measure
+     - without
+     - with
+   * - ``make build/top_layout/Vtb_rsf_fabric``
+     - 350 s (454 s)
+     - 351 s (396 s)
+   * - ``make build/top_pkt_layout/Vtb_rsf_fabric_pkt``
+     - 357 s (370 s)
+     - 417 s (370 s)
+   * - ``make top-layout``
+     - 368 s (416 s)
+     - 352 s (390 s)
+   * - ``make top-pkt-layout``
+     - 63 s (69 s)
+     - 75 s (74 s)
+   * - ``mcast_stamp_wrap`` of ``make top-layout``, side by side
+     - 128 s (87 s)
+     - 137 s (97 s)
+   * - ``make top-pkt-layout`` one run at a time, side by side
+     - 92 s (61 s)
+     - 97 s (68 s)
 
 The input-buffer proof cuts only the bank RAMs. The ports, the admission
 pulses, the write hold, the mask and the slot plan are free, except that a
