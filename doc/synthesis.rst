@@ -196,40 +196,48 @@ Results
 Slack is in picoseconds, setup at WC and hold at BC, and area in square
 microns with the macros included. Every row comes from
 ``scripts/synth BUILD MODULE`` with the settings shown (``make synth`` uses
-the defaults). The revision is the commit whose RTL the run describes.
-"Unchanged" means that neither the module's files nor its submodules' have
-changed between that commit and abece1f, apart from package constants and
-types that the module does not use.
+the defaults). The revision is the commit the run was made on. The RTL of
+every module whose row names f635961, 1cbc332 or 172fdbd is the same at
+the head of this branch, so those rows describe its RTL, under the current
+SDC (minimum port delays on ``clk_neighbour``).
 
-Every row of this section was taken with the minimum port delays on the
-ideal edge of ``clk``, before ``clk_neighbour``. The setup slack does not
-depend on them. Under the current SDC a hold path from a port arrives 50 ps
-later, so the hold column is a lower bound, and the hold paths listed under
-"Worst paths" start at flops and are unchanged.
+The three largest rows are older. They were taken with the minimum port
+delays on the ideal edge of ``clk``, where a hold path from a port arrives
+50 ps earlier, so their hold column is a lower bound. The output buffer has
+changed since its row (the link side check and the restructured write rows
+and transmit lanes, Output buffer and output module), and neither output
+buffer nor the input buffer was synthesized at full size on this revision.
 
 .. csv-table:: Full-size modules, ``make synth``
    :header: "module", "instances", "cells", "area", "setup", "hold", "revision", "settings"
 
-   "``rsf_output_buffer`` (224 macros)", 8, "1,824,967", "368,892.4", "+251.9", "+34.8", "01885be", "defaults"
-   "``rsf_input_buffer`` (148 macros)", 8, "714,360", "212,077.3", "+92.4", "-1.5", "6ee917a", "``SYNTH_TIMEOUT=7200 SYNTH_MEMORY_LIMIT_GB=13``"
-   "``rsf_transfer``", 8, "635,210", "86,114.7", "+201.3", "+36.5", "e2d1994, before the split into stage modules and the age rule in both builds", "``SYNTH_TIMEOUT=7200``"
-   "``rsf_central_module``", 7, "74,298", "9,910.2", "+250.9", "+35.8", "285da6e, unchanged", "defaults"
-   "``rsf_egress_port``", 64, "30,586", "4,332.1", "+935.0", "+35.2", "32d3e31, before its counters moved to ``rsf_counter``", "defaults"
-   "``rsf_fault_manager``", 1, "25,919", "3,496.0", "+873.3", "+36.8", "c9a2dd1, unchanged", "defaults"
-   "``rsf_input_arbiter``", 8, "14,257", "1,687.5", "+299.2", "+36.2", "3e95128, unchanged", "defaults"
-   "``rsf_ingress_port``", 64, "12,732", "1,824.8", "+787.7", "+39.9", "c9a2dd1, before its counters moved to ``rsf_counter``", "defaults"
-   "``rsf_control_network``", 1, "6,821", "1,081.3", "+1,207.5", "+41.4", "c9a2dd1, unchanged", "defaults"
-   "``rsf_mcast_table``", 8, "4,106", "11,957.8", "+871.5", "+34.4", "c9a2dd1, unchanged", "defaults"
-   "``rsf_regs``", 1, "3,821", "430.3", "+1,296.2", "+32.9", "c9a2dd1, unchanged", "defaults"
-   "``rsf_output_arbiter``", 8, "2,649", "304.9", "+450.1", "+36.5", "c9a2dd1, unchanged", "defaults"
-   "``rsf_link_delay``", 64, "1,611", "295.8", "+1,628.2", "+30.8", "425b597, unchanged", "``SYNTH_JOBS=2 SYNTH_MEMORY_GB=2``"
-   "``rsf_fault_inject``", 1, "1,067", "146.7", "+1,130.1", "+42.8", "c9a2dd1, unchanged", "defaults"
-   "``rsf_link_inject``", 176, 373, "44.1", "+1,169.7", "+115.1", "89f982f, unchanged", "defaults"
-   "``rsf_slot_timer``", 1, 74, "12.0", "+1,601.7", "+38.1", "c9a2dd1, unchanged", "``SYNTH_JOBS=2 SYNTH_MEMORY_GB=2``"
-   "``rsf_reset_sync``", 1, 5, "0.9", "+1,643.6", "+34.3", "c9a2dd1, unchanged", "defaults"
+   "``rsf_output_buffer`` (224 macros)", 8, "1,824,967", "368,892.4", "+251.9", "+34.8", "01885be, older RTL", "defaults"
+   "``rsf_input_buffer`` (148 macros)", 8, "714,360", "212,077.3", "+92.4", "-1.5", "6ee917a, before its queues were sized from the module count", "``SYNTH_TIMEOUT=7200 SYNTH_MEMORY_LIMIT_GB=13``"
+   "``rsf_transfer``", 8, "641,879", "86,835.8", "+251.3", "+36.8", "1cbc332", "``SYNTH_TIMEOUT=7200``, timing step run again by hand (below)"
+   "``rsf_central_module``", 7, "74,672", "9,906.9", "+238.9", "+35.8", "172fdbd", "``SYNTH_MEMORY_LIMIT_GB=4``"
+   "``rsf_egress_port``", 64, "30,417", "4,315.3", "+876.0", "+35.2", "f635961", "``SYNTH_JOBS=2 SYNTH_MEMORY_LIMIT_GB=6``"
+   "``rsf_fault_manager``", 1, "25,919", "3,496.0", "+873.3", "+36.8", "f635961", "as above"
+   "``rsf_input_arbiter``", 8, "14,291", "1,694.6", "+236.8", "+36.9", "f635961", "as above"
+   "``rsf_ingress_port``", 64, "12,757", "1,836.2", "+801.9", "+38.6", "f635961", "as above"
+   "``rsf_control_network``", 1, "6,821", "1,081.3", "+1,207.5", "+42.9", "f635961", "as above"
+   "``rsf_mcast_table``", 8, "4,106", "11,957.8", "+871.5", "+34.4", "f635961", "as above"
+   "``rsf_regs``", 1, "3,821", "430.3", "+1,296.2", "+32.9", "f635961", "as above"
+   "``rsf_output_arbiter``", 8, "2,697", "309.4", "+454.0", "+36.5", "f635961", "as above"
+   "``rsf_link_delay``", 64, "1,611", "295.8", "+1,628.2", "+30.8", "f635961", "as above"
+   "``rsf_fault_inject``", 1, "1,067", "146.7", "+1,130.1", "+42.8", "f635961", "as above"
+   "``rsf_link_inject``", 176, 373, "44.1", "+1,169.7", "+115.1", "f635961", "as above"
+   "``rsf_slot_timer``", 1, 74, "12.0", "+1,601.7", "+38.1", "f635961", "as above"
+   "``rsf_reset_sync``", 1, 5, "0.9", "+1,643.6", "+34.3", "f635961", "as above"
 
-Every module meets 2.2 ns at full size. Every module but the input buffer has
-positive hold slack.
+The transfer stage's synthesis finished (39 minutes, 2.0 GB), but the timing
+step of that revision crashed in OpenSTA while it listed every clock pin of
+the module for the output figures. ``syn/sta.tcl`` now cuts the feedthrough
+paths instead of listing the clock pins, and the row above is that script
+run by hand on the same netlist (3.0 GB, the same setup and hold as the
+script before the output figures).
+
+Every module meets 2.2 ns at full size in its latest run. Every module but the
+input buffer has positive hold slack.
 
 The packet build adds these modules. ``rsf_output_buffer_pkt`` takes the
 place of the output buffer in the packet top.
@@ -237,11 +245,11 @@ place of the output buffer in the packet top.
 .. csv-table:: Packet-build modules, ``make synth``
    :header: "module", "cells", "area", "setup", "hold", "revision", "settings"
 
-   "``rsf_output_buffer_pkt`` (256 macros)", "2,060,510", "401,712.5", "+188.2", "+1.1", "01885be", "defaults"
-   "``rsf_output_buffer_desc`` (32 macros)", "51,814", "15,535.0", "+816.8", "+1.1", "e04bd90, unchanged", "defaults"
-   "``rsf_pkt_reassembly`` (18 macros)", "26,356", "8,727.0", "+294.2", "+2.3", "137c91f, before the timeout, marker and split changes (2a51a20 to 1167077)", "defaults"
-   "``rsf_pkt_segmenter``", "15,754", "2,312.4", "+993.3", "+38.0", "32fc5ec, before ``RESTART_DISCARDS`` (9c7bbb1)", "defaults"
-   "``rsf_pkt_reg_area``", "15,553", "1,288.0", "+1,044.1", "+32.9", "1f0a614, unchanged", "defaults"
+   "``rsf_output_buffer_pkt`` (256 macros)", "2,060,510", "401,712.5", "+188.2", "+1.1", "01885be, older RTL", "defaults"
+   "``rsf_output_buffer_desc`` (32 macros)", "51,814", "15,535.0", "+816.8", "+1.1", "f635961", "``SYNTH_JOBS=2 SYNTH_MEMORY_LIMIT_GB=6``"
+   "``rsf_pkt_reassembly`` (18 macros)", "26,619", "8,780.2", "+350.3", "+5.2", "f635961", "as above"
+   "``rsf_pkt_segmenter``", "16,015", "2,348.1", "+994.2", "+36.6", "f635961", "as above"
+   "``rsf_pkt_reg_area``", "15,553", "1,288.0", "+1,044.1", "+32.9", "f635961", "as above"
 
 The submodules below were run alone, flat and with the speed script unless
 the settings name the large script. Alone, every input carries the 440 ps

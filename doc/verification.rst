@@ -1208,8 +1208,11 @@ C model files
 Mutants
 -------
 
-``dv/mutants.tsv`` holds 32 rows, each naming a file, the exact text of the
-line it changes, the new text and the unit bench that must kill it.
+``dv/mutants.tsv`` holds 33 rows, each naming a file, the exact text of the
+line it changes, the new text and the unit bench that must kill it. Row 42
+was written by hand, not drawn: it takes the side check of beats 1 and 2 out
+of the central module's link monitor, and the ``side`` run of the central
+module bench kills it.
 ``make mutants`` runs every row and is part of ``make ci``. Rows 8 and 19 are
 waived with their reasons in ``dv/mutants_waived.txt``, and row 12 is proved
 equivalent on every run by ``scripts/mutant_equiv``. Row numbers are not
