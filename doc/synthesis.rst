@@ -371,11 +371,12 @@ already times every input cone against 2,200 - 440 ps.
 
 The figures come from ``scripts/synth build/syn MODULE...`` (the per-module
 form of ``make synth``) with ``SYNTH_JOBS=2 SYNTH_MEMORY_LIMIT_GB=6
-SYNTH_MEMORY_GB=6``, at full size, on f635961 (RTL of 4bc5cd7).
+SYNTH_MEMORY_GB=6``, at full size, on f635961 (RTL of 4bc5cd7), and for the transfer stage on 1cbc332 with the timing step run by hand (Results).
 
 .. csv-table:: Unit runs with the output figures, ``scripts/synth``
    :header: "module", "cells", "setup", "hold", "worst output arrival", "port", "feedthrough", "seconds", "MB"
 
+   "``rsf_transfer`` (1cbc332, timing step by hand)", "641,879", "+251.3", "+36.8", 890.3, "``ecc_drop_o``", "421.5 (``phase_i``)", "2,357 synthesis", "1,988 synthesis, 3,198 timing"
    "``rsf_central_module``", "74,298", "+250.9", "+35.8", 118.1, "``err_o[0]``", "none", 400, 346
    "``rsf_output_buffer_desc`` (32 macros)", "51,814", "+816.8", "+1.1", 943.2, "``held_o[13]``", "378.0 (``phase_i``)", 332, 395
    "``rsf_egress_port``", "30,417", "+876.0", "+35.2", 539.4, "``m_axis_tdata_o[0]``", "none", 168, 215
@@ -445,6 +446,9 @@ feedthrough, and the table uses that sum where it is the later arrival.
    "``rsf_output_arbiter``", "``gnt_o``", 984.1, "control network", 440, "**no**"
    "``rsf_output_arbiter``", "``cnf_o``", 529.7, "control network", 440, "**no**"
    "``rsf_input_arbiter``, ``rsf_output_arbiter``", "``reg_rsp_o``, ``parity_error_o``", 118.1, "register block, fault manager", 440, "yes"
+   "``rsf_transfer``", "``direct_o``, ``cm_o``, ``cm_setup_o``, ``reg_rsp_o``", 118.1, "link injections, central modules, register block", "440, 440 - 143.1 on the links", "yes"
+   "``rsf_transfer``", "``ecc_corrected_o``", 302.8, "fault manager through the input module's ``err_o``", 440, "yes"
+   "``rsf_transfer``", "``ecc_drop_o``", 890.3, "fault manager through the input module's ``err_o``", 440, "**no**"
    "``rsf_egress_port``", "``beat_ready_o``", 381.5, "output buffer", 440, "yes"
    "``rsf_egress_port``", "``idle_o``, ``reg_rsp_o``", 252.8, "fault manager through the drained AND, register block", 440, "yes"
    "``rsf_egress_port``", "``m_axis_tdata_o``, ``m_axis_tlast_o``", 539.4, "top ports", "top port", "n/a"
@@ -461,7 +465,7 @@ feedthrough, and the table uses that sum where it is the later arrival.
    "``rsf_output_buffer_desc``", "``desc_valid_o``, ``desc_o``", 305.5, "reassembly units", 440, "yes"
    "``rsf_output_buffer_desc``", "``dequeue_o``, ``start_cls_o``, ``held_o``, ``head_parity_error_o``", 943.2, "inside the packet output buffer", "its own run", "n/a"
 
-The input buffer, transfer stage and output buffers were not run here, so
+The input buffer and the output buffers were not run here, so
 their outputs are not in the table. The ingress port's ``lookup_valid_o``,
 the arbiters' ``acc_o``, ``plan_valid_o`` and ``cnf_o`` and the error
 injection's link and setup fields are given with the phase feedthrough, and
@@ -471,7 +475,7 @@ control network's 118.1 ps.
 Misses
 ^^^^^^
 
-Twelve outputs miss the budget. The receiver slack is the receiver's own
+Thirteen outputs miss the budget. The receiver slack is the receiver's own
 worst setup slack from that input at the 440 ps budget, less the excess of
 the arrival over 440 ps. Where it is positive the two units together meet
 2.2 ns before placement, and the miss is a matter of how the cycle is split.
@@ -488,6 +492,7 @@ the arrival over 440 ps. Where it is positive the two units together meet
    "``rsf_output_arbiter`` ``cnf_o``", 529.7, "phase decode into the confirm, compared with ``grant_q``", "+1,128.1 (``om_cnf_i``)"
    "``rsf_input_arbiter`` ``plan_valid_o``", 500.8, "phase decode into the plan valid", "input buffer not run"
    "``rsf_ingress_port`` ``lookup_group_o``, ``cell_o``", 470.4, "``head`` or ``lookup_select`` selecting an entry of ``meta_q`` and ``beats_q``", "+1,157.9 (multicast table), input buffer not run"
+   "``rsf_transfer`` ``ecc_drop_o``", 890.3, "``slot_q`` through the bound and verdict flags of the next slot into the sum of dropped reads (``ecc_drops``) and its compare with zero", "at least +423.0 (fault manager, whose worst path of all has +873.3)"
    "``rsf_mcast_table`` ``lookup_map_o``", 454.1, "macro read (``rclk`` to ``rd_out``) through the copy and sweep select", "+1,664.7 (ingress ``lookup_map_i``)"
 
 The receivers that were run have at least 496 ps left, so none of these

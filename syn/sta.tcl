@@ -40,19 +40,19 @@ proc worst_line { kind corner } {
   return [path_line [lindex $ends 0]]
 }
 
-# Flops and macros launch on their clock pins. A path from an input port to an output port is a
-# feedthrough and is reported with its port-to-port delay, because its budget is the whole path
-# between the two neighbours and not the output delay alone.
-set launch_pins [get_pins -hierarchical * -filter "is_clock==1 && is_hierarchical==0"]
+# A path from an input port to an output port is a feedthrough and is reported with its
+# port-to-port delay, because its budget is the whole path between the two neighbours and not
+# the output delay alone. Launched outputs are found after those paths are cut, because a list
+# of every clock pin made OpenSTA crash on the transfer stage.
 set data_ports [all_inputs -no_clocks]
 set output_count [llength [all_outputs]]
 
-proc output_paths { from } {
+proc output_paths { args } {
   global output_count
-  if { [llength $from] == 0 || $output_count == 0 } {
+  if { $output_count == 0 } {
     return {}
   }
-  return [find_timing_paths -path_delay max -corner WC -from $from -to [all_outputs] \
+  return [find_timing_paths -path_delay max -corner WC {*}$args -to [all_outputs] \
     -group_path_count $output_count -endpoint_path_count 1]
 }
 
@@ -106,8 +106,12 @@ report_checks -path_delay min -corner BC -digits 1
 
 # Every output port with its latest arrival, then every feedthrough with its delay
 puts "== outputs"
-set output_worst [output_lines arrival [output_paths $launch_pins] 0]
-set through_worst [output_lines through [output_paths $data_ports] 1]
+set through_worst "none"
+if { [llength $data_ports] > 0 } {
+  set through_worst [output_lines through [output_paths -from $data_ports] 1]
+  set_false_path -from $data_ports -to [all_outputs]
+}
+set output_worst [output_lines arrival [output_paths] 0]
 puts "output WC $output_worst"
 puts "feedthrough WC $through_worst"
 
