@@ -1152,32 +1152,39 @@ README with the revision each describes.
 Full-build suite
 ~~~~~~~~~~~~~~~~
 
-Every line of ``dv/top/runs`` ran on the full build of 9f21432, whose RTL and
-testbench are those of b3530ee: the 120 lines with ``+quick`` and the 12
-target lines at full length (``scripts/run_sims`` on the ``make top`` binary,
-``SIM_TIMEOUT=7200``). The 12 target lines and 117 of the 120 lines pass, the
-two ``cover_`` lines among them. Three lines fail on the full build and pass
-on the layout build. They are marked ``KNOWN``:
+We ran every line of ``dv/top/runs`` on the full build with ``+quick``
+(``scripts/run_sims`` on the ``make top`` binary, ``SIM_TIMEOUT=4000``), first
+on ce5f572 and then on c96ac32, which adds the rule that a nonzero side on
+beat 1 or 2 of a cell is a link error. On c96ac32 the 12 target lines follow
+at full length in a second call. The two runs of c96ac32 had not finished
+when these notes were written, and the table gives the lines done by then.
 
-- ``fault_link_bits`` (seed 99). The second direct step hits side bit 0 in
-  phase 1 of the link from IM 1 to OM 2, and at full size the hit lands on
-  beat 1 of a cell (cycle 1448). No receiver reports it, because the CRC
-  covers the tag and the data only and neither the CM input nor the OM input
-  checks that beats 1 and 2 carry a zero side. The specification (Links)
-  counts any nonzero side on those beats as a link error, so the RTL misses
-  that rule. The cell itself arrives intact. On the layout build the same
-  step lands on an idle beat, which is caught.
-- ``fault_messages_thr1`` (seed 95, also seeds 201 to 203, 207 and 208). The
-  armed lane 1 request step sends its burst to the pair from IM 1 to OM 2,
-  waits 100 slots and only then enables two iterations. The burst has left
-  by then, and in threshold mode the lane 1 request waits until background
-  traffic at 0.5 load fills the pair to y cells, which is 7 at full size
-  and 3 on the layout build. The test should send the burst again after it
-  enables two iterations. ``fault_messages_eag1`` passes the same step at
-  full size, because eager mode requests with any backlog.
-- ``fault_y_steps_eag2`` (seed 88). Under ``+quick`` each y step watches 150
-  slots, and in eager mode with two iterations a bulk of 7 cells comes about
-  once in 1,500 slots at 0.9 uniform load. The line passes at full length.
+.. csv-table:: Cell top-level suite on the full build
+   :header: "commit", "lines", "run", "pass", "fail"
+
+   "ce5f572, ``+quick``", 120, 120, 119, "1, ``fault_link_bits``"
+   "c96ac32, ``fault_link_bits`` alone", 1, 1, 0, "1, ``fault_link_bits``"
+   "c96ac32, ``+quick``", 120, 97, 97, 0
+   "c96ac32, target lines at full length", 12, 0, "", ""
+
+``fault_messages_thr1`` now sends a second burst to the pair from IM 1 to OM 2
+once two iterations are enabled, because the first burst has left by then and
+background traffic at 0.5 load rarely fills the pair to y = 7. It passes at
+full size with seeds 95, 201 to 203, 207 and 208. ``fault_y_steps`` loads one
+pair well past y in every step, so that ``fault_y_steps_eag2`` sees a bulk of
+y cells within the 150 slots of a ``+quick`` step. Both lines pass on the
+full build with ``+quick`` and at full length, and on the layout build with
+``+quick``, so they are no longer marked ``KNOWN``. ``fault_y_steps``,
+``fault_y_steps_eag1`` and ``fault_messages_eag1`` take the same steps and
+pass on both builds.
+
+``fault_link_bits`` (seed 99) stays ``KNOWN``. The second direct step hits
+side bit 0 on beat 1 of a cell on the link from IM 1 to OM 2 (cycle 1448).
+With the side rule OM 2 now counts it (``LINK_ERRORS[1]`` reads 1, one link
+event, ``IRQ_STATUS`` 0c), but the receiver check of the fault tests does not
+apply that rule and expects 0 link errors, no event and ``IRQ_STATUS`` 04.
+The check must count a nonzero side on beats 1 and 2 like the RTL. On the
+layout build the same step lands on an idle beat, which both sides count.
 
 C model files
 -------------
