@@ -596,80 +596,78 @@ Layout results
 Slack is in picoseconds after detailed routing, with parasitics estimated
 from the global route. Cells exclude fill and tap cells, and area is that of
 the placed cells in square microns. Every row comes from
-``make pnr PNR_UNITS=MODULE``. A row marked "earlier" was laid out with the
-minimum port delays on the ideal clock edge, before ``clk_neighbour``, and so
-carries hold buffers on every port-fed flop that the current SDC does not
-ask for.
+``make pnr PNR_UNITS=MODULE`` (``scripts/pnr BUILD MODULE``). Peak is the
+largest resident memory of any flow step. A row marked "earlier" was laid
+out with the minimum port delays on the ideal clock edge, before
+``clk_neighbour``, and so carries hold buffers on every port-fed flop that the
+current SDC does not ask for.
+
+The units under the current SDC were laid out one at a time from a copy of
+4bc5cd7 (the central module from e26ed30, whose RTL is that of this
+revision). Every unit's RTL is unchanged since. No other layout ran beside
+them, but synthesis and simulation jobs did, so the wall times are long.
 
 .. csv-table:: Units of the layout build, ``make pnr``
-   :header: "unit", "cells", "area", "util.", "setup WC", "hold WC", "setup BC", "hold BC", "DRC", "antenna", "release rule", "SDC, revision"
+   :header: "unit", "cells", "area", "util.", "setup WC", "hold WC", "setup BC", "hold BC", "DRC", "antenna", "release rule", "minutes", "peak GB", "SDC"
 
-   "``rsf_reset_sync``", 12, 2, "13%", "+1,565.2", "+47.4", "+1,669.9", "+33.9", 0, 0, "met", "50 ps, abece1f"
-   "``rsf_slot_timer``", 113, 16, "53%", "+1,497.1", "+44.4", "+1,642.1", "+36.6", 0, 0, "met", "50 ps, abece1f"
-   "``rsf_link_inject``", 992, 88, "20%", "+888.1", "+184.9", "+1,130.1", "+141.5", 0, 0, "met", "50 ps, abece1f"
-   "``rsf_fault_inject``", "1,252", 157, "46%", "+1,046.7", "+1.6", "+1,196.0", "+40.4", 0, 0, "met", "50 ps, abece1f"
-   "``rsf_output_arbiter``", "1,544", 193, "46%", "+687.9", "+9.0", "+1,028.1", "+36.6", 0, 0, "met", "50 ps, abece1f"
-   "``rsf_link_delay``", "3,284", 416, "57%", "+1,333.2", "+2.5", "+1,604.2", "+24.8", 0, 0, "met", "50 ps, abece1f"
-   "``rsf_regs``", "4,024", 436, "31%", "+1,173.0", "+7.0", "+1,490.0", "+32.8", 0, 0, "met", "50 ps, abece1f"
-   "``rsf_central_module``", "38,972", "5,186", "24%", "+42.3", , , , , , "not met, detailed routing out of memory at 11 GB", "50 ps, abece1f"
-   "``rsf_egress_port``", "29,065", "4,504", "32%", "+363.9", , , , , , "not met, detailed routing not finished", "50 ps, abece1f"
-   "``rsf_control_network``", , , , "+1,233.9", , , , , , "not met, detailed routing out of memory at 4 GB", "50 ps, abece1f"
-   "``rsf_mcast_table`` (40 macros)", , , , "+643.2", , , , , , "not met, clock tree legalization failed", "50 ps, abece1f"
-   "``rsf_pkt_reg_area``", , , , "+964.8", , , , , , "not met, detailed routing out of memory at 2 GB", "50 ps, abece1f"
-   "``rsf_ingress_port``", "15,190", "2,079", "47%", "+581.7", "+27.9", "+986.0", "+23.6", 0, 0, "met", "earlier, before its counters moved to ``rsf_counter``"
-   "``rsf_fault_manager``", "13,298", "1,706", "45%", "+898.4", "+27.5", "+1,413.8", "+20.6", 0, 0, "met", "earlier, c9a2dd1"
-   "``rsf_input_arbiter``", "7,971", 956, "43%", "+236.5", "+11.8", "+821.7", "+17.6", 0, 0, "met", "earlier, 3e95128"
-   "``rsf_pkt_segmenter``", , , , , , , , , , "not laid out",
-   "``rsf_pkt_reassembly``", , , , , , , , , , "not laid out",
-   "``rsf_output_buffer_desc``", , , , , , , , , , "not laid out",
-   "``rsf_pkt_hold``", , , , , , , , , , "not laid out, 87,895 cells, too large for one run",
-   "``rsf_input_buffer``", , , , , , , , , , "not laid out, too large for one run",
-   "``rsf_transfer``", , , , , , , , , , "not laid out, too large for one run",
-   "``rsf_output_buffer``", , , , , , , , , , "not laid out, too large for one run",
+   "``rsf_reset_sync``", 12, 2, "13%", "+1,565.2", "+47.4", "+1,669.9", "+33.9", 0, 0, "met", 1, 0.9, "current"
+   "``rsf_slot_timer``", 113, 16, "53%", "+1,497.1", "+44.4", "+1,642.1", "+36.6", 0, 0, "met", 2, 0.9, "current"
+   "``rsf_link_inject``", 992, 88, "20%", "+888.1", "+184.9", "+1,130.1", "+141.5", 0, 0, "met", 2, 1.1, "current"
+   "``rsf_fault_inject``", "1,252", 157, "46%", "+1,046.7", "+1.6", "+1,196.0", "+40.4", 0, 0, "met", 4, 1.3, "current"
+   "``rsf_output_arbiter``", "1,544", 193, "46%", "+687.9", "+9.0", "+1,028.1", "+36.6", 0, 0, "met", 3, 1.3, "current"
+   "``rsf_link_delay``", "3,284", 416, "57%", "+1,333.2", "+2.5", "+1,604.2", "+24.8", 0, 0, "met", 6, 1.6, "current"
+   "``rsf_regs``", "4,024", 436, "31%", "+1,173.0", "+7.0", "+1,490.0", "+32.8", 0, 0, "met", 8, 1.9, "current"
+   "``rsf_control_network``", "4,633", 558, "54%", "+1,236.6", "+9.9", "+1,532.1", "+38.3", 0, 0, "met", 6, 6.0, "current"
+   "``rsf_pkt_reg_area``", "5,277", 470, "8%", "+1,065.8", "+27.9", "+1,407.3", "+34.0", 0, 0, "met", 18, 4.4, "current"
+   "``rsf_ingress_port``", "14,252", "2,018", "45%", "+562.0", "+21.5", "+976.7", "+41.6", 0, 0, "met", 54, 6.2, "current"
+   "``rsf_central_module``", "38,525", "5,158", "24%", "+76.9", "+84.5", "+994.7", "+38.3", 0, 0, "met", 52, 16.3, "current"
+   "``rsf_mcast_table`` (40 macros)", , , , "+1.6", "+39.5", , , , , "not met, detailed routing out of 14 GB", , , "current"
+   "``rsf_egress_port``", "29,065", "4,504", "32%", "+363.9", , , , , , "not met, see below", , , "current"
+   "``rsf_fault_manager``", "13,298", "1,706", "45%", "+898.4", "+27.5", "+1,413.8", "+20.6", 0, 0, "met", , , "earlier, c9a2dd1"
+   "``rsf_input_arbiter``", "7,971", 956, "43%", "+236.5", "+11.8", "+821.7", "+17.6", 0, 0, "met", , , "earlier, 3e95128"
+   "``rsf_pkt_segmenter``", , , , , , , , , , "not laid out", , ,
+   "``rsf_pkt_reassembly``", , , , , , , , , , "not laid out", , ,
+   "``rsf_output_buffer_desc``", , , , , , , , , , "not laid out", , ,
+   "``rsf_pkt_hold``", , , , , , , , , , "not laid out, 87,895 cells, too large for one run", , ,
+   "``rsf_input_buffer``", , , , , , , , , , "not laid out, too large for one run", , ,
+   "``rsf_transfer``", , , , , , , , , , "not laid out, too large for one run", , ,
+   "``rsf_output_buffer``", , , , , , , , , , "not laid out, too large for one run", , ,
 
-A setup figure on a row that did not meet the rule is the worst setup slack
-after global routing, where every such run had no hold violation and no
-routing overflow. The control network, fault manager and input arbiter met
-the rule under the earlier constraints (the control network at c9a2dd1 with
-2.1 GB), and the ingress port did so on an older RTL.
+The seven smallest units gave the same figures to the digit as their layout
+on abece1f. Their thinnest margins are hold at WC in the fault injection
+(+1.6 ps), link delay (+2.5 ps) and register block (+7.0 ps). Some units get
+their own floorplan in ``scripts/pnr``: a larger core for the reset
+synchronizer (5%), so that a flop fits in a row, and for the units with many
+pins (link injection 10%, register block 25%, packet register area 6%). The
+egress port and central module have dies sized for their pins in
+``syn/config.mk`` (120 um with pins at least 9 tracks apart, and 150 um with
+pins at least 3 tracks apart and a placement density of 0.45), with pins on
+all four sides.
 
-The runs under the current constraints were made with
-``PNR_MEMORY_LIMIT_GB=3 scripts/pnr BUILD UNIT`` (the same script as
-``make pnr PNR_UNITS=UNIT``) on a machine shared with six other builds, 7 to
-36 minutes each and at most 2.0 GB for the units that met the rule. Their
-thinnest margins are hold at WC in the fault injection (+1.6 ps), link delay
-(+2.5 ps) and register block (+7.0 ps). Some units get their own floorplan
-in ``scripts/pnr``: a larger core for the reset synchronizer (5%), so that a
-flop fits in a row, and for the units with many pins (link injection 10%,
-register block 25%, packet register area 6%). The egress port and central
-module have dies sized for their pins in ``syn/config.mk`` (120 um with pins
-at least 9 tracks apart, and 150 um with pins at least 3 tracks apart and a
-placement density of 0.45), with pins on all four sides.
+The control network, packet register area and central module had run out of
+memory when they shared the machine with other layouts (4 GB, 2 GB and
+11 GB). Alone, with a limit of 18 to 21 GB, all three meet the rule. The
+central module took 8,974 repair buffers, 4,248 of them ``HB4xp67`` hold
+buffers that clock tree synthesis put in front of its registered inputs. Its detailed router grew to
+15.4 GB in the first iteration (7,374 violations) and then converged in four
+more iterations to none, so it needs a machine with about 17 GB free.
 
-The units that did not meet the rule stopped for these reasons:
+The units that do not meet the rule stopped for these reasons:
 
-- ``rsf_central_module`` routed globally with no overflow after 4,928
-  ``HB4xp67`` hold buffers, then its detailed router ran out of its 11 GB
-  about a quarter of the way through the first iteration. The router grew
-  by about 0.5 GB per 1% of progress. Under the earlier constraints it
-  failed global routing with 17,054 ``BUFx2`` hold buffers and 111
-  overflows.
+- ``rsf_mcast_table`` had placed its 40 macros with 4 um channels that their
+  2 um halos cover, so a repair buffer placed there could not be legalized,
+  and clock tree synthesis failed on its own legalization. Its macros are
+  now spaced by the platform's 10 um halo with 2 um blocked, on a core of
+  15% utilization (80,878 um2) because the spaced macros did not fit the
+  default core. Placement, clock tree synthesis and global routing then
+  pass, with +1.6 ps of setup and +39.5 ps of hold and no overflow after
+  global routing over 625 mm of wire, but the detailed router ran out of
+  its 14 GB within four minutes. A first try at 40% stopped in macro
+  placement.
 - ``rsf_egress_port`` routed globally with no overflow after 1,465 hold
-  buffers. Its detailed router was 40% into the first iteration with 1,563
-  violations at 8.0 GB when these notes were written.
-- ``rsf_control_network`` reached detailed routing with 554 hold buffers and
-  3 violations left in both of its runs, which ran out of 3 GB and 4 GB.
-- ``rsf_mcast_table`` places its 40 macros with 4 um channels that their
-  2 um halos cover, so a repair buffer placed there cannot be legalized.
-  Allowing detailed placement to move a cell 60 um fixed placement, and
-  clock tree synthesis then failed on its own legalization of a clock
-  buffer.
-- ``rsf_pkt_reg_area`` ran out of 2 GB in the first routing iteration, with
-  no routing violation at 10% of it.
-
-The limits given to these runs came from sharing the machine's 23 GB among
-parallel builds, so the out-of-memory stops are a budget of this machine
-and not a property of the units.
+  buffers in its earlier run, whose detailed router was 40% into the first
+  iteration with 1,563 violations at 8.0 GB when it was stopped. Its run
+  alone is listed in the README with the state it reached.
 
 Layout-size synthesis
 ~~~~~~~~~~~~~~~~~~~~~
@@ -741,18 +739,23 @@ layout).
 .. csv-table:: Gate-level check of the laid-out units, ``make gate``
    :header: "unit", "checks", "result"
 
+   "``rsf_central_module``", "1,203", "pass"
+   "``rsf_control_network``", "2,406, and 58,757 in its own testbench", "pass"
    "``rsf_fault_inject``", "5,614", "pass"
+   "``rsf_ingress_port``", "2,005", "pass"
    "``rsf_link_delay``", 401, "pass"
    "``rsf_link_inject``", 401, "pass"
    "``rsf_output_arbiter``", "1,604", "pass"
+   "``rsf_pkt_reg_area``", "2,005", "pass"
    "``rsf_regs``", "4,812", "pass"
    "``rsf_reset_sync``", 401, "pass"
    "``rsf_slot_timer``", 802, "pass"
 
-These are the seven units that meet the release rule under the current
-constraints (netlists of abece1f RTL, checked by the scripts of this
-revision). The same check also passes on synthesis-only netlists of all 19
-units of the layout unit list.
+These are the eleven units that meet the release rule under the current
+constraints, checked by ``scripts/gate_check units`` on their netlists from
+the layout runs above. The random inputs never raise the ingress port's
+``lookup_valid_o`` or ``cell_valid_o``, so its ``lookup_group_o`` and
+``cell_o``, which are read only while those are high, were not checked.
 
 Netlist top test
 ~~~~~~~~~~~~~~~~
