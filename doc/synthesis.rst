@@ -199,19 +199,21 @@ microns with the macros included. Every row comes from
 the defaults). The revision is the commit the run was made on. The RTL of
 every module whose row names f635961, 1cbc332 or 172fdbd is the same at
 the head of this branch, so those rows describe its RTL, under the current
-SDC (minimum port delays on ``clk_neighbour``).
+SDC (minimum port delays on ``clk_neighbour``). The output buffer's row from
+269900b describes this RTL too.
 
-The three largest rows are older. They were taken with the minimum port
-delays on the ideal edge of ``clk``, where a hold path from a port arrives
-50 ps earlier, so their hold column is a lower bound. The output buffer has
-changed since its row (the link side check and the restructured write rows
-and transmit lanes, Output buffer and output module), and neither output
-buffer nor the input buffer was synthesized at full size on this revision.
+The rows of the input buffer and the packet output buffer are older. They
+were taken with the minimum port delays on the ideal edge of ``clk``, where a
+hold path from a port arrives 50 ps earlier, so their hold column is a lower
+bound. The input buffer's queues have since been sized from the module count
+(no change at full size), and the packet output buffer has since taken the
+link side check and the restructured write rows and transmit lanes of the
+output buffer. Neither was synthesized at full size on this revision.
 
 .. csv-table:: Full-size modules, ``make synth``
    :header: "module", "instances", "cells", "area", "setup", "hold", "revision", "settings"
 
-   "``rsf_output_buffer`` (224 macros)", 8, "1,824,967", "368,892.4", "+251.9", "+34.8", "01885be, older RTL", "defaults"
+   "``rsf_output_buffer`` (224 macros)", 8, "1,275,700", "322,499.9", "+290.8", "+28.9", "269900b", "defaults"
    "``rsf_input_buffer`` (148 macros)", 8, "714,360", "212,077.3", "+92.4", "-1.5", "6ee917a, before its queues were sized from the module count", "``SYNTH_TIMEOUT=7200 SYNTH_MEMORY_LIMIT_GB=13``"
    "``rsf_transfer``", 8, "641,879", "86,835.8", "+251.3", "+36.8", "1cbc332", "``SYNTH_TIMEOUT=7200``, timing step run again by hand (below)"
    "``rsf_central_module``", 7, "74,672", "9,906.9", "+238.9", "+35.8", "172fdbd", "``SYNTH_MEMORY_LIMIT_GB=4``"
@@ -371,11 +373,16 @@ already times every input cone against 2,200 - 440 ps.
 
 The figures come from ``scripts/synth build/syn MODULE...`` (the per-module
 form of ``make synth``) with ``SYNTH_JOBS=2 SYNTH_MEMORY_LIMIT_GB=6
-SYNTH_MEMORY_GB=6``, at full size, on f635961 (RTL of 4bc5cd7), and for the transfer stage on 1cbc332 with the timing step run by hand (Results).
+SYNTH_MEMORY_GB=6``, at full size, on f635961 (RTL of 4bc5cd7). The
+central module's row is from that run, and its run on 172fdbd with the link
+side check gives the same output figure (Results). The output buffer ran on
+269900b with the defaults, and the transfer stage on 1cbc332 with the timing
+step run by hand (Results).
 
 .. csv-table:: Unit runs with the output figures, ``scripts/synth``
    :header: "module", "cells", "setup", "hold", "worst output arrival", "port", "feedthrough", "seconds", "MB"
 
+   "``rsf_output_buffer`` (269900b, 224 macros)", "1,275,700", "+290.8", "+28.9", 488.8, "``beat_data_o[1107]``", "none", "1,274", "3,042"
    "``rsf_transfer`` (1cbc332, timing step by hand)", "641,879", "+251.3", "+36.8", 890.3, "``ecc_drop_o``", "421.5 (``phase_i``)", "2,357 synthesis", "1,988 synthesis, 3,198 timing"
    "``rsf_central_module``", "74,298", "+250.9", "+35.8", 118.1, "``err_o[0]``", "none", 400, 346
    "``rsf_output_buffer_desc`` (32 macros)", "51,814", "+816.8", "+1.1", 943.2, "``held_o[13]``", "378.0 (``phase_i``)", 332, 395
@@ -449,6 +456,9 @@ feedthrough, and the table uses that sum where it is the later arrival.
    "``rsf_transfer``", "``direct_o``, ``cm_o``, ``cm_setup_o``, ``reg_rsp_o``", 118.1, "link injections, central modules, register block", "440, 440 - 143.1 on the links", "yes"
    "``rsf_transfer``", "``ecc_corrected_o``", 302.8, "fault manager through the input module's ``err_o``", 440, "yes"
    "``rsf_transfer``", "``ecc_drop_o``", 890.3, "fault manager through the input module's ``err_o``", 440, "**no**"
+   "``rsf_output_buffer``", "``beat_data_o``, ``beat_side_o``", 488.8, "egress ports", 440, "**no**"
+   "``rsf_output_buffer``", "``beat_valid_o``, ``beat_last_o``", 365.8, "egress ports", 440, "yes"
+   "``rsf_output_buffer``", "``xoff_o``, ``drained_o``, ``err_o``, ``reg_rsp_o``", 139.0, "control network, fault manager, register block", 440, "yes"
    "``rsf_egress_port``", "``beat_ready_o``", 381.5, "output buffer", 440, "yes"
    "``rsf_egress_port``", "``idle_o``, ``reg_rsp_o``", 252.8, "fault manager through the drained AND, register block", 440, "yes"
    "``rsf_egress_port``", "``m_axis_tdata_o``, ``m_axis_tlast_o``", 539.4, "top ports", "top port", "n/a"
@@ -465,7 +475,7 @@ feedthrough, and the table uses that sum where it is the later arrival.
    "``rsf_output_buffer_desc``", "``desc_valid_o``, ``desc_o``", 305.5, "reassembly units", 440, "yes"
    "``rsf_output_buffer_desc``", "``dequeue_o``, ``start_cls_o``, ``held_o``, ``head_parity_error_o``", 943.2, "inside the packet output buffer", "its own run", "n/a"
 
-The input buffer and the output buffers were not run here, so
+The input buffer and the packet output buffer were not run here, so
 their outputs are not in the table. The ingress port's ``lookup_valid_o``,
 the arbiters' ``acc_o``, ``plan_valid_o`` and ``cnf_o`` and the error
 injection's link and setup fields are given with the phase feedthrough, and
@@ -475,7 +485,7 @@ control network's 118.1 ps.
 Misses
 ^^^^^^
 
-Thirteen outputs miss the budget. The receiver slack is the receiver's own
+Fourteen outputs miss the budget. The receiver slack is the receiver's own
 worst setup slack from that input at the 440 ps budget, less the excess of
 the arrival over 440 ps. Where it is positive the two units together meet
 2.2 ns before placement, and the miss is a matter of how the cycle is split.
@@ -492,6 +502,7 @@ the arrival over 440 ps. Where it is positive the two units together meet
    "``rsf_output_arbiter`` ``cnf_o``", 529.7, "phase decode into the confirm, compared with ``grant_q``", "+1,128.1 (``om_cnf_i``)"
    "``rsf_input_arbiter`` ``plan_valid_o``", 500.8, "phase decode into the plan valid", "input buffer not run"
    "``rsf_ingress_port`` ``lookup_group_o``, ``cell_o``", 470.4, "``head`` or ``lookup_select`` selecting an entry of ``meta_q`` and ``beats_q``", "+1,157.9 (multicast table), input buffer not run"
+   "``rsf_output_buffer`` ``beat_data_o``, ``beat_side_o``", 488.8, "``send_q`` of a transmit FIFO through the beat select of its store", "at least +827.2 (egress port, whose worst path of all has +876.0)"
    "``rsf_transfer`` ``ecc_drop_o``", 890.3, "``slot_q`` through the bound and verdict flags of the next slot into the sum of dropped reads (``ecc_drops``) and its compare with zero", "at least +423.0 (fault manager, whose worst path of all has +873.3)"
    "``rsf_mcast_table`` ``lookup_map_o``", 454.1, "macro read (``rclk`` to ``rd_out``) through the copy and sweep select", "+1,664.7 (ingress ``lookup_map_i``)"
 
@@ -800,8 +811,8 @@ Not run
 
 - Timing across module boundaries beyond the output arrivals of "Unit
   boundaries". Each module is timed against the port budgets, not against
-  its neighbours, and each laid-out unit is routed alone. The input buffer,
-  transfer stage and output buffers have no output figures yet.
+  its neighbours, and each laid-out unit is routed alone. The input buffer
+  and the packet output buffer have no output figures yet.
 - Synthesis of the whole layout top. With the kept hierarchy, the large ABC
   script and 12 GB (``SYNTH_LARGE_TIMEOUT=14400
   SYNTH_LARGE_MEMORY_LIMIT_GB=12 scripts/synth BUILD rsf_fabric_layout``)
