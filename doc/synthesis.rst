@@ -552,10 +552,11 @@ output buffer, whose own run times them.
 Full-size figure
 ----------------
 
-The cell fabric sums to 29,063,289 cells and 5,943,549.8 square microns over
-the instances of the full-size table (``make synth``). The output buffers give
-half of it (14,599,736 cells), followed by the input buffers (5,714,880) and
-the transfer stages (5,081,680). The sum is worked out by hand from the
+The cell fabric sums to 24,716,563 cells and 5,577,902.7 square microns over
+the instances of the full-size table (``make synth``), with the input
+buffer's older row. The output buffers give 10,205,600 cells (14,599,736
+before their write rows and transmit lanes were restructured), followed by
+the input buffers (5,714,880) and the transfer stages (5,135,032). The sum is worked out by hand from the
 table, because ``scripts/synth`` prints ``fabric_sum`` only when every unit
 finishes in one run.
 
