@@ -784,7 +784,7 @@ multicast tables, fault manager and both buffers and transfer stages.
 
 Verilator accepts the library cell models, but it elaborates them in every
 instance and runs out of memory on the whole top. We therefore simulate with
-two-state models of the 68 cells that the netlists use and of the seven
+two-state models of the 72 cells that the netlists use and of the seven
 macros (``dv/gate``). Icarus compares the cell models with the library
 models before every build, over every input combination of each gate and 400
 random steps of each flop, and each netlist is built once as a hierarchical

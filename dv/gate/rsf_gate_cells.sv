@@ -11,6 +11,12 @@ endmodule
 module INVx4_ASAP7_75t_R (output Y, input A);
   assign Y = ~A;
 endmodule
+module INVx5_ASAP7_75t_R (output Y, input A);
+  assign Y = ~A;
+endmodule
+module INVx6_ASAP7_75t_R (output Y, input A);
+  assign Y = ~A;
+endmodule
 module BUFx2_ASAP7_75t_R (output Y, input A);
   assign Y = A;
 endmodule
@@ -27,6 +33,9 @@ module BUFx5_ASAP7_75t_R (output Y, input A);
   assign Y = A;
 endmodule
 module BUFx6f_ASAP7_75t_R (output Y, input A);
+  assign Y = A;
+endmodule
+module BUFx8_ASAP7_75t_R (output Y, input A);
   assign Y = A;
 endmodule
 module BUFx12f_ASAP7_75t_R (output Y, input A);
@@ -89,6 +98,9 @@ module OR3x1_ASAP7_75t_R (output Y, input A, B, C);
   assign Y = A | B | C;
 endmodule
 module OR3x2_ASAP7_75t_R (output Y, input A, B, C);
+  assign Y = A | B | C;
+endmodule
+module OR3x4_ASAP7_75t_R (output Y, input A, B, C);
   assign Y = A | B | C;
 endmodule
 module OR4x1_ASAP7_75t_R (output Y, input A, B, C, D);
