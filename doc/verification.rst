@@ -854,6 +854,11 @@ and runs one bench, and ``make test`` runs them all before the top-level
 suite. A bench with ``+build=layout`` or ``+layout`` lines checks both the
 full and the layout configuration.
 
+The two output-buffer benches draw the cells of every slot in an always
+block whose random generator ``+seed`` does not reach, so their lines differ
+only through the draws made at start-up. Seeding that block would change
+every existing run of the two benches, so it is left as a known issue.
+
 .. list-table::
    :header-rows: 1
 

@@ -134,53 +134,57 @@ less the pipeline latency of 13.05 slots.
 Synthesis (`make synth`) times each module alone at full size at 2.2 ns,
 setup at the slow corner and hold at the fast corner, before placement. Every
 module meets setup. The largest modules are below, and Synthesis, Results
-gives every module with its command and revision.
+gives every module with its command and revision. Every row but the input
+buffer's and the packet output buffer's describes the RTL of this revision.
 
 | module | cells | setup slack | hold slack | revision |
 |---|---|---|---|---|
-| `rsf_output_buffer` (224 macros) | 1,824,967 | +251.9 ps | +34.8 ps | 01885be |
-| `rsf_output_buffer_pkt` (256 macros) | 2,060,510 | +188.2 ps | +1.1 ps | 01885be |
-| `rsf_input_buffer` (148 macros) | 714,360 | +92.4 ps | -1.5 ps | 6ee917a |
-| `rsf_transfer` | 635,210 | +201.3 ps | +36.5 ps | e2d1994, before the stage split |
-| `rsf_central_module` | 74,298 | +250.9 ps | +35.8 ps | 285da6e |
+| `rsf_output_buffer` (224 macros) | 1,275,700 | +290.8 ps | +28.9 ps | 269900b |
+| `rsf_output_buffer_pkt` (256 macros) | 2,060,510 | +188.2 ps | +1.1 ps | 01885be, older RTL |
+| `rsf_input_buffer` (148 macros) | 714,360 | +92.4 ps | -1.5 ps | 6ee917a, older RTL |
+| `rsf_transfer` | 641,879 | +251.3 ps | +36.8 ps | 1cbc332 |
+| `rsf_central_module` | 74,672 | +238.9 ps | +35.8 ps | 172fdbd |
 
-The full-size cell fabric sums to 29,063,289 cells and 5,943,549.8 um2 over
+The full-size cell fabric sums to 24,716,563 cells and 5,577,902.7 um2 over
 the instances of each module's run, glue of the wrappers not counted.
+
+Each unit's worst output arrival is checked against the 440 ps its receiver
+assumes for that input (Synthesis, Unit boundaries). Fourteen outputs arrive
+later, among them the four messages of the arbitration round. Every receiver
+that was run still meets 2.2 ns when the excess is charged to it.
 
 `make pnr` lays out units of the layout build one at a time. The release rule
 for a unit is every net routed, no DRC or antenna violation and no negative
 setup or hold slack at either corner at 2.2 ns.
 
-| unit, `make pnr` | setup WC / BC | hold WC / BC | DRC, antenna | release rule | constraints |
-|---|---|---|---|---|---|
-| `rsf_reset_sync` | +1,565.2 / +1,669.9 ps | +47.4 / +33.9 ps | 0, 0 | met | current |
-| `rsf_slot_timer` | +1,497.1 / +1,642.1 ps | +44.4 / +36.6 ps | 0, 0 | met | current |
-| `rsf_link_inject` | +888.1 / +1,130.1 ps | +184.9 / +141.5 ps | 0, 0 | met | current |
-| `rsf_fault_inject` | +1,046.7 / +1,196.0 ps | +1.6 / +40.4 ps | 0, 0 | met | current |
-| `rsf_output_arbiter` | +687.9 / +1,028.1 ps | +9.0 / +36.6 ps | 0, 0 | met | current |
-| `rsf_link_delay` | +1,333.2 / +1,604.2 ps | +2.5 / +24.8 ps | 0, 0 | met | current |
-| `rsf_regs` | +1,173.0 / +1,490.0 ps | +7.0 / +32.8 ps | 0, 0 | met | current |
-| `rsf_central_module` | +42.3 ps after global routing | | | not met, router out of 11 GB | current |
-| `rsf_egress_port` | +363.9 ps after global routing | | | not met, routing not finished | current |
-| `rsf_control_network` | +1,233.9 ps after global routing | | | not met, router out of 4 GB | current |
-| `rsf_mcast_table` | +643.2 ps after placement | | | not met, clock buffer not legalized | current |
-| `rsf_pkt_reg_area` | +964.8 ps after global routing | | | not met, router out of 2 GB | current |
-| `rsf_ingress_port` | +581.7 / +986.0 ps | +27.9 / +23.6 ps | 0, 0 | met | earlier, older RTL |
-| `rsf_fault_manager` | +898.4 / +1,413.8 ps | +27.5 / +20.6 ps | 0, 0 | met | earlier |
-| `rsf_input_arbiter` | +236.5 / +821.7 ps | +11.8 / +17.6 ps | 0, 0 | met | earlier |
+| unit, `make pnr` | setup WC / BC | hold WC / BC | DRC, antenna | release rule | peak memory | constraints |
+|---|---|---|---|---|---|---|
+| `rsf_reset_sync` | +1,565.2 / +1,669.9 ps | +47.4 / +33.9 ps | 0, 0 | met | 0.9 GB | current |
+| `rsf_slot_timer` | +1,497.1 / +1,642.1 ps | +44.4 / +36.6 ps | 0, 0 | met | 0.9 GB | current |
+| `rsf_link_inject` | +888.1 / +1,130.1 ps | +184.9 / +141.5 ps | 0, 0 | met | 1.1 GB | current |
+| `rsf_fault_inject` | +1,046.7 / +1,196.0 ps | +1.6 / +40.4 ps | 0, 0 | met | 1.3 GB | current |
+| `rsf_output_arbiter` | +687.9 / +1,028.1 ps | +9.0 / +36.6 ps | 0, 0 | met | 1.3 GB | current |
+| `rsf_link_delay` | +1,333.2 / +1,604.2 ps | +2.5 / +24.8 ps | 0, 0 | met | 1.6 GB | current |
+| `rsf_regs` | +1,173.0 / +1,490.0 ps | +7.0 / +32.8 ps | 0, 0 | met | 1.9 GB | current |
+| `rsf_control_network` | +1,236.6 / +1,532.1 ps | +9.9 / +38.3 ps | 0, 0 | met | 6.0 GB | current |
+| `rsf_pkt_reg_area` | +1,065.8 / +1,407.3 ps | +27.9 / +34.0 ps | 0, 0 | met | 4.4 GB | current |
+| `rsf_ingress_port` | +562.0 / +976.7 ps | +21.5 / +41.6 ps | 0, 0 | met | 6.2 GB | current |
+| `rsf_central_module` | +76.9 / +994.7 ps | +84.5 / +38.3 ps | 0, 0 | met | 16.3 GB | current |
+| `rsf_mcast_table` | +1.6 ps after global routing | +39.5 ps after global routing | | not met, detailed router out of 14 GB | | current |
+| `rsf_egress_port` | +363.9 ps after global routing | | | not met, EGRESS_STATE | | current |
+| `rsf_fault_manager` | +898.4 / +1,413.8 ps | +27.5 / +20.6 ps | 0, 0 | met | | earlier |
+| `rsf_input_arbiter` | +236.5 / +821.7 ps | +11.8 / +17.6 ps | 0, 0 | met | | earlier |
 
 "Current" constraints reference the minimum port delays to a virtual
 neighbour clock 50 ps late, "earlier" ones to the ideal clock edge
-(Synthesis, Constraints). The units that missed stopped on memory limits
-set by sharing this machine among parallel runs or, for the multicast table,
-on legalization between its macros. The segmenter, reassembly, descriptor
-block, hold store, both buffers and the transfer stage have not been laid
-out (Synthesis, Layout results).
+(Synthesis, Constraints). Every unit of the "current" rows was laid out with
+no other layout beside it. The segmenter, reassembly, descriptor block, hold
+store, both buffers and the transfer stage have not been laid out
+(Synthesis, Layout results).
 
-`make gate` passes on the netlists of the seven units that meet the rule
-under the current constraints (14,035 checks), and `make gate-top` passes
-`throughput_uniform` and `cm_out` on the cell top with all seven of them as
-netlists (Synthesis, Netlist top test).
+`make gate` passes on the netlists of the eleven units that meet the rule
+under the current constraints (80,411 checks), and `make gate-top` GATE_TOP_STATE
+(Synthesis, Netlist top test).
 
 ## Releases
 
@@ -198,25 +202,23 @@ Each tag also carries the rest of the RTL as it stands. No release passes
 
 ## Known issues
 
-- Timing is per module only, with no path across a module boundary (Synthesis, Not run).
-- The input buffer has -1.5 ps of hold on a bank macro data pin, left to layout (Synthesis, Results).
-- The transfer stage and the ingress and egress ports were timed before later RTL changes (Synthesis, Results).
-- Seven units meet the layout release rule under the current constraints and three more only under the earlier ones. The central module, egress port, control network, multicast table and packet register area miss, so no release passes `make pnr` (Synthesis, Layout results).
-- The waste in the output buffer's own module and transmit FIFOs at the layout size has not been cut, and the buffers and transfer stage are not laid out by submodule (Synthesis, Layout results).
-- The buffers and the transfer stage are too large for one layout run, and the whole layout top ran out of 12 GB in synthesis (Synthesis, Not run).
+- Fourteen unit outputs arrive later than the 440 ps that their receivers assume (`rsf_input_arbiter` `req_o` 1,212.1 ps and `acc_o`, `rsf_output_arbiter` `gnt_o` and `cnf_o`, the ingress port's `admit_o`, `cell_o` and `lookup_group_o`, the multicast table's `lookup_map_o`, the segmenter's `cell_tdata_o`, the packet register area's requests, `plan_valid_o`, the transfer stage's `ecc_drop_o` and the output buffer's `beat_data_o` and `beat_side_o`), so the unit budgets do not compose into a timed top level. Every receiver that was run meets 2.2 ns with the excess charged to it. The four arbiter messages cannot be registered without breaking the four-phase round, and the input buffer and the packet output buffer have no output figures (Synthesis, Unit boundaries).
+- The input buffer has -1.5 ps of hold before placement on a bank macro data pin, which is the fakeram's flat 50 ps hold time against an ideal clock, and no unit with macros has met the layout rule yet to show the repair (Synthesis, Worst paths).
+- The input buffer and the packet output buffer were not synthesized at full size on this revision, so their rows are older (Synthesis, Results).
+- Eleven units meet the layout release rule under the current constraints and two more only under the earlier ones. The multicast table (detailed router out of 14 GB on a core large enough for its spaced macros) and the egress port miss after two attempts each, so no release passes `make pnr` (Synthesis, Layout results).
+- The segmenter, reassembly, descriptor block and hold store have not been laid out, and the buffers and the transfer stage are not laid out by submodule. The output buffer's own module and transmit FIFOs were cut to about 0.63 of their gates at the layout size, but it is still too large for one run (Synthesis, Layout results).
+- The whole layout top ran out of 12 GB in synthesis (Synthesis, Not run).
 - The netlist top test takes netlists only of units that meet the release rule, and the packet top is not run on netlists (Synthesis, Netlist top test).
-- Output buffer: ownership of every row and copy is proved by induction on the composition of its hand-off contracts, but the capacity sum is bounded at 12 cycles, the queue and placement contracts are bounded, and the contracts are bound only into the cell output-buffer bench (Verification, Output buffer by hand-off contracts).
-- Input buffer: conservation is a bounded check to 7 cycles, short of the first row reuse at step 11, and it has no contract proof (Verification, Formal).
+- Output buffer: ownership of every row and copy is proved by induction on the composition of its hand-off contracts, but the capacity sum is bounded at 12 cycles and the queue and placement contracts are bounded (Verification, Output buffer by hand-off contracts).
+- Input buffer: the ownership of every row is a bounded check to 12 cycles, past the first row reuse at step 11, but the sums are bounded at 10 cycles and the other harness checks at 7, and it has no contract proof (Verification, Formal).
 - The buffer proofs run at 2 ports per module, with 16 cells in the output buffer and 8 in the input buffer (Verification, Formal).
 - The two input-buffer row-reuse covers (11 and 23 minutes on one core) run in `make formal` but not in `make ci` (Verification, Formal).
-- The bins above y = 3 and 16 ports need the full-build `cover_` lines, which `make coverage` runs and CI does not (Verification, Functional coverage).
+- The bins above y = 3 and 16 ports need the full-build `cover_` lines, which `make coverage` runs and CI does not. `make coverage` was not run on this revision (Verification, Functional coverage).
 - Verilator 5.052 runs `assert final` early, and `dv/tests/cases/deferred_assert_run` fails while it does (Verification, Coverage).
-- The fabric targets and the full-size packet suite are not in CI (Verification, Not run).
-- `fault_link_bits` fails on the full build (seed 99): a side-bit hit on beat 1 of a cell passes unseen, because neither the CM nor the OM checks that beats 1 and 2 carry a zero side, which the specification requires (Links). It passes on the layout build, where the hit lands on an idle beat. Marked `KNOWN` (Verification, Full-build suite).
-- `fault_messages_thr1` fails on the full build: its armed lane 1 request waits for background traffic to fill one pair to y = 7 cells, which a 0.5 load rarely does in time. The testbench should send a burst after enabling two iterations. Marked `KNOWN` (Verification, Full-build suite).
-- `fault_y_steps_eag2` fails on the full build with `+quick` only: the 150-slot window of each y step rarely sees a bulk of 7 cells in eager mode, and the line passes at full length. Marked `KNOWN` (Verification, Full-build suite).
+- The fabric targets and the full-size packet suite are not in CI, and the full-size packet suite was not run on this revision (Verification, Not run).
 - The cell suite on the full build ran with `+quick`, not at full length, apart from the 12 target lines (Verification, Full-build suite).
-- The timed `.ci/run` on two cores was disturbed: for its first hour a script that kept other builds off its cores also moved some of its own compiler processes onto the six busy cores, so its figure is an upper bound and above the 90-minute aim (Verification, Results).
+- The output-buffer unit benches draw their traffic in an always block whose random generator `+seed` does not reach, so their seeds change only the draws made at start-up (Verification, Unit benches).
+- `make gate` drives random inputs that never raise the ingress port's `lookup_valid_o` or `cell_valid_o`, so its `lookup_group_o` and `cell_o` are not checked at gate level (Synthesis, Gate-level check).
 - `fault_age_marker` and `age_marker` allow up to two age periods for the loss count (Verification, Fault tests).
 - Packet build: multicast admission counts a packet from its close, so the page RAM has 664 extra pages, and the hold store of open packets is in flops (Packet ports, Complete-packet queueing in the input buffer).
 - Packet build: a cell of a packet cut by an IM restart that reached the ingress port during the drain is counted in the IM's `NO_PATH`, in cells (Packet ports, IM restart).
