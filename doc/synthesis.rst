@@ -796,16 +796,20 @@ data, CRC and order at egress.
 .. csv-table:: Netlist top test, ``make gate-top``
    :header: "line", "netlists", "cells", "result"
 
-   "``throughput_uniform``", "7 laid-out units", "31,781", "pass, delivered / offered 0.99951"
-   "``cm_out``", "7 laid-out units", "6,849", "pass, delivered / offered 1.00314"
-   "``throughput_uniform``", "14 synthesis-only netlists, 109 instances", "31,781", "pass"
+   "``throughput_uniform``", "10 laid-out units", "31,781", "pass, delivered / offered 0.99951"
+   "``cm_out``", "10 laid-out units", "6,849", "pass, delivered / offered 1.00314"
+   "``throughput_uniform``", "14 synthesis-only netlists, 109 instances", "31,781", "pass, on abece1f"
 
-The first two rows used the laid-out netlists of the fault injection, link
-delay, link injection, output arbiter, register block, reset synchronizer
-and slot timer, on this revision's scripts (10.8 minutes for the build and
-both lines). The third row used netlists synthesized without layout for
-every unit of the layout unit list on the cell top. One inverted data bit in
-the link delay netlist made both lines fail.
+The first two rows used the laid-out netlists of the central module, control
+network, fault injection, ingress port, link delay, link injection, output
+arbiter, register block, reset synchronizer and slot timer, so the three
+central modules, the control network and all 16 ingress ports ran as
+netlists. Every other module of the cell top stayed RTL (46 modules, among
+them the egress ports, multicast tables, fault manager, arbiters, buffers and
+transfer stages). The packet register area is in the packet top only. The
+third row, from an earlier revision, used netlists synthesized without layout
+for every unit of the layout unit list on the cell top. One inverted data bit
+in the link delay netlist made both lines fail.
 
 Not run
 -------

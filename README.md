@@ -183,8 +183,10 @@ store, both buffers and the transfer stage have not been laid out
 (Synthesis, Layout results).
 
 `make gate` passes on the netlists of the eleven units that meet the rule
-under the current constraints (80,411 checks), and `make gate-top` GATE_TOP_STATE
-(Synthesis, Netlist top test).
+under the current constraints (80,411 checks), and `make gate-top` passes
+`throughput_uniform` and `cm_out` on the cell top with the ten of them that
+the cell top holds as netlists, the central modules, control network and
+ingress ports among them (Synthesis, Netlist top test).
 
 ## Releases
 
