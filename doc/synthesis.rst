@@ -802,9 +802,9 @@ data, CRC and order at egress.
 
 The first two rows used the laid-out netlists of the central module, control
 network, fault injection, ingress port, link delay, link injection, output
-arbiter, register block, reset synchronizer and slot timer, so the three
-central modules, the control network and all 16 ingress ports ran as
-netlists. Every other module of the cell top stayed RTL (46 modules, among
+arbiter, register block, reset synchronizer and slot timer in 84 instances
+(the three central modules, 16 ingress ports, 16 link delays, 40 link
+injections, four output arbiters and one of each other unit). Every other module of the cell top stayed RTL (46 modules, among
 them the egress ports, multicast tables, fault manager, arbiters, buffers and
 transfer stages). The packet register area is in the packet top only. The
 third row, from an earlier revision, used netlists synthesized without layout
