@@ -1137,19 +1137,20 @@ has left for 5,000 cycles.
 Results
 -------
 
-These results come from one ``.ci/run`` of b3530ee in a clean clone on two
-cores, except the formal row, which comes from the same step run alone (see
-Formal). The top-level suites ran on the layout builds with ``+quick``.
+These results come from one ``.ci/run`` of 269900b in a clean clone on two
+cores (``taskset -c 0,1``, empty HOME), with every other job of the machine
+held on the other six cores. It passed in 4,063 s. The top-level suites ran
+on the layout builds with ``+quick``.
 
 .. csv-table:: Test runs, ``make test`` inside ``make ci``
    :header: "part", "runs", "result"
 
-   "unit benches (19 benches)", 176, "all pass"
-   "``make top-layout``", 118, "all pass"
+   "unit benches (19 benches)", 179, "all pass"
+   "``make top-layout``", 119, "all pass, the two ``cover_`` lines left to ``make top``"
    "``make top-pkt-layout``", 29, "all pass"
    "``make elab``, both layout tops", 2, "pass"
-   "``make mutants``", 32, "29 killed, 2 waived, 1 proved equivalent"
-   "``make formal``", 25, "23 pass and 2 are left to ``make formal``, see Formal"
+   "``make mutants``", 33, "30 killed, 2 waived, 1 proved equivalent"
+   "``make formal``", 29, "27 pass (1,881 s of task time) and 2 are left to ``make formal``, see Formal"
 
 The full-build results of ``make targets`` and ``make top-pkt`` are in the
 README with the revision each describes.

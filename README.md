@@ -97,10 +97,10 @@ tasks `reuse` and `packet_reuse`) to `make formal`.
 
 | what | result | revision | target |
 |---|---|---|---|
-| unit and layout-build top runs | 323 pass (176 unit, 118 cell, 29 packet), none known failing | b3530ee | `make test` |
-| cell top-level suite on the full build | the 120 lines of `dv/top/runs` with `+quick` and the 12 target lines at full length: 117 and 12 pass; `fault_y_steps_eag2`, `fault_link_bits` and `fault_messages_thr1` fail (known issues) | 9f21432, RTL and testbench as b3530ee | `make top` |
-| `.ci/run` in a clean clone on two cores (`taskset -c 0,1`) while the other six ran layout, formal and full-build runs | passed in 8,261 s (2 h 18 min): lint 10 minutes, test 71 minutes with 323 runs passing, elab clean, 32 mutant rows passing, formal 23 tasks passing and 2 skipped in about 10 minutes. Its first hour is an upper bound, because the script that kept other jobs off its two cores also moved some of its own compiler processes onto the six busy cores. On da6bb2e the whole run took 3,475 s | b3530ee | `make ci` |
-| formal, the step of `make ci` | 23 of 23 tasks pass (12 proofs by k-induction, 8 bounded checks, 3 covers), 1,937 s of task time; the two input-buffer row-reuse covers run in `make formal` only and passed alone (688 s and 1,399 s) | b3530ee | `make formal` |
+| unit and layout-build top runs | 327 pass (179 unit, 119 cell, 29 packet), none known failing | 269900b | `make test` |
+| cell top-level suite on the full build | the 12 target lines at full length and `fault_link_bits` (seeds 99 and 1007) pass; the 120 lines with `+quick`: QUICK_STATE | adc9b01, RTL and testbench as this revision | `make top` |
+| `.ci/run` in a clean clone on two cores (`taskset -c 0,1`, empty HOME) while every other job ran on the other six cores | passed in 4,063 s (68 min): lint of the four tops, 327 test runs, elab of both layout tops, 33 mutant rows, formal 27 tasks passing and 2 skipped | 269900b | `make ci` |
+| formal, the step of `make ci` | 27 of 27 tasks pass (12 proofs by k-induction, 12 bounded checks, 3 covers), 1,881 s of task time; the two input-buffer row-reuse covers run in `make formal` only | 269900b | `make formal` |
 | line and branch coverage of rtl/ | 98.8% (2,309 of 2,338) and 98.4% (1,427 of 1,450) | da6bb2e | `make coverage` |
 | top-level covergroup bins | 231 of 235 on da6bb2e, the 4 holes ruled out by the specification and since made ignore bins (231 reachable), not measured again | da6bb2e | `make coverage` |
 | packet suite on the full build | 29 of 29 lines pass | da6bb2e | `make top-pkt` |
@@ -109,11 +109,10 @@ tasks `reuse` and `packet_reuse`) to `make formal`.
 
 The fabric targets are defined on the full build (8 modules of 8 ports, 7
 CMs, 2,048-cell buffers) and measured by the 12 target lines of `make
-targets` at full length, run on the full build of 9f21432, whose RTL and
+targets` at full length, run on the full build of adc9b01, whose RTL and
 testbench are those of this revision. Every figure matched the earlier
-measurement on the RTL before the input buffer was sized from the module
-count. The layout-build figures come from the
-`.ci/run` above (da6bb2e) with runs shortened to 2,000 slots after 200 of
+measurement to the digit. The layout-build figures come from an earlier
+`.ci/run` (da6bb2e) with runs shortened to 2,000 slots after 200 of
 warm-up, and are not the targets.
 
 | check (test) | full, threshold 1 | full, eager 2 | layout, threshold 1 | layout, eager 2 | target |
