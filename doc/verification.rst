@@ -1158,39 +1158,36 @@ README with the revision each describes.
 Full-build suite
 ~~~~~~~~~~~~~~~~
 
-We ran every line of ``dv/top/runs`` on the full build with ``+quick``
-(``scripts/run_sims`` on the ``make top`` binary, ``SIM_TIMEOUT=4000``), first
-on ce5f572 and then on c96ac32, which adds the rule that a nonzero side on
-beat 1 or 2 of a cell is a link error. On c96ac32 the 12 target lines follow
-at full length in a second call. The two runs of c96ac32 had not finished
-when these notes were written, and the table gives the lines done by then.
+We ran every line of ``dv/top/runs`` on the full build of adc9b01, whose RTL
+and testbench are those of this revision apart from the ``KNOWN`` tag that
+``fault_link_bits`` has since lost: the 121 lines with ``+quick``
+(``scripts/run_sims`` on the ``make top`` binary, ``SIM_TIMEOUT=4000``,
+three at a time) and, in a second call, the 12 target lines and
+``fault_link_bits`` with seeds 99 and 1007 at full length.
 
-.. csv-table:: Cell top-level suite on the full build
-   :header: "commit", "lines", "run", "pass", "fail"
+.. csv-table:: Cell top-level suite on the full build, adc9b01
+   :header: "lines", "run", "pass", "fail"
 
-   "ce5f572, ``+quick``", 120, 120, 119, "1, ``fault_link_bits``"
-   "c96ac32, ``fault_link_bits`` alone", 1, 1, 0, "1, ``fault_link_bits``"
-   "c96ac32, ``+quick``", 120, 97, 97, 0
-   "c96ac32, target lines at full length", 12, 0, "", ""
+   "121, ``+quick``", 121, 121, 0
+   "12 target lines and ``fault_link_bits`` twice, full length", 14, 14, 0
 
-``fault_messages_thr1`` now sends a second burst to the pair from IM 1 to OM 2
+``fault_messages_thr1`` sends a second burst to the pair from IM 1 to OM 2
 once two iterations are enabled, because the first burst has left by then and
 background traffic at 0.5 load rarely fills the pair to y = 7. It passes at
 full size with seeds 95, 201 to 203, 207 and 208. ``fault_y_steps`` loads one
 pair well past y in every step, so that ``fault_y_steps_eag2`` sees a bulk of
 y cells within the 150 slots of a ``+quick`` step. Both lines pass on the
 full build with ``+quick`` and at full length, and on the layout build with
-``+quick``, so they are no longer marked ``KNOWN``. ``fault_y_steps``,
-``fault_y_steps_eag1`` and ``fault_messages_eag1`` take the same steps and
-pass on both builds.
+``+quick``.
 
-``fault_link_bits`` (seed 99) stays ``KNOWN``. The second direct step hits
-side bit 0 on beat 1 of a cell on the link from IM 1 to OM 2 (cycle 1448).
-With the side rule OM 2 now counts it (``LINK_ERRORS[1]`` reads 1, one link
-event, ``IRQ_STATUS`` 0c), but the receiver check of the fault tests does not
-apply that rule and expects 0 link errors, no event and ``IRQ_STATUS`` 04.
-The check must count a nonzero side on beats 1 and 2 like the RTL. On the
-layout build the same step lands on an idle beat, which both sides count.
+``fault_link_bits`` (seed 99) hits side bit 0 on beat 1 of a cell on the
+link from IM 1 to OM 2 at full size (cycle 1448). OM 2 counts it as a link
+error, and so does the receiver check of the fault tests, which counts a
+nonzero side on beats 1 and 2 of a cell or marker like the specification
+(Links). On the layout build the same seed lands on an idle beat, so the
+layout suite has ``fault_link_bits_side`` (seed 1007), whose hit lands on
+beat 1 of a cell there. With the receiver check still lacking the rule, both
+lines failed on the RTL with the side check, so both reach it.
 
 C model files
 -------------

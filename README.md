@@ -98,7 +98,7 @@ tasks `reuse` and `packet_reuse`) to `make formal`.
 | what | result | revision | target |
 |---|---|---|---|
 | unit and layout-build top runs | 327 pass (179 unit, 119 cell, 29 packet), none known failing | 269900b | `make test` |
-| cell top-level suite on the full build | the 12 target lines at full length and `fault_link_bits` (seeds 99 and 1007) pass; the 120 lines with `+quick`: QUICK_STATE | adc9b01, RTL and testbench as this revision | `make top` |
+| cell top-level suite on the full build | the 12 target lines at full length and `fault_link_bits` (seeds 99 and 1007) pass; the 121 lines with `+quick` pass as well, the `cover_` and `LONG` lines among them | adc9b01, RTL and testbench as this revision | `make top` |
 | `.ci/run` in a clean clone on two cores (`taskset -c 0,1`, empty HOME) while every other job ran on the other six cores | passed in 4,063 s (68 min): lint of the four tops, 327 test runs, elab of both layout tops, 33 mutant rows, formal 27 tasks passing and 2 skipped | 269900b | `make ci` |
 | formal, the step of `make ci` | 27 of 27 tasks pass (12 proofs by k-induction, 12 bounded checks, 3 covers), 1,881 s of task time; the two input-buffer row-reuse covers run in `make formal` only | 269900b | `make formal` |
 | line and branch coverage of rtl/ | 98.8% (2,309 of 2,338) and 98.4% (1,427 of 1,450) | da6bb2e | `make coverage` |
