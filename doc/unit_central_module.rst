@@ -191,7 +191,7 @@ Verification
 ------------
 
 ``make BUILD=build/om unit-central_module`` runs ``dv/unit/central_module``
-with three seeds of 6,000 slots each on the full build. The testbench plans
+with three seeds of 6,000 slots each on the full build, and a ``side`` run. The testbench plans
 each slot as a random permutation with 75% of the inputs sending, then injects
 collisions, bad setup parity (with and without a cell), missing setups,
 flipped data bits, a wrong tag
@@ -201,7 +201,11 @@ which checks the latency, the routes, the idles and the inverted CRC in every
 cycle. It also predicts every counter, including ``SETUP_PARITY_ERRORS``, and the ``err_o``
 pulse counts of all three kinds, toggles
 the service mask, resets in mid-traffic and checks clear-on-write and
-unmapped offsets.
+unmapped offsets. The ``side`` run sets one side bit (0, 32 or 63) on beat 1,
+beat 2 or both of a cell on every input, each in a quiet window, and checks
+exactly one link error per hit beat on that input, its ``err_o`` pulses, no
+other counter, and the cell leaving intact with a good CRC and zero side on
+beats 1 and 2.
 
 .. list-table::
    :header-rows: 1
@@ -210,3 +214,5 @@ unmapped offsets.
      - result
    * - ``seed1``, ``seed2``, ``seed3``
      - pass, about 45,000 cells compared per run
+   * - ``side``
+     - pass, 72 cases
