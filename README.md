@@ -49,7 +49,9 @@ A cell is 128 bytes (16-byte header, 112 bytes of payload) carried as four
   iterations, grant withholding under xoff.
 - Transfer stage with sequence stamps, CRC-32 and trailing-loss sync markers.
   Output buffer with 15 writes and 8 reads a slot and xoff with the headroom
-  of the specification. Egress CRC, sequence and stall checks.
+  of the specification. Egress CRC, sequence and stall checks. Every CM and
+  OM input counts each beat that breaks the link format, side bits of the
+  middle beats included, against its own link.
 - Fault manager with service masks applied at slot boundaries, per-link error
   thresholds, event counts, interrupts, first-error capture, an error log and
   restart of any IM, OM or CM through its own reset (an IM restart advances
