@@ -1640,11 +1640,13 @@ contracts are bound as assertions into both output-buffer testbenches and
 both top-level testbenches, so every OM of a top-level run checks them. The
 cell top also reads the two descriptor blocks of the packet build, which it
 never instantiates, because the conservation checker names their contracts
-in a branch that the cell build does not elaborate. All 13 runs of
-``dv/unit/output_buffer``, all 7 of ``dv/unit/output_buffer_pkt``, the 118
-of ``make top-layout`` and the 29 of ``make top-pkt-layout`` pass with them,
-and no contract fired. The full builds (``make top``, ``make top-pkt``) read
-the same file lists but have not been run with the contracts.
+in a branch that the cell build does not elaborate. All 14 runs of
+``dv/unit/output_buffer``, all 8 of ``dv/unit/output_buffer_pkt``, the 119
+of ``make top-layout`` and the 29 of ``make top-pkt-layout`` pass with them
+in the CI run of 269900b, and so do the 121 lines and 14 full-length lines
+of the full cell build (Full-build suite). No contract fired. The full packet
+build (``make top-pkt``) reads the same file list but has not been run with
+the contracts.
 
 The contracts add about a sixth to the generated C++ of each layout top and
 leave its build time within the noise of a shared machine. The cell build
