@@ -634,7 +634,7 @@ them, but synthesis and simulation jobs did, so the wall times are long.
    "``rsf_ingress_port``", "14,252", "2,018", "45%", "+562.0", "+21.5", "+976.7", "+41.6", 0, 0, "met", 54, 6.2, "current"
    "``rsf_central_module``", "38,525", "5,158", "24%", "+76.9", "+84.5", "+994.7", "+38.3", 0, 0, "met", 52, 16.3, "current"
    "``rsf_mcast_table`` (40 macros)", , , , "+1.6", "+39.5", , , , , "not met, detailed routing out of 14 GB", , , "current"
-   "``rsf_egress_port``", "29,065", "4,504", "32%", "+363.9", , , , , , "not met, see below", , , "current"
+   "``rsf_egress_port``", "29,065", "4,504", "32%", "+444.5", "+60.1", "+1,090.0", "+35.6", 0, 0, "met", 56, 11.2, "current"
    "``rsf_fault_manager``", "13,298", "1,706", "45%", "+898.4", "+27.5", "+1,413.8", "+20.6", 0, 0, "met", , , "earlier, c9a2dd1"
    "``rsf_input_arbiter``", "7,971", 956, "43%", "+236.5", "+11.8", "+821.7", "+17.6", 0, 0, "met", , , "earlier, 3e95128"
    "``rsf_pkt_segmenter``", , , , , , , , , , "not laid out", , ,
@@ -658,13 +658,16 @@ all four sides.
 
 The control network, packet register area and central module had run out of
 memory when they shared the machine with other layouts (4 GB, 2 GB and
-11 GB). Alone, with a limit of 18 to 21 GB, all three meet the rule. The
+11 GB), and the egress port's run had been stopped in detailed routing.
+Alone, with a limit of 18 to 21 GB, all four meet the rule. The egress
+port's detailed router reached 11.2 GB and went from 7,543 violations after
+its first iteration to none after its seventh. The
 central module took 8,974 repair buffers, 4,248 of them ``HB4xp67`` hold
 buffers that clock tree synthesis put in front of its registered inputs. Its detailed router grew to
 15.4 GB in the first iteration (7,374 violations) and then converged in four
 more iterations to none, so it needs a machine with about 17 GB free.
 
-The units that do not meet the rule stopped for these reasons:
+The multicast table does not meet the rule:
 
 - ``rsf_mcast_table`` had placed its 40 macros with 4 um channels that their
   2 um halos cover, so a repair buffer placed there could not be legalized,
@@ -676,10 +679,6 @@ The units that do not meet the rule stopped for these reasons:
   global routing over 625 mm of wire, but the detailed router ran out of
   its 14 GB within four minutes. A first try at 40% stopped in macro
   placement.
-- ``rsf_egress_port`` routed globally with no overflow after 1,465 hold
-  buffers in its earlier run, whose detailed router was 40% into the first
-  iteration with 1,563 violations at 8.0 GB when it was stopped. Its run
-  alone is listed in the README with the state it reached.
 
 Layout-size synthesis
 ~~~~~~~~~~~~~~~~~~~~~
@@ -753,6 +752,7 @@ layout).
 
    "``rsf_central_module``", "1,203", "pass"
    "``rsf_control_network``", "2,406, and 58,757 in its own testbench", "pass"
+   "``rsf_egress_port``", "2,406", "pass"
    "``rsf_fault_inject``", "5,614", "pass"
    "``rsf_ingress_port``", "2,005", "pass"
    "``rsf_link_delay``", 401, "pass"
@@ -763,11 +763,13 @@ layout).
    "``rsf_reset_sync``", 401, "pass"
    "``rsf_slot_timer``", 802, "pass"
 
-These are the eleven units that meet the release rule under the current
+These are the twelve units that meet the release rule under the current
 constraints, checked by ``scripts/gate_check units`` on their netlists from
 the layout runs above. The random inputs never raise the ingress port's
-``lookup_valid_o`` or ``cell_valid_o``, so its ``lookup_group_o`` and
-``cell_o``, which are read only while those are high, were not checked.
+``lookup_valid_o`` or ``cell_valid_o``, nor the egress port's
+``m_axis_tvalid_o``, so the ingress port's ``lookup_group_o`` and ``cell_o``
+and the egress port's ``m_axis_tdata_o`` and ``m_axis_tuser_o``, which are
+read only while those are high, were not checked.
 
 Netlist top test
 ~~~~~~~~~~~~~~~~

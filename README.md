@@ -172,7 +172,7 @@ setup or hold slack at either corner at 2.2 ns.
 | `rsf_ingress_port` | +562.0 / +976.7 ps | +21.5 / +41.6 ps | 0, 0 | met | 6.2 GB | current |
 | `rsf_central_module` | +76.9 / +994.7 ps | +84.5 / +38.3 ps | 0, 0 | met | 16.3 GB | current |
 | `rsf_mcast_table` | +1.6 ps after global routing | +39.5 ps after global routing | | not met, detailed router out of 14 GB | | current |
-| `rsf_egress_port` | +363.9 ps after global routing | | | not met, EGRESS_STATE | | current |
+| `rsf_egress_port` | +444.5 / +1,090.0 ps | +60.1 / +35.6 ps | 0, 0 | met | 11.2 GB | current |
 | `rsf_fault_manager` | +898.4 / +1,413.8 ps | +27.5 / +20.6 ps | 0, 0 | met | | earlier |
 | `rsf_input_arbiter` | +236.5 / +821.7 ps | +11.8 / +17.6 ps | 0, 0 | met | | earlier |
 
@@ -183,8 +183,8 @@ no other layout beside it. The segmenter, reassembly, descriptor block, hold
 store, both buffers and the transfer stage have not been laid out
 (Synthesis, Layout results).
 
-`make gate` passes on the netlists of the eleven units that meet the rule
-under the current constraints (80,411 checks), and `make gate-top` passes
+`make gate` passes on the netlists of the twelve units that meet the rule
+under the current constraints (82,817 checks), and `make gate-top` passes
 `throughput_uniform` and `cm_out` on the cell top with the ten of them that
 the cell top holds as netlists, the central modules, control network and
 ingress ports among them (Synthesis, Netlist top test).
@@ -208,7 +208,7 @@ Each tag also carries the rest of the RTL as it stands. No release passes
 - Fourteen unit outputs arrive later than the 440 ps that their receivers assume (`rsf_input_arbiter` `req_o` 1,212.1 ps and `acc_o`, `rsf_output_arbiter` `gnt_o` and `cnf_o`, the ingress port's `admit_o`, `cell_o` and `lookup_group_o`, the multicast table's `lookup_map_o`, the segmenter's `cell_tdata_o`, the packet register area's requests, `plan_valid_o`, the transfer stage's `ecc_drop_o` and the output buffer's `beat_data_o` and `beat_side_o`), so the unit budgets do not compose into a timed top level. Every receiver that was run meets 2.2 ns with the excess charged to it. The four arbiter messages cannot be registered without breaking the four-phase round, and the input buffer and the packet output buffer have no output figures (Synthesis, Unit boundaries).
 - The input buffer has -1.5 ps of hold before placement on a bank macro data pin, which is the fakeram's flat 50 ps hold time against an ideal clock, and no unit with macros has met the layout rule yet to show the repair (Synthesis, Worst paths).
 - The input buffer and the packet output buffer were not synthesized at full size on this revision, so their rows are older (Synthesis, Results).
-- Eleven units meet the layout release rule under the current constraints and two more only under the earlier ones. The multicast table (detailed router out of 14 GB on a core large enough for its spaced macros) and the egress port miss after two attempts each, so no release passes `make pnr` (Synthesis, Layout results).
+- Twelve units meet the layout release rule under the current constraints and two more only under the earlier ones. The multicast table misses after two attempts (its detailed router ran out of 14 GB on a core large enough for its spaced macros, with +1.6 ps of setup after global routing), so no release passes `make pnr` (Synthesis, Layout results).
 - The segmenter, reassembly, descriptor block and hold store have not been laid out, and the buffers and the transfer stage are not laid out by submodule. The output buffer's own module and transmit FIFOs were cut to about 0.63 of their gates at the layout size, but it is still too large for one run (Synthesis, Layout results).
 - The whole layout top ran out of 12 GB in synthesis (Synthesis, Not run).
 - The netlist top test takes netlists only of units that meet the release rule, and the packet top is not run on netlists (Synthesis, Netlist top test).
@@ -221,7 +221,7 @@ Each tag also carries the rest of the RTL as it stands. No release passes
 - The fabric targets and the full-size packet suite are not in CI, and the full-size packet suite was not run on this revision (Verification, Not run).
 - The cell suite on the full build ran with `+quick`, not at full length, apart from the 12 target lines (Verification, Full-build suite).
 - The output-buffer unit benches draw their traffic in an always block whose random generator `+seed` does not reach, so their seeds change only the draws made at start-up (Verification, Unit benches).
-- `make gate` drives random inputs that never raise the ingress port's `lookup_valid_o` or `cell_valid_o`, so its `lookup_group_o` and `cell_o` are not checked at gate level (Synthesis, Gate-level check).
+- `make gate` drives random inputs that never raise the ingress port's `lookup_valid_o` or `cell_valid_o` or the egress port's `m_axis_tvalid_o`, so the outputs read only under those are not checked at gate level (Synthesis, Gate-level check).
 - `fault_age_marker` and `age_marker` allow up to two age periods for the loss count (Verification, Fault tests).
 - Packet build: multicast admission counts a packet from its close, so the page RAM has 664 extra pages, and the hold store of open packets is in flops (Packet ports, Complete-packet queueing in the input buffer).
 - Packet build: a cell of a packet cut by an IM restart that reached the ingress port during the drain is counted in the IM's `NO_PATH`, in cells (Packet ports, IM restart).
