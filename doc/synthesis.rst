@@ -614,9 +614,10 @@ out with the minimum port delays on the ideal clock edge, before
 ``clk_neighbour``, and so carries hold buffers on every port-fed flop that the
 current SDC does not ask for.
 
-The units under the current SDC were laid out one at a time from a copy of
-4bc5cd7 (the central module from e26ed30, whose RTL is that of this
-revision). Every unit's RTL is unchanged since. No other layout ran beside
+The units under the current SDC were laid out one at a time from copies of
+commits between 4bc5cd7 and adc9b01 (the central module from e26ed30, which
+has its side check). The RTL of every laid-out unit is that of this
+revision. No other layout ran beside
 them, but synthesis and simulation jobs did, so the wall times are long.
 
 .. csv-table:: Units of the layout build, ``make pnr``
