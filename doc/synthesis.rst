@@ -617,8 +617,11 @@ current SDC does not ask for.
 The units under the current SDC were laid out one at a time from copies of
 commits between 4bc5cd7 and adc9b01 (the central module from e26ed30, which
 has its side check). The RTL of every laid-out unit is that of this
-revision. No other layout ran beside
-them, but synthesis and simulation jobs did, so the wall times are long.
+revision. The control network,
+packet register area, ingress port, central module and egress port ran with
+no other layout beside them, and the seven smallest units beside the two
+attempts at the multicast table. Synthesis and simulation jobs ran beside
+all of them, so the wall times are long.
 
 .. csv-table:: Units of the layout build, ``make pnr``
    :header: "unit", "cells", "area", "util.", "setup WC", "hold WC", "setup BC", "hold BC", "DRC", "antenna", "release rule", "minutes", "peak GB", "SDC"
