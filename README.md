@@ -178,8 +178,9 @@ setup or hold slack at either corner at 2.2 ns.
 
 "Current" constraints reference the minimum port delays to a virtual
 neighbour clock 50 ps late, "earlier" ones to the ideal clock edge
-(Synthesis, Constraints). Every unit of the "current" rows was laid out with
-no other layout beside it. The segmenter, reassembly, descriptor block, hold
+(Synthesis, Constraints). The control network, packet register area,
+ingress port, central module and egress port were laid out with no other
+layout beside them. The segmenter, reassembly, descriptor block, hold
 store, both buffers and the transfer stage have not been laid out
 (Synthesis, Layout results).
 
