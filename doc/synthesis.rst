@@ -802,16 +802,18 @@ data, CRC and order at egress.
 .. csv-table:: Netlist top test, ``make gate-top``
    :header: "line", "netlists", "cells", "result"
 
-   "``throughput_uniform``", "10 laid-out units", "31,781", "pass, delivered / offered 0.99951"
-   "``cm_out``", "10 laid-out units", "6,849", "pass, delivered / offered 1.00314"
+   "``throughput_uniform``", "11 laid-out units", "31,781", "pass, delivered / offered 0.99951"
+   "``cm_out``", "11 laid-out units", "6,849", "pass, delivered / offered 1.00314"
    "``throughput_uniform``", "14 synthesis-only netlists, 109 instances", "31,781", "pass, on abece1f"
 
 The first two rows used the laid-out netlists of the central module, control
-network, fault injection, ingress port, link delay, link injection, output
-arbiter, register block, reset synchronizer and slot timer in 84 instances
-(the three central modules, 16 ingress ports, 16 link delays, 40 link
-injections, four output arbiters and one of each other unit). Every other module of the cell top stayed RTL (46 modules, among
-them the egress ports, multicast tables, fault manager, arbiters, buffers and
+network, egress port, fault injection, ingress port, link delay, link
+injection, output arbiter, register block, reset synchronizer and slot timer
+in 100 instances (the three central modules, 16 ingress ports, 16 egress
+ports, 16 link delays, 40 link injections, four output arbiters and one of
+each other unit), so every cell reached the scoreboard through an egress
+port netlist. Every other module of the cell top stayed RTL (45 modules,
+among them the multicast tables, fault manager, input arbiters, buffers and
 transfer stages). The packet register area is in the packet top only. The
 third row, from an earlier revision, used netlists synthesized without layout
 for every unit of the layout unit list on the cell top. One inverted data bit

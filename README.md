@@ -186,9 +186,9 @@ store, both buffers and the transfer stage have not been laid out
 
 `make gate` passes on the netlists of the twelve units that meet the rule
 under the current constraints (82,817 checks), and `make gate-top` passes
-`throughput_uniform` and `cm_out` on the cell top with the ten of them that
-the cell top holds as netlists, the central modules, control network and
-ingress ports among them (Synthesis, Netlist top test).
+`throughput_uniform` and `cm_out` on the cell top with the eleven of them that
+the cell top holds as netlists, the central modules, control network, ingress
+and egress ports among them (Synthesis, Netlist top test).
 
 ## Releases
 
