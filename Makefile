@@ -73,7 +73,7 @@ $(foreach u,$(UNITS),$(eval $(call unit_rule,$(u))))
 
 # ---------------------------------------------------------------- top tests
 # The output-buffer contracts of formal/ are bound into both top builds.
-TOP_SOURCES := $(wildcard rtl/*.sv rtl/*/*.sv dv/top/*.sv dv/top/*.svh dv/top/*.vlt dv/model/*.c dv/model/*.h formal/*.sv) dv/top/files.f
+TOP_SOURCES := $(wildcard rtl/*.sv rtl/*/*.sv dv/top/*.sv dv/top/*.svh dv/top/*.vlt dv/model/*.c dv/model/*.h formal/*.sv formal/*.f) dv/top/files.f
 $(BUILD)/top/Vtb_rsf_fabric: $(TOP_SOURCES)
 	@mkdir -p $(BUILD)/top
 	@($(VERILATOR) $(VFLAGS) --output-groups 0 -Mdir $(BUILD)/top --top-module tb_rsf_fabric -f dv/top/files.f \
@@ -97,7 +97,7 @@ top-layout: $(BUILD)/top_layout/Vtb_rsf_fabric
 # ---------------------------------------------------------------- packet top tests
 # The packet testbench is built like the cell top: full size for top-pkt, layout sizes with
 # shortened runs for top-pkt-layout, which make test runs.
-PKT_SOURCES := $(wildcard rtl/*.sv rtl/*/*.sv dv/pkt/* dv/model/rsf_tb_common.* dv/top/rsf_tb_common_pkg.sv dv/top/rsf_tb_harness.svh formal/*.sv) rtl/rsf_fabric_pkt.f
+PKT_SOURCES := $(wildcard rtl/*.sv rtl/*/*.sv dv/pkt/* dv/model/rsf_tb_common.* dv/top/rsf_tb_common_pkg.sv dv/top/rsf_tb_harness.svh formal/*.sv formal/*.f) rtl/rsf_fabric_pkt.f
 $(BUILD)/top_pkt/Vtb_rsf_fabric_pkt: $(PKT_SOURCES)
 	@mkdir -p $(BUILD)/top_pkt
 	@($(VERILATOR) $(VFLAGS) --output-groups 0 -Mdir $(BUILD)/top_pkt --top-module tb_rsf_fabric_pkt -f dv/pkt/files.f \

@@ -2,14 +2,7 @@
 +incdir+dv/pkt
 +incdir+dv/top
 -f rtl/rsf_fabric_pkt.f
-formal/rsf_output_buffer_request_sva.sv
-formal/rsf_output_buffer_free_contract.sv
-formal/rsf_output_buffer_queue_contract.sv
-formal/rsf_output_buffer_refs_contract.sv
-formal/rsf_output_buffer_plan_contract.sv
-formal/rsf_output_buffer_desc_contract.sv
-formal/rsf_output_buffer_write_contract.sv
-formal/rsf_output_buffer_conservation_sva.sv
+-f formal/rsf_output_buffer_contracts.f
 dv/top/rsf_tb_common_pkg.sv
 dv/pkt/rsf_pkt_tb_pkg.sv
 dv/pkt/tb_rsf_fabric_pkt.sv

@@ -4,14 +4,7 @@ dv/top/tb_rsf_fabric.vlt
 -f rtl/rsf_fabric.f
 rtl/om/rsf_output_buffer_desc.sv
 rtl/om/rsf_output_buffer_desc_plan.sv
-formal/rsf_output_buffer_request_sva.sv
-formal/rsf_output_buffer_free_contract.sv
-formal/rsf_output_buffer_queue_contract.sv
-formal/rsf_output_buffer_refs_contract.sv
-formal/rsf_output_buffer_plan_contract.sv
-formal/rsf_output_buffer_desc_contract.sv
-formal/rsf_output_buffer_write_contract.sv
-formal/rsf_output_buffer_conservation_sva.sv
+-f formal/rsf_output_buffer_contracts.f
 dv/top/rsf_tb_common_pkg.sv
 dv/top/rsf_tb_pkg.sv
 dv/top/tb_rsf_fabric.sv
