@@ -66,6 +66,42 @@ module rsf_pkt_segmenter
     return (32'(buffer) == BUFFERS - 1) ? '0 : buffer + 1'b1;
   endfunction
 
+  function automatic rsf_cell_hdr_t cell_header(cell_meta_t meta);
+    rsf_seg_info_t seg;
+    rsf_cell_hdr_t header;
+    seg = '0;
+    seg.packet = meta.packet;
+    seg.index = meta.index;
+    seg.last = meta.last;
+    seg.last_bytes = meta.last_bytes;
+    seg.aborted = meta.aborted;
+
+    header = '0;
+    header.version = HDR_VERSION;
+    header.mcast = meta.mcast;
+    header.tc = meta.tc;
+    header.dest = meta.dest;
+    header.user = seg;
+    header.check = header_check(BEAT_W'(header));
+    return header;
+  endfunction
+
+  function automatic logic [BEAT_W-1:0] cell_beat(
+      cell_meta_t meta, logic [CELL_PKT_BEATS-1:0][PKT_BEAT_W-1:0] stored, logic [1:0] beat);
+    logic [CELL_PKT_BEATS-1:0][PKT_BEAT_W-1:0] payload;
+    logic [BEAT_W-1:0] data;
+    for (int b = 0; b < CELL_PKT_BEATS; b++) begin
+      payload[b] = (32'(meta.filled) > b) ? stored[b] : '0;
+    end
+    unique case (beat)
+      2'd0: data = {payload[0], cell_header(meta)};
+      2'd1: data = {payload[2], payload[1]};
+      2'd2: data = {payload[4], payload[3]};
+      default: data = {payload[6], payload[5]};
+    endcase
+    return data;
+  endfunction
+
   // ---------------------------------------------------------------- STATE
   logic enable_q;  // low through reset and its first cycle after
   logic in_packet_q;
@@ -223,9 +259,37 @@ module rsf_pkt_segmenter
   end
 
   // ---------------------------------------------------------------- CELL BUFFERS
+  logic send_take;
   logic send_done;
+  logic [BUFFER_W-1:0] send_sel_next;
+  logic [1:0] send_beat_next;
+  cell_meta_t fill_meta;
 
-  assign send_done = cell_tvalid_o && cell_tready_i && (send_beat_q == 2'd3);
+  assign send_take = cell_tvalid_o && cell_tready_i;
+  assign send_done = send_take && (send_beat_q == 2'd3);
+
+  always_comb begin
+    if (restart_cut) begin
+      send_sel_next  = fill_sel_q;
+      send_beat_next = '0;
+    end else begin
+      send_sel_next  = send_done ? next_buffer(send_sel_q) : send_sel_q;
+      send_beat_next = send_beat_q + 2'(send_take);
+    end
+  end
+
+  always_comb begin
+    fill_meta.dest = first_beat ? s_axis_tdest_i : dest_q;
+    fill_meta.tc = first_beat ? s_axis_tuser_i[3:1] : tc_q;
+    fill_meta.mcast = first_beat ? s_axis_tuser_i[0] : mcast_q;
+    fill_meta.packet = number_now;
+    fill_meta.index = index_now;
+    fill_meta.last = s_axis_tlast_i || abort_cell;
+    fill_meta.last_bytes = (s_axis_tlast_i && !abort_cell)
+        ? 7'(fill_beat_q) * 7'(PKT_KEEP_W) + 7'(keep_count) : '0;
+    fill_meta.aborted = abort_cell;
+    fill_meta.filled = abort_cell ? '0 : fill_beat_q + 1'b1;
+  end
 
   always_ff @(posedge clk_i) begin
     if (good_beat) begin
@@ -244,31 +308,16 @@ module rsf_pkt_segmenter
     end else begin
       if (complete_cell || abort_cell) begin
         ready_q[fill_sel_q] <= 1'b1;
-        meta_q[fill_sel_q].dest <= first_beat ? s_axis_tdest_i : dest_q;
-        meta_q[fill_sel_q].tc <= first_beat ? s_axis_tuser_i[3:1] : tc_q;
-        meta_q[fill_sel_q].mcast <= first_beat ? s_axis_tuser_i[0] : mcast_q;
-        meta_q[fill_sel_q].packet <= number_now;
-        meta_q[fill_sel_q].index <= index_now;
-        meta_q[fill_sel_q].last <= s_axis_tlast_i || abort_cell;
-        meta_q[fill_sel_q].last_bytes <= (s_axis_tlast_i && !abort_cell)
-            ? 7'(fill_beat_q) * 7'(PKT_KEEP_W) + 7'(keep_count) : '0;
-        meta_q[fill_sel_q].aborted <= abort_cell;
-        meta_q[fill_sel_q].filled <= abort_cell ? '0 : fill_beat_q + 1'b1;
-      end
-
-      if (cell_tvalid_o && cell_tready_i) begin
-        send_beat_q <= send_beat_q + 1'b1;
+        meta_q[fill_sel_q]  <= fill_meta;
       end
       if (send_done) begin
         ready_q[send_sel_q] <= 1'b0;
-        send_sel_q <= next_buffer(send_sel_q);
       end
-
       if (restart_cut) begin
         ready_q <= '0;
-        send_sel_q <= fill_sel_q;
-        send_beat_q <= '0;
       end
+      send_sel_q  <= send_sel_next;
+      send_beat_q <= send_beat_next;
     end
   end
 
@@ -283,47 +332,34 @@ module rsf_pkt_segmenter
   end
 
   // ---------------------------------------------------------------- CELL OUT
+  // The beat is selected a cycle ahead from the next buffer and beat, so cell_tdata_o leaves a
+  // flop. A cell that completes into the buffer sent next has its header and first payload beat
+  // loaded only now, so its beat 0 is built from the values being written.
   cell_meta_t send_meta;
-  rsf_cell_hdr_t header;
-  rsf_seg_info_t seg;
-  logic [CELL_PKT_BEATS-1:0][PKT_BEAT_W-1:0] payload;
-  logic [BEAT_W-1:0] beat_zero;
+  logic fresh_cell;
+  logic [PKT_BEAT_W-1:0] fresh_payload;
+  logic [BEAT_W-1:0] beat_next;
+  logic [BEAT_W-1:0] beat_q;  // no reset, read only with cell_tvalid_o
 
   assign send_meta = meta_q[send_sel_q];
+  assign fresh_cell = (complete_cell || abort_cell) && (fill_sel_q == send_sel_next);
+  assign fresh_payload = (fill_beat_q == '0) ? data_kept : payload_q[fill_sel_q][0];
 
   always_comb begin
-    seg = '0;
-    seg.packet = send_meta.packet;
-    seg.index = send_meta.index;
-    seg.last = send_meta.last;
-    seg.last_bytes = send_meta.last_bytes;
-    seg.aborted = send_meta.aborted;
-
-    header = '0;
-    header.version = HDR_VERSION;
-    header.mcast = send_meta.mcast;
-    header.tc = send_meta.tc;
-    header.dest = send_meta.dest;
-    header.user = seg;
-    header.check = header_check(BEAT_W'(header));
-
-    for (int b = 0; b < CELL_PKT_BEATS; b++) begin
-      payload[b] = (32'(send_meta.filled) > b) ? payload_q[send_sel_q][b] : '0;
+    if (fresh_cell) begin
+      beat_next = {abort_cell ? '0 : fresh_payload, cell_header(fill_meta)};
+    end else begin
+      beat_next = cell_beat(meta_q[send_sel_next], payload_q[send_sel_next], send_beat_next);
     end
   end
 
-  assign beat_zero = {payload[0], header};
-  assign cell_tvalid_o = ready_q[send_sel_q];
-  assign cell_tlast_o = send_beat_q == 2'd3;
-
-  always_comb begin
-    unique case (send_beat_q)
-      2'd0: cell_tdata_o = beat_zero;
-      2'd1: cell_tdata_o = {payload[2], payload[1]};
-      2'd2: cell_tdata_o = {payload[4], payload[3]};
-      default: cell_tdata_o = {payload[6], payload[5]};
-    endcase
+  always_ff @(posedge clk_i) begin
+    beat_q <= beat_next;
   end
+
+  assign cell_tdata_o  = beat_q;
+  assign cell_tvalid_o = ready_q[send_sel_q];
+  assign cell_tlast_o  = send_beat_q == 2'd3;
 
   // ---------------------------------------------------------------- COUNTERS
   logic [COUNTERS-1:0] counter_inc;
@@ -408,6 +444,12 @@ module rsf_pkt_segmenter
   assert property (in_packet_q |-> 32'(packet_beats_q) <= MAX_BEATS);
   a_index_within_limit :
   assert property (cell_tvalid_o |-> 32'(send_meta.index) < pkt_max_cells(CFG));
+  a_beat_matches_buffer :
+  assert property (cell_tvalid_o |-> cell_tdata_o == cell_beat(
+      send_meta, payload_q[send_sel_q], send_beat_q
+  ));
+  a_fresh_cell_at_beat_zero :
+  assert property (fresh_cell |-> send_beat_next == '0);
   // verilator lint_on SYNCASYNCNET
 `endif
 
