@@ -66,7 +66,10 @@ module rsf_pkt_segmenter
     return (32'(buffer) == BUFFERS - 1) ? '0 : buffer + 1'b1;
   endfunction
 
+  // The fill count is not part of the header.
+  // verilator lint_off UNUSEDSIGNAL
   function automatic rsf_cell_hdr_t cell_header(cell_meta_t meta);
+    // verilator lint_on UNUSEDSIGNAL
     rsf_seg_info_t seg;
     rsf_cell_hdr_t header;
     seg = '0;
