@@ -52,27 +52,25 @@ module rsf_pkt_reg_area
 
   // ---------------------------------------------------------------- TRANSFER
   state_e state_q;
-  logic req_valid_q;
   logic req_write_q;
-  logic [7:0] req_addr_q;
-  logic [31:0] req_wdata_q;
   logic reasm_q;  // the access is for a reassembly unit
   logic [PORT_IW-1:0] port_q;
   logic [WAIT_W-1:0] wait_q;
   logic pready_q;
   logic pslverr_q;
   logic [31:0] prdata_q;
+  logic start;
+  logic [PORT_IW-1:0] target;
   reg_rsp_t unit_rsp;
 
+  assign start = (state_q == StIdle) && psel_i;
+  assign target = PORT_IW'(32'(module_index) * N + 32'(local_port));
   assign unit_rsp = reasm_q ? reasm_rsp_i[port_q] : seg_rsp_i[port_q];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       state_q     <= StIdle;
-      req_valid_q <= 1'b0;
       req_write_q <= 1'b0;
-      req_addr_q  <= '0;
-      req_wdata_q <= '0;
       reasm_q     <= 1'b0;
       port_q      <= '0;
       wait_q      <= '0;
@@ -80,20 +78,16 @@ module rsf_pkt_reg_area
       pslverr_q   <= 1'b0;
       prdata_q    <= '0;
     end else begin
-      req_valid_q <= 1'b0;
-      pready_q    <= 1'b0;
+      pready_q <= 1'b0;
       unique case (state_q)
         StIdle: begin
           if (psel_i) begin
             req_write_q <= pwrite_i;
-            req_addr_q  <= paddr_i[7:0];
-            req_wdata_q <= pwdata_i;
             reasm_q     <= unit == UNIT_REASSEMBLY;
-            port_q      <= PORT_IW'(32'(module_index) * N + 32'(local_port));
+            port_q      <= target;
             wait_q      <= '0;
             if (mapped) begin
-              state_q     <= StWait;
-              req_valid_q <= 1'b1;
+              state_q <= StWait;
             end else begin
               state_q   <= StRespond;
               pready_q  <= 1'b1;
@@ -126,15 +120,54 @@ module rsf_pkt_reg_area
   assign prdata_o  = prdata_q;
 
   // ---------------------------------------------------------------- UNIT REQUESTS
-  always_comb begin
-    for (int p = 0; p < P; p++) begin
-      seg_req_o[p] = '0;
-      seg_req_o[p].write = req_write_q;
-      seg_req_o[p].addr = {8'b0, req_addr_q};
-      seg_req_o[p].wdata = req_wdata_q;
-      reasm_req_o[p] = seg_req_o[p];
-      seg_req_o[p].valid = req_valid_q && !reasm_q && 32'(port_q) == p;
-      reasm_req_o[p].valid = req_valid_q && reasm_q && 32'(port_q) == p;
+  // Every unit has its own valid flop and every module its own copy of the request fields, so that
+  // no flop drives more than the units of one module and the requests fit the output budget.
+  logic [P-1:0] seg_valid_q;
+  logic [P-1:0] reasm_valid_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      seg_valid_q   <= '0;
+      reasm_valid_q <= '0;
+    end else begin
+      seg_valid_q   <= '0;
+      reasm_valid_q <= '0;
+      if (start && mapped) begin
+        seg_valid_q[target]   <= unit == UNIT_SEGMENTER;
+        reasm_valid_q[target] <= unit == UNIT_REASSEMBLY;
+      end
+    end
+  end
+
+  for (genvar m = 0; m < K; m++) begin : g_module
+    logic write_q;
+    logic [7:0] addr_q;
+    logic [31:0] wdata_q;
+
+    // Synthesis merges identical flops, so the copies are marked to be kept.
+    (* keep *)
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        write_q <= 1'b0;
+        addr_q  <= '0;
+        wdata_q <= '0;
+      end else if (start) begin
+        write_q <= pwrite_i;
+        addr_q  <= paddr_i[7:0];
+        wdata_q <= pwdata_i;
+      end
+    end
+
+    for (genvar l = 0; l < N; l++) begin : g_port
+      always_comb begin
+        seg_req_o[m*N+l] = '0;
+        seg_req_o[m*N+l].write = write_q;
+        seg_req_o[m*N+l].addr = {8'b0, addr_q};
+        seg_req_o[m*N+l].wdata = wdata_q;
+        reasm_req_o[m*N+l] = seg_req_o[m*N+l];
+        seg_req_o[m*N+l].valid = seg_valid_q[m*N+l];
+        reasm_req_o[m*N+l].valid = reasm_valid_q[m*N+l];
+      end
     end
   end
 
@@ -143,6 +176,8 @@ module rsf_pkt_reg_area
   // verilator lint_off SYNCASYNCNET
   a_one_response :
   assert property (@(posedge clk_i) disable iff (!rst_ni) pready_o |=> !pready_o);
+  a_one_unit_asked :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0({seg_valid_q, reasm_valid_q}));
   // verilator lint_on SYNCASYNCNET
 `endif
 
