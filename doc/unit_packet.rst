@@ -117,6 +117,12 @@ cell taken four cycles after the previous one, tready never drops, because
 every packet of 64 bytes or more takes at least four beats per cell. A cell
 leaves at the earliest in the cycle after the beat that completes it.
 
+We select the beat on ``cell_tdata_o`` a cycle ahead and register it, so the
+port leaves a flop for the ingress port's input budget. The beat of a cell
+that completes into the buffer sent next is built from the header and first
+payload beat being written in that cycle. ``cell_tdata_o`` is only defined
+while ``cell_tvalid_o`` is high.
+
 Errors
 ~~~~~~
 
@@ -959,6 +965,14 @@ go to ``rsf_pkt_reg_area``, which passes them to the addressed unit and
 answers with ``pslverr_o`` for a module, unit or port outside the build or an
 address that is not word aligned. Every other area goes to ``rsf_regs`` as in
 the cell variant.
+
+The register area drives the requests of all 2P packet units. Each unit's
+``valid`` comes from a flop of its own, and each module gets its own copy of
+the ``write``, ``addr`` and ``wdata`` flops for its segmenters and reassembly
+units, so the requests leave within the output budget. The copies carry the
+``keep`` attribute because synthesis would otherwise merge them. The bus
+protocol and the cycle of the request at the units are those of a single
+register.
 
 The top also instantiates ``rsf_input_module`` with ``PACKET`` = 1.
 ``rsf_fabric_pkt_layout`` is the same top at the layout sizes (4 modules of 4
