@@ -118,7 +118,7 @@ every packet of 64 bytes or more takes at least four beats per cell. A cell
 leaves at the earliest in the cycle after the beat that completes it.
 
 We select the beat on ``cell_tdata_o`` a cycle ahead and register it, so the
-port leaves a flop for the ingress port's input budget. The beat of a cell
+port is driven from a flop and fits the output budget. The beat of a cell
 that completes into the buffer sent next is built from the header and first
 payload beat being written in that cycle. ``cell_tdata_o`` is only defined
 while ``cell_tvalid_o`` is high.
