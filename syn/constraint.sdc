@@ -43,3 +43,43 @@ set_output_delay -min $output_delay_min -clock clk_neighbour -add_delay [all_out
 
 set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y $data_inputs
 set_load $port_load [all_outputs]
+
+# ARBITRATION ROUND
+# The arbiters answer each message in the cycle it arrives, and the one register of every hop
+# is in the control network. These ports split that cycle at the arrival times below instead of
+# at 440 ps, because a register in an arbiter would add a cycle to its hop and break the round.
+set network_to_arbiter 300
+set arbiter_to_network 1550
+
+set round_inputs {}
+set round_outputs {}
+switch -- [current_design] {
+  rsf_input_arbiter {
+    set round_inputs [get_ports {gnt_i* cnf_i* xoff_i*}]
+    set round_outputs [get_ports {req_o* acc_o*}]
+    set round_input_delay $network_to_arbiter
+    set round_output_delay [expr { $clk_period - $arbiter_to_network }]
+  }
+  rsf_output_arbiter {
+    set round_inputs [get_ports {req_i* acc_i*}]
+    set round_outputs [get_ports {gnt_o* cnf_o*}]
+    set round_input_delay $network_to_arbiter
+    set round_output_delay [expr { $clk_period - $arbiter_to_network }]
+  }
+  rsf_control_network {
+    set round_inputs [get_ports {im_req_i* om_gnt_i* im_acc_i* om_cnf_i*}]
+    set round_outputs [get_ports {om_req_o* im_gnt_o* om_acc_o* im_cnf_o* im_xoff_o*}]
+    set round_input_delay $arbiter_to_network
+    set round_output_delay [expr { $clk_period - $network_to_arbiter }]
+  }
+}
+
+# A delay set without -add_delay replaces every delay of the port, so the minimum is set again.
+if { [llength $round_inputs] > 0 } {
+  set_input_delay -max $round_input_delay -clock clk $round_inputs
+  set_input_delay -min $input_delay_min -clock clk_neighbour -add_delay $round_inputs
+}
+if { [llength $round_outputs] > 0 } {
+  set_output_delay -max $round_output_delay -clock clk $round_outputs
+  set_output_delay -min $output_delay_min -clock clk_neighbour -add_delay $round_outputs
+}
