@@ -183,6 +183,11 @@ module rsf_input_arbiter_sva
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       accept_ptr_i == (confirmed_q[0] ? beyond : ptr_q));
 
+  // ---------------------------------------------------------------- PLAN VALID
+  a_plan_valid_in_phase1 :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      plan_valid_o == (phase_i == 2'd1 && (fill_s2.valid != '0 || bulk_s3.valid)));
+
   // ---------------------------------------------------------------- ACCEPTS
   for (genvar l = 0; l < LANES; l++) begin : g_lane
     logic [K-1:0] accepted;

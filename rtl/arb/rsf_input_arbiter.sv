@@ -518,7 +518,11 @@ module rsf_input_arbiter
   fill_t fill_s3;
   fill_t fill_s2;
   reservation_t bulk_s4;
+  reservation_t bulk_s3_next;
   reservation_t bulk_s3;
+  logic plan_valid_q;
+
+  assign bulk_s3_next = commit[LANE1] ? reservation[LANE1] : bulk_s4;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -532,11 +536,21 @@ module rsf_input_arbiter
       fill_s3 <= fill_s4;
       fill_s2 <= fill_s3;
       bulk_s4 <= commit[LANE0] ? reservation[LANE0] : '0;
-      bulk_s3 <= commit[LANE1] ? reservation[LANE1] : bulk_s4;
+      bulk_s3 <= bulk_s3_next;
     end
   end
 
-  assign plan_valid_o = phase1 && (fill_s2.valid != '0 || bulk_s3.valid);
+  // The plan valid is worked out at phase 0 from the plan that fill_s2 and bulk_s3 take at
+  // that edge, so that it leaves a flop in phase 1 instead of starting at the phase decode.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      plan_valid_q <= 1'b0;
+    end else begin
+      plan_valid_q <= phase0 && (fill_s3.valid != '0 || bulk_s3_next.valid);
+    end
+  end
+
+  assign plan_valid_o = plan_valid_q;
   assign plan_o.direct_valid = fill_s2.valid;
   assign plan_o.direct_cls = fill_s2.cls;
   assign plan_o.direct_mcast = '0;
@@ -707,6 +721,11 @@ module rsf_input_arbiter
 
   a_lane1_needs_iteration2 :
   assert property (commit[LANE1] |-> prev_settings.two_iter);
+
+  // The phase must step by one every cycle for the early plan valid to match its plan.
+  a_plan_valid_in_phase1 :
+  assert property (plan_valid_o == (phase1 && (fill_s2.valid != '0 || bulk_s3.valid)))
+  else $error("IM %0d plan valid does not match the plan of phase 1", im_index_i);
   // verilator lint_on SYNCASYNCNET
 `endif
 
