@@ -388,6 +388,44 @@ ones, and is cleared by a write of any value. A read returns the value before
 any increment in the same cycle. A clear and an increment in the same cycle
 leave the counter at one.
 
+Port timing
+~~~~~~~~~~~
+
+Every unit is synthesized and timed on its own at the 2.2 ns clock. An output
+that feeds another unit must arrive within 440 ps of the clock edge, and the
+receiver has the remaining 1,760 ps, setup included, for its input cone.
+
+The messages of the arbitration round are split differently. An arbiter
+works out its request, grant, accept or confirm in the cycle the message it
+answers arrives, and the one register of each hop is in the control network.
+A register in the arbiter would add a cycle to every hop, and the round would
+no longer fit in one slot. We therefore split the path from a network
+register through an arbiter to the next network register as below. An
+arbiter has 1,250 ps from a message input to a message output.
+
+.. list-table::
+   :header-rows: 1
+
+   * - sender ports
+     - receiver ports
+     - sender budget (arrival after the edge)
+     - receiver budget
+   * - control network ``om_req_o``, ``im_gnt_o``, ``om_acc_o``,
+       ``im_cnf_o``, ``im_xoff_o``
+     - output arbiter ``req_i``, ``acc_i``, input arbiter ``gnt_i``,
+       ``cnf_i``, ``xoff_i``
+     - 300 ps
+     - 1,900 ps
+   * - input arbiter ``req_o``, ``acc_o``, output arbiter ``gnt_o``,
+       ``cnf_o``
+     - control network ``im_req_i``, ``im_acc_i``, ``om_gnt_i``,
+       ``om_cnf_i``
+     - 1,550 ps
+     - 650 ps
+
+Every other port of these three units keeps the 440 ps budget, the input
+arbiter's ``plan_valid_o`` and the phase inputs included.
+
 Buffers
 -------
 

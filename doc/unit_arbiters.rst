@@ -151,6 +151,12 @@ made in slot T-5. The bulk comes from the lane 0 commit of slot T-4 or the
 lane 1 commit of slot T-3, and there is never both. ``bulk_count`` holds the
 committed cells per class and adds up to at most y.
 
+``plan_valid_o`` leaves a flop, which is loaded at phase 0 from the fill and
+bulk that the plan registers take at the same edge. The phase steps by one
+every cycle, so the flop is high exactly in the phase 1 that follows. A reset
+or an IM restart clears it together with the plan registers, and the port
+stays low until the first plan after the release, as with a decoded phase.
+
 Output arbiter
 --------------
 
@@ -420,6 +426,8 @@ Assertions
   grants only valid requests, and in eager mode grants the largest capped count.
 - Requests and accepts leave an input arbiter only in phases 0 and 2, grants
   and confirms an output arbiter only in phases 1 and 3.
+- ``plan_valid_o`` is set exactly in phase 1 of a slot whose plan carries a
+  direct cell or a bulk.
 - The network injects at most one event per cycle and counts it down.
 
 Verification
@@ -495,6 +503,7 @@ The eager grant cone, from the network register to ``gnt_o``, is 24 levels
 of two-input gates after Yosys and ABC with a generic gate set. The deepest
 cone of the input arbiter is the phase 0 request: confirm parity, the returned
 reservation added to the clipped open count, the fill and the compare with y.
-Its worst path at full size runs from ``cnf_i`` to ``req_o`` with the
-440 ps port budgets at both ends. The figures of both arbiters are under
-Results in "Synthesis".
+Its worst path at full size runs from ``cnf_i`` to ``req_o``. The message
+ports of the arbiters and the network have the budgets given under "Port
+timing" in the specification, and every other port has 440 ps. The figures of
+both arbiters are under Results in "Synthesis".
