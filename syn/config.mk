@@ -20,7 +20,8 @@ export SDC_FILE           = $(RSF_HOME)/syn/constraint.sdc
 # The packet units and the packet output buffer are only in the packet file list. The caller's
 # file list is overridden for them, and the buffer gets the kept hierarchy and area script of
 # the cell build's output buffer.
-RSF_PACKET_TOPS = rsf_output_buffer_pkt rsf_output_buffer_desc rsf_pkt_segmenter rsf_pkt_reassembly \
+RSF_PACKET_TOPS = rsf_output_buffer_pkt rsf_output_buffer_desc rsf_output_buffer_desc_plan_block \
+                  rsf_pkt_segmenter rsf_pkt_reassembly \
                   rsf_pkt_reg_area
 ifneq ($(filter $(DESIGN_NAME),$(RSF_PACKET_TOPS)),)
   override RSF_FILE_LIST := rtl/rsf_fabric_pkt.f
@@ -29,6 +30,16 @@ endif
 ifeq ($(DESIGN_NAME),rsf_output_buffer_pkt)
   export SYNTH_HIERARCHICAL = 1
   export ABC_AREA           = 1
+endif
+
+# SUBMODULE WRAPPERS
+# A submodule whose parent sets a parameter away from its default is run through a wrapper in
+# syn/ that sets it the same way, so it elaborates alone exactly as inside its parent.
+RSF_WRAPPERS = rsf_transfer_buffer_direct rsf_transfer_buffer_cm rsf_output_buffer_free_list_rows \
+               rsf_output_buffer_read_plan_block rsf_output_buffer_desc_plan_block \
+               rsf_output_buffer_tx_port1 rsf_output_buffer_tx_port2 rsf_output_buffer_tx_port3
+ifneq ($(filter $(DESIGN_NAME),$(RSF_WRAPPERS)),)
+  export VERILOG_FILES += $(RSF_HOME)/syn/$(DESIGN_NAME).sv
 endif
 
 # LAYOUT TOP
