@@ -36,9 +36,7 @@ endif
 # A submodule whose parent sets a parameter away from its default is run through a wrapper in
 # syn/ that sets it the same way, so it elaborates alone exactly as inside its parent.
 RSF_WRAPPERS = rsf_transfer_buffer_direct rsf_transfer_buffer_cm rsf_output_buffer_free_list_rows \
-               rsf_output_buffer_read_plan_block rsf_output_buffer_desc_plan_block \
-               rsf_output_buffer_tx_port1 rsf_output_buffer_tx_port2 rsf_output_buffer_tx_port3 \
-               $(addprefix rsf_input_buffer_queue_index,0 1 2 3 4 5 6 7 8 9)
+               rsf_output_buffer_read_plan_block rsf_output_buffer_desc_plan_block
 ifneq ($(filter $(DESIGN_NAME),$(RSF_WRAPPERS)),)
   export VERILOG_FILES += $(RSF_HOME)/syn/$(DESIGN_NAME).sv
 endif
