@@ -42,6 +42,9 @@ module rsf_ingress_port
   localparam logic [MAX_CMS-1:0] CM_BUILT = MAX_CMS'((1 << CFG.cms) - 1);
   localparam int unsigned COUNTER_W = 32;
   localparam int unsigned COUNTERS = 6;
+  localparam int unsigned CELL_BITS = $bits(rsf_ib_cell_t);
+  localparam int unsigned HEAD_COPIES = 64;
+  localparam int unsigned HEAD_SLICE = (CELL_BITS + HEAD_COPIES - 1) / HEAD_COPIES;
 
   // Port position, fixed for the instance
   logic [MOD_W-1:0] im_index;
@@ -82,11 +85,16 @@ module rsf_ingress_port
   logic discard_q;  // dropping beats up to the next tlast
   logic write_ptr_q;
   logic read_ptr_q;
+  logic head_copy_q[HEAD_COPIES];  // read_ptr_q for the cell_o select
+  logic lookup_head_q;  // read_ptr_q for the lookup select
+  logic admit_head_q;  // read_ptr_q for the candidate select
 
   buffer_state_e state_q[BUFFERS];
   drop_reason_e drop_q[BUFFERS];
   logic lookup_pending_q[BUFFERS];
   logic map_valid_q[BUFFERS];
+  logic map_empty_q[BUFFERS];  // port_map of the buffer is zero
+  logic [MAX_MODULES-1:0] dest_onehot_q[BUFFERS];  // dest_om of a unicast buffer
   rsf_cell_meta_t meta_q[BUFFERS];
   logic [BEATS-1:0][BEAT_W-1:0] beats_q[BUFFERS];
 
@@ -94,7 +102,7 @@ module rsf_ingress_port
   logic lookup_buffer_q;
 
   logic [1:0] guard_q;  // cycles left before this port may admit again
-  logic admit_ok_q;
+  logic admit_open_q;  // rule met in the previous cycle and guard_q at zero
   logic mcast_ok_q;
   logic signed [POOL_W-1:0] pool_limit_q;
   logic [OCC_W-1:0] reserve_q;
@@ -156,9 +164,9 @@ module rsf_ingress_port
   logic [MAX_PORTS-1:0] port_usable;
 
   always_comb begin
-    lookup_select = read_ptr_q;
-    if (!lookup_pending_q[read_ptr_q]) begin
-      lookup_select = !read_ptr_q;
+    lookup_select = lookup_head_q;
+    if (!lookup_pending_q[lookup_head_q]) begin
+      lookup_select = !lookup_head_q;
     end
   end
 
@@ -182,42 +190,46 @@ module rsf_ingress_port
   logic head;
   logic head_wait;
   logic head_inflight;
-  logic head_no_path;
   logic head_drop;
   logic head_reason_drop;
   logic candidate;
-  logic candidate_wait;
-  logic candidate_resolved;
-  logic candidate_no_path;
   logic cell_admit;
-  rsf_cell_meta_t head_meta;
+  logic [MAX_MODULES-1:0] om_path;
+  logic buffer_resolved[BUFFERS];
+  logic buffer_path[BUFFERS];
+  logic buffer_admissible[BUFFERS];
 
-  function automatic logic no_path(logic mcast, logic [MAX_PORTS-1:0] port_map,
-                                   logic [MOD_W-1:0] om, rsf_mask_t mask);
-    if (mcast) begin
-      return port_map == '0;
-    end
+  function automatic logic no_path(logic [MOD_W-1:0] om, rsf_mask_t mask);
     return !mask.om[om] || (!mask.direct[im_index][om] && ((mask.cm & CM_BUILT) == '0));
   endfunction
 
+  always_comb begin
+    for (int om = 0; om < MAX_MODULES; om++) begin
+      om_path[om] = !no_path(MOD_W'(om), mask_i);
+    end
+  end
+
+  // Path terms are formed per buffer from the one-hot destination and selected last, to keep the
+  // port map compare and the destination decode off the path to admit_o. A multicast buffer has
+  // no destination bit set.
+  always_comb begin
+    for (int b = 0; b < BUFFERS; b++) begin
+      buffer_resolved[b] = (drop_q[b] == DROP_NONE) && (!meta_q[b].mcast || map_valid_q[b]);
+      buffer_path[b] = ((dest_onehot_q[b] & om_path) != '0) || (meta_q[b].mcast && !map_empty_q[b]);
+      buffer_admissible[b] = (state_q[b] == BUF_WAIT) && buffer_resolved[b]
+          && (((dest_onehot_q[b] & om_path) != '0)
+          || (meta_q[b].mcast && !map_empty_q[b] && mcast_ok_q));
+    end
+  end
+
   assign head = read_ptr_q;
-  assign head_meta = meta_q[head];
   assign head_wait = state_q[head] == BUF_WAIT;
   assign head_inflight = lookup_wait_q && (lookup_buffer_q == head);
-  assign head_no_path = no_path(head_meta.mcast, head_meta.port_map, head_meta.dest_om, mask_i);
   assign head_reason_drop = head_wait && (drop_q[head] != DROP_NONE) && !head_inflight;
-  assign head_drop = head_reason_drop || (head_wait && (drop_q[head] == DROP_NONE)
-      && (!head_meta.mcast || map_valid_q[head]) && head_no_path);
+  assign head_drop = head_reason_drop || (head_wait && buffer_resolved[head] && !buffer_path[head]);
 
-  assign candidate = (state_q[head] == BUF_READY) ? !head : head;
-  assign candidate_wait = state_q[candidate] == BUF_WAIT;
-  assign candidate_resolved = candidate_wait && (drop_q[candidate] == DROP_NONE)
-      && (!meta_q[candidate].mcast || map_valid_q[candidate]);
-  assign candidate_no_path = no_path(
-      meta_q[candidate].mcast, meta_q[candidate].port_map, meta_q[candidate].dest_om, mask_i
-  );
-  assign cell_admit = candidate_resolved && !candidate_no_path && admit_ok_q && (guard_q == '0)
-      && (!meta_q[candidate].mcast || mcast_ok_q);
+  assign candidate = (state_q[admit_head_q] == BUF_READY) ? !admit_head_q : admit_head_q;
+  assign cell_admit = buffer_admissible[candidate] && admit_open_q;
   assign admit_o = cell_admit;
 
   // Rule terms from the occupancy of the previous cycle
@@ -231,6 +243,7 @@ module rsf_ingress_port
   logic shared_group_ok;
   logic [POOL_W-1:0] reserved_total;
   logic signed [POOL_W-1:0] pool_limit;
+  logic admit_ok;
 
   assign reserved_total = POOL_W'(ctrl_i.ib_reserve) << LPORT_BITS;
   assign pool_limit = $signed(POOL_W'(CFG.ib_cells) - reserved_total - POOL_W'(N));
@@ -242,6 +255,7 @@ module rsf_ingress_port
   assign shared_limit = shared_free >>> shift_q;
   assign shared_ok = (shared_free > 0) && ($signed(POOL_W'(own_shared)) < shared_limit);
   assign reserve_group_ok = 32'(occupancy_i.min_group_free) > 2 * N;
+  assign admit_ok = below_reserve ? reserve_group_ok : (shared_ok && shared_group_ok);
 
   // Multicast cells are held to the limit that sizes the page RAM for their markers. The margin
   // covers two admitted cells per port and the cells taken while the count lags.
@@ -257,14 +271,14 @@ module rsf_ingress_port
       reserve_q <= '0;
       shift_q <= '0;
       pool_limit_q <= '0;
-      admit_ok_q <= 1'b0;
+      admit_open_q <= 1'b0;
       mcast_ok_q <= 1'b0;
       guard_q <= '0;
     end else begin
       reserve_q <= ctrl_i.ib_reserve;
       shift_q <= ctrl_i.ib_shift;
       pool_limit_q <= pool_limit;
-      admit_ok_q <= below_reserve ? reserve_group_ok : (shared_ok && shared_group_ok);
+      admit_open_q <= admit_ok && !cell_admit && (guard_q <= 2'd1);
       mcast_ok_q <= mcast_ok;
       if (cell_admit) begin
         guard_q <= 2'd3;
@@ -285,6 +299,11 @@ module rsf_ingress_port
       read_ptr_q <= 1'b0;
       lookup_wait_q <= 1'b0;
       lookup_buffer_q <= 1'b0;
+      lookup_head_q <= 1'b0;
+      admit_head_q <= 1'b0;
+      for (int c = 0; c < HEAD_COPIES; c++) begin
+        head_copy_q[c] <= 1'b0;
+      end
       for (int b = 0; b < BUFFERS; b++) begin
         state_q[b] <= BUF_FREE;
         drop_q[b] <= DROP_NONE;
@@ -299,6 +318,11 @@ module rsf_ingress_port
         state_q[head] <= BUF_FREE;
         lookup_pending_q[head] <= 1'b0;
         read_ptr_q <= !read_ptr_q;
+        lookup_head_q <= !lookup_head_q;
+        admit_head_q <= !admit_head_q;
+        for (int c = 0; c < HEAD_COPIES; c++) begin
+          head_copy_q[c] <= !head_copy_q[c];
+        end
       end
       if (cell_admit) begin
         state_q[candidate] <= BUF_READY;
@@ -355,9 +379,35 @@ module rsf_ingress_port
     end
   end
 
+  always_ff @(posedge clk_i) begin
+    if (cell_start) begin
+      map_empty_q[write_ptr_q]   <= 1'b1;
+      dest_onehot_q[write_ptr_q] <= header.mcast ? '0 : MAX_MODULES'(1) << header_meta.dest_om;
+    end
+    if (lookup_wait_q) begin
+      map_empty_q[lookup_buffer_q] <= (lookup_map_i & port_usable) == '0;
+    end
+  end
+
+  // HEAD SELECT
+  // Each slice of cell_o is selected by its own copy of read_ptr_q, because the single pointer
+  // needed a chain of buffers to reach all of its bits. Every copy toggles itself, so synthesis
+  // does not merge them.
+  rsf_ib_cell_t buffer_cell[BUFFERS];
+  rsf_ib_cell_t head_cell;
+
+  always_comb begin
+    for (int b = 0; b < BUFFERS; b++) begin
+      buffer_cell[b].meta  = meta_q[b];
+      buffer_cell[b].beats = beats_q[b];
+    end
+    for (int i = 0; i < CELL_BITS; i++) begin
+      head_cell[i] = head_copy_q[i/HEAD_SLICE] ? buffer_cell[1][i] : buffer_cell[0][i];
+    end
+  end
+
   assign cell_valid_o = state_q[head] == BUF_READY;
-  assign cell_o.meta  = head_meta;
-  assign cell_o.beats = beats_q[head];
+  assign cell_o = head_cell;
 
   // ---------------------------------------------------------------- COUNTERS
   logic [COUNTERS-1:0] counter_inc;
@@ -444,6 +494,23 @@ module rsf_ingress_port
   assert property (s_axis_tvalid_i && !s_axis_tready_o && enable_q |=> $stable(
       {s_axis_tdata_i, s_axis_tlast_i}
   ));
+  a_admit_open :
+  assert property (admit_open_q == ($past(admit_ok) && (guard_q == '0)));
+  a_lookup_head :
+  assert property (lookup_head_q == read_ptr_q);
+  a_admit_head :
+  assert property (admit_head_q == read_ptr_q);
+  for (genvar c = 0; c < HEAD_COPIES; c++) begin : g_head_copy_check
+    a_head_copy :
+    assert property (head_copy_q[c] == read_ptr_q);
+  end
+  for (genvar b = 0; b < BUFFERS; b++) begin : g_map_empty_check
+    a_map_empty :
+    assert property (state_q[b] != BUF_FREE |-> map_empty_q[b] == (meta_q[b].port_map == '0));
+    a_dest_onehot :
+    assert property (state_q[b] != BUF_FREE && !meta_q[b].mcast
+        |-> dest_onehot_q[b] == MAX_MODULES'(1) << meta_q[b].dest_om);
+  end
   a_admitted_unicast_dest :
   assert property (cell_admit && !meta_q[candidate].mcast |-> 32'(meta_q[candidate].dest_om) < K);
   // verilator lint_on SYNCASYNCNET

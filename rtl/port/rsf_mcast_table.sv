@@ -116,7 +116,7 @@ module rsf_mcast_table
   // ---------------------------------------------------------------- LOOKUP COPIES
   logic [WORD_W-1:0] read_data[COPIES][HALVES];
   logic forward_q[COPIES][HALVES];
-  logic sweep_read_q[COPIES];
+  logic port_sweep_q[N];  // sweep_q of the previous cycle, one per port
   logic [WORD_W-1:0] forward_data_q;
   logic ram_write[HALVES];
   logic [GROUP_W-1:0] ram_group;
@@ -152,24 +152,31 @@ module rsf_mcast_table
         end
       end
     end
-
-    always_ff @(posedge clk_i or negedge rst_ni) begin
-      if (!rst_ni) begin
-        sweep_read_q[c] <= 1'b1;
-      end else begin
-        sweep_read_q[c] <= sweep_q;
-      end
-    end
   end
 
   always_ff @(posedge clk_i) begin
     forward_data_q <= write_data_q;
   end
 
+  // Every port clears its map with a flop of its own, so the read data drives separate gates
+  // instead of a buffer tree. A flop holds itself low once cleared, which stops synthesis from
+  // merging them, and matches sweep_q of the previous cycle because the sweep runs only once.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int l = 0; l < N; l++) begin
+        port_sweep_q[l] <= 1'b1;
+      end
+    end else begin
+      for (int l = 0; l < N; l++) begin
+        port_sweep_q[l] <= sweep_q && port_sweep_q[l];
+      end
+    end
+  end
+
   always_comb begin
     for (int l = 0; l < N; l++) begin
       for (int h = 0; h < HALVES; h++) begin
-        lookup_map_o[l][h*WORD_W+:WORD_W] = sweep_read_q[l%COPIES] ? '0 :
+        lookup_map_o[l][h*WORD_W+:WORD_W] = port_sweep_q[l] ? '0 :
             forward_q[l%COPIES][h] ? forward_data_q : read_data[l%COPIES][h];
       end
     end
@@ -248,6 +255,10 @@ module rsf_mcast_table
   assert property (pending_q |-> $past(sweep_q));
   a_sweep_once :
   assert property (!sweep_q |=> !sweep_q);
+  for (genvar l = 0; l < N; l++) begin : g_port_sweep_check
+    a_port_sweep :
+    assert property (port_sweep_q[l] == $past(sweep_q));
+  end
   a_sweep_covers_table :
   assert property ($fell(sweep_q) |-> $past(sweep_group_q) == GROUP_W'(MCAST_GROUPS - 1));
   // verilator lint_on SYNCASYNCNET
