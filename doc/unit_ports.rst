@@ -135,6 +135,27 @@ multicast, line rate was measured with the input buffer taking each cell in the
 cycle it is offered. A later take can cost one cycle until the arrivals line
 up with the port's lookup phase.
 
+Output timing
+~~~~~~~~~~~~~
+
+The input buffer and the multicast table assume that the outputs of the port
+arrive within 440 ps of the clock edge. We therefore keep the selects in front
+of the outputs short, without a change at the ports:
+
+- ``cell_o`` is cut into 64 slices, and each slice is selected by its own copy
+  of the read pointer. A single pointer needed a chain of five buffers to reach
+  all 1,112 bits.
+- The lookup select and the admission candidate use one more copy each. Every
+  copy toggles with the read pointer, and assertions check that they agree.
+- Each buffer keeps a flag for an empty port map and a one-hot ``dest_om``,
+  written together with the meta. The path check is made for both buffers,
+  and the candidate's result is selected last.
+- The admission rule and the four-cycle spacing are merged one cycle ahead
+  into a single flop.
+
+``admit_o`` still uses ``mask_i`` of the same cycle, so it keeps a path from
+that input.
+
 Ingress registers
 ~~~~~~~~~~~~~~~~~
 
@@ -236,6 +257,12 @@ section).
      - ports 63..32 of the group
 
 Offsets with addr[15:13] or addr[1:0] not zero answer with ``error``.
+
+The ingress ports assume that ``lookup_map_o`` arrives within 440 ps of the
+clock edge. Each port therefore has its own flop for the empty map of the
+clear, so the read data of a copy drives one gate per port instead of a
+buffer tree. The output then leaves the macro through the row select of
+``rsf_ram_1r1w``, the forward select and that gate.
 
 Egress port
 -----------

@@ -211,7 +211,8 @@ module rsf_ingress_port
 
   // Path terms are formed per buffer from the one-hot destination and selected last, to keep the
   // port map compare and the destination decode off the path to admit_o. A multicast buffer has
-  // no destination bit set.
+  // no destination bit set. The admission term repeats the path expression because reusing
+  // buffer_path gave a later admit_o after synthesis.
   always_comb begin
     for (int b = 0; b < BUFFERS; b++) begin
       buffer_resolved[b] = (drop_q[b] == DROP_NONE) && (!meta_q[b].mcast || map_valid_q[b]);
@@ -389,7 +390,7 @@ module rsf_ingress_port
     end
   end
 
-  // HEAD SELECT
+  // ---------------------------------------------------------------- HEAD SELECT
   // Each slice of cell_o is selected by its own copy of read_ptr_q, because the single pointer
   // needed a chain of buffers to reach all of its bits. Every copy toggles itself, so synthesis
   // does not merge them.
