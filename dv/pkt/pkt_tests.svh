@@ -882,6 +882,40 @@
     finish(result, 1'b0);
   endtask
 
+  // ---------------------------------------------------------------- REGISTER AREA
+  task automatic area_access(test_result result, logic [23:0] addr, bit want_error, string what);
+    logic [31:0] value;
+    bit error;
+    apb_access(1'b0, addr, 32'h0, value, error);
+    result.check(error == want_error, $sformatf("%s, read of %06x: pslverr %0d, expected %0d", what, addr, error,
+                                                want_error));
+    if (error) result.check(value == 0, $sformatf("%s, read of %06x returned %08x with pslverr", what, addr, value));
+  endtask
+
+  // Addresses of the packet area outside the build end with pslverr, and the next access is normal.
+  task automatic test_reg_area_errors(test_result result);
+    logic [23:0] timeout = 24'(pkt_reg(PKT_REG_RA_TIMEOUT, 0));
+    set_class_map(8'b1010_1010);
+    for (int p = 0; p < P; p++) void'(pkt_send(p, (p * 5 + 1) % P, p % 2, 64 + pkt_random(512), FAULT_NONE));
+
+    area_access(result, timeout, 1'b0, "reassembly TIMEOUT of port 0");
+    if (K < 16) begin
+      area_access(result, timeout | 24'(K << 16), 1'b1, $sformatf("module %0d beyond the build", K));
+      area_access(result, timeout, 1'b0, "reassembly TIMEOUT of port 0");
+    end
+    area_access(result, {timeout[23:16], 4'd2, timeout[11:0]}, 1'b1, "unit 2");
+    area_access(result, timeout, 1'b0, "reassembly TIMEOUT of port 0");
+    if (N < 8) begin
+      area_access(result, {timeout[23:11], 3'(N), timeout[7:0]}, 1'b1, $sformatf("local port %0d beyond the build", N));
+      area_access(result, timeout, 1'b0, "reassembly TIMEOUT of port 0");
+    end
+    area_access(result, timeout + 24'h2, 1'b1, "unaligned address");
+    area_access(result, timeout, 1'b0, "reassembly TIMEOUT of port 0");
+
+    drain();
+    finish(result);
+  endtask
+
   // ---------------------------------------------------------------- TEST LIST
   task automatic run_test(string name, test_result result);
     case (name)
@@ -908,6 +942,7 @@
       "age_marker": test_age_marker(result);
       "im_restart": test_im_restart(result);
       "timeout_late": test_timeout_late(result);
+      "reg_area_errors": test_reg_area_errors(result);
       default: $display("TEST FAILED: unknown test %s", name);
     endcase
   endtask

@@ -965,6 +965,7 @@ module tb_rsf_fabric;
         run_arb_tests(name, result, found);
         if (!found) run_mcast_tests(name, result, found);
         if (!found) run_fault_tests(name, result, found);
+        if (!found) run_cover_tests(name, result, found);
         if (!found) $display("TEST FAILED: unknown test %s", name);
       end
     endcase

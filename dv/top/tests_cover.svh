@@ -275,3 +275,53 @@
     cover_mcast_group.sample();
     if (cover_fanout <= P) fanout_copies[cover_fanout]++;
   endfunction
+
+  // ---------------------------------------------------------------- REGISTER ERRORS
+  task automatic cover_access(test_result result, bit write, logic [23:0] addr, bit want_error, string what);
+    logic [31:0] value;
+    bit error;
+    apb_access(write, addr, 32'h0, value, error);
+    result.check(error == want_error, $sformatf("%s %s %06x: pslverr %0d, expected %0d", what,
+                                                write ? "write to" : "read of", addr, error, want_error));
+    if (!write && error)
+      result.check(value == 0, $sformatf("%s read of %06x returned %08x with pslverr", what, addr, value));
+  endtask
+
+  // Accesses that must end with pslverr, each followed by a normal one, under light traffic.
+  task automatic test_register_errors(test_result result);
+    int expected[DROP_REASONS];
+    logic [31:0] value;
+    for (int p = 0; p < P; p++) void'(tb_send_cell(p, (p * 7 + 3) % P, 0, FAULT_NONE));
+
+    // PKT_DISCARDS answers error in the cell build
+    for (int i = 0; i < K; i++) begin
+      logic [23:0] discards = fr_addr(FR_IB_QUEUED_CELLS, i) + 24'h10;
+      cover_access(result, 1'b0, discards, 1'b1, $sformatf("IM %0d PKT_DISCARDS", i));
+      cover_access(result, 1'b1, discards, 1'b1, $sformatf("IM %0d PKT_DISCARDS", i));
+      cover_access(result, 1'b0, fr_addr(FR_IB_QUEUED_CELLS, i), 1'b0, $sformatf("IM %0d QUEUED_CELLS", i));
+    end
+
+    // packet area, module beyond the build, unaligned address
+    cover_access(result, 1'b0, 24'h800000, 1'b1, "packet area");
+    cover_access(result, 1'b0, fr_addr(FR_IB_QUEUED_CELLS, 0), 1'b0, "IM 0 QUEUED_CELLS");
+    if (K < 16) begin
+      cover_access(result, 1'b0, 24'h300010 | 24'(K << 16), 1'b1, $sformatf("IM %0d beyond the build", K));
+      cover_access(result, 1'b0, fr_addr(FR_IB_QUEUED_CELLS, K - 1), 1'b0, $sformatf("IM %0d QUEUED_CELLS", K - 1));
+    end
+    cover_access(result, 1'b0, fr_addr(FR_IB_QUEUED_CELLS, 0) + 24'h2, 1'b1, "unaligned IM 0 QUEUED_CELLS");
+    cover_access(result, 1'b0, fr_addr(FR_IB_QUEUED_CELLS, 0), 1'b0, "IM 0 QUEUED_CELLS");
+
+    drain();
+    for (int p = 0; p < P; p++)
+      result.check(tb_port_out(p) == 1, $sformatf("port %0d sent %0d cells", p, tb_port_out(p)));
+    no_drops(expected);
+    finish(result, expected);
+  endtask
+
+  task automatic run_cover_tests(string name, test_result result, output bit found);
+    found = 1'b1;
+    case (name)
+      "register_errors": test_register_errors(result);
+      default: found = 1'b0;
+    endcase
+  endtask
