@@ -227,6 +227,14 @@ counter rules are those of the input buffer. Other offsets answer ``error``.
      - 0
      - sync markers sent on direct links
 
+The drop pulse (``ecc_drop_o``, ``err_o`` bit 16 of the IM) is asserted in
+phase 3 of T-1 when any bound link of slot T holds a bad cell, in the same
+cycle as the ``ECC_DROPS`` count. It leaves a flop that is loaded in phase 2
+from the verdicts already held and those of the beats decoded in that phase,
+because the sum over the links from the slot parity took 890.3 ps. No link
+plan is loaded in phase 2, so the bound flags do not change in between.
+``a_drop_event`` checks the pulse against the count every cycle.
+
 Error cases
 -----------
 

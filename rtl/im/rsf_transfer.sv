@@ -91,6 +91,7 @@ module rsf_transfer
   // TRANSMIT BUFFERS
   logic [SLOTS-1:0][L-1:0] bound_q;
   logic [SLOTS-1:0][L-1:0] bad_q;
+  logic [SLOTS-1:0][L-1:0] bad_now;  // an uncorrectable row loads in this cycle
   logic [SLOTS-1:0][L-1:0][BEATS-1:0] seen_q;
   logic [SLOTS-1:0][MOD_W-1:0] bulk_om_q;
   logic [L-1:0] double_now;
@@ -176,10 +177,12 @@ module rsf_transfer
     end
     for (int unsigned slot = 0; slot < SLOTS; slot++) begin
       for (int unsigned link = 0; link < L; link++) begin
+        bad_now[slot][link] = 1'b0;
         for (int unsigned bank = 0; bank < BANKS_PER_GROUP; bank++) begin
           beat_load[slot][link][bank] = 1'b0;
           for (int unsigned group = 0; group < N; group++) begin
             beat_load[slot][link][bank] |= beat_pick[group][bank][slot][link];
+            bad_now[slot][link] |= beat_pick[group][bank][slot][link] && double_error[group][bank];
           end
         end
       end
@@ -261,11 +264,9 @@ module rsf_transfer
             if (beat_load[slot][link][bank]) begin
               seen_q[slot][link][bank] <= 1'b1;
             end
-            for (int unsigned group = 0; group < N; group++) begin
-              if (beat_pick[group][bank][slot][link] && double_error[group][bank]) begin
-                bad_q[slot][link] <= 1'b1;
-              end
-            end
+          end
+          if (bad_now[slot][link]) begin
+            bad_q[slot][link] <= 1'b1;
           end
         end
       end
@@ -588,7 +589,22 @@ module rsf_transfer
 
   assign reg_rsp_o = reg_rsp_q;
   assign ecc_corrected_o = corrected_q != '0;
-  assign ecc_drop_o = ecc_drops != '0;
+
+  // DROP EVENT
+  // The drop flag is registered in phase 2 from the verdicts that bad_q will hold in phase 3,
+  // so it leaves a flop in the same cycle as the count. No plan loads in phase 2.
+  logic drop_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      drop_q <= 1'b0;
+    end else begin
+      drop_q <= phase_i == 2'd2
+          && (bound_q[next_slot] & (bad_q[next_slot] | bad_now[next_slot])) != '0;
+    end
+  end
+
+  assign ecc_drop_o = drop_q;
 
   // ASSERTIONS
 `ifndef SYNTHESIS
@@ -623,6 +639,8 @@ module rsf_transfer
 
   a_plan_phase :
   assert property (link_plan_i.valid |-> phase_i == 2'd3 && link_plan_i.slot == next_slot);
+  a_drop_event :
+  assert property (ecc_drop_o == (ecc_drops != '0));
   a_register_answer :
   assert property (reg_req_i.valid |=> reg_rsp_o.ready);
   // verilator lint_on SYNCASYNCNET
