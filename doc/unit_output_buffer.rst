@@ -344,6 +344,15 @@ from its own lane alone. Beats go to the egress
 port on ``beat_valid``/``beat_ready`` with the tag in ``side`` of beat 0, the
 CRC in ``side[31:0]`` of beat 3 and ``beat_last`` on beat 3.
 
+The data and side of the beat at the port come from a register of 320 bits
+per port. Each cycle it loads the beat that the head pointer and beat count
+will select after the handshake, from the store or, when a lane writes that
+beat in the same cycle, from the lane's decoder. The port therefore sees the
+same beat in the same cycle as a direct select from the store would give, and
+``a_beat_from_store`` checks this every cycle. The direct select of 16 beats
+took 488.8 ps from the head pointer, against the 440 ps that the egress port
+assumes for its inputs.
+
 The architecture asked for two cells. From plan to the first beat a read
 takes 9 to 12 cycles here, and a slot frees only when its last beat leaves,
 so two cells sustain about half a cell a slot. Four cells give 7.99 cells a slot

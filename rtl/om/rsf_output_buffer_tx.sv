@@ -60,8 +60,6 @@ module rsf_output_buffer_tx
   assign sending = beat_valid_o && beat_ready_i;
   assign drop_head = state_q[send_q] == SLOT_DROP;
   assign release_head = drop_head || (sending && beat_q == LAST_BEAT);
-  assign beat_data_o = store_q[send_q][beat_q][BEAT_W-1:0];
-  assign beat_side_o = store_q[send_q][beat_q][BEAT_W+:SIDE_W];
   assign beat_last_o = beat_q == LAST_BEAT;
   assign drop_o = drop_head;
   assign cells_o = cells_q;
@@ -165,6 +163,28 @@ module rsf_output_buffer_tx
     end
   end
 
+  // ---------------------------------------------------------------- OUTPUT BEAT
+  // The beat at the port is picked a cycle ahead with the next head and beat, so the data and
+  // side leave a flop. A lane that writes the picked beat in this cycle is taken directly,
+  // because the store only holds it from the next cycle on.
+  logic [TX_W-1:0] send_next;
+  logic [1:0] beat_next;
+  logic [ROW_DATA_W-1:0] out_q;
+
+  assign send_next = release_head ? send_q + 1'b1 : send_q;
+  assign beat_next = sending ? beat_q + 1'b1 : beat_q;
+
+  always_ff @(posedge clk_i) begin
+    if (lane_valid_q[beat_next] && lane_slot_q[beat_next] == send_next) begin
+      out_q <= lane_row[beat_next];
+    end else begin
+      out_q <= store_q[send_next][beat_next];
+    end
+  end
+
+  assign beat_data_o = out_q[BEAT_W-1:0];
+  assign beat_side_o = out_q[BEAT_W+:SIDE_W];
+
   // ---------------------------------------------------------------- CONTROL
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -223,6 +243,8 @@ module rsf_output_buffer_tx
   assert property ($countones(mine) <= 2);
   a_two_lanes_at_most :
   assert property ($countones(lane_valid_q) <= 2);
+  a_beat_from_store :
+  assert property (out_q == store_q[send_q][beat_q]);
   a_beat_held :
   assert property (beat_valid_o && !beat_ready_i |=> beat_valid_o && $stable(
       beat_data_o
