@@ -143,7 +143,7 @@ Constraints
    * - clock ``clk_i``
      - 2,200 ps (450 MHz), ideal before clock tree synthesis
    * - maximum input and output delay
-     - 440 ps on ``clk``
+     - 440 ps on ``clk``, except the messages of the arbitration round (below)
    * - minimum input and output delay
      - 50 ps on the virtual clock ``clk_neighbour``
    * - ``clk_neighbour``
@@ -155,6 +155,21 @@ Constraints
 
 Every module port faces another module of the fabric, so each side gets 20%
 of the cycle, and a path from an input straight to an output has 1,320 ps.
+
+The messages of the arbitration round are split differently. Request, grant,
+accept and confirm take one cycle each and are registered once per hop, in
+the control network, so the arbiter's answer to a message runs in the same
+cycle as the network's input logic. A register in the arbiter would add a
+cycle to every hop and the round would no longer fit the slot. These ports
+therefore carry the budgets of the specification (Port timing): the
+network's message outputs must arrive by 300 ps, and the arbiters' message
+outputs by 1,550 ps. In each unit's own run the sender gets the output delay
+2,200 ps less its arrival and the receiver the arrival as its input delay, so
+every unit's own setup check also checks its side of these boundaries.
+``syn/constraint.sdc`` picks the ports by the name of the design and sets
+their minimum delays again, because a maximum set without ``-add_delay``
+replaces them. The SDC of every other unit is unchanged (``rsf_slot_timer``
+gives the same figures and the same ``write_sdc`` output before and after).
 
 The minimum port delays are referenced to ``clk_neighbour``, whose source
 latency stands for the clock insertion delay of the neighbouring unit. The
