@@ -106,6 +106,18 @@ module rsf_input_buffer
     end
   end
 
+  // frozen_q drives the enables of every queue, so the port has its own copy. It is written as
+  // an OR rather than an enable to keep synthesis from merging the two flops.
+  logic frozen_port_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      frozen_port_q <= 1'b0;
+    end else begin
+      frozen_port_q <= frozen_q || parity_error;
+    end
+  end
+
   // Placement decisions (phases 3, 0 and 1, not frozen) are registered a cycle ahead. The reset
   // value assumes the first cycle after reset is not phase 2. After an IM restart in phase 2 a
   // cell may be placed in that one cycle, which is harmless because the start table is empty.
@@ -223,6 +235,7 @@ module rsf_input_buffer
   rsf_queue_entry_t [WRITES_PER_CYCLE-1:0] enq_entry;
   logic [WRITES_W-1:0] written;
   logic [N-1:0] drop;
+  logic dropped;
   logic [IM_QUEUES-1:0] tail_open;
   logic [IM_QUEUES-1:0] tail_open_next;
   logic [N-1:0] hold_room;
@@ -257,6 +270,7 @@ module rsf_input_buffer
       .enq_entry_o     (enq_entry),
       .written_o       (written),
       .drop_o          (drop),
+      .dropped_o       (dropped),
       .parity_error_o  (write_parity_error)
   );
 
@@ -647,9 +661,9 @@ module rsf_input_buffer
   end
 
   assign reg_rsp_o = reg_rsp_q;
-  assign frozen_o = frozen_q;
+  assign frozen_o = frozen_port_q;
   assign parity_error_o = parity_event;
-  assign write_drop_o = drops_now != '0;
+  assign write_drop_o = dropped;
 
   // ASSERTIONS
 `ifndef SYNTHESIS
@@ -672,6 +686,10 @@ module rsf_input_buffer
       == 32'(reads_planned));
   a_frozen_sticky :
   assert property (frozen_q |=> frozen_q);
+  a_frozen_port :
+  assert property (frozen_port_q == frozen_q);
+  a_write_drop_port :
+  assert property (dropped == (drops_now != '0));
   a_window_ahead :
   assert property ($past(rst_ni)
       |-> window_now_q == BANKS_PER_GROUP'(1) << WINDOW_W'(phase_i + 2'd1)

@@ -372,19 +372,36 @@ module rsf_input_buffer_plan_items
           bulk_cell: pairs.bulk_cell[K-1:0]
       };
 
+  // The markers taken by stage 2 are registered in phase 2 and the heads move in phase 3,
+  // because the accept logic behind them leaves no time for the compare and load. The heads
+  // are read again only in phase 1, and stage_q keeps its fields until then.
+  logic head_update_q;
+  logic [NUM_CLASSES-1:0][K-1:0] marker_taken_q;
+  logic [NUM_CLASSES-1:0][K-1:0][MC_NUMBER_W-1:0] marker_next_q;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      stage_q    <= '0;
-      sent_q     <= '0;
-      departed_q <= '0;
-      passed_q   <= '0;
+      stage_q        <= '0;
+      head_update_q  <= 1'b0;
+      marker_taken_q <= '0;
+      marker_next_q  <= '0;
+      sent_q         <= '0;
+      departed_q     <= '0;
+      passed_q       <= '0;
     end else begin
       if (phase_i == 2'd1) begin
         stage_q <= stage;
       end else begin
         stage_q.valid <= 1'b0;
       end
+
+      head_update_q <= stage_q.valid && phase_i == 2'd2;
       if (stage_q.valid && phase_i == 2'd2) begin
+        marker_taken_q <= marker_taken_i;
+        marker_next_q  <= marker_next_i;
+      end
+
+      if (head_update_q) begin
         for (int unsigned cls = 0; cls < NUM_CLASSES; cls++) begin
           if (stage_q.mc_leave[cls]) begin
             sent_q[cls] <= '0;
@@ -393,8 +410,8 @@ module rsf_input_buffer_plan_items
             sent_q[cls] <= sent_q[cls] | stage_q.copies[cls] | stage_q.removed[cls];
           end
           for (int unsigned om = 0; om < K; om++) begin
-            if (marker_taken_i[cls][om]) begin
-              passed_q[cls][om] <= marker_next_i[cls][om];
+            if (marker_taken_q[cls][om]) begin
+              passed_q[cls][om] <= marker_next_q[cls][om];
             end else if (stage_q.mc_leave[cls] && passed_q[cls][om] == departed_q[cls]) begin
               passed_q[cls][om] <= departed_q[cls] + 1'b1;
             end
@@ -431,6 +448,8 @@ module rsf_input_buffer_plan_items
   endclocking
   default disable iff (!rst_ni); a_plan_phase :
   assert property (plan_valid_i |-> phase_i == 2'd1);
+  a_heads_move_in_phase_3 :
+  assert property (head_update_q |-> phase_i == 2'd3 && !stage_q.valid);
   for (genvar cls = 0; cls < NUM_CLASSES; cls++) begin : g_mc_checks
     a_copies_live :
     assert property (phase_i == 2'd1 |-> (copies[cls] & ~live_oms[cls]) == '0);

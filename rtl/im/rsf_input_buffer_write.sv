@@ -37,6 +37,7 @@ module rsf_input_buffer_write
     // events
     output logic             [        WRITES_W-1:0]              written_o,  // linked this cycle
     output logic             [               N-1:0]              drop_o,
+    output logic                                                 dropped_o,
     output logic                                                 parity_error_o
 );
 
@@ -400,6 +401,7 @@ module rsf_input_buffer_write
 
   // STATE
   logic [N-1:0] drop_q;
+  logic dropped_q;  // any drop, on its own flop for the port
   logic [N-1:0][FREE_W-1:0] rows_kept;
   logic [N-1:0][FREE_W-1:0] rows_claimed;
 
@@ -424,6 +426,7 @@ module rsf_input_buffer_write
       wait_q        <= '0;
       take_q        <= '0;
       drop_q        <= '0;
+      dropped_q     <= 1'b0;
       held_q        <= '0;
       start_valid_q <= '0;
       start_port_q  <= '0;
@@ -433,6 +436,7 @@ module rsf_input_buffer_write
     end else begin
       take_q        <= port_moved | drop_now;
       drop_q        <= drop_now;
+      dropped_q     <= drop_now != '0;
       start_valid_q <= group_write;
       start_port_q  <= group_port;
       for (int unsigned port = 0; port < N; port++) begin
@@ -471,6 +475,7 @@ module rsf_input_buffer_write
   assign start_row_o = group_row;
   assign open_rows_o = free_rows_q;
   assign drop_o = drop_q;
+  assign dropped_o = dropped_q;
   assign parity_error_o = |fifo_parity_error;
 
   always_comb begin
