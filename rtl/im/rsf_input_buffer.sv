@@ -94,9 +94,10 @@ module rsf_input_buffer
   assign parity_error = write_parity_error || queue_parity_error || plan_parity_error;
 
   // A frozen buffer keeps finding the same bad pointer, so only the first cycle is counted
-  // and reported.
+  // and reported. The gate reads the port copy of the freeze, which has a small load.
+  logic frozen_port_q;
   logic parity_event;
-  assign parity_event = parity_error && !frozen_q;
+  assign parity_event = parity_error && !frozen_port_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -106,10 +107,8 @@ module rsf_input_buffer
     end
   end
 
-  // frozen_q drives the enables of every queue, so the port has its own copy. It is written as
-  // an OR rather than an enable to keep synthesis from merging the two flops.
-  logic frozen_port_q;
-
+  // frozen_q drives the enables of every queue, so the ports have their own copy. It is written
+  // as an OR rather than an enable to keep synthesis from merging the two flops.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       frozen_port_q <= 1'b0;

@@ -454,8 +454,22 @@ module rsf_input_buffer_queues
   // capacity.
   assign cells_o = entries_total - markers_q + held_cells;
 
-  assign parity_error_o = |queue_parity_error || (free_pop && !(^free_head == 1'b0))
-                       || hold_parity_error;
+  // PARITY
+  // Page pointer errors are reported a cycle after the use, because the flush and refill picks
+  // leave no time for the output. Every page pointer is sealed where it is made, so only an
+  // upset fails these checks. The held entries can carry an injected flip, and their check stays
+  // in the cycle of use.
+  logic pointer_error_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pointer_error_q <= 1'b0;
+    end else begin
+      pointer_error_q <= |queue_parity_error || (free_pop && !(^free_head == 1'b0));
+    end
+  end
+
+  assign parity_error_o = pointer_error_q || hold_parity_error;
 
   // ASSERTIONS
 `ifndef SYNTHESIS

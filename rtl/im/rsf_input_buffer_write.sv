@@ -322,6 +322,7 @@ module rsf_input_buffer_write
   free_entry_t [N-1:0] fifo_head;
   logic [N-1:0][ROW_AW-1:0] group_row;
   logic [N-1:0] fifo_parity_error;
+  logic free_parity_error_q;
   logic [N-1:0][FREE_W-1:0] fifo_count;
   logic [N-1:0] unused_push_ready;
 
@@ -361,6 +362,16 @@ module rsf_input_buffer_write
         .pop_data_o  (fifo_head[group]),
         .count_o     (fifo_count[group])
     );
+  end
+
+  // A bad row is reported a cycle after its pop, because the head read and its parity tree leave
+  // no time for the output. Rows are sealed at the push, so only an upset can fail this check.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      free_parity_error_q <= 1'b0;
+    end else begin
+      free_parity_error_q <= fifo_parity_error != '0;
+    end
   end
 
   // ENQUEUE
@@ -476,7 +487,7 @@ module rsf_input_buffer_write
   assign open_rows_o = free_rows_q;
   assign drop_o = drop_q;
   assign dropped_o = dropped_q;
-  assign parity_error_o = |fifo_parity_error;
+  assign parity_error_o = free_parity_error_q;
 
   always_comb begin
     written_o = '0;
