@@ -280,6 +280,12 @@ marker exactly when the two differ. In phase 1 the OMs of the head's remaining
 set whose direct link or OM is out of service (``mask_i``) are removed and
 counted in ``MC_NO_PATH``.
 
+The heads are updated in phase 3, from the markers that stage 2 took in phase
+2 (``marker_taken_q``, ``marker_next_q``) and from the stage 1 registers, which
+hold their fields until the next phase 1. Loading ``passed_q`` straight from
+stage 2 in phase 2 missed setup at full size. The heads are next read in phase
+1, so the extra cycle is not visible (``a_heads_move_in_phase_3``).
+
 A marker at the front of queue (j, c) with number m is classified against its
 class:
 
@@ -373,6 +379,22 @@ entry when the read plan looks at it for a planned cell. A mismatch pulses
 ``PARITY_ERRORS``, and the buffer freezes until reset. A frozen buffer still
 sees the bad pointer, so only the cycle that freezes it is counted and
 reported.
+
+The checks of the free rows and the page pointers (spare, RAM head, next page,
+page free list) are registered, so their pulse, count and freeze come one
+cycle after the use. They sit behind the write starts and the flush and refill
+picks, which leave no time for the output in the cycle of use. Every one of these pointers is sealed by the buffer itself where it is
+made, and no injection reaches them, so only a flop or RAM upset can fail
+these checks and the ports behave the same in every test. The queue entry
+checks, which the ``pointer`` injection does reach, keep their timing. The
+read plan registers its own check and freezes a cycle after the look-up, and
+the packet hold checks a freed entry in the cycle it frees it.
+
+``frozen_o`` and ``parity_error_o`` come from a copy of the freeze flop
+(``frozen_port_q``), because ``frozen_q`` drives the enables of every queue.
+``write_drop_o`` comes from a flop of its own in the write placement. Both
+copies are checked against the originals (``a_frozen_port``,
+``a_write_drop_port``).
 
 A frozen buffer makes no placement decisions (ports see no ready and hold
 their cells), plans no reads and credits every planned cell, and moves no
