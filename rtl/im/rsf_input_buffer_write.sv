@@ -37,6 +37,7 @@ module rsf_input_buffer_write
     // events
     output logic             [        WRITES_W-1:0]              written_o,  // linked this cycle
     output logic             [               N-1:0]              drop_o,
+    output logic                                                 dropped_o,
     output logic                                                 parity_error_o
 );
 
@@ -321,6 +322,7 @@ module rsf_input_buffer_write
   free_entry_t [N-1:0] fifo_head;
   logic [N-1:0][ROW_AW-1:0] group_row;
   logic [N-1:0] fifo_parity_error;
+  logic free_parity_error_q;
   logic [N-1:0][FREE_W-1:0] fifo_count;
   logic [N-1:0] unused_push_ready;
 
@@ -362,6 +364,16 @@ module rsf_input_buffer_write
     );
   end
 
+  // A bad row is reported a cycle after its pop, because the head read and its parity tree leave
+  // no time for the output. Rows are sealed at the push, so only an upset can fail this check.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      free_parity_error_q <= 1'b0;
+    end else begin
+      free_parity_error_q <= fifo_parity_error != '0;
+    end
+  end
+
   // ENQUEUE
   logic [WRITES_PER_CYCLE-1:0] link_valid_q;
   logic [WRITES_PER_CYCLE-1:0][QUEUE_W-1:0] link_queue_q;
@@ -400,6 +412,7 @@ module rsf_input_buffer_write
 
   // STATE
   logic [N-1:0] drop_q;
+  logic dropped_q;  // any drop, on its own flop for the port
   logic [N-1:0][FREE_W-1:0] rows_kept;
   logic [N-1:0][FREE_W-1:0] rows_claimed;
 
@@ -424,6 +437,7 @@ module rsf_input_buffer_write
       wait_q        <= '0;
       take_q        <= '0;
       drop_q        <= '0;
+      dropped_q     <= 1'b0;
       held_q        <= '0;
       start_valid_q <= '0;
       start_port_q  <= '0;
@@ -433,6 +447,7 @@ module rsf_input_buffer_write
     end else begin
       take_q        <= port_moved | drop_now;
       drop_q        <= drop_now;
+      dropped_q     <= drop_now != '0;
       start_valid_q <= group_write;
       start_port_q  <= group_port;
       for (int unsigned port = 0; port < N; port++) begin
@@ -471,7 +486,8 @@ module rsf_input_buffer_write
   assign start_row_o = group_row;
   assign open_rows_o = free_rows_q;
   assign drop_o = drop_q;
-  assign parity_error_o = |fifo_parity_error;
+  assign dropped_o = dropped_q;
+  assign parity_error_o = free_parity_error_q;
 
   always_comb begin
     written_o = '0;
