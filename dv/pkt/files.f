@@ -3,6 +3,7 @@
 +incdir+dv/top
 -f rtl/rsf_fabric_pkt.f
 -f formal/rsf_output_buffer_contracts.f
+-f formal/rsf_input_buffer_contracts.f
 dv/top/rsf_tb_common_pkg.sv
 dv/pkt/rsf_pkt_tb_pkg.sv
 dv/pkt/tb_rsf_fabric_pkt.sv

@@ -5,6 +5,7 @@ dv/top/tb_rsf_fabric.vlt
 rtl/om/rsf_output_buffer_desc.sv
 rtl/om/rsf_output_buffer_desc_plan.sv
 -f formal/rsf_output_buffer_contracts.f
+-f formal/rsf_input_buffer_contracts.f
 dv/top/rsf_tb_common_pkg.sv
 dv/top/rsf_tb_pkg.sv
 dv/top/tb_rsf_fabric.sv

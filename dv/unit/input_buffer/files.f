@@ -23,5 +23,9 @@ rtl/im/rsf_transfer_stamps.sv
 rtl/im/rsf_transfer_sync.sv
 rtl/im/rsf_transfer.sv
 formal/rsf_input_buffer_sva.sv
+formal/rsf_input_buffer_write_contract.sv
+formal/rsf_input_buffer_queues_contract.sv
+formal/rsf_input_buffer_plan_contract.sv
+formal/rsf_input_buffer_owners_contract.sv
 dv/unit/input_buffer/crc_dpi.c
 dv/unit/input_buffer/tb_input_buffer.sv
