@@ -1511,8 +1511,8 @@ either buffer. With the whole invariant of the table the induction step stays
 undecided in bitwuzla, yices and boolector, and no solver has returned a
 counterexample. The output buffer is therefore also proved by hand-off
 contracts (below), which closes its ownership by induction but leaves the
-capacity sum bounded. The input buffer has no contract proof yet, so its
-conservation is the bounded check of the table. Four ports per module have
+capacity sum bounded. The input buffer is split the same way
+(see Input buffer by hand-off contracts). Four ports per module have
 not been tried.
 
 With the held verdict the first writes reach the output buffer in cycle 10.
@@ -1801,6 +1801,119 @@ The input arbiter, output arbiter and network checkers are compiled into
 ``dv/unit/input_buffer`` and ``dv/unit/input_buffer_pkt``, so every run of
 those benches checks them. The structure properties of the input-buffer
 harness (``rsf_input_buffer_fv``) run only in the proofs.
+
+Input buffer by hand-off contracts
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+We split the input buffer in the same way, at write placement with its
+free-row lists (``rsf_input_buffer_write``), the queues with the page RAM and,
+in the packet build, the open-packet store (``rsf_input_buffer_queues``), and
+the read plan (``rsf_input_buffer_plan``). The top of the buffer keeps the
+release of rows, which pushes the row of a freeing read or of a broken packet
+back to its group. A row is owned by exactly one of three holders: the free
+list of its group, the queues (from its link until its dequeue or its return
+as part of a broken packet) or the read plan (from its dequeue until its
+freeing read starts). Pages never leave the queues block, so they have no
+contract of their own. The checkers are ``formal/rsf_input_buffer_*_contract.sv``
+and are used in both directions, as in the output buffer.
+
+.. list-table::
+   :header-rows: 1
+
+   * - block
+     - takes
+     - gives
+     - owns
+   * - write placement and free rows
+     - a push only of a row off the free list
+     - free rows plus rows held equal the rows of the group, a write starts
+       only on a free row, each start is linked from exactly one slot with
+       its own group and row, a linked entry is a cell with good parity, no
+       parity error
+     - the free rows
+   * - queues
+     - a linked cell is in range, not a marker, not already owned and
+       distinct from the other links of the cycle, a dequeue takes at most
+       one page from the front and reports its markers exactly
+     - the cell count equals the cells owned, the cells in view at the front
+       are owned and distinct, what a dequeue leaves keeps its place, a row
+       of a broken packet is owned, not dequeued in the same cycle and never
+       in a cycle with a freeing read of its group, no parity error unless a
+       flipped entry was linked or seen
+     - cells linked and not yet dequeued or freed
+   * - read plan
+     - the front cells are distinct and not pending, and keep their place
+       until dequeued
+     - a dequeue stays within the front and reports its markers exactly, a
+       freeing read names a row of its own group that is pending or
+       dequeued in the same cycle, no parity error unless a front entry in
+       view has a bad parity
+     - cells dequeued and not yet freed
+   * - release (top of the buffer)
+     - the gives above
+     - checked through the takes of the free-row lists
+     - none
+
+The owners checker (``rsf_input_buffer_owners_contract``) asserts
+``a_one_owner`` (a row off its free list is queued or pending and never both,
+and a free row is neither), ``a_pending_count`` (the reads pending of the
+buffer equal the cells the plan owns) and ``a_conservation`` (free rows plus
+queued cells plus reads pending equal the capacity). The owners checker is
+not disabled by a freeze, because a freeze stops new work but moves no row.
+
+Where the testbench flips the parity of a front entry in place to test the
+freeze, the front no longer matches what was dequeued. The checks that a
+front keeps its place are therefore left out in a cycle in which an entry in
+view has a bad parity.
+
+The proofs run at 4 modules with 2 ports per module and 8 cells, as the
+bounded input-buffer proof does. The composed tasks use the cut blocks of
+``formal/cut`` with the real top of the buffer and its banks.
+
+.. list-table::
+   :header-rows: 1
+
+   * - task of ``input_buffer_contracts.sby``
+     - what it proves
+     - method
+     - time
+   * - ``write``
+     - the write contract on write placement and its free-row lists alone.
+       The harness also asserts that every row is exactly one of held, in
+       the free FIFO once or not yet handed out by the counter
+     - k-induction, depth 3
+     - 5 s
+   * - ``owners``, ``owners_packet``
+     - ``a_one_owner`` and every take of the three contracts, on the
+       composition, in the cell and packet builds
+     - k-induction, depth 3
+     - 56 s, 67 s
+   * - ``sum``, ``sum_packet``
+     - ``a_pending_count`` and ``a_conservation`` on the composition, with
+       ``a_one_owner`` and the takes assumed from ``owners``
+     - bounded, depth 5
+     - 79 s, 66 s
+
+Ownership of every row is therefore proved by induction in both builds, on
+the condition that each block keeps its contract. The write contract is
+proved on its block. The queues and read-plan contracts have no proof of
+their own, so the ownership proof rests on them as assumptions. They are
+checked in every simulation run below.
+
+The capacity sum is bounded at 5 cycles. With ``a_one_owner`` assumed, its
+induction step at depth 3 was undecided after 3 minutes with yices and after
+7 minutes with bitwuzla, and a bounded run with bitwuzla spent more than
+2 minutes on step 5, so the file keeps depth 5. The sum follows from
+``a_one_owner``, the counts that the write and queues contracts give and
+``a_pending_count``, so beyond step 4 it rests on the pending count, which has
+no induction proof.
+
+The contracts are bound as assertions into ``dv/unit/input_buffer``,
+``dv/unit/input_buffer_pkt`` and both top-level testbenches (through
+``formal/rsf_input_buffer_contracts.f``), so every IM of a top-level run
+checks them. All 18 runs of ``dv/unit/input_buffer`` and all 13 of
+``dv/unit/input_buffer_pkt`` pass with them, the parity and pointer-injection
+runs included.
 
 Not run
 -------

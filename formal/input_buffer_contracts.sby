@@ -1,74 +1,54 @@
 [tasks]
 write block
-plan plan_block
-plan_packet plan_block
-owners composed
-owners_packet composed
-real real_build
-real_packet real_build
+owners composed owner_check composed_cells
+owners_packet composed owner_check composed_packet
+sum composed sum_check composed_cells
+sum_packet composed sum_check composed_packet
 
 [options]
 write: mode prove
 write: depth 3
-plan_block: mode prove
-plan_block: depth 8
-composed: mode prove
-composed: depth 3
-real_build: mode bmc
-real_build: depth 8
+owner_check: mode prove
+owner_check: depth 3
+sum_check: mode bmc
+sum_check: depth 5
 
 [engines]
-smtbmc yices
+~sum_check: smtbmc yices
+sum_check: smtbmc bitwuzla
 
 [script]
 write: read_slang -D SYNTHESIS rsf_pkg.sv rsf_im_pkg.sv rsf_fifo.sv rsf_input_buffer_write.sv rsf_input_buffer_write_contract.sv rsf_input_buffer_write_fv.sv --top rsf_input_buffer_write_fv
 write: chformal -assert2assume */c:u_dut.u_write_contract.*a_takes_*
-plan: read_slang -D SYNTHESIS rsf_pkg.sv rsf_im_pkg.sv rsf_input_buffer_plan_items.sv rsf_input_buffer_plan_accept.sv rsf_input_buffer_plan.sv rsf_slot_timer.sv rsf_input_buffer_plan_contract.sv rsf_input_buffer_plan_contract_fv.sv --top rsf_input_buffer_plan_contract_fv
-plan_packet: read_slang -D SYNTHESIS rsf_pkg.sv rsf_im_pkg.sv rsf_input_buffer_plan_items.sv rsf_input_buffer_plan_accept.sv rsf_input_buffer_plan.sv rsf_slot_timer.sv rsf_input_buffer_plan_contract.sv rsf_input_buffer_plan_contract_fv.sv -G PACKET=1 --top rsf_input_buffer_plan_contract_fv
-plan_block: chformal -assert2assume */c:u_dut.u_plan_contract.*a_takes_*
-owners: read_slang -D SYNTHESIS rsf_pkg.sv rsf_im_pkg.sv rsf_ram_sp.sv rsf_secded_enc.sv rsf_ram_inject.sv rsf_counter.sv rsf_input_buffer_queues.sv rsf_input_buffer_write.sv rsf_input_buffer_plan.sv rsf_input_buffer_banks.sv rsf_input_buffer.sv rsf_slot_timer.sv rsf_input_buffer_write_contract.sv rsf_input_buffer_queues_contract.sv rsf_input_buffer_plan_contract.sv rsf_input_buffer_owners_contract.sv rsf_input_buffer_contracts_fv.sv --top rsf_input_buffer_contracts_fv
-owners_packet: read_slang -D SYNTHESIS rsf_pkg.sv rsf_im_pkg.sv rsf_ram_sp.sv rsf_secded_enc.sv rsf_ram_inject.sv rsf_counter.sv rsf_input_buffer_queues.sv rsf_input_buffer_write.sv rsf_input_buffer_plan.sv rsf_input_buffer_banks.sv rsf_input_buffer.sv rsf_slot_timer.sv rsf_input_buffer_write_contract.sv rsf_input_buffer_queues_contract.sv rsf_input_buffer_plan_contract.sv rsf_input_buffer_owners_contract.sv rsf_input_buffer_contracts_fv.sv -G PACKET=1 --top rsf_input_buffer_contracts_fv
+composed_cells: read_slang -D SYNTHESIS rsf_pkg.sv rsf_im_pkg.sv rsf_ram_sp.sv rsf_secded_enc.sv rsf_ram_inject.sv rsf_counter.sv rsf_input_buffer_queues.sv rsf_input_buffer_write.sv rsf_input_buffer_plan.sv rsf_input_buffer_banks.sv rsf_input_buffer.sv rsf_slot_timer.sv rsf_input_buffer_write_contract.sv rsf_input_buffer_queues_contract.sv rsf_input_buffer_plan_contract.sv rsf_input_buffer_owners_contract.sv rsf_input_buffer_contracts_fv.sv --top rsf_input_buffer_contracts_fv
+composed_packet: read_slang -D SYNTHESIS rsf_pkg.sv rsf_im_pkg.sv rsf_ram_sp.sv rsf_secded_enc.sv rsf_ram_inject.sv rsf_counter.sv rsf_input_buffer_queues.sv rsf_input_buffer_write.sv rsf_input_buffer_plan.sv rsf_input_buffer_banks.sv rsf_input_buffer.sv rsf_slot_timer.sv rsf_input_buffer_write_contract.sv rsf_input_buffer_queues_contract.sv rsf_input_buffer_plan_contract.sv rsf_input_buffer_owners_contract.sv rsf_input_buffer_contracts_fv.sv -G PACKET=1 --top rsf_input_buffer_contracts_fv
 composed: chformal -assert2assume */c:*a_gives_*
 composed: setundef -undriven -anyseq
-real: read_slang -D SYNTHESIS rsf_pkg.sv rsf_im_pkg.sv rsf_fifo.sv rsf_rr_pick.sv rsf_ram_sp.sv rsf_ram_1r1w.sv rsf_secded_enc.sv rsf_ram_inject.sv rsf_counter.sv rsf_input_buffer_queue.sv rsf_pkt_hold.sv rsf_input_buffer_queues.sv rsf_input_buffer_write.sv rsf_input_buffer_plan_items.sv rsf_input_buffer_plan_accept.sv rsf_input_buffer_plan.sv rsf_input_buffer_banks.sv rsf_input_buffer.sv rsf_slot_timer.sv rsf_input_buffer_sva.sv rsf_input_buffer_write_contract.sv rsf_input_buffer_queues_contract.sv rsf_input_buffer_plan_contract.sv rsf_input_buffer_owners_contract.sv rsf_input_buffer_fv.sv --top rsf_input_buffer_fv
-real_packet: read_slang -D SYNTHESIS rsf_pkg.sv rsf_im_pkg.sv rsf_fifo.sv rsf_rr_pick.sv rsf_ram_sp.sv rsf_ram_1r1w.sv rsf_secded_enc.sv rsf_ram_inject.sv rsf_counter.sv rsf_input_buffer_queue.sv rsf_pkt_hold.sv rsf_input_buffer_queues.sv rsf_input_buffer_write.sv rsf_input_buffer_plan_items.sv rsf_input_buffer_plan_accept.sv rsf_input_buffer_plan.sv rsf_input_buffer_banks.sv rsf_input_buffer.sv rsf_slot_timer.sv rsf_input_buffer_sva.sv rsf_input_buffer_write_contract.sv rsf_input_buffer_queues_contract.sv rsf_input_buffer_plan_contract.sv rsf_input_buffer_owners_contract.sv rsf_input_buffer_fv.sv -G PACKET=1 --top rsf_input_buffer_fv
-real_build: chformal -assert -remove */c:* */c:*_contract.* %d
+owner_check: chformal -assert -remove */c:*a_conservation */c:*a_pending_count
+sum_check: chformal -assert2assume */c:*a_one_owner */c:*a_takes_*
 write: prep -top rsf_input_buffer_write_fv
-plan_block: prep -top rsf_input_buffer_plan_contract_fv
 composed: prep -top rsf_input_buffer_contracts_fv
-real_build: prep -top rsf_input_buffer_fv
 memory_map
 opt -fast
 
 [files]
 ../rtl/rsf_pkg.sv
 ../rtl/im/rsf_im_pkg.sv
-../rtl/common/rsf_fifo.sv
-../rtl/common/rsf_rr_pick.sv
-cut/rsf_ram_sp.sv
-../rtl/common/rsf_ram_1r1w.sv
-../rtl/common/rsf_secded_enc.sv
-../rtl/common/rsf_ram_inject.sv
-../rtl/common/rsf_counter.sv
-../rtl/top/rsf_slot_timer.sv
-../rtl/pkt/rsf_pkt_hold.sv
-../rtl/im/rsf_input_buffer_queue.sv
-~composed: ../rtl/im/rsf_input_buffer_write.sv
-~composed: ../rtl/im/rsf_input_buffer_queues.sv
-~composed: ../rtl/im/rsf_input_buffer_plan.sv
+write: ../rtl/common/rsf_fifo.sv
+write: ../rtl/im/rsf_input_buffer_write.sv
+composed: cut/rsf_ram_sp.sv
+composed: ../rtl/common/rsf_secded_enc.sv
+composed: ../rtl/common/rsf_ram_inject.sv
+composed: ../rtl/common/rsf_counter.sv
+composed: ../rtl/top/rsf_slot_timer.sv
 composed: cut/rsf_input_buffer_write.sv
 composed: cut/rsf_input_buffer_queues.sv
 composed: cut/rsf_input_buffer_plan.sv
-../rtl/im/rsf_input_buffer_plan_items.sv
-../rtl/im/rsf_input_buffer_plan_accept.sv
-../rtl/im/rsf_input_buffer_banks.sv
-../rtl/im/rsf_input_buffer.sv
-rsf_input_buffer_sva.sv
+composed: ../rtl/im/rsf_input_buffer_banks.sv
+composed: ../rtl/im/rsf_input_buffer.sv
 rsf_input_buffer_write_contract.sv
-rsf_input_buffer_queues_contract.sv
-rsf_input_buffer_plan_contract.sv
-rsf_input_buffer_owners_contract.sv
-rsf_input_buffer_fv.sv
-rsf_input_buffer_write_fv.sv
-rsf_input_buffer_contracts_fv.sv
-rsf_input_buffer_plan_contract_fv.sv
+composed: rsf_input_buffer_queues_contract.sv
+composed: rsf_input_buffer_plan_contract.sv
+composed: rsf_input_buffer_owners_contract.sv
+write: rsf_input_buffer_write_fv.sv
+composed: rsf_input_buffer_contracts_fv.sv

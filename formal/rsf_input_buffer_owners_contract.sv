@@ -12,7 +12,6 @@ module rsf_input_buffer_owners_contract
 ) (
     input logic                           clk_i,
     input logic                           rst_ni,
-    input logic                           frozen_i,
     input logic [      N-1:0][FREE_W-1:0] free_rows_i,
     input logic [CELLS_W-1:0]             queue_cells_i,
     input logic [READS_W-1:0]             reads_pending_i
@@ -39,10 +38,10 @@ module rsf_input_buffer_owners_contract
   end
 
   a_one_owner :
-  assert property (@(posedge clk_i) disable iff (!rst_ni || frozen_i) row_ok == '1);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) row_ok == '1);
 
   a_pending_count :
-  assert property (@(posedge clk_i) disable iff (!rst_ni || frozen_i)
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
       32'(reads_pending_i) == $countones(
       pending
   ));
@@ -56,7 +55,7 @@ module rsf_input_buffer_owners_contract
   end
 
   a_conservation :
-  assert property (@(posedge clk_i) disable iff (!rst_ni || frozen_i)
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
       free_total + 32'(queue_cells_i) + 32'(reads_pending_i) == CELLS);
 
 endmodule
@@ -67,7 +66,6 @@ bind rsf_input_buffer rsf_input_buffer_owners_contract #(
 ) u_owners_contract (
     .clk_i          (clk_i),
     .rst_ni         (rst_ni),
-    .frozen_i       (frozen_q),
     .free_rows_i    (free_rows),
     .queue_cells_i  (queue_cells),
     .reads_pending_i(reads_pending_q)

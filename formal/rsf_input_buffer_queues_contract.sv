@@ -126,14 +126,14 @@ module rsf_input_buffer_queues_contract
     // front in place to test the freeze, so a front with a bad entry is left out.
     for (genvar i = 0; i < PAGE_CELLS; i++) begin : g_entry
       a_gives_front_kept :
-      assert property (@(posedge clk_i) disable iff (!rst_ni || tainted_q || front_flipped)
+      assert property (@(posedge clk_i) disable iff (!rst_ni || front_flipped)
           !kept_q || 32'(deq_count_q[q]) + i >= PAGE_CELLS
           || 32'(deq_count_q[q]) + i >= 32'(front_count_q[q])
           || front_i[q][i] == front_q[q][(32'(deq_count_q[q])+i)%PAGE_CELLS]);
     end
 
     a_gives_front_count :
-    assert property (@(posedge clk_i) disable iff (!rst_ni || tainted_q || front_flipped)
+    assert property (@(posedge clk_i) disable iff (!rst_ni || front_flipped)
         !kept_q || 32'(front_count_i[q]) + 32'(deq_count_q[q]) >= 32'(front_count_q[q]));
   end
 
