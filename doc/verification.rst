@@ -1868,7 +1868,9 @@ view has a bad parity.
 
 The proofs run at 4 modules with 2 ports per module and 8 cells, as the
 bounded input-buffer proof does. The composed tasks use the cut blocks of
-``formal/cut`` with the real top of the buffer and its banks.
+``formal/cut`` with the real top of the buffer and its banks. The five tasks
+took 273 s added up when run one or two at a time with ``sby``, which adds
+about 2.5 minutes to the formal step of ``make ci``.
 
 .. list-table::
    :header-rows: 1
@@ -1913,7 +1915,10 @@ The contracts are bound as assertions into ``dv/unit/input_buffer``,
 ``formal/rsf_input_buffer_contracts.f``), so every IM of a top-level run
 checks them. All 18 runs of ``dv/unit/input_buffer`` and all 13 of
 ``dv/unit/input_buffer_pkt`` pass with them, the parity and pointer-injection
-runs included.
+runs included, and so do the 119 runs of ``make top-layout`` and the 29 of
+``make top-pkt-layout``. No contract fired. The full builds (``make top`` and
+``make top-pkt``) read the same file lists but have not been run with these
+contracts.
 
 Not run
 -------
