@@ -25,6 +25,7 @@ module rsf_input_module
     // verilator lint_on UNUSEDSIGNAL
     input  rsf_ctrl_t                     ctrl_i,
     input  rsf_mask_t                     mask_i,
+    input  rsf_mask_t                     mask_next_i,
     // ingress
     input  logic            [ BEAT_W-1:0] s_axis_tdata_i [    N],
     input  logic                          s_axis_tvalid_i[    N],
@@ -153,6 +154,7 @@ module rsf_input_module
         .phase_i        (phase_i),
         .ctrl_i         (ctrl_i),
         .mask_i         (mask_i),
+        .mask_next_i    (mask_next_i),
         .s_axis_tdata_i (s_axis_tdata_i[port]),
         .s_axis_tvalid_i(s_axis_tvalid_i[port]),
         .s_axis_tlast_i (s_axis_tlast_i[port]),

@@ -11,10 +11,11 @@ module rsf_ingress_port
     input  logic              [   PORT_W-1:0] port_index_i,
     input  logic              [          1:0] phase_i,
     // Only parts of the settings, masks and occupancy are read, and a register write clears
-    // whatever its data.
+    // whatever its data. The mask itself is read by the assertions only.
     // verilator lint_off UNUSEDSIGNAL
     input  rsf_ctrl_t                         ctrl_i,
     input  rsf_mask_t                         mask_i,
+    input  rsf_mask_t                         mask_next_i,      // mask_i of the next cycle
     input  logic              [   BEAT_W-1:0] s_axis_tdata_i,
     input  logic                              s_axis_tvalid_i,
     input  logic                              s_axis_tlast_i,
@@ -177,7 +178,6 @@ module rsf_ingress_port
   always_comb begin
     port_usable = '0;
     for (int om = 0; om < MAX_MODULES; om++) begin
-      om_usable[om] = mask_i.om[om] && mask_i.direct[im_index][om] && (om < K);
       for (int lport = 0; lport < N; lport++) begin
         port_usable[om*N+lport] = om_usable[om];
       end
@@ -203,11 +203,38 @@ module rsf_ingress_port
     return !mask.om[om] || (!mask.direct[im_index][om] && ((mask.cm & CM_BUILT) == '0));
   endfunction
 
+  function automatic logic usable(int om, rsf_mask_t mask);
+    return mask.om[om] && mask.direct[im_index][om] && (om < K);
+  endfunction
+
+  // The path and usable terms are registered from the mask of the next cycle, so no input
+  // reaches admit_o. They reset to the terms of the mask with everything built, which is the
+  // reset value of the mask. After an IM restart the mask is held at zero, and the terms then
+  // differ for the first cycle only, while every buffer is still free.
+  logic [MAX_MODULES-1:0] om_path_q;
+  logic [MAX_MODULES-1:0] om_usable_q;
+  logic [MAX_MODULES-1:0] om_path_next;
+  logic [MAX_MODULES-1:0] om_usable_next;
+
   always_comb begin
     for (int om = 0; om < MAX_MODULES; om++) begin
-      om_path[om] = !no_path(MOD_W'(om), mask_i);
+      om_path_next[om]   = !no_path(MOD_W'(om), mask_next_i);
+      om_usable_next[om] = usable(om, mask_next_i);
     end
   end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      om_path_q   <= MAX_MODULES'((1 << K) - 1);
+      om_usable_q <= MAX_MODULES'((1 << K) - 1);
+    end else begin
+      om_path_q   <= om_path_next;
+      om_usable_q <= om_usable_next;
+    end
+  end
+
+  assign om_path   = om_path_q;
+  assign om_usable = om_usable_q;
 
   // Path terms are formed per buffer from the one-hot destination and selected last, to keep the
   // port map compare and the destination decode off the path to admit_o. A multicast buffer has
@@ -511,6 +538,12 @@ module rsf_ingress_port
     a_dest_onehot :
     assert property (state_q[b] != BUF_FREE && !meta_q[b].mcast
         |-> dest_onehot_q[b] == MAX_MODULES'(1) << meta_q[b].dest_om);
+  end
+  for (genvar om = 0; om < MAX_MODULES; om++) begin : g_mask_terms_check
+    a_om_path :
+    assert property (enable_q |-> om_path_q[om] == !no_path(MOD_W'(om), mask_i));
+    a_om_usable :
+    assert property (enable_q |-> om_usable_q[om] == usable(om, mask_i));
   end
   a_admitted_unicast_dest :
   assert property (cell_admit && !meta_q[candidate].mcast |-> 32'(meta_q[candidate].dest_om) < K);

@@ -88,6 +88,7 @@ module rsf_fabric_core
   // ---------------------------------------------------------------- REGISTERS AND FAULTS
   rsf_ctrl_t ctrl;
   rsf_mask_t mask;
+  rsf_mask_t mask_next;
   logic [IRQ_W-1:0] irq_cause;
 
   reg_req_t fm_req;
@@ -109,6 +110,7 @@ module rsf_fabric_core
 
   assign im_reset_o = ~im_run;
   logic [K-1:0] im_active;
+  logic [K-1:0] im_active_next;
   logic [K-1:0] om_run;
   logic [K-1:0] om_drained;
   logic [EPOCH_W-1:0] im_epoch[K];
@@ -163,23 +165,25 @@ module rsf_fabric_core
       .reg_req_t(reg_req_t),
       .reg_rsp_t(reg_rsp_t)
   ) u_fault_manager (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_n),
-      .phase_i     (phase),
-      .slot_i      (slot),
-      .im_err_i    (im_err),
-      .om_err_i    (om_err),
-      .cm_err_i    (cm_err),
-      .om_drained_i(om_drained),
-      .mask_o      (mask),
-      .im_active_o (im_active),
-      .cm_rst_no   (cm_run),
-      .im_rst_no   (im_run),
-      .om_rst_no   (om_run),
-      .epoch_o     (im_epoch),
-      .irq_o       (irq_cause),
-      .reg_req_i   (fm_req),
-      .reg_rsp_o   (fm_rsp)
+      .clk_i           (clk_i),
+      .rst_ni          (rst_n),
+      .phase_i         (phase),
+      .slot_i          (slot),
+      .im_err_i        (im_err),
+      .om_err_i        (om_err),
+      .cm_err_i        (cm_err),
+      .om_drained_i    (om_drained),
+      .mask_o          (mask),
+      .im_active_o     (im_active),
+      .mask_next_o     (mask_next),
+      .im_active_next_o(im_active_next),
+      .cm_rst_no       (cm_run),
+      .im_rst_no       (im_run),
+      .om_rst_no       (om_run),
+      .epoch_o         (im_epoch),
+      .irq_o           (irq_cause),
+      .reg_req_i       (fm_req),
+      .reg_rsp_o       (fm_rsp)
   );
 
   // ---------------------------------------------------------------- ERROR INJECTION
@@ -348,6 +352,7 @@ module rsf_fabric_core
     logic tready[N];
     logic im_rst_n;
     rsf_mask_t im_mask;
+    rsf_mask_t im_mask_next;
 
     // The IM's own reset, held by the fault manager during a restart
     rsf_reset_gate u_reset (
@@ -365,6 +370,12 @@ module rsf_fabric_core
         im_mask.cm = '0;
         im_mask.direct = '0;
         im_mask.om = '0;
+      end
+      im_mask_next = mask_next;
+      if (!im_active_next[im]) begin
+        im_mask_next.cm = '0;
+        im_mask_next.direct = '0;
+        im_mask_next.om = '0;
       end
     end
 
@@ -414,6 +425,7 @@ module rsf_fabric_core
         .slot_i         (slot),
         .ctrl_i         (ctrl),
         .mask_i         (im_mask),
+        .mask_next_i    (im_mask_next),
         .s_axis_tdata_i (tdata),
         .s_axis_tvalid_i(tvalid),
         .s_axis_tlast_i (tlast),

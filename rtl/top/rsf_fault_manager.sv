@@ -15,16 +15,18 @@ module rsf_fault_manager
     input  logic                    rst_ni,
     input  logic      [        1:0] phase_i,
     input  logic      [ SLOT_W-1:0] slot_i,
-    input  logic      [  ERR_W-1:0] im_err_i    [K],
-    input  logic      [  ERR_W-1:0] om_err_i    [K],
-    input  logic      [  ERR_W-1:0] cm_err_i    [C],
+    input  logic      [  ERR_W-1:0] im_err_i        [K],
+    input  logic      [  ERR_W-1:0] om_err_i        [K],
+    input  logic      [  ERR_W-1:0] cm_err_i        [C],
     input  logic      [      K-1:0] om_drained_i,
     output rsf_mask_t               mask_o,
     output logic      [      K-1:0] im_active_o,
+    output rsf_mask_t               mask_next_o,
+    output logic      [      K-1:0] im_active_next_o,
     output logic      [      C-1:0] cm_rst_no,
     output logic      [      K-1:0] im_rst_no,
     output logic      [      K-1:0] om_rst_no,
-    output logic      [EPOCH_W-1:0] epoch_o     [K],
+    output logic      [EPOCH_W-1:0] epoch_o         [K],
     output logic      [  IRQ_W-1:0] irq_o,
     input  reg_req_t                reg_req_i,
     output reg_rsp_t                reg_rsp_o
@@ -369,23 +371,38 @@ module rsf_fault_manager
     end
   end
 
-  // Masks move to the units on the edge into phase 0, so they hold for a whole slot.
+  // Masks move to the units on the edge into phase 0, so they hold for a whole slot. The next
+  // values also go out, so the ingress ports can register what they derive from the mask.
+  rsf_mask_t mask_next;
+  logic [K-1:0] im_active_next;
+
+  always_comb begin
+    mask_next = mask_q;
+    im_active_next = im_active_q;
+    if (phase_i == 2'd3) begin
+      im_active_next = ~im_restart;
+      mask_next.cm = cm_mask_q & ~cm_restart;
+      mask_next.direct = direct_mask_q;
+      mask_next.om = om_mask_q & ~om_restart_mask;
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       im_active_q <= '1;
       mask_q.cm <= CM_BUILT;
       mask_q.direct <= DIRECT_BUILT;
       mask_q.om <= MODULE_BUILT;
-    end else if (phase_i == 2'd3) begin
-      im_active_q <= ~im_restart;
-      mask_q.cm <= cm_mask_q & ~cm_restart;
-      mask_q.direct <= direct_mask_q;
-      mask_q.om <= om_mask_q & ~om_restart_mask;
+    end else begin
+      im_active_q <= im_active_next;
+      mask_q <= mask_next;
     end
   end
 
   assign mask_o = mask_q;
   assign im_active_o = im_active_q;
+  assign mask_next_o = mask_next;
+  assign im_active_next_o = im_active_next;
 
   // ---------------------------------------------------------------- EVENT SELECT
   // One event a cycle goes to capture and log: lowest source, then lowest bit. Link bits are

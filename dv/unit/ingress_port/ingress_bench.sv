@@ -34,6 +34,7 @@ module ingress_bench
   // ---------------------------------------------------------------- DUT
   rsf_ctrl_t ctrl;
   rsf_mask_t mask;
+  rsf_mask_t mask_next;  // written by the sections, taken by mask at the next edge
   logic [BEAT_W-1:0] tdata[N];
   logic tvalid[N];
   logic tlast[N];
@@ -51,6 +52,8 @@ module ingress_bench
   rsf_reg_req_t table_req;
   rsf_reg_rsp_t table_rsp;
 
+  always @(posedge clk) mask <= mask_next;
+
   for (genvar l = 0; l < N; l++) begin : g_port
     rsf_ingress_port #(
         .CFG(CFG)
@@ -61,6 +64,7 @@ module ingress_bench
         .phase_i        (phase),
         .ctrl_i         (ctrl),
         .mask_i         (mask),
+        .mask_next_i    (mask_next),
         .s_axis_tdata_i (tdata[l]),
         .s_axis_tvalid_i(tvalid[l]),
         .s_axis_tlast_i (tlast[l]),
@@ -671,9 +675,9 @@ module ingress_bench
     set_ctrl(RESERVE, 1);
     at_slot_start();
     // One OM out, two direct links out, and later no CM at all
-    mask.om[OM_OUT] <= 1'b0;
-    mask.direct[IM_UT][OM_DIRECT] <= 1'b0;
-    mask.direct[IM_UT][OM_ISOLATED] <= 1'b0;
+    mask_next.om[OM_OUT] <= 1'b0;
+    mask_next.direct[IM_UT][OM_DIRECT] <= 1'b0;
+    mask_next.direct[IM_UT][OM_ISOLATED] <= 1'b0;
     queue_random(cells, 40, 0);
     for (int l = 0; l < N; l++) begin
       send_queue[l].push_back(make_cell(1'b0, 0, OM_OUT * N + below(N), KIND_GOOD));
@@ -682,7 +686,7 @@ module ingress_bench
     end
     wait_idle("no path with CMs", 40000);
     at_slot_start();
-    mask.cm <= '0;
+    mask_next.cm <= '0;
     queue_random(cells, 40, 0);
     for (int l = 0; l < N; l++) begin
       send_queue[l].push_back(make_cell(1'b0, 0, OM_ISOLATED * N + below(N), KIND_GOOD));
@@ -695,7 +699,7 @@ module ingress_bench
     end
     clear_counters();
     at_slot_start();
-    mask <= '1;
+    mask_next <= '1;
   endtask
 
   // Cells stay in the buffer, so each port is admitted exactly as far as the rule allows.
@@ -914,6 +918,7 @@ module ingress_bench
     ctrl.ib_reserve = 64;
     ctrl.ib_shift = 1;
     mask = '1;
+    mask_next = '1;
     table_req = '0;
     occupancy = '0;
     occupancy_prev = '0;
