@@ -153,8 +153,17 @@ of the outputs short, without a change at the ports:
 - The admission rule and the four-cycle spacing are merged one cycle ahead
   into a single flop.
 
-``admit_o`` still uses ``mask_i`` of the same cycle, so it keeps a path from
-that input.
+- The path check and the usable OMs of the multicast map are kept in flops
+  (one bit per OM each). They are loaded in every cycle from ``mask_next_i``,
+  the mask that ``mask_i`` will carry in the next cycle, so they always hold
+  the terms of ``mask_i`` of the same cycle. ``admit_o`` then starts at flops
+  only, and ``mask_i`` is read by the assertions alone.
+
+The flops reset to the terms of the mask with every built link in service,
+which is the mask after a fabric reset. After an IM restart the IM leaves its
+reset while its mask is still all zero, so the flops differ from ``mask_i`` for
+the first cycle. That is harmless because both buffers are free in that cycle
+and the port takes no beat.
 
 Ingress registers
 ~~~~~~~~~~~~~~~~~
@@ -503,6 +512,8 @@ The RTL carries these assertions: tready never low inside a cell, line card
 stability, cells held until taken, admits four cycles apart, lookups in their
 phase, at most one lookup per copy a cycle, the sweep covering the whole table,
 AXI4-Stream stability on the egress, no transfer in reset, no beat written over
-one not yet sent, and ``beat_last`` only on beat 3.
+one not yet sent, and ``beat_last`` only on beat 3. From the first cycle in
+which the ingress port takes beats, its path and usable flops must equal the
+terms computed from ``mask_i``.
 
 Counter saturation is not simulated, because it needs 2^32 events.

@@ -317,6 +317,14 @@ use in the current slot. All masks reset to every built link in service.
 being restarted, and ``IM_ACTIVE`` reads it. It changes at phase 0 like the
 masks.
 
+``mask_next_o`` and ``im_active_next_o`` carry the values that ``mask_o`` and
+``im_active_o`` take at the next clock edge. They differ from them only in
+phase 3. The core masks ``mask_next_o`` per IM with ``im_active_next_o`` in the
+same way as ``mask_o``, and the ingress ports load their path flops from it.
+Note that these outputs are combinational from ``phase_i`` and from a write to
+a ``RESTART_*`` register in that cycle, because a restart written in phase 3
+takes its module out at the same edge.
+
 Link error rate
 ~~~~~~~~~~~~~~~
 
