@@ -203,8 +203,9 @@ module rsf_ingress_port
     return !mask.om[om] || (!mask.direct[im_index][om] && ((mask.cm & CM_BUILT) == '0));
   endfunction
 
-  function automatic logic usable(int om, rsf_mask_t mask);
-    return mask.om[om] && mask.direct[im_index][om] && (om < K);
+  function automatic logic usable(int om, logic [MAX_MODULES-1:0] om_mask,
+                                  logic [MAX_MODULES-1:0] direct_mask);
+    return om_mask[om] && direct_mask[om] && (om < K);
   endfunction
 
   // The path and usable terms are registered from the mask of the next cycle, so no input
@@ -219,7 +220,7 @@ module rsf_ingress_port
   always_comb begin
     for (int om = 0; om < MAX_MODULES; om++) begin
       om_path_next[om]   = !no_path(MOD_W'(om), mask_next_i);
-      om_usable_next[om] = usable(om, mask_next_i);
+      om_usable_next[om] = usable(om, mask_next_i.om, mask_next_i.direct[im_index]);
     end
   end
 
@@ -543,7 +544,9 @@ module rsf_ingress_port
     a_om_path :
     assert property (enable_q |-> om_path_q[om] == !no_path(MOD_W'(om), mask_i));
     a_om_usable :
-    assert property (enable_q |-> om_usable_q[om] == usable(om, mask_i));
+    assert property (enable_q |-> om_usable_q[om] == usable(
+        om, mask_i.om, mask_i.direct[im_index]
+    ));
   end
   a_admitted_unicast_dest :
   assert property (cell_admit && !meta_q[candidate].mcast |-> 32'(meta_q[candidate].dest_om) < K);
