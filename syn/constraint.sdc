@@ -74,6 +74,23 @@ switch -- [current_design] {
   }
 }
 
+# NEXT MASK
+# The fault manager hands the ingress ports the value its masks take at the next edge, which
+# the ports only register. The output is combinational from the phase and a restart write by
+# design, so the boundary is split late and the receiving cone gets the rest of the cycle.
+set next_mask_arrival 1300
+
+switch -- [current_design] {
+  rsf_fault_manager {
+    set round_outputs [get_ports {mask_next_o* im_active_next_o*}]
+    set round_output_delay [expr { $clk_period - $next_mask_arrival }]
+  }
+  rsf_ingress_port {
+    set round_inputs [get_ports {mask_next_i*}]
+    set round_input_delay $next_mask_arrival
+  }
+}
+
 # A delay set without -add_delay replaces every delay of the port, so the minimum is set again.
 if { [llength $round_inputs] > 0 } {
   set_input_delay -max $round_input_delay -clock clk $round_inputs
