@@ -37,6 +37,7 @@ module rsf_input_buffer_write
     // events
     output logic [WRITES_W-1:0] written_o,  // linked this cycle
     output logic [N-1:0] drop_o,
+    output logic dropped_o,
     output logic parity_error_o
 );
 
@@ -64,6 +65,7 @@ module rsf_input_buffer_write
   assign enq_entry_o = enq_entry;
   assign written_o = written;
   assign drop_o = drop;
+  assign dropped_o = drop != '0;
   assign parity_error_o = parity_error;
 
 endmodule
