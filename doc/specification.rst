@@ -426,6 +426,14 @@ arbiter has 1,250 ps from a message input to a message output.
 Every other port of these three units keeps the 440 ps budget, the input
 arbiter's ``plan_valid_o`` and the phase inputs included.
 
+The fault manager also gives the ingress ports the value its masks and
+``im_active`` take at the next edge (``mask_next_o``, ``im_active_next_o``),
+so that an ingress port can register its path and usable sets and keep the
+service mask out of its ``admit_o``. That value depends on the phase and on a
+restart written in the same cycle, and the ingress port only registers it,
+so this boundary is split at 1,300 ps: the fault manager's output delay is
+900 ps and the ingress port's ``mask_next_i`` has an input delay of 1,300 ps.
+
 Buffers
 -------
 

@@ -211,47 +211,42 @@ Results
 Slack is in picoseconds, setup at WC and hold at BC, and area in square
 microns with the macros included. Every row comes from
 ``scripts/synth BUILD MODULE`` with the settings shown (``make synth`` uses
-the defaults). The revision is the commit the run was made on. The RTL of
-every module whose row names f635961, 1cbc332 or 172fdbd is the same at
-the head of this branch, so those rows describe its RTL, under the current
-SDC (minimum port delays on ``clk_neighbour``). The output buffer's row from
-269900b describes this RTL too.
-
-The rows of the input buffer and the packet output buffer are older. They
-were taken with the minimum port delays on the ideal edge of ``clk``, where a
-hold path from a port arrives 50 ps earlier, so their hold column is a lower
-bound. The input buffer's queues have since been sized from the module count
-(no change at full size), and the packet output buffer has since taken the
-link side check and the restructured write rows and transmit lanes of the
-output buffer. Neither was synthesized at full size on this revision.
+the defaults). The revision is the commit the run was made on, and the RTL
+and constraints of every module are the same at the head of this branch as
+on the revision of its row. Rows on f635961 and 172fdbd are of modules that
+did not change since.
 
 .. csv-table:: Full-size modules, ``make synth``
    :header: "module", "instances", "cells", "area", "setup", "hold", "revision", "settings"
 
-   "``rsf_output_buffer`` (224 macros)", 8, "1,275,700", "322,499.9", "+290.8", "+28.9", "269900b", "defaults"
-   "``rsf_input_buffer`` (148 macros)", 8, "714,360", "212,077.3", "+92.4", "-1.5", "6ee917a, before its queues were sized from the module count", "``SYNTH_TIMEOUT=7200 SYNTH_MEMORY_LIMIT_GB=13``"
-   "``rsf_transfer``", 8, "641,879", "86,835.8", "+251.3", "+36.8", "1cbc332", "``SYNTH_TIMEOUT=7200``, timing step run again by hand (below)"
+   "``rsf_output_buffer`` (224 macros)", 8, "1,300,929", "325,606.0", "+290.8", "+28.9", "798c86c", "``SYNTH_MEMORY_LIMIT_GB=4``, timing step by hand with 6 GB"
+   "``rsf_input_buffer`` (148 macros)", 8, "731,588", "212,489.4", "+24.7", "-1.5", "e4bd66a", "``SYNTH_TIMEOUT=7200 SYNTH_MEMORY_LIMIT_GB=4``"
+   "``rsf_transfer``", 8, "643,399", "86,956.9", "+172.7", "+36.6", "71647bc", "``SYNTH_TIMEOUT=7200 SYNTH_MEMORY_LIMIT_GB=6``"
    "``rsf_central_module``", 7, "74,672", "9,906.9", "+238.9", "+35.8", "172fdbd", "``SYNTH_MEMORY_LIMIT_GB=4``"
    "``rsf_egress_port``", 64, "30,417", "4,315.3", "+876.0", "+35.2", "f635961", "``SYNTH_JOBS=2 SYNTH_MEMORY_LIMIT_GB=6``"
-   "``rsf_fault_manager``", 1, "25,919", "3,496.0", "+873.3", "+36.8", "f635961", "as above"
-   "``rsf_input_arbiter``", 8, "14,291", "1,694.6", "+236.8", "+36.9", "f635961", "as above"
-   "``rsf_ingress_port``", 64, "12,757", "1,836.2", "+801.9", "+38.6", "f635961", "as above"
-   "``rsf_control_network``", 1, "6,821", "1,081.3", "+1,207.5", "+42.9", "f635961", "as above"
-   "``rsf_mcast_table``", 8, "4,106", "11,957.8", "+871.5", "+34.4", "f635961", "as above"
-   "``rsf_regs``", 1, "3,821", "430.3", "+1,296.2", "+32.9", "f635961", "as above"
-   "``rsf_output_arbiter``", 8, "2,697", "309.4", "+454.0", "+36.5", "f635961", "as above"
-   "``rsf_link_delay``", 64, "1,611", "295.8", "+1,628.2", "+30.8", "f635961", "as above"
+   "``rsf_fault_manager``", 1, "25,270", "3,480.5", "+349.0", "+36.6", "6573715", "``SYNTH_JOBS=2 SYNTH_MEMORY_LIMIT_GB=3``"
+   "``rsf_input_arbiter``", 8, "13,917", "1,651.2", "+97.8", "+36.2", "6573715", "as above"
+   "``rsf_ingress_port``", 64, "12,656", "1,859.5", "+672.2", "+36.9", "6573715", "as above"
+   "``rsf_control_network``", 1, "6,821", "1,081.3", "+97.5", "+42.9", "6573715", "as above"
+   "``rsf_mcast_table``", 8, "4,167", "11,973.3", "+868.7", "+34.4", "6573715", "as above"
+   "``rsf_regs``", 1, "3,821", "430.3", "+1,296.2", "+32.9", "f635961", "``SYNTH_JOBS=2 SYNTH_MEMORY_LIMIT_GB=6``"
+   "``rsf_output_arbiter``", 8, "2,697", "309.4", "+384.0", "+36.5", "6573715", "``SYNTH_JOBS=2 SYNTH_MEMORY_LIMIT_GB=3``"
+   "``rsf_link_delay``", 64, "1,611", "295.8", "+1,628.2", "+30.8", "f635961", "``SYNTH_JOBS=2 SYNTH_MEMORY_LIMIT_GB=6``"
    "``rsf_fault_inject``", 1, "1,067", "146.7", "+1,130.1", "+42.8", "f635961", "as above"
    "``rsf_link_inject``", 176, 373, "44.1", "+1,169.7", "+115.1", "f635961", "as above"
    "``rsf_slot_timer``", 1, 74, "12.0", "+1,601.7", "+38.1", "f635961", "as above"
    "``rsf_reset_sync``", 1, 5, "0.9", "+1,643.6", "+34.3", "f635961", "as above"
 
-The transfer stage's synthesis finished (39 minutes, 2.0 GB), but the timing
-step of that revision crashed in OpenSTA while it listed every clock pin of
-the module for the output figures. ``syn/sta.tcl`` now cuts the feedthrough
-paths instead of listing the clock pins, and the row above is that script
-run by hand on the same netlist (3.0 GB, the same setup and hold as the
-script before the output figures).
+The arbiters, the control network, the fault manager and the ingress port
+are timed against the split budgets of their message and next-mask ports
+(Constraints), so their setup slack is smaller than under 440 ps on every
+port although their logic is the same or shorter. The input buffer's setup
+path is ``frozen_q`` into the freed-page registers of the queues through the
+refill pick, because the freeze net has 80 loads and no buffer before
+placement. The transfer stage's is ``return_row_i`` into the registered drop
+pulse. The output buffer's synthesis finished in 22.9 minutes at 3.1 GB, and
+its timing step ran out of the 4 GB limit and was run by hand on the same
+netlist with the same script, SDC and libraries (204 s, 5.7 GB).
 
 Every module meets 2.2 ns at full size in its latest run. Every module but the
 input buffer has positive hold slack.
@@ -265,8 +260,8 @@ place of the output buffer in the packet top.
    "``rsf_output_buffer_pkt`` (256 macros)", "2,060,510", "401,712.5", "+188.2", "+1.1", "01885be, older RTL", "defaults"
    "``rsf_output_buffer_desc`` (32 macros)", "51,814", "15,535.0", "+816.8", "+1.1", "f635961", "``SYNTH_JOBS=2 SYNTH_MEMORY_LIMIT_GB=6``"
    "``rsf_pkt_reassembly`` (18 macros)", "26,619", "8,780.2", "+350.3", "+5.2", "f635961", "as above"
-   "``rsf_pkt_segmenter``", "16,015", "2,348.1", "+994.2", "+36.6", "f635961", "as above"
-   "``rsf_pkt_reg_area``", "15,553", "1,288.0", "+1,044.1", "+32.9", "f635961", "as above"
+   "``rsf_pkt_segmenter``", "17,322", "2,553.7", "+1,013.0", "+40.2", "6573715", "``SYNTH_JOBS=2 SYNTH_MEMORY_LIMIT_GB=3``"
+   "``rsf_pkt_reg_area``", "15,499", "1,450.0", "+1,272.6", "+32.9", "6573715", "as above"
 
 The submodules below were run alone, flat and with the speed script unless
 the settings name the large script. Alone, every input carries the 440 ps
@@ -378,57 +373,65 @@ Unit boundaries
 
 Every unit assumes that its inputs arrive 440 ps after the clock edge, so the
 unit budgets only compose into a timed top level if every output that feeds
-another unit arrives within those 440 ps. The table gives, for every output
-of the units below, the worst output arrival of ``syn/sta.tcl`` (WC, from the
-clock edge, from a flop or macro of the unit), its receivers as connected in
+another unit arrives within those 440 ps. The exceptions are the messages of
+the arbitration round and the fault manager's next mask, whose boundaries are
+split elsewhere (Constraints). The table gives, for every output of the units
+below, the worst output arrival of ``syn/sta.tcl`` (WC, from the clock edge,
+from a flop or macro of the unit), its receivers as connected in
 ``rsf_fabric_core``, ``rsf_input_module``, ``rsf_output_module`` and
 ``rsf_fabric_pkt``, and whether it fits. A top-level port has no receiver on
 the die. The inputs need no new check, because each unit's own setup run
-already times every input cone against 2,200 - 440 ps.
+already times every input cone against its budget.
 
 The figures come from ``scripts/synth build/syn MODULE...`` (the per-module
-form of ``make synth``) with ``SYNTH_JOBS=2 SYNTH_MEMORY_LIMIT_GB=6
-SYNTH_MEMORY_GB=6``, at full size, on f635961 (RTL of 4bc5cd7). The
-central module's row is from that run, and its run on 172fdbd with the link
-side check gives the same output figure (Results). The output buffer ran on
-269900b with the defaults, and the transfer stage on 1cbc332 with the timing
-step run by hand (Results).
+form of ``make synth``) at full size, with ``SYNTH_JOBS=1`` or ``2`` and a
+memory limit of 3 to 6 GB, on the revision given in the table. Rows without a
+revision are from f635961, and the RTL and constraints of those units are
+unchanged since. The output buffer's timing step ran out of its 4 GB limit
+and was run by hand on the same netlist with 6 GB, as the transfer stage's
+was on an earlier revision.
 
 .. csv-table:: Unit runs with the output figures, ``scripts/synth``
    :header: "module", "cells", "setup", "hold", "worst output arrival", "port", "feedthrough", "seconds", "MB"
 
-   "``rsf_output_buffer`` (269900b, 224 macros)", "1,275,700", "+290.8", "+28.9", 488.8, "``beat_data_o[1107]``", "none", "1,274", "3,042"
-   "``rsf_transfer`` (1cbc332, timing step by hand)", "641,879", "+251.3", "+36.8", 890.3, "``ecc_drop_o``", "421.5 (``phase_i``)", "2,357 synthesis", "1,988 synthesis, 3,198 timing"
+   "``rsf_output_buffer`` (798c86c, 224 macros)", "1,300,929", "+290.8", "+28.9", 292.7, "``beat_valid_o[1]``", "none", "1,575", "3,081 synthesis, 5,725 timing"
+   "``rsf_input_buffer`` (e4bd66a, 148 macros)", "731,588", "+24.7", "-1.5", 321.4, "``credit_o[59]``", "214.4 (``phase_i``)", "1,119", "2,423"
+   "``rsf_transfer`` (71647bc)", "643,399", "+172.7", "+36.6", 302.8, "``ecc_corrected_o``", "none", "1,634", "1,956"
    "``rsf_central_module``", "74,298", "+250.9", "+35.8", 118.1, "``err_o[0]``", "none", 400, 346
    "``rsf_output_buffer_desc`` (32 macros)", "51,814", "+816.8", "+1.1", 943.2, "``held_o[13]``", "378.0 (``phase_i``)", 332, 395
    "``rsf_egress_port``", "30,417", "+876.0", "+35.2", 539.4, "``m_axis_tdata_o[0]``", "none", 168, 215
    "``rsf_pkt_reassembly`` (18 macros)", "26,619", "+350.3", "+5.2", 841.1, "``m_axis_tkeep_o[5]``", "147.2 (``phase_i``)", 150, 238
-   "``rsf_fault_manager``", "25,919", "+873.3", "+36.8", 161.0, "``om_rst_no[4]``", "none", 186, 245
-   "``rsf_pkt_segmenter``", "16,015", "+994.2", "+36.6", 585.2, "``cell_tdata_o[18]``", "169.9 (``im_reset_i``)", 78, 184
-   "``rsf_pkt_reg_area``", "15,553", "+1,044.1", "+32.9", 715.9, "``reasm_req_o[1000]``", "none", 83, 166
-   "``rsf_input_arbiter``", "14,291", "+236.8", "+36.9", "1,212.1", "``req_o[16]``", "1,083.2 (``cnf_i``)", 117, 198
-   "``rsf_ingress_port``", "12,757", "+801.9", "+38.6", 597.9, "``admit_o``", "518.1 (``port_index_i``)", 60, 175
-   "``rsf_control_network``", "6,821", "+1,207.5", "+42.9", 202.5, "``im_xoff_o[100]``", "none", 55, 169
-   "``rsf_mcast_table`` (40 macros)", "4,106", "+871.5", "+34.4", 454.1, "``lookup_map_o[137]``", "none", 35, 161
+   "``rsf_fault_manager`` (6573715)", "25,270", "+349.0", "+36.6", 227.0, "``mask_next_o[1]``", "511.0 (``reg_req_i`` to ``mask_next_o``)", 75, 248
+   "``rsf_pkt_segmenter`` (6573715)", "17,322", "+1,013.0", "+40.2", 313.8, "``s_axis_tready_o``", "191.9 (``im_reset_i``)", 53, 187
+   "``rsf_pkt_reg_area`` (6573715)", "15,499", "+1,272.6", "+32.9", 256.0, "``reasm_req_o[1000]``", "none", 47, 167
+   "``rsf_input_arbiter`` (6573715)", "13,917", "+97.8", "+36.2", "1,311.3", "``req_o[47]``", "1,152.2 (``cnf_i`` to ``req_o``)", 68, 198
+   "``rsf_ingress_port`` (6573715)", "12,656", "+672.2", "+36.9", 392.0, "``admit_o``", "246.2 (``port_index_i``)", 30, 176
+   "``rsf_control_network`` (6573715)", "6,821", "+97.5", "+42.9", 202.5, "``im_xoff_o[100]``", "none", 44, 169
+   "``rsf_mcast_table`` (6573715, 40 macros)", "4,167", "+868.7", "+34.4", 411.2, "``lookup_map_o[130]``", "none", 20, 162
    "``rsf_regs``", "3,821", "+1,296.2", "+32.9", 419.2, "``cm_req_o[299]``", "none", 47, 162
-   "``rsf_output_arbiter``", "2,697", "+454.0", "+36.5", 912.5, "``gnt_o[13]``", "866.0 (``req_i``)", 55, 168
+   "``rsf_output_arbiter`` (6573715)", "2,697", "+384.0", "+36.5", 912.5, "``gnt_o[13]``", "866.0 (``req_i`` to ``gnt_o``)", 23, 168
    "``rsf_link_delay``", "1,611", "+1,628.2", "+30.8", 131.8, "``beat_o[0]``", "none", 56, 159
    "``rsf_fault_inject``", "1,067", "+1,130.1", "+42.8", 354.0, "``om_ram_o[11]``", "189.9 (``phase_i``)", 50, 161
    "``rsf_link_inject``", 373, "+1,169.7", "+115.1", "none", "", "150.3 (``silent_i``)", 30, 158
    "``rsf_slot_timer``", 74, "+1,601.7", "+38.1", 158.3, "``phase_o[0]``", "none", 46, 157
    "``rsf_reset_sync``", 5, "+1,643.6", "+34.3", 116.4, "``rst_no``", "none", 44, 157
 
-Every feedthrough is within its 1,320 ps. The ingress port's comes from
-``port_index_i``, which is a constant in the fabric.
+The arbiters and the control network are timed against the split budgets,
+so their setup column already checks the message ports. The fault manager's
+setup is that of ``mask_next_o`` against its 1,300 ps, and the ingress
+port's that of ``mask_next_i`` from 1,300 ps. The ingress port's feedthrough
+comes from ``port_index_i``, which is a constant in the fabric. Every other
+feedthrough is within its 1,320 ps.
 
 Several outputs reach their receiver through logic of a wrapper or of the
 core that no unit run times: the register decode and response select of the
-input and output modules, the error ORs, the input module's mask gate, the
-core's port hold gate and the link match of the error injection. The links
-from the input modules and central modules also pass the link injection,
-whose 143.1 ps from ``beat_i`` to ``beat_o`` is charged to the sender in the
-table. An output fed by the phase adds the slot timer's 158.3 ps to its
-feedthrough, and the table uses that sum where it is the later arrival.
+input and output modules, the error ORs, the input module's mask gates (one on
+the mask, one on the next mask), the core's port hold gate and the link match
+of the error injection. The links from the input modules and central modules
+also pass the link injection, whose 143.1 ps from ``beat_i`` to ``beat_o`` is
+charged to the sender in the table. An output fed by the phase adds the slot
+timer's 158.3 ps to its feedthrough, and the table uses that sum where it is
+the later arrival.
 
 .. csv-table:: Output arrivals against the receiver's budget, cell and packet builds
    :header: "unit", "output", "arrival", "receiver", "budget", "fits"
@@ -440,49 +443,51 @@ feedthrough, and the table uses that sum where it is the later arrival.
    "``rsf_regs``", "``cm_req_o``", 419.2, "central modules", 440, "yes"
    "``rsf_regs``", "``im_req_o``, ``om_req_o``", 419.2, "module units through the register decode", 440, "yes, 20.8 ps left for the decode"
    "``rsf_regs``", "``prdata_o``, ``pready_o``, ``pslverr_o``, ``irq_o``", 201.6, "top ports (packet build through the read select)", "top port", "n/a"
-   "``rsf_fault_manager``", "``mask_o``, ``im_active_o``", 142.7, "central modules, output arbiters, input module units through the mask gate", 440, "yes"
-   "``rsf_fault_manager``", "``cm_rst_no``, ``im_rst_no``, ``om_rst_no``", 161.0, "reset gates, top ``im_reset_o``, segmenters (packet build)", "440 at the segmenters", "yes"
-   "``rsf_fault_manager``", "``epoch_o``, ``irq_o``, ``reg_rsp_o``", 156.6, "transfer stages, register block", 440, "yes"
+   "``rsf_fault_manager``", "``mask_o``, ``im_active_o``", 149.1, "central modules, output arbiters, input module units through the mask gate", 440, "yes"
+   "``rsf_fault_manager``", "``mask_next_o``, ``im_active_next_o``", "549.4 (phase), 905.3 (``fm_req_o`` 394.3 + 511.0)", "ingress ports through the next-mask gate", "1,300", "yes"
+   "``rsf_fault_manager``", "``cm_rst_no``, ``im_rst_no``, ``om_rst_no``", 166.7, "reset gates, top ``im_reset_o``, segmenters (packet build)", "440 at the segmenters", "yes"
+   "``rsf_fault_manager``", "``epoch_o``, ``irq_o``, ``reg_rsp_o``", 162.3, "transfer stages, register block", 440, "yes"
    "``rsf_fault_inject``", "``link_hit_o`` and the link fields", 299.6, "link injections through the link match", "440 - 127.2", "yes, 13.2 ps left for the match"
    "``rsf_fault_inject``", "``setup_hit_o``, ``setup_im_o``, ``setup_cm_o``", 331.4, "central modules through the setup parity flip", 440, "yes"
    "``rsf_fault_inject``", "``cm_fail_o``, ``cm_silent_o``", 140.9, "link injections", "440 - 150.3", "yes"
    "``rsf_fault_inject``", "``msg_inject_o``", 274.2, "control network", 440, "yes"
    "``rsf_fault_inject``", "``im_ram_o``, ``om_ram_o``", 354.0, "input and output buffers", 440, "yes"
-   "``rsf_control_network``", "every output", 202.5, "input and output arbiters, register block", 440, "yes"
+   "``rsf_control_network``", "message outputs and ``im_xoff_o``", 202.5, "input and output arbiters", 300, "yes"
+   "``rsf_control_network``", "``reg_rsp_o``", 118.1, "register block", 440, "yes"
    "``rsf_central_module``", "``out_o``", 118.1, "output buffers through the link injection", "440 - 143.1", "yes"
    "``rsf_central_module``", "``reg_rsp_o``, ``err_o``", 118.1, "register block, fault manager", 440, "yes"
    "``rsf_link_delay``", "``beat_o``", 131.8, "output buffers", 440, "yes"
-   "``rsf_ingress_port``", "``admit_o``", 597.9, "input buffer", 440, "**no**"
-   "``rsf_ingress_port``", "``cell_o``", 469.0, "input buffer", 440, "**no**"
-   "``rsf_ingress_port``", "``cell_valid_o``", 309.6, "input buffer", 440, "yes"
-   "``rsf_ingress_port``", "``lookup_group_o``", 470.4, "multicast table", 440, "**no**"
-   "``rsf_ingress_port``", "``lookup_valid_o``", 287.4, "multicast table", 440, "yes"
+   "``rsf_ingress_port``", "``admit_o``", 392.0, "input buffer", 440, "yes"
+   "``rsf_ingress_port``", "``cell_o``", 265.6, "input buffer", 440, "yes"
+   "``rsf_ingress_port``", "``cell_valid_o``", 245.6, "input buffer", 440, "yes"
+   "``rsf_ingress_port``", "``lookup_group_o``", 305.1, "multicast table", 440, "yes"
+   "``rsf_ingress_port``", "``lookup_valid_o``", 246.2, "multicast table", 440, "yes"
    "``rsf_ingress_port``", "``reg_rsp_o``", 118.1, "register block through the response select", 440, "yes"
-   "``rsf_ingress_port``", "``s_axis_tready_o``", 326.0, "top ``cell_tready_o`` or segmenter, through the port hold gate", 440, "yes"
-   "``rsf_mcast_table``", "``lookup_map_o``", 454.1, "ingress ports", 440, "**no**"
+   "``rsf_ingress_port``", "``s_axis_tready_o``", 329.9, "top ``cell_tready_o`` or segmenter, through the port hold gate", 440, "yes"
+   "``rsf_mcast_table``", "``lookup_map_o``", 411.2, "ingress ports", 440, "yes"
    "``rsf_mcast_table``", "``reg_rsp_o``", 370.8, "register block", 440, "yes"
-   "``rsf_input_arbiter``", "``req_o``", "1,212.1", "control network", 440, "**no**"
-   "``rsf_input_arbiter``", "``acc_o``", 889.1, "control network", 440, "**no**"
-   "``rsf_input_arbiter``", "``plan_valid_o``", 500.8, "input buffer", 440, "**no**"
-   "``rsf_input_arbiter``", "``plan_o``", 135.7, "input buffer", 440, "yes"
-   "``rsf_output_arbiter``", "``gnt_o``", 984.1, "control network", 440, "**no**"
-   "``rsf_output_arbiter``", "``cnf_o``", 529.7, "control network", 440, "**no**"
+   "``rsf_input_buffer``", "every output", 321.4, "ingress ports, input arbiter, transfer stage, fault manager through ``err_o``, register block through the response select", 440, "yes"
+   "``rsf_input_arbiter``", "``req_o``", "1,452.2 (``cnf_i`` at its 300 ps)", "control network", "1,550", "yes"
+   "``rsf_input_arbiter``", "``acc_o``", 837.5, "control network", "1,550", "yes"
+   "``rsf_input_arbiter``", "``plan_valid_o``", 118.1, "input buffer", 440, "yes"
+   "``rsf_input_arbiter``", "``plan_o``", 135.9, "input buffer", 440, "yes"
+   "``rsf_output_arbiter``", "``gnt_o``", "1,166.0 (``req_i`` at its 300 ps)", "control network", "1,550", "yes"
+   "``rsf_output_arbiter``", "``cnf_o``", 512.9, "control network", "1,550", "yes"
    "``rsf_input_arbiter``, ``rsf_output_arbiter``", "``reg_rsp_o``, ``parity_error_o``", 118.1, "register block, fault manager", 440, "yes"
    "``rsf_transfer``", "``direct_o``, ``cm_o``, ``cm_setup_o``, ``reg_rsp_o``", 118.1, "link injections, central modules, register block", "440, 440 - 143.1 on the links", "yes"
-   "``rsf_transfer``", "``ecc_corrected_o``", 302.8, "fault manager through the input module's ``err_o``", 440, "yes"
-   "``rsf_transfer``", "``ecc_drop_o``", 890.3, "fault manager through the input module's ``err_o``", 440, "**no**"
-   "``rsf_output_buffer``", "``beat_data_o``, ``beat_side_o``", 488.8, "egress ports", 440, "**no**"
-   "``rsf_output_buffer``", "``beat_valid_o``, ``beat_last_o``", 365.8, "egress ports", 440, "yes"
+   "``rsf_transfer``", "``ecc_corrected_o``, ``ecc_drop_o``", 302.8, "fault manager through the input module's ``err_o``", 440, "yes"
+   "``rsf_output_buffer``", "``beat_data_o``, ``beat_side_o``", 107.6, "egress ports", 440, "yes"
+   "``rsf_output_buffer``", "``beat_valid_o``, ``beat_last_o``", 292.7, "egress ports", 440, "yes"
    "``rsf_output_buffer``", "``xoff_o``, ``drained_o``, ``err_o``, ``reg_rsp_o``", 139.0, "control network, fault manager, register block", 440, "yes"
    "``rsf_egress_port``", "``beat_ready_o``", 381.5, "output buffer", 440, "yes"
    "``rsf_egress_port``", "``idle_o``, ``reg_rsp_o``", 252.8, "fault manager through the drained AND, register block", 440, "yes"
    "``rsf_egress_port``", "``m_axis_tdata_o``, ``m_axis_tlast_o``", 539.4, "top ports", "top port", "n/a"
    "``rsf_egress_port``", "``m_axis_tuser_o``, ``m_axis_tvalid_o``", 410.4, "top ports", "top port", "n/a"
-   "``rsf_pkt_segmenter``", "``cell_tdata_o``", 585.2, "ingress ports", 440, "**no**"
-   "``rsf_pkt_segmenter``", "``cell_tvalid_o``, ``cell_tlast_o``", 266.7, "ingress ports, ``tvalid`` through the port hold gate", 440, "yes"
+   "``rsf_pkt_segmenter``", "``cell_tdata_o``", 107.6, "ingress ports", 440, "yes"
+   "``rsf_pkt_segmenter``", "``cell_tvalid_o``, ``cell_tlast_o``", 242.6, "ingress ports, ``tvalid`` through the port hold gate", 440, "yes"
    "``rsf_pkt_segmenter``", "``reg_rsp_o``", 118.1, "packet register area", 440, "yes"
-   "``rsf_pkt_segmenter``", "``s_axis_tready_o``", 297.4, "top ports", "top port", "n/a"
-   "``rsf_pkt_reg_area``", "``seg_req_o``, ``reasm_req_o``", 715.9, "segmenters, reassembly units", 440, "**no**"
+   "``rsf_pkt_segmenter``", "``s_axis_tready_o``", 313.8, "top ports", "top port", "n/a"
+   "``rsf_pkt_reg_area``", "``seg_req_o``, ``reasm_req_o``", 256.0, "segmenters, reassembly units", 440, "yes"
    "``rsf_pkt_reg_area``", "``prdata_o``, ``pready_o``, ``pslverr_o``", 140.2, "top ports through the read select", "top port", "n/a"
    "``rsf_pkt_reassembly``", "``desc_ready_o``, ``read_*``, ``release_*``, ``beat_ready_o``", 305.5, "packet output buffer", 440, "yes"
    "``rsf_pkt_reassembly``", "``reg_rsp_o``", 118.1, "packet register area", 440, "yes"
@@ -490,70 +495,52 @@ feedthrough, and the table uses that sum where it is the later arrival.
    "``rsf_output_buffer_desc``", "``desc_valid_o``, ``desc_o``", 305.5, "reassembly units", 440, "yes"
    "``rsf_output_buffer_desc``", "``dequeue_o``, ``start_cls_o``, ``held_o``, ``head_parity_error_o``", 943.2, "inside the packet output buffer", "its own run", "n/a"
 
-The input buffer and the packet output buffer were not run here, so
-their outputs are not in the table. The ingress port's ``lookup_valid_o``,
-the arbiters' ``acc_o``, ``plan_valid_o`` and ``cnf_o`` and the error
-injection's link and setup fields are given with the phase feedthrough, and
-the output arbiter's ``gnt_o`` with the request feedthrough after the
-control network's 118.1 ps.
+The arbiters' message outputs are given from their message inputs at the
+300 ps of the split, and the input arbiter's ``acc_o`` with the phase
+feedthrough. The packet output buffer is not in the table (Results).
+Its transmit FIFOs and link inputs are those of the output buffer, and its
+descriptor block's outputs to the reassembly units are in the table.
 
-Misses
-^^^^^^
+How the misses were closed
+^^^^^^^^^^^^^^^^^^^^^^^^^^
 
-Fourteen outputs miss the budget. The receiver slack is the receiver's own
-worst setup slack from that input at the 440 ps budget, less the excess of
-the arrival over 440 ps. Where it is positive the two units together meet
-2.2 ns before placement, and the miss is a matter of how the cycle is split.
+Fourteen outputs missed their budget on f635961, and the input buffer's run
+on 22dfe37 added three more and a setup miss. Each was closed without a cycle
+at a functional port, and each new register has an assertion that compares
+it with the expression it replaced. The unit notes describe each change.
 
-.. csv-table:: Outputs over 440 ps
-   :header: "output", "arrival", "path", "receiver slack"
+.. csv-table:: Outputs that missed, before and after
+   :header: "output", "before", "after", "change"
 
-   "``rsf_input_arbiter`` ``req_o``", "1,212.1", "``reservation`` flop, confirm check on ``cnf_i``, returned cells added to the open count (``after_fill``), compare with y, count select and parity", "+496.3 (control network ``im_req_i``)"
-   "``rsf_output_arbiter`` ``gnt_o``", 984.1, "``om_req_o`` of the control network (118.1 ps), then ``req_i`` through the below-y and eager picks to the one-hot grant (866.0 ps)", "+697.5 (``om_gnt_i``)"
-   "``rsf_input_arbiter`` ``acc_o``", 889.1, "phase decode, then the grant-eligible offers (``offer``) into the accept pick (``pick_onehot``)", "+758.4 (``im_acc_i``)"
-   "``rsf_pkt_reg_area`` ``seg_req_o``, ``reasm_req_o``", 715.9, "``req_wdata_q`` through two cells to the requests of all 128 packet units, mostly the slew of that net", "+945.5 (segmenter), +952.8 (reassembly)"
-   "``rsf_ingress_port`` ``admit_o``", 597.9, "``meta_q`` of the candidate buffer through the path and multicast checks and the admission AND", "input buffer not run"
-   "``rsf_pkt_segmenter`` ``cell_tdata_o``", 585.2, "``send_sel_q`` selecting the payload beat of the sending buffer", "+1,076.4 (ingress ``s_axis_tdata_i``)"
-   "``rsf_output_arbiter`` ``cnf_o``", 529.7, "phase decode into the confirm, compared with ``grant_q``", "+1,128.1 (``om_cnf_i``)"
-   "``rsf_input_arbiter`` ``plan_valid_o``", 500.8, "phase decode into the plan valid", "input buffer not run"
-   "``rsf_ingress_port`` ``lookup_group_o``, ``cell_o``", 470.4, "``head`` or ``lookup_select`` selecting an entry of ``meta_q`` and ``beats_q``", "+1,157.9 (multicast table), input buffer not run"
-   "``rsf_output_buffer`` ``beat_data_o``, ``beat_side_o``", 488.8, "``send_q`` of a transmit FIFO through the beat select of its store", "at least +827.2 (egress port, whose worst path of all has +876.0)"
-   "``rsf_transfer`` ``ecc_drop_o``", 890.3, "``slot_q`` through the bound and verdict flags of the next slot into the sum of dropped reads (``ecc_drops``) and its compare with zero", "at least +423.0 (fault manager, whose worst path of all has +873.3)"
-   "``rsf_mcast_table`` ``lookup_map_o``", 454.1, "macro read (``rclk`` to ``rd_out``) through the copy and sweep select", "+1,664.7 (ingress ``lookup_map_i``)"
+   "``rsf_input_arbiter`` ``req_o``, ``acc_o``", "1,212.1, 889.1", "1,311.3, 837.5", "split budget of the arbitration round (Constraints)"
+   "``rsf_output_arbiter`` ``gnt_o``, ``cnf_o``", "984.1, 529.7", "984.1, 512.9", "as above"
+   "``rsf_input_arbiter`` ``plan_valid_o``", 500.8, 118.1, "loaded in phase 0 from the values the plan takes at that edge"
+   "``rsf_ingress_port`` ``admit_o``", 597.9, 392.0, "path checks per buffer, the admission rule and guard merged a cycle ahead, the path and usable sets registered from the next mask"
+   "``rsf_ingress_port`` ``cell_o``, ``lookup_group_o``", "469.0, 470.4", "265.6, 305.1", "copies of the read pointer for each slice and for the lookup"
+   "``rsf_mcast_table`` ``lookup_map_o``", 454.1, 411.2, "a clear flop per port, so the read data needs no buffer tree"
+   "``rsf_pkt_segmenter`` ``cell_tdata_o``", 585.2, 107.6, "the beat picked a cycle ahead into a register"
+   "``rsf_pkt_reg_area`` ``seg_req_o``, ``reasm_req_o``", 715.9, 256.0, "a valid flop per unit and a copy of the request fields per module"
+   "``rsf_transfer`` ``ecc_drop_o``", 890.3, 118.1, "the drop pulse registered in phase 2 from the flags of the next slot"
+   "``rsf_output_buffer`` ``beat_data_o``, ``beat_side_o``", 488.8, 107.6, "the port beat picked a cycle ahead into a register"
+   "``rsf_input_buffer`` ``parity_error_o``", "1,405.6", 212.4, "the checks of pointers that only an upset can break registered"
+   "``rsf_input_buffer`` ``frozen_o``, ``write_drop_o``", "507.4, 522.5", "134.0, 118.1", "a copy of the freeze flop, a drop flag of its own"
+   "``rsf_input_buffer`` setup", "-59.3", "+24.7", "the markers taken in phase 2 registered, the item heads moved in phase 3"
 
-The receivers that were run have at least 496 ps left, so none of these
-misses breaks setup before placement.
+The arbitration messages keep their one-cycle hops, so they fit only because
+the specification gives them their own split (Port timing). The control
+network leaves 97.5 ps and the input arbiter 97.8 ps of that split, and the
+input arbiter's margin moved by 69 ps with a small RTL change, so it must be
+checked again after any change there.
 
-The four arbiter outputs are the request-grant-accept round itself. Each
-message is computed in the cycle it arrives, and the control network adds
-the one register of each hop, so the round fills the four phases of a slot
-(request in phase 0, grant in 1, accept in 2, confirm in 3). Registering any
-of them would add a cycle to its hop, and the round would no longer fit the
-slot. We propose budgets of their own for these ports instead. The control
-network's outputs are registered (at most 202.5 ps) and its input cones take
-at most 553 ps with setup, so an arbiter has about 1,445 ps for a launch or a
-feedthrough, against 1,212.1 ps for ``req_o`` and 1,083.2 ps from ``cnf_i``
-to ``req_o``. The longest chain, from a control network register through the
-confirm and the request into a control network register, takes 118.1 +
-1,083.2 + 553 = 1,754 ps before placement.
+Two changes are visible at all. A parity error of an input-buffer page or
+free-list pointer, which no input and no injection can cause, now freezes the
+buffer one cycle later (Input buffer, Pointer parity and freeze). The
+segmenter's ``cell_tdata_o`` is defined only while ``cell_tvalid_o`` is high,
+as AXI4-Stream allows.
 
-The other misses can be fixed in the RTL at little cost:
-
-- ``admit_o``, ``cell_o`` and ``lookup_group_o`` select from the ingress
-  buffers. A registered head entry would add one cycle from header to
-  admission and to the lookup.
-- ``lookup_map_o`` misses by 14.1 ps after the macro's read time. The
-  ingress port writes the map into ``meta_q`` in the cycle it arrives, so
-  the copy and sweep select could move there at no cost in cycles.
-- ``cell_tdata_o`` is a select over the segmenter buffers, and a registered
-  beat adds one cycle of latency per cell.
-- ``seg_req_o`` and ``reasm_req_o`` come from one register. Copies of
-  ``req_wdata_q`` for groups of ports cost no cycle.
-- ``plan_valid_o`` starts at the phase decode. A phase 1 flag registered
-  one cycle ahead costs no cycle and leaves 207.6 ps.
-
-The input buffer's run must give the receiver side of ``admit_o``,
-``cell_o`` and ``plan_valid_o`` before these three can be settled.
+The input buffer has -1.5 ps of hold before placement, on a bank macro's data
+pin fed straight from ``stage2_q`` (Worst paths). No unit with macros has met
+the layout rule yet, so the repair of such a pin is not yet shown.
 
 Some outputs over 440 ps have no unit receiver. The egress port's
 ``m_axis_tdata_o`` and ``m_axis_tlast_o`` (539.4 ps, from ``slot_ready_q``
@@ -567,13 +554,12 @@ output buffer, whose own run times them.
 Full-size figure
 ----------------
 
-The cell fabric sums to 24,716,563 cells and 5,577,902.7 square microns over
-the instances of the full-size table (``make synth``), with the input
-buffer's older row. The output buffers give 10,205,600 cells (14,599,736
-before their write rows and transmit lanes were restructured), followed by
-the input buffers (5,714,880) and the transfer stages (5,135,032). The sum is worked out by hand from the
-table, because ``scripts/synth`` prints ``fabric_sum`` only when every unit
-finishes in one run.
+The cell fabric sums to 25,058,762 cells and 5,608,269.6 square microns over
+the instances of the full-size table (``make synth``). The output buffers
+give 10,407,432 cells, followed by the input buffers (5,852,704) and the
+transfer stages (5,147,192). The sum is worked out by hand from the table,
+because ``scripts/synth`` prints ``fabric_sum`` only when every unit finishes
+in one run.
 
 Every module of ``rtl/rsf_fabric.f`` is one of the modules of the table or a
 submodule of one, except the wrappers ``rsf_input_module``,

@@ -780,8 +780,11 @@ with ``--coverage-user``.
      - ``one``, ``two``
      -
    * -
-     - ``x_kind_lane_iters``
-     - all 20 combinations
+     - ``cp_kind_lane_iters``
+     - the 20 values of kind, lane and iteration count taken as one number,
+       16 reachable; request, grant, accept and confirm on lane 1 with one
+       iteration are ignore bins, because the second lane carries iteration 2
+       only (Counter pipeline)
      -
    * - ``cg_top_xoff``
      - ``cp_edge``
@@ -1264,28 +1267,53 @@ data file beside it, on any data line it cannot read, and when a build whose
 generated model holds a covergroup wrote no bin of it in any run.
 ``make coverage`` removes the run logs of an earlier pass first.
 
-.. csv-table:: Coverage of da6bb2e, ``make coverage``
+.. csv-table:: Coverage of 22dfe37, ``make coverage``
    :header: "measure", "result"
 
-   "runs", "176 unit, 118 cell and 29 packet layout runs and the 2 ``cover_`` lines, all passing"
-   "lines of ``rtl/``", "2,309 of 2,338 (98.8%)"
-   "branches of ``rtl/``", "1,427 of 1,450 (98.4%)"
+   "runs", "179 unit, 119 cell and 29 packet layout runs and the 2 ``cover_`` lines, all passing"
+   "lines of ``rtl/``", "2,336 of 2,354 (99.2%)"
+   "branches of ``rtl/``", "1,439 of 1,456 (98.8%)"
    "``cg_top_arb``", "144 of 144"
    "``cg_top_corner``", "8 of 8"
    "``cg_top_inject``", "31 of 31"
    "``cg_top_mcast``", "8 of 8"
    "``cg_top_restart``", "11 of 11"
    "``cg_top_xoff``", "4 of 4"
-   "``cg_top_message``", "25 of 29"
+   "``cg_top_message``", "25 of 25 reachable, the 4 ignore bins not hit"
 
-The four holes of ``cg_top_message`` were the lane 1 bins with one
-iteration, which the specification rules out. They are now ignore bins (see
-Functional coverage), so the top-level covergroups have 231 reachable bins. ``make coverage``
-has not run on this revision. The new coverpoint and the script were checked
-on a small build of the same group, where every reachable bin hit passed and
-a missing hit, a deleted data file, a bad line, an illegal hit and a build
-without covergroup data each failed.
+The run built every binary from 22dfe37 and scored it with the exclusions of
+the next commit. That commit moves one exclusion of the transfer stage, whose
+constant functions had moved from lines 572 to 595 to lines 355 to 378, so
+the old range had hidden its register read block (now counted and covered),
+and adds three exclusions with their reasons: padding leaves of the input
+buffer that exist only when the ports per module are not a power of two, and
+the default arms of the fault manager's event encoder and of the restart
+state machine, whose values cannot leave their range. Exclusions are keyed by
+line, so an RTL change that moves a line can hide a point, as happened here,
+and each RTL change needs its exclusions checked.
 
+``register_errors`` (cell top) and ``reg_area_errors`` (packet top) were added
+afterwards for two of the open points. The first passed in a coverage build
+of the layout top and, merged with the data above, brings lines to 2,337 and
+branches to 1,440. Both pass in ``make test``. ``make coverage`` has not run
+on the revision with the timing changes of the synthesis notes (Unit
+boundaries), which moved lines of several RTL files.
+
+These points stay open, each reachable by the specification unless noted:
+
+- counter saturation in ``rsf_counter``, the input buffer and the fault
+  manager, which takes about 2^32 events
+- a log clear of the fault manager in the same cycle as an event
+- a packet unit that does not answer the packet register area in time
+- a cell of the segmenter that ends or aborts on the first beat of a packet
+- a pointer parity error on a queue head of the packet descriptor block
+- the default arm of the control network's message kind, the input buffer's
+  plan accept (line 540), the transfer stage (line 150), the output queue
+  (line 262) and the egress port (line 341), whose reachability the
+  specification does not settle
+- the multicast arms of two small functions of the input buffer's write
+  stage and the ingress port, which multicast tests pass through, so the
+  count looks like a miss of the tool
 Coverage build and test build
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -1909,6 +1937,13 @@ induction step at depth 3 was undecided after 3 minutes with yices and after
 ``a_one_owner``, the counts that the write and queues contracts give and
 ``a_pending_count``, so beyond step 4 it rests on the pending count, which has
 no induction proof.
+
+The figures above are from the RTL before the input buffer's timing changes
+(Synthesis, Unit boundaries), which register the pointer parity checks and
+move the marker updates of the plan's item stage to phase 3. After those
+changes the write cut gained the drop flag as a port of its own, and all five
+tasks passed again, as did the 31 runs of the two input-buffer benches with
+the contracts bound.
 
 The contracts are bound as assertions into ``dv/unit/input_buffer``,
 ``dv/unit/input_buffer_pkt`` and both top-level testbenches (through
