@@ -310,7 +310,8 @@ Worst paths
        ``u_events/u_regs/g_counter[7]`` (``MCAST_COPIES``), 1,973 ps
      - ``store_word_q`` of the descriptor block into its word macros
    * - ``rsf_input_buffer``
-     - dequeue counts of plan stage 2 into ``freed_page_q`` of the queues
+     - ``frozen_q`` through the refill pick into ``freed_page_q`` of the
+       queues
      - ``stage2_q`` of ``u_banks`` straight into a bank macro data pin
    * - ``rsf_pkt_reassembly``
      - ``phase_i`` into the write data of the link table macro (``u_links``)
