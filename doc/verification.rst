@@ -857,10 +857,28 @@ and runs one bench, and ``make test`` runs them all before the top-level
 suite. A bench with ``+build=layout`` or ``+layout`` lines checks both the
 full and the layout configuration.
 
-The two output-buffer benches draw the cells of every slot in an always
-block whose random generator ``+seed`` does not reach, so their lines differ
-only through the draws made at start-up. Seeding that block would change
-every existing run of the two benches, so it is left as a known issue.
+The two output-buffer benches draw the cells of every slot and the port
+readiness in always blocks with generators of their own. With
+``+seed_traffic`` each block seeds its generator from ``+seed`` on its first
+edge. The older lines run without it, so they keep the traffic they were
+written against and differ only through the draws made at start-up. Six
+lines run with it (``full_seeded``, ``mcast_seeded``, ``pointer_seeded`` and
+``side_seeded`` of the cell bench, ``mixed_seeded`` and ``side_seeded`` of
+the packet bench). Before the option, seeds 1 and 2 of ``full`` sent the same
+33,615 cells, and with it they send 33,720 and 33,645.
+
+Two seeded lines fail and are marked ``KNOWN``:
+
+- ``output_buffer`` ``pointer_seeded`` (seed 12): the bench expects the
+  buffer frozen at cycle 48,086 and it is not, and then counts 6,352 cells
+  written while frozen where it expects 6,330, with the multicast and drop
+  counts off as well.
+- ``output_buffer_pkt`` ``side_seeded`` (seed 8): at cycle 9,816 a side hit
+  on beat 1 and 2 of link 0 is not reported, and the cell is not read back,
+  and so on for every later case of the run (270 errors).
+
+We have not yet found whether the bench's expectations or the design are at
+fault in either case.
 
 .. list-table::
    :header-rows: 1

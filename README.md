@@ -103,8 +103,8 @@ tasks `reuse` and `packet_reuse`) to `make formal`.
 | cell top-level suite on the full build | the 12 target lines at full length and `fault_link_bits` (seeds 99 and 1007) pass; the 121 lines with `+quick` pass as well, the `cover_` and `LONG` lines among them | adc9b01, RTL and testbench as this revision | `make top` |
 | `.ci/run` in a clean clone on two cores (`taskset -c 0,1`, empty HOME) while every other job ran on the other six cores | passed in 4,063 s (68 min): lint of the four tops, 327 test runs, elab of both layout tops, 33 mutant rows, formal 27 tasks passing and 2 skipped | 269900b | `make ci` |
 | formal, the step of `make ci` | 27 of 27 tasks pass (12 proofs by k-induction, 12 bounded checks, 3 covers), 1,881 s of task time; the two input-buffer row-reuse covers run in `make formal` only | 269900b | `make formal` |
-| line and branch coverage of rtl/ | 98.8% (2,309 of 2,338) and 98.4% (1,427 of 1,450) | da6bb2e | `make coverage` |
-| top-level covergroup bins | 231 of 235 on da6bb2e, the 4 holes ruled out by the specification and since made ignore bins (231 reachable), not measured again | da6bb2e | `make coverage` |
+| line and branch coverage of rtl/ | 99.2% (2,336 of 2,354) and 98.8% (1,439 of 1,456), 17 points open (Verification, Coverage) | 22dfe37 | `make coverage` |
+| top-level covergroup bins | 231 of 231 reachable, the 4 lane 1 bins with one iteration ignore bins ruled out by the specification | 22dfe37 | `make coverage` |
 | packet suite on the full build | 29 of 29 lines pass | da6bb2e | `make top-pkt` |
 | Murphi exchange model | 55,240 states, 56 s | earlier, protocol unchanged | `make model` |
 | Murphi counter-pipeline model | 410,561 states, 133 s | earlier, protocol unchanged | `make model` |
@@ -135,24 +135,27 @@ less the pipeline latency of 13.05 slots.
 Synthesis (`make synth`) times each module alone at full size at 2.2 ns,
 setup at the slow corner and hold at the fast corner, before placement. Every
 module meets setup. The largest modules are below, and Synthesis, Results
-gives every module with its command and revision. Every row but the input
-buffer's and the packet output buffer's describes the RTL of this revision.
+gives every module with its command and revision. Every row describes the RTL
+of this revision except the packet output buffer's (Known issues).
 
 | module | cells | setup slack | hold slack | revision |
 |---|---|---|---|---|
-| `rsf_output_buffer` (224 macros) | 1,275,700 | +290.8 ps | +28.9 ps | 269900b |
+| `rsf_output_buffer` (224 macros) | 1,300,929 | +290.8 ps | +28.9 ps | 798c86c |
 | `rsf_output_buffer_pkt` (256 macros) | 2,060,510 | +188.2 ps | +1.1 ps | 01885be, older RTL |
-| `rsf_input_buffer` (148 macros) | 714,360 | +92.4 ps | -1.5 ps | 6ee917a, older RTL |
-| `rsf_transfer` | 641,879 | +251.3 ps | +36.8 ps | 1cbc332 |
+| `rsf_input_buffer` (148 macros) | 731,588 | +24.7 ps | -1.5 ps | e4bd66a |
+| `rsf_transfer` | 643,399 | +172.7 ps | +36.6 ps | 71647bc |
 | `rsf_central_module` | 74,672 | +238.9 ps | +35.8 ps | 172fdbd |
 
-The full-size cell fabric sums to 24,716,563 cells and 5,577,902.7 um2 over
+The full-size cell fabric sums to 25,058,762 cells and 5,608,269.6 um2 over
 the instances of each module's run, glue of the wrappers not counted.
 
-Each unit's worst output arrival is checked against the 440 ps its receiver
-assumes for that input (Synthesis, Unit boundaries). Fourteen outputs arrive
-later, among them the four messages of the arbitration round. Every receiver
-that was run still meets 2.2 ns when the excess is charged to it.
+Each unit's worst output arrival is checked against the budget its receiver
+assumes for that input (Synthesis, Unit boundaries). Every output of a
+synthesized unit that feeds another unit now arrives within it. The
+messages of the arbitration round and the fault manager's next mask have
+budgets of their own (specification, Port timing), every other boundary
+440 ps. The seventeen outputs that missed, and the input buffer's setup miss,
+were closed without moving a cycle at a functional port.
 
 `make pnr` lays out units of the layout build one at a time. The release rule
 for a unit is every net routed, no DRC or antenna violation and no negative
@@ -206,22 +209,22 @@ Each tag also carries the rest of the RTL as it stands. No release passes
 
 ## Known issues
 
-- Fourteen unit outputs arrive later than the 440 ps that their receivers assume (`rsf_input_arbiter` `req_o` 1,212.1 ps and `acc_o`, `rsf_output_arbiter` `gnt_o` and `cnf_o`, the ingress port's `admit_o`, `cell_o` and `lookup_group_o`, the multicast table's `lookup_map_o`, the segmenter's `cell_tdata_o`, the packet register area's requests, `plan_valid_o`, the transfer stage's `ecc_drop_o` and the output buffer's `beat_data_o` and `beat_side_o`), so the unit budgets do not compose into a timed top level. Every receiver that was run meets 2.2 ns with the excess charged to it. The four arbiter messages cannot be registered without breaking the four-phase round, and the input buffer and the packet output buffer have no output figures (Synthesis, Unit boundaries).
-- The input buffer has -1.5 ps of hold before placement on a bank macro data pin, which is the fakeram's flat 50 ps hold time against an ideal clock, and no unit with macros has met the layout rule yet to show the repair (Synthesis, Worst paths).
-- The input buffer and the packet output buffer were not synthesized at full size on this revision, so their rows are older (Synthesis, Results).
-- Twelve units meet the layout release rule under the current constraints and two more only under the earlier ones. The multicast table misses after two attempts (its detailed router ran out of 14 GB on a core large enough for its spaced macros, with +1.6 ps of setup after global routing), so no release passes `make pnr` (Synthesis, Layout results).
-- The segmenter, reassembly, descriptor block and hold store have not been laid out, and the buffers and the transfer stage are not laid out by submodule. The output buffer's own module and transmit FIFOs were cut to about 0.63 of their gates at the layout size, but it is still too large for one run (Synthesis, Layout results).
+- The unit budgets compose only as far as the unit runs see. The logic of the wrappers and the core between units (register decode, error ORs, the mask and next-mask gates, the port hold gate, the link match of the error injection) is timed by no unit run, the input arbiter and the control network keep 97.8 and 97.5 ps of the arbitration round's split before placement, and the packet output buffer's outputs have no figures (Synthesis, Unit boundaries).
+- The input buffer has -1.5 ps of hold before placement on a bank macro data pin, which is the fakeram's flat 50 ps hold time against an ideal clock, and no unit with macros has been laid out to show the repair (Synthesis, Worst paths).
+- OBPKT_ITEM
+- LAYOUT_ITEM
+- SUBMODULE_ITEM
 - The whole layout top ran out of 12 GB in synthesis (Synthesis, Not run).
 - The netlist top test takes netlists only of units that meet the release rule, and the packet top is not run on netlists (Synthesis, Netlist top test).
 - Output buffer: ownership of every row and copy is proved by induction on the composition of its hand-off contracts, but the capacity sum is bounded at 12 cycles and the queue and placement contracts are bounded (Verification, Output buffer by hand-off contracts).
-- Input buffer: the ownership of every row is a bounded check to 12 cycles, past the first row reuse at step 11, but the sums are bounded at 10 cycles and the other harness checks at 7, and it has no contract proof (Verification, Formal).
+- Input buffer: ownership of every row is proved by induction on the composition of the write, queue and read-plan contracts in both builds, but only the write contract is proved on its block (the other two are assumptions, checked in every simulation), the capacity sum is bounded at 5 cycles on the composition and at 10 in the block harness, and pages have no contract (Verification, Input buffer by hand-off contracts).
 - The buffer proofs run at 2 ports per module, with 16 cells in the output buffer and 8 in the input buffer (Verification, Formal).
 - The two input-buffer row-reuse covers (11 and 23 minutes on one core) run in `make formal` but not in `make ci` (Verification, Formal).
-- The bins above y = 3 and 16 ports need the full-build `cover_` lines, which `make coverage` runs and CI does not. `make coverage` was not run on this revision (Verification, Functional coverage).
+- `make coverage` ran on 22dfe37, before the timing changes of this revision, and 17 line and branch points are open, among them counter saturation, a log clear in the cycle of an event and a packet unit that does not answer in time. Exclusions are keyed by line, so an RTL change can move one onto live code (Verification, Coverage).
 - Verilator 5.052 runs `assert final` early, and `dv/tests/cases/deferred_assert_run` fails while it does (Verification, Coverage).
 - The fabric targets and the full-size packet suite are not in CI, and the full-size packet suite was not run on this revision (Verification, Not run).
 - The cell suite on the full build ran with `+quick`, not at full length, apart from the 12 target lines (Verification, Full-build suite).
-- The output-buffer unit benches draw their traffic in an always block whose random generator `+seed` does not reach, so their seeds change only the draws made at start-up (Verification, Unit benches).
+- The output-buffer unit benches seed their traffic from `+seed` only with `+seed_traffic`, so the older lines keep one traffic for every seed. Two of the six seeded lines fail and are `KNOWN`: `output_buffer` `pointer_seeded` (seed 12, the buffer not frozen at 48,086 and the counts of cells written while frozen off by 22) and `output_buffer_pkt` `side_seeded` (seed 8, a side hit on link 0 not reported and the cell not read back). Whether the benches or the design are wrong has not been found (Verification, Unit benches).
 - `make gate` drives random inputs that never raise the ingress port's `lookup_valid_o` or `cell_valid_o` or the egress port's `m_axis_tvalid_o`, so the outputs read only under those are not checked at gate level (Synthesis, Gate-level check).
 - `fault_age_marker` and `age_marker` allow up to two age periods for the loss count (Verification, Fault tests).
 - Packet build: multicast admission counts a packet from its close, so the page RAM has 664 extra pages, and the hold store of open packets is in flops (Packet ports, Complete-packet queueing in the input buffer).
