@@ -48,8 +48,10 @@ set_load $port_load [all_outputs]
 # The arbiters answer each message in the cycle it arrives, and the one register of every hop
 # is in the control network. These ports split that cycle at the arrival times below instead of
 # at 440 ps, because a register in an arbiter would add a cycle to its hop and break the round.
-set network_to_arbiter 300
-set arbiter_to_network 1550
+# The network's side is 350 ps because its flops launch one clock insertion late after clock tree
+# synthesis (312.3 ps at WC on the layout build), while the budget is on the ideal edge.
+set network_to_arbiter 350
+set arbiter_to_network 1600
 
 set round_inputs {}
 set round_outputs {}
