@@ -414,14 +414,14 @@ arbiter has 1,250 ps from a message input to a message output.
        ``im_cnf_o``, ``im_xoff_o``
      - output arbiter ``req_i``, ``acc_i``, input arbiter ``gnt_i``,
        ``cnf_i``, ``xoff_i``
-     - 300 ps
-     - 1,900 ps
+     - 350 ps
+     - 1,850 ps
    * - input arbiter ``req_o``, ``acc_o``, output arbiter ``gnt_o``,
        ``cnf_o``
      - control network ``im_req_i``, ``im_acc_i``, ``om_gnt_i``,
        ``om_cnf_i``
-     - 1,550 ps
-     - 650 ps
+     - 1,600 ps
+     - 600 ps
 
 Every other port of these three units keeps the 440 ps budget, the input
 arbiter's ``plan_valid_o`` and the phase inputs included.

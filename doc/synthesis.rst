@@ -162,8 +162,10 @@ the control network, so the arbiter's answer to a message runs in the same
 cycle as the network's input logic. A register in the arbiter would add a
 cycle to every hop and the round would no longer fit the slot. These ports
 therefore carry the budgets of the specification (Port timing): the
-network's message outputs must arrive by 300 ps, and the arbiters' message
-outputs by 1,550 ps. In each unit's own run the sender gets the output delay
+network's message outputs must arrive by 350 ps, and the arbiters' message
+outputs by 1,600 ps. The network's side leaves room for its clock insertion,
+because after clock tree synthesis its flops launch late (a confirm output
+left at 312.3 ps at WC in the layout build, against a first split at 300 ps). In each unit's own run the sender gets the output delay
 2,200 ps less its arrival and the receiver the arrival as its input delay, so
 every unit's own setup check also checks its side of these boundaries.
 ``syn/constraint.sdc`` picks the ports by the name of the design and sets
@@ -225,12 +227,12 @@ did not change since.
    "``rsf_central_module``", 7, "74,672", "9,906.9", "+238.9", "+35.8", "172fdbd", "``SYNTH_MEMORY_LIMIT_GB=4``"
    "``rsf_egress_port``", 64, "30,417", "4,315.3", "+876.0", "+35.2", "f635961", "``SYNTH_JOBS=2 SYNTH_MEMORY_LIMIT_GB=6``"
    "``rsf_fault_manager``", 1, "25,270", "3,480.5", "+349.0", "+36.6", "6573715", "``SYNTH_JOBS=2 SYNTH_MEMORY_LIMIT_GB=3``"
-   "``rsf_input_arbiter``", 8, "13,917", "1,651.2", "+97.8", "+36.2", "6573715", "as above"
+   "``rsf_input_arbiter``", 8, "13,917", "1,651.2", "+97.8", "+36.2", "e1a200a", "as above"
    "``rsf_ingress_port``", 64, "12,656", "1,859.5", "+672.2", "+36.9", "6573715", "as above"
-   "``rsf_control_network``", 1, "6,821", "1,081.3", "+97.5", "+42.9", "6573715", "as above"
+   "``rsf_control_network``", 1, "6,821", "1,081.3", "+47.5", "+42.9", "e1a200a", "as above"
    "``rsf_mcast_table``", 8, "4,167", "11,973.3", "+868.7", "+34.4", "6573715", "as above"
    "``rsf_regs``", 1, "3,821", "430.3", "+1,296.2", "+32.9", "f635961", "``SYNTH_JOBS=2 SYNTH_MEMORY_LIMIT_GB=6``"
-   "``rsf_output_arbiter``", 8, "2,697", "309.4", "+384.0", "+36.5", "6573715", "``SYNTH_JOBS=2 SYNTH_MEMORY_LIMIT_GB=3``"
+   "``rsf_output_arbiter``", 8, "2,697", "309.4", "+384.0", "+36.5", "e1a200a", "``SYNTH_JOBS=2 SYNTH_MEMORY_LIMIT_GB=3``"
    "``rsf_link_delay``", 64, "1,611", "295.8", "+1,628.2", "+30.8", "f635961", "``SYNTH_JOBS=2 SYNTH_MEMORY_LIMIT_GB=6``"
    "``rsf_fault_inject``", 1, "1,067", "146.7", "+1,130.1", "+42.8", "f635961", "as above"
    "``rsf_link_inject``", 176, 373, "44.1", "+1,169.7", "+115.1", "f635961", "as above"
@@ -405,12 +407,12 @@ was on an earlier revision.
    "``rsf_fault_manager`` (6573715)", "25,270", "+349.0", "+36.6", 227.0, "``mask_next_o[1]``", "511.0 (``reg_req_i`` to ``mask_next_o``)", 75, 248
    "``rsf_pkt_segmenter`` (6573715)", "17,322", "+1,013.0", "+40.2", 313.8, "``s_axis_tready_o``", "191.9 (``im_reset_i``)", 53, 187
    "``rsf_pkt_reg_area`` (6573715)", "15,499", "+1,272.6", "+32.9", 256.0, "``reasm_req_o[1000]``", "none", 47, 167
-   "``rsf_input_arbiter`` (6573715)", "13,917", "+97.8", "+36.2", "1,311.3", "``req_o[47]``", "1,152.2 (``cnf_i`` to ``req_o``)", 68, 198
+   "``rsf_input_arbiter`` (e1a200a)", "13,917", "+97.8", "+36.2", "1,311.3", "``req_o[47]``", "1,152.2 (``cnf_i`` to ``req_o``)", 60, 198
    "``rsf_ingress_port`` (6573715)", "12,656", "+672.2", "+36.9", 392.0, "``admit_o``", "246.2 (``port_index_i``)", 30, 176
-   "``rsf_control_network`` (6573715)", "6,821", "+97.5", "+42.9", 202.5, "``im_xoff_o[100]``", "none", 44, 169
+   "``rsf_control_network`` (e1a200a)", "6,821", "+47.5", "+42.9", 202.5, "``im_xoff_o[100]``", "none", 31, 169
    "``rsf_mcast_table`` (6573715, 40 macros)", "4,167", "+868.7", "+34.4", 411.2, "``lookup_map_o[130]``", "none", 20, 162
    "``rsf_regs``", "3,821", "+1,296.2", "+32.9", 419.2, "``cm_req_o[299]``", "none", 47, 162
-   "``rsf_output_arbiter`` (6573715)", "2,697", "+384.0", "+36.5", 912.5, "``gnt_o[13]``", "866.0 (``req_i`` to ``gnt_o``)", 23, 168
+   "``rsf_output_arbiter`` (e1a200a)", "2,697", "+384.0", "+36.5", 912.5, "``gnt_o[13]``", "866.0 (``req_i`` to ``gnt_o``)", 25, 168
    "``rsf_link_delay``", "1,611", "+1,628.2", "+30.8", 131.8, "``beat_o[0]``", "none", 56, 159
    "``rsf_fault_inject``", "1,067", "+1,130.1", "+42.8", 354.0, "``om_ram_o[11]``", "189.9 (``phase_i``)", 50, 161
    "``rsf_link_inject``", 373, "+1,169.7", "+115.1", "none", "", "150.3 (``silent_i``)", 30, 158
@@ -453,7 +455,7 @@ the later arrival.
    "``rsf_fault_inject``", "``cm_fail_o``, ``cm_silent_o``", 140.9, "link injections", "440 - 150.3", "yes"
    "``rsf_fault_inject``", "``msg_inject_o``", 274.2, "control network", 440, "yes"
    "``rsf_fault_inject``", "``im_ram_o``, ``om_ram_o``", 354.0, "input and output buffers", 440, "yes"
-   "``rsf_control_network``", "message outputs and ``im_xoff_o``", 202.5, "input and output arbiters", 300, "yes"
+   "``rsf_control_network``", "message outputs and ``im_xoff_o``", 202.5, "input and output arbiters", 350, "yes"
    "``rsf_control_network``", "``reg_rsp_o``", 118.1, "register block", 440, "yes"
    "``rsf_central_module``", "``out_o``", 118.1, "output buffers through the link injection", "440 - 143.1", "yes"
    "``rsf_central_module``", "``reg_rsp_o``, ``err_o``", 118.1, "register block, fault manager", 440, "yes"
@@ -468,12 +470,12 @@ the later arrival.
    "``rsf_mcast_table``", "``lookup_map_o``", 411.2, "ingress ports", 440, "yes"
    "``rsf_mcast_table``", "``reg_rsp_o``", 370.8, "register block", 440, "yes"
    "``rsf_input_buffer``", "every output", 321.4, "ingress ports, input arbiter, transfer stage, fault manager through ``err_o``, register block through the response select", 440, "yes"
-   "``rsf_input_arbiter``", "``req_o``", "1,452.2 (``cnf_i`` at its 300 ps)", "control network", "1,550", "yes"
-   "``rsf_input_arbiter``", "``acc_o``", 837.5, "control network", "1,550", "yes"
+   "``rsf_input_arbiter``", "``req_o``", "1,502.2 (``cnf_i`` at its 350 ps)", "control network", "1,600", "yes"
+   "``rsf_input_arbiter``", "``acc_o``", 837.5, "control network", "1,600", "yes"
    "``rsf_input_arbiter``", "``plan_valid_o``", 118.1, "input buffer", 440, "yes"
    "``rsf_input_arbiter``", "``plan_o``", 135.9, "input buffer", 440, "yes"
-   "``rsf_output_arbiter``", "``gnt_o``", "1,166.0 (``req_i`` at its 300 ps)", "control network", "1,550", "yes"
-   "``rsf_output_arbiter``", "``cnf_o``", 512.9, "control network", "1,550", "yes"
+   "``rsf_output_arbiter``", "``gnt_o``", "1,216.0 (``req_i`` at its 350 ps)", "control network", "1,600", "yes"
+   "``rsf_output_arbiter``", "``cnf_o``", 512.9, "control network", "1,600", "yes"
    "``rsf_input_arbiter``, ``rsf_output_arbiter``", "``reg_rsp_o``, ``parity_error_o``", 118.1, "register block, fault manager", 440, "yes"
    "``rsf_transfer``", "``direct_o``, ``cm_o``, ``cm_setup_o``, ``reg_rsp_o``", 118.1, "link injections, central modules, register block", "440, 440 - 143.1 on the links", "yes"
    "``rsf_transfer``", "``ecc_corrected_o``, ``ecc_drop_o``", 302.8, "fault manager through the input module's ``err_o``", 440, "yes"
@@ -497,7 +499,7 @@ the later arrival.
    "``rsf_output_buffer_desc``", "``dequeue_o``, ``start_cls_o``, ``held_o``, ``head_parity_error_o``", 943.2, "inside the packet output buffer", "its own run", "n/a"
 
 The arbiters' message outputs are given from their message inputs at the
-300 ps of the split, and the input arbiter's ``acc_o`` with the phase
+350 ps of the split, and the input arbiter's ``acc_o`` with the phase
 feedthrough. The packet output buffer is not in the table (Results).
 Its transmit FIFOs and link inputs are those of the output buffer, and its
 descriptor block's outputs to the reassembly units are in the table.
@@ -529,7 +531,7 @@ it with the expression it replaced. The unit notes describe each change.
 
 The arbitration messages keep their one-cycle hops, so they fit only because
 the specification gives them their own split (Port timing). The control
-network leaves 97.5 ps and the input arbiter 97.8 ps of that split, and the
+network leaves 47.5 ps and the input arbiter 97.8 ps of that split, and the
 input arbiter's margin moved by 69 ps with a small RTL change, so it must be
 checked again after any change there.
 

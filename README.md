@@ -209,7 +209,7 @@ Each tag also carries the rest of the RTL as it stands. No release passes
 
 ## Known issues
 
-- The unit budgets compose only as far as the unit runs see. The logic of the wrappers and the core between units (register decode, error ORs, the mask and next-mask gates, the port hold gate, the link match of the error injection) is timed by no unit run, the input arbiter and the control network keep 97.8 and 97.5 ps of the arbitration round's split before placement, and the packet output buffer's outputs have no figures (Synthesis, Unit boundaries).
+- The unit budgets compose only as far as the unit runs see. The logic of the wrappers and the core between units (register decode, error ORs, the mask and next-mask gates, the port hold gate, the link match of the error injection) is timed by no unit run, the input arbiter and the control network keep 97.8 and 47.5 ps of the arbitration round's split before placement, and the packet output buffer's outputs have no figures (Synthesis, Unit boundaries).
 - The input buffer has -1.5 ps of hold before placement on a bank macro data pin, which is the fakeram's flat 50 ps hold time against an ideal clock, and no unit with macros has been laid out to show the repair (Synthesis, Worst paths).
 - OBPKT_ITEM
 - LAYOUT_ITEM
