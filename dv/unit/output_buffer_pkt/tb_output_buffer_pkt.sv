@@ -249,19 +249,8 @@ module tb_output_buffer_pkt;
     end
   endtask
 
-  // Every always block that draws has a generator of its own. With +seed_traffic each is seeded
-  // from +seed on its first edge, after the initial block has read the plusargs. Without it the
-  // traffic is the same for every seed, as the lines written before the option expect.
-  bit seed_traffic;
-  bit links_seeded = 1'b0;
-  bit ports_seeded = 1'b0;
-
   // Beat b of slot T's arrivals is on the links in cycle 4T + b + 2.
   always @(posedge clk) begin
-    if (seed_traffic && !links_seeded) begin
-      process::self().srandom(seed + 1);
-      links_seeded = 1'b1;
-    end
     if (!rst_n) begin
       cycle = 0;
       phase <= '0;
@@ -353,10 +342,6 @@ module tb_output_buffer_pkt;
   endtask
 
   always @(posedge clk) begin
-    if (seed_traffic && !ports_seeded) begin
-      process::self().srandom(seed + 2);
-      ports_seeded = 1'b1;
-    end
     if (!rst_n) begin
       for (int p = 0; p < N; p++) begin
         rx_beat[p] = 0;
@@ -586,7 +571,6 @@ module tb_output_buffer_pkt;
     int unsigned min_held;
     int unsigned waited;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
-    seed_traffic = $test$plusargs("seed_traffic");
     if (!$value$plusargs("slots=%d", slots)) slots = 3000;
     if (!$value$plusargs("mode=%s", mode)) mode = "mixed";
     if (!$value$plusargs("min_held=%d", min_held)) min_held = 0;
