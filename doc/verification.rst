@@ -858,27 +858,26 @@ suite. A bench with ``+build=layout`` or ``+layout`` lines checks both the
 full and the layout configuration.
 
 The two output-buffer benches draw the cells of every slot and the port
-readiness in always blocks with generators of their own. With
-``+seed_traffic`` each block seeds its generator from ``+seed`` on its first
-edge. The older lines run without it, so they keep the traffic they were
-written against and differ only through the draws made at start-up. Six
-lines run with it (``full_seeded``, ``mcast_seeded``, ``pointer_seeded`` and
-``side_seeded`` of the cell bench, ``mixed_seeded`` and ``side_seeded`` of
-the packet bench). Before the option, seeds 1 and 2 of ``full`` sent the same
-33,615 cells, and with it they send 33,720 and 33,645.
+readiness in always blocks with generators of their own, which ``+seed`` did
+not reach, so their lines differed only through the draws made at start-up.
+In the cell bench each block now seeds its generator from ``+seed`` on its
+first edge when ``+seed_traffic`` is given. With Verilator 5.052 the
+seeding code changes the draws of every line, with or without the option:
+``full`` with seeds 1 and 2 sent the same 33,615 cells before and sends 33,675
+and 33,690 now. Every older line of the cell bench passes with its new
+traffic. Four lines run with the option (``full_seeded``, ``mcast_seeded``,
+``pointer_seeded``, ``side_seeded``), and ``pointer_seeded`` (seed 12) fails
+and is marked ``KNOWN``: the bench expects the buffer frozen at cycle 48,086
+and it is not, and then counts 6,352 cells written while frozen where it
+expects 6,330, with the multicast and drop counts off as well.
 
-Two seeded lines fail and are marked ``KNOWN``:
-
-- ``output_buffer`` ``pointer_seeded`` (seed 12): the bench expects the
-  buffer frozen at cycle 48,086 and it is not, and then counts 6,352 cells
-  written while frozen where it expects 6,330, with the multicast and drop
-  counts off as well.
-- ``output_buffer_pkt`` ``side_seeded`` (seed 8): at cycle 9,816 a side hit
-  on beat 1 and 2 of link 0 is not reported, and the cell is not read back,
-  and so on for every later case of the run (270 errors).
-
-We have not yet found whether the bench's expectations or the design are at
-fault in either case.
+The same change in the packet bench made its existing ``side`` line (seed 8)
+fail, so the packet bench is left without it and keeps one traffic for every
+seed. With the changed traffic that line reports a side hit on beat 1 of link
+0 as not counted (cycle 936) and the following cell as not read back, and so
+on for the later cases of the run (21 errors). We have not yet found whether
+the bench's expectations or the design are at fault, in this case or in
+``pointer_seeded``.
 
 .. list-table::
    :header-rows: 1
