@@ -873,9 +873,9 @@ expects 6,330, with the multicast and drop counts off as well.
 
 The same change in the packet bench made its existing ``side`` line (seed 8)
 fail, so the packet bench is left without it and keeps one traffic for every
-seed. With the changed traffic that line reports a side hit on beat 1 of link
-0 as not counted (cycle 936) and the following cell as not read back, and so
-on for the later cases of the run (21 errors). We have not yet found whether
+seed. With the changed traffic that line reports a cell not read back (cycle 315)
+and a side hit on beat 1 of link 0 not counted (cycle 936), and so on for the
+later cases of the run (21 errors). We have not yet found whether
 the bench's expectations or the design are at fault, in this case or in
 ``pointer_seeded``.
 
