@@ -259,7 +259,7 @@ place of the output buffer in the packet top.
 .. csv-table:: Packet-build modules, ``make synth``
    :header: "module", "cells", "area", "setup", "hold", "revision", "settings"
 
-   "``rsf_output_buffer_pkt`` (256 macros)", "2,060,510", "401,712.5", "+188.2", "+1.1", "01885be, older RTL", "defaults"
+   "``rsf_output_buffer_pkt`` (256 macros)", "1,514,442", "355,472.3", "+190.8", "+1.1", "71647bc", "``SYNTH_MEMORY_LIMIT_GB=7``"
    "``rsf_output_buffer_desc`` (32 macros)", "51,814", "15,535.0", "+816.8", "+1.1", "f635961", "``SYNTH_JOBS=2 SYNTH_MEMORY_LIMIT_GB=6``"
    "``rsf_pkt_reassembly`` (18 macros)", "26,619", "8,780.2", "+350.3", "+5.2", "f635961", "as above"
    "``rsf_pkt_segmenter``", "17,322", "2,553.7", "+1,013.0", "+40.2", "6573715", "``SYNTH_JOBS=2 SYNTH_MEMORY_LIMIT_GB=3``"
@@ -308,8 +308,8 @@ Worst paths
        an append into ``head_q`` of a port queue, arriving at 1,914 ps
      - ``valid_q`` of a multicast order check into itself
    * - ``rsf_output_buffer_pkt``
-     - verdict flop of link 5 through the write starts and the copy sum into
-       ``u_events/u_regs/g_counter[7]`` (``MCAST_COPIES``), 1,973 ps
+     - ``cls_by_number_o`` of the input block into ``head_q`` of a port
+       queue
      - ``store_word_q`` of the descriptor block into its word macros
    * - ``rsf_input_buffer``
      - ``frozen_q`` through the refill pick into ``freed_page_q`` of the
@@ -405,6 +405,7 @@ was on an earlier revision.
    "``rsf_egress_port``", "30,417", "+876.0", "+35.2", 539.4, "``m_axis_tdata_o[0]``", "none", 168, 215
    "``rsf_pkt_reassembly`` (18 macros)", "26,619", "+350.3", "+5.2", 841.1, "``m_axis_tkeep_o[5]``", "147.2 (``phase_i``)", 150, 238
    "``rsf_fault_manager`` (6573715)", "25,270", "+349.0", "+36.6", 227.0, "``mask_next_o[1]``", "511.0 (``reg_req_i`` to ``mask_next_o``)", 75, 248
+   "``rsf_output_buffer_pkt`` (71647bc, 256 macros)", "1,514,442", "+190.8", "+1.1", "1,287.2", "``read_ready_o[7]``", "1,091.6 (``read_valid_i`` to ``read_ready_o``)", "1,506", "3,876"
    "``rsf_pkt_segmenter`` (6573715)", "17,322", "+1,013.0", "+40.2", 313.8, "``s_axis_tready_o``", "191.9 (``im_reset_i``)", 53, 187
    "``rsf_pkt_reg_area`` (6573715)", "15,499", "+1,272.6", "+32.9", 256.0, "``reasm_req_o[1000]``", "none", 47, 167
    "``rsf_input_arbiter`` (e1a200a)", "13,917", "+97.8", "+36.2", "1,311.3", "``req_o[47]``", "1,152.2 (``cnf_i`` to ``req_o``)", 60, 198
@@ -496,20 +497,33 @@ the later arrival.
    "``rsf_pkt_reassembly``", "``reg_rsp_o``", 118.1, "packet register area", 440, "yes"
    "``rsf_pkt_reassembly``", "``m_axis_*``", 841.1, "top ports", "top port", "n/a"
    "``rsf_output_buffer_desc``", "``desc_valid_o``, ``desc_o``", 305.5, "reassembly units", 440, "yes"
+   "``rsf_output_buffer_pkt``", "``read_ready_o``", "1,287.2, 1,397.1 from ``read_valid_i``", "reassembly units", 440, "**no**"
+   "``rsf_output_buffer_pkt``", "``release_ready_o``", "1,237.3", "reassembly units", 440, "**no**"
+   "``rsf_output_buffer_pkt``", "``desc_valid_o``, ``desc_o``", 279.8, "reassembly units", 440, "yes"
+   "``rsf_output_buffer_pkt``", "beat, xoff, error and register outputs", 292.7, "as for the output buffer", 440, "yes"
    "``rsf_output_buffer_desc``", "``dequeue_o``, ``start_cls_o``, ``held_o``, ``head_parity_error_o``", 943.2, "inside the packet output buffer", "its own run", "n/a"
 
 The arbiters' message outputs are given from their message inputs at the
 350 ps of the split, and the input arbiter's ``acc_o`` with the phase
-feedthrough. The packet output buffer is not in the table (Results).
-Its transmit FIFOs and link inputs are those of the output buffer, and its
-descriptor block's outputs to the reassembly units are in the table.
+feedthrough. The packet output buffer's ``read_ready_o`` is also given from
+``read_valid_i`` after the reassembly unit's 305.5 ps.
+
+Two outputs of the packet output buffer still miss. ``read_ready_o`` and
+``release_ready_o`` leave the descriptor read plan (``rotate_q`` and
+``request_addr_q``) through the pick of the next read and release, and
+``read_ready_o`` also answers ``read_valid_i`` of the same cycle (1,091.6 ps
+through). The reassembly units time these inputs from 440 ps and meet with
++350.3 ps over all, so the two units together miss by up to about 600 ps
+before placement. The packet output buffer was synthesized at full size for
+the first time since its restructuring on this revision, and these ports have
+no fix yet.
 
 How the misses were closed
 ^^^^^^^^^^^^^^^^^^^^^^^^^^
 
 Fourteen outputs missed their budget on f635961, and the input buffer's run
-on 22dfe37 added three more and a setup miss. Each was closed without a cycle
-at a functional port, and each new register has an assertion that compares
+on 22dfe37 added three more and a setup miss. Each of these was closed without
+a cycle at a functional port, and each new register has an assertion that compares
 it with the expression it replaced. The unit notes describe each change.
 
 .. csv-table:: Outputs that missed, before and after

@@ -136,12 +136,12 @@ Synthesis (`make synth`) times each module alone at full size at 2.2 ns,
 setup at the slow corner and hold at the fast corner, before placement. Every
 module meets setup. The largest modules are below, and Synthesis, Results
 gives every module with its command and revision. Every row describes the RTL
-of this revision except the packet output buffer's (Known issues).
+of this revision.
 
 | module | cells | setup slack | hold slack | revision |
 |---|---|---|---|---|
 | `rsf_output_buffer` (224 macros) | 1,300,929 | +290.8 ps | +28.9 ps | 798c86c |
-| `rsf_output_buffer_pkt` (256 macros) | 2,060,510 | +188.2 ps | +1.1 ps | 01885be, older RTL |
+| `rsf_output_buffer_pkt` (256 macros) | 1,514,442 | +190.8 ps | +1.1 ps | 71647bc |
 | `rsf_input_buffer` (148 macros) | 731,588 | +24.7 ps | -1.5 ps | e4bd66a |
 | `rsf_transfer` | 643,399 | +172.7 ps | +36.6 ps | 71647bc |
 | `rsf_central_module` | 74,672 | +238.9 ps | +35.8 ps | 172fdbd |
@@ -151,7 +151,8 @@ the instances of each module's run, glue of the wrappers not counted.
 
 Each unit's worst output arrival is checked against the budget its receiver
 assumes for that input (Synthesis, Unit boundaries). Every output of a
-synthesized unit that feeds another unit now arrives within it. The
+synthesized unit that feeds another unit arrives within it, except two
+handshake outputs of the packet output buffer (Known issues). The
 messages of the arbitration round and the fault manager's next mask have
 budgets of their own (specification, Port timing), every other boundary
 440 ps. The seventeen outputs that missed, and the input buffer's setup miss,
@@ -209,9 +210,9 @@ Each tag also carries the rest of the RTL as it stands. No release passes
 
 ## Known issues
 
-- The unit budgets compose only as far as the unit runs see. The logic of the wrappers and the core between units (register decode, error ORs, the mask and next-mask gates, the port hold gate, the link match of the error injection) is timed by no unit run, the input arbiter and the control network keep 97.8 and 47.5 ps of the arbitration round's split before placement, and the packet output buffer's outputs have no figures (Synthesis, Unit boundaries).
+- The unit budgets compose only as far as the unit runs see. The logic of the wrappers and the core between units (register decode, error ORs, the mask and next-mask gates, the port hold gate, the link match of the error injection) is timed by no unit run, the input arbiter and the control network keep 97.8 and 47.5 ps of the arbitration round's split before placement (Synthesis, Unit boundaries).
 - The input buffer has -1.5 ps of hold before placement on a bank macro data pin, which is the fakeram's flat 50 ps hold time against an ideal clock, and no unit with macros has been laid out to show the repair (Synthesis, Worst paths).
-- OBPKT_ITEM
+- The packet output buffer's `read_ready_o` (1,287.2 ps, and 1,397.1 ps from the reassembly unit's `read_valid_o` through the same cycle) and `release_ready_o` (1,237.3 ps) arrive later than the 440 ps the reassembly units assume, so the packet build's unit budgets do not compose at that boundary (Synthesis, Unit boundaries).
 - LAYOUT_ITEM
 - SUBMODULE_ITEM
 - The whole layout top ran out of 12 GB in synthesis (Synthesis, Not run).
