@@ -627,45 +627,48 @@ Slack is in picoseconds after detailed routing, with parasitics estimated
 from the global route. Cells exclude fill and tap cells, and area is that of
 the placed cells in square microns. Every row comes from
 ``make pnr PNR_UNITS=MODULE`` (``scripts/pnr BUILD MODULE``). Peak is the
-largest resident memory of any flow step. A row marked "earlier" was laid
-out with the minimum port delays on the ideal clock edge, before
-``clk_neighbour``, and so carries hold buffers on every port-fed flop that the
-current SDC does not ask for.
-
-The units under the current SDC were laid out one at a time from copies of
-commits between 4bc5cd7 and adc9b01 (the central module from e26ed30, which
-has its side check). The RTL of every laid-out unit is that of this
-revision. The control network,
-packet register area, ingress port, central module and egress port ran with
-no other layout beside them, and the seven smallest units beside the two
-attempts at the multicast table. Synthesis and simulation jobs ran beside
-all of them, so the wall times are long.
+largest resident memory of any flow step. The last column says whether the
+unit's RTL and constraints are those of this revision. Every unit was laid
+out from a copy of main with no other layout beside it.
 
 .. csv-table:: Units of the layout build, ``make pnr``
-   :header: "unit", "cells", "area", "util.", "setup WC", "hold WC", "setup BC", "hold BC", "DRC", "antenna", "release rule", "minutes", "peak GB", "SDC"
+   :header: "unit", "cells", "area", "util.", "setup WC", "hold WC", "setup BC", "hold BC", "DRC", "antenna", "release rule", "minutes", "peak GB", "RTL and SDC"
 
-   "``rsf_reset_sync``", 12, 2, "13%", "+1,565.2", "+47.4", "+1,669.9", "+33.9", 0, 0, "met", 1, 0.9, "current"
-   "``rsf_slot_timer``", 113, 16, "53%", "+1,497.1", "+44.4", "+1,642.1", "+36.6", 0, 0, "met", 2, 0.9, "current"
-   "``rsf_link_inject``", 992, 88, "20%", "+888.1", "+184.9", "+1,130.1", "+141.5", 0, 0, "met", 2, 1.1, "current"
-   "``rsf_fault_inject``", "1,252", 157, "46%", "+1,046.7", "+1.6", "+1,196.0", "+40.4", 0, 0, "met", 4, 1.3, "current"
-   "``rsf_output_arbiter``", "1,544", 193, "46%", "+687.9", "+9.0", "+1,028.1", "+36.6", 0, 0, "met", 3, 1.3, "current"
-   "``rsf_link_delay``", "3,284", 416, "57%", "+1,333.2", "+2.5", "+1,604.2", "+24.8", 0, 0, "met", 6, 1.6, "current"
-   "``rsf_regs``", "4,024", 436, "31%", "+1,173.0", "+7.0", "+1,490.0", "+32.8", 0, 0, "met", 8, 1.9, "current"
-   "``rsf_control_network``", "4,633", 558, "54%", "+1,236.6", "+9.9", "+1,532.1", "+38.3", 0, 0, "met", 6, 6.0, "current"
-   "``rsf_pkt_reg_area``", "5,277", 470, "8%", "+1,065.8", "+27.9", "+1,407.3", "+34.0", 0, 0, "met", 18, 4.4, "current"
-   "``rsf_ingress_port``", "14,252", "2,018", "45%", "+562.0", "+21.5", "+976.7", "+41.6", 0, 0, "met", 54, 6.2, "current"
-   "``rsf_central_module``", "38,525", "5,158", "24%", "+76.9", "+84.5", "+994.7", "+38.3", 0, 0, "met", 52, 16.3, "current"
-   "``rsf_mcast_table`` (40 macros)", , , , "+1.6", "+39.5", , , , , "not met, detailed routing out of 14 GB", , , "current"
-   "``rsf_egress_port``", "29,065", "4,504", "32%", "+444.5", "+60.1", "+1,090.0", "+35.6", 0, 0, "met", 56, 11.2, "current"
-   "``rsf_fault_manager``", "13,298", "1,706", "45%", "+898.4", "+27.5", "+1,413.8", "+20.6", 0, 0, "met", , , "earlier, c9a2dd1"
-   "``rsf_input_arbiter``", "7,971", 956, "43%", "+236.5", "+11.8", "+821.7", "+17.6", 0, 0, "met", , , "earlier, 3e95128"
-   "``rsf_pkt_segmenter``", , , , , , , , , , "not laid out", , ,
-   "``rsf_pkt_reassembly``", , , , , , , , , , "not laid out", , ,
+   "``rsf_reset_sync``", 12, 2, "13%", "+1,565.2", "+47.4", "+1,669.9", "+33.9", 0, 0, "met", 1, 0.9, "this revision"
+   "``rsf_slot_timer``", 113, 16, "53%", "+1,497.1", "+44.4", "+1,642.1", "+36.6", 0, 0, "met", 2, 0.9, "this revision"
+   "``rsf_link_inject``", 992, 88, "20%", "+888.1", "+184.9", "+1,130.1", "+141.5", 0, 0, "met", 2, 1.1, "this revision"
+   "``rsf_fault_inject``", "1,252", 157, "46%", "+1,046.7", "+1.6", "+1,196.0", "+40.4", 0, 0, "met", 4, 1.3, "this revision"
+   "``rsf_output_arbiter``", "1,544", 193, "46%", "+617.9", "+9.0", "+958.1", "+36.6", 0, 0, "met", 3, 1.7, "this revision"
+   "``rsf_link_delay``", "3,284", 416, "57%", "+1,333.2", "+2.5", "+1,604.2", "+24.8", 0, 0, "met", 6, 1.6, "this revision"
+   "``rsf_regs``", "4,024", 436, "31%", "+1,173.0", "+7.0", "+1,490.0", "+32.8", 0, 0, "met", 8, 1.9, "this revision"
+   "``rsf_control_network``", "4,642", 559, "54%", "+38.4", "+9.3", "+204.0", "+39.7", 0, 0, "met", 5, 2.5, "this revision"
+   "``rsf_pkt_reg_area``", "5,948", 568, "8%", "+1,143.4", "+41.4", "+1,505.5", "+33.0", 0, 0, "met", 8, 5.2, "this revision"
+   "``rsf_input_arbiter``", "7,698", 922, "43%", "+202.5", "+16.8", "+730.7", "+38.8", 0, 0, "met", 9, 3.4, "this revision"
+   "``rsf_fault_manager``", "12,904", "1,677", "44%", "+896.0", "+23.8", "+1,415.4", "+35.5", 0, 0, "met", 33, 4.2, "earlier, 22dfe37, before the next-mask outputs"
+   "``rsf_ingress_port``", "14,252", "2,018", "45%", "+562.0", "+21.5", "+976.7", "+41.6", 0, 0, "met", 54, 6.2, "earlier, before the output timing changes"
+   "``rsf_pkt_segmenter``", "17,308", "2,666", "42%", "+521.8", "+32.0", "+1,134.1", "+40.3", 0, 0, "met", 23, 6.7, "this revision"
+   "``rsf_egress_port``", "29,065", "4,504", "32%", "+444.5", "+60.1", "+1,090.0", "+35.6", 0, 0, "met", 56, 11.2, "this revision"
+   "``rsf_central_module``", "38,525", "5,158", "24%", "+76.9", "+84.5", "+994.7", "+38.3", 0, 0, "met", 52, 16.3, "this revision"
+   "``rsf_pkt_reassembly`` (18 macros)", "42,720", "6,573", "43%", "+114.9", "+70.1", "+921.6", "+20.6", 0, 0, "met", 111, 13.5, "this revision"
+   "``rsf_mcast_table`` (40 macros)", , , , "+1.6", "+39.5", , , , , "not met, detailed routing out of 14 GB", , , "earlier, before the clear flops"
    "``rsf_output_buffer_desc``", , , , , , , , , , "not laid out", , ,
    "``rsf_pkt_hold``", , , , , , , , , , "not laid out, 87,895 cells, too large for one run", , ,
-   "``rsf_input_buffer``", , , , , , , , , , "not laid out, too large for one run", , ,
-   "``rsf_transfer``", , , , , , , , , , "not laid out, too large for one run", , ,
-   "``rsf_output_buffer``", , , , , , , , , , "not laid out, too large for one run", , ,
+   "``rsf_input_buffer``", , , , , , , , , , "by submodule (Layout by submodule)", , ,
+   "``rsf_transfer``", , , , , , , , , , "by submodule", , ,
+   "``rsf_output_buffer``", , , , , , , , , , "by submodule", , ,
+
+The control network missed on its first run under the arbitration split,
+by -12.3 ps at WC (TNS -48.7 ps), on a confirm output: its flops launch one
+clock insertion late after clock tree synthesis (142.3 ps at WC), and the
+output left at 312.3 ps against a first split at 300 ps. The network's side
+of the split is now 350 ps, and the second run met, with its worst path
+again an output (``im_xoff_o``, +38.4 ps).
+
+The packet reassembly unit took 5,433 repair buffers, and its detailed router
+grew to 13.5 GB and needed 111 minutes. The fault manager and the ingress port
+met the rule on RTL that has since changed (the fault manager gained the
+next-mask outputs, the ingress port its registered selects and path sets) and
+were not laid out again. The descriptor block was not run for lack of time.
 
 The seven smallest units gave the same figures to the digit as their layout
 on abece1f. Their thinnest margins are hold at WC in the fault injection

@@ -162,37 +162,41 @@ were closed without moving a cycle at a functional port.
 for a unit is every net routed, no DRC or antenna violation and no negative
 setup or hold slack at either corner at 2.2 ns.
 
-| unit, `make pnr` | setup WC / BC | hold WC / BC | DRC, antenna | release rule | peak memory | constraints |
+| unit, `make pnr` | setup WC / BC | hold WC / BC | DRC, antenna | release rule | peak memory | RTL and SDC |
 |---|---|---|---|---|---|---|
-| `rsf_reset_sync` | +1,565.2 / +1,669.9 ps | +47.4 / +33.9 ps | 0, 0 | met | 0.9 GB | current |
-| `rsf_slot_timer` | +1,497.1 / +1,642.1 ps | +44.4 / +36.6 ps | 0, 0 | met | 0.9 GB | current |
-| `rsf_link_inject` | +888.1 / +1,130.1 ps | +184.9 / +141.5 ps | 0, 0 | met | 1.1 GB | current |
-| `rsf_fault_inject` | +1,046.7 / +1,196.0 ps | +1.6 / +40.4 ps | 0, 0 | met | 1.3 GB | current |
-| `rsf_output_arbiter` | +687.9 / +1,028.1 ps | +9.0 / +36.6 ps | 0, 0 | met | 1.3 GB | current |
-| `rsf_link_delay` | +1,333.2 / +1,604.2 ps | +2.5 / +24.8 ps | 0, 0 | met | 1.6 GB | current |
-| `rsf_regs` | +1,173.0 / +1,490.0 ps | +7.0 / +32.8 ps | 0, 0 | met | 1.9 GB | current |
-| `rsf_control_network` | +1,236.6 / +1,532.1 ps | +9.9 / +38.3 ps | 0, 0 | met | 6.0 GB | current |
-| `rsf_pkt_reg_area` | +1,065.8 / +1,407.3 ps | +27.9 / +34.0 ps | 0, 0 | met | 4.4 GB | current |
-| `rsf_ingress_port` | +562.0 / +976.7 ps | +21.5 / +41.6 ps | 0, 0 | met | 6.2 GB | current |
-| `rsf_central_module` | +76.9 / +994.7 ps | +84.5 / +38.3 ps | 0, 0 | met | 16.3 GB | current |
-| `rsf_mcast_table` | +1.6 ps after global routing | +39.5 ps after global routing | | not met, detailed router out of 14 GB | | current |
-| `rsf_egress_port` | +444.5 / +1,090.0 ps | +60.1 / +35.6 ps | 0, 0 | met | 11.2 GB | current |
-| `rsf_fault_manager` | +898.4 / +1,413.8 ps | +27.5 / +20.6 ps | 0, 0 | met | | earlier |
-| `rsf_input_arbiter` | +236.5 / +821.7 ps | +11.8 / +17.6 ps | 0, 0 | met | | earlier |
+| `rsf_reset_sync` | +1,565.2 / +1,669.9 ps | +47.4 / +33.9 ps | 0, 0 | met | 0.9 GB | this revision |
+| `rsf_slot_timer` | +1,497.1 / +1,642.1 ps | +44.4 / +36.6 ps | 0, 0 | met | 0.9 GB | this revision |
+| `rsf_link_inject` | +888.1 / +1,130.1 ps | +184.9 / +141.5 ps | 0, 0 | met | 1.1 GB | this revision |
+| `rsf_fault_inject` | +1,046.7 / +1,196.0 ps | +1.6 / +40.4 ps | 0, 0 | met | 1.3 GB | this revision |
+| `rsf_output_arbiter` | +617.9 / +958.1 ps | +9.0 / +36.6 ps | 0, 0 | met | 1.7 GB | this revision |
+| `rsf_link_delay` | +1,333.2 / +1,604.2 ps | +2.5 / +24.8 ps | 0, 0 | met | 1.6 GB | this revision |
+| `rsf_regs` | +1,173.0 / +1,490.0 ps | +7.0 / +32.8 ps | 0, 0 | met | 1.9 GB | this revision |
+| `rsf_control_network` | +38.4 / +204.0 ps | +9.3 / +39.7 ps | 0, 0 | met (second run) | 2.5 GB | this revision |
+| `rsf_pkt_reg_area` | +1,143.4 / +1,505.5 ps | +41.4 / +33.0 ps | 0, 0 | met | 5.2 GB | this revision |
+| `rsf_input_arbiter` | +202.5 / +730.7 ps | +16.8 / +38.8 ps | 0, 0 | met | 3.4 GB | this revision |
+| `rsf_pkt_segmenter` | +521.8 / +1,134.1 ps | +32.0 / +40.3 ps | 0, 0 | met | 6.7 GB | this revision |
+| `rsf_egress_port` | +444.5 / +1,090.0 ps | +60.1 / +35.6 ps | 0, 0 | met | 11.2 GB | this revision |
+| `rsf_central_module` | +76.9 / +994.7 ps | +84.5 / +38.3 ps | 0, 0 | met | 16.3 GB | this revision |
+| `rsf_pkt_reassembly` | +114.9 / +921.6 ps | +70.1 / +20.6 ps | 0, 0 | met | 13.5 GB | this revision |
+| `rsf_fault_manager` | +896.0 / +1,415.4 ps | +23.8 / +35.5 ps | 0, 0 | met | 4.2 GB | earlier RTL |
+| `rsf_ingress_port` | +562.0 / +976.7 ps | +21.5 / +41.6 ps | 0, 0 | met | 6.2 GB | earlier RTL |
+| `rsf_mcast_table` | +1.6 ps after global routing | +39.5 ps after global routing | | not met, detailed router out of 14 GB | | earlier RTL |
 
-"Current" constraints reference the minimum port delays to a virtual
-neighbour clock 50 ps late, "earlier" ones to the ideal clock edge
-(Synthesis, Constraints). The control network, packet register area,
-ingress port, central module and egress port were laid out with no other
-layout beside them. The segmenter, reassembly, descriptor block, hold
-store, both buffers and the transfer stage have not been laid out
-(Synthesis, Layout results).
+"Earlier RTL" rows met the rule before the output timing changes of this
+revision and were not laid out again. The descriptor block and the hold store
+have not been laid out, and the buffers and the transfer stage go by their
+submodules, of which four pieces (the input buffer's bank logic, the output
+buffer's write rows, the packet output buffer's own logic and the hold
+store) do not fit one run (Synthesis, Layout results and Layout by
+submodule).
 
-`make gate` passes on the netlists of the twelve units that meet the rule
-under the current constraints (82,817 checks), and `make gate-top` passes
-`throughput_uniform` and `cm_out` on the cell top with the eleven of them that
-the cell top holds as netlists, the central modules, control network, ingress
-and egress ports among them (Synthesis, Netlist top test).
+`make gate` passed on the netlists of the seven units laid out for this
+revision (control network, input and output arbiters, packet register area,
+segmenter, reassembly, and the fault manager on its earlier RTL; 76,802
+checks). The earlier run over twelve units (82,817 checks) and `make
+gate-top` (`throughput_uniform` and `cm_out` on the cell top with eleven units
+as netlists) used the netlists of the earlier revision and were not run again
+(Synthesis, Netlist top test).
 
 ## Releases
 
