@@ -705,6 +705,76 @@ The multicast table does not meet the rule:
   its 14 GB within four minutes. A first try at 40% stopped in macro
   placement.
 
+Layout by submodule
+~~~~~~~~~~~~~~~~~~~
+
+The input buffer, the transfer stage, both output buffers and the hold store
+are far beyond one run at the layout size, so they go to layout by their
+submodules. We synthesized each distinct submodule alone at the layout size
+(``RSF_CFG=RSF_CFG_LAYOUT scripts/synth``, 4 GB) and each parent flat with its
+submodules as black boxes, whose cells less the black boxes are the parent's
+own logic. A submodule synthesized alone keeps the logic that is constant
+inside its parent (the output buffer's write rows have inputs for 16 link
+slots and use 7), so these counts are higher than the earlier layout-size
+figures of the parents. Black boxes cannot take type parameters, so the read
+plans and the events block stay in the output buffers' own logic.
+
+A submodule whose parent sets a parameter away from its default is laid out
+through a wrapper in ``syn/`` that sets it the same way (``RSF_WRAPPERS`` in
+``syn/config.mk``): the transfer stage's two kinds of transmit buffer, the
+output buffer's row free list and the two read plans. The input buffer's ten
+queues and the output buffer's transmit FIFOs of ports 1 to 3 need one as
+well and have none yet. ``scripts/pnr BUILD SUBMODULE`` runs any submodule,
+and ``PNR_TARGET`` can stop a run at an earlier step.
+
+.. csv-table:: Submodules at the layout size, cells of one instance
+   :header: "block", "submodule", "instances", "cells", "fits one run"
+
+   "input buffer", "``rsf_input_buffer_plan``", 1, "35,063", "yes"
+   "", "``rsf_input_buffer_write``", 1, "13,638", "yes"
+   "", "``rsf_input_buffer_queue`` (in the queues)", 10, "17,529", "yes, needs a wrapper per queue"
+   "", "own logic of ``rsf_input_buffer_queues`` (4 register-file macros)", 1, "14,269", "yes"
+   "", "``rsf_secded_enc`` (in the banks)", 16, 686, "yes"
+   "", "own logic of ``rsf_input_buffer_banks`` (32 macros)", 1, "48,421", "no"
+   "", "own logic of ``rsf_input_buffer``", 1, "5,261", "yes"
+   "transfer stage", "``rsf_transfer_buffer`` of a direct link", 4, "11,682", "yes"
+   "", "``rsf_transfer_buffer`` of a central link", 3, "11,644", "yes"
+   "", "``rsf_transfer_stamps``", 1, "26,460", "yes"
+   "", "``rsf_transfer_sync``", 1, "3,687", "yes"
+   "", "``rsf_secded_dec``", 16, "1,477", "yes"
+   "", "``rsf_crc32``", 7, "1,992", "yes"
+   "", "own logic of ``rsf_transfer``", 1, "22,523", "yes"
+   "output buffer", "``rsf_output_buffer_link`` (in the input block)", 7, "12,577", "yes"
+   "", "``rsf_output_buffer_order`` (in the input block)", 4, "1,160", "yes"
+   "", "own logic of ``rsf_output_buffer_input``", 1, "26,031", "yes"
+   "", "``rsf_output_buffer_queue``", 8, "19,639", "yes"
+   "", "``rsf_output_buffer_tx``", 4, "37,362 to 38,444", "yes, close to the limit, ports 1 to 3 need a wrapper"
+   "", "``rsf_output_buffer_write_rows``", 1, "88,652", "no, it has no submodules"
+   "", "``rsf_output_buffer_place``", 1, "4,847", "yes"
+   "", "``rsf_output_buffer_free_list``", 4, "2,679", "yes"
+   "", "``rsf_output_buffer_refs``", 4, "1,485", "yes"
+   "", "``rsf_output_buffer_occupancy``", 1, "1,487", "yes"
+   "", "``rsf_output_buffer_inject``", 1, "1,400", "yes"
+   "", "``rsf_output_buffer_read_plan``", 1, "2,975", "yes"
+   "", "``rsf_output_buffer_events``", 1, "6,378", "yes"
+   "", "own logic of ``rsf_output_buffer`` (32 macros)", 1, "16,893", "yes"
+   "packet output buffer", "``rsf_output_buffer_desc`` (8 register-file macros)", 1, "13,575", "yes"
+   "", "``rsf_output_buffer_desc_plan``", 1, "4,210", "yes"
+   "", "own logic of ``rsf_output_buffer_pkt`` (32 macros)", 1, "96,551", "no"
+   "hold store", "``rsf_pkt_hold``, no submodules", 1, "87,895", "no"
+
+The input buffer comes to 293,258 cells this way, the transfer stage to
+171,906, the output buffer to about 553,639 and the packet output buffer to
+about 646,872. The packet output buffer has the submodules of the cell build
+otherwise. Four pieces do not fit one run and cannot be split without a
+change of the RTL: the banks' own logic, the write rows, the packet output
+buffer's own logic (mostly AND2, AO21 and buffers, a wide select whose
+source we have not traced) and the hold store. The flow's hierarchical build,
+in which the parents' own logic would be laid out around the hardened
+submodules, needs a block configuration per parent and is not set up.
+
+SUBMODULE_RESULTS
+
 Layout-size synthesis
 ~~~~~~~~~~~~~~~~~~~~~
 
@@ -788,9 +858,15 @@ layout).
    "``rsf_reset_sync``", 401, "pass"
    "``rsf_slot_timer``", 802, "pass"
 
-These are the twelve units that meet the release rule under the current
-constraints, checked by ``scripts/gate_check units`` on their netlists from
-the layout runs above. The random inputs never raise the ingress port's
+These twelve units were checked on their netlists of the earlier
+revision's layouts. On the layouts of this revision ``scripts/gate_check
+units`` passed the control network (2,406 and 58,757 checks), the input
+arbiter (2,406), the output arbiter (1,604), the packet register area
+(2,005), the segmenter (2,005), the reassembly unit (4,411) and the fault
+manager on its earlier RTL (3,208). The reassembly unit's ``m_axis_tdata_o``
+was never read, because the random inputs never raise its
+``m_axis_tvalid_o``, and its ``release_addr_o`` is listed in
+``dv/gate/x_outputs``. The random inputs never raise the ingress port's
 ``lookup_valid_o`` or ``cell_valid_o``, nor the egress port's
 ``m_axis_tvalid_o``, so the ingress port's ``lookup_group_o`` and ``cell_o``
 and the egress port's ``m_axis_tdata_o`` and ``m_axis_tuser_o``, which are
