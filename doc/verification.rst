@@ -1157,20 +1157,20 @@ has left for 5,000 cycles.
 Results
 -------
 
-These results come from one ``.ci/run`` of 269900b in a clean clone on two
-cores (``taskset -c 0,1``, empty HOME), with every other job of the machine
-held on the other six cores. It passed in 4,063 s. The top-level suites ran
-on the layout builds with ``+quick``.
+These results come from one ``.ci/run`` of 8612891 in a clean clone on two
+cores (``taskset -c 0,1``, empty HOME), with layouts and simulations on the
+other six cores. It passed in 4,371 s. The top-level suites ran on the layout
+builds with ``+quick``.
 
 .. csv-table:: Test runs, ``make test`` inside ``make ci``
    :header: "part", "runs", "result"
 
-   "unit benches (19 benches)", 179, "all pass"
-   "``make top-layout``", 119, "all pass, the two ``cover_`` lines left to ``make top``"
-   "``make top-pkt-layout``", 29, "all pass"
+   "unit benches (19 benches)", 183, "182 pass, ``output_buffer`` ``pointer_seeded`` fails as a listed known issue"
+   "``make top-layout``", 120, "all pass, the two ``cover_`` lines left to ``make top``"
+   "``make top-pkt-layout``", 30, "all pass"
    "``make elab``, both layout tops", 2, "pass"
-   "``make mutants``", 33, "30 killed, 2 waived, 1 proved equivalent"
-   "``make formal``", 29, "27 pass (1,881 s of task time) and 2 are left to ``make formal``, see Formal"
+   "``make mutants``", 34, "31 killed, 2 waived, 1 proved equivalent"
+   "``make formal``", 34, "32 pass (1,938 s of task time, 14 of them bounded only) and 2 are left to ``make formal``, see Formal"
 
 The full-build results of ``make targets`` and ``make top-pkt`` are in the
 README with the revision each describes.
@@ -1178,9 +1178,13 @@ README with the revision each describes.
 Full-build suite
 ~~~~~~~~~~~~~~~~
 
-We ran every line of ``dv/top/runs`` on the full build of adc9b01, whose RTL
-and testbench are those of this revision apart from the ``KNOWN`` tag that
-``fault_link_bits`` has since lost: the 121 lines with ``+quick``
+On 0d91580, whose RTL and cell testbench are those of this revision, every
+one of the 122 lines of ``dv/top/runs`` passed on the full build with
+``+quick`` (``scripts/run_sims`` on the ``make top`` binary,
+``SIM_TIMEOUT=4000``, two at a time). The full-length run below is older.
+
+We ran every line of ``dv/top/runs`` on the full build of adc9b01, before the
+output timing changes, the 121 lines with ``+quick``
 (``scripts/run_sims`` on the ``make top`` binary, ``SIM_TIMEOUT=4000``,
 three at a time) and, in a second call, the 12 target lines and
 ``fault_link_bits`` with seeds 99 and 1007 at full length.

@@ -99,10 +99,10 @@ tasks `reuse` and `packet_reuse`) to `make formal`.
 
 | what | result | revision | target |
 |---|---|---|---|
-| unit and layout-build top runs | 327 pass (179 unit, 119 cell, 29 packet), none known failing | 269900b | `make test` |
-| cell top-level suite on the full build | the 12 target lines at full length and `fault_link_bits` (seeds 99 and 1007) pass; the 121 lines with `+quick` pass as well, the `cover_` and `LONG` lines among them | adc9b01, RTL and testbench as this revision | `make top` |
-| `.ci/run` in a clean clone on two cores (`taskset -c 0,1`, empty HOME) while every other job ran on the other six cores | passed in 4,063 s (68 min): lint of the four tops, 327 test runs, elab of both layout tops, 33 mutant rows, formal 27 tasks passing and 2 skipped | 269900b | `make ci` |
-| formal, the step of `make ci` | 27 of 27 tasks pass (12 proofs by k-induction, 12 bounded checks, 3 covers), 1,881 s of task time; the two input-buffer row-reuse covers run in `make formal` only | 269900b | `make formal` |
+| unit and layout-build top runs | 332 pass (182 unit, 120 cell, 30 packet), and `output_buffer` `pointer_seeded` fails as a listed known issue | 8612891 | `make test` |
+| cell top-level suite on the full build | all 122 lines of `dv/top/runs` pass with `+quick`, the `cover_`, `LONG` and target lines among them; the 12 target lines at full length ran on adc9b01, before the timing changes | 0d91580, RTL and cell testbench as this revision | `make top` |
+| `.ci/run` in a clean clone on two cores (`taskset -c 0,1`, empty HOME) while layouts and simulations ran on the other six cores | passed in 4,371 s (73 min): lint of the four tops, 332 test runs and 1 known failing, elab of both layout tops, 34 mutant rows, formal 32 tasks passing and 2 skipped | 8612891 | `make ci` |
+| formal, the step of `make ci` | 32 of 32 tasks pass (14 of them bounded only), 1,938 s of task time; the two input-buffer row-reuse covers run in `make formal` only | 8612891 | `make formal` |
 | line and branch coverage of rtl/ | 99.2% (2,336 of 2,354) and 98.8% (1,439 of 1,456), 17 points open (Verification, Coverage) | 22dfe37 | `make coverage` |
 | top-level covergroup bins | 231 of 231 reachable, the 4 lane 1 bins with one iteration ignore bins ruled out by the specification | 22dfe37 | `make coverage` |
 | packet suite on the full build | 29 of 29 lines pass | da6bb2e | `make top-pkt` |
@@ -111,8 +111,10 @@ tasks `reuse` and `packet_reuse`) to `make formal`.
 
 The fabric targets are defined on the full build (8 modules of 8 ports, 7
 CMs, 2,048-cell buffers) and measured by the 12 target lines of `make
-targets` at full length, run on the full build of adc9b01, whose RTL and
-testbench are those of this revision. Every figure matched the earlier
+targets` at full length, run on the full build of adc9b01. The RTL has
+since changed for output timing, with no cycle moved at a functional port,
+and on this revision the target lines ran with `+quick` only (they pass), so
+the figures below are of adc9b01. Every figure there matched the earlier
 measurement to the digit. The layout-build figures come from an earlier
 `.ci/run` (da6bb2e) with runs shortened to 2,000 slots after 200 of
 warm-up, and are not the targets.
@@ -228,7 +230,7 @@ Each tag also carries the rest of the RTL as it stands. No release passes
 - `make coverage` ran on 22dfe37, before the timing changes of this revision, and 17 line and branch points are open, among them counter saturation, a log clear in the cycle of an event and a packet unit that does not answer in time. Exclusions are keyed by line, so an RTL change can move one onto live code (Verification, Coverage).
 - Verilator 5.052 runs `assert final` early, and `dv/tests/cases/deferred_assert_run` fails while it does (Verification, Coverage).
 - The fabric targets and the full-size packet suite are not in CI, and the full-size packet suite was not run on this revision (Verification, Not run).
-- The cell suite on the full build ran with `+quick`, not at full length, apart from the 12 target lines (Verification, Full-build suite).
+- The cell suite on the full build ran with `+quick` on this revision, and the 12 target lines at full length only on adc9b01, before the output timing changes, so `make targets` has not measured this revision (Verification, Full-build suite).
 - The cell output-buffer bench now draws its traffic from `+seed`, and its line `pointer_seeded` (seed 12) fails and is `KNOWN`: the buffer is not frozen when the bench expects it and the counts of cells written while frozen are off by 22. The packet output-buffer bench still draws the same traffic for every seed, because seeding it changed the traffic of its `side` line (seed 8), which then failed: a cell not read back and a side hit on beat 1 of link 0 not counted. Whether the benches or the design are at fault in these two cases has not been found (Verification, Unit benches).
 - `make gate` drives random inputs that never raise the ingress port's `lookup_valid_o` or `cell_valid_o` or the egress port's `m_axis_tvalid_o`, so the outputs read only under those are not checked at gate level (Synthesis, Gate-level check).
 - `fault_age_marker` and `age_marker` allow up to two age periods for the loss count (Verification, Fault tests).
