@@ -773,7 +773,40 @@ source we have not traced) and the hold store. The flow's hierarchical build,
 in which the parents' own logic would be laid out around the hardened
 submodules, needs a block configuration per parent and is not set up.
 
-SUBMODULE_RESULTS
+We laid out the smallest submodules one at a time with ``scripts/pnr``, each
+from a copy of this revision's RTL. Every one that ran through meets the
+release rule.
+
+.. csv-table:: Submodules laid out, ``scripts/pnr BUILD SUBMODULE``
+   :header: "submodule", "cells", "area", "setup WC / BC", "hold WC / BC", "DRC, antenna", "minutes", "peak GB"
+
+   "``rsf_output_buffer_order``", "1,180", 181, "+1,211.7 / +1,518.5", "+14.5 / +36.4", "0, 0", 3, 1.7
+   "``rsf_output_buffer_refs``", "1,463", 215, "+1,094.6 / +1,217.6", "+17.7 / +51.5", "0, 0", 3, 1.8
+   "``rsf_output_buffer_occupancy``", "1,751", 211, "+429.8 / +905.6", "+50.0 / +58.9", "0, 0", 3, 1.7
+   "``rsf_secded_dec``", "2,106", 280, "+378.0 / +898.4", "+182.1 / +138.5", "0, 0", 3, 1.4
+   "``rsf_crc32``", "2,258", 352, "+758.1 / +1,059.8", "+273.6 / +181.0", "0, 0", 4, 1.5
+   "``rsf_output_buffer_free_list_rows``", "2,650", 398, "+1,205.1 / +1,508.3", "+20.5 / +47.8", "0, 0", 5, 2.2
+   "``rsf_output_buffer_read_plan_block`` (the read plan)", "3,872", 466, "+973.2 / +1,164.5", "+6.6 / +37.1", "0, 0", 6, 2.5
+   "``rsf_output_buffer_inject``", "1,470", 84, "+1,069.2 / +1,204.0", "+54.0 / +52.4", "0, 0", 2, 1.7
+
+The injection block failed its first run in pin placement (1,381 pins for
+1,364 places on the die of a 10% core) and met on a 5% core.
+
+``scripts/gate_check units`` passed six of these netlists and failed two.
+``rsf_output_buffer_order`` leaves ``lost_o``, ``lost_count_o``,
+``reordered_o`` and ``resync_o`` unknown in 98 of 1,604 checks, and
+``rsf_output_buffer_refs`` leaves ``last_o`` unknown in 104 of 401. We have
+not yet checked whether these outputs carry storage without reset that the
+output buffer reads only under a qualifier (as ``dv/gate/x_outputs`` lists
+for other units) or whether they are real misses of the reset.
+
+Every other submodule of the table above and the own logic of every parent
+is not laid out: in the input buffer all of it (293,258 cells), in the
+transfer stage all but the 16 decoders and 7 CRC blocks (134,330 cells
+left), in the output buffer all but the order checks, reference counts,
+occupancy, free lists, read plan and injection block (about 526,500 cells
+left), the whole packet output
+buffer's own logic and descriptor blocks, and the hold store.
 
 Layout-size synthesis
 ~~~~~~~~~~~~~~~~~~~~~

@@ -187,12 +187,13 @@ setup or hold slack at either corner at 2.2 ns.
 "Earlier RTL" rows met the rule before the output timing changes of this
 revision and were not laid out again. The descriptor block and the hold store
 have not been laid out, and the buffers and the transfer stage go by their
-submodules, of which four pieces (the input buffer's bank logic, the output
+submodules. Eight small submodules of the output buffer and transfer stage
+meet the rule, and two of them fail `make gate` (below). Four pieces (the input buffer's bank logic, the output
 buffer's write rows, the packet output buffer's own logic and the hold
 store) do not fit one run (Synthesis, Layout results and Layout by
 submodule).
 
-`make gate` passed on the netlists of the seven units laid out for this
+`make gate` fails on two of the laid-out submodules, the output buffer's order check and reference counts, whose outputs `lost_o`, `lost_count_o`, `reordered_o`, `resync_o` and `last_o` are sometimes unknown after reset (not yet analysed), and passes on the other six. It passed on the netlists of the seven units laid out for this
 revision (control network, input and output arbiters, packet register area,
 segmenter, reassembly, and the fault manager on its earlier RTL; 76,802
 checks). The earlier run over twelve units (82,817 checks) and `make
