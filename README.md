@@ -220,8 +220,8 @@ Each tag also carries the rest of the RTL as it stands. No release passes
 - The unit budgets compose only as far as the unit runs see. The logic of the wrappers and the core between units (register decode, error ORs, the mask and next-mask gates, the port hold gate, the link match of the error injection) is timed by no unit run, the input arbiter and the control network keep 97.8 and 47.5 ps of the arbitration round's split before placement (Synthesis, Unit boundaries).
 - The input buffer has -1.5 ps of hold before placement on a bank macro data pin, which is the fakeram's flat 50 ps hold time against an ideal clock, and no unit with macros has been laid out to show the repair (Synthesis, Worst paths).
 - The packet output buffer's `read_ready_o` (1,287.2 ps, and 1,397.1 ps from the reassembly unit's `read_valid_o` through the same cycle) and `release_ready_o` (1,237.3 ps) arrive later than the 440 ps the reassembly units assume, so the packet build's unit budgets do not compose at that boundary (Synthesis, Unit boundaries).
-- LAYOUT_ITEM
-- SUBMODULE_ITEM
+- The multicast table misses the layout rule after two attempts (its detailed router ran out of 14 GB on a core large enough for its spaced macros, +1.6 ps of setup after global routing), and the fault manager, ingress port and multicast table were laid out on RTL that has since changed, so no release passes `make pnr` (Synthesis, Layout results).
+- The descriptor block and the hold store are not laid out, and of the buffers and transfer stage only eight small submodules are. The input buffer's bank logic (48,421 cells), the output buffer's write rows (88,652), the packet output buffer's own logic (96,551) and the hold store (87,895) do not fit one run without a change of the RTL, the input buffer's queues and three transmit FIFOs need wrappers, and the flow's hierarchical build is not set up. Two laid-out submodules fail `make gate` (Synthesis, Layout by submodule).
 - The whole layout top ran out of 12 GB in synthesis (Synthesis, Not run).
 - The netlist top test takes netlists only of units that meet the release rule, and the packet top is not run on netlists (Synthesis, Netlist top test).
 - Output buffer: ownership of every row and copy is proved by induction on the composition of its hand-off contracts, but the capacity sum is bounded at 12 cycles and the queue and placement contracts are bounded (Verification, Output buffer by hand-off contracts).
