@@ -364,20 +364,8 @@ module rsf_fabric_core
 
     // An IM being restarted sees nothing in service, so it requests nothing and discards what it
     // holds. The other units keep the mask as it is.
-    always_comb begin
-      im_mask = mask;
-      if (!im_active[im]) begin
-        im_mask.cm = '0;
-        im_mask.direct = '0;
-        im_mask.om = '0;
-      end
-      im_mask_next = mask_next;
-      if (!im_active_next[im]) begin
-        im_mask_next.cm = '0;
-        im_mask_next.direct = '0;
-        im_mask_next.om = '0;
-      end
-    end
+    assign im_mask = im_active[im] ? mask : '0;
+    assign im_mask_next = im_active_next[im] ? mask_next : '0;
 
     // An IM out of service takes no new cell. The cell source is held once it is between cells
     // and no beat is left waiting at the port, so the port never sees tvalid fall without a
