@@ -41,6 +41,17 @@ ifneq ($(filter $(DESIGN_NAME),$(RSF_WRAPPERS)),)
   export VERILOG_FILES += $(RSF_HOME)/syn/$(DESIGN_NAME).sv
 endif
 
+# Instances that differ only in a number (queue, port) share one wrapper, syn/BASE_n.sv, and
+# are named BASE_NUMBER (rsf_input_buffer_queue_3). The wrapper's module takes the design name
+# and the number from the defines RSF_DESIGN_NAME and RSF_INDEX.
+RSF_NUMBERED_WRAPPERS = rsf_input_buffer_queue rsf_output_buffer_tx
+RSF_INDEX              = $(lastword $(subst _, ,$(DESIGN_NAME)))
+RSF_NUMBERED_BASE      = $(filter $(RSF_NUMBERED_WRAPPERS),$(DESIGN_NAME:%_$(RSF_INDEX)=%))
+ifneq ($(RSF_NUMBERED_BASE),)
+  export VERILOG_FILES   += $(RSF_HOME)/syn/$(RSF_NUMBERED_BASE)_n.sv
+  export VERILOG_DEFINES += -DRSF_DESIGN_NAME=$(DESIGN_NAME) -DRSF_INDEX=$(RSF_INDEX)
+endif
+
 # LAYOUT TOP
 ifeq ($(DESIGN_NAME),rsf_fabric_layout)
   override RSF_FILE_LIST := rtl/rsf_fabric_layout.f
