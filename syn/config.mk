@@ -36,19 +36,19 @@ endif
 # A submodule whose parent sets a parameter away from its default is run through a wrapper in
 # syn/ that sets it the same way, so it elaborates alone exactly as inside its parent.
 RSF_WRAPPERS = rsf_transfer_buffer_direct rsf_transfer_buffer_cm rsf_output_buffer_free_list_rows \
-               rsf_output_buffer_read_plan_block rsf_output_buffer_desc_plan_block
-ifneq ($(filter $(DESIGN_NAME),$(RSF_WRAPPERS)),)
+               rsf_output_buffer_read_plan_block rsf_output_buffer_desc_plan_block \
+               rsf_input_buffer_queue_n rsf_output_buffer_tx_n
+ifneq ($(filter $(DESIGN_NAME),$(filter-out %_n,$(RSF_WRAPPERS))),)
   export VERILOG_FILES += $(RSF_HOME)/syn/$(DESIGN_NAME).sv
 endif
 
-# Instances that differ only in a number (queue, port) share one wrapper, syn/BASE_n.sv, and
-# are named BASE_NUMBER (rsf_input_buffer_queue_3). The wrapper's module takes the design name
-# and the number from the defines RSF_DESIGN_NAME and RSF_INDEX.
-RSF_NUMBERED_WRAPPERS = rsf_input_buffer_queue rsf_output_buffer_tx
-RSF_INDEX              = $(lastword $(subst _, ,$(DESIGN_NAME)))
-RSF_NUMBERED_BASE      = $(filter $(RSF_NUMBERED_WRAPPERS),$(DESIGN_NAME:%_$(RSF_INDEX)=%))
-ifneq ($(RSF_NUMBERED_BASE),)
-  export VERILOG_FILES   += $(RSF_HOME)/syn/$(RSF_NUMBERED_BASE)_n.sv
+# A wrapper BASE_n stands for instances that differ only in a number (queue, port), and each is
+# laid out as BASE_NUMBER (rsf_input_buffer_queue_3). The module takes its name and number from
+# the defines RSF_DESIGN_NAME and RSF_INDEX.
+RSF_INDEX    = $(lastword $(subst _, ,$(DESIGN_NAME)))
+RSF_NUMBERED = $(filter-out $(DESIGN_NAME),$(filter $(DESIGN_NAME:%_$(RSF_INDEX)=%_n),$(RSF_WRAPPERS)))
+ifneq ($(RSF_NUMBERED),)
+  export VERILOG_FILES   += $(RSF_HOME)/syn/$(RSF_NUMBERED).sv
   export VERILOG_DEFINES += -DRSF_DESIGN_NAME=$(DESIGN_NAME) -DRSF_INDEX=$(RSF_INDEX)
 endif
 
