@@ -20,8 +20,8 @@ plan: mode prove
 plan: depth 4
 place: mode bmc
 place: depth 20
-sum_check: mode bmc
-sum_check: depth 12
+sum_check: mode prove
+sum_check: depth 4
 owner_check: mode prove
 owner_check: depth 3
 

@@ -166,6 +166,13 @@ module rsf_output_buffer_plan_contract
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       reads_pending_i == (started_q ? next_pending_q : '0));
 
+  // At most one read per port in the plan and one in the active window, two of each in the
+  // packet build. The composed sum needs this bound, or its induction step can start from a
+  // count that wraps.
+  a_gives_pending_bound :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      32'(reads_pending_i) <= (PACKET ? 4 : 2) * N);
+
   if (!PACKET) begin : g_cell_gives
     a_gives_parity_error :
     assert property (@(posedge clk_i) disable iff (!rst_ni)

@@ -91,6 +91,24 @@ module rsf_output_buffer_plan_contract_fv
       u_dut.u_plan_contract.started_q || plan_busy == '0 && active_busy == '0
       && u_dut.request_q == '0);
 
+  logic [G-1:0][SLOTS-1:0] window_busy;
+  int unsigned window_reads;
+
+  always_comb begin
+    window_reads = 0;
+    for (int g = 0; g < G; g++) window_reads += $countones(window_busy[g]);
+  end
+
+  // Every pending read sits in a window, one per port and window at most.
+  a_pending_in_windows :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) 32'(reads_pending) == window_reads);
+
+  a_plan_reads :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $countones(plan_busy) <= PORTS);
+
+  a_active_reads :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $countones(active_busy) <= PORTS);
+
   for (genvar g = 0; g < G; g++) begin : g_group
     logic [SLOTS-1:0] busy;
     logic [SLOTS-1:0][ADDR_W-1:0] addr;
@@ -106,6 +124,8 @@ module rsf_output_buffer_plan_contract_fv
         port[SLOT_CYCLES+k] = plan_read[g][k].port;
       end
     end
+
+    assign window_busy[g] = busy;
 
     for (genvar k = 0; k < SLOTS; k++) begin : g_slot
       a_window_pending :
