@@ -12,8 +12,8 @@ sum_packet composed placement_cut packet sum_check
 [options]
 free: mode prove
 free: depth 4
-queue: mode bmc
-queue: depth 6
+queue: mode prove
+queue: depth 2
 refs: mode prove
 refs: depth 6
 plan: mode prove
@@ -27,7 +27,7 @@ owner_check: depth 3
 
 [engines]
 free: smtbmc yices
-queue: smtbmc yices
+queue: smtbmc bitwuzla
 refs: smtbmc yices
 plan: smtbmc bitwuzla
 placement_cut: smtbmc bitwuzla

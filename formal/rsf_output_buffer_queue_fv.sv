@@ -62,8 +62,8 @@ module rsf_output_buffer_queue_fv
     localparam int unsigned SLOT_W = $clog2(PAGE_CELLS);
 
     // ---------------------------------------------------------------- ENTRY OF EACH OWNED COPY
-    // Every live entry holds an owned address at the place where that address was appended, so
-    // no two live entries hold the same address.
+    // Every live entry holds an owned address at the place where that address was appended, and
+    // every owned address is still there, so no two live entries hold the same address.
     logic [CELLS-1:0] owned;
     logic [CELLS-1:0][PAGE_ID_W-1:0] page_q;
     logic [CELLS-1:0][SLOT_W-1:0] slot_q;
@@ -93,6 +93,13 @@ module rsf_output_buffer_queue_fv
         assert property (@(posedge clk_i) disable iff (!rst_ni)
             !live[x][s] || owned[addr] && 32'(page_q[addr]) == x && 32'(slot_q[addr]) == s);
       end
+    end
+
+    for (genvar c = 0; c < CELLS; c++) begin : g_copy
+      a_owned_live :
+      assert property (@(posedge clk_i) disable iff (!rst_ni)
+          !owned[c] || 32'(page_q[c]) < PAGES && live[page_q[c]][slot_q[c]]
+          && 32'(entry[page_q[c]][slot_q[c]][ADDR_W-1:0]) == c);
     end
 
     a_page_owners :
