@@ -18,8 +18,8 @@ refs: mode prove
 refs: depth 6
 plan: mode prove
 plan: depth 4
-place: mode bmc
-place: depth 20
+place: mode prove
+place: depth 8
 sum_check: mode prove
 sum_check: depth 4
 owner_check: mode prove

@@ -142,6 +142,29 @@ module rsf_output_buffer_fv
   // reassembly requests from the descriptor contract and runs no cover.
   if (CONTRACT) begin : g_contract
     assign buffer_tainted = 1'b0;
+
+    // ---------------------------------------------------------------- TAGS OF GOOD CELLS
+    // A good verdict and its tag travel apart, the tag in its beat-0 row and then in the tag
+    // register, so the tag rule is restated on both for the induction step.
+    for (genvar l = 0; l < LINKS; l++) begin : g_link_tag
+      rsf_tag_t window_tag;
+      rsf_tag_t tag;
+
+      assign window_tag = u_dut.u_input.g_link[l].window_tag;
+      assign tag = u_dut.u_input.g_link[l].tag_q;
+
+      a_drawn_tag :
+      assert property (@(posedge clk_i) disable iff (!rst_ni)
+          !u_dut.u_input.g_link[l].u_link.drawn_q[2] || window_tag.dest_ports[PORTS-1:0] != '0);
+
+      a_verdict_tag :
+      assert property (@(posedge clk_i) disable iff (!rst_ni)
+          !u_dut.u_input.g_link[l].u_link.verdict_q[2] || tag.dest_ports[PORTS-1:0] != '0);
+
+      a_tag_copies :
+      assert property (@(posedge clk_i) disable iff (!rst_ni)
+          32'(u_dut.u_input.g_link[l].copies_q) == $countones(tag.dest_ports[PORTS-1:0]));
+    end
   end else begin : g_checker
     assign buffer_tainted = u_dut.u_output_buffer_sva.tainted_q;
 
