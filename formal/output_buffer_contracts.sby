@@ -12,22 +12,22 @@ sum_packet composed placement_cut packet sum_check
 [options]
 free: mode prove
 free: depth 4
-queue: mode bmc
-queue: depth 6
+queue: mode prove
+queue: depth 2
 refs: mode prove
 refs: depth 6
 plan: mode prove
 plan: depth 4
-place: mode bmc
-place: depth 20
-sum_check: mode bmc
-sum_check: depth 12
+place: mode prove
+place: depth 8
+sum_check: mode prove
+sum_check: depth 4
 owner_check: mode prove
 owner_check: depth 3
 
 [engines]
 free: smtbmc yices
-queue: smtbmc yices
+queue: smtbmc bitwuzla
 refs: smtbmc yices
 plan: smtbmc bitwuzla
 placement_cut: smtbmc bitwuzla
