@@ -3067,6 +3067,282 @@
     fx_end(expected);
   endtask
 
+  // ---------------------------------------------------------------- LOG CLEAR AGAINST AN EVENT
+  longint irq_rise_cycle = -1;
+  logic irq_before = 1'b0;
+
+  always @(posedge clk) begin
+    if (!irq_before && irq) irq_rise_cycle = cycle;
+    irq_before = irq;
+  end
+
+  // A write whose setup phase is cycle start, or the next cycle once that has passed. Returns
+  // the cycle of its pready.
+  task automatic fx_write_at(logic [23:0] addr, logic [31:0] data, longint start, output longint done);
+    int waited = 0;
+    @(negedge clk);
+    while (cycle < start) @(negedge clk);
+    psel = 1'b1;
+    penable = 1'b0;
+    pwrite = 1'b1;
+    paddr = addr;
+    pwdata = data;
+    @(negedge clk);
+    penable = 1'b1;
+    #0.9;
+    while (!pready && waited < 16) begin
+      @(negedge clk);
+      #0.9;
+      waited++;
+    end
+    done = cycle;
+    if (!pready || pslverr) monitor_error($sformatf("APB write to %06x failed", addr));
+    @(negedge clk);
+    psel = 1'b0;
+    penable = 1'b0;
+    pwrite = 1'b0;
+  endtask
+
+  // One hit in phase 3 on the direct link from IM im to OM om, set up but for INJ_COUNT
+  task automatic fx_arm_hit(int im, int om);
+    int data;
+    tb_inject_fields(0, 3, BIT_DATA_LOW, 1);
+    for (int step = 0; step < 2; step++)
+      fx_wr(24'(tb_inject_addr(int'(INJ_DIRECT), im, om, 1, step, data)), 32'(data));
+  endtask
+
+  // INJ_COUNT written with its setup phase in phase 3, returning the cycle of that phase. The
+  // injector then takes it just after a slot boundary, which leaves the most room before the hit.
+  task automatic fx_fire_hit(int im, int om, output longint start);
+    int data;
+    longint done;
+    @(negedge clk);
+    while (dut_phase(cycle) != 2) @(negedge clk);
+    start = cycle + 1;
+    irq_rise_cycle = -1;
+    fx_write_at(24'(tb_inject_addr(int'(INJ_DIRECT), im, om, 1, 2, data)), 32'(data), start, done);
+    inject_slots_expected++;
+  endtask
+
+  task automatic fx_wait_irq(test_result result, string what, output longint rise);
+    for (int t = 0; t < 64 && irq_rise_cycle < 0; t++) @(posedge clk);
+    rise = irq_rise_cycle;
+    result.check(rise > 0, $sformatf("%s raised no interrupt", what));
+  endtask
+
+  // Log entry of a link event on OM om from the direct link of IM im
+  function automatic logic [31:0] link_entry(int im, int om, longint rise);
+    return {16'(dut_slot(rise - 3)), 1'b1, 2'b00, 2'(UNIT_OM), 3'(om), 4'(im), 4'(EVENT_LINK)};
+  endfunction
+
+  // An error event and a clear of the log, or of FIRST_ERROR, from two cycles before it to
+  // two cycles after. The event shows in IRQ_STATUS three cycles after the OM raises it, the
+  // fault manager logs it in the cycle after that, and it takes a write two cycles before
+  // pready_o. A clear whose pready_o comes in the cycle irq_o rises is therefore taken in the
+  // cycle the event is logged.
+  task automatic test_fault_log_clear(test_result result);
+    int expected[DROP_REASONS];
+    int om = 1 % K;
+    int first_im = 2 % K;
+    int second_im = 3 % K;
+    longint start;
+    longint rise;
+    longint done;
+    longint delay;
+    longint latency;
+    longint setup;
+    int same_cycle[2] = '{0, 0};
+    no_drops(expected);
+    fx_clear_wants();
+    for (int p = 0; p < P; p++) void'(tb_send_cell(p, (p * 5 + 2) % P, 0, FAULT_NONE));
+    drain();
+    fx_start_checks();
+    fx_calibrate_slot(result);
+    fx_excused[direct_rx_link(first_im, om)] = 1'b1;
+    fx_excused[direct_rx_link(second_im, om)] = 1'b1;
+    fx_wr(fr_addr(FR_ERR_THRESHOLD, 0), 0);
+    fx_wr(fr_addr(FR_INJ_DONE, 0), 0);
+    irq_enabled = 1'b1;
+    fx_wr(fr_addr(FR_IRQ_ENABLE, 0), 32'h1 << IRQ_LINK_ERROR);
+
+    // calibration
+    fx_clear_events();
+    fx_arm_hit(first_im, om);
+    fx_fire_hit(first_im, om, start);
+    fx_wait_irq(result, "calibration hit", rise);
+    delay = rise - start;
+    wait_slots(4);
+    setup = cycle + 2;
+    fx_write_at(fr_addr(FR_LOG_COUNT, 0), 0, setup, done);
+    latency = done - setup;
+    $display("irq_o rises %0d cycles after the INJ_COUNT setup phase, a fault-manager write takes %0d",
+             delay, latency);
+
+    for (int target = 0; target < 2; target++)
+      for (int offset = -2; offset <= 2; offset++) begin
+        fault_reg_e cleared = target == 0 ? FR_LOG_COUNT : FR_FIRST_ERROR;
+        logic [31:0] first_entry;
+        logic [31:0] second_entry;
+        logic [31:0] value;
+        logic [31:0] entries[8];
+        logic [31:0] causes;
+        int seen;
+        string what;
+
+        // earlier event, captured and logged
+        fx_clear_events();
+        fx_arm_hit(first_im, om);
+        fx_fire_hit(first_im, om, start);
+        fx_wait_irq(result, "first hit", rise);
+        first_entry = link_entry(first_im, om, rise);
+        wait_slots(4);
+        fx_wr(fr_addr(FR_IRQ_STATUS, 0), 32'hff);
+
+        // second event with the clear placed against it
+        fx_arm_hit(second_im, om);
+        fx_fire_hit(second_im, om, start);
+        fx_write_at(fr_addr(cleared, 0), 0, start + delay + offset - latency, done);
+        fx_wait_irq(result, "second hit", rise);
+        seen = int'(done - rise);
+        second_entry = link_entry(second_im, om, rise);
+        what = $sformatf("%s cleared at offset %0d", cleared.name(), seen);
+        result.check(seen == offset, $sformatf("%s, placed for offset %0d", what, offset));
+        if (seen == 0) same_cycle[target]++;
+        wait_slots(4);
+
+        fx_rd(fr_addr(FR_FIRST_ERROR, 0), value);
+        if (target == 0)
+          result.check(value == first_entry, $sformatf("%s: FIRST_ERROR %08x, expected the earlier event %08x",
+                                                       what, value, first_entry));
+        else if (seen <= 0)
+          result.check(value == second_entry, $sformatf("%s: FIRST_ERROR %08x, expected the event %08x", what,
+                                                        value, second_entry));
+        else
+          result.check(value == 0, $sformatf("%s: FIRST_ERROR %08x, expected 0", what, value));
+
+        fx_rd(fr_addr(FR_LOG_COUNT, 0), value);
+        for (int e = 0; e < 8; e++) fx_rd(fr_addr(FR_LOG, e), entries[e]);
+        if (target == 0) begin
+          int count = seen <= 0 ? 1 : 0;
+          result.check(value == 32'(count), $sformatf("%s: LOG_COUNT %0d, expected %0d", what, value, count));
+          for (int e = 0; e < 8; e++) begin
+            logic [31:0] entry = e == 0 && count == 1 ? second_entry : 32'h0;
+            result.check(entries[e] == entry, $sformatf("%s: LOG[%0d] %08x, expected %08x", what, e, entries[e],
+                                                        entry));
+          end
+        end else begin
+          result.check(value == 2, $sformatf("%s: LOG_COUNT %0d, expected 2", what, value));
+          result.check(entries[0] == first_entry && entries[1] == second_entry, $sformatf(
+                       "%s: LOG[0] %08x and LOG[1] %08x, expected %08x and %08x", what, entries[0], entries[1],
+                       first_entry, second_entry));
+        end
+
+        for (int k = 0; k < EVENT_KINDS; k++) begin
+          fx_rd(fr_addr(FR_EVENTS, k), value);
+          result.check(value == (k == EVENT_LINK ? 2 : 0), $sformatf("%s: EVENTS[%0d] reads %0d", what, k, value));
+        end
+
+        // CAPTURE only when FIRST_ERROR was empty at the second event
+        fx_rd(fr_addr(FR_IRQ_STATUS, 0), value);
+        causes = 32'h1 << IRQ_LINK_ERROR;
+        if (target == 1 && seen <= 0) causes |= 32'h1 << IRQ_CAPTURE;
+        result.check(value[7:0] == causes[7:0], $sformatf("%s: IRQ_STATUS %02x, expected %02x", what, value[7:0],
+                                                          causes[7:0]));
+        $display("%s: first %08x, second %08x", what, first_entry, second_entry);
+      end
+
+    for (int target = 0; target < 2; target++)
+      result.check(same_cycle[target] > 0, $sformatf("no clear of %s landed in the cycle of its event",
+                                                     target == 0 ? "LOG_COUNT" : "FIRST_ERROR"));
+    fx_clear_events();
+    fx_wr(fr_addr(FR_IRQ_ENABLE, 0), 0);
+    irq_enabled = 1'b0;
+    fx_close_gaps();
+    drain();
+    fx_end(expected);
+  endtask
+
+  // ---------------------------------------------------------------- ERROR-RATE SATURATION
+  // Hits in consecutive slots on one idle link, returning once the injector is done
+  task automatic fx_rate_hits(test_result result, int im, int om, int count);
+    logic [31:0] value;
+    inject(result, INJ_DIRECT, im, om, count);
+    for (int t = 0; t < count + 64; t += 16) begin
+      wait_slots(16);
+      fx_rd(fr_addr(FR_INJ_COUNT, 0), value);
+      if (value[15:0] == 0) break;
+    end
+    result.check(value[15:0] == 0, $sformatf("%0d of %0d hits still to make", value[15:0], count));
+    wait_slots(4);
+  endtask
+
+  task automatic fx_check_trip(test_result result, int im, int om, bit tripped, string what);
+    logic [31:0] link_bit = 32'(tb_fault_reg(int'(FR_DIRECT_BIT), im * 8 + om));
+    logic [31:0] value;
+    fx_rd(fr_addr(FR_DIRECT_TRIPPED, im), value);
+    result.check(((value & link_bit) != 0) == tripped, $sformatf("%s: DIRECT_TRIPPED %08x, link %s", what, value,
+                                                                 tripped ? "tripped" : "in service"));
+    fx_rd(fr_addr(FR_DIRECT_ACTIVE, im), value);
+    result.check(((value & link_bit) == 0) == tripped, $sformatf("%s: DIRECT_ACTIVE %08x, link %s", what, value,
+                                                                 tripped ? "tripped" : "in service"));
+  endtask
+
+  task automatic fx_restore_link(int im, int om);
+    logic [31:0] link_bit = 32'(tb_fault_reg(int'(FR_DIRECT_BIT), im * 8 + om));
+    logic [31:0] mask;
+    fx_wr(fr_addr(FR_DIRECT_TRIPPED, im), link_bit);
+    fx_rd(fr_addr(FR_DIRECT_MASK, im), mask);
+    fx_wr(fr_addr(FR_DIRECT_MASK, im), mask | link_bit);
+    direct_down[im][om] = 1'b0;
+    settings_slot = slot_now();
+    wait_slots(4);
+  endtask
+
+  // The 8-bit errored-slot counter of a link in a window that never ends (ERR_WINDOW 0). With
+  // ERR_THRESHOLD 255 the 255th errored slot trips the link. Put back in service, the link must
+  // not trip again in that window, however many slots fail, because its counter stays at 255.
+  // A write of ERR_THRESHOLD starts a new window, in which it trips at 255 again.
+  task automatic test_fault_rate_saturation(test_result result);
+    int expected[DROP_REASONS];
+    int im = 1 % K;
+    int om = 2 % K;
+    int hits = 0;
+    logic [31:0] value;
+    no_drops(expected);
+    fx_clear_wants();
+    for (int p = 0; p < P; p++) void'(tb_send_cell(p, (p * 3 + 1) % P, 0, FAULT_NONE));
+    drain();
+    fx_start_checks();
+    fx_excused[direct_rx_link(im, om)] = 1'b1;
+    fx_calibrate_slot(result);
+    fx_clear_events();
+    fx_wr(fr_addr(FR_INJ_DONE, 0), 0);
+    fx_wr(fr_addr(FR_ERR_WINDOW, 0), 0);
+    fx_wr(fr_addr(FR_ERR_THRESHOLD, 0), 255);
+    tb_inject_fields(0, 1, BIT_DATA_LOW, 1);
+
+    for (int window = 0; window < 2; window++) begin
+      if (window == 1) fx_wr(fr_addr(FR_ERR_THRESHOLD, 0), 255);
+      fx_rate_hits(result, im, om, 254);
+      fx_check_trip(result, im, om, 1'b0, $sformatf("window %0d, 254 errored slots", window));
+      fx_rate_hits(result, im, om, 1);
+      fx_check_trip(result, im, om, 1'b1, $sformatf("window %0d, 255 errored slots", window));
+      hits += 255;
+      direct_down[im][om] = 1'b1;
+      fx_restore_link(im, om);
+    end
+    fx_rate_hits(result, im, om, 300);
+    fx_check_trip(result, im, om, 1'b0, "second window, 300 errored slots after the trip");
+    hits += 300;
+
+    fx_rd(fr_addr(FR_EVENTS, EVENT_LINK), value);
+    result.check(value == 32'(hits), $sformatf("EVENTS[%0d] reads %0d, expected %0d", EVENT_LINK, value, hits));
+    fx_wr(fr_addr(FR_ERR_WINDOW, 0), 256);
+    fx_wr(fr_addr(FR_ERR_THRESHOLD, 0), 4);
+    fx_clear_events();
+    fx_end(expected);
+  endtask
+
   task automatic run_fault_tests(string name, test_result result, output bit found);
     found = 1'b1;
     case (name)
@@ -3087,6 +3363,8 @@
       "fault_messages": test_fault_messages(result);
       "fault_link_bits": test_fault_link_bits(result);
       "fault_age_marker": test_fault_age_marker(result);
+      "fault_log_clear": test_fault_log_clear(result);
+      "fault_rate_saturation": test_fault_rate_saturation(result);
       default: found = 1'b0;
     endcase
     if (fx_end_pending) begin
