@@ -916,6 +916,179 @@
     finish(result);
   endtask
 
+  // ---------------------------------------------------------------- FIRST BEAT OF A CELL
+  import "DPI-C" function int pkt_send_exact(int src, int dest, int tc, int length, int keep_beat);
+
+  // Back-to-back frames on every port that end or are dropped on the first beat of a cell:
+  // one-beat frames (short, broken tkeep, bad destination), frames dropped on their first
+  // beat, and frames broken on the first beat of their second cell, which send cell 0 and an
+  // abort cell. Good packets in between must leave whole and numbered on.
+  task automatic test_seg_first_beat(test_result result);
+    int rounds = 3;
+    longint want[DROP_REASONS];
+    longint aborts = 0;
+    set_class_map(8'b1010_1010);
+    for (int r = 0; r < DROP_REASONS; r++) want[r] = 0;
+    for (int round = 0; round < rounds; round++)
+      for (int p = 0; p < P; p++) begin
+        int dest = pkt_random(P);
+        int bad_dest = P + pkt_random(1024 - P);
+        int tc = pkt_random(8);
+        void'(pkt_send_exact(p, dest, tc, 16, 0));
+        void'(pkt_send_exact(p, dest, tc, 64, 0));
+        void'(pkt_send_exact(p, dest, tc, 16, 1));
+        void'(pkt_send_exact(p, dest, tc, 1 + pkt_random(15), 0));
+        void'(pkt_send_exact(p, bad_dest, tc, 16, 0));
+        void'(pkt_send_exact(p, dest, tc, 113, 0));
+        void'(pkt_send_exact(p, dest, tc, 65 + pkt_random(400), 1));
+        void'(pkt_send_exact(p, bad_dest, tc, 64 + pkt_random(400), 0));
+        void'(pkt_send_exact(p, dest, tc, 113 + pkt_random(16), 8));
+        void'(pkt_send_exact(p, dest, tc, 129 + pkt_random(600), 8));
+        void'(pkt_send_exact(p, dest, tc, 64 + pkt_random(MAX_BYTES - 63), 0));
+        want[DROP_SHORT] += 2;
+        want[DROP_HEADER] += 2;
+        want[DROP_FRAMING] += 4;
+        aborts += 2;
+      end
+    drain();
+
+    for (int r = 0; r < DROP_REASONS; r++)
+      result.check(pkt_drops_expected(r) == want[r], $sformatf("model drops %s: %0d, sent %0d", drop_e'(r),
+                                                              pkt_drops_expected(r), want[r]));
+    begin
+      longint model_aborts = 0;
+      for (int p = 0; p < P; p++) model_aborts += pkt_port_count(p, SEG_ABORT_CELLS);
+      result.check(model_aborts == aborts, $sformatf("model abort cells %0d, sent %0d", model_aborts, aborts));
+    end
+    result.check(pkt_count(COUNT_ACCEPTED) == longint'(3 * rounds * P), $sformatf(
+                 "%0d packets accepted, expected %0d", pkt_count(COUNT_ACCEPTED), 3 * rounds * P));
+    finish(result);
+  endtask
+
+  // ---------------------------------------------------------------- DESCRIPTOR HEAD PARITY
+  import "DPI-C" function int pkt_fault_reg(int which, int index);
+
+  // Shared with rsf_pkt_regs.c
+  typedef enum int {
+    FR_OM_POINTER,
+    FR_OB_PARITY_ERRORS,
+    FR_OB_XOFF,
+    FR_FIRST_ERROR,
+    FR_LOG_COUNT,
+    FR_LOG,
+    FR_EVENTS,
+    FR_IRQ_STATUS,
+    FR_RESTART_OM,
+    FR_OM_ACTIVE
+  } fault_reg_e;
+
+  localparam int OB_FROZEN_BIT = 8;
+  localparam int EVENT_FATAL = 3;
+  localparam int EVENT_KINDS = 5;
+  localparam int UNIT_OM = 1;
+  localparam logic [7:0] IRQ_FATAL_CAPTURE = 8'h06;
+
+  task automatic fault_read(fault_reg_e which, int index, output logic [31:0] value);
+    apb_read(24'(pkt_fault_reg(int'(which), index)), value);
+  endtask
+
+  // A pointer parity flip on the queue entry of the first cell an OM writes. The descriptor
+  // step finds it when it dequeues that head: the buffer freezes, counts one parity error and
+  // raises a fatal event, and the cell is lost without a count of its own. An OM restart
+  // brings the OM back.
+  task automatic test_desc_head_parity(test_result result);
+    int om = 1 % K;
+    int source = ((om + 1) % K) * N;
+    int dest = om * N + N - 1;
+    logic [31:0] value;
+    logic [31:0] first;
+    bit seen;
+    set_class_map(8'b1010_1010);
+
+    apb_write(24'(pkt_reg(PKT_REG_INJ_TARGET, 0)), 32'(pkt_fault_reg(FR_OM_POINTER, om)));
+    apb_write(24'(pkt_reg(PKT_REG_INJ_INTERVAL, 0)), 32'd1);
+    apb_write(24'(pkt_reg(PKT_REG_INJ_COUNT, 0)), 32'd1);
+    repeat (12) @(posedge clk);
+    void'(pkt_send(source, dest, 0, 64, FAULT_NONE));
+    repeat (2000) @(posedge clk);
+
+    // freeze, parity count and fatal event
+    apb_read(24'(pkt_reg(PKT_REG_INJ_DONE, 0)), value);
+    result.check(value == 1, $sformatf("INJ_DONE reads %0d, expected 1", value));
+    for (int j = 0; j < K; j++) begin
+      fault_read(FR_OB_PARITY_ERRORS, j, value);
+      result.check(value == (j == om ? 1 : 0), $sformatf("OM %0d PARITY_ERRORS reads %0d", j, value));
+      fault_read(FR_OB_XOFF, j, value);
+      result.check(value[OB_FROZEN_BIT] == (j == om), $sformatf("OM %0d XOFF reads %03x", j, value));
+    end
+    fault_read(FR_FIRST_ERROR, 0, first);
+    result.check(first[15] && int'(first[3:0]) == EVENT_FATAL && int'(first[12:11]) == UNIT_OM &&
+                 int'(first[10:8]) == om, $sformatf("FIRST_ERROR %08x, expected a fatal event of OM %0d",
+                                                    first, om));
+    fault_read(FR_LOG_COUNT, 0, value);
+    result.check(value == 1, $sformatf("LOG_COUNT reads %0d, expected 1", value));
+    fault_read(FR_LOG, 0, value);
+    result.check(value == first, $sformatf("LOG[0] %08x, FIRST_ERROR %08x", value, first));
+    for (int k = 0; k < EVENT_KINDS; k++) begin
+      fault_read(FR_EVENTS, k, value);
+      result.check(value == (k == EVENT_FATAL ? 1 : 0), $sformatf("EVENTS[%0d] reads %0d", k, value));
+    end
+    fault_read(FR_IRQ_STATUS, 0, value);
+    result.check(value[7:0] == IRQ_FATAL_CAPTURE, $sformatf("IRQ_STATUS %02x, expected %02x", value[7:0],
+                                                            IRQ_FATAL_CAPTURE));
+
+    // the cell never reaches reassembly
+    result.check(pkt_port_out(dest) == 0, $sformatf("port %0d sent %0d packets", dest, pkt_port_out(dest)));
+    for (int c = RA_PACKETS; c <= RA_STALLS; c++) begin
+      longint count;
+      read_reassembly(dest, ra_counter_e'(c), count);
+      result.check(count == 0, $sformatf("port %0d reassembly %s reads %0d", dest, ra_counter_e'(c), count));
+    end
+
+    // the other OMs go on
+    for (int p = 0; p < P; p++) begin
+      int other = (om + 1 + pkt_random(K - 1)) % K;
+      void'(pkt_send(p, other * N + pkt_random(N), pkt_random(8), 64 + pkt_random(MAX_BYTES - 63), FAULT_NONE));
+    end
+    drain(1000);
+    result.check(pkt_count(COUNT_COPIES_DELIVERED) == longint'(P), $sformatf(
+                 "%0d packets delivered around the frozen OM, expected %0d", pkt_count(COUNT_COPIES_DELIVERED), P));
+
+    // restart
+    apb_write(24'(pkt_fault_reg(FR_RESTART_OM, 0)), 32'(1) << om);
+    for (int t = 0; t < 64; t++) begin
+      fault_read(FR_RESTART_OM, 0, value);
+      if (value[om] == 1'b0) break;
+      repeat (16) @(posedge clk);
+    end
+    result.check(value[om] == 1'b0, $sformatf("restart of OM %0d still running", om));
+    repeat (40) @(posedge clk);
+    fault_read(FR_OM_ACTIVE, 0, value);
+    result.check(value[om] == 1'b1, $sformatf("OM %0d not back in service, OM_ACTIVE %02x", om, value));
+    fault_read(FR_OB_XOFF, om, value);
+    result.check(value[OB_FROZEN_BIT] == 1'b0, $sformatf("OM %0d XOFF reads %03x after its restart", om, value));
+    for (int p = 0; p < P; p++)
+      void'(pkt_send(p, om * N + pkt_random(N), pkt_random(8), 64 + pkt_random(MAX_BYTES - 63), FAULT_NONE));
+    drain(1000);
+    result.check(pkt_count(COUNT_COPIES_DELIVERED) == longint'(2 * P), $sformatf(
+                 "%0d packets delivered after the restart, expected %0d", pkt_count(COUNT_COPIES_DELIVERED), 2 * P));
+
+    void'(pkt_close_flows());
+    result.check(pkt_count(COUNT_COPIES_LOST) == 1 && pkt_port_lost(dest) == 1, $sformatf(
+                 "%0d copies lost, %0d at port %0d, expected the one cell with the bad pointer",
+                 pkt_count(COUNT_COPIES_LOST), pkt_port_lost(dest), dest));
+    for (int p = 0; p < P; p++)
+      for (int c = 0; c < SEG_COUNTERS; c++) begin
+        apb_read(24'(pkt_segmenter_counter(p, c)), value);
+        result.check(longint'(value) == pkt_port_count(p, c), $sformatf(
+                     "port %0d segmenter %s reads %0d, model %0d", p, seg_counter_e'(c), value, pkt_port_count(p, c)));
+      end
+    result.check(pkt_errors() == 0, $sformatf("%0d scoreboard errors", pkt_errors()));
+    result.check(monitor_errors == 0, $sformatf("%0d monitor errors", monitor_errors));
+    if (result.failures == 0) $display("TEST PASSED %s", result.name);
+    else $display("TEST FAILED: %s, %0d checks failed", result.name, result.failures);
+  endtask
+
   // ---------------------------------------------------------------- TEST LIST
   task automatic run_test(string name, test_result result);
     case (name)
@@ -943,6 +1116,8 @@
       "im_restart": test_im_restart(result);
       "timeout_late": test_timeout_late(result);
       "reg_area_errors": test_reg_area_errors(result);
+      "seg_first_beat": test_seg_first_beat(result);
+      "desc_head_parity": test_desc_head_parity(result);
       default: $display("TEST FAILED: unknown test %s", name);
     endcase
   endtask

@@ -277,6 +277,21 @@ int pkt_send(int src, int dest, int tc, int length, int fault) {
   return queue_packet(src, dest, tc, 0, length, fault);
 }
 
+/* A packet of exactly length bytes, with tkeep broken on beat keep_beat (from 1) or on none */
+int pkt_send_exact(int src, int dest, int tc, int length, int keep_beat) {
+  int beats = (length + BEAT_BYTES - 1) / BEAT_BYTES;
+  int fault = keep_beat > 0 ? PKT_FAULT_KEEP : length < MIN_BYTES ? PKT_FAULT_SHORT : PKT_FAULT_NONE;
+  int id;
+  if (length < 1 || keep_beat < 0 || keep_beat > beats) {
+    pkt_error("exact packet outside its limits", length, keep_beat, beats);
+    return NO_ID;
+  }
+  id = queue_packet(src, dest, tc, 0, length, PKT_FAULT_NONE);
+  frame(id)->fault = fault;
+  frame(id)->keep_beat = keep_beat;
+  return id;
+}
+
 int pkt_send_mcast(int src, int group, int tc, int length) {
   return queue_packet(src, group & (GROUPS - 1), tc, 1, packet_length(PKT_FAULT_NONE, length), PKT_FAULT_NONE);
 }

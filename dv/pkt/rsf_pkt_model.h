@@ -74,6 +74,7 @@ int pkt_random(int n);
 
 void pkt_generate(long long cycle);
 int pkt_send(int src, int dest, int tc, int length, int fault);
+int pkt_send_exact(int src, int dest, int tc, int length, int keep_beat);
 int pkt_send_mcast(int src, int group, int tc, int length);
 
 /* Line card side: beats of the frames queued at a source port */
@@ -141,6 +142,7 @@ void pkt_regs_config(int ports);
 int pkt_reg(int which, int index);
 int pkt_segmenter_counter(int port, int which);
 int pkt_reassembly_counter(int port, int which);
+int pkt_fault_reg(int which, int index);
 
 /* zlib crc32 over bytes given low byte first, and the fixed check value */
 int pkt_crc32(const svBitVecVal *bytes, int count);

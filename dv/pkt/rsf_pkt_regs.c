@@ -100,3 +100,35 @@ int pkt_reg(int which, int index) {
 int pkt_segmenter_counter(int port, int which) { return packet_unit(port, PKT_UNIT_SEGMENTER, 4u * (unsigned)which); }
 
 int pkt_reassembly_counter(int port, int which) { return packet_unit(port, PKT_UNIT_REASSEMBLY, 4u * (unsigned)which); }
+
+/* Fault-manager and output-buffer registers of the parity test, shared with fault_reg_e of
+ * the packet tests */
+enum {
+  PKT_FR_OM_POINTER,        /* value of INJ_TARGET for a pointer parity flip in OM index */
+  PKT_FR_OB_PARITY_ERRORS,  /* index: OM */
+  PKT_FR_OB_XOFF,           /* index: OM */
+  PKT_FR_FIRST_ERROR,
+  PKT_FR_LOG_COUNT,
+  PKT_FR_LOG,               /* index: entry */
+  PKT_FR_EVENTS,            /* index: kind */
+  PKT_FR_IRQ_STATUS,
+  PKT_FR_RESTART_OM,
+  PKT_FR_OM_ACTIVE
+};
+
+int pkt_fault_reg(int which, int index) {
+  unsigned i = (unsigned)index;
+  switch (which) {
+    case PKT_FR_OM_POINTER: return (int)RSF_INJ_TARGET_VALUE(RSF_INJ_KIND_OM_RAM, i, RSF_INJ_RAM_POINTER, 0u, 0u, 0u);
+    case PKT_FR_OB_PARITY_ERRORS: return (int)RSF_ADDR_OM(i, RSF_OM_UNIT_OB, RSF_OB_PARITY_ERRORS);
+    case PKT_FR_OB_XOFF: return (int)RSF_ADDR_OM(i, RSF_OM_UNIT_OB, RSF_OB_XOFF);
+    case PKT_FR_FIRST_ERROR: return (int)RSF_ADDR_FM(RSF_FM_FIRST_ERROR);
+    case PKT_FR_LOG_COUNT: return (int)RSF_ADDR_FM(RSF_FM_LOG_COUNT);
+    case PKT_FR_LOG: return (int)RSF_ADDR_FM(RSF_FM_LOG(i));
+    case PKT_FR_EVENTS: return (int)RSF_ADDR_FM(RSF_FM_EVENTS(i));
+    case PKT_FR_IRQ_STATUS: return (int)RSF_ADDR_GLOBAL(RSF_IRQ_STATUS);
+    case PKT_FR_RESTART_OM: return (int)RSF_ADDR_FM(RSF_FM_RESTART_OM);
+    case PKT_FR_OM_ACTIVE: return (int)RSF_ADDR_FM(RSF_FM_OM_ACTIVE);
+    default: return -1;
+  }
+}
