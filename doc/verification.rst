@@ -1559,8 +1559,8 @@ Buffer conservation of the whole buffer is not proved by k-induction in
 either buffer. With the whole invariant of the table the induction step stays
 undecided in bitwuzla, yices and boolector, and no solver has returned a
 counterexample. The output buffer is therefore also proved by hand-off
-contracts (below), which closes its ownership by induction but leaves the
-capacity sum bounded. The input buffer is split the same way
+contracts (below), which closes its ownership and capacity sum by
+induction. The input buffer is split the same way
 (see Input buffer by hand-off contracts). Four ports per module have
 not been tried.
 
@@ -1665,26 +1665,41 @@ the capacity).
      - the read-plan contract on the read plan and descriptor blocks
      - k-induction, depth 4
    * - ``queue``
-     - the queue contract on one port queue with its page free list
-     - bounded, depth 6 (induction undecided after 7 minutes)
+     - the queue contract on one port queue with its page free list, with
+       the invariant that every owned address sits in the entry it was
+       appended to
+     - k-induction, depth 2
    * - ``place``
-     - the write-placement contract on the buffer with the other blocks cut
-     - bounded, depth 20 (induction not tried)
+     - the write-placement contract on the buffer with the other blocks cut,
+       with the tag rule of a good verdict restated on the drawn row and the
+       tag register
+     - k-induction, depth 8
    * - ``owners``, ``owners_packet``
      - ``a_one_owner``, ``a_extra_copies`` and every take, on the
        composition, in the cell and packet builds
      - k-induction, depth 3
    * - ``sum``, ``sum_packet``
-     - ``a_conservation`` on the composition
-     - bounded, depth 12 (its induction step starts from a state where the
-       pending-read count wraps, so the gives need count bounds)
+     - ``a_conservation`` on the composition, with the read plan's bound on
+       pending reads (2n in the cell build, 4n in the packet build) among its
+       gives
+     - k-induction, depth 4
 
-Ownership of every row and copy is therefore proved by induction in both
-builds, on the condition that each block keeps its contract, and the
-contracts of the free list, reference counts and read plan are proved on
-their blocks. The queue and placement contracts are bounded, and the
-descriptor block has no proof of its own, so the ownership proof rests on
-those three as assumptions. The capacity sum is bounded at 12 cycles. The
+Ownership of every row and copy and the capacity sum are therefore proved by
+induction in both builds, on the condition that each block keeps its
+contract. The contracts of the free list, reference counts, read plan, port
+queue and write placement are proved on their blocks (placement in the cell
+build only). The descriptor block has no proof of its own, and the packet
+build's bound of 4n pending reads is proved on no block, so the packet
+proofs rest on those as assumptions, checked in the packet testbenches. The
+earlier sum task stopped at a bounded depth of 12 because its induction step
+started from a state in which the pending-read count wrapped. The read plan
+now gives the bound that the buffer already asserts (``a_pending_bound``),
+proved on the plan block with invariants on its windows, and the sum closes
+at depth 4. We checked that the proofs can fail: with the bound at 2n - 1
+the plan task fails, and without the bound the sum's induction fails. Run
+one at a time with ``sby`` on a loaded machine, the nine tasks took 8.4
+minutes of wall time in all, the longest ``queue`` (121 s), ``sum`` (102 s)
+and ``sum_packet`` (276 s). The
 contracts are bound as assertions into both output-buffer testbenches and
 both top-level testbenches, so every OM of a top-level run checks them. The
 cell top also reads the two descriptor blocks of the packet build, which it

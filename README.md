@@ -224,7 +224,7 @@ Each tag also carries the rest of the RTL as it stands. No release passes
 - The descriptor block and the hold store are not laid out, and of the buffers and transfer stage only eight small submodules are. The input buffer's bank logic (48,421 cells), the output buffer's write rows (88,652), the packet output buffer's own logic (96,551) and the hold store (87,895) do not fit one run without a change of the RTL, the input buffer's queues and three transmit FIFOs need wrappers, and the flow's hierarchical build is not set up. Two laid-out submodules fail `make gate` (Synthesis, Layout by submodule).
 - The whole layout top ran out of 12 GB in synthesis (Synthesis, Not run).
 - The netlist top test takes netlists only of units that meet the release rule, and the packet top is not run on netlists (Synthesis, Netlist top test).
-- Output buffer: ownership of every row and copy is proved by induction on the composition of its hand-off contracts, but the capacity sum is bounded at 12 cycles and the queue and placement contracts are bounded (Verification, Output buffer by hand-off contracts).
+- Output buffer: ownership of every row and copy and the capacity sum are proved by induction on the composition of its hand-off contracts, and the free-list, reference-count, read-plan, queue and placement contracts on their blocks, but the descriptor block and the packet build's bound on pending reads have no block proof and are assumptions of the packet proofs, checked in simulation (Verification, Output buffer by hand-off contracts).
 - Input buffer: ownership of every row is proved by induction on the composition of the write, queue and read-plan contracts in both builds, but only the write contract is proved on its block (the other two are assumptions, checked in every simulation), the capacity sum is bounded at 5 cycles on the composition and at 10 in the block harness, and pages have no contract (Verification, Input buffer by hand-off contracts).
 - The buffer proofs run at 2 ports per module, with 16 cells in the output buffer and 8 in the input buffer (Verification, Formal).
 - The two input-buffer row-reuse covers (11 and 23 minutes on one core) run in `make formal` but not in `make ci` (Verification, Formal).
