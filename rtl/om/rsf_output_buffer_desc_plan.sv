@@ -47,7 +47,7 @@ module rsf_output_buffer_desc_plan
   // requester holds its address until the start is granted.
   logic [REQUESTS-1:0] live;
   logic [REQUESTS-1:0][ADDR_W-1:0] live_addr;
-  logic [REQUESTS-1:0] request_q;
+  logic [REQUESTS-1:0] next_request;
   logic [REQUESTS-1:0][ADDR_W-1:0] request_addr_q;
   logic [REQUEST_IW-1:0] rotate_q;
 
@@ -58,30 +58,36 @@ module rsf_output_buffer_desc_plan
       live_addr[p] = read_addr_i[p];
       live_addr[N+p] = release_addr_i[p];
     end
+    for (int r = 0; r < REQUESTS; r++) begin
+      next_request[r] = live[r] && !frozen_i && (r >= N || tx_room_i[r%N]);
+    end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      request_q      <= '0;
       request_addr_q <= '0;
     end else if (phase_i == 2'd0) begin
-      for (int r = 0; r < REQUESTS; r++) begin
-        request_q[r] <= live[r] && !frozen_i && (r >= N || tx_room_i[r%N]);
-        request_addr_q[r] <= live_addr[r];
-      end
+      request_addr_q <= live_addr;
     end
   end
 
   // ---------------------------------------------------------------- GROUP LIMIT
-  logic [REQUESTS-1:0] competing;
-  logic [REQUESTS-1:0] accept;
-  logic [REQUESTS-1:0][1:0] start_phase;
+  // The phase 1 grant is picked in phase 0 from the requests being latched and registered, so
+  // the ready outputs leave a flop. The pick still matches a pick made in phase 1 because
+  // rotate_q only moves at the end of phase 1 and a waiting requester keeps valid and address.
+  // This needs phase_i to step by one, which the slot timer phase does and the local phase of
+  // the cell build does not after an OM restart.
+  logic [REQUESTS-1:0][GROUP_IW-1:0] next_group;
+  logic [REQUESTS-1:0] pick;
+  logic [REQUESTS-1:0][1:0] pick_phase;
+  logic [REQUESTS-1:0] grant_q;  // high in phase 1 only
+  logic [REQUESTS-1:0][1:0] start_phase_q;
   logic [REQUESTS-1:0][GROUP_IW-1:0] request_group;
 
   always_comb begin
     for (int r = 0; r < REQUESTS; r++) begin
+      next_group[r] = live_addr[r][ADDR_W-1-:GROUP_IW];
       request_group[r] = request_addr_q[r][ADDR_W-1-:GROUP_IW];
-      competing[r] = request_q[r] && live[r];
     end
     for (int r = 0; r < REQUESTS; r++) begin
       int unsigned ahead;
@@ -89,26 +95,38 @@ module rsf_output_buffer_desc_plan
       ahead   = 0;
       my_turn = REQUEST_IW'(r) - rotate_q;
       for (int o = 0; o < REQUESTS; o++) begin
-        if (competing[o] && request_group[o] == request_group[r]
+        if (next_request[o] && next_group[o] == next_group[r]
             && REQUEST_IW'(o) - rotate_q < my_turn) begin
           ahead++;
         end
       end
-      accept[r]      = phase_i == 2'd1 && competing[r] && ahead < READS_PER_GROUP;
-      start_phase[r] = 2'(ahead);
+      pick[r]       = next_request[r] && ahead < READS_PER_GROUP;
+      pick_phase[r] = 2'(ahead);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      grant_q       <= '0;
+      start_phase_q <= '0;
+    end else begin
+      grant_q <= (phase_i == 2'd0) ? pick : '0;
+      if (phase_i == 2'd0) begin
+        start_phase_q <= pick_phase;
+      end
     end
   end
 
   always_comb begin
     for (int p = 0; p < N; p++) begin
-      read_ready_o[p]    = accept[p];
-      release_ready_o[p] = accept[N+p];
-      read_taken_o[p]    = accept[p];
-      release_taken_o[p] = accept[N+p];
+      read_ready_o[p]    = grant_q[p];
+      release_ready_o[p] = grant_q[N+p];
+      read_taken_o[p]    = grant_q[p];
+      release_taken_o[p] = grant_q[N+p];
     end
   end
 
-  assign planned_o = accept[N-1:0];
+  assign planned_o = grant_q[N-1:0];
 
   // ---------------------------------------------------------------- PLAN WINDOWS
   // A release takes a group start like a read, so its reference count is handled in the start
@@ -132,9 +150,9 @@ module rsf_output_buffer_desc_plan
         plan_busy_q <= '0;
         plan_read_q <= '0;
         for (int r = 0; r < REQUESTS; r++) begin
-          if (accept[r]) begin
-            plan_busy_q[request_group[r]][start_phase[r]] <= 1'b1;
-            plan_read_q[request_group[r]][start_phase[r]] <= '{
+          if (grant_q[r]) begin
+            plan_busy_q[request_group[r]][start_phase_q[r]] <= 1'b1;
+            plan_read_q[request_group[r]][start_phase_q[r]] <= '{
                 valid: r < N,
                 write: 1'b0,
                 row: request_addr_q[r][ROW_ADDR_W-1:0],
@@ -153,7 +171,7 @@ module rsf_output_buffer_desc_plan
         active_read_q <= plan_read_q;
       end
       reads_pending_q <= reads_pending_q + CELL_COUNT_W'($countones(
-          accept
+          grant_q
       )) - CELL_COUNT_W'($countones(
           read_start_i
       ));
@@ -171,8 +189,50 @@ module rsf_output_buffer_desc_plan
   // verilator lint_off SYNCASYNCNET
   default clocking cb @(posedge clk_i);
   endclocking
-  default disable iff (!rst_ni); a_accept_in_phase1 :
-  assert property (accept != '0 |-> phase_i == 2'd1);
+  default disable iff (!rst_ni); a_grant_in_phase1 :
+  assert property (grant_q != '0 |-> phase_i == 2'd1);
+
+  // Reference pick in phase 1
+  logic [REQUESTS-1:0] request_q;
+  logic [REQUESTS-1:0] competing;
+  logic [REQUESTS-1:0] accept;
+  logic [REQUESTS-1:0][1:0] start_phase;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      request_q <= '0;
+    end else if (phase_i == 2'd0) begin
+      request_q <= next_request;
+    end
+  end
+
+  always_comb begin
+    for (int r = 0; r < REQUESTS; r++) begin
+      competing[r] = request_q[r] && live[r];
+    end
+    for (int r = 0; r < REQUESTS; r++) begin
+      int unsigned ahead;
+      logic [REQUEST_IW-1:0] my_turn;
+      ahead   = 0;
+      my_turn = REQUEST_IW'(r) - rotate_q;
+      for (int o = 0; o < REQUESTS; o++) begin
+        if (competing[o] && request_group[o] == request_group[r]
+            && REQUEST_IW'(o) - rotate_q < my_turn) begin
+          ahead++;
+        end
+      end
+      accept[r]      = phase_i == 2'd1 && competing[r] && ahead < READS_PER_GROUP;
+      start_phase[r] = 2'(ahead);
+    end
+  end
+
+  a_grant_ahead :
+  assert property (grant_q == accept);
+
+  for (genvar r = 0; r < REQUESTS; r++) begin : g_request_checks
+    a_start_phase_ahead :
+    assert property (accept[r] |-> start_phase_q[r] == start_phase[r]);
+  end
 
   // A requester keeps its request and address until the start is granted.
   for (genvar p = 0; p < N; p++) begin : g_port_checks
