@@ -492,7 +492,11 @@ then their releases). A request is latched in phase 0, a read only when the
 transmit FIFO of its port has room, and granted in phase 1 with the same
 limit of four starts per group. ``read_ready_o`` and ``release_ready_o`` are
 high in phase 1 for a granted request, so the requester must hold valid and
-address from phase 0 until then. A granted read reserves a transmit FIFO
+address from phase 0 until then. We pick the grant in phase 0 from the
+requests being latched and register it with its start phase, so both ready
+outputs come straight from a flop. The pick is the same as one made in phase
+1 because the rotating start only moves at the end of phase 1 and a waiting
+request cannot change. A granted read reserves a transmit FIFO
 slot and starts in the next slot exactly like a queue-head read. A release
 takes a group start too, so its reference count is read one cycle ahead and
 written back at the start, but its start record is not valid and the banks
