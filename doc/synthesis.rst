@@ -259,7 +259,7 @@ place of the output buffer in the packet top.
 .. csv-table:: Packet-build modules, ``make synth``
    :header: "module", "cells", "area", "setup", "hold", "revision", "settings"
 
-   "``rsf_output_buffer_pkt`` (256 macros)", "1,514,442", "355,472.3", "+190.8", "+1.1", "71647bc", "``SYNTH_MEMORY_LIMIT_GB=7``"
+   "``rsf_output_buffer_pkt`` (256 macros)", "1,515,278", "355,496.5", "+191.3", "+1.1", "d7d06a0", "``SYNTH_MEMORY_LIMIT_GB=7``"
    "``rsf_output_buffer_desc`` (32 macros)", "51,814", "15,535.0", "+816.8", "+1.1", "f635961", "``SYNTH_JOBS=2 SYNTH_MEMORY_LIMIT_GB=6``"
    "``rsf_pkt_reassembly`` (18 macros)", "26,619", "8,780.2", "+350.3", "+5.2", "f635961", "as above"
    "``rsf_pkt_segmenter``", "17,322", "2,553.7", "+1,013.0", "+40.2", "6573715", "``SYNTH_JOBS=2 SYNTH_MEMORY_LIMIT_GB=3``"
@@ -405,7 +405,7 @@ was on an earlier revision.
    "``rsf_egress_port``", "30,417", "+876.0", "+35.2", 539.4, "``m_axis_tdata_o[0]``", "none", 168, 215
    "``rsf_pkt_reassembly`` (18 macros)", "26,619", "+350.3", "+5.2", 841.1, "``m_axis_tkeep_o[5]``", "147.2 (``phase_i``)", 150, 238
    "``rsf_fault_manager`` (6573715)", "25,270", "+349.0", "+36.6", 227.0, "``mask_next_o[1]``", "511.0 (``reg_req_i`` to ``mask_next_o``)", 75, 248
-   "``rsf_output_buffer_pkt`` (71647bc, 256 macros)", "1,514,442", "+190.8", "+1.1", "1,287.2", "``read_ready_o[7]``", "1,091.6 (``read_valid_i`` to ``read_ready_o``)", "1,506", "3,876"
+   "``rsf_output_buffer_pkt`` (d7d06a0, 256 macros)", "1,515,278", "+191.3", "+1.1", 426.5, "``read_ready_o[5]``", "none", "1,475", "3,886"
    "``rsf_pkt_segmenter`` (6573715)", "17,322", "+1,013.0", "+40.2", 313.8, "``s_axis_tready_o``", "191.9 (``im_reset_i``)", 53, 187
    "``rsf_pkt_reg_area`` (6573715)", "15,499", "+1,272.6", "+32.9", 256.0, "``reasm_req_o[1000]``", "none", 47, 167
    "``rsf_input_arbiter`` (e1a200a)", "13,917", "+97.8", "+36.2", "1,311.3", "``req_o[47]``", "1,152.2 (``cnf_i`` to ``req_o``)", 60, 198
@@ -497,32 +497,31 @@ the later arrival.
    "``rsf_pkt_reassembly``", "``reg_rsp_o``", 118.1, "packet register area", 440, "yes"
    "``rsf_pkt_reassembly``", "``m_axis_*``", 841.1, "top ports", "top port", "n/a"
    "``rsf_output_buffer_desc``", "``desc_valid_o``, ``desc_o``", 305.5, "reassembly units", 440, "yes"
-   "``rsf_output_buffer_pkt``", "``read_ready_o``", "1,287.2, 1,397.1 from ``read_valid_i``", "reassembly units", 440, "**no**"
-   "``rsf_output_buffer_pkt``", "``release_ready_o``", "1,237.3", "reassembly units", 440, "**no**"
+   "``rsf_output_buffer_pkt``", "``read_ready_o``", 426.5, "reassembly units", 440, "yes"
+   "``rsf_output_buffer_pkt``", "``release_ready_o``", 204.2, "reassembly units", 440, "yes"
    "``rsf_output_buffer_pkt``", "``desc_valid_o``, ``desc_o``", 279.8, "reassembly units", 440, "yes"
    "``rsf_output_buffer_pkt``", "beat, xoff, error and register outputs", 292.7, "as for the output buffer", 440, "yes"
    "``rsf_output_buffer_desc``", "``dequeue_o``, ``start_cls_o``, ``held_o``, ``head_parity_error_o``", 943.2, "inside the packet output buffer", "its own run", "n/a"
 
 The arbiters' message outputs are given from their message inputs at the
 350 ps of the split, and the input arbiter's ``acc_o`` with the phase
-feedthrough. The packet output buffer's ``read_ready_o`` is also given from
-``read_valid_i`` after the reassembly unit's 305.5 ps.
+feedthrough.
 
-Two outputs of the packet output buffer still miss. ``read_ready_o`` and
-``release_ready_o`` leave the descriptor read plan (``rotate_q`` and
-``request_addr_q``) through the pick of the next read and release, and
-``read_ready_o`` also answers ``read_valid_i`` of the same cycle (1,091.6 ps
-through). The reassembly units time these inputs from 440 ps and meet with
-+350.3 ps over all, so the two units together miss by up to about 600 ps
-before placement. The packet output buffer was synthesized at full size for
-the first time since its restructuring on this revision, and these ports have
-no fix yet.
+The packet output buffer's ``read_ready_o`` and ``release_ready_o`` leave a
+flop now. The group pick of the descriptor read plan runs in phase 0 on the
+requests and addresses being latched and is registered for phase 1, which
+is what the old pick saw, because a requester holds valid and address until
+its grant. ``read_ready_o`` arrives at 229.5 to 426.5 ps by port, the
+spread being the fanout of the grant flop into the plan windows, so it fits
+with only 13.5 ps to spare (a ready flop of its own per port would widen
+that). ``release_ready_o`` arrives at 175.5 to 204.2 ps.
 
 How the misses were closed
 ^^^^^^^^^^^^^^^^^^^^^^^^^^
 
-Fourteen outputs missed their budget on f635961, and the input buffer's run
-on 22dfe37 added three more and a setup miss. Each of these was closed without
+Fourteen outputs missed their budget on f635961, the input buffer's run
+on 22dfe37 added three more and a setup miss, and the packet output
+buffer's run on 71647bc two more. Each of these was closed without
 a cycle at a functional port, and each new register has an assertion that compares
 it with the expression it replaced. The unit notes describe each change.
 
@@ -542,6 +541,7 @@ it with the expression it replaced. The unit notes describe each change.
    "``rsf_input_buffer`` ``parity_error_o``", "1,405.6", 212.4, "the checks of pointers that only an upset can break registered"
    "``rsf_input_buffer`` ``frozen_o``, ``write_drop_o``", "507.4, 522.5", "134.0, 118.1", "a copy of the freeze flop, a drop flag of its own"
    "``rsf_input_buffer`` setup", "-59.3", "+24.7", "the markers taken in phase 2 registered, the item heads moved in phase 3"
+   "``rsf_output_buffer_pkt`` ``read_ready_o``, ``release_ready_o``", "1,287.2, 1,237.3", "426.5, 204.2", "the group pick of the descriptor read plan a cycle ahead into a register"
 
 The arbitration messages keep their one-cycle hops, so they fit only because
 the specification gives them their own split (Port timing). The control
@@ -567,6 +567,47 @@ their budget is set by whatever sits outside the die. The descriptor block's
 ``held_o`` (943.2 ps from ``held_q``), ``head_parity_error_o`` (747.7 ps) and
 ``dequeue_o`` (655.1 ps, both from ``request_addr_q``) end inside the packet
 output buffer, whose own run times them.
+
+Logic between units
+^^^^^^^^^^^^^^^^^^^
+
+The unit runs do not see the gates that the wrappers and the core put between
+units. ``scripts/glue_timing BUILD`` times them at full size. It elaborates
+``rsf_fabric`` with the 17 units of ``scripts/synth`` as black boxes (stubs of
+their port lists, because slang cannot leave a module with type parameters
+unelaborated), maps what remains (13,224 cells) at the slow corner with the
+flow's speed script and no repair, and times it with every unit output
+arriving at its budget (440 ps, or the split of the arbitration messages and
+the next mask) and every unit input required at its budget. With
+``GLUE_ARRIVALS=measured`` the unit outputs arrive instead at the worst
+arrival of their unit in the table above. The link injection's inputs are
+required 150.3 ps early, its feedthrough. The run takes about 1.5 minutes and
+1.6 GB and fails on negative slack or a missing report line.
+
+The specification's split leaves no time for a gate between units, so at the
+budget arrivals every gate there fails (-387.5 ps worst, 70,056 endpoints, on
+083b798). With the measured arrivals 887 endpoints still fail:
+
+.. csv-table:: Logic between units that misses, ``scripts/glue_timing`` with ``GLUE_ARRIVALS=measured``, 083b798
+   :header: "logic", "from", "to", "slack (ps)", "endpoints"
+
+   "link match of the error injection", "fault injection ``link_*_o``", "link injection ``hit_i``", -247.1, 176
+   "register decode, ports", "``rsf_regs`` ``om_req_o``, ``im_req_o``", "egress and ingress ``reg_req_i``", "-192.5, -158.2", ""
+   "setup parity flip", "fault injection ``setup_im_o``, ``setup_hit_o``", "CM ``setup_i``", -155.7, 56
+   "register decode, other units", "``rsf_regs`` ``im_req_o``, ``om_req_o``", "buffers, arbiters, transfer ``reg_req_i``", "-100.1 to -84.0", ""
+   "port hold gate", "top ``s_axis_tvalid_i``", "ingress ``s_axis_tvalid_i``", -36.5, ""
+   "response select", "unit ``reg_rsp_o``", "``rsf_regs`` ``im_rsp_i``", -29.6, ""
+   "link bits", "fault injection ``link_bit_o``", "link injection", -9.9, 352
+
+The mask gate of each IM passes with the measured arrivals (+27.5 ps) but
+not at the budget (-263.4 ps), and so does the next-mask gate. The wires of
+the links and of the arbitration messages meet with no slack to spare, as
+they must. The run has no timing repair, so its gate delays are pessimistic,
+it folds each input bus into one start point, it leaves hold, the packet
+build and the feedthroughs inside units untimed, and some measured arrivals
+are of older revisions. Each miss above needs its gate moved into a unit,
+behind a flop loaded a cycle ahead or into the receiver's input cone, and
+none has been moved yet.
 
 Full-size figure
 ----------------

@@ -143,7 +143,7 @@ of this revision.
 | module | cells | setup slack | hold slack | revision |
 |---|---|---|---|---|
 | `rsf_output_buffer` (224 macros) | 1,300,929 | +290.8 ps | +28.9 ps | 798c86c |
-| `rsf_output_buffer_pkt` (256 macros) | 1,514,442 | +190.8 ps | +1.1 ps | 71647bc |
+| `rsf_output_buffer_pkt` (256 macros) | 1,515,278 | +191.3 ps | +1.1 ps | d7d06a0 |
 | `rsf_input_buffer` (148 macros) | 731,588 | +24.7 ps | -1.5 ps | e4bd66a |
 | `rsf_transfer` | 643,399 | +172.7 ps | +36.6 ps | 71647bc |
 | `rsf_central_module` | 74,672 | +238.9 ps | +35.8 ps | 172fdbd |
@@ -153,11 +153,12 @@ the instances of each module's run, glue of the wrappers not counted.
 
 Each unit's worst output arrival is checked against the budget its receiver
 assumes for that input (Synthesis, Unit boundaries). Every output of a
-synthesized unit that feeds another unit arrives within it, except two
-handshake outputs of the packet output buffer (Known issues). The
+synthesized unit that feeds another unit arrives within it, the packet output
+buffer's `read_ready_o` with 13.5 ps to spare, but the logic between units
+does not yet fit (Known issues). The
 messages of the arbitration round and the fault manager's next mask have
 budgets of their own (specification, Port timing), every other boundary
-440 ps. The seventeen outputs that missed, and the input buffer's setup miss,
+440 ps. The nineteen outputs that missed, and the input buffer's setup miss,
 were closed without moving a cycle at a functional port.
 
 `make pnr` lays out units of the layout build one at a time. The release rule
@@ -217,9 +218,8 @@ Each tag also carries the rest of the RTL as it stands. No release passes
 
 ## Known issues
 
-- The unit budgets compose only as far as the unit runs see. The logic of the wrappers and the core between units (register decode, error ORs, the mask and next-mask gates, the port hold gate, the link match of the error injection) is timed by no unit run, the input arbiter and the control network keep 97.8 and 47.5 ps of the arbitration round's split before placement (Synthesis, Unit boundaries).
+- The unit budgets do not yet compose through the logic between units. `scripts/glue_timing` times that logic with every unit as a black box: with each unit's measured output arrivals 887 endpoints miss, worst the link match of the error injection (-247.1 ps), the register decode to the ports (-192.5 ps) and the CM setup parity flip (-155.7 ps), and at the budget arrivals every gate between units misses, because the split leaves it no time (Synthesis, Logic between units). The input arbiter and the control network keep 97.8 and 47.5 ps of the arbitration round's split before placement (Synthesis, Unit boundaries).
 - The input buffer has -1.5 ps of hold before placement on a bank macro data pin, which is the fakeram's flat 50 ps hold time against an ideal clock, and no unit with macros has been laid out to show the repair (Synthesis, Worst paths).
-- The packet output buffer's `read_ready_o` (1,287.2 ps, and 1,397.1 ps from the reassembly unit's `read_valid_o` through the same cycle) and `release_ready_o` (1,237.3 ps) arrive later than the 440 ps the reassembly units assume, so the packet build's unit budgets do not compose at that boundary (Synthesis, Unit boundaries).
 - The multicast table misses the layout rule after two attempts (its detailed router ran out of 14 GB on a core large enough for its spaced macros, +1.6 ps of setup after global routing), and the fault manager, ingress port and multicast table were laid out on RTL that has since changed, so no release passes `make pnr` (Synthesis, Layout results).
 - The descriptor block and the hold store are not laid out, and of the buffers and transfer stage only eight small submodules are. The input buffer's bank logic (48,421 cells), the output buffer's write rows (88,652), the packet output buffer's own logic (96,551) and the hold store (87,895) do not fit one run without a change of the RTL, the input buffer's queues and three transmit FIFOs need wrappers, and the flow's hierarchical build is not set up. Two laid-out submodules fail `make gate` (Synthesis, Layout by submodule).
 - The whole layout top ran out of 12 GB in synthesis (Synthesis, Not run).
