@@ -686,7 +686,7 @@ out from a copy of main with no other layout beside it.
    "``rsf_pkt_reg_area``", "5,948", 568, "8%", "+1,143.4", "+41.4", "+1,505.5", "+33.0", 0, 0, "met", 8, 5.2, "this revision"
    "``rsf_input_arbiter``", "7,698", 922, "43%", "+202.5", "+16.8", "+730.7", "+38.8", 0, 0, "met", 9, 3.4, "this revision"
    "``rsf_fault_manager``", "12,904", "1,677", "44%", "+896.0", "+23.8", "+1,415.4", "+35.5", 0, 0, "met", 33, 4.2, "earlier, 22dfe37, before the next-mask outputs"
-   "``rsf_ingress_port``", "14,252", "2,018", "45%", "+562.0", "+21.5", "+976.7", "+41.6", 0, 0, "met", 54, 6.2, "earlier, before the output timing changes"
+   "``rsf_ingress_port``", "14,688", "2,084", "45%", "+762.8", "+28.1", "+853.8", "+37.9", 0, 0, "met", 76, 8.5, "this revision"
    "``rsf_pkt_segmenter``", "17,308", "2,666", "42%", "+521.8", "+32.0", "+1,134.1", "+40.3", 0, 0, "met", 23, 6.7, "this revision"
    "``rsf_egress_port``", "29,065", "4,504", "32%", "+444.5", "+60.1", "+1,090.0", "+35.6", 0, 0, "met", 56, 11.2, "this revision"
    "``rsf_central_module``", "38,525", "5,158", "24%", "+76.9", "+84.5", "+994.7", "+38.3", 0, 0, "met", 52, 16.3, "this revision"
