@@ -1959,20 +1959,60 @@ about 2.5 minutes to the formal step of ``make ci``.
        ``a_one_owner`` and the takes assumed from ``owners``
      - bounded, depth 5
      - 79 s, 66 s
+   * - ``queues``
+     - the queues contract on ``rsf_input_buffer_queues`` alone, with its
+       takes and the facts below assumed, and invariants on the queue
+       fronts, tails, page chains, page owners and open packets
+     - bounded, depth 4 (cell build)
+     - 354 s
+   * - ``plan``
+     - the read-plan contract on ``rsf_input_buffer_plan`` alone, with its
+       takes and the facts below assumed, and invariants on the start
+       addresses, windows and pending starts
+     - bounded, depth 5 (cell build)
+     - 84 s
 
 Ownership of every row is therefore proved by induction in both builds, on
 the condition that each block keeps its contract. The write contract is
-proved on its block. The queues and read-plan contracts have no proof of
-their own, so the ownership proof rests on them as assumptions. They are
-checked in every simulation run below.
+proved on its block. The queues and read-plan contracts are bounded on their
+blocks, so the ownership proof rests on them as assumptions, and they are
+checked in every simulation run below. The queues task reaches links and
+fronts up to step 3 and the plan task the first dequeue and release start
+(step 4), both short of a row's return.
 
-The capacity sum is bounded at 5 cycles. With ``a_one_owner`` assumed, its
+Neither block keeps its gives with only its contract's takes assumed, so
+each block harness assumes facts that its neighbours keep but their
+contracts do not give. The queues harness assumes that a link goes only to a
+queue whose tail was open in the cycle before, that queue numbers and
+multicast OM sets are those of the build, that a unicast entry has no OM set,
+that a port links at most one entry a cycle and only with hold room, that a
+linked entry is sealed, and that nothing is linked in the cycle after a
+freeze. The plan harness assumes that at most ``FRONT_CELLS`` entries are in
+view, that each is in range with good parity and that markers appear only in
+unicast queues, so a front entry flipped in place is not covered there. These
+facts belong among the gives of the write and queues contracts, which would
+change checkers bound into every testbench, and they have not been moved
+there.
+
+We tried induction on each block twice. The queues step at depth 3 was
+undecided after 6 minutes. The plan step at depth 4 returned a
+counterexample from an unreachable state four times, each closed with an
+invariant, and at depth 8 it was undecided after 400 s with its base case at
+step 5.
+
+The capacity sum is bounded at 5 cycles, short of the row return at
+step 11 that the row-reuse cover reaches. With ``a_one_owner`` assumed, its
 induction step at depth 3 was undecided after 3 minutes with yices and after
 7 minutes with bitwuzla, and a bounded run with bitwuzla spent more than
 2 minutes on step 5, so the file keeps depth 5. The sum follows from
 ``a_one_owner``, the counts that the write and queues contracts give and
 ``a_pending_count``, so beyond step 4 it rests on the pending count, which has
-no induction proof.
+no induction proof. Tried again on this revision, the induction step at depth 2 with yices
+was undecided in its first step after 1.5 minutes, ``abc pdr`` did not
+converge in 2 minutes, and a bounded run to depth 12 with bitwuzla was still
+on step 5 after 15 minutes. We expect the step to need the distinctness of
+the front entries stated pair by pair, or a map from cell to place in the
+checker, which the checkers do not have yet.
 
 The figures above are from the RTL before the input buffer's timing changes
 (Synthesis, Unit boundaries), which register the pointer parity checks and
