@@ -600,6 +600,19 @@ module tb_output_buffer;
     return 1'b1;
   endfunction
 
+  function automatic int unsigned most_waiting();
+    int unsigned most = 0;
+    for (int p = 0; p < N; p++) begin
+      int unsigned waiting = 0;
+      for (int s = 0; s < MAX_PORTS; s++) begin
+        for (int c = 0; c < NUM_CLASSES; c++)
+        waiting += expected[(s*MAX_PORTS_PER_MODULE+p)*NUM_CLASSES+c].size();
+      end
+      if (waiting > most) most = waiting;
+    end
+    return most;
+  endfunction
+
   // Cells of a flow arrive in order. A cell may be missing only where the design counts a drop,
   // which the final count comparison settles.
   task automatic check_cell(input int unsigned port, input rsf_tag_t tag,
@@ -934,6 +947,8 @@ module tb_output_buffer;
     logic [31:0] data;
     logic error;
     longint unsigned written;
+    int unsigned freeze_limit;
+    int unsigned freeze_slots;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     seed_traffic = $test$plusargs("seed_traffic");
     if (!$value$plusargs("slots=%d", slots)) slots = 3000;
@@ -1143,20 +1158,32 @@ module tb_output_buffer;
         sending = 1'b1;
         watch_rows = 1'b1;
         run_slots(slots / 2);
-        // Sources stop once the request has found its cell, and the ports hold still until the
-        // cells in flight are written, so every cell sent so far is written before the freeze
-        // and every cell sent after it is dropped.
-        stop_ports_until = cycle + 30 * SLOT_CYCLES;
-        inject(1'b0, 1'b0, 1'b1);
-        for (int wait_cycles = 0; wait_cycles < 4000; wait_cycles++) begin
-          if (!u_dut.u_inject.u_pending.pointer_q) break;
-          @(posedge clk);
-        end
+
+        // Sources stop before the request is made and a single cell then takes it, so no other
+        // cell is in flight at the freeze. A flipped entry that lands in an empty queue can
+        // freeze the buffer within two slots of its write. The ports hold still for 30 slots
+        // to leave a backlog ahead of it.
         sending = 1'b0;
-        expect_parity = 1;
         watch_rows = 1'b0;
-        run_slots(200);
-        reg_access(1'b0, REG_XOFF, data, error);
+        stop_ports_until = cycle + 30 * SLOT_CYCLES;
+        run_slots(4);
+        inject(1'b0, 1'b0, 1'b1);
+        side_request = '{link: $urandom_range(0, L - 1), beats: '0, bit_index: 0, marker: 1'b0};
+        side_pending = 1'b1;
+        wait (!side_pending);
+        expect_parity = 1;
+
+        // The freeze comes when the flipped entry is dequeued, after every cell queued ahead of
+        // it at its port. A port gets at least one read every two slots when all ports share a
+        // group, so the backlog of the busiest port bounds the wait.
+        freeze_limit = (stop_ports_until - cycle) / SLOT_CYCLES + 2 * most_waiting() + 8;
+        freeze_slots = 0;
+        do begin
+          run_slots(1);
+          freeze_slots++;
+          reg_access(1'b0, REG_XOFF, data, error);
+        end while (data[8] != 1'b1 && freeze_slots < freeze_limit);
+        $display("frozen after %0d slots, limit %0d", freeze_slots, freeze_limit);
         if (data[8] != 1'b1) fail("buffer not frozen");
         reg_access(1'b0, REG_WRITTEN, data, error);
         written = 64'(data);
