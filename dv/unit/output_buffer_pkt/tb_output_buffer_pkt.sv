@@ -129,6 +129,10 @@ module tb_output_buffer_pkt;
   held_t returning[N][$];
   held_t reading[N];
   held_t releasing[N];
+  // A copy leaves its list in the step that schedules its valid, and the valid rises only after
+  // that step, so the waiting loops count these flags instead.
+  bit read_issued[N];
+  bit release_issued[N];
   int unsigned row_copies[CAPACITY];  // copies of a row the ports hold
   longint unsigned sent_copies = 0;
   longint unsigned sent_rows = 0;
@@ -249,8 +253,19 @@ module tb_output_buffer_pkt;
     end
   endtask
 
+  // Every always block that draws has a generator of its own. With +seed_traffic each is seeded
+  // from +seed on its first edge, after the initial block has read the plusargs. Without it the
+  // traffic is the same for every seed, as the lines written before the option expect.
+  bit seed_traffic;
+  bit links_seeded = 1'b0;
+  bit ports_seeded = 1'b0;
+
   // Beat b of slot T's arrivals is on the links in cycle 4T + b + 2.
   always @(posedge clk) begin
+    if (seed_traffic && !links_seeded) begin
+      process::self().srandom(seed + 1);
+      links_seeded = 1'b1;
+    end
     if (!rst_n) begin
       cycle = 0;
       phase <= '0;
@@ -342,12 +357,18 @@ module tb_output_buffer_pkt;
   endtask
 
   always @(posedge clk) begin
+    if (seed_traffic && !ports_seeded) begin
+      process::self().srandom(seed + 2);
+      ports_seeded = 1'b1;
+    end
     if (!rst_n) begin
       for (int p = 0; p < N; p++) begin
         rx_beat[p] = 0;
         beat_ready[p] <= 1'b0;
         read_valid[p] <= 1'b0;
         release_valid[p] <= 1'b0;
+        read_issued[p] = 1'b0;
+        release_issued[p] = 1'b0;
         take_desc[p] = 1'b0;
       end
     end else begin
@@ -361,23 +382,27 @@ module tb_output_buffer_pkt;
           if (reading[p].error) dropped_reads++;
           else returning[p].push_back(reading[p]);
           read_valid[p] <= 1'b0;
+          read_issued[p] = 1'b0;
         end
         if (release_valid[p] && release_ready[p]) begin
           releases++;
           row_copies[releasing[p].addr]--;
           release_valid[p] <= 1'b0;
+          release_issued[p] = 1'b0;
         end
 
         if (!(read_valid[p] && !read_ready[p]) && to_read[p].size() != 0 && !holding[p]
             && (draining || to_read[p].size() + to_release[p].size() > hold_limit)) begin
           reading[p] = take_random(to_read[p]);
           read_valid[p] <= 1'b1;
+          read_issued[p] = 1'b1;
           read_addr[p]  <= reading[p].addr;
         end
         if (!(release_valid[p] && !release_ready[p]) && to_release[p].size() != 0 && !holding[p]
             && (draining || to_read[p].size() + to_release[p].size() > hold_limit)) begin
           releasing[p] = take_random(to_release[p]);
           release_valid[p] <= 1'b1;
+          release_issued[p] = 1'b1;
           release_addr[p]  <= releasing[p].addr;
         end
 
@@ -480,7 +505,7 @@ module tb_output_buffer_pkt;
     longint unsigned left = 0;
     for (int p = 0; p < N; p++) begin
       left += to_read[p].size() + to_release[p].size() + returning[p].size();
-      left += 32'(read_valid[p]) + 32'(release_valid[p]);
+      left += 32'(read_issued[p]) + 32'(release_issued[p]);
     end
     return left;
   endfunction
@@ -571,6 +596,7 @@ module tb_output_buffer_pkt;
     int unsigned min_held;
     int unsigned waited;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    seed_traffic = $test$plusargs("seed_traffic");
     if (!$value$plusargs("slots=%d", slots)) slots = 3000;
     if (!$value$plusargs("mode=%s", mode)) mode = "mixed";
     if (!$value$plusargs("min_held=%d", min_held)) min_held = 0;
@@ -590,6 +616,8 @@ module tb_output_buffer_pkt;
       holding[p] = 1'b0;
       read_valid[p] = 1'b0;
       release_valid[p] = 1'b0;
+      read_issued[p] = 1'b0;
+      release_issued[p] = 1'b0;
       read_addr[p] = '0;
       release_addr[p] = '0;
     end
@@ -658,7 +686,7 @@ module tb_output_buffer_pkt;
           end
           holding[p] = 1'b0;
           while ((to_read[p].size() + to_release[p].size() + returning[p].size() != 0
-                  || read_valid[p] || release_valid[p]) && waited < 40000) begin
+                  || read_issued[p] || release_issued[p]) && waited < 40000) begin
             @(posedge clk);
             waited++;
           end
