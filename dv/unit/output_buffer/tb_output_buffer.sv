@@ -949,6 +949,7 @@ module tb_output_buffer;
     longint unsigned written;
     int unsigned freeze_limit;
     int unsigned freeze_slots;
+    longint unsigned rows_before;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     seed_traffic = $test$plusargs("seed_traffic");
     if (!$value$plusargs("slots=%d", slots)) slots = 3000;
@@ -1141,6 +1142,15 @@ module tb_output_buffer;
         for (int i = 0; i < slots / 50; i++) begin
           run_slots(50);
           inject(i % 3 != 2, i % 3 == 2, 1'b0);
+
+          // A request waits for the next cell written, and xoff on both classes can hold the
+          // sources back for several slots. Sending stops only after a cell has been sent
+          // behind the request, so the last request is not left pending at the drain.
+          rows_before = sent_rows;
+          for (int wait_slots = 0; sent_rows == rows_before && wait_slots < 1000; wait_slots++) begin
+            run_slots(1);
+          end
+          if (sent_rows == rows_before) fail("no cell sent after an injection request");
         end
         drain();
         final_checks(1'b0);
