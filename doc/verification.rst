@@ -865,19 +865,37 @@ first edge when ``+seed_traffic`` is given. With Verilator 5.052 the
 seeding code changes the draws of every line, with or without the option:
 ``full`` with seeds 1 and 2 sent the same 33,615 cells before and sends 33,675
 and 33,690 now. Every older line of the cell bench passes with its new
-traffic. Four lines run with the option (``full_seeded``, ``mcast_seeded``,
-``pointer_seeded``, ``side_seeded``), and ``pointer_seeded`` (seed 12) fails
-and is marked ``KNOWN``: the bench expects the buffer frozen at cycle 48,086
-and it is not, and then counts 6,352 cells written while frozen where it
-expects 6,330, with the multicast and drop counts off as well.
+traffic. Eight lines run with the option: ``full_seeded``,
+``mcast_seeded``, ``side_seeded``, ``inject_seeded`` (seeds 101 and 104),
+``pointer_seeded`` (seeds 12, 101 and 102) and ``errors_seeded`` (seed 108).
+The packet bench seeds its blocks the same way, and 21 lines run it, three
+for each of its seven modes.
 
-The same change in the packet bench made its existing ``side`` line (seed 8)
-fail, so the packet bench is left without it and keeps one traffic for every
-seed. With the changed traffic that line reports a cell not read back (cycle 315)
-and a side hit on beat 1 of link 0 not counted (cycle 936), and so on for the
-later cases of the run (21 errors). We have not yet found whether
-the bench's expectations or the design are at fault, in this case or in
-``pointer_seeded``.
+Seeded traffic showed four faults of the benches, and none of the design:
+
+- The pointer case polled the injection's pending flag in the cycle in which
+  it asked for the flip, before the flag rose, and so stopped its sources at
+  once. The flip waited for the next write start (Error injection), which came
+  after the fixed wait, and landed on the first cell for the buffer meant to
+  be frozen. The case now stops the sources, holds the ports, asks for the
+  flip, sends one unicast cell to take it, and polls the frozen bit every slot
+  up to a limit set by the largest backlog of a port. The case therefore no
+  longer flips the entry of a multicast cell.
+- The packet bench ended a wait in the step in which a port took a copy off
+  its list and scheduled the read, so every side case of seed 8 failed its
+  check before the cell was delivered. The waits now count reads and
+  releases issued.
+- The injection case could end with a double flip still pending when both
+  classes were in xoff during the drain, so the drop count was one short. It
+  now keeps sending until a cell has followed every request.
+- The error case could flip one stored word twice (2 bits and then 1 bit in
+  group 6, bank 2, row 91 for seed 108), which is beyond what SECDED is
+  specified to handle. A row is now flipped at most once in a run.
+
+We ran seeds 101 to 110 of every mode but ``sparse`` in the cell bench and of
+every mode in the packet bench with ``+seed_traffic``, and after these fixes
+all of them pass except the error case of seed 108, whose fix was made after
+the sweep and checked on that seed and a few others only.
 
 .. list-table::
    :header-rows: 1
@@ -917,7 +935,7 @@ the bench's expectations or the design are at fault, in this case or in
      - 2
      - a reference map array
    * - ``output_buffer``
-     - 14
+     - 23
      - a flow scoreboard under full link load, with multicast, overload,
        order, a 34,000-slot sparse run, injection, pointer parity, sync
        markers and side bits on beats 1 and 2 of cells and markers, with the
@@ -948,7 +966,7 @@ from its own section. The check benches (``pkt_seg_check``, 15 runs, and ``pkt_r
 their traffic with the helpers of ``rsf_tb_common.c``. They cover
 errors, size limits, line rate, reset, multicast, packet number wrap, cuts,
 timeouts, stalls, slow reads and the read rates of 64 and 113 cells.
-``output_buffer_pkt`` (8 runs) checks the output buffer of the packet build
+``output_buffer_pkt`` (29 runs, 21 of them with seeded traffic) checks the output buffer of the packet build
 against a scoreboard of descriptors, reads and releases, and counts side bits
 on beats 1 and 2 of a cell as link errors of its link. ``input_buffer_pkt``
 (13 runs) checks complete-packet queueing in the input buffer and transfer

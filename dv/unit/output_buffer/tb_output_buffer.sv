@@ -715,6 +715,10 @@ module tb_output_buffer;
   end
 
   // Flip bits in random bank rows. A flip in a free row is overwritten before it is read.
+  // A row is flipped at most once in a run, because a second flip of a word still held could
+  // take it past the two bits that SECDED is specified for. The draws stay as they were.
+  bit row_flipped[N*BANKS_PER_GROUP][CAPACITY/N];
+
   task automatic flip_random_row(input bit two_bits);
     int unsigned group = $urandom_range(0, N - 1);
     int unsigned bank = $urandom_range(0, BANKS_PER_GROUP - 1);
@@ -722,6 +726,8 @@ module tb_output_buffer;
     int unsigned first = $urandom_range(0, ROW_W - 1);
     int unsigned second = (first + $urandom_range(1, ROW_W - 1)) % ROW_W;
     logic [ROW_W-1:0] mask;
+    if (row_flipped[group*BANKS_PER_GROUP+bank][row]) return;
+    row_flipped[group*BANKS_PER_GROUP+bank][row] = 1'b1;
     mask = '0;
     mask[first] = 1'b1;
     if (two_bits) mask[second] = 1'b1;

@@ -232,7 +232,6 @@ Each tag also carries the rest of the RTL as it stands. No release passes
 - Verilator 5.052 runs `assert final` early, and `dv/tests/cases/deferred_assert_run` fails while it does (Verification, Coverage).
 - The fabric targets and the full-size packet suite are not in CI, and the full-size packet suite was not run on this revision (Verification, Not run).
 - The cell suite on the full build ran with `+quick` on this revision, and the 12 target lines at full length only on adc9b01, before the output timing changes, so `make targets` has not measured this revision (Verification, Full-build suite).
-- The cell output-buffer bench now draws its traffic from `+seed`, and its line `pointer_seeded` (seed 12) fails and is `KNOWN`: the buffer is not frozen when the bench expects it and the counts of cells written while frozen are off by 22. The packet output-buffer bench still draws the same traffic for every seed, because seeding it changed the traffic of its `side` line (seed 8), which then failed: a cell not read back and a side hit on beat 1 of link 0 not counted. Whether the benches or the design are at fault in these two cases has not been found (Verification, Unit benches).
 - `make gate` drives random inputs that never raise the ingress port's `lookup_valid_o` or `cell_valid_o` or the egress port's `m_axis_tvalid_o`, so the outputs read only under those are not checked at gate level (Synthesis, Gate-level check).
 - `fault_age_marker` and `age_marker` allow up to two age periods for the loss count (Verification, Fault tests).
 - Packet build: multicast admission counts a packet from its close, so the page RAM has 664 extra pages, and the hold store of open packets is in flops (Packet ports, Complete-packet queueing in the input buffer).
