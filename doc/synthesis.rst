@@ -685,7 +685,7 @@ out from a copy of main with no other layout beside it.
    "``rsf_control_network``", "4,642", 559, "54%", "+38.4", "+9.3", "+204.0", "+39.7", 0, 0, "met", 5, 2.5, "this revision"
    "``rsf_pkt_reg_area``", "5,948", 568, "8%", "+1,143.4", "+41.4", "+1,505.5", "+33.0", 0, 0, "met", 8, 5.2, "this revision"
    "``rsf_input_arbiter``", "7,698", 922, "43%", "+202.5", "+16.8", "+730.7", "+38.8", 0, 0, "met", 9, 3.4, "this revision"
-   "``rsf_fault_manager``", "12,904", "1,677", "44%", "+896.0", "+23.8", "+1,415.4", "+35.5", 0, 0, "met", 33, 4.2, "earlier, 22dfe37, before the next-mask outputs"
+   "``rsf_fault_manager``", "13,510", "1,743", "44%", "+273.2", "+24.6", "+596.3", "+36.3", 0, 0, "met", 22, 6.9, "this revision"
    "``rsf_ingress_port``", "14,688", "2,084", "45%", "+762.8", "+28.1", "+853.8", "+37.9", 0, 0, "met", 76, 8.5, "this revision"
    "``rsf_pkt_segmenter``", "17,308", "2,666", "42%", "+521.8", "+32.0", "+1,134.1", "+40.3", 0, 0, "met", 23, 6.7, "this revision"
    "``rsf_egress_port``", "29,065", "4,504", "32%", "+444.5", "+60.1", "+1,090.0", "+35.6", 0, 0, "met", 56, 11.2, "this revision"
@@ -707,12 +707,16 @@ again an output (``im_xoff_o``, +38.4 ps).
 
 The packet reassembly unit took 5,433 repair buffers, and its detailed router
 grew to 13.5 GB and needed 111 minutes. The fault manager and the ingress port
-met the rule on RTL that has since changed (the fault manager gained the
-next-mask outputs, the ingress port its registered selects and path sets) and
-were not laid out again. The descriptor block was not run for lack of time.
+were laid out again on this revision's RTL (the fault manager with its
+next-mask outputs, the ingress port with its registered selects and path
+sets) and meet the rule. The fault manager's setup margin fell from +896.0 to
++273.2 ps at WC with the next-mask outputs and their split; we have not
+traced its worst path, which the flow's corner report does not give. The descriptor block's run had not finished when
+these notes were written.
 
 The seven smallest units gave the same figures to the digit as their layout
-on abece1f. Their thinnest margins are hold at WC in the fault injection
+on abece1f, and six of them (all but the output arbiter) gave them again when
+they were laid out once more on this revision for their netlists. Their thinnest margins are hold at WC in the fault injection
 (+1.6 ps), link delay (+2.5 ps) and register block (+7.0 ps). Some units get
 their own floorplan in ``scripts/pnr``: a larger core for the reset
 synchronizer (5%), so that a flop fits in a row, and for the units with many
@@ -895,9 +899,20 @@ layout. Icarus Verilog compiles each netlist with the ASAP7 cell models of
 the platform (``*RVT*.v`` and ``empty.v``), whose flops start at X, and with
 our own models of the fakeram macros. ``scripts/gate_check`` reads the port
 list of the netlist and writes a testbench into ``BUILD/gate``. The testbench
-holds reset for four cycles with every other input at zero, then drives
-random values on every input for 400 cycles. Every output bit must be 0 or 1
-at each falling edge from the last cycle of reset on.
+holds reset for four cycles with every other input at zero, then drives new
+values on every input at each falling edge for 400 cycles. Every output bit
+must be 0 or 1 at the last cycle of reset and 0.5 ns after each change of
+the inputs, before the rising edge that takes them, so that a combinational
+output is seen with the inputs it answers.
+
+Inputs are random, except where random words would read RAM words that the
+parent never reads before writing them. For these units the script has a
+driver that keeps the inputs within the unit's own assertions. The order
+check's tag changes only at the start of phase 0, where the output buffer
+loads it, so it is held from the context read to the check. The reference
+counts are read only for rows in use, one cycle after the look-ahead of the
+same row and never in a cycle with a write, and a write takes 1 to 4 copies.
+A driver names its inputs, so a renamed port fails the check.
 
 A few outputs carry storage that has no reset. They are listed in
 ``dv/gate/x_outputs`` with a reason each, and such an output is read only
@@ -908,7 +923,9 @@ compile or a port is not parsed, when it has flops but no reset input or its
 reset input drives nothing, or when any checked output bit is X. We checked
 that the script fails on copies of a netlist with the reset tied off, with
 flops fed from a constant reset, with an unknown cell and with a folder
-without a netlist.
+without a netlist. With the reset of the order check's valid flags tied off
+it fails 196 of 1,604 checks, and with the forwarding flop of the reference
+counts fed from a constant 25 of 401.
 
 The control network also keeps its own testbench,
 ``syn/tb_gate_control_network.sv``. After a reset from X every hop must be
@@ -916,35 +933,47 @@ one register, an injection must flip exactly the next two requests, and the
 register window must read 2 and 0 (58,757 comparisons on its earlier
 layout).
 
-.. csv-table:: Gate-level check of the laid-out units, ``make gate``
+.. csv-table:: Gate-level check of the units and submodules laid out on this revision, ``scripts/gate_check units``
    :header: "unit", "checks", "result"
 
-   "``rsf_central_module``", "1,203", "pass"
    "``rsf_control_network``", "2,406, and 58,757 in its own testbench", "pass"
-   "``rsf_egress_port``", "2,406", "pass"
+   "``rsf_crc32``", 401, "pass"
    "``rsf_fault_inject``", "5,614", "pass"
+   "``rsf_fault_manager``", "4,010", "pass"
    "``rsf_ingress_port``", "2,005", "pass"
+   "``rsf_input_arbiter``", "2,406", "pass"
    "``rsf_link_delay``", 401, "pass"
    "``rsf_link_inject``", 401, "pass"
    "``rsf_output_arbiter``", "1,604", "pass"
+   "``rsf_output_buffer_free_list_rows``", "1,604", "pass"
+   "``rsf_output_buffer_inject``", 802, "pass"
+   "``rsf_output_buffer_occupancy``", "3,609", "pass"
+   "``rsf_output_buffer_order``", "1,604", "pass"
+   "``rsf_output_buffer_read_plan_block``", "3,208", "pass"
+   "``rsf_output_buffer_refs``", 401, "pass"
+   "``rsf_pkt_reassembly``", "4,411", "pass"
    "``rsf_pkt_reg_area``", "2,005", "pass"
+   "``rsf_pkt_segmenter``", "2,005", "pass"
    "``rsf_regs``", "4,812", "pass"
    "``rsf_reset_sync``", 401, "pass"
+   "``rsf_secded_dec``", "1,203", "pass"
    "``rsf_slot_timer``", 802, "pass"
 
-These twelve units were checked on their netlists of the earlier
-revision's layouts. On the layouts of this revision ``scripts/gate_check
-units`` passed the control network (2,406 and 58,757 checks), the input
-arbiter (2,406), the output arbiter (1,604), the packet register area
-(2,005), the segmenter (2,005), the reassembly unit (4,411) and the fault
-manager on its earlier RTL (3,208). The reassembly unit's ``m_axis_tdata_o``
-was never read, because the random inputs never raise its
-``m_axis_tvalid_o``, and its ``release_addr_o`` is listed in
-``dv/gate/x_outputs``. The random inputs never raise the ingress port's
-``lookup_valid_o`` or ``cell_valid_o``, nor the egress port's
-``m_axis_tvalid_o``, so the ingress port's ``lookup_group_o`` and ``cell_o``
-and the egress port's ``m_axis_tdata_o`` and ``m_axis_tuser_o``, which are
-read only while those are high, were not checked.
+The order check and the reference counts had failed with purely random
+inputs (98 of 1,604 and 104 of 401 checks). Their outputs had no missing
+reset: the random tag changed between the context read and its check, and
+the random reads took counts of rows never written, without the look-ahead
+and beside a write, which the parent never does and the units' assertions
+forbid. Checking at the falling edge also paired a combinational output with
+the state after the edge that had taken its inputs. The other units gave the
+same counts under the new timing of the checks. The central module and the
+egress port, laid out earlier on this revision's RTL, have no netlist on
+this machine now and were not checked again (their earlier checks passed).
+The reassembly unit's ``m_axis_tdata_o`` was never read, because the random
+inputs never raise its ``m_axis_tvalid_o``, and its ``release_addr_o`` is
+listed in ``dv/gate/x_outputs``. The random inputs never raise the ingress
+port's ``lookup_valid_o`` or ``cell_valid_o``, so its ``lookup_group_o`` and
+``cell_o``, which are read only while those are high, were not checked.
 
 Netlist top test
 ~~~~~~~~~~~~~~~~

@@ -181,7 +181,7 @@ setup or hold slack at either corner at 2.2 ns.
 | `rsf_egress_port` | +444.5 / +1,090.0 ps | +60.1 / +35.6 ps | 0, 0 | met | 11.2 GB | this revision |
 | `rsf_central_module` | +76.9 / +994.7 ps | +84.5 / +38.3 ps | 0, 0 | met | 16.3 GB | this revision |
 | `rsf_pkt_reassembly` | +114.9 / +921.6 ps | +70.1 / +20.6 ps | 0, 0 | met | 13.5 GB | this revision |
-| `rsf_fault_manager` | +896.0 / +1,415.4 ps | +23.8 / +35.5 ps | 0, 0 | met | 4.2 GB | earlier RTL |
+| `rsf_fault_manager` | +273.2 / +596.3 ps | +24.6 / +36.3 ps | 0, 0 | met | 6.9 GB | this revision |
 | `rsf_ingress_port` | +762.8 / +853.8 ps | +28.1 / +37.9 ps | 0, 0 | met | 8.5 GB | this revision |
 | `rsf_mcast_table` | +1.6 ps after global routing | +39.5 ps after global routing | | not met, detailed router out of 14 GB | | earlier RTL |
 
