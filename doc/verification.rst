@@ -564,6 +564,21 @@ like a cell but is not a lost cell.
        (``CM_TRIPPED`` stays 0) and no cell follows, so the egress must count
        the loss through an age marker, between one and two age periods
        (1,024 to 2,048 slots) after it
+   * - ``fault_log_clear``
+     - one link error on an idle direct link into OM 1 per trial, with a
+       write of ``LOG_COUNT`` and then of ``FIRST_ERROR`` placed from two
+       cycles before to two cycles after the cycle in which the event is
+       logged, the timing taken from ``irq_o``. A clear taken at or before the
+       event leaves a count of 1 and the new event in ``LOG[0]``, a later
+       clear leaves an empty log, ``FIRST_ERROR`` keeps the earlier event
+       through a log clear and a ``FIRST_ERROR`` write in the cycle of the
+       event captures it with ``CAPTURE`` set. The test fails if no trial
+       hits the same cycle
+   * - ``fault_rate_saturation``
+     - with ``ERR_WINDOW`` 0 and ``ERR_THRESHOLD`` 255, 254 errored slots do
+       not trip the link and the 255th does, 300 more in the same window do
+       not trip it again once it is put back (a counter that wraps would),
+       and a new window trips at 255 again
 
 ``fault_age_marker`` and the packet line ``age_marker`` allow up to two age
 periods for the loss to be counted, because a flow becomes pending at any
@@ -1123,6 +1138,20 @@ build, where packets go up to 9,216 bytes.
        packets from four sources to the same port, ``TIMEOUT`` at 32 units
      - the class 1 packet discarded once in ``TIMEOUT_DISCARDS``, no
        ``MISSING_DISCARDS`` for its late cells
+   * - ``seg_first_beat``
+     - on every port, three rounds of one-beat frames (short, broken
+       ``tkeep``, bad destination), frames dropped on their first beat,
+       frames broken on the first beat of their second cell (one of them on
+       a ``tlast`` beat) and good packets of 64, 113 and random bytes
+     - the model's drops and aborts match what was sent, all 144 good
+       packets leave, every segmenter counter and ``PKT_DISCARDS`` match the
+       model
+   * - ``desc_head_parity``
+     - a pointer flip of the descriptor queue head of OM 1 (injection area
+       7), one 64-byte packet to it, then an OM restart
+     - OM 1 frozen with ``PARITY_ERRORS`` 1 there only, its fatal event in
+       ``FIRST_ERROR`` and the log, the packet lost and counted once in the
+       model, traffic to other OMs and to OM 1 after its restart delivered
 
 A cell is lost on purpose by stopping the source at the end of the cell
 before it and arming one double-bit flip of the next bank row its IM writes.
