@@ -692,7 +692,7 @@ out from a copy of main with no other layout beside it.
    "``rsf_central_module``", "38,525", "5,158", "24%", "+76.9", "+84.5", "+994.7", "+38.3", 0, 0, "met", 52, 16.3, "this revision"
    "``rsf_pkt_reassembly`` (18 macros)", "42,720", "6,573", "43%", "+114.9", "+70.1", "+921.6", "+20.6", 0, 0, "met", 111, 13.5, "this revision"
    "``rsf_mcast_table`` (40 macros)", , , , "+1.6", "+39.5", , , , , "not met, detailed routing out of 14 GB", , , "earlier, before the clear flops"
-   "``rsf_output_buffer_desc``", , , , , , , , , , "not laid out", , ,
+   "``rsf_output_buffer_desc`` (8 macros)", "18,320", "4,653", "44%", "+616.1", "+40.1", "+1,059.9", "+0.6", 0, 0, "met", 40, 6.9, "this revision"
    "``rsf_pkt_hold``", , , , , , , , , , "not laid out, 87,895 cells, too large for one run", , ,
    "``rsf_input_buffer``", , , , , , , , , , "by submodule (Layout by submodule)", , ,
    "``rsf_transfer``", , , , , , , , , , "by submodule", , ,
@@ -711,8 +711,8 @@ were laid out again on this revision's RTL (the fault manager with its
 next-mask outputs, the ingress port with its registered selects and path
 sets) and meet the rule. The fault manager's setup margin fell from +896.0 to
 +273.2 ps at WC with the next-mask outputs and their split; we have not
-traced its worst path, which the flow's corner report does not give. The descriptor block's run had not finished when
-these notes were written.
+traced its worst path, which the flow's corner report does not give. The descriptor block meets the rule on its first
+run, with 5,263 repair buffers and +0.6 ps of hold at BC.
 
 The seven smallest units gave the same figures to the digit as their layout
 on abece1f, and six of them (all but the output arbiter) gave them again when
@@ -768,9 +768,20 @@ A submodule whose parent sets a parameter away from its default is laid out
 through a wrapper in ``syn/`` that sets it the same way (``RSF_WRAPPERS`` in
 ``syn/config.mk``): the transfer stage's two kinds of transmit buffer, the
 output buffer's row free list and the two read plans. The input buffer's ten
-queues and the output buffer's transmit FIFOs of ports 1 to 3 need one as
-well and have none yet. ``scripts/pnr BUILD SUBMODULE`` runs any submodule,
-and ``PNR_TARGET`` can stop a run at an earlier step.
+queues and the output buffer's transmit FIFOs of ports 1 to 3 differ only in
+a number, so one wrapper each (``syn/rsf_input_buffer_queue_n.sv``,
+``syn/rsf_output_buffer_tx_n.sv``) serves the design names
+``rsf_input_buffer_queue_0`` to ``_9`` and ``rsf_output_buffer_tx_1`` to
+``_3``, and takes its module name and number from defines that
+``syn/config.mk`` sets. A Yosys equivalence check of each against its
+instance in the parent, both at the layout size, proves all 13 equal, and
+fails when a wrapper is compared with a neighbouring instance. Synthesized
+alone at the layout size, a queue has 17,529 cells (+764.0 / +49.1 ps) and
+the transmit FIFOs of ports 1 to 3 have 45,507, 45,397 and 47,413 cells
+(port 0 gives 48,039 the same way, more than the 37,362 to 38,444 of the
+table below, which we have not explained). The FIFOs get a 15% core for
+their 5,695 pins. ``scripts/pnr BUILD SUBMODULE`` runs any submodule, and
+``PNR_TARGET`` can stop a run at an earlier step.
 
 .. csv-table:: Submodules at the layout size, cells of one instance
    :header: "block", "submodule", "instances", "cells", "fits one run"
@@ -833,25 +844,22 @@ release rule.
    "``rsf_output_buffer_free_list_rows``", "2,650", 398, "+1,205.1 / +1,508.3", "+20.5 / +47.8", "0, 0", 5, 2.2
    "``rsf_output_buffer_read_plan_block`` (the read plan)", "3,872", 466, "+973.2 / +1,164.5", "+6.6 / +37.1", "0, 0", 6, 2.5
    "``rsf_output_buffer_inject``", "1,470", 84, "+1,069.2 / +1,204.0", "+54.0 / +52.4", "0, 0", 2, 1.7
+   "``rsf_transfer_sync``", "4,010", 478, "+1,223.4 / +1,499.1", "+4.5 / +38.2", "0, 0", 8, 2.2
 
 The injection block failed its first run in pin placement (1,381 pins for
 1,364 places on the die of a 10% core) and met on a 5% core.
 
-``scripts/gate_check units`` passed six of these netlists and failed two.
-``rsf_output_buffer_order`` leaves ``lost_o``, ``lost_count_o``,
-``reordered_o`` and ``resync_o`` unknown in 98 of 1,604 checks, and
-``rsf_output_buffer_refs`` leaves ``last_o`` unknown in 104 of 401. We have
-not yet checked whether these outputs carry storage without reset that the
-output buffer reads only under a qualifier (as ``dv/gate/x_outputs`` lists
-for other units) or whether they are real misses of the reset.
+``scripts/gate_check units`` passes every one of these netlists (Gate-level
+check).
 
 Every other submodule of the table above and the own logic of every parent
 is not laid out: in the input buffer all of it (293,258 cells), in the
-transfer stage all but the 16 decoders and 7 CRC blocks (134,330 cells
-left), in the output buffer all but the order checks, reference counts,
+transfer stage all but the 16 decoders, 7 CRC blocks and the sync block
+(130,643 cells left), in the output buffer all but the order checks, reference counts,
 occupancy, free lists, read plan and injection block (about 526,500 cells
 left), the whole packet output
-buffer's own logic and descriptor blocks, and the hold store.
+buffer's own logic and its descriptor read plan, and the hold store. The
+descriptor block is laid out as a unit (Layout results).
 
 Layout-size synthesis
 ~~~~~~~~~~~~~~~~~~~~~
@@ -948,6 +956,7 @@ layout).
    "``rsf_output_buffer_free_list_rows``", "1,604", "pass"
    "``rsf_output_buffer_inject``", 802, "pass"
    "``rsf_output_buffer_occupancy``", "3,609", "pass"
+   "``rsf_output_buffer_desc``", "1,604", "pass"
    "``rsf_output_buffer_order``", "1,604", "pass"
    "``rsf_output_buffer_read_plan_block``", "3,208", "pass"
    "``rsf_output_buffer_refs``", 401, "pass"
@@ -958,6 +967,7 @@ layout).
    "``rsf_reset_sync``", 401, "pass"
    "``rsf_secded_dec``", "1,203", "pass"
    "``rsf_slot_timer``", 802, "pass"
+   "``rsf_transfer_sync``", 802, "pass"
 
 The order check and the reference counts had failed with purely random
 inputs (98 of 1,604 and 104 of 401 checks). Their outputs had no missing
@@ -969,6 +979,8 @@ the state after the edge that had taken its inputs. The other units gave the
 same counts under the new timing of the checks. The central module and the
 egress port, laid out earlier on this revision's RTL, have no netlist on
 this machine now and were not checked again (their earlier checks passed).
+The descriptor block's ``desc_o`` and ``start_cls_o`` are RAM read data
+listed in ``dv/gate/x_outputs`` and are not checked.
 The reassembly unit's ``m_axis_tdata_o`` was never read, because the random
 inputs never raise its ``m_axis_tvalid_o``, and its ``release_addr_o`` is
 listed in ``dv/gate/x_outputs``. The random inputs never raise the ingress

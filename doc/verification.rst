@@ -1225,10 +1225,13 @@ README with the revision each describes.
 Full-build suite
 ~~~~~~~~~~~~~~~~
 
-On 0d91580, whose RTL and cell testbench are those of this revision, every
-one of the 122 lines of ``dv/top/runs`` passed on the full build with
-``+quick`` (``scripts/run_sims`` on the ``make top`` binary,
-``SIM_TIMEOUT=4000``, two at a time). The full-length run below is older.
+On 8bdbabc, whose cell RTL is that of this revision, every one of the 122
+lines that ``dv/top/runs`` had then passed on the full build with ``+quick``
+(``make top`` with ``SIM_ARGS=+quick``, ``SIM_JOBS=2``, ``SIM_TIMEOUT=4000``),
+in about 110 minutes on two cores after a build of 50 minutes. The two lines
+added since, ``fault_log_clear`` and ``fault_rate_saturation``, pass on the full build of
+370ccf2 with ``+quick``.
+The full-length run below is older.
 
 We ran every line of ``dv/top/runs`` on the full build of adc9b01, before the
 output timing changes, the 121 lines with ``+quick``

@@ -100,7 +100,7 @@ tasks `reuse` and `packet_reuse`) to `make formal`.
 | what | result | revision | target |
 |---|---|---|---|
 | unit and layout-build top runs | 332 pass (182 unit, 120 cell, 30 packet), and `output_buffer` `pointer_seeded` fails as a listed known issue | 8612891 | `make test` |
-| cell top-level suite on the full build | all 122 lines of `dv/top/runs` pass with `+quick`, the `cover_`, `LONG` and target lines among them; the 12 target lines at full length ran on adc9b01, before the timing changes | 0d91580, RTL and cell testbench as this revision | `make top` |
+| cell top-level suite on the full build | all 122 lines of `dv/top/runs` as of 8bdbabc pass with `+quick`, the `cover_`, `LONG` and target lines among them; the two lines added since (`fault_log_clear`, `fault_rate_saturation`) pass on the full build of 370ccf2 with `+quick`; the 12 target lines at full length ran on adc9b01, before the timing changes | 8bdbabc, cell RTL as this revision | `make top` |
 | `.ci/run` in a clean clone on two cores (`taskset -c 0,1`, empty HOME) while layouts and simulations ran on the other six cores | passed in 4,371 s (73 min): lint of the four tops, 332 test runs and 1 known failing, elab of both layout tops, 34 mutant rows, formal 32 tasks passing and 2 skipped | 8612891 | `make ci` |
 | formal, the step of `make ci` | 32 of 32 tasks pass (14 of them bounded only), 1,938 s of task time; the two input-buffer row-reuse covers run in `make formal` only | 8612891 | `make formal` |
 | line and branch coverage of rtl/ | 99.2% (2,336 of 2,354) and 98.8% (1,439 of 1,456), 17 points open (Verification, Coverage) | 22dfe37 | `make coverage` |
@@ -184,22 +184,23 @@ setup or hold slack at either corner at 2.2 ns.
 | `rsf_fault_manager` | +273.2 / +596.3 ps | +24.6 / +36.3 ps | 0, 0 | met | 6.9 GB | this revision |
 | `rsf_ingress_port` | +762.8 / +853.8 ps | +28.1 / +37.9 ps | 0, 0 | met | 8.5 GB | this revision |
 | `rsf_mcast_table` | +1.6 ps after global routing | +39.5 ps after global routing | | not met, detailed router out of 14 GB | | earlier RTL |
+| `rsf_output_buffer_desc` | +616.1 / +1,059.9 ps | +40.1 / +0.6 ps | 0, 0 | met | 6.9 GB | this revision |
 
-"Earlier RTL" rows met the rule before the output timing changes of this
-revision and were not laid out again. The descriptor block and the hold store
-have not been laid out, and the buffers and the transfer stage go by their
-submodules. Eight small submodules of the output buffer and transfer stage
-meet the rule, and two of them fail `make gate` (below). Four pieces (the input buffer's bank logic, the output
+The multicast table was laid out on RTL before its clear flops. The hold
+store has not been laid out, and the buffers and the transfer stage go by
+their submodules. Nine small submodules of the output buffer and transfer
+stage meet the rule. Four pieces (the input buffer's bank logic, the output
 buffer's write rows, the packet output buffer's own logic and the hold
 store) do not fit one run (Synthesis, Layout results and Layout by
 submodule).
 
-`make gate` fails on two of the laid-out submodules, the output buffer's order check and reference counts, whose outputs `lost_o`, `lost_count_o`, `reordered_o`, `resync_o` and `last_o` are sometimes unknown after reset (not yet analysed), and passes on the other six. It passed on the netlists of the seven units laid out for this
-revision (control network, input and output arbiters, packet register area,
-segmenter, reassembly, and the fault manager on its earlier RTL; 76,802
-checks). The earlier run over twelve units (82,817 checks) and `make
-gate-top` (`throughput_uniform` and `cm_out` on the cell top with eleven units
-as netlists) used the netlists of the earlier revision and were not run again
+`make gate` (`scripts/gate_check units`) passes on the netlists of the 24
+units and submodules laid out on this revision (107,278 checks, 58,757 of
+them in the control network's own testbench). The central module and the
+egress port were laid out on this revision's RTL in an earlier run whose
+netlists are no longer on this machine, and passed then. `make gate-top`
+(`throughput_uniform` and `cm_out` on the cell top with eleven units as
+netlists) used the netlists of an earlier revision and was not run again
 (Synthesis, Netlist top test).
 
 ## Releases
@@ -220,8 +221,8 @@ Each tag also carries the rest of the RTL as it stands. No release passes
 
 - The unit budgets do not yet compose through the logic between units. `scripts/glue_timing` times that logic with every unit as a black box: with each unit's measured output arrivals 887 endpoints miss, worst the link match of the error injection (-247.1 ps), the register decode to the ports (-192.5 ps) and the CM setup parity flip (-155.7 ps), and at the budget arrivals every gate between units misses, because the split leaves it no time (Synthesis, Logic between units). The input arbiter and the control network keep 97.8 and 47.5 ps of the arbitration round's split before placement (Synthesis, Unit boundaries).
 - The input buffer has -1.5 ps of hold before placement on a bank macro data pin, which is the fakeram's flat 50 ps hold time against an ideal clock, and no unit with macros has been laid out to show the repair (Synthesis, Worst paths).
-- The multicast table misses the layout rule after two attempts (its detailed router ran out of 14 GB on a core large enough for its spaced macros, +1.6 ps of setup after global routing), and the fault manager, ingress port and multicast table were laid out on RTL that has since changed, so no release passes `make pnr` (Synthesis, Layout results).
-- The descriptor block and the hold store are not laid out, and of the buffers and transfer stage only eight small submodules are. The input buffer's bank logic (48,421 cells), the output buffer's write rows (88,652), the packet output buffer's own logic (96,551) and the hold store (87,895) do not fit one run without a change of the RTL, the input buffer's queues and three transmit FIFOs need wrappers, and the flow's hierarchical build is not set up. Two laid-out submodules fail `make gate` (Synthesis, Layout by submodule).
+- The multicast table misses the layout rule after two attempts (its detailed router ran out of 14 GB on a core large enough for its spaced macros, +1.6 ps of setup after global routing) and was laid out on RTL that has since gained its clear flops, so no release passes `make pnr` (Synthesis, Layout results).
+- The hold store is not laid out, and of the buffers and transfer stage only nine small submodules are. The input buffer's bank logic (48,421 cells), the output buffer's write rows (88,652), the packet output buffer's own logic (96,551) and the hold store (87,895) do not fit one run without a change of the RTL, the transmit FIFOs of ports 1 to 3 come to 45,397 to 47,413 cells through their wrappers, near the limit of one run, and the flow's hierarchical build is not set up (Synthesis, Layout by submodule).
 - The whole layout top ran out of 12 GB in synthesis (Synthesis, Not run).
 - The netlist top test takes netlists only of units that meet the release rule, and the packet top is not run on netlists (Synthesis, Netlist top test).
 - Output buffer: ownership of every row and copy and the capacity sum are proved by induction on the composition of its hand-off contracts, and the free-list, reference-count, read-plan, queue and placement contracts on their blocks, but the descriptor block and the packet build's bound on pending reads have no block proof and are assumptions of the packet proofs, checked in simulation (Verification, Output buffer by hand-off contracts).
