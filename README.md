@@ -86,12 +86,13 @@ OpenROAD-flow-scripts with ASAP7 in `FLOW_HOME`.
 | `make pnr` | layout of units of the layout build one at a time (`PNR_UNITS`), checked against the release rule, then `make gate` |
 | `make gate` | the netlist of every laid-out unit simulated from X in Icarus with the ASAP7 cell models, every output known from reset on |
 | `make gate-top` | the cell top-level testbench at the layout size with every laid-out unit replaced by its netlist (`dv/gate/runs`) |
+| `scripts/glue_timing BUILD` | the logic between units of the full-size cell fabric, with every unit a black box, timed against the port budgets (`GLUE_ARRIVALS=measured` for the measured unit outputs) |
 | `make ci` | lint, test, elab and mutants, then formal |
 
 A line of a `runs` file may start with `KNOWN` (a listed known issue,
 recorded and not fatal), `FULL` (full build only) or `LONG` (`make top`
 only). `make coverage`, `make model`, `make synth`, `make pnr`, `make gate`,
-`make gate-top` and the full-build suites do not run in CI and are run by hand on the build
+`make gate-top`, `scripts/glue_timing` and the full-build suites do not run in CI and are run by hand on the build
 machines. `make ci` also leaves the input-buffer row-reuse covers (`input_buffer.sby`
 tasks `reuse` and `packet_reuse`) to `make formal`.
 
