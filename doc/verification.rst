@@ -1338,12 +1338,12 @@ data file beside it, on any data line it cannot read, and when a build whose
 generated model holds a covergroup wrote no bin of it in any run.
 ``make coverage`` removes the run logs of an earlier pass first.
 
-.. csv-table:: Coverage of 22dfe37, ``make coverage``
+.. csv-table:: Coverage of 5762653, ``make coverage``
    :header: "measure", "result"
 
-   "runs", "179 unit, 119 cell and 29 packet layout runs and the 2 ``cover_`` lines, all passing"
-   "lines of ``rtl/``", "2,336 of 2,354 (99.2%)"
-   "branches of ``rtl/``", "1,439 of 1,456 (98.8%)"
+   "runs", "336 unit and layout runs passing and ``output_buffer`` ``pointer_seeded`` failing as it was then listed, and the 2 ``cover_`` lines passing"
+   "lines of ``rtl/``", "2,427 of 2,437 (99.6%)"
+   "branches of ``rtl/``", "1,499 of 1,508 (99.4%)"
    "``cg_top_arb``", "144 of 144"
    "``cg_top_corner``", "8 of 8"
    "``cg_top_inject``", "31 of 31"
@@ -1352,39 +1352,35 @@ generated model holds a covergroup wrote no bin of it in any run.
    "``cg_top_xoff``", "4 of 4"
    "``cg_top_message``", "25 of 25 reachable, the 4 ignore bins not hit"
 
-The run built every binary from 22dfe37 and scored it with the exclusions of
-the next commit. That commit moves one exclusion of the transfer stage, whose
-constant functions had moved from lines 572 to 595 to lines 355 to 378, so
-the old range had hidden its register read block (now counted and covered),
-and adds three exclusions with their reasons: padding leaves of the input
-buffer that exist only when the ports per module are not a power of two, and
-the default arms of the fault manager's event encoder and of the restart
-state machine, whose values cannot leave their range. Exclusions are keyed by
-line, so an RTL change that moves a line can hide a point, as happened here,
-and each RTL change needs its exclusions checked.
+The RTL of 5762653 is that of this revision; the benches of the output buffer
+changed after it (Unit benches), and the new seeded lines are not in these
+figures. The run first reported two exclusions that matched no point: the
+fault manager's event encoder default and the input buffer's padding leaves
+had moved with the timing changes, and the fault manager's constant function
+had moved by two lines, so three points were counted as open. The exclusions
+now name the lines these points are on, and the figures above are the same
+data scored again with them. Exclusions are keyed by line, so each RTL change
+needs its exclusions checked.
 
-``register_errors`` (cell top) and ``reg_area_errors`` (packet top) were added
-afterwards for two of the open points. The first passed in a coverage build
-of the layout top and, merged with the data above, brings lines to 2,337 and
-branches to 1,440. Both pass in ``make test``. ``make coverage`` has not run
-on the revision with the timing changes of the synthesis notes (Unit
-boundaries), which moved lines of several RTL files.
+The new lines ``fault_log_clear``, ``seg_first_beat`` and
+``desc_head_parity`` close the log clear in the cycle of an event, the
+segmenter's first-beat cases and the descriptor-head parity error. These
+points stay open, each reachable by the specification unless noted:
 
-These points stay open, each reachable by the specification unless noted:
-
-- counter saturation in ``rsf_counter``, the input buffer and the fault
-  manager, which takes about 2^32 events
-- a log clear of the fault manager in the same cycle as an event
-- a packet unit that does not answer the packet register area in time
-- a cell of the segmenter that ends or aborts on the first beat of a packet
-- a pointer parity error on a queue head of the packet descriptor block
-- the default arm of the control network's message kind, the input buffer's
-  plan accept (line 540), the transfer stage (line 150), the output queue
-  (line 262) and the egress port (line 341), whose reachability the
+- saturation of ``rsf_counter``, the input buffer's written count and the
+  fault manager's log count, which takes about 2^32 events; the 8-bit rate
+  counter of the fault manager saturates in ``fault_rate_saturation``
+- a packet unit that does not answer the packet register area in time, which
+  no top-level port or register can cause, so it needs a unit bench of the
+  register area
+- the default arm of the control network's message kind (line 87), the input
+  buffer's plan accept (line 540), the transfer stage (line 151), the output
+  queue (line 262) and the egress port (line 341), whose reachability the
   specification does not settle
-- the multicast arms of two small functions of the input buffer's write
-  stage and the ingress port, which multicast tests pass through, so the
-  count looks like a miss of the tool
+- the multicast arm of a small function of the input buffer's write stage
+  (line 79), which multicast tests pass through, so the count looks like a
+  miss of the tool
+
 Coverage build and test build
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 

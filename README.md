@@ -104,8 +104,8 @@ tasks `reuse` and `packet_reuse`) to `make formal`.
 | cell top-level suite on the full build | all 122 lines of `dv/top/runs` as of 8bdbabc pass with `+quick`, the `cover_`, `LONG` and target lines among them; the two lines added since (`fault_log_clear`, `fault_rate_saturation`) pass on the full build of 370ccf2 with `+quick`; the 12 target lines at full length ran on adc9b01, before the timing changes | 8bdbabc, cell RTL as this revision | `make top` |
 | `.ci/run` in a clean clone on two cores (`taskset -c 0,1`, empty HOME) while layouts and simulations ran on the other six cores | passed in 4,371 s (73 min): lint of the four tops, 332 test runs and 1 known failing, elab of both layout tops, 34 mutant rows, formal 32 tasks passing and 2 skipped | 8612891 | `make ci` |
 | formal, the step of `make ci` | 32 of 32 tasks pass (14 of them bounded only), 1,938 s of task time; the two input-buffer row-reuse covers run in `make formal` only | 8612891 | `make formal` |
-| line and branch coverage of rtl/ | 99.2% (2,336 of 2,354) and 98.8% (1,439 of 1,456), 17 points open (Verification, Coverage) | 22dfe37 | `make coverage` |
-| top-level covergroup bins | 231 of 231 reachable, the 4 lane 1 bins with one iteration ignore bins ruled out by the specification | 22dfe37 | `make coverage` |
+| line and branch coverage of rtl/ | 99.6% (2,427 of 2,437) and 99.4% (1,499 of 1,508), 10 points open (Verification, Coverage) | 5762653, RTL as this revision | `make coverage` |
+| top-level covergroup bins | 231 of 231 reachable, the 4 lane 1 bins with one iteration ignore bins ruled out by the specification | 5762653 | `make coverage` |
 | packet suite on the full build | 29 of 29 lines pass | da6bb2e | `make top-pkt` |
 | Murphi exchange model | 55,240 states, 56 s | earlier, protocol unchanged | `make model` |
 | Murphi counter-pipeline model | 410,561 states, 133 s | earlier, protocol unchanged | `make model` |
@@ -230,7 +230,7 @@ Each tag also carries the rest of the RTL as it stands. No release passes
 - Input buffer: ownership of every row is proved by induction on the composition of the write, queue and read-plan contracts in both builds, but only the write contract is proved on its block, the queues and read-plan contracts are bounded on their blocks (4 and 5 cycles, with facts assumed that their neighbours' contracts do not yet give), the capacity sum is bounded at 5 cycles on the composition and at 10 in the block harness, short of a row's return at step 11, and pages have no contract (Verification, Input buffer by hand-off contracts).
 - The buffer proofs run at 2 ports per module, with 16 cells in the output buffer and 8 in the input buffer (Verification, Formal).
 - The two input-buffer row-reuse covers (11 and 23 minutes on one core) run in `make formal` but not in `make ci` (Verification, Formal).
-- `make coverage` ran on 22dfe37, before the timing changes of this revision, and 17 line and branch points are open, among them counter saturation, a log clear in the cycle of an event and a packet unit that does not answer in time. Exclusions are keyed by line, so an RTL change can move one onto live code (Verification, Coverage).
+- `make coverage` ran on 5762653, whose RTL is that of this revision, and 10 line and branch points are open, among them counter saturation, a packet unit that does not answer in time and five default or else arms whose reachability the specification does not settle. Exclusions are keyed by line, so an RTL change can move one off its point (Verification, Coverage).
 - Verilator 5.052 runs `assert final` early, and `dv/tests/cases/deferred_assert_run` fails while it does (Verification, Coverage).
 - The fabric targets and the full-size packet suite are not in CI, and the full-size packet suite was not run on this revision (Verification, Not run).
 - The cell suite on the full build ran with `+quick` on this revision, and the 12 target lines at full length only on adc9b01, before the output timing changes, so `make targets` has not measured this revision (Verification, Full-build suite).
