@@ -845,6 +845,7 @@ release rule.
    "``rsf_output_buffer_read_plan_block`` (the read plan)", "3,872", 466, "+973.2 / +1,164.5", "+6.6 / +37.1", "0, 0", 6, 2.5
    "``rsf_output_buffer_inject``", "1,470", 84, "+1,069.2 / +1,204.0", "+54.0 / +52.4", "0, 0", 2, 1.7
    "``rsf_transfer_sync``", "4,010", 478, "+1,223.4 / +1,499.1", "+4.5 / +38.2", "0, 0", 8, 2.2
+   "``rsf_output_buffer_place``", "5,139", 624, "+645.6 / +1,262.4", "+13.1 / +35.6", "0, 0", 9, 3.7
 
 The injection block failed its first run in pin placement (1,381 pins for
 1,364 places on the die of a 10% core) and met on a 5% core.
@@ -856,8 +857,8 @@ Every other submodule of the table above and the own logic of every parent
 is not laid out: in the input buffer all of it (293,258 cells), in the
 transfer stage all but the 16 decoders, 7 CRC blocks and the sync block
 (130,643 cells left), in the output buffer all but the order checks, reference counts,
-occupancy, free lists, read plan and injection block (about 526,500 cells
-left), the whole packet output
+occupancy, free lists, read plan, injection block and write placement (about
+521,700 cells left), the whole packet output
 buffer's own logic and its descriptor read plan, and the hold store. The
 descriptor block is laid out as a unit (Layout results).
 
@@ -958,6 +959,7 @@ layout).
    "``rsf_output_buffer_occupancy``", "3,609", "pass"
    "``rsf_output_buffer_desc``", "1,604", "pass"
    "``rsf_output_buffer_order``", "1,604", "pass"
+   "``rsf_output_buffer_place``", "1,203", "pass"
    "``rsf_output_buffer_read_plan_block``", "3,208", "pass"
    "``rsf_output_buffer_refs``", 401, "pass"
    "``rsf_pkt_reassembly``", "4,411", "pass"

@@ -189,14 +189,14 @@ setup or hold slack at either corner at 2.2 ns.
 
 The multicast table was laid out on RTL before its clear flops. The hold
 store has not been laid out, and the buffers and the transfer stage go by
-their submodules. Nine small submodules of the output buffer and transfer
+their submodules. Ten small submodules of the output buffer and transfer
 stage meet the rule. Four pieces (the input buffer's bank logic, the output
 buffer's write rows, the packet output buffer's own logic and the hold
 store) do not fit one run (Synthesis, Layout results and Layout by
 submodule).
 
-`make gate` (`scripts/gate_check units`) passes on the netlists of the 24
-units and submodules laid out on this revision (107,278 checks, 58,757 of
+`make gate` (`scripts/gate_check units`) passes on the netlists of the 25
+units and submodules laid out on this revision (108,481 checks, 58,757 of
 them in the control network's own testbench). The central module and the
 egress port were laid out on this revision's RTL in an earlier run whose
 netlists are no longer on this machine, and passed then. `make gate-top`
@@ -223,7 +223,7 @@ Each tag also carries the rest of the RTL as it stands. No release passes
 - The unit budgets do not yet compose through the logic between units. `scripts/glue_timing` times that logic with every unit as a black box: with each unit's measured output arrivals 887 endpoints miss, worst the link match of the error injection (-247.1 ps), the register decode to the ports (-192.5 ps) and the CM setup parity flip (-155.7 ps), and at the budget arrivals every gate between units misses, because the split leaves it no time (Synthesis, Logic between units). The input arbiter and the control network keep 97.8 and 47.5 ps of the arbitration round's split before placement (Synthesis, Unit boundaries).
 - The input buffer has -1.5 ps of hold before placement on a bank macro data pin, which is the fakeram's flat 50 ps hold time against an ideal clock, and no unit with macros has been laid out to show the repair (Synthesis, Worst paths).
 - The multicast table misses the layout rule after two attempts (its detailed router ran out of 14 GB on a core large enough for its spaced macros, +1.6 ps of setup after global routing) and was laid out on RTL that has since gained its clear flops, so no release passes `make pnr` (Synthesis, Layout results).
-- The hold store is not laid out, and of the buffers and transfer stage only nine small submodules are. The input buffer's bank logic (48,421 cells), the output buffer's write rows (88,652), the packet output buffer's own logic (96,551) and the hold store (87,895) do not fit one run without a change of the RTL, the transmit FIFOs of ports 1 to 3 come to 45,397 to 47,413 cells through their wrappers, near the limit of one run, and the flow's hierarchical build is not set up (Synthesis, Layout by submodule).
+- The hold store is not laid out, and of the buffers and transfer stage only ten small submodules are. The input buffer's bank logic (48,421 cells), the output buffer's write rows (88,652), the packet output buffer's own logic (96,551) and the hold store (87,895) do not fit one run without a change of the RTL, the transmit FIFOs of ports 1 to 3 come to 45,397 to 47,413 cells through their wrappers, near the limit of one run, and the flow's hierarchical build is not set up (Synthesis, Layout by submodule).
 - The whole layout top ran out of 12 GB in synthesis (Synthesis, Not run).
 - The netlist top test takes netlists only of units that meet the release rule, and the packet top is not run on netlists (Synthesis, Netlist top test).
 - Output buffer: ownership of every row and copy and the capacity sum are proved by induction on the composition of its hand-off contracts, and the free-list, reference-count, read-plan, queue and placement contracts on their blocks, but the descriptor block and the packet build's bound on pending reads have no block proof and are assumptions of the packet proofs, checked in simulation (Verification, Output buffer by hand-off contracts).
