@@ -1204,20 +1204,22 @@ has left for 5,000 cycles.
 Results
 -------
 
-These results come from one ``.ci/run`` of 8612891 in a clean clone on two
-cores (``taskset -c 0,1``, empty HOME), with layouts and simulations on the
-other six cores. It passed in 4,371 s. The top-level suites ran on the layout
-builds with ``+quick``.
+These results come from one ``.ci/run`` of 05bcf9b in a clean clone on two
+cores (``taskset -c 0,1``, empty HOME), with layouts, the coverage run and
+simulations on the other six cores. It passed in 5,140 s (86 minutes): lint
+4 minutes, tests 32, elab and mutants 28, formal 26. The top-level suites ran
+on the layout builds with ``+quick``. Later commits change documents and the
+coverage exclusions only.
 
 .. csv-table:: Test runs, ``make test`` inside ``make ci``
    :header: "part", "runs", "result"
 
-   "unit benches (19 benches)", 183, "182 pass, ``output_buffer`` ``pointer_seeded`` fails as a listed known issue"
-   "``make top-layout``", 120, "all pass, the two ``cover_`` lines left to ``make top``"
-   "``make top-pkt-layout``", 30, "all pass"
+   "unit benches (19 benches)", 209, "all pass"
+   "``make top-layout``", 122, "all pass, the two ``cover_`` lines left to ``make top``"
+   "``make top-pkt-layout``", 32, "all pass"
    "``make elab``, both layout tops", 2, "pass"
    "``make mutants``", 34, "31 killed, 2 waived, 1 proved equivalent"
-   "``make formal``", 34, "32 pass (1,938 s of task time, 14 of them bounded only) and 2 are left to ``make formal``, see Formal"
+   "``make formal``", 36, "34 pass (2,492 s of task time, 12 of them bounded only) and 2 are left to ``make formal``, see Formal"
 
 The full-build results of ``make targets`` and ``make top-pkt`` are in the
 README with the revision each describes.

@@ -100,10 +100,10 @@ tasks `reuse` and `packet_reuse`) to `make formal`.
 
 | what | result | revision | target |
 |---|---|---|---|
-| unit and layout-build top runs | 332 pass (182 unit, 120 cell, 30 packet), and `output_buffer` `pointer_seeded` fails as a listed known issue | 8612891 | `make test` |
+| unit and layout-build top runs | 363 pass (209 unit, 122 cell, 32 packet), no known failure | 05bcf9b | `make test` |
 | cell top-level suite on the full build | all 122 lines of `dv/top/runs` as of 8bdbabc pass with `+quick`, the `cover_`, `LONG` and target lines among them; the two lines added since (`fault_log_clear`, `fault_rate_saturation`) pass on the full build of 370ccf2 with `+quick`; the 12 target lines at full length ran on adc9b01, before the timing changes | 8bdbabc, cell RTL as this revision | `make top` |
-| `.ci/run` in a clean clone on two cores (`taskset -c 0,1`, empty HOME) while layouts and simulations ran on the other six cores | passed in 4,371 s (73 min): lint of the four tops, 332 test runs and 1 known failing, elab of both layout tops, 34 mutant rows, formal 32 tasks passing and 2 skipped | 8612891 | `make ci` |
-| formal, the step of `make ci` | 32 of 32 tasks pass (14 of them bounded only), 1,938 s of task time; the two input-buffer row-reuse covers run in `make formal` only | 8612891 | `make formal` |
+| `.ci/run` in a clean clone on two cores (`taskset -c 0,1`, empty HOME) while layouts, the coverage run and simulations ran on the other six cores | passed in 5,140 s (86 min): lint of the four tops, 363 test runs, elab of both layout tops, 34 mutant rows, formal 34 tasks passing and 2 skipped | 05bcf9b | `make ci` |
+| formal, the step of `make ci` | 34 of 34 tasks pass (12 of them bounded only), 2,492 s of task time; the two input-buffer row-reuse covers run in `make formal` only | 05bcf9b | `make formal` |
 | line and branch coverage of rtl/ | 99.6% (2,427 of 2,437) and 99.4% (1,499 of 1,508), 10 points open (Verification, Coverage) | 5762653, RTL as this revision | `make coverage` |
 | top-level covergroup bins | 231 of 231 reachable, the 4 lane 1 bins with one iteration ignore bins ruled out by the specification | 5762653 | `make coverage` |
 | packet suite on the full build | 29 of 29 lines pass | da6bb2e | `make top-pkt` |
