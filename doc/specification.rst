@@ -393,7 +393,12 @@ Port timing
 
 Every unit is synthesized and timed on its own at the 2.2 ns clock. An output
 that feeds another unit must arrive within 440 ps of the clock edge, and the
-receiver has the remaining 1,760 ps, setup included, for its input cone.
+receiver has the remaining 1,760 ps, setup included, for its input cone. The
+output must also hold its old value until 100 ps after the edge, which is what
+every receiver's hold repair assumes. The unit constraints check both after
+layout, against the launching flops' real clock. Outputs that leave the die
+(the cell and packet ports, APB and interrupt) have no receiver on the die and
+are timed to the interface instead: valid 440 ps before the next edge.
 
 The messages of the arbitration round are split differently. An arbiter
 works out its request, grant, accept or confirm in the cycle the message it

@@ -3,9 +3,15 @@
 set clk_period 2200
 set input_delay_max 440
 set input_delay_min 50
-set output_delay_max 440
-set output_delay_min 50
 set port_load 4
+
+# An output that feeds another unit must arrive by 440 ps after the edge, so its maximum delay
+# is the rest of the cycle. Every receiver's hold repair assumes that its inputs change no
+# earlier than 100 ps after the edge (the minimum input delay on clk_neighbour below), so an
+# output is held that long: on clk_neighbour the minimum delay is the insertion less 100 ps.
+set unit_arrival_max 440
+set unit_arrival_min 100
+set output_delay_max [expr { $clk_period - $unit_arrival_max }]
 
 # Clock insertion delay of the neighbouring units. The minimum port delays are referenced to a
 # virtual clock this late, because the flop on the far side of every port sits behind a clock
@@ -14,6 +20,7 @@ set port_load 4
 # than a unit's own clock would make its input hold check optimistic. SDC latency cannot differ
 # by corner, so WC hold on port-fed flops is checked with margin.
 set clock_insertion 50
+set output_delay_min [expr { $clock_insertion - $unit_arrival_min }]
 
 # CLOCK
 # A module without clk_i (the link error injection) is timed against a virtual clock of the same
@@ -43,6 +50,34 @@ set_output_delay -min $output_delay_min -clock clk_neighbour -add_delay [all_out
 
 set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y $data_inputs
 set_load $port_load [all_outputs]
+
+# DIE PORTS
+# These outputs leave the die through the line-card and APB interfaces and have no receiver
+# on it. They keep the interface budget instead of the unit rule: valid 440 ps before the next
+# edge, and held past the edge as seen by a flop 50 ps late.
+set die_outputs {}
+switch -- [current_design] {
+  rsf_ingress_port -
+  rsf_input_module -
+  rsf_pkt_segmenter {
+    set die_outputs [get_ports -quiet {s_axis_tready_o*}]
+  }
+  rsf_egress_port -
+  rsf_output_module -
+  rsf_pkt_reassembly {
+    set die_outputs [get_ports -quiet {m_axis_t*}]
+  }
+  rsf_regs {
+    set die_outputs [get_ports -quiet {prdata_o* pready_o pslverr_o irq_o}]
+  }
+  rsf_pkt_reg_area {
+    set die_outputs [get_ports -quiet {prdata_o* pready_o pslverr_o}]
+  }
+}
+if { [llength $die_outputs] > 0 } {
+  set_output_delay -max 440 -clock clk $die_outputs
+  set_output_delay -min 50 -clock clk_neighbour -add_delay $die_outputs
+}
 
 # ARBITRATION ROUND
 # The arbiters answer each message in the cycle it arrives, and the one register of every hop
