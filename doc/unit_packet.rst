@@ -968,7 +968,9 @@ answers with ``error``. The APB4 port is split in the top: accesses to area 8
 go to ``rsf_pkt_reg_area``, which passes them to the addressed unit and
 answers with ``pslverr_o`` for a module, unit or port outside the build or an
 address that is not word aligned. Every other area goes to ``rsf_regs`` as in
-the cell variant.
+the cell variant. Both hold their read data between responses, and a flop in
+the top remembers which one answered last, so ``prdata_o`` keeps the last
+response until the next ``pready_o``.
 
 The register area drives the requests of all 2P packet units. Each unit's
 ``valid`` comes from a flop of its own, and each module gets its own copy of

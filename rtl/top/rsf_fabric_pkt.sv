@@ -63,10 +63,25 @@ module rsf_fabric_pkt
   reg_req_t reasm_req[P];
   reg_rsp_t reasm_rsp[P];
 
+  logic packet_answered_q;  // the packet area gave the last response
+  logic packet_answer;
+
   assign packet_area = paddr_i[23:20] == AREA_PACKET;
-  assign prdata_o = packet_pready ? packet_prdata : regs_prdata;
+
+  // Both sides hold their read data between responses, so the side that answered last keeps
+  // driving the bus until the next response.
+  assign packet_answer = packet_pready || (packet_answered_q && !regs_pready);
+  assign prdata_o = packet_answer ? packet_prdata : regs_prdata;
   assign pready_o = packet_pready || regs_pready;
-  assign pslverr_o = packet_pready ? packet_pslverr : regs_pslverr;
+  assign pslverr_o = packet_answer ? packet_pslverr : regs_pslverr;
+
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
+      packet_answered_q <= 1'b0;
+    end else if (pready_o) begin
+      packet_answered_q <= packet_pready;
+    end
+  end
 
   rsf_pkt_reg_area #(
       .CFG      (CFG),
@@ -261,6 +276,12 @@ module rsf_fabric_pkt
   assert property (@(posedge clk_i)
       checks_on && !rst_n |-> s_axis_tready_o == '0 && m_axis_tvalid_o == '0 && !pready_o);
   // verilator lint_on SYNCASYNCNET
+
+  a_one_response :
+  assert property (@(posedge clk_i) disable iff (!rst_n) !(packet_pready && regs_pready));
+
+  a_prdata_held :
+  assert property (@(posedge clk_i) disable iff (!rst_n) $changed(prdata_o) |-> pready_o);
 `endif
 
 endmodule
