@@ -53,12 +53,11 @@ set_load $port_load [all_outputs]
 
 # DIE PORTS
 # These outputs leave the die through the line-card and APB interfaces and have no receiver
-# on it. They keep the interface budget instead of the unit rule: valid 440 ps before the next
+# on it. The ingress port's tready is not among them, because it feeds the segmenter in the
+# packet build. They keep the interface budget instead of the unit rule: valid 440 ps before the next
 # edge, and held past the edge as seen by a flop 50 ps late.
 set die_outputs {}
 switch -- [current_design] {
-  rsf_ingress_port -
-  rsf_input_module -
   rsf_pkt_segmenter {
     set die_outputs [get_ports -quiet {s_axis_tready_o*}]
   }
