@@ -142,10 +142,19 @@ Constraints
      - value
    * - clock ``clk_i``
      - 2,200 ps (450 MHz), ideal before clock tree synthesis
-   * - maximum input and output delay
+   * - maximum input delay
      - 440 ps on ``clk``, except the messages of the arbitration round (below)
-   * - minimum input and output delay
+   * - maximum output delay
+     - 1,760 ps on ``clk`` (arrival by 440 ps), except the messages of the
+       arbitration round and the die ports (below)
+   * - minimum input delay
      - 50 ps on the virtual clock ``clk_neighbour``
+   * - minimum output delay
+     - -50 ps on ``clk_neighbour`` (held until 100 ps), except the die ports
+   * - die ports (egress and reassembly ``m_axis_*``, segmenter
+       ``s_axis_tready_o``, APB outputs and ``irq_o`` of the register block
+       and packet register area)
+     - 440 ps maximum on ``clk``, 50 ps minimum on ``clk_neighbour``
    * - ``clk_neighbour``
      - 2,200 ps, source latency 50 ps
    * - input drive
@@ -153,8 +162,15 @@ Constraints
    * - output load
      - 4 fF
 
-Every module port faces another module of the fabric, so each side gets 20%
+A module port that faces another module of the fabric gives each side 20%
 of the cycle, and a path from an input straight to an output has 1,320 ps.
+The output side is set as the rest of the cycle, so each unit's own setup
+check, before and after layout, checks that its outputs arrive within 440 ps
+of the ideal edge, clock insertion of the launching flops included. The
+minimum output delay holds every output until 100 ps after the edge, which
+is the earliest change that a receiver's hold repair assumes (its 50 ps
+minimum input delay on ``clk_neighbour``). Ports that leave the die have no
+receiver on the die and keep the interface budget.
 
 The messages of the arbitration round are split differently. Request, grant,
 accept and confirm take one cycle each and are registered once per hop, in
