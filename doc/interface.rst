@@ -406,10 +406,33 @@ the next one.
      - the same in the OM
 
 The bit field picks the bit a link hit flips: 0 data bit 0, 1 side bit 0, 2
-kind bit 0, 3 data bit 255. A flipped idle beat and a flipped kind are link
-errors, and a flipped cell beat fails the CRC. Indices beyond the build hit
-nothing, and the slot is still counted in ``INJ_DONE``. The detection and
-count of each hit are listed under error outcomes in the specification.
+kind bit 0, 3 data bit 255. A hit on an idle beat is one link error at the
+receiver. A hit on a cell beat moves only the counters in the table below,
+which are the OM's ``LINK_ERRORS`` and ``CRC_DROPS`` of the link the cell
+arrives on and the CM's ``LINK_ERRORS`` and ``CHECK_FAILS`` of its input.
+
+.. list-table::
+   :header-rows: 1
+
+   * - bit hit in a cell beat
+     - direct or CM to OM link
+     - IM to CM link
+   * - data bit, or side bit of beat 0 or 3
+     - one CRC drop, cell lost
+     - one CM check failure and one OM CRC drop, cell lost
+   * - side bit of beat 1 or 2
+     - one link error, cell delivered
+     - one CM link error, cell delivered
+   * - kind bit of beat 1, 2 or 3
+     - one link error and one CRC drop, cell lost
+     - one CM link error, one OM link error and one OM CRC drop, cell lost
+   * - kind bit of beat 0
+     - four link errors, cell lost
+     - four CM link errors and four OM link errors, cell lost
+
+Indices beyond the build hit nothing, and the slot is still counted in
+``INJ_DONE``. The outcomes of the other targets are listed under Error
+outcomes in the specification.
 
 Module restart
 ~~~~~~~~~~~~~~
@@ -560,11 +583,13 @@ bits 7:0 of its first beat.
 
 A packet is 64 to 9,216 bytes in the full build and 64 to 1,024 bytes in the
 layout build. Each port takes and sends one beat a cycle (57.6 Gb/s at
-450 MHz), and the fabric moves at least 50.8 Gb/s of packets per port (two
-cells for a packet of 113 bytes). A packet of L bytes takes (L + 15) / 16
-beats, so the bus carries 50 Gb/s for every length except 65 to 69, 81 to 83
-and 97 bytes, whose last beat is mostly empty. ``s_axis_tready_o`` can go low
-inside a packet. Reset holds the ports as for the cell ports.
+450 MHz), and the fabric moves at least 50.4 Gb/s of packets per port, a
+figure computed from the beat rate of the reassembly send stage for packets
+of 113 bytes (two cells) and not measured on the fabric. A packet of L bytes
+takes (L + 15) / 16 beats, so the bus carries 50 Gb/s for every length except
+65 to 69, 81 to 83 and 97 bytes, whose last beat is mostly empty.
+``s_axis_tready_o`` can go low inside a packet. Reset holds the ports as for
+the cell ports.
 
 A packet is dropped at ingress and counted, per port, for these reasons, and
 a dropped packet still takes all its beats up to its ``tlast``.

@@ -628,8 +628,11 @@ loss.
 
 An injected error is lost or counted like the real error it stands for, so
 the same rule holds under injection. The injector's own count (``INJ_DONE``)
-says how many hits were made, and for a link hit each one shows in exactly one
-per-hop counter.
+says how many hits were made. A link hit shows in the per-hop counters of
+the links it crosses, ``LINK_ERRORS`` and ``CRC_DROPS`` of the OM input link
+and, for an IM to CM link, ``LINK_ERRORS`` and ``CHECK_FAILS`` of the CM
+input. The counts of each hit are given under Error injection in
+"raspberry-sf interface".
 
 A gap is seen only when a later stamp of the flow arrives. To count a trailing
 loss, the transfer stage sends a sync marker with the flow's next stamp on the
@@ -921,11 +924,14 @@ Error outcomes
      - counted per link and reported to the fault manager, whose error-rate
        threshold can take the CM or direct link out of service
    * - flipped bit in a cell beat on a direct link or a CM to OM link
-     - the OM drops the cell as a CRC error on that link and counts it. The
-       stamp gap is the loss count
+     - the OM drops the cell and counts it on that link as a CRC drop, as
+       link errors, or both, by the bit hit. A side bit of beat 1 or 2 is a
+       link error only, and the cell goes on. The stamp gap is the loss count
    * - flipped bit in a cell beat on an IM to CM link
-     - the CM fails the cell's check and inverts its CRC, and the OM drops
-       it, counted at both hops
+     - the CM counts a check failure and inverts the CRC for a data, tag or
+       CRC bit, or link errors for a kind or side bit. The OM then drops the
+       cell as after a hit on a CM to OM link, except for a side bit of beat
+       1 or 2, which the CM clears, so the cell goes on
    * - CM removed by software
      - it keeps forwarding the slots already read for it, so nothing is lost
    * - CM failing under load

@@ -192,7 +192,7 @@ link and pulsed on ``err_o``. They do not change the verdict rules above. The
 CRC covers the tag and the data only, and a cell or marker whose only fault is
 a nonzero side on beat 1 or 2 is still good. A ``LINK_SYNC`` beat 0 that
 carries cell data (a cell beat with its kind bit flipped) starts no marker, so
-such a cell is lost with link errors only, as before.
+such a cell is lost with link errors only.
 
 Write placement
 ---------------

@@ -246,7 +246,7 @@
 
 /* ---------------------------------------------------------------- MULTICAST TABLE (AREA 6) */
 #define RSF_MC_GROUPS 1024u
-#define RSF_MC_CLEAR_CYCLES 1024u /* accesses answer with an error while the table clears */
+#define RSF_MC_CLEAR_CYCLES 1024u /* an access while the table clears waits, then completes */
 
 /* ---------------------------------------------------------------- ERROR INJECTION (AREA 7) */
 #define RSF_INJ_TARGET 0x000u
