@@ -155,10 +155,11 @@ APB4 register port
 ``psel_i``, ``penable_i``, ``pwrite_i``, ``paddr_i[23:0]``, ``pwdata_i[31:0]``,
 ``pstrb_i[3:0]``, ``pprot_i[2:0]``, ``prdata_o[31:0]``, ``pready_o`` and
 ``pslverr_o`` on ``clk_i``. Registers are 32 bits and word aligned. Writes
-ignore ``pstrb_i`` and ``pprot_i``. An access to an unmapped address, to a
-module beyond the build, or to a unit that does not answer, ends with
-``pslverr_o``. ``irq_o`` is high while any enabled bit of ``IRQ_STATUS`` is
-set.
+ignore ``pstrb_i`` and ``pprot_i``. Bits of an RW register outside its
+listed fields read 0, and writes to them are ignored. An access to an
+unmapped address, to a module beyond the build, or to a unit that does not
+answer, ends with ``pslverr_o``. ``irq_o`` is high while any enabled bit of
+``IRQ_STATUS`` is set.
 
 The address is split as follows.
 
@@ -317,7 +318,7 @@ follow every ``INJ_INTERVAL`` slots. Each injection slot makes one hit.
      - RW
      - 1
      - [15:0] slots from one injection slot to the next. 0 and 1 both mean
-       every slot
+       every slot. A write takes effect after the running interval
    * - 0x008
      - INJ_COUNT
      - RW

@@ -38,7 +38,9 @@ We depart from the stock flow in these points:
   becomes a full 32-bit divider.
 - ``RSF_ASAP7_MACROS`` is defined, so every RAM wrapper over 4,096 bits is
   tiled onto fakeram macros (``rsf_ram_sp_asap7``, ``rsf_ram_1r1w_asap7``).
-  Smaller arrays stay in flops.
+  Smaller arrays stay in flops. Every RAM wrapper and its tiling gives read
+  data in the cycle after the read. A 1R1W read of the address written in
+  the same cycle is undefined.
 - The input buffer, the transfer stage and both output buffers keep their
   submodules (``SYNTH_HIERARCHICAL=1``), so ABC maps them in smaller pieces.
   Each is still timed as a whole. Submodules under 1,000 NAND2 equivalents

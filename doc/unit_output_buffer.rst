@@ -481,7 +481,8 @@ with ``error``.
      - ``CELLS_WRITTEN``
      - counter
      - 0
-     - cells written and linked into their queues, a multicast cell once
+     - cells and sync markers written and linked into their queues, a
+       multicast cell once
    * - 0x04
      - ``WRONG_OM_DROPS``
      - counter
@@ -516,7 +517,8 @@ with ``error``.
      - ``QUEUED_CELLS``
      - status
      - 0
-     - cells in the queues
+     - entries in the port queues (cells and sync markers), a multicast
+       cell once per port
    * - 0x20
      - ``XOFF``
      - status

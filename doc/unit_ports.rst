@@ -210,7 +210,10 @@ cleared by a write of any value). Other offsets answer with ``error``.
      - RO, write clears
      - 0
      - cycles with ``s_axis_tvalid_i`` high and ``s_axis_tready_o`` low,
-       including the first cycle after reset
+       including the first cycle after reset. The cycles in which the core
+       holds the port for an IM restart are not counted, up to and
+       including the first cycle of slot s + D + 3 (IM restart in "Top
+       level, registers and fault manager")
 
 Drop counters count when the drop is decided at the head, which can be some
 cycles after the last beat.
@@ -265,7 +268,9 @@ section).
      - 0
      - ports 63..32 of the group
 
-Offsets with addr[15:13] or addr[1:0] not zero answer with ``error``.
+All 64 bits of a map are stored as written, and a lookup ignores the ports
+beyond the build. Offsets with addr[15:13] or addr[1:0] not zero answer with
+``error``.
 
 The ingress ports assume that ``lookup_map_o`` arrives within 440 ps of the
 clock edge. Each port therefore has its own flop for the empty map of the

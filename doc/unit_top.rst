@@ -345,8 +345,9 @@ in the full build).
   the same bit of ``DIRECT_TRIPPED``. A trip of OM link k + c, or of any input
   of CM c, clears bit c of ``CM_MASK`` and sets bit c of ``CM_TRIPPED``.
 - The cleared mask bit is copied to ``mask_o`` at the next slot boundary, so
-  the link is out of service from slot s + 2. ``LINK_TRIP`` is set in
-  ``IRQ_STATUS`` during slot s + 1.
+  the link is out of service from slot s + 2. ``CM_MASK``,
+  ``DIRECT_MASK_*`` and ``*_TRIPPED`` show the trip from the second cycle of
+  slot s + 1, and ``LINK_TRIP`` is set in ``IRQ_STATUS`` during that slot.
 - A trip and a software write to the same mask register in one cycle leave the
   tripped bit cleared. Software puts a link back by writing its mask bit to 1.
   A link that keeps failing trips again when its counter next reaches the
