@@ -114,6 +114,10 @@ export PLACE_DENSITY    ?= 0.60
 export MACRO_PLACE_HALO  = 2 2
 
 # TIMING REPAIR AND REPORTS
+# Hold is repaired to 20 ps of slack, not 0. Repair sees the parasitics of the global route, and
+# an output held to the 100 ps of the unit rule came out 4.3 ps short after detailed routing
+# (slot timer at BC) where repair had found no violation.
+export HOLD_SLACK_MARGIN     = 20
 export PRE_CTS_TCL           = $(RSF_HOME)/syn/hold_buffers.tcl
 export PRE_GLOBAL_ROUTE_TCL  = $(RSF_HOME)/syn/hold_buffers.tcl
 export POST_FINAL_REPORT_TCL = $(RSF_HOME)/syn/final_corners.tcl
