@@ -157,6 +157,8 @@ Constraints
        ``s_axis_tready_o``, APB outputs and ``irq_o`` of the register block
        and packet register area)
      - 440 ps maximum on ``clk``, 50 ps minimum on ``clk_neighbour``
+   * - link injection inputs, and the link outputs that feed them
+     - arrival by 280 ps (specification, Port timing)
    * - ``clk_neighbour``
      - 2,200 ps, source latency 50 ps
    * - input drive

@@ -127,6 +127,32 @@ switch -- [current_design] {
   }
 }
 
+# LINK INJECTION
+# The link injection is an XOR on the wire of every link and has no register. Its inputs are
+# therefore due 160 ps before the 440 ps at which its receivers expect the link, and the link
+# outputs of its senders and the fault injection's link controls must arrive that early.
+set link_inject_budget 160
+set link_arrival [expr { $unit_arrival_max - $link_inject_budget }]
+
+switch -- [current_design] {
+  rsf_link_inject {
+    set round_inputs $data_inputs
+    set round_input_delay $link_arrival
+  }
+  rsf_transfer {
+    set round_outputs [get_ports {direct_o* cm_o*}]
+    set round_output_delay [expr { $clk_period - $link_arrival }]
+  }
+  rsf_central_module {
+    set round_outputs [get_ports {out_o*}]
+    set round_output_delay [expr { $clk_period - $link_arrival }]
+  }
+  rsf_fault_inject {
+    set round_outputs [get_ports {link_*_o* cm_fail_o* cm_silent_o*}]
+    set round_output_delay [expr { $clk_period - $link_arrival }]
+  }
+}
+
 # A delay set without -add_delay replaces every delay of the port, so the minimum is set again.
 if { [llength $round_inputs] > 0 } {
   set_input_delay -max $round_input_delay -clock clk $round_inputs
