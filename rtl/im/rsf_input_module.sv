@@ -145,6 +145,7 @@ module rsf_input_module
   for (genvar port = 0; port < N; port++) begin : g_port
     rsf_ingress_port #(
         .CFG      (CFG),
+        .PACKET   (PACKET),
         .reg_req_t(reg_req_t),
         .reg_rsp_t(reg_rsp_t)
     ) u_ingress (

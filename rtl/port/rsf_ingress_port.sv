@@ -3,6 +3,7 @@ module rsf_ingress_port
   import rsf_pkg::*;
 #(
     parameter rsf_cfg_t CFG = RSF_CFG_FULL,
+    parameter bit PACKET = 1'b0,  // cells are segments of packets
     parameter type reg_req_t = rsf_reg_req_t,
     parameter type reg_rsp_t = rsf_reg_rsp_t
 ) (
@@ -102,6 +103,13 @@ module rsf_ingress_port
   logic lookup_wait_q;
   logic lookup_buffer_q;
 
+  // Packet build: class and multicast map of the packet in progress
+  logic packet_cls_q;
+  logic [MAX_PORTS-1:0] packet_map_q;  // masked map of the first cell
+  logic packet_map_wait_q;  // lookup of the first cell still out
+  logic packet_buffer_q;  // buffer of the first cell
+  logic follow_q[BUFFERS];  // later cell waiting for packet_map_q
+
   logic [1:0] guard_q;  // cycles left before this port may admit again
   logic admit_open_q;  // rule met in the previous cycle and guard_q at zero
   logic mcast_ok_q;
@@ -110,13 +118,15 @@ module rsf_ingress_port
   logic [3:0] shift_q;
 
   // ---------------------------------------------------------------- HEADER CHECK
-  // The user field travels in the beats unchecked
+  // The user field travels in the beats unchecked, and the packet build reads its cell index
   // verilator lint_off UNUSEDSIGNAL
   rsf_cell_hdr_t header;
+  rsf_seg_info_t header_seg;
   // verilator lint_on UNUSEDSIGNAL
   logic [7:0] header_sum;
   logic header_bad;
   logic dest_bad;
+  logic first_cell;
   rsf_cell_meta_t header_meta;
 
   assign header = rsf_cell_hdr_t'(s_axis_tdata_i[$bits(rsf_cell_hdr_t)-1:0]);
@@ -124,11 +134,13 @@ module rsf_ingress_port
   assign header_bad = (header.version != HDR_VERSION) || (header.reserved != '0)
       || (header.reserved_high != '0) || (header.check != header_sum);
   assign dest_bad = !header.mcast && (32'(header.dest) >= P);
+  assign header_seg = rsf_seg_info_t'(header.user);
+  assign first_cell = !PACKET || (header_seg.index == '0);
 
   always_comb begin
     header_meta = '0;
     header_meta.src_port = port_index_i;
-    header_meta.cls = ctrl_i.class_map[header.tc];
+    header_meta.cls = first_cell ? ctrl_i.class_map[header.tc] : packet_cls_q;
     header_meta.mcast = header.mcast;
     if (header.mcast) begin
       header_meta.group = header.dest;
@@ -181,6 +193,23 @@ module rsf_ingress_port
       for (int lport = 0; lport < N; lport++) begin
         port_usable[om*N+lport] = om_usable[om];
       end
+    end
+  end
+
+  // ---------------------------------------------------------------- PACKET MAP
+  // In the packet build only the first cell of a packet is looked up. Its masked map is kept
+  // and a later cell takes it, masked again with the OMs usable then, so ports only leave the
+  // packet's set. The first map is back at least two cycles before a later cell is complete.
+  logic [MAX_PORTS-1:0] carried_map;
+  logic first_map_back;
+  logic follow_load[BUFFERS];
+
+  assign carried_map = packet_map_q & port_usable;
+  assign first_map_back = lookup_wait_q && packet_map_wait_q && (lookup_buffer_q == packet_buffer_q);
+
+  always_comb begin
+    for (int b = 0; b < BUFFERS; b++) begin
+      follow_load[b] = follow_q[b] && !packet_map_wait_q;
     end
   end
 
@@ -333,11 +362,16 @@ module rsf_ingress_port
       for (int c = 0; c < HEAD_COPIES; c++) begin
         head_copy_q[c] <= 1'b0;
       end
+      packet_cls_q <= 1'b0;
+      packet_map_q <= '0;
+      packet_map_wait_q <= 1'b0;
+      packet_buffer_q <= 1'b0;
       for (int b = 0; b < BUFFERS; b++) begin
         state_q[b] <= BUF_FREE;
         drop_q[b] <= DROP_NONE;
         lookup_pending_q[b] <= 1'b0;
         map_valid_q[b] <= 1'b0;
+        follow_q[b] <= 1'b0;
       end
     end else begin
       enable_q <= 1'b1;
@@ -346,6 +380,10 @@ module rsf_ingress_port
       if (take || head_drop) begin
         state_q[head] <= BUF_FREE;
         lookup_pending_q[head] <= 1'b0;
+        follow_q[head] <= 1'b0;
+        if (head == packet_buffer_q) begin
+          packet_map_wait_q <= 1'b0;
+        end
         read_ptr_q <= !read_ptr_q;
         lookup_head_q <= !lookup_head_q;
         admit_head_q <= !admit_head_q;
@@ -367,6 +405,18 @@ module rsf_ingress_port
         map_valid_q[lookup_buffer_q] <= 1'b1;
       end
 
+      // Packet map
+      if (first_map_back) begin
+        packet_map_wait_q <= 1'b0;
+        packet_map_q <= lookup_map_i & port_usable;
+      end
+      for (int b = 0; b < BUFFERS; b++) begin
+        if (follow_load[b]) begin
+          follow_q[b] <= 1'b0;
+          map_valid_q[b] <= 1'b1;
+        end
+      end
+
       // Beats
       if (beat_take && discard_q) begin
         discard_q <= !s_axis_tlast_i;
@@ -374,8 +424,15 @@ module rsf_ingress_port
       if (cell_start) begin
         state_q[write_ptr_q] <= BUF_FILL;
         drop_q[write_ptr_q] <= header_bad ? DROP_HEADER : dest_bad ? DROP_DEST : DROP_NONE;
-        lookup_pending_q[write_ptr_q] <= header.mcast && !header_bad;
+        lookup_pending_q[write_ptr_q] <= header.mcast && !header_bad && first_cell;
+        follow_q[write_ptr_q] <= header.mcast && !header_bad && !first_cell;
         map_valid_q[write_ptr_q] <= 1'b0;
+        if (first_cell) begin
+          packet_cls_q <= header_meta.cls;
+          packet_map_q <= '0;
+          packet_map_wait_q <= header.mcast && !header_bad;
+          packet_buffer_q <= write_ptr_q;
+        end
       end
       if (beat_take && !discard_q) begin
         beat_q <= beat_q + 1'b1;
@@ -389,6 +446,7 @@ module rsf_ingress_port
         if (framing_bad) begin
           drop_q[write_ptr_q] <= DROP_FRAMING;
           lookup_pending_q[write_ptr_q] <= 1'b0;
+          follow_q[write_ptr_q] <= 1'b0;
           discard_q <= !s_axis_tlast_i;
         end
       end
@@ -406,6 +464,11 @@ module rsf_ingress_port
     if (lookup_wait_q) begin
       meta_q[lookup_buffer_q].port_map <= lookup_map_i & port_usable;
     end
+    for (int b = 0; b < BUFFERS; b++) begin
+      if (follow_load[b]) begin
+        meta_q[b].port_map <= carried_map;
+      end
+    end
   end
 
   always_ff @(posedge clk_i) begin
@@ -415,6 +478,11 @@ module rsf_ingress_port
     end
     if (lookup_wait_q) begin
       map_empty_q[lookup_buffer_q] <= (lookup_map_i & port_usable) == '0;
+    end
+    for (int b = 0; b < BUFFERS; b++) begin
+      if (follow_load[b]) begin
+        map_empty_q[b] <= carried_map == '0;
+      end
     end
   end
 
@@ -550,6 +618,44 @@ module rsf_ingress_port
   end
   a_admitted_unicast_dest :
   assert property (cell_admit && !meta_q[candidate].mcast |-> 32'(meta_q[candidate].dest_om) < K);
+  for (genvar b = 0; b < BUFFERS; b++) begin : g_follow_check
+    a_cell_build_no_follow :
+    assert property (!PACKET |-> !follow_q[b]);
+    a_follow_live :
+    assert property (follow_q[b] |-> state_q[b] != BUF_FREE && drop_q[b] == DROP_NONE);
+    a_follow_in_time :
+    assert property (state_q[b] == BUF_WAIT |-> !follow_q[b]);
+  end
+
+  // Class and map of the last first cell handed on, matched to later cells by packet number
+  // verilator lint_off UNUSEDSIGNAL
+  rsf_seg_info_t out_seg;
+  // verilator lint_on UNUSEDSIGNAL
+  logic out_first_seen_q;
+  logic [PKT_NUMBER_W-1:0] out_packet_q;
+  logic out_cls_q;
+  logic [MAX_PORTS-1:0] out_map_q;
+
+  assign out_seg = rsf_seg_info_t'(cell_o.beats[0][111:32]);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      out_first_seen_q <= 1'b0;
+      out_packet_q <= '0;
+      out_cls_q <= 1'b0;
+      out_map_q <= '0;
+    end else if (take && (out_seg.index == '0)) begin
+      out_first_seen_q <= 1'b1;
+      out_packet_q <= out_seg.packet;
+      out_cls_q <= cell_o.meta.cls;
+      out_map_q <= cell_o.meta.port_map;
+    end
+  end
+
+  a_later_cell_carries_packet :
+  assert property (PACKET && take && (out_seg.index != '0) && out_first_seen_q
+      && (out_seg.packet == out_packet_q)
+      |-> (cell_o.meta.cls == out_cls_q) && ((cell_o.meta.port_map & ~out_map_q) == '0));
   // verilator lint_on SYNCASYNCNET
 `endif
 

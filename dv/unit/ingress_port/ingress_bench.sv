@@ -3,6 +3,7 @@ module ingress_bench
   import rsf_pkg::*;
 #(
     parameter rsf_cfg_t CFG = RSF_CFG_FULL,
+    parameter bit PACKET = 1'b0,
     parameter string BUILD = "full"
 );
 
@@ -56,7 +57,8 @@ module ingress_bench
 
   for (genvar l = 0; l < N; l++) begin : g_port
     rsf_ingress_port #(
-        .CFG(CFG)
+        .CFG   (CFG),
+        .PACKET(PACKET)
     ) u_port (
         .clk_i          (clk),
         .rst_ni         (rst_n),
@@ -159,6 +161,20 @@ module ingress_bench
     return beat;
   endfunction
 
+  // Packet build: segment fields in the user field of a good header
+  function automatic cell_tx make_packet_cell(bit mcast, int tc, int dest, int packet, int index,
+                                              bit last);
+    cell_tx tx = make_cell(mcast, tc, dest, KIND_GOOD);
+    logic [BEAT_W-1:0] head = tx.beats[0];
+    head[111:32] = '0;
+    head[47:32] = 16'(packet);
+    head[55:48] = 8'(index);
+    head[56] = last;
+    head[127:120] = xor_bytes(head);
+    tx.beats[0] = head;
+    return tx;
+  endfunction
+
   function automatic cell_tx make_cell(bit mcast, int tc, int dest, kind_e kind);
     cell_tx tx = new();
     int length = BEATS;
@@ -195,15 +211,26 @@ module ingress_bench
     outcome_e outcome;
     rsf_cell_meta_t meta;
     logic [BEATS-1:0][BEAT_W-1:0] beats;
+    bit later;  // packet build, not the first cell of its packet
   } expect_t;
 
-  function automatic expect_t classify(int lport, logic [BEAT_W-1:0] beats[BEATS], bit framing);
+  // Packet build: the reference takes class and map once per packet, at the first cell
+  logic packet_cls[N];
+  bit packet_no_path[N];
+  logic [MAX_PORTS-1:0] first_map_out[N];  // map of the last first cell taken
+  int later_class_moved = 0;  // later cells whose own beat 0 maps to another class
+  int later_map_moved = 0;  // later cells taken after their group was rewritten
+
+  function automatic expect_t classify(int lport, logic [BEAT_W-1:0] beats[BEATS], bit framing,
+                                       logic beat0_cls);
     expect_t result;
     logic [BEAT_W-1:0] head = beats[0];
     int dest = int'(head[17:8]);
     bit mcast = head[4];
     int om = dest / N;
-    result.meta = '0;
+    bit later = PACKET && (head[55:48] != '0);
+    result.meta  = '0;
+    result.later = later;
     for (int b = 0; b < BEATS; b++) result.beats[b] = beats[b];
     if (framing) begin
       result.outcome = OUT_FRAMING;
@@ -220,9 +247,13 @@ module ingress_bench
       return result;
     end
     result.meta.src_port = PORT_W'(IM_UT * N + lport);
-    result.meta.cls = ctrl.class_map[head[7:5]];
+    result.meta.cls = later ? packet_cls[lport] : beat0_cls;
+    if (later && beat0_cls != packet_cls[lport]) later_class_moved++;
     result.meta.mcast = mcast;
-    if (mcast) begin
+    if (mcast && later) begin
+      result.meta.group = GROUP_W'(dest);
+      result.outcome = packet_no_path[lport] ? OUT_NO_PATH : OUT_DELIVER;
+    end else if (mcast) begin
       result.meta.group = GROUP_W'(dest);
       result.meta.port_map = table_map[dest] & usable_ports();
       result.outcome = (result.meta.port_map == '0) ? OUT_NO_PATH : OUT_DELIVER;
@@ -233,6 +264,16 @@ module ingress_bench
           ? OUT_NO_PATH : OUT_DELIVER;
     end
     return result;
+  endfunction
+
+  // The group rewritten while packets enter may show either of its two maps
+  int rewrite_group = -1;
+  logic [MAX_PORTS-1:0] rewrite_maps[2];
+
+  function automatic bit map_expected(int group, logic [MAX_PORTS-1:0] seen,
+                                      logic [MAX_PORTS-1:0] want);
+    if (group != rewrite_group) return seen == want;
+    return seen == (rewrite_maps[0] & usable_ports()) || seen == (rewrite_maps[1] & usable_ports());
   endfunction
 
   // Admission rule as written in the unit section
@@ -255,6 +296,7 @@ module ingress_bench
 
   // ---------------------------------------------------------------- PORT VIEW PARSER
   logic [BEAT_W-1:0] parse_beats[N][BEATS];
+  logic parse_cls[N];  // class map applied at beat 0
   int parse_count[N];
   bit parse_discard[N];
   expect_t expected[N][$];
@@ -270,6 +312,7 @@ module ingress_bench
       return;
     end
     parse_beats[lport][parse_count[lport]] = data;
+    if (parse_count[lport] == 0) parse_cls[lport] = ctrl.class_map[data[7:5]];
     if (!last && parse_count[lport] < BEATS - 1) begin
       parse_count[lport]++;
       return;
@@ -278,7 +321,11 @@ module ingress_bench
     if (parse_count[lport] == BEATS - 1 && !last) parse_discard[lport] = 1'b1;
     parse_count[lport] = 0;
     begin
-      expect_t result = classify(lport, parse_beats[lport], framing);
+      expect_t result = classify(lport, parse_beats[lport], framing, parse_cls[lport]);
+      if (PACKET && !result.later && result.outcome inside {OUT_DELIVER, OUT_NO_PATH}) begin
+        packet_cls[lport] = result.meta.cls;
+        packet_no_path[lport] = result.outcome == OUT_NO_PATH;
+      end
       expected_count[lport][result.outcome]++;
       if (result.outcome == OUT_DELIVER) expected[lport].push_back(result);
     end
@@ -384,14 +431,27 @@ module ingress_bench
             if (!want.meta.mcast && (out_cell[l].meta.dest_om != want.meta.dest_om
                 || out_cell[l].meta.dest_lport != want.meta.dest_lport))
               fail($sformatf("port %0d unicast destination mismatch", l));
-            if (want.meta.mcast && (out_cell[l].meta.group != want.meta.group
-                || out_cell[l].meta.port_map != want.meta.port_map))
+            if (want.meta.mcast && !want.later && (out_cell[l].meta.group != want.meta.group
+                || !map_expected(
+                    want.meta.group, out_cell[l].meta.port_map, want.meta.port_map
+                )))
               fail($sformatf(
                    "port %0d multicast map mismatch %h %h",
                    l,
                    out_cell[l].meta.port_map,
                    want.meta.port_map
                    ));
+            if (want.meta.mcast && want.later && out_cell[l].meta.port_map != first_map_out[l])
+              fail($sformatf(
+                   "port %0d later cell map %h, its first cell had %h",
+                   l,
+                   out_cell[l].meta.port_map,
+                   first_map_out[l]
+                   ));
+            if (want.meta.mcast && want.later && int'(want.meta.group) == rewrite_group
+                && first_map_out[l] != (table_map[rewrite_group] & usable_ports()))
+              later_map_moved++;
+            if (want.meta.mcast && !want.later) first_map_out[l] = out_cell[l].meta.port_map;
           end
           if (drain_delay > 0) begin
             depart_at.push_back(cycle + drain_delay + below(drain_delay));
@@ -894,6 +954,64 @@ module ingress_bench
     clear_counters();
   endtask
 
+  // Packets of one to six cells while CLASS_MAP and one group are rewritten every few cycles
+  task automatic section_packets(int packets);
+    int empty_group = group_list[7];
+    bit done = 1'b0;
+    logic [7:0] class_maps[2];
+    $display("section packets");
+    set_ctrl(RESERVE, 1);
+    rewrite_group = MCAST_GROUPS - 1;
+    while (rewrite_group inside {group_list}) rewrite_group--;
+    rewrite_maps[0] = {rand32(), rand32() | 32'(1 << below(P))};
+    rewrite_maps[1] = {rewrite_maps[0][63:32], 32'(~rewrite_maps[0][31:0]) | 32'(1 << below(P))};
+    table_write(rewrite_group, rewrite_maps[0]);
+    class_maps[0] = 8'(rand32());
+    class_maps[1] = ~class_maps[0];
+    for (int l = 0; l < N; l++) begin
+      for (int packet = 0; packet < packets; packet++) begin
+        automatic int cells = 1 + below(6);
+        automatic bit mcast = below(2) == 0;
+        automatic int tc = below(8);
+        automatic int dest = below(P);
+        if (mcast) begin
+          automatic int pick = below(10);
+          dest = (pick < 8) ? rewrite_group : (pick == 8) ? empty_group : random_dest(1'b1, 0);
+        end
+        for (int c = 0; c < cells; c++) begin
+          send_queue[l].push_back(make_packet_cell(mcast, tc, dest, packet, c, c == cells - 1));
+        end
+      end
+    end
+    // The halves of the group are written one at a time, and only the low half changes
+    fork
+      begin
+        automatic int turn = 0;
+        while (!done) begin
+          repeat (8 + below(32)) @(posedge clk);
+          ctrl.class_map <= class_maps[turn%2];
+          repeat (8 + below(32)) @(posedge clk);
+          table_write(rewrite_group, rewrite_maps[turn%2]);
+          turn++;
+        end
+      end
+      begin
+        for (int l = 0; l < N; l++) begin
+          while (send_queue[l].size() > 0 || current[l] != null) @(posedge clk);
+        end
+        done = 1'b1;
+      end
+    join
+    wait_idle("packets", 40000);
+    check_counters("packets");
+    $display("  packets: later cells with a moved class %0d, with a rewritten map %0d",
+             later_class_moved, later_map_moved);
+    if (later_class_moved == 0) fail("packets section never moved the class inside a packet");
+    if (later_map_moved == 0) fail("packets section never rewrote a group inside a packet");
+    clear_counters();
+    rewrite_group = -1;
+  endtask
+
   // ---------------------------------------------------------------- MAIN
   initial begin
     automatic int seed = 1;
@@ -964,6 +1082,10 @@ module ingress_bench
       if (!error) fail("unmapped register did not answer error");
     end
 
+    if (PACKET) begin
+      section_packets(cells);
+      sections = "none";
+    end
     if (sections == "all" || sections == "basic") section_basic(cells);
     if (sections == "all" || sections == "errors") section_errors(cells);
     if (sections == "all" || sections == "nopath") section_no_path(cells);

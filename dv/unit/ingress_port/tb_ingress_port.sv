@@ -12,10 +12,16 @@ module tb_ingress_port;
       .BUILD("layout")
   ) u_layout ();
 
+  ingress_bench #(
+      .CFG   (RSF_CFG_LAYOUT),
+      .PACKET(1'b1),
+      .BUILD ("packet")
+  ) u_packet ();
+
   initial begin
     automatic string build = "full";
     void'($value$plusargs("build=%s", build));
-    if (build != "full" && build != "layout") begin
+    if (build != "full" && build != "layout" && build != "packet") begin
       $display("TEST FAILED: unknown build %s", build);
       $finish;
     end
