@@ -163,7 +163,11 @@ packet's cells when it sees the abort cell.
 
 The no-path and admission checks stay in ``rsf_ingress_port`` and act on
 single cells. A cell of a packet dropped there leaves a gap in the indices,
-which the input buffer treats as a broken packet.
+which the input buffer treats as a broken packet. The class and the
+multicast map are taken once per packet. The ingress port maps the traffic
+class and looks up the group for the first cell (``index`` 0), and the later
+cells take that class and map, as described under "Multicast lookup" in
+"Ingress ports, multicast table and egress ports".
 
 IM restart
 ~~~~~~~~~~
@@ -1005,7 +1009,9 @@ own, without the RTL's structs.
   the cell layout above, compares every cell, reads every counter, clears
   one, and checks that tready never drops at line rate with packets of 64 to
   128 bytes. One run resets the unit in mid-packet and reads a counter in
-  the first cycle after the reset. The restart runs hold the cell port, fill
+  the first cycle after the reset. One run drives random ``tdest`` and
+  ``tuser`` on every beat after the first, and the cells must still carry
+  the values of the first beat. The restart runs hold the cell port, fill
   the store with one whole packet and the start of another, raise
   ``im_reset_i`` and expect no cell of either, the rest of the second taken
   from the line and ``RESTART_DISCARDS`` at 2.
@@ -1035,7 +1041,7 @@ own, without the RTL's structs.
      - runs
      - result
    * - ``unit-pkt_segmenter``
-     - 7 full, 3 layout
+     - 7 full, 4 layout
      - pass
    * - ``unit-pkt_reassembly``
      - 15 full, 5 layout

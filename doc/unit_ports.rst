@@ -54,7 +54,10 @@ under the first reason in the table that applies.
      - all checks pass
      - the cell waits for admission
 
-The class is ``ctrl.class_map[tc]``, sampled at beat 0. A unicast cell gets
+The class is ``ctrl.class_map[tc]``, sampled at beat 0. In the packet build
+(parameter ``PACKET`` of ``rsf_ingress_port``) the class is mapped this way
+for the first cell of a packet only, the cell whose segment ``index`` is 0.
+Every later cell takes the class of that first cell. A unicast cell gets
 ``dest_om`` = ``dest`` >> log2(n) and ``dest_lport`` = ``dest`` & (n - 1), with
 ``group`` and ``port_map`` zero. A multicast cell gets ``group`` = ``dest``,
 the masked port map, and zero ``dest_om`` and ``dest_lport``. ``src_port`` is
@@ -72,6 +75,21 @@ the OMs whose ``mask.om`` and ``mask.direct[IM][om]`` bits are both set, and the
 masked map is stored as ``meta.port_map``. Ports of an OM without a path are
 removed from the map without a count, and only an empty result is a no-path
 drop. A cell whose lookup is still out is not decided.
+
+In the packet build only the first cell of a packet asks the table. The port
+keeps the masked map of that cell, and a later multicast cell of the packet
+takes it without a lookup, masked again with the usable OMs of the cycle in
+which it is loaded (one or two cycles after its beat 0). A later cell thus
+goes to the ports of its first cell's map, less the OMs that lost their path
+since, in the same way as a queued multicast cell loses OMs in the input
+buffer. An empty result is a no-path drop, so every cell of a packet whose
+first cell had no path is dropped too. A write to the group or to
+``CLASS_MAP`` while a packet enters applies from the next packet on. The kept
+map is empty after a reset and after a first cell with a bad header, and the
+kept class is 0 after a reset.
+
+The map of a first cell is back at least two cycles before the next cell of
+the port is complete, so a later cell never waits for it.
 
 Admission
 ~~~~~~~~~
@@ -128,7 +146,8 @@ through the same-cycle buffer reuse above.
 
 For a unicast cell with its admission rule holding, ``admit_o`` pulses in the
 cycle after beat 3 and ``cell_valid_o`` rises one cycle later. A multicast cell
-can wait up to four more cycles for its lookup phase and map. With
+can wait up to four more cycles for its lookup phase and map, except a later
+cell of a packet, which is timed like a unicast cell. With
 ``tvalid`` held high, a port sustains one unicast cell every four cycles while
 the input buffer takes each cell within one slot of ``cell_valid_o``. For
 multicast, line rate was measured with the input buffer taking each cell in the
@@ -469,8 +488,9 @@ table, an input buffer model that counts ``admit_o`` and drains, and a beat
 parser that classifies every cell the line cards send. The egress test checks
 every CRC against zlib's crc32 over DPI-C and runs a sequence and stall
 reference. The ingress and egress tops hold one bench per build and ``+build``
-picks the full or the layout build. Every run starts from random initial state
-with assertions on.
+picks the full or the layout build. The ingress top also holds a bench of
+layout size with ``PACKET`` set (``+build=packet``). Every run starts from
+random initial state with assertions on.
 
 .. list-table::
    :header-rows: 1
@@ -486,8 +506,11 @@ with assertions on.
        admission limits of one port against the rule, group gates of both
        paths, a late port getting its reservation after the pool is taken,
        occupancy lag of one and two cycles, line rate with late takes, reset
-       in mid-cell with the line cards carrying on, counters and clear
-     - 7 full, 3 layout
+       in mid-cell with the line cards carrying on, counters and clear. In the
+       packet build, packets of one to six cells while ``CLASS_MAP`` and one
+       group are rewritten every 8 to 40 cycles, every later cell with the
+       class and map of its first cell
+     - 7 full, 3 layout, 1 packet
      - pass
    * - ``unit-egress_port``
      - CRC errors in data, tag and CRC word, misroute by OM and by port bit,
@@ -514,6 +537,8 @@ phase, at most one lookup per copy a cycle, the sweep covering the whole table,
 AXI4-Stream stability on the egress, no transfer in reset, no beat written over
 one not yet sent, and ``beat_last`` only on beat 3. From the first cycle in
 which the ingress port takes beats, its path and usable flops must equal the
-terms computed from ``mask_i``.
+terms computed from ``mask_i``. In the packet build, a later cell of a packet
+must leave with the class of its packet's first cell and a map within that
+cell's map.
 
 Counter saturation is not simulated, because it needs 2^32 events.

@@ -118,6 +118,7 @@ module pkt_segmenter_bench #(
   // ---------------------------------------------------------------- LINE CARD
   int busy_percent;
   string sizes;
+  bit wander;  // tdest and tuser random after the first beat, which the segmenter must ignore
 
   function automatic int pick_length(kind_e kind, int serial);
     int limits[8];
@@ -215,8 +216,8 @@ module pkt_segmenter_bench #(
         s_tkeep = ($urandom_range(3, 0) == 0) ? 16'h0 : bad_keep;
       end
       s_tlast = b == beats;
-      s_tdest = 10'(dest);
-      s_tuser = {3'(tc), mcast};
+      s_tdest = (wander && b > 1) ? 10'($urandom) : 10'(dest);
+      s_tuser = (wander && b > 1) ? 4'($urandom) : {3'(tc), mcast};
       s_tvalid = 1'b1;
       // tready depends on state only, so its value at the falling edge holds at the next rise
       forever begin
@@ -388,6 +389,7 @@ module pkt_segmenter_bench #(
       void'($value$plusargs("busy=%d", busy_percent));
       sizes = "random";
       void'($value$plusargs("sizes=%s", sizes));
+      wander = $test$plusargs("wander");
       process::self().srandom(seed);
       ready_percent = (busy_percent == 100) ? 100 : 60;
       $display("%s build, seed %0d, packets %0d, errors %0d%%", BUILD, seed, packets, error_percent);
