@@ -1118,6 +1118,10 @@
       "reg_area_errors": test_reg_area_errors(result);
       "seg_first_beat": test_seg_first_beat(result);
       "desc_head_parity": test_desc_head_parity(result);
+      "stall_limit_lowered": test_stall_limit_lowered(result);
+      "class_map_write": test_class_map_write(result);
+      "mcast_map_write": test_mcast_map_write(result);
+      "apb_hold": test_apb_hold(result);
       default: $display("TEST FAILED: unknown test %s", name);
     endcase
   endtask

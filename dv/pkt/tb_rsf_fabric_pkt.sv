@@ -195,6 +195,22 @@ module tb_rsf_fabric_pkt;
     m_tready   <= next_tready;
   end
 
+  // ---------------------------------------------------------------- APB MONITOR
+  // prdata_o may change only in a cycle with pready_o high, so a read's data stays on the bus
+  // until the next access ends.
+  logic [31:0] last_prdata;
+  bit prdata_known;
+
+  always @(posedge clk) begin
+    if (in_reset) prdata_known = 1'b0;
+    else begin
+      if (prdata_known && prdata != last_prdata && !pready)
+        monitor_error($sformatf("prdata_o changed from %08x to %08x without pready_o", last_prdata, prdata));
+      last_prdata = prdata;
+      prdata_known = 1'b1;
+    end
+  end
+
   // ---------------------------------------------------------------- RESET
   // rst_ni falls between edges and rises at a falling edge. The third rising edge after
   // it rises is the first at which a port may take a beat.
@@ -377,6 +393,7 @@ module tb_rsf_fabric_pkt;
 
   // ---------------------------------------------------------------- TESTS
 `include "pkt_tests.svh"
+`include "pkt_tests_settings.svh"
 
   // ---------------------------------------------------------------- MAIN
   initial begin
