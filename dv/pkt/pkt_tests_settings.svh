@@ -18,7 +18,7 @@
       while (cycle < base + longint'(9 * i)) @(negedge clk);
       start[i] = cycle + 1;
       read_reg(PKT_REG_SLOT, 0, value);
-      slot[i] = longint'(value[15:0]);
+      slot[i] = longint'(value);
     end
     residue = -1;
     for (longint r = 0; r < 4; r++) begin
@@ -42,7 +42,7 @@
     int source = 1;
     int port = P - 2;
     int first_limit = 100;
-    int wait_slots = 60;
+    longint wait_slots = 60;
     int id;
     int next_id;
     int residue;
@@ -65,7 +65,7 @@
     began = cycle;
 
     // old limit not reached
-    while (cycle < began + longint'(4 * (wait_slots - 4))) @(posedge clk);
+    while (cycle < began + 4 * (wait_slots - 4)) @(posedge clk);
     read_reassembly(port, RA_STALLS, value);
     result.check(value == 0, $sformatf("STALLS reads %0d after %0d slots with STALL_SLOTS %0d", value,
                                        (cycle - began) / 4, first_limit));
@@ -74,7 +74,7 @@
                                               (cycle - began) / 4, first_limit));
 
     // lowered below the running wait
-    while (cycle < began + longint'(4 * wait_slots)) @(posedge clk);
+    while (cycle < began + 4 * wait_slots) @(posedge clk);
     write_reg(PKT_REG_STALL_SLOTS, 0, 32'd2);
     written = cycle - 1;  // the cycle of pready_o
     in_force = written + 1;
