@@ -155,10 +155,11 @@ APB4 register port
 ``psel_i``, ``penable_i``, ``pwrite_i``, ``paddr_i[23:0]``, ``pwdata_i[31:0]``,
 ``pstrb_i[3:0]``, ``pprot_i[2:0]``, ``prdata_o[31:0]``, ``pready_o`` and
 ``pslverr_o`` on ``clk_i``. Registers are 32 bits and word aligned. Writes
-ignore ``pstrb_i`` and ``pprot_i``. An access to an unmapped address, to a
-module beyond the build, or to a unit that does not answer, ends with
-``pslverr_o``. ``irq_o`` is high while any enabled bit of ``IRQ_STATUS`` is
-set.
+ignore ``pstrb_i`` and ``pprot_i``. Bits of an RW register outside its
+listed fields read 0, and writes to them are ignored. An access to an
+unmapped address, to a module beyond the build, or to a unit that does not
+answer, ends with ``pslverr_o``. ``irq_o`` is high while any enabled bit of
+``IRQ_STATUS`` is set.
 
 The address is split as follows.
 
@@ -317,7 +318,7 @@ follow every ``INJ_INTERVAL`` slots. Each injection slot makes one hit.
      - RW
      - 1
      - [15:0] slots from one injection slot to the next. 0 and 1 both mean
-       every slot
+       every slot. A write takes effect after the running interval
    * - 0x008
      - INJ_COUNT
      - RW
@@ -406,10 +407,33 @@ the next one.
      - the same in the OM
 
 The bit field picks the bit a link hit flips: 0 data bit 0, 1 side bit 0, 2
-kind bit 0, 3 data bit 255. A flipped idle beat and a flipped kind are link
-errors, and a flipped cell beat fails the CRC. Indices beyond the build hit
-nothing, and the slot is still counted in ``INJ_DONE``. The detection and
-count of each hit are listed under error outcomes in the specification.
+kind bit 0, 3 data bit 255. A hit on an idle beat is one link error at the
+receiver. A hit on a cell beat moves only the counters in the table below,
+which are the OM's ``LINK_ERRORS`` and ``CRC_DROPS`` of the link the cell
+arrives on and the CM's ``LINK_ERRORS`` and ``CHECK_FAILS`` of its input.
+
+.. list-table::
+   :header-rows: 1
+
+   * - bit hit in a cell beat
+     - direct or CM to OM link
+     - IM to CM link
+   * - data bit, or side bit of beat 0 or 3
+     - one CRC drop, cell lost
+     - one CM check failure and one OM CRC drop, cell lost
+   * - side bit of beat 1 or 2
+     - one link error, cell delivered
+     - one CM link error, cell delivered
+   * - kind bit of beat 1, 2 or 3
+     - one link error and one CRC drop, cell lost
+     - one CM link error, one OM link error and one OM CRC drop, cell lost
+   * - kind bit of beat 0
+     - four link errors, cell lost
+     - four CM link errors and four OM link errors, cell lost
+
+Indices beyond the build hit nothing, and the slot is still counted in
+``INJ_DONE``. The outcomes of the other targets are listed under Error
+outcomes in the specification.
 
 Module restart
 ~~~~~~~~~~~~~~
@@ -560,11 +584,13 @@ bits 7:0 of its first beat.
 
 A packet is 64 to 9,216 bytes in the full build and 64 to 1,024 bytes in the
 layout build. Each port takes and sends one beat a cycle (57.6 Gb/s at
-450 MHz), and the fabric moves at least 50.8 Gb/s of packets per port (two
-cells for a packet of 113 bytes). A packet of L bytes takes (L + 15) / 16
-beats, so the bus carries 50 Gb/s for every length except 65 to 69, 81 to 83
-and 97 bytes, whose last beat is mostly empty. ``s_axis_tready_o`` can go low
-inside a packet. Reset holds the ports as for the cell ports.
+450 MHz), and the fabric moves at least 50.4 Gb/s of packets per port, a
+figure computed from the beat rate of the reassembly send stage for packets
+of 113 bytes (two cells) and not measured on the fabric. A packet of L bytes
+takes (L + 15) / 16 beats, so the bus carries 50 Gb/s for every length except
+65 to 69, 81 to 83 and 97 bytes, whose last beat is mostly empty.
+``s_axis_tready_o`` can go low inside a packet. Reset holds the ports as for
+the cell ports.
 
 A packet is dropped at ingress and counted, per port, for these reasons, and
 a dropped packet still takes all its beats up to its ``tlast``.
