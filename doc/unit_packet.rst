@@ -823,10 +823,15 @@ Stall
 ~~~~~
 
 The stall timer counts the phase 0 cycles of one unbroken wait
-(``m_axis_tvalid_o`` high and ``m_axis_tready_i`` low). With S =
-``ctrl.stall_slots`` not zero, the port is declared stalled in the (S + 1)th
-such cycle, and ``stalled_o`` is high from the next cycle. ``stalled_o``
-clears in the cycle after ``m_axis_tready_i`` is seen high.
+(``m_axis_tvalid_o`` high and ``m_axis_tready_i`` low) and stops at its
+largest value, 2^17 - 1. With S = ``ctrl.stall_slots`` not zero, the port is
+declared stalled in the first phase 0 cycle of the wait in which the timer
+holds S or more. With S unchanged that is the (S + 1)th such cycle. A write
+that lowers S to the timer or below, or sets it from 0, during a wait
+declares the port in the first phase 0 cycle in which the new S is in force.
+A wait is declared once, and ``stalled_o`` is high from the cycle after the
+declaration. ``stalled_o`` clears in the cycle after ``m_axis_tready_i`` is
+seen high.
 
 While stalled, the port still asks for reads and takes every cell that comes
 back, so the output buffer drains, and it drops the cells that start in that
@@ -1026,7 +1031,11 @@ own, without the RTL's structs.
   cycles at random. The reference cannot tell which packets meet a stall, so
   a packet missing from the line counts as dropped whole and one that ends
   early must end with the error bit after a whole number of cells and match
-  the start of its packet. The counters must agree with that split.
+  the start of its packet. The counters must agree with that split. The
+  ``stall_lower`` runs hold the line under a one-cell packet for 60 slots
+  with the limit at 100 and then at 0, lower it to 2, and expect the
+  declaration in the first phase 0 cycle of the new limit, one count for the
+  wait and the packet whole on the line afterwards.
 
 .. list-table::
    :header-rows: 1
@@ -1038,7 +1047,7 @@ own, without the RTL's structs.
      - 7 full, 3 layout
      - pass
    * - ``unit-pkt_reassembly``
-     - 15 full, 5 layout
+     - 16 full, 6 layout
      - pass
 
 ``unit-output_buffer_pkt`` runs the output buffer of the packet build at

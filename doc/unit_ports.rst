@@ -390,10 +390,15 @@ back-to-back beats the port adds five cycles from beat 0 in to beat 0 out.
 Output and input both sustain one beat a cycle.
 
 The stall timer counts the phase-0 cycles of one unbroken wait
-(``m_axis_tvalid_o`` high and ``m_axis_tready_i`` low). With S =
-``ctrl.stall_slots`` not zero, the port is declared stalled in the (S + 1)th
-such cycle, and ``stalled_o`` is high from the next cycle. Every declaration is
-counted. The timer clears in every cycle without a wait. ``stalled_o`` clears in
+(``m_axis_tvalid_o`` high and ``m_axis_tready_i`` low) and stops at its
+largest value, 2^17 - 1. With S = ``ctrl.stall_slots`` not zero, the port is
+declared stalled in the first phase-0 cycle of the wait in which the timer
+holds S or more. With S unchanged that is the (S + 1)th such cycle. A write
+that lowers S to the timer or below, or sets it from 0, during a wait
+declares the port in the first phase-0 cycle in which the new S is in force.
+A wait is declared once, ``stalled_o`` is high from the cycle after the
+declaration, and every declaration is counted. The timer clears in every cycle
+without a wait. ``stalled_o`` clears in
 the cycle after ``m_axis_tready_i`` is seen high. While stalled, the port takes
 every beat from the output buffer and drops the cells, and a cell that was
 being received when the stall began is dropped too. The cells already in the
@@ -493,12 +498,13 @@ with assertions on.
      - CRC errors in data, tag and CRC word, misroute by OM and by port bit,
        gaps, late cells and wrap of the stamp, epoch change, multicast not
        checked, random ``m_axis_tready``, short holds and stalls with drops,
-       line rate both sides, reset in mid-traffic, counters and clear, a
+       a stall limit lowered below a running wait (from 40 and from 0 to 2
+       after 12 slots), line rate both sides, reset in mid-traffic, counters and clear, a
        run of 85% multicast copies with random stamps and 15% faults, whose
        CRC and route are counted and whose stamps are not, and sync markers
        between cells (ahead of, at and behind the expected stamp, damaged,
        multicast, new epoch)
-     - 9 full, 4 layout
+     - 10 full, 5 layout
      - pass
    * - ``unit-mcast_table``
      - clearing sweep and its length, a write and a read held through the

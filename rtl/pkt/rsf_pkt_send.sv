@@ -254,7 +254,7 @@ module rsf_pkt_send
   logic [TIMER_W-1:0] stall_timer_q;
 
   assign stall_declare = m_axis_tvalid_o && !m_axis_tready_i && (phase_i == '0)
-      && (ctrl_i.stall_slots != '0) && (stall_timer_q == TIMER_W'(ctrl_i.stall_slots))
+      && (ctrl_i.stall_slots != '0) && (stall_timer_q >= TIMER_W'(ctrl_i.stall_slots))
       && !stalled_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin

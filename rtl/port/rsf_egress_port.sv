@@ -227,7 +227,7 @@ module rsf_egress_port
   assign commit = cell_good && !verdict_drop_q;
   assign verdict_user = {verdict_tag_q.mcast, verdict_tag_q.cls, verdict_tag_q.src_port};
   assign stall_declare = m_axis_tvalid_o && !m_axis_tready_i && (phase_i == '0)
-      && (ctrl_i.stall_slots != '0) && (stall_timer_q == TIMER_W'(ctrl_i.stall_slots)) && !stalled_q;
+      && (ctrl_i.stall_slots != '0) && (stall_timer_q >= TIMER_W'(ctrl_i.stall_slots)) && !stalled_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin

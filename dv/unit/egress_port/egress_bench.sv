@@ -321,7 +321,7 @@ module egress_bench
       if (tready) begin
         stall_ref = 1'b0;
       end else if (tvalid && phase == 2'd0 && ctrl.stall_slots != 0
-                   && stall_timer == int'(ctrl.stall_slots) && !stall_ref) begin
+                   && stall_timer >= int'(ctrl.stall_slots) && !stall_ref) begin
         stall_ref = 1'b1;
         want_count[CNT_STALL_EVENT]++;
       end
@@ -551,6 +551,40 @@ module egress_bench
     set_stall_slots(0);
   endtask
 
+  // The limit is lowered below a wait already running: the port is declared in the first
+  // phase-0 cycle of the new limit, once for the wait. The first round starts with the limit
+  // above the wait, the second with detection off.
+  task automatic section_stall_lower();
+    int starts[2] = '{40, 0};
+    $display("section stall lower");
+    ready_percent = 100;
+    gap_percent   = 0;
+    foreach (starts[round]) begin
+      set_stall_slots(starts[round]);
+      hold_low = 1'b1;
+      send_queue.push_back(stream_cell(0, 0, 0, 0, 0));
+      while (stall_timer < 12) @(posedge clk);
+      if (stalled) fail($sformatf("stalled after 12 slots with the limit at %0d", starts[round]));
+      set_stall_slots(2);
+      repeat (4 * 8) @(posedge clk);
+      if (!stalled || want_count[CNT_STALL_EVENT] != 1)
+        fail($sformatf(
+             "limit lowered from %0d to 2 after 12 slots: stalled %0d, %0d declarations",
+             starts[round],
+             stalled,
+             want_count[CNT_STALL_EVENT]
+             ));
+      // Cells that arrive while stalled are dropped and counted
+      for (int c = 0; c < 2; c++) send_queue.push_back(stream_cell(0, 0, 0, 0, 0));
+      repeat (40) @(posedge clk);
+      check_counters("stall lower, held");
+      hold_low = 1'b0;
+      wait_idle("stall lower", 10000);
+      check_counters("stall lower");
+    end
+    set_stall_slots(0);
+  endtask
+
   task automatic section_line_rate(int cells);
     longint start;
     longint sent_before;
@@ -692,6 +726,7 @@ module egress_bench
     if (sections == "all" || sections == "sequence") section_sequence();
     if (sections == "all" || sections == "mcast") section_mcast(cells);
     if (sections == "all" || sections == "stall") section_stall(cells);
+    if (sections == "all" || sections == "stall_lower") section_stall_lower();
     if (sections == "all" || sections == "linerate") section_line_rate(cells);
     if (sections == "all" || sections == "reset") section_reset(cells);
     if (sections == "all" || sections == "sync") section_sync(cells);

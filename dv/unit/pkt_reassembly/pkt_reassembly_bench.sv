@@ -142,6 +142,7 @@ module pkt_reassembly_bench #(
   int busy_percent = 80;
   int stall_run;
   int line_pause;  // cycles left in a pause of the line card
+  bit line_hold;  // the line card holds tready low
 
   always @(negedge clk) begin
     read_ready <= ($urandom_range(99, 0) < busy_percent)
@@ -149,7 +150,7 @@ module pkt_reassembly_bench #(
     release_ready <= $urandom_range(99, 0) < busy_percent;
     if (stall_run != 0 && line_pause == 0 && $urandom_range(2999, 0) == 0) line_pause = 200 + $urandom_range(400, 0);
     if (line_pause != 0) line_pause--;
-    m_tready <= (line_pause == 0) && ($urandom_range(99, 0) < busy_percent);
+    m_tready <= !line_hold && (line_pause == 0) && ($urandom_range(99, 0) < busy_percent);
   end
 
   always @(posedge clk) begin
@@ -800,6 +801,54 @@ module pkt_reassembly_bench #(
     $display("%s: reset at %0t", BUILD, $time);
   endtask
 
+  // ---------------------------------------------------------------- STALL LIMIT LOWERED
+  // A one-cell packet waits on the held line for 60 slots with the limit above the wait, then
+  // with detection off. The limit lowered to 2 declares the port in the first phase-0 cycle in
+  // which it is in force, once for the wait, and the packet leaves whole when the line takes it.
+  task automatic stall_lower();
+    int starts[2] = '{100, 0};
+    int waited;
+    logic [31:0] value;
+    bit error;
+    error_percent = 0;
+    fixed_length = 64;
+    foreach (starts[round]) begin
+      while (phase != 2'd3) @(negedge clk);
+      ctrl.stall_slots = 16'(starts[round]);
+      line_hold = 1'b1;
+      start_packet();
+      while (sources.size() != 0) step_source(0);
+      while (!m_tvalid) @(negedge clk);
+      waited = 0;
+      while (waited < 60) begin
+        @(negedge clk);
+        if (phase == 2'd0 && m_tvalid && !m_tready) waited++;
+      end
+      while (phase != 2'd3) @(negedge clk);
+      if (stalled) fail($sformatf("stalled after 60 slots with the limit at %0d", starts[round]));
+      ctrl.stall_slots = 16'd2;
+      @(negedge clk);
+      if (stalled) fail("stalled before the phase-0 cycle of the lowered limit");
+      @(negedge clk);
+      if (!stalled) begin
+        fail($sformatf("limit lowered from %0d to 2 after 60 slots: not declared", starts[round]));
+      end
+      repeat (4 * 12) @(negedge clk);
+      expected_count[R_STALLS]++;
+      reg_access(1'b0, 16'h24, '0, value, error);
+      if (error || value != 32'(expected_count[R_STALLS])) begin
+        fail($sformatf("STALLS %0d after the lowered limit, expected %0d", value,
+                       expected_count[R_STALLS]));
+      end
+      reg_access(1'b0, 16'h28, '0, value, error);
+      if (error || !value[0]) fail("STATUS does not show the stall");
+      line_hold = 1'b0;
+      drain("stall lower");
+      check_counters();
+    end
+    ctrl.stall_slots = '0;
+  endtask
+
   // ---------------------------------------------------------------- SEQUENCE
   initial begin
     automatic string build = "full";
@@ -807,6 +856,7 @@ module pkt_reassembly_bench #(
     automatic int packets = 100;
     automatic int timeout_run = 0;
     automatic int reset_run = 0;
+    automatic int stall_lower_run = 0;
     automatic int reset_at = -1;
     automatic int started_packets = 0;
     automatic string case_path = "";
@@ -821,6 +871,7 @@ module pkt_reassembly_bench #(
       void'($value$plusargs("timeout=%d", timeout_run));
       void'($value$plusargs("stall=%d", stall_run));
       void'($value$plusargs("reset=%d", reset_run));
+      void'($value$plusargs("stall_lower=%d", stall_lower_run));
       void'($value$plusargs("read_phase=%d", read_phase));
       void'($value$plusargs("length=%d", fixed_length));
       void'($value$plusargs("busy=%d", busy_percent));
@@ -895,6 +946,7 @@ module pkt_reassembly_bench #(
                  truncated);
       end
       check_counters();
+      if (stall_lower_run != 0) stall_lower();
 
       // Abandoned packets time out once. The contexts stay dropping, so the late cells of those
       // packets are released without a count, and later packets start clean.
