@@ -192,7 +192,7 @@ link and pulsed on ``err_o``. They do not change the verdict rules above. The
 CRC covers the tag and the data only, and a cell or marker whose only fault is
 a nonzero side on beat 1 or 2 is still good. A ``LINK_SYNC`` beat 0 that
 carries cell data (a cell beat with its kind bit flipped) starts no marker, so
-such a cell is lost with link errors only, as before.
+such a cell is lost with link errors only.
 
 Write placement
 ---------------
@@ -481,7 +481,8 @@ with ``error``.
      - ``CELLS_WRITTEN``
      - counter
      - 0
-     - cells written and linked into their queues, a multicast cell once
+     - cells and sync markers written and linked into their queues, a
+       multicast cell once
    * - 0x04
      - ``WRONG_OM_DROPS``
      - counter
@@ -516,7 +517,8 @@ with ``error``.
      - ``QUEUED_CELLS``
      - status
      - 0
-     - cells in the queues
+     - entries in the port queues (cells and sync markers), a multicast
+       cell once per port
    * - 0x20
      - ``XOFF``
      - status
