@@ -163,7 +163,11 @@ packet's cells when it sees the abort cell.
 
 The no-path and admission checks stay in ``rsf_ingress_port`` and act on
 single cells. A cell of a packet dropped there leaves a gap in the indices,
-which the input buffer treats as a broken packet.
+which the input buffer treats as a broken packet. The class and the
+multicast map are taken once per packet. The ingress port maps the traffic
+class and looks up the group for the first cell (``index`` 0), and the later
+cells take that class and map, as described under "Multicast lookup" in
+"Ingress ports, multicast table and egress ports".
 
 IM restart
 ~~~~~~~~~~
@@ -823,10 +827,15 @@ Stall
 ~~~~~
 
 The stall timer counts the phase 0 cycles of one unbroken wait
-(``m_axis_tvalid_o`` high and ``m_axis_tready_i`` low). With S =
-``ctrl.stall_slots`` not zero, the port is declared stalled in the (S + 1)th
-such cycle, and ``stalled_o`` is high from the next cycle. ``stalled_o``
-clears in the cycle after ``m_axis_tready_i`` is seen high.
+(``m_axis_tvalid_o`` high and ``m_axis_tready_i`` low) and stops at its
+largest value, 2^17 - 1. With S = ``ctrl.stall_slots`` not zero, the port is
+declared stalled in the first phase 0 cycle of the wait in which the timer
+holds S or more. With S unchanged that is the (S + 1)th such cycle. A write
+that lowers S to the timer or below, or sets it from 0, during a wait
+declares the port in the first phase 0 cycle in which the new S is in force.
+A wait is declared once, and ``stalled_o`` is high from the cycle after the
+declaration. ``stalled_o`` clears in the cycle after ``m_axis_tready_i`` is
+seen high.
 
 While stalled, the port still asks for reads and takes every cell that comes
 back, so the output buffer drains, and it drops the cells that start in that
@@ -1007,7 +1016,9 @@ own, without the RTL's structs.
   the cell layout above, compares every cell, reads every counter, clears
   one, and checks that tready never drops at line rate with packets of 64 to
   128 bytes. One run resets the unit in mid-packet and reads a counter in
-  the first cycle after the reset. The restart runs hold the cell port, fill
+  the first cycle after the reset. One run drives random ``tdest`` and
+  ``tuser`` on every beat after the first, and the cells must still carry
+  the values of the first beat. The restart runs hold the cell port, fill
   the store with one whole packet and the start of another, raise
   ``im_reset_i`` and expect no cell of either, the rest of the second taken
   from the line and ``RESTART_DISCARDS`` at 2.
@@ -1028,7 +1039,11 @@ own, without the RTL's structs.
   cycles at random. The reference cannot tell which packets meet a stall, so
   a packet missing from the line counts as dropped whole and one that ends
   early must end with the error bit after a whole number of cells and match
-  the start of its packet. The counters must agree with that split.
+  the start of its packet. The counters must agree with that split. The
+  ``stall_lower`` runs hold the line under a one-cell packet for 60 slots
+  with the limit at 100 and then at 0, lower it to 2, and expect the
+  declaration in the first phase 0 cycle of the new limit, one count for the
+  wait and the packet whole on the line afterwards.
 
 .. list-table::
    :header-rows: 1
@@ -1037,10 +1052,10 @@ own, without the RTL's structs.
      - runs
      - result
    * - ``unit-pkt_segmenter``
-     - 7 full, 3 layout
+     - 7 full, 4 layout
      - pass
    * - ``unit-pkt_reassembly``
-     - 15 full, 5 layout
+     - 16 full, 6 layout
      - pass
 
 ``unit-output_buffer_pkt`` runs the output buffer of the packet build at
