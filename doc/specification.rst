@@ -432,11 +432,11 @@ Every other port of these three units keeps the 440 ps budget, the input
 arbiter's ``plan_valid_o`` and the phase inputs included.
 
 The link injection (``rsf_link_inject``) is an XOR on the wire of every link
-and has no register, so it gets 160 ps of the sender's 440. The link outputs
+and has no register, so it gets 200 ps of the sender's 440. The link outputs
 of the transfer stage (``direct_o``, ``cm_o``) and of the central module
 (``out_o``), and the link controls of the fault injection (``link_*_o``,
-``cm_fail_o``, ``cm_silent_o``), must arrive within 280 ps, and the link
-injection's inputs are timed from 280 ps.
+``cm_fail_o``, ``cm_silent_o``), must arrive within 240 ps, and the link
+injection's inputs are timed from 240 ps.
 
 The fault manager also gives the ingress ports the value its masks and
 ``im_active`` take at the next edge (``mask_next_o``, ``im_active_next_o``),

@@ -158,7 +158,7 @@ Constraints
        and packet register area)
      - 440 ps maximum on ``clk``, 50 ps minimum on ``clk_neighbour``
    * - link injection inputs, and the link outputs that feed them
-     - arrival by 280 ps (specification, Port timing)
+     - arrival by 240 ps (specification, Port timing)
    * - ``clk_neighbour``
      - 2,200 ps, source latency 50 ps
    * - input drive

@@ -129,9 +129,9 @@ switch -- [current_design] {
 
 # LINK INJECTION
 # The link injection is an XOR on the wire of every link and has no register. Its inputs are
-# therefore due 160 ps before the 440 ps at which its receivers expect the link, and the link
+# therefore due 200 ps before the 440 ps at which its receivers expect the link, and the link
 # outputs of its senders and the fault injection's link controls must arrive that early.
-set link_inject_budget 160
+set link_inject_budget 200
 set link_arrival [expr { $unit_arrival_max - $link_inject_budget }]
 
 switch -- [current_design] {
