@@ -36,12 +36,13 @@
   // A port waits on its line card under a STALL_SLOTS above the wait, and the limit is then
   // lowered below it. The wait must be declared a stall in the first phase 0 in which the new
   // limit is in force, and once only. STATUS is read with its setup phase in the cycle after
-  // that phase 0, so it reads stalled_o no earlier than the cycle in which it must rise. The packet on the line had its first cells stored before
-  // the stall and loses later ones, so it ends with the error bit once the line card is back.
+  // that phase 0, so it reads stalled_o no earlier than the cycle in which it must rise. The
+  // packet on the line had its first cells stored before the stall and loses later ones, so it
+  // ends with the error bit once the line card is back.
   task automatic test_stall_limit_lowered(test_result result);
     int source = 1;
     int port = P - 2;
-    int first_limit = 100;
+    int first_limit = 100;  // above the wait
     longint wait_slots = 60;
     int id;
     int next_id;
@@ -52,7 +53,6 @@
     longint written;
     longint value;
     logic [31:0] status;
-    void'($value$plusargs("stall_first=%d", first_limit));
     set_class_map(8'b1010_1010);
     pkt_keep_frames(1);
     learn_phase(result, residue);
