@@ -619,9 +619,11 @@ reordered packet leaves the fabric. Packets from one source port to one
 output port in one class leave in the order they entered, unicast and
 multicast together, and a multicast packet leaves whole on every port of its
 group's map that is in service when its first cell is looked up at ingress.
-The class and the multicast map are taken once per packet, for its first
-cell, so a write to ``CLASS_MAP`` or to the group while a packet enters
-applies from the next packet on.
+The class and the multicast map are taken once per packet, when the header
+of its first cell reaches the ingress port after the segmenter, so a write to
+``CLASS_MAP`` or to the group after that applies from the next packet on. A
+write between the first beat and that cycle can still apply to the packet,
+which then takes the new setting whole.
 
 A packet leaves with the error bit only when the rest of it is lost after it
 went on the line. That happens when a cell turns bad inside the output
