@@ -434,8 +434,11 @@ registers and fault manager".
 - OM restart: the OM is out of service (``OM_ACTIVE``), so unicast cells to
   its ports are dropped at ingress as no path and the IMs discard the cells
   queued toward it. The OM sends the cells it already holds on its ports, and
-  its reset starts once it is empty. During the reset its ports hold
-  ``m_axis_tvalid_o`` low.
+  its reset starts once it is empty. During the reset its ports offer no new
+  cell. A cell already on the line (``m_axis_tvalid_o`` high, from beat 0 on)
+  keeps its beat offered until the line card takes it, in the reset or after
+  it, and leaves whole before any later cell. A port that its line card holds
+  until it is declared stalled loses the cell waiting behind that one.
 - ``MODULE_RESET`` shows which modules are held in reset, and
   ``RESTART_DONE`` in ``IRQ_STATUS`` is raised at the end of every
   restart.

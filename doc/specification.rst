@@ -702,10 +702,11 @@ it, every CM, IM and OM has its own reset, which the fault manager holds
 during a restart of that module. A module's own reset clears everything in
 it, including its counters. The multicast table copy and the stamp counters
 of an IM are kept through the IM's own reset, and so is the IM's epoch, which
-the fault manager holds. Each restart takes the module out of service at a
-slot boundary, lets what is committed to it pass, drains or discards what it
-holds with counting, holds it in reset for two slots, releases it and puts it
-back in service at the next slot boundary. The slot tables are in the fault
+the fault manager holds. An egress port keeps the cell on the line through
+its OM's own reset (see "OM restart"). Each restart takes the module out of
+service at a slot boundary, lets what is committed to it pass, drains or
+discards what it holds with counting, holds it in reset for two slots,
+releases it and puts it back in service at the next slot boundary. The slot tables are in the fault
 manager section of "Top level, registers and fault manager".
 
 A module's own reset comes from a reset gate, which asserts it in the cycle in
@@ -717,9 +718,9 @@ ends for the other units. The restart steps are unchanged by this cycle.
 
 No port accepts a transfer while the logic behind it is in reset. While an IM
 is in its own reset its ingress ports hold ``s_axis_tready_o`` low. While an
-OM is in its own reset it takes no link beat and its egress ports hold
-``m_axis_tvalid_o`` low. A register access to a unit of a module held in
-reset ends with ``pslverr``.
+OM is in its own reset it takes no link beat and its egress ports offer no new
+cell. A register access to a unit of a module held in reset ends with
+``pslverr``.
 
 CM restart
 ~~~~~~~~~~
@@ -773,8 +774,8 @@ no gap.
 OM restart
 ~~~~~~~~~~
 
-An OM restart loses no cell unless its buffer is frozen. The OM sends
-everything it holds before its reset.
+An OM restart loses no cell unless its buffer is frozen or a line card holds
+one of its egress ports. The OM sends everything it holds before its reset.
 
 - From the first slot boundary ``mask_o.om`` of the OM is 0, whatever
   software writes. The IMs then discard the cells queued toward it (counted
@@ -788,13 +789,19 @@ everything it holds before its reset.
   holds no row and no read, and its transmit FIFOs and egress ports hold no
   cell. An egress port stalled by its line card drops its cells after
   ``STALL_SLOTS``, as in normal operation, and counts as empty once declared
-  stalled. The cells it still holds for the line (at most two) are lost in
-  the reset.
+  stalled. Of the cells it still holds for the line (at most two), the one on
+  the line is kept through the reset and the other is lost in it.
   With ``STALL_SLOTS`` at 0 and a port held by its line card, the drain does
   not end. A slot in which the
   buffer is frozen by a pointer parity error also ends the drain, and the
-  cells still in the OM are then lost.
-- The OM is held in its own reset for two slots.
+  cells still in the OM, but those on the line, are then lost.
+- The OM is held in its own reset for two slots. Its egress ports offer no
+  new cell in it. A cell on the line when the reset starts (its beat offered
+  with ``m_axis_tvalid_o`` high, from beat 0 on) stays there: its beat is held
+  until the line card takes it, in the reset or after it, and the cell leaves
+  whole before any cell that reaches the port after the reset. A port
+  declared stalled stays declared until ``m_axis_tready_i`` is seen high, and
+  the wait it is in counts as one wait through the reset.
 - It is released, and it is back in service at the slot boundary after the
   release.
 
@@ -902,8 +909,9 @@ Error outcomes
      - the buffer freezes, raises a fatal error and counts it. Recovery is a
        restart of that module (see "Resets"). An IM restart discards and
        counts what the IM holds. A frozen OM cannot drain, so its restart
-       resets it without waiting, and the cells still in it are lost without
-       a count of their own (the fatal event stands for them)
+       resets it without waiting, and the cells still in it, but those on the
+       line at its egress ports, are lost without a count of their own (the
+       fatal event stands for them)
    * - control message with bad parity
      - discarded and counted by the receiving arbiter, and reported to the
        fault manager as a message event. A bad xoff reads as xoff on every
@@ -942,7 +950,9 @@ Error outcomes
        (``OM_DROPS``, ``MC_NO_PATH``, ``NO_PATH``), and its epoch advances
    * - OM restarted by software
      - the IMs discard and count the cells queued toward it, and the OM sends
-       everything it holds before its reset, so nothing already in it is lost
+       everything it holds before its reset, so nothing already in it is lost.
+       An egress port its line card holds keeps the cell on the line and loses
+       the one behind it (see "OM restart")
    * - direct link taken out of service while its OM still gets bulk unloads
      - the pair requests with any backlog and its cells go over the CMs.
        Cells already bound to the link are sent

@@ -409,6 +409,21 @@ waits for its verdict, and also while the port is declared stalled, because a
 stalled port drops what reaches it. The OM uses it to end the drain of a
 restart.
 
+The port has two resets. ``rst_ni`` is the OM's own reset, and
+``keep_rst_ni`` the fabric reset, which also asserts ``rst_ni``. The line
+stage (slot flags, send order, stall timer and ``stalled_o``) runs on
+``keep_rst_ni``, and the rest of the port, counters included, on ``rst_ni``.
+While ``rst_ni`` is low, and in the first cycle after it, the port takes no
+beat and offers no new cell. The cell on the line, whose beat was offered in
+the cycle before and is not its last one taken, stays offered with that beat
+held, goes on as the line card takes its beats, and leaves before any cell
+received after the reset. The other slot is cleared, so a cell waiting behind
+the one on the line is lost. A port declared stalled stays declared through
+the reset until ``m_axis_tready_i`` is seen high, and the timer of a wait goes
+on counting. A wait that reaches S inside the reset is declared in the first
+phase-0 cycle after it, where the declaration is counted. A cell whose last
+beat is taken while ``rst_ni`` is low is not counted in ``CELLS``.
+
 Egress registers
 ~~~~~~~~~~~~~~~~
 
@@ -499,12 +514,14 @@ with assertions on.
        gaps, late cells and wrap of the stamp, epoch change, multicast not
        checked, random ``m_axis_tready``, short holds and stalls with drops,
        a stall limit lowered below a running wait (from 40 and from 0 to 2
-       after 12 slots), line rate both sides, reset in mid-traffic, counters and clear, a
-       run of 85% multicast copies with random stamps and 15% faults, whose
-       CRC and route are counted and whose stamps are not, and sync markers
-       between cells (ahead of, at and behind the expected stamp, damaged,
-       multicast, new epoch)
-     - 10 full, 5 layout
+       after 12 slots), the OM's own reset with the line held after 0 to 3
+       beats of a cell, declared stalled or not and taking beats again inside
+       the reset or after it, line rate both sides, reset in mid-traffic,
+       counters and clear, a run of 85% multicast copies with random stamps
+       and 15% faults, whose CRC and route are counted and whose stamps are
+       not, and sync markers between cells (ahead of, at and behind the
+       expected stamp, damaged, multicast, new epoch)
+     - 11 full, 6 layout
      - pass
    * - ``unit-mcast_table``
      - clearing sweep and its length, a write and a read held through the
@@ -517,7 +534,8 @@ with assertions on.
 The RTL carries these assertions: tready never low inside a cell, line card
 stability, cells held until taken, admits four cycles apart, lookups in their
 phase, at most one lookup per copy a cycle, the sweep covering the whole table,
-AXI4-Stream stability on the egress, no transfer in reset, no beat written over
+AXI4-Stream stability on the egress, kept through the OM's own reset, no beat
+taken and no new cell offered in reset, no beat written over
 one not yet sent, and ``beat_last`` only on beat 3. From the first cycle in
 which the ingress port takes beats, its path and usable flops must equal the
 terms computed from ``mask_i``.

@@ -14,6 +14,8 @@ module rsf_output_module
 ) (
     input  logic                              clk_i,
     input  logic                              rst_ni,
+    // The fabric reset, which the egress line stages keep through the OM's own reset
+    input  logic                              keep_rst_ni,
     input  logic            [      MOD_W-1:0] om_index_i,
     input  rsf_ram_inject_t                   ram_inject_i,
     input  logic            [            1:0] phase_i,
@@ -244,6 +246,7 @@ module rsf_output_module
         egress_rsp[p]      = '0;
         unused_egress ^= m_axis_tready_i[p] ^ egress_req[p].valid;
       end
+      unused_egress ^= keep_rst_ni;
     end
 
     assign egress_idle = '1;
@@ -271,6 +274,7 @@ module rsf_output_module
       ) u_egress (
           .clk_i          (clk_i),
           .rst_ni         (rst_ni),
+          .keep_rst_ni    (keep_rst_ni),
           .port_index_i   (PORT_W'(om_index_i) * PORT_W'(N) + PORT_W'(p)),
           .phase_i        (phase_i),
           .ctrl_i         (ctrl_i),

@@ -8,6 +8,8 @@ module rsf_egress_port
 ) (
     input  logic                   clk_i,
     input  logic                   rst_ni,
+    // The fabric reset, under which the line stage keeps the cell on the line through rst_ni
+    input  logic                   keep_rst_ni,
     input  logic      [PORT_W-1:0] port_index_i,
     input  logic      [       1:0] phase_i,
     // Only the stall limit is used, and a register write clears whatever its data.
@@ -95,6 +97,7 @@ module rsf_egress_port
   logic slot_ready_q[SLOTS];
   logic [1:0] slot_sent_q[SLOTS];
   logic older_q;  // slot sent first when both are ready
+  logic line_q;  // a cell is on the line: offered and its last beat not taken
 
   // Sequence contexts, epoch and stamp in RAM, valid bits in flops
   logic [CONTEXTS-1:0] context_valid_q;
@@ -201,6 +204,8 @@ module rsf_egress_port
   );
 
   // ---------------------------------------------------------------- TRANSMIT
+  // The line stage (slots, order, stall) runs on the fabric reset. Through an OM reset it keeps
+  // the cell on the line until its last beat is taken, offers no other and drops the rest.
   logic send_slot;
   logic send;
   logic send_last;
@@ -212,7 +217,7 @@ module rsf_egress_port
     end
   end
 
-  assign m_axis_tvalid_o = slot_ready_q[send_slot];
+  assign m_axis_tvalid_o = slot_ready_q[send_slot] && (enable_q || line_q);
   assign m_axis_tdata_o = slot_beats_q[send_slot][slot_sent_q[send_slot]];
   assign m_axis_tlast_o = slot_sent_q[send_slot] == 2'd3;
   assign m_axis_tuser_o = slot_user_q[send_slot];
@@ -226,7 +231,8 @@ module rsf_egress_port
 
   assign commit = cell_good && !verdict_drop_q;
   assign verdict_user = {verdict_tag_q.mcast, verdict_tag_q.cls, verdict_tag_q.src_port};
-  assign stall_declare = m_axis_tvalid_o && !m_axis_tready_i && (phase_i == '0)
+  // A wait that reaches the limit in an OM reset is declared after it, where it is counted.
+  assign stall_declare = m_axis_tvalid_o && !m_axis_tready_i && (phase_i == '0) && enable_q
       && (ctrl_i.stall_slots != '0) && (stall_timer_q >= TIMER_W'(ctrl_i.stall_slots)) && !stalled_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -241,14 +247,7 @@ module rsf_egress_port
       context_load_q <= 1'b0;
       context_forward_q <= 1'b0;
       verdict_q <= 1'b0;
-      older_q <= 1'b0;
-      for (int s = 0; s < SLOTS; s++) begin
-        slot_ready_q[s] <= 1'b0;
-        slot_sent_q[s]  <= '0;
-      end
       context_valid_q <= '0;
-      stall_timer_q <= '0;
-      stalled_q <= 1'b0;
       lost_gap_valid_q <= 1'b0;
       lost_gap_q <= '0;
     end else begin
@@ -278,7 +277,29 @@ module rsf_egress_port
         end
       end
 
+      // Sequence
+      if (context_write) begin
+        context_valid_q[verdict_index] <= 1'b1;
+      end
+      lost_gap_valid_q <= (sequence_checked && context_known && stamp_ahead) || sync_ahead;
+      lost_gap_q <= stamp_distance;
+    end
+  end
+
+  // The line stage. In an OM reset (enable_q low) every slot but the one on the line is cleared.
+  always_ff @(posedge clk_i or negedge keep_rst_ni) begin
+    if (!keep_rst_ni) begin
+      older_q <= 1'b0;
+      line_q  <= 1'b0;
+      for (int s = 0; s < SLOTS; s++) begin
+        slot_ready_q[s] <= 1'b0;
+        slot_sent_q[s]  <= '0;
+      end
+      stall_timer_q <= '0;
+      stalled_q <= 1'b0;
+    end else begin
       // Transmit
+      line_q <= m_axis_tvalid_o && !send_last;
       if (send) begin
         slot_sent_q[send_slot] <= slot_sent_q[send_slot] + 1'b1;
         if (send_last) begin
@@ -291,13 +312,11 @@ module rsf_egress_port
         older_q <= slot_ready_q[!verdict_slot_q] && !(send_last && (send_slot != verdict_slot_q))
             ? !verdict_slot_q : verdict_slot_q;
       end
-
-      // Sequence
-      if (context_write) begin
-        context_valid_q[verdict_index] <= 1'b1;
+      for (int s = 0; s < SLOTS; s++) begin
+        if (!enable_q && !(m_axis_tvalid_o && (send_slot == 1'(s)))) begin
+          slot_ready_q[s] <= 1'b0;
+        end
       end
-      lost_gap_valid_q <= (sequence_checked && context_known && stamp_ahead) || sync_ahead;
-      lost_gap_q <= stamp_distance;
 
       // Stall
       if (m_axis_tready_i) begin
@@ -348,8 +367,8 @@ module rsf_egress_port
 
   assign stalled_o = stalled_q;
 
-  // A stalled port drops what reaches it, so only the cell it offers can stay, and that one is
-  // given up when the module restarts.
+  // A stalled port drops what reaches it, so only the cells in its slots can stay. An OM reset
+  // keeps the one on the line and drops the other.
   assign idle_o = stalled_q || (!receive_active_q && !verdict_q && !slot_ready_q[0]
       && !slot_ready_q[1]);
 
@@ -419,14 +438,19 @@ module rsf_egress_port
   // verilator lint_off SYNCASYNCNET
   default clocking cb @(posedge clk_i);
   endclocking
-  default disable iff (!rst_ni); a_axis_valid_held :
-  assert property (m_axis_tvalid_o && !m_axis_tready_i |=> m_axis_tvalid_o);
+  default disable iff (!rst_ni);
+  // The line holds through an OM reset, so these checks stop only in the fabric reset.
+  a_axis_valid_held :
+  assert property (disable iff (!keep_rst_ni) m_axis_tvalid_o && !m_axis_tready_i |=> m_axis_tvalid_o);
   a_axis_beat_held :
-  assert property (m_axis_tvalid_o && !m_axis_tready_i |=> $stable(
+  assert property (disable iff (!keep_rst_ni) m_axis_tvalid_o && !m_axis_tready_i |=> $stable(
       {m_axis_tdata_o, m_axis_tlast_o, m_axis_tuser_o}
   ));
   a_no_transfer_in_reset :
-  assert property (!enable_q |-> !beat_ready_o && !m_axis_tvalid_o);
+  assert property (!enable_q |-> !beat_ready_o);
+  a_no_new_cell_in_reset :
+  assert property (disable iff (!keep_rst_ni)
+      (!m_axis_tvalid_o || send_last) ##1 !enable_q |-> !m_axis_tvalid_o);
   a_beat_last_on_beat_three :
   assert property (beat_take |-> beat_last_i == (write_beat == 2'd3));
   a_commit_slot_idle :

@@ -534,6 +534,7 @@ module rsf_fabric_core
     ) u_output_module (
         .clk_i          (clk_i),
         .rst_ni         (om_rst_n),
+        .keep_rst_ni    (rst_n),
         .om_index_i     (MOD_W'(om)),
         .ram_inject_i   (om_ram_inject[om]),
         .phase_i        (phase),
@@ -581,9 +582,14 @@ module rsf_fabric_core
       a_im_ports_quiet :
       assert property (@(posedge clk_i) disable iff (!rst_n)
           !im_run[index] |-> cell_tready_o[index*N+:N] == '0);
-      a_om_ports_quiet :
-      assert property (@(posedge clk_i) disable iff (!rst_n)
-          !om_run[index] |-> m_axis_tvalid_o[index*N+:N] == '0);
+      // An OM in its own reset offers no new cell on its ports. Only a cell already on the line
+      // stays until its last beat is taken.
+      for (genvar port = index * N; port < index * N + N; port++) begin : g_om_port
+        a_om_ports_quiet :
+        assert property (@(posedge clk_i) disable iff (!rst_n)
+            (!m_axis_tvalid_o[port] || (m_axis_tready_i[port] && m_axis_tlast_o[port])) ##1
+            !om_run[index] |-> !m_axis_tvalid_o[port]);
+      end
     end
     for (genvar om = 0; om < K; om++) begin : g_idle_links
       a_im_links_idle :

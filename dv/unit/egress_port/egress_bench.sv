@@ -22,7 +22,8 @@ module egress_bench
 
   // ---------------------------------------------------------------- CLOCK AND PHASE
   logic clk = 1'b0;
-  logic rst_n = 1'b0;
+  logic rst_n = 1'b0;  // the OM's own reset
+  logic keep_rst_n = 1'b0;  // the fabric reset, which also holds rst_n low
   logic [1:0] phase = '0;
   longint cycle = 0;
 
@@ -55,6 +56,7 @@ module egress_bench
   ) u_port (
       .clk_i          (clk),
       .rst_ni         (rst_n),
+      .keep_rst_ni    (keep_rst_n),
       .port_index_i   (PORT_W'(PORT_UT)),
       .phase_i        (phase),
       .ctrl_i         (ctrl),
@@ -308,11 +310,17 @@ module egress_bench
   logic last_tlast;
   logic [7:0] last_tuser;
   bit last_wait;
+  int take_budget = -1;  // beats the line card takes before it holds, -1 without limit
+  bit enabled_before = 1'b0;  // the OM reset was off at the previous edge
 
   always @(posedge clk) begin
-    if (!rst_n) begin
+    if (!keep_rst_n) begin
       tready <= 1'b0;
+      enabled_before = 1'b0;
     end else begin
+      // The port works in a cycle that started and ended out of the OM reset. Its counters count
+      // in every cycle that ends out of it. The line stage runs through it.
+      automatic bit enabled = enabled_before && rst_n;
       // Stall reference
       automatic bit stall_now = stall_ref;
       if (stalled !== stall_ref)
@@ -320,7 +328,7 @@ module egress_bench
       if (tvalid && !stalled && port_idle) fail("idle while a cell is offered");
       if (tready) begin
         stall_ref = 1'b0;
-      end else if (tvalid && phase == 2'd0 && ctrl.stall_slots != 0
+      end else if (tvalid && phase == 2'd0 && ctrl.stall_slots != 0 && enabled
                    && stall_timer >= int'(ctrl.stall_slots) && !stall_ref) begin
         stall_ref = 1'b1;
         want_count[CNT_STALL_EVENT]++;
@@ -349,9 +357,10 @@ module egress_bench
           if (expect_beat == BEATS) begin
             expect_beat = 0;
             void'(expected.pop_front());
-            want_count[CNT_SENT]++;
+            if (rst_n) want_count[CNT_SENT]++;
           end
         end
+        if (take_budget > 0) take_budget--;
       end
 
       // Input beats
@@ -389,7 +398,19 @@ module egress_bench
       end
 
       // Line card
-      tready <= !hold_low && below(100) < ready_percent;
+      tready <= !hold_low && below(100) < ready_percent && take_budget != 0;
+
+      // The OM reset began in this cycle. The port keeps the cell on the line, the one whose
+      // beat is offered and not the last one taken, and loses every other cell, its contexts
+      // and its counts.
+      if (enabled_before && !rst_n) begin
+        automatic int keep = (tvalid && !(tready && tlast)) ? 1 : 0;
+        while (expected.size() > keep) void'(expected.pop_back());
+        if (keep == 0) expect_beat = 0;
+        for (int c = 0; c < 128; c++) context_valid[c] = 1'b0;
+        for (int c = 0; c < 7; c++) want_count[c] = 0;
+      end
+      enabled_before = rst_n;
     end
   end
 
@@ -655,6 +676,7 @@ module egress_bench
     for (int c = 0; c < cells; c++) send_queue.push_back(stream_cell(5, 5, 2, 20, 5));
     repeat (100 + below(200)) @(negedge clk);
     rst_n = 1'b0;
+    keep_rst_n = 1'b0;
     @(negedge clk);
     if (beat_ready || tvalid) fail("transfer possible in reset");
     // The output buffer restarts at a cell boundary with the port
@@ -669,9 +691,48 @@ module egress_bench
     last_wait   = 1'b0;
     repeat (2) @(negedge clk);
     if (beat_ready || tvalid) fail("transfer possible in reset");
+    keep_rst_n = 1'b1;
+    @(negedge clk);
     rst_n = 1'b1;
     wait_idle("reset", 100000);
     check_counters("reset");
+  endtask
+
+  // The OM's own reset with the port's line held: the line card takes b beats (0 to 3) of the
+  // first of three cells and holds tready low, with the stall limit at 2 (the drain then ends)
+  // or 0. The cell on the line must stay through the reset with its beat held and leave whole,
+  // nothing else may be offered in the reset, and the other cells are lost. In half the rounds
+  // the line card takes beats again inside the reset. After the reset three new cells follow.
+  task automatic section_om_reset(int rounds);
+    $display("section om reset");
+    ready_percent = 100;
+    gap_percent   = 0;
+    for (int round = 0; round < rounds; round++) begin
+      automatic int limit = (round % 8 < 4) ? 2 : 0;
+      automatic bit release_inside = (round / 8) % 2 == 1;
+      set_stall_slots(limit);
+      take_budget = round % 4;
+      for (int c = 0; c < 3; c++) send_queue.push_back(stream_cell(0, 0, 0, 10, 0));
+      while (!(tvalid && take_budget == 0 && !tready)) @(posedge clk);
+      if (limit != 0) while (!stalled) @(posedge clk);
+      repeat (20 + below(40)) @(posedge clk);
+      @(negedge clk);
+      rst_n = 1'b0;
+      // The output buffer is reset with the port and starts again at a cell boundary.
+      current = null;
+      beat_valid = 1'b0;
+      send_queue.delete();
+      repeat (2 + below(4)) @(negedge clk);
+      if (release_inside) take_budget = -1;
+      repeat (4 + below(8)) @(negedge clk);
+      rst_n = 1'b1;
+      for (int c = 0; c < 3; c++) send_queue.push_back(stream_cell(0, 0, 0, 10, 0));
+      repeat (10 + below(30)) @(negedge clk);
+      take_budget = -1;
+      wait_idle("om reset", 10000);
+      check_counters($sformatf("om reset round %0d", round));
+    end
+    set_stall_slots(0);
   endtask
 
   // ---------------------------------------------------------------- MAIN
@@ -712,6 +773,8 @@ module egress_bench
 
     repeat (3) @(negedge clk);
     if (beat_ready || tvalid) fail("transfer possible in reset");
+    keep_rst_n = 1'b1;
+    @(negedge clk);
     rst_n = 1'b1;
 
     begin
@@ -730,6 +793,7 @@ module egress_bench
     if (sections == "all" || sections == "linerate") section_line_rate(cells);
     if (sections == "all" || sections == "reset") section_reset(cells);
     if (sections == "all" || sections == "sync") section_sync(cells);
+    if (sections == "all" || sections == "om_reset") section_om_reset(16);
 
     if (errors == 0) $display("TEST PASSED");
     else $display("TEST FAILED with %0d errors", errors);
