@@ -906,6 +906,7 @@ module tb_rsf_fabric;
 `include "tests_mcast.svh"
 `include "tests_fault.svh"
 `include "tests_cover.svh"
+`include "tests_port.svh"
 
   // ---------------------------------------------------------------- MAIN
   initial begin
@@ -956,6 +957,8 @@ module tb_rsf_fabric;
       "bursty_spread": test_bursty(result, PATTERN_SPREAD);
       "reset_traffic": test_reset(result);
       "reset_first_cycle": test_reset_first_cycle(result);
+      "stall_limit_lowered": run_port_tests(name, result);
+      "om_restart_line_hold": run_port_tests(name, result);
       "header_errors": test_header_errors(result);
       "direct_mask": test_direct_mask(result);
       "cm_out": test_cm_out(result);
