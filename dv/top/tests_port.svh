@@ -207,7 +207,8 @@
   // of the first cell and holds tready, so the port is declared stalled, the
   // second cell stays in its slot and the third is dropped. The OM is then
   // restarted and tready rises after the restart. The begun cell must keep
-  // tvalid and its beat through the restart and then finish whole.
+  // tvalid and its beat through the restart and then finish whole, and the
+  // second is lost in the reset.
   task automatic test_om_restart_line_hold(test_result result, ref int expected[DROP_REASONS]);
     int om = K / 2;
     int beats[4] = '{1, 2, 3, 0};
@@ -261,23 +262,16 @@
       wait_slots(16);
       fx_restart_done(result, what, FR_RESTART_OM, FR_OM_ACTIVE, om);
 
-      // the begun cell first and whole, the cell dropped while stalled never
-      result.check(line_ids.size() > 0 && line_ids[0] == ids[0], $sformatf(
-                   "%s: the cell begun on the line did not finish after the restart, %0d cells finished", what,
-                   line_ids.size()));
+      // the begun cell first and whole, counted after the reset, and the two behind it lost
+      result.check(line_ids.size() == 1 && line_ids[0] == ids[0], $sformatf(
+                   "%s: %0d cells finished after the restart, the begun one %0sfirst", what, line_ids.size(),
+                   line_ids.size() > 0 && line_ids[0] == ids[0] ? "" : "not "));
+      result.check(!line_has(ids[1]), $sformatf("%s: the cell waiting behind the line left after the restart", what));
       result.check(!line_has(ids[2]), $sformatf("%s: the cell dropped while stalled left", what));
-      lost += line_has(ids[1]) ? 1 : 2;
+      lost += 2;
       check_stall(result, {what, ", after the restart"}, port, 1'b0, 0, 0);
-
-      // The egress CELLS count of the cells finished across the reset is not
-      // fixed by the specification, so it is cleared here.
       fx_rd(24'(tb_reg(REG_EGRESS_CELLS, port)), value);
-      $display("RESULT name=%s figure=cells_across_restart beats=%0d finished=%0d egress_cells=%0d", result.name, b,
-               line_ids.size(), value);
-      result.check(value <= line_ids.size(), $sformatf("%s: egress CELLS %0d, %0d cells finished", what, value,
-                                                       line_ids.size()));
-      fx_wr(24'(tb_reg(REG_EGRESS_CELLS, port)), 0);
-      out_base[port] = tb_port_out(port);
+      result.check(value == 1, $sformatf("%s: egress CELLS reads %0d after the restart, expected 1", what, value));
 
       // every port of the OM takes cells again
       for (int l = 0; l < N; l++) begin
