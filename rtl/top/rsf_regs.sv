@@ -131,6 +131,13 @@ module rsf_regs
   logic [3:0] area_q;
   logic [3:0] module_q;
   logic req_valid_q;
+  logic fm_valid_q;  // request valid per target, decoded a cycle ahead
+  logic cn_valid_q;
+  logic mc_valid_q;
+  logic inj_valid_q;
+  logic [K-1:0] im_valid_q;
+  logic [K-1:0] om_valid_q;
+  logic [C-1:0] cm_valid_q;
   logic req_write_q;
   logic [15:0] req_addr_q;
   logic [31:0] req_wdata_q;
@@ -331,6 +338,13 @@ module rsf_regs
       area_q <= '0;
       module_q <= '0;
       req_valid_q <= 1'b0;
+      fm_valid_q <= 1'b0;
+      cn_valid_q <= 1'b0;
+      mc_valid_q <= 1'b0;
+      inj_valid_q <= 1'b0;
+      im_valid_q <= '0;
+      om_valid_q <= '0;
+      cm_valid_q <= '0;
       req_write_q <= 1'b0;
       req_addr_q <= '0;
       req_wdata_q <= '0;
@@ -343,6 +357,13 @@ module rsf_regs
       prdata_q <= '0;
     end else begin
       req_valid_q <= 1'b0;
+      fm_valid_q <= 1'b0;
+      cn_valid_q <= 1'b0;
+      mc_valid_q <= 1'b0;
+      inj_valid_q <= 1'b0;
+      im_valid_q <= '0;
+      om_valid_q <= '0;
+      cm_valid_q <= '0;
       pready_q <= 1'b0;
       unique case (state_q)
         StIdle: begin
@@ -355,6 +376,17 @@ module rsf_regs
             if (unit_access) begin
               state_q <= StWait;
               req_valid_q <= 1'b1;
+              fm_valid_q <= area == AREA_FM;
+              cn_valid_q <= area == AREA_CN;
+              mc_valid_q <= area == AREA_MC;
+              inj_valid_q <= area == AREA_INJ;
+              for (int unsigned index = 0; index < K; index++) begin
+                im_valid_q[index] <= area == AREA_IM && 32'(module_index) == index;
+                om_valid_q[index] <= area == AREA_OM && 32'(module_index) == index;
+              end
+              for (int unsigned index = 0; index < C; index++) begin
+                cm_valid_q[index] <= area == AREA_CM && 32'(module_index) == index;
+              end
               wait_q <= '0;
               mc_seen_q <= '0;
               mc_error_q <= 1'b0;
@@ -407,24 +439,25 @@ module rsf_regs
     bus_req.wdata = req_wdata_q;
   end
 
+  // Each valid leaves its own flop, so no decode sits between the register and the port.
   always_comb begin
     fm_req_o = bus_req;
-    fm_req_o.valid = req_valid_q && area_q == AREA_FM;
+    fm_req_o.valid = fm_valid_q;
     cn_req_o = bus_req;
-    cn_req_o.valid = req_valid_q && area_q == AREA_CN;
+    cn_req_o.valid = cn_valid_q;
     mc_req_o = bus_req;
-    mc_req_o.valid = req_valid_q && area_q == AREA_MC;
+    mc_req_o.valid = mc_valid_q;
     inj_req_o = bus_req;
-    inj_req_o.valid = req_valid_q && area_q == AREA_INJ;
+    inj_req_o.valid = inj_valid_q;
     for (int unsigned index = 0; index < K; index++) begin
       im_req_o[index] = bus_req;
-      im_req_o[index].valid = req_valid_q && area_q == AREA_IM && 32'(module_q) == index;
+      im_req_o[index].valid = im_valid_q[index];
       om_req_o[index] = bus_req;
-      om_req_o[index].valid = req_valid_q && area_q == AREA_OM && 32'(module_q) == index;
+      om_req_o[index].valid = om_valid_q[index];
     end
     for (int unsigned index = 0; index < C; index++) begin
       cm_req_o[index] = bus_req;
-      cm_req_o[index].valid = req_valid_q && area_q == AREA_CM && 32'(module_q) == index;
+      cm_req_o[index].valid = cm_valid_q[index];
     end
   end
 
@@ -436,6 +469,32 @@ module rsf_regs
 `ifndef SYNTHESIS
   // Assertions sample rst_ni on the clock for disable iff, which Verilator reports as mixed use.
   // verilator lint_off SYNCASYNCNET
+  a_fm_valid_decoded :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      fm_valid_q == (req_valid_q && area_q == AREA_FM));
+  a_cn_valid_decoded :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      cn_valid_q == (req_valid_q && area_q == AREA_CN));
+  a_mc_valid_decoded :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      mc_valid_q == (req_valid_q && area_q == AREA_MC));
+  a_inj_valid_decoded :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      inj_valid_q == (req_valid_q && area_q == AREA_INJ));
+  for (genvar index = 0; index < K; index++) begin : g_module_valid
+    a_im_valid_decoded :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        im_valid_q[index] == (req_valid_q && area_q == AREA_IM && 32'(module_q) == index));
+    a_om_valid_decoded :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        om_valid_q[index] == (req_valid_q && area_q == AREA_OM && 32'(module_q) == index));
+  end
+  for (genvar index = 0; index < C; index++) begin : g_cm_valid
+    a_cm_valid_decoded :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        cm_valid_q[index] == (req_valid_q && area_q == AREA_CM && 32'(module_q) == index));
+  end
+
   a_pready_in_access :
   assert property (@(posedge clk_i) disable iff (!rst_ni) pready_o |-> psel_i && penable_i);
   a_pslverr_with_pready :
