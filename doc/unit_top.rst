@@ -81,7 +81,8 @@ Error injection
 ``rsf_fault_inject`` holds the area 7 registers of the interface document and
 decides, in phase 3 of every slot, whether the next slot is an injection slot.
 During an injection slot it drives one hit from the target it latched at the
-start of the slot.
+start of the slot. Every injection output is driven from a flop, and the hit
+flops are loaded one cycle ahead, so each hit appears in the cycle given below.
 
 - A link hit is one cycle on ``link_hit_o`` with the link kind, the two
   indices and the bit. Each link of the top has one ``rsf_link_inject``, an

@@ -160,20 +160,89 @@ module rsf_fault_inject
   end
 
   // ---------------------------------------------------------------- HITS
-  logic kind_link;
-  logic kind_msg;
+  // The hits are registered because the link XOR leaves them little of the cycle. Each flop is
+  // loaded with the value its hit must show in the following cycle, which sees the next phase
+  // and, after phase 3, the fire bit and target chosen for the next slot.
+  function automatic logic kind_link_of(logic [3:0] kind);
+    return kind == KIND_DIRECT || kind == KIND_CM_IN || kind == KIND_CM_OUT;
+  endfunction
 
-  assign kind_link = slot_target_q.kind == KIND_DIRECT || slot_target_q.kind == KIND_CM_IN ||
-      slot_target_q.kind == KIND_CM_OUT;
-  assign kind_msg = slot_target_q.kind >= KIND_REQ && slot_target_q.kind <= KIND_XOFF;
+  function automatic logic kind_msg_of(logic [3:0] kind);
+    return kind >= KIND_REQ && kind <= KIND_XOFF;
+  endfunction
 
-  assign link_hit_o = fire_q && kind_link && phase_i == slot_target_q.phase;
-  assign link_kind_o = 2'(slot_target_q.kind - KIND_DIRECT);
+  function automatic logic [1:0] link_kind_of(logic [3:0] kind);
+    return 2'(kind - KIND_DIRECT);
+  endfunction
+
+  function automatic logic [2:0] msg_kind_of(logic [3:0] kind);
+    return 3'(kind - KIND_REQ + 4'd1);
+  endfunction
+
+  function automatic rsf_ram_inject_t ram_request_of(logic hit, logic [MOD_W-1:0] select);
+    rsf_ram_inject_t request;
+    request = '0;
+    request.row_single = hit && select == RAM_ROW_SINGLE;
+    request.row_double = hit && select == RAM_ROW_DOUBLE;
+    request.pointer = hit && select == RAM_POINTER;
+    return request;
+  endfunction
+
+  logic [1:0] phase_d;
+  logic fire_d;
+  // verilator lint_off UNUSEDSIGNAL
+  target_t slot_target_d;  // the kind, phase and indices feed the hits
+  // verilator lint_on UNUSEDSIGNAL
+  logic ram_pulse_d;
+
+  assign phase_d = phase_i + 2'd1;
+  assign fire_d = slot_end ? fire_next : fire_q;
+  assign slot_target_d = (slot_end && fire_next) ? target_now : slot_target_q;
+  assign ram_pulse_d = fire_d && phase_d == 2'd0;
+
+  logic msg_load_q;
+  logic [2:0] msg_kind_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      link_hit_o  <= 1'b0;
+      link_kind_o <= link_kind_of('0);
+      setup_hit_o <= 1'b0;
+      msg_load_q  <= 1'b0;
+      msg_kind_q  <= msg_kind_of('0);
+    end else begin
+      link_hit_o  <= fire_d && kind_link_of(slot_target_d.kind) && phase_d == slot_target_d.phase;
+      link_kind_o <= link_kind_of(slot_target_d.kind);
+      setup_hit_o <= fire_d && slot_target_d.kind == KIND_SETUP && phase_d == 2'd3;
+      msg_load_q  <= fire_d && kind_msg_of(slot_target_d.kind) && phase_d == 2'd0;
+      msg_kind_q  <= msg_kind_of(slot_target_d.kind);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int unsigned index = 0; index < K; index++) begin
+        im_ram_o[index] <= '0;
+        om_ram_o[index] <= '0;
+      end
+    end else begin
+      for (int unsigned index = 0; index < K; index++) begin
+        im_ram_o[index] <= ram_request_of(
+            ram_pulse_d && slot_target_d.kind == KIND_IM_RAM && 32'(slot_target_d.a) == index,
+            slot_target_d.b
+        );
+        om_ram_o[index] <= ram_request_of(
+            ram_pulse_d && slot_target_d.kind == KIND_OM_RAM && 32'(slot_target_d.a) == index,
+            slot_target_d.b
+        );
+      end
+    end
+  end
+
   assign link_a_o = slot_target_q.a;
   assign link_b_o = slot_target_q.b;
   assign link_bit_o = slot_target_q.bit_select;
 
-  assign setup_hit_o = fire_q && slot_target_q.kind == KIND_SETUP && phase_i == 2'd3;
   assign setup_im_o = slot_target_q.a;
   assign setup_cm_o = slot_target_q.b;
 
@@ -183,33 +252,12 @@ module rsf_fault_inject
   // A message injection arms the network for the next valid message of one wire.
   always_comb begin
     msg_inject_o = '0;
-    msg_inject_o.load = fire_q && kind_msg && phase_i == 2'd0;
-    msg_inject_o.kind = 3'(slot_target_q.kind - KIND_REQ + 4'd1);
+    msg_inject_o.load = msg_load_q;
+    msg_inject_o.kind = msg_kind_q;
     msg_inject_o.lane = slot_target_q.lane;
     msg_inject_o.im = slot_target_q.a;
     msg_inject_o.om = slot_target_q.b;
     msg_inject_o.count = 16'(MSG_COUNT_ONE);
-  end
-
-  always_comb begin
-    logic ram_pulse;
-    ram_pulse = fire_q && phase_i == 2'd0;
-    for (int unsigned index = 0; index < K; index++) begin
-      im_ram_o[index] = '0;
-      om_ram_o[index] = '0;
-      if (ram_pulse && 32'(slot_target_q.a) == index) begin
-        if (slot_target_q.kind == KIND_IM_RAM) begin
-          im_ram_o[index].row_single = slot_target_q.b == RAM_ROW_SINGLE;
-          im_ram_o[index].row_double = slot_target_q.b == RAM_ROW_DOUBLE;
-          im_ram_o[index].pointer = slot_target_q.b == RAM_POINTER;
-        end
-        if (slot_target_q.kind == KIND_OM_RAM) begin
-          om_ram_o[index].row_single = slot_target_q.b == RAM_ROW_SINGLE;
-          om_ram_o[index].row_double = slot_target_q.b == RAM_ROW_DOUBLE;
-          om_ram_o[index].pointer = slot_target_q.b == RAM_POINTER;
-        end
-      end
-    end
   end
 
   // Spare target bits read back as zero and select nothing.
@@ -264,6 +312,38 @@ module rsf_fault_inject
 
   // ---------------------------------------------------------------- ASSERTIONS
 `ifndef SYNTHESIS
+  // Hits from the current phase and slot target
+  logic link_hit_expected;
+  logic [1:0] link_kind_expected;
+  logic setup_hit_expected;
+  logic msg_load_expected;
+  logic [2:0] msg_kind_expected;
+  logic ram_pulse_expected;
+  rsf_ram_inject_t im_ram_expected[K];
+  rsf_ram_inject_t om_ram_expected[K];
+
+  assign link_hit_expected = fire_q && kind_link_of(
+      slot_target_q.kind
+  ) && phase_i == slot_target_q.phase;
+  assign link_kind_expected = link_kind_of(slot_target_q.kind);
+  assign setup_hit_expected = fire_q && slot_target_q.kind == KIND_SETUP && phase_i == 2'd3;
+  assign msg_load_expected = fire_q && kind_msg_of(slot_target_q.kind) && phase_i == 2'd0;
+  assign msg_kind_expected = msg_kind_of(slot_target_q.kind);
+  assign ram_pulse_expected = fire_q && phase_i == 2'd0;
+
+  always_comb begin
+    for (int unsigned index = 0; index < K; index++) begin
+      im_ram_expected[index] = ram_request_of(
+        ram_pulse_expected && slot_target_q.kind == KIND_IM_RAM && 32'(slot_target_q.a) == index,
+        slot_target_q.b
+      );
+      om_ram_expected[index] = ram_request_of(
+        ram_pulse_expected && slot_target_q.kind == KIND_OM_RAM && 32'(slot_target_q.a) == index,
+        slot_target_q.b
+      );
+    end
+  end
+
   // Assertions sample rst_ni on the clock for disable iff, which Verilator reports as mixed use.
   // verilator lint_off SYNCASYNCNET
   a_one_target :
@@ -272,6 +352,24 @@ module rsf_fault_inject
   ));
   a_fire_holds_slot :
   assert property (@(posedge clk_i) disable iff (!rst_ni) phase_i != 2'd0 |-> $stable(fire_q));
+  a_link_hit_ahead :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) link_hit_o == link_hit_expected);
+  a_link_kind_ahead :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) link_kind_o == link_kind_expected);
+  a_setup_hit_ahead :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) setup_hit_o == setup_hit_expected);
+  a_msg_load_ahead :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) msg_inject_o.load == msg_load_expected);
+  a_msg_kind_ahead :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) msg_inject_o.kind == msg_kind_expected);
+  for (genvar index = 0; index < K; index++) begin : g_ram_ahead
+    a_im_ram_ahead :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        im_ram_o[index] == im_ram_expected[index]);
+    a_om_ram_ahead :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        om_ram_o[index] == om_ram_expected[index]);
+  end
   a_response_next_cycle :
   assert property (@(posedge clk_i) disable iff (!rst_ni) reg_rsp_o.ready == $past(
       reg_req_i.valid
