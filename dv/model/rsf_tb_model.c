@@ -19,6 +19,8 @@
 #define GROUPS 1024
 #define MC_POOL (1u << 16)          /* multicast cells accepted and not yet resolved */
 #define NO_ID 0xffffffffu
+#define RECOVERY_WINDOWS 512
+#define RECOVERY_LATE 512            /* slots after a window's end that are told apart */
 
 enum { CELL_FREE, CELL_QUEUED, CELL_ACCEPTED, CELL_DELIVERED, CELL_LOST };
 
@@ -31,6 +33,7 @@ typedef struct {
   uint8_t fault;               /* TB_FAULT_*, 0 for a good cell */
   uint8_t measured;            /* arrived inside the delay window */
   int64_t gen_slot;
+  int32_t recovery_window;     /* window of its generation slot, -1 none */
   int64_t accept_cycle;
   int64_t shadow_slot;         /* departure slot in the output-queued switch */
   uint32_t crc;
@@ -101,6 +104,12 @@ static struct {
   long fault_sent[TB_FAULTS];
   long window_offered, window_delivered;
   int64_t window_start, window_end;      /* slots, end exclusive */
+
+  /* consecutive windows by generation slot, and when their cells left */
+  int64_t recovery_start;
+  int recovery_length, recovery_count;
+  long recovery_offered[RECOVERY_WINDOWS];
+  long recovery_left[RECOVERY_WINDOWS][RECOVERY_LATE]; /* [0] before the end, [n] in slot end + n - 1 */
   double delay_sum, shadow_sum, delay_min, delay_max;
   long delay_cells;
   long per_port_out[PORTS];
@@ -194,6 +203,7 @@ static uint32_t new_cell_of(int src, int dest, int tc, int fault, int mcast, int
   c->mcast = (uint8_t)mcast;
   c->group = (uint16_t)group;
   c->pool = -1;
+  c->recovery_window = -1;
   cell_bytes(c, bytes);
   c->crc = (uint32_t)crc32(0, bytes, CELL_BYTES);
   rsf_fifo_push(&tb.line[src], id);
@@ -342,6 +352,42 @@ void tb_set_window(int start_slot, int end_slot) {
   tb.window_end = end_slot;
 }
 
+void tb_set_recovery(int start_slot, int length, int count) {
+  tb.recovery_start = start_slot;
+  tb.recovery_length = length > 0 ? length : 1;
+  tb.recovery_count = count < 0 ? 0 : count > RECOVERY_WINDOWS ? RECOVERY_WINDOWS : count;
+  memset(tb.recovery_offered, 0, sizeof tb.recovery_offered);
+  memset(tb.recovery_left, 0, sizeof tb.recovery_left);
+}
+
+static int recovery_window_of(int64_t slot) {
+  int64_t k;
+  if (tb.recovery_count == 0 || slot < tb.recovery_start) return -1;
+  k = (slot - tb.recovery_start) / tb.recovery_length;
+  return k < tb.recovery_count ? (int)k : -1;
+}
+
+/* A cell or copy of a window leaves in out_slot. */
+static void recovery_left(const cell_t *c, int64_t out_slot) {
+  int64_t late;
+  if (c->recovery_window < 0) return;
+  late = out_slot - (tb.recovery_start + (int64_t)(c->recovery_window + 1) * tb.recovery_length);
+  late = late < 0 ? 0 : late + 1 < RECOVERY_LATE ? late + 1 : RECOVERY_LATE - 1;
+  tb.recovery_left[c->recovery_window][late]++;
+}
+
+int tb_recovery_offered(int window) {
+  return window >= 0 && window < tb.recovery_count ? (int)tb.recovery_offered[window] : 0;
+}
+
+/* Cells of the window that left before its end plus allowance slots */
+int tb_recovery_delivered(int window, int allowance) {
+  long total = 0;
+  if (window < 0 || window >= tb.recovery_count) return 0;
+  for (int n = 0; n <= allowance && n < RECOVERY_LATE - 1; n++) total += tb.recovery_left[window][n];
+  return (int)total;
+}
+
 /* TRAFFIC */
 
 static int draw_dest(int src) { return rsf_draw_dest(&tb.rng, tb.pattern, src, tb.ports); }
@@ -379,8 +425,11 @@ void tb_generate(int slot) {
     } else {
       id = new_cell(p, dest, draw_tc(), TB_FAULT_NONE);
     }
-    tb.cells[id & (FLIGHT - 1)].gen_slot = slot;
+    cell_t *c = &tb.cells[id & (FLIGHT - 1)];
+    c->gen_slot = slot;
     if (slot >= tb.window_start && slot < tb.window_end) tb.window_offered += offered;
+    c->recovery_window = recovery_window_of(slot);
+    if (c->recovery_window >= 0) tb.recovery_offered[c->recovery_window] += offered;
   }
 }
 
@@ -656,6 +705,7 @@ static void mc_sink(int port, cell_t *c, int tuser, long long first_cycle) {
   m->delivered |= 1ull << port;
   tb.mc_copies_delivered++;
   if (out_slot >= tb.window_start && out_slot < tb.window_end) tb.window_delivered++;
+  recovery_left(c, out_slot);
   measure(c, first_cycle, c->accept_cycle / 4 + m->shadow[port]);
   mc_release(c);
 }
@@ -714,6 +764,7 @@ void tb_sink_cell(int port, const svBitVecVal *data, int tuser, long long first_
   c->state = CELL_FREE;
   tb.delivered++;
   if (out_slot >= tb.window_start && out_slot < tb.window_end) tb.window_delivered++;
+  recovery_left(c, out_slot);
   measure(c, first_cycle, c->shadow_slot);
 }
 

@@ -546,6 +546,83 @@ module tb_rsf_fabric;
     set_ctrl(eager, two_iter);
   endtask
 
+  // ---------------------------------------------------------------- RECOVERY AFTER A CM LEAVES
+  localparam int RECOVERY_SLOTS = 64;
+  localparam int RECOVERY_ALLOWANCE = 40;  // slots after a window's end for its cells to leave
+
+  function automatic int recovery_windows(int slots);
+    return slots / RECOVERY_SLOTS;
+  endfunction
+
+  function automatic int recovery_start(int left_slot);
+    return left_slot + RECOVERY_SLOTS;
+  endfunction
+
+  // Testbench slot in which the fabric's slot numbered fabric_slot starts
+  function automatic int testbench_slot(int fabric_slot);
+    return int'((cycle - longint'(link_phase)) >>> 2) - slot_after(dut_slot(cycle), fabric_slot);
+  endfunction
+
+  task automatic wait_until_slot(int slot);
+    while (slot_now() < longint'(slot)) @(posedge clk);
+  endtask
+
+  // Every line card held for +late_recovery=D slots from the first window, so
+  // that a fabric recovering D slots late can be shown to fail the check.
+  task automatic hold_late_recovery();
+    int slots;
+    if (!$value$plusargs("late_recovery=%d", slots) || slots <= 0) return;
+    $display("line cards held for %0d slots from slot %0d", slots, slot_now());
+    sources_on = 1'b0;
+    wait_slots(slots);
+    sources_on = 1'b1;
+  endtask
+
+  // Throughput in each window of 64 slots from 64 slots after the CM left
+  // service is the share of the cells offered in that window that leave
+  // within RECOVERY_ALLOWANCE slots of its end, and it must be at least 0.98.
+  // Cells offered before the window never count, so a backlog drained inside
+  // it cannot make up for a stall. The allowance covers the pipeline and the
+  // tail of output queueing at load 0.9, where a window of the layout build
+  // holds about 920 cells and 2% is 18 of them. A fabric still stalled about
+  // 20 slots into the first window fails.
+  task automatic check_recovery(test_result result, string figure, int left_slot, int windows);
+    int offered = 0;
+    int delivered = 0;
+    int lowest_window = 0;
+    int needed = -1;
+    real lowest = 1.0;
+    for (int k = 0; k < windows; k++) begin
+      real ratio;
+      offered += tb_recovery_offered(k);
+      delivered += tb_recovery_delivered(k, RECOVERY_ALLOWANCE);
+      ratio = real'(tb_recovery_delivered(k, RECOVERY_ALLOWANCE)) / real'(tb_recovery_offered(k));
+      if (tb_recovery_offered(k) == 0) ratio = 0.0;
+      if (ratio < lowest) begin
+        lowest = ratio;
+        lowest_window = k;
+      end
+    end
+
+    // smallest allowance that would pass, as a margin
+    for (int allowance = 0; allowance < 500 && needed < 0; allowance++) begin
+      bit pass = 1'b1;
+      for (int k = 0; k < windows; k++)
+        if (real'(tb_recovery_delivered(k, allowance)) < 0.98 * real'(tb_recovery_offered(k))) pass = 1'b0;
+      if (pass) needed = allowance;
+    end
+
+    $display("RESULT name=%s figure=%s left_slot=%0d window_start=%0d windows=%0d %s %s", result.name, figure,
+             left_slot, recovery_start(left_slot), windows,
+             $sformatf("lowest=%0.5f lowest_window=%0d mean=%0.5f", lowest, lowest_window,
+                       real'(delivered) / real'(offered)),
+             $sformatf("offered=%0d delivered=%0d allowance=%0d allowance_needed=%0d", offered, delivered,
+                       RECOVERY_ALLOWANCE, needed));
+    result.check(windows > 0 && lowest >= 0.98, $sformatf(
+                 "%s: window %0d from slot %0d delivered %0.5f of its offered cells", figure, lowest_window,
+                 recovery_start(left_slot) + lowest_window * RECOVERY_SLOTS, lowest));
+  endtask
+
   // Reads every drop and loss counter and compares the sums per reason with the scoreboard.
   task automatic reconcile_drops(test_result result, int expected[DROP_REASONS]);
     int seen[DROP_REASONS];
@@ -870,25 +947,40 @@ module tb_rsf_fabric;
     int expected[DROP_REASONS];
     int cm = C / 2;
     int sent_before;
-    int window = scaled(2000);
+    int windows = recovery_windows(scaled(2000));
+    int written;
     int removed;
-    real ratio;
+    int left_slot;
+    bit values[$];
+    int value_slots[$];
     set_ctrl(1'b0, 1'b0);
     start_traffic(PATTERN_UNIFORM, 1'b0, 0.9);
     wait_slots(scaled(2000));
-    set_cm_mask(((1 << C) - 1) & ~(1 << cm));
-    removed = int'(slot_now());
-    tb_set_window(removed + 64, removed + 64 + window);
+
+    // removal slot from CM_ACTIVE, read in every slot after the write
+    fx_calibrate_slot(result);
+    fx_write_in_slot(24'(tb_reg(REG_CM_MASK, 0)), ((1 << C) - 1) & ~(1 << cm), dut_slot(cycle) + 1, written);
+    cm_mask_set = ((1 << C) - 1) & ~(1 << cm);
+    settings_slot = slot_now();
+    fx_read_each_slot(fr_addr(FR_CM_ACTIVE, 0), 32'h1 << cm, 4, values, value_slots);
+    removed = fx_first_clear(result, $sformatf("CM %0d", cm), values, value_slots);
+    result.check(removed >= 0, $sformatf("CM %0d still in service 4 slots after the write in slot %0d", cm,
+                                         written));
+    left_slot = removed < 0 ? int'(slot_now()) : testbench_slot(removed);
+    tb_set_recovery(recovery_start(left_slot), RECOVERY_SLOTS, windows);
+    $display("RESULT name=%s figure=removal written_slot=%0d out_of_service_slot=%0d", result.name, written,
+             removed);
+
     wait_slots(8);
     sent_before = cm_in_cells(cm);
     result.check(sent_before > 0, $sformatf("CM %0d carried nothing before removal", cm));
-    wait_slots(64 + window + 1);
+    wait_until_slot(recovery_start(left_slot));
+    hold_late_recovery();
+    wait_until_slot(recovery_start(left_slot) + windows * RECOVERY_SLOTS + RECOVERY_ALLOWANCE);
     result.check(cm_in_cells(cm) == sent_before, $sformatf("CM %0d took %0d cells after removal", cm,
                                                       cm_in_cells(cm) - sent_before));
     drain();
-    ratio = real'(tb_count(COUNT_WINDOW_DELIVERED)) / real'(tb_count(COUNT_WINDOW_OFFERED));
-    result.figure("delivered/offered from 64 slots after removal (target 1 +- 0.02)",
-                  $sformatf("%0.5f", ratio), ratio >= 0.98 && ratio <= 1.02);
+    check_recovery(result, "cm_out", left_slot, windows);
     no_drops(expected);
     finish(result, expected);
   endtask

@@ -651,16 +651,6 @@
     return ones;
   endfunction
 
-  task automatic fx_ratio(test_result result, string figure, real low, real high);
-    real ratio;
-    ratio = real'(tb_count(COUNT_WINDOW_DELIVERED)) / real'(tb_count(COUNT_WINDOW_OFFERED));
-    $display("RESULT name=%s figure=%s ratio=%0.5f offered=%0d delivered=%0d target=%0.3f..%0.3f",
-             result.name, figure, ratio, tb_count(COUNT_WINDOW_OFFERED),
-             tb_count(COUNT_WINDOW_DELIVERED), low, high);
-    result.check(tb_count(COUNT_WINDOW_OFFERED) > 0 && ratio >= low && ratio <= high, $sformatf(
-                 "%s: delivered/offered %0.5f outside %0.3f..%0.3f", figure, ratio, low, high));
-  endtask
-
   // One cell on every source and destination pair, so that a cell lost last
   // in its flow is followed by another and shows as a gap at the egress.
   task automatic fx_close_gaps();
@@ -914,10 +904,11 @@
     int expected[DROP_REASONS];
     int cm = C / 2;
     int warm = scaled(2000);
-    int window = scaled(2000);
+    int windows = recovery_windows(scaled(2000));
     int threshold;
     int err_window;
     int removed;
+    int left_slot;
     int error_slot;
     int entered = 0;
     int dropped = 0;
@@ -972,11 +963,16 @@
     result.check(value[IRQ_LINK_TRIP] && irq, $sformatf("IRQ_STATUS %02x, irq_o %0d after the trip", value[7:0],
                                                         irq));
 
-    // throughput with the CM out of service, and its links quiet again
-    tb_set_window(int'(slot_now()) + 64, int'(slot_now()) + 64 + window);
+    // windows from 64 slots after the CM left service, and its links quiet again
+    left_slot = removed < 0 ? int'(slot_now()) : testbench_slot(removed);
+    result.check(slot_now() < longint'(recovery_start(left_slot)), $sformatf(
+                 "windows from slot %0d set up only in slot %0d", recovery_start(left_slot), slot_now()));
+    tb_set_recovery(recovery_start(left_slot), RECOVERY_SLOTS, windows);
     wait_slots(8);
     inject(result, INJ_CM_FAIL, cm, 0, 0);
-    wait_slots(64 + window + 1);
+    wait_until_slot(recovery_start(left_slot));
+    hold_late_recovery();
+    wait_until_slot(recovery_start(left_slot) + windows * RECOVERY_SLOTS + RECOVERY_ALLOWANCE);
     for (int i = 0; i < K; i++) begin
       entered += hit_cells[cm_in_link(cm, i)];
       if (last_cell_cycle[cm_in_link(cm, i)] >= 0 &&
@@ -988,7 +984,7 @@
                  "CM %0d carried a cell in slot %0d, out of service from slot %0d", cm, last_cell, removed));
     fx_close_gaps();
     drain();
-    fx_ratio(result, "failover", 0.98, 1.02);
+    check_recovery(result, "failover", left_slot, windows);
 
     // losses only inside the failed CM, each one counted
     void'(tb_close_flows());
