@@ -105,11 +105,14 @@ static struct {
   long window_offered, window_delivered;
   int64_t window_start, window_end;      /* slots, end exclusive */
 
-  /* consecutive windows by generation slot, and when their cells left */
+  /* Consecutive windows of unicast cells by generation slot. Each cell also
+   * leaves an ideal output-queued switch fed at its generation slot. */
   int64_t recovery_start;
   int recovery_length, recovery_count;
+  int64_t ideal_next[PORTS];
   long recovery_offered[RECOVERY_WINDOWS];
   long recovery_left[RECOVERY_WINDOWS][RECOVERY_LATE]; /* [0] before the end, [n] in slot end + n - 1 */
+  long recovery_ideal[RECOVERY_WINDOWS][RECOVERY_LATE];
   double delay_sum, shadow_sum, delay_min, delay_max;
   long delay_cells;
   long per_port_out[PORTS];
@@ -356,8 +359,10 @@ void tb_set_recovery(int start_slot, int length, int count) {
   tb.recovery_start = start_slot;
   tb.recovery_length = length > 0 ? length : 1;
   tb.recovery_count = count < 0 ? 0 : count > RECOVERY_WINDOWS ? RECOVERY_WINDOWS : count;
+  memset(tb.ideal_next, 0, sizeof tb.ideal_next);
   memset(tb.recovery_offered, 0, sizeof tb.recovery_offered);
   memset(tb.recovery_left, 0, sizeof tb.recovery_left);
+  memset(tb.recovery_ideal, 0, sizeof tb.recovery_ideal);
 }
 
 static int recovery_window_of(int64_t slot) {
@@ -367,24 +372,38 @@ static int recovery_window_of(int64_t slot) {
   return k < tb.recovery_count ? (int)k : -1;
 }
 
-/* A cell or copy of a window leaves in out_slot. */
-static void recovery_left(const cell_t *c, int64_t out_slot) {
-  int64_t late;
+static int recovery_late(int window, int64_t slot) {
+  int64_t late = slot - (tb.recovery_start + (int64_t)(window + 1) * tb.recovery_length);
+  return late < 0 ? 0 : late + 1 < RECOVERY_LATE ? (int)late + 1 : RECOVERY_LATE - 1;
+}
+
+/* A unicast cell generated in slot: its window and its ideal departure */
+static void recovery_offer(cell_t *c, int64_t slot) {
+  int64_t ideal;
+  c->recovery_window = recovery_window_of(slot);
   if (c->recovery_window < 0) return;
-  late = out_slot - (tb.recovery_start + (int64_t)(c->recovery_window + 1) * tb.recovery_length);
-  late = late < 0 ? 0 : late + 1 < RECOVERY_LATE ? late + 1 : RECOVERY_LATE - 1;
-  tb.recovery_left[c->recovery_window][late]++;
+  ideal = tb.ideal_next[c->dest] > slot ? tb.ideal_next[c->dest] : slot;
+  tb.ideal_next[c->dest] = ideal + 1;
+  tb.recovery_offered[c->recovery_window]++;
+  tb.recovery_ideal[c->recovery_window][recovery_late(c->recovery_window, ideal)]++;
+}
+
+static void recovery_left(const cell_t *c, int64_t out_slot) {
+  if (c->recovery_window < 0) return;
+  tb.recovery_left[c->recovery_window][recovery_late(c->recovery_window, out_slot)]++;
 }
 
 int tb_recovery_offered(int window) {
   return window >= 0 && window < tb.recovery_count ? (int)tb.recovery_offered[window] : 0;
 }
 
-/* Cells of the window that left before its end plus allowance slots */
-int tb_recovery_delivered(int window, int allowance) {
+/* Cells of the window that left the fabric, or the ideal switch, before its
+ * end plus allowance slots */
+int tb_recovery_delivered(int window, int allowance, int ideal) {
   long total = 0;
   if (window < 0 || window >= tb.recovery_count) return 0;
-  for (int n = 0; n <= allowance && n < RECOVERY_LATE - 1; n++) total += tb.recovery_left[window][n];
+  for (int n = 0; n <= allowance && n < RECOVERY_LATE - 1; n++)
+    total += ideal ? tb.recovery_ideal[window][n] : tb.recovery_left[window][n];
   return (int)total;
 }
 
@@ -428,8 +447,7 @@ void tb_generate(int slot) {
     cell_t *c = &tb.cells[id & (FLIGHT - 1)];
     c->gen_slot = slot;
     if (slot >= tb.window_start && slot < tb.window_end) tb.window_offered += offered;
-    c->recovery_window = recovery_window_of(slot);
-    if (c->recovery_window >= 0) tb.recovery_offered[c->recovery_window] += offered;
+    if (!c->mcast) recovery_offer(c, slot);
   }
 }
 
@@ -705,7 +723,6 @@ static void mc_sink(int port, cell_t *c, int tuser, long long first_cycle) {
   m->delivered |= 1ull << port;
   tb.mc_copies_delivered++;
   if (out_slot >= tb.window_start && out_slot < tb.window_end) tb.window_delivered++;
-  recovery_left(c, out_slot);
   measure(c, first_cycle, c->accept_cycle / 4 + m->shadow[port]);
   mc_release(c);
 }

@@ -55,7 +55,7 @@ void tb_set_class_map(int class_map);
 void tb_set_window(int start_slot, int end_slot);
 void tb_set_recovery(int start_slot, int length, int count);
 int tb_recovery_offered(int window);
-int tb_recovery_delivered(int window, int allowance);
+int tb_recovery_delivered(int window, int allowance, int ideal);
 void tb_generate(int slot);
 int tb_send_cell(int src, int dest, int tc, int fault);
 int tb_send_mcast(int src, int group, int tc);

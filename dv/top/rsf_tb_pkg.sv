@@ -63,7 +63,7 @@ package rsf_tb_pkg;
   import "DPI-C" function void tb_set_window(int start_slot, int end_slot);
   import "DPI-C" function void tb_set_recovery(int start_slot, int length, int count);
   import "DPI-C" function int tb_recovery_offered(int window);
-  import "DPI-C" function int tb_recovery_delivered(int window, int allowance);
+  import "DPI-C" function int tb_recovery_delivered(int window, int allowance, int ideal);
   import "DPI-C" function void tb_generate(int slot);
   import "DPI-C" function int tb_send_cell(int src, int dest, int tc, int fault);
   import "DPI-C" function int tb_random(int n);

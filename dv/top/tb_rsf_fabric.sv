@@ -548,7 +548,9 @@ module tb_rsf_fabric;
 
   // ---------------------------------------------------------------- RECOVERY AFTER A CM LEAVES
   localparam int RECOVERY_SLOTS = 64;
-  localparam int RECOVERY_ALLOWANCE = 40;  // slots after a window's end for its cells to leave
+  // Zero-load latency limit, one slot to take the cell in and the limit on the
+  // mean delay over the shadow switch
+  localparam int RECOVERY_LATENCY = 16 + 1 + 3;
 
   function automatic int recovery_windows(int slots);
     return slots / RECOVERY_SLOTS;
@@ -578,49 +580,53 @@ module tb_rsf_fabric;
     sources_on = 1'b1;
   endtask
 
-  // Throughput in each window of 64 slots from 64 slots after the CM left
-  // service is the share of the cells offered in that window that leave
-  // within RECOVERY_ALLOWANCE slots of its end, and it must be at least 0.98.
-  // Cells offered before the window never count, so a backlog drained inside
-  // it cannot make up for a stall. The allowance covers the pipeline and the
-  // tail of output queueing at load 0.9, where a window of the layout build
-  // holds about 920 cells and 2% is 18 of them. A fabric still stalled about
-  // 20 slots into the first window fails.
+  function automatic real recovery_ratio(int window, int latency);
+    int ideal = tb_recovery_delivered(window, 0, 1);
+    return ideal > 0 ? real'(tb_recovery_delivered(window, latency, 0)) / real'(ideal) : 0.0;
+  endfunction
+
+  // Windows of 64 slots from 64 slots after the CM left service. Only the
+  // cells offered in a window count for it, so a backlog drained inside it
+  // cannot make up for a stall. An ideal output-queued switch fed the same
+  // cells is the reference: what it delivers of them inside the window is
+  // the offered load less the output queueing of the traffic itself, which at
+  // load 0.9 swings by several percent from one window to the next. The fabric
+  // must deliver at least 98% of that within RECOVERY_LATENCY slots of the
+  // window's end. In steady state the layout build's lowest window is about
+  // 1.01, and line cards held 12 slots from the first window fail.
   task automatic check_recovery(test_result result, string figure, int left_slot, int windows);
     int offered = 0;
+    int ideal = 0;
     int delivered = 0;
     int lowest_window = 0;
     int needed = -1;
-    real lowest = 1.0;
+    real lowest = 0.0;
     for (int k = 0; k < windows; k++) begin
-      real ratio;
       offered += tb_recovery_offered(k);
-      delivered += tb_recovery_delivered(k, RECOVERY_ALLOWANCE);
-      ratio = real'(tb_recovery_delivered(k, RECOVERY_ALLOWANCE)) / real'(tb_recovery_offered(k));
-      if (tb_recovery_offered(k) == 0) ratio = 0.0;
-      if (ratio < lowest) begin
-        lowest = ratio;
+      ideal += tb_recovery_delivered(k, 0, 1);
+      delivered += tb_recovery_delivered(k, RECOVERY_LATENCY, 0);
+      if (k == 0 || recovery_ratio(k, RECOVERY_LATENCY) < lowest) begin
+        lowest = recovery_ratio(k, RECOVERY_LATENCY);
         lowest_window = k;
       end
     end
 
-    // smallest allowance that would pass, as a margin
-    for (int allowance = 0; allowance < 500 && needed < 0; allowance++) begin
+    // smallest latency that would pass, as a margin
+    for (int latency = 0; latency < 500 && needed < 0; latency++) begin
       bit pass = 1'b1;
-      for (int k = 0; k < windows; k++)
-        if (real'(tb_recovery_delivered(k, allowance)) < 0.98 * real'(tb_recovery_offered(k))) pass = 1'b0;
-      if (pass) needed = allowance;
+      for (int k = 0; k < windows; k++) if (recovery_ratio(k, latency) < 0.98) pass = 1'b0;
+      if (pass) needed = latency;
     end
 
     $display("RESULT name=%s figure=%s left_slot=%0d window_start=%0d windows=%0d %s %s", result.name, figure,
              left_slot, recovery_start(left_slot), windows,
              $sformatf("lowest=%0.5f lowest_window=%0d mean=%0.5f", lowest, lowest_window,
-                       real'(delivered) / real'(offered)),
-             $sformatf("offered=%0d delivered=%0d allowance=%0d allowance_needed=%0d", offered, delivered,
-                       RECOVERY_ALLOWANCE, needed));
+                       real'(delivered) / real'(ideal)),
+             $sformatf("offered=%0d ideal=%0d delivered=%0d latency=%0d latency_needed=%0d", offered, ideal,
+                       delivered, RECOVERY_LATENCY, needed));
     result.check(windows > 0 && lowest >= 0.98, $sformatf(
-                 "%s: window %0d from slot %0d delivered %0.5f of its offered cells", figure, lowest_window,
-                 recovery_start(left_slot) + lowest_window * RECOVERY_SLOTS, lowest));
+                 "%s: window %0d from slot %0d delivered %0.5f of what the ideal switch did", figure,
+                 lowest_window, recovery_start(left_slot) + lowest_window * RECOVERY_SLOTS, lowest));
   endtask
 
   // Reads every drop and loss counter and compares the sums per reason with the scoreboard.
@@ -976,7 +982,7 @@ module tb_rsf_fabric;
     result.check(sent_before > 0, $sformatf("CM %0d carried nothing before removal", cm));
     wait_until_slot(recovery_start(left_slot));
     hold_late_recovery();
-    wait_until_slot(recovery_start(left_slot) + windows * RECOVERY_SLOTS + RECOVERY_ALLOWANCE);
+    wait_until_slot(recovery_start(left_slot) + windows * RECOVERY_SLOTS + RECOVERY_LATENCY);
     result.check(cm_in_cells(cm) == sent_before, $sformatf("CM %0d took %0d cells after removal", cm,
                                                       cm_in_cells(cm) - sent_before));
     drain();

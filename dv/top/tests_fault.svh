@@ -972,7 +972,7 @@
     inject(result, INJ_CM_FAIL, cm, 0, 0);
     wait_until_slot(recovery_start(left_slot));
     hold_late_recovery();
-    wait_until_slot(recovery_start(left_slot) + windows * RECOVERY_SLOTS + RECOVERY_ALLOWANCE);
+    wait_until_slot(recovery_start(left_slot) + windows * RECOVERY_SLOTS + RECOVERY_LATENCY);
     for (int i = 0; i < K; i++) begin
       entered += hit_cells[cm_in_link(cm, i)];
       if (last_cell_cycle[cm_in_link(cm, i)] >= 0 &&
