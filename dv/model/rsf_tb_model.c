@@ -19,6 +19,8 @@
 #define GROUPS 1024
 #define MC_POOL (1u << 16)          /* multicast cells accepted and not yet resolved */
 #define NO_ID 0xffffffffu
+#define RECOVERY_WINDOWS 512
+#define RECOVERY_LATE 512            /* slots after a window's end that are told apart */
 
 enum { CELL_FREE, CELL_QUEUED, CELL_ACCEPTED, CELL_DELIVERED, CELL_LOST };
 
@@ -31,6 +33,7 @@ typedef struct {
   uint8_t fault;               /* TB_FAULT_*, 0 for a good cell */
   uint8_t measured;            /* arrived inside the delay window */
   int64_t gen_slot;
+  int32_t recovery_window;     /* window of its generation slot, -1 none */
   int64_t accept_cycle;
   int64_t shadow_slot;         /* departure slot in the output-queued switch */
   uint32_t crc;
@@ -101,6 +104,15 @@ static struct {
   long fault_sent[TB_FAULTS];
   long window_offered, window_delivered;
   int64_t window_start, window_end;      /* slots, end exclusive */
+
+  /* Consecutive windows of unicast cells by generation slot. Each cell also
+   * leaves an ideal output-queued switch fed at its generation slot. */
+  int64_t recovery_start;
+  int recovery_length, recovery_count;
+  int64_t ideal_next[PORTS];
+  long recovery_offered[RECOVERY_WINDOWS];
+  long recovery_left[RECOVERY_WINDOWS][RECOVERY_LATE]; /* [0] before the end, [n] in slot end + n - 1 */
+  long recovery_ideal[RECOVERY_WINDOWS][RECOVERY_LATE];
   double delay_sum, shadow_sum, delay_min, delay_max;
   long delay_cells;
   long per_port_out[PORTS];
@@ -194,6 +206,7 @@ static uint32_t new_cell_of(int src, int dest, int tc, int fault, int mcast, int
   c->mcast = (uint8_t)mcast;
   c->group = (uint16_t)group;
   c->pool = -1;
+  c->recovery_window = -1;
   cell_bytes(c, bytes);
   c->crc = (uint32_t)crc32(0, bytes, CELL_BYTES);
   rsf_fifo_push(&tb.line[src], id);
@@ -342,6 +355,58 @@ void tb_set_window(int start_slot, int end_slot) {
   tb.window_end = end_slot;
 }
 
+void tb_set_recovery(int start_slot, int length, int count) {
+  tb.recovery_start = start_slot;
+  tb.recovery_length = length > 0 ? length : 1;
+  tb.recovery_count = count < 0 ? 0 : count > RECOVERY_WINDOWS ? RECOVERY_WINDOWS : count;
+  memset(tb.ideal_next, 0, sizeof tb.ideal_next);
+  memset(tb.recovery_offered, 0, sizeof tb.recovery_offered);
+  memset(tb.recovery_left, 0, sizeof tb.recovery_left);
+  memset(tb.recovery_ideal, 0, sizeof tb.recovery_ideal);
+}
+
+static int recovery_window_of(int64_t slot) {
+  int64_t k;
+  if (tb.recovery_count == 0 || slot < tb.recovery_start) return -1;
+  k = (slot - tb.recovery_start) / tb.recovery_length;
+  return k < tb.recovery_count ? (int)k : -1;
+}
+
+static int recovery_late(int window, int64_t slot) {
+  int64_t late = slot - (tb.recovery_start + (int64_t)(window + 1) * tb.recovery_length);
+  return late < 0 ? 0 : late + 1 < RECOVERY_LATE ? (int)late + 1 : RECOVERY_LATE - 1;
+}
+
+/* A unicast cell generated in slot: its window and its ideal departure */
+static void recovery_offer(cell_t *c, int64_t slot) {
+  int64_t ideal;
+  c->recovery_window = recovery_window_of(slot);
+  if (c->recovery_window < 0) return;
+  ideal = tb.ideal_next[c->dest] > slot ? tb.ideal_next[c->dest] : slot;
+  tb.ideal_next[c->dest] = ideal + 1;
+  tb.recovery_offered[c->recovery_window]++;
+  tb.recovery_ideal[c->recovery_window][recovery_late(c->recovery_window, ideal)]++;
+}
+
+static void recovery_left(const cell_t *c, int64_t out_slot) {
+  if (c->recovery_window < 0) return;
+  tb.recovery_left[c->recovery_window][recovery_late(c->recovery_window, out_slot)]++;
+}
+
+int tb_recovery_offered(int window) {
+  return window >= 0 && window < tb.recovery_count ? (int)tb.recovery_offered[window] : 0;
+}
+
+/* Cells of the window that left the fabric, or the ideal switch, before its
+ * end plus allowance slots */
+int tb_recovery_delivered(int window, int allowance, int ideal) {
+  long total = 0;
+  if (window < 0 || window >= tb.recovery_count) return 0;
+  for (int n = 0; n <= allowance && n < RECOVERY_LATE - 1; n++)
+    total += ideal ? tb.recovery_ideal[window][n] : tb.recovery_left[window][n];
+  return (int)total;
+}
+
 /* TRAFFIC */
 
 static int draw_dest(int src) { return rsf_draw_dest(&tb.rng, tb.pattern, src, tb.ports); }
@@ -379,8 +444,10 @@ void tb_generate(int slot) {
     } else {
       id = new_cell(p, dest, draw_tc(), TB_FAULT_NONE);
     }
-    tb.cells[id & (FLIGHT - 1)].gen_slot = slot;
+    cell_t *c = &tb.cells[id & (FLIGHT - 1)];
+    c->gen_slot = slot;
     if (slot >= tb.window_start && slot < tb.window_end) tb.window_offered += offered;
+    if (!c->mcast) recovery_offer(c, slot);
   }
 }
 
@@ -714,6 +781,7 @@ void tb_sink_cell(int port, const svBitVecVal *data, int tuser, long long first_
   c->state = CELL_FREE;
   tb.delivered++;
   if (out_slot >= tb.window_start && out_slot < tb.window_end) tb.window_delivered++;
+  recovery_left(c, out_slot);
   measure(c, first_cycle, c->shadow_slot);
 }
 
