@@ -300,8 +300,20 @@ These tests are dispatched from ``tb_rsf_fabric.sv``.
      - the masked link carries nothing, its pair crosses the CMs, nothing lost
    * - ``cm_out``
      - Bernoulli 0.9 uniform, CM 3 masked
-     - the CM takes no cell after removal, nothing lost, delivered within 2%
-       of offered from 64 slots after removal
+     - the CM takes no cell after removal, nothing lost, and every 64-slot
+       window from removal + 64 on delivers its share (below)
+
+Both CM removal tests take the removal slot from ``CM_ACTIVE``, read every
+slot, and judge consecutive windows of 64 slots from removal + 64 on. A
+window counts only the unicast cells generated in it. The model also feeds
+each of them to an ideal output-queued switch at its generation slot, and a
+window passes when the fabric delivers, by 20 slots after the window's end,
+at least 98% of the window's cells that the ideal switch delivers inside it.
+The 20 slots are the zero-load latency limit, the slot that takes the cell in
+and the 3-slot delay limit. Backlog from before a window therefore never
+counts for it. A testbench argument ``+late_recovery=D`` holds every line card
+for D slots from the first window: with D = 12 both tests fail on every run
+we tried (lowest window 0.93 on the layout build), with D = 8 they pass.
 
 The lines ``zero_load_eager2``, ``throughput_uniform_eager2``,
 ``throughput_trans_diagonal_eager2``, ``throughput_bi_diagonal_eager2`` and
@@ -485,8 +497,8 @@ like a cell but is not a lost cell.
      - checks
    * - ``fault_failover``
      - every link of a CM fails under uniform 0.9. Its error rate takes it out
-       of service, losses are only inside it and counted, and delivered is
-       within 2% of offered from 64 slots after removal
+       of service, losses are only inside it and counted, and every 64-slot
+       window from removal + 64 on delivers its share (below)
    * - ``fault_cm_remove_match``
      - CM mask writes at each APB phase under load meet accepted matches, and
        nothing is lost
@@ -931,15 +943,17 @@ the sweep and checked on that seed and a few others only.
      - 2
      - zlib ``crc32()`` over random cells and byte strings
    * - ``egress_port``
-     - 13
+     - 17
      - every section, then stall, sequence, faults, reset, multicast and
-       sync marker sections alone
+       sync marker sections alone, a stall limit lowered in a wait, and an
+       OM reset with the line held after 0 to 3 beats
    * - ``fifo``
      - 3
      - a reference queue, with resets in mid-traffic
    * - ``ingress_port``
-     - 10
-     - header errors, no-path drops, reset and line rate
+     - 11
+     - header errors, no-path drops, reset and line rate, and a packet
+       build with class map and group rewritten while packets enter
    * - ``input_buffer``
      - 18
      - input buffer and transfer stage with an arbiter model and a link
@@ -975,7 +989,7 @@ Packet benches
 ~~~~~~~~~~~~~~
 
 The packet units have two benches each. The bring-up benches
-(``pkt_segmenter``, 10 runs, and ``pkt_reassembly``, 20 runs) test each unit
+(``pkt_segmenter``, 11 runs, and ``pkt_reassembly``, 22 runs) test each unit
 from its own section. The check benches (``pkt_seg_check``, 15 runs, and ``pkt_reasm_check``,
 22 runs) are written from the packet section of the specification and draw
 their traffic with the helpers of ``rsf_tb_common.c``. They cover
