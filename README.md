@@ -32,8 +32,9 @@ A cell is 128 bytes (16-byte header, 112 bytes of payload) carried as four
 - Cell top `rsf_fabric` with 64 AXI4-Stream 256-bit cell ports each way, APB4
   registers and one interrupt. Packet top `rsf_fabric_pkt` with 64
   AXI4-Stream 128-bit ports for packets of 64 to 9,216 bytes, segmented at
-  ingress, queued as complete packets in the IM and reassembled at egress
-  with 128 contexts a port, a partial-packet bound and a timeout.
+  ingress with one class and one multicast map a packet, queued as complete
+  packets in the IM and reassembled at egress with 128 contexts a port, a
+  partial-packet bound and a timeout.
 - Both tops wrap one fabric core (`rsf_fabric_core`). The layout builds
   `rsf_fabric_layout` and `rsf_fabric_pkt_layout` have 4 modules of 4 ports,
   3 CMs and 256-cell buffers.
@@ -55,7 +56,8 @@ A cell is 128 bytes (16-byte header, 112 bytes of payload) carried as four
 - Fault manager with service masks applied at slot boundaries, per-link error
   thresholds, event counts, interrupts, first-error capture, an error log and
   restart of any IM, OM or CM through its own reset (an IM restart advances
-  its epoch).
+  its epoch, and an OM restart keeps the cell on each egress line until the
+  line card takes it).
 - Error injection from the registers on every link, every control message
   kind and both buffer RAMs, one-shot, counted or repeating.
 
