@@ -1122,6 +1122,7 @@
       "class_map_write": test_class_map_write(result);
       "mcast_map_write": test_mcast_map_write(result);
       "apb_hold": test_apb_hold(result);
+      "rate": test_rate(result);
       default: $display("TEST FAILED: unknown test %s", name);
     endcase
   endtask

@@ -394,6 +394,7 @@ module tb_rsf_fabric_pkt;
   // ---------------------------------------------------------------- TESTS
 `include "pkt_tests.svh"
 `include "pkt_tests_settings.svh"
+`include "pkt_tests_rate.svh"
 
   // ---------------------------------------------------------------- MAIN
   initial begin
