@@ -589,7 +589,10 @@ A packet is 64 to 9,216 bytes in the full build and 64 to 1,024 bytes in the
 layout build. Each port takes and sends one beat a cycle (57.6 Gb/s at
 450 MHz), and the fabric moves at least 50.6 Gb/s of packet bytes per port
 (packets of 113 bytes, two cells, every port at line rate to its own output,
-measured by the line ``rate_113`` of ``make top-pkt``). A packet of L bytes
+slowest port over 60,000 cycles, measured by the line ``rate_113_long`` of
+``make top-pkt``). The output queues still grow slowly at that load, by about
+0.1% of the input, so the figure is that of a long run rather than of a
+settled state. A packet of L bytes
 takes (L + 15) / 16 beats, so the bus carries 50 Gb/s for every length except
 65 to 69, 81 to 83 and 97 bytes, whose last beat is mostly empty.
 ``s_axis_tready_o`` can go low inside a packet. Reset holds the ports as for
