@@ -690,33 +690,58 @@ the placed cells in square microns. Every row comes from
 ``make pnr PNR_UNITS=MODULE`` (``scripts/pnr BUILD MODULE``). Peak is the
 largest resident memory of any flow step. The last column says whether the
 unit's RTL and constraints are those of this revision. Every unit was laid
-out from a copy of main with no other layout beside it.
+out from a copy of main with no other layout beside it, but the rows of this
+revision shared the machine with simulations, so their minutes are long. A
+row marked "earlier SDC" was laid out under constraints that required an
+ordinary output only by 1,760 ps and held it only to 0 ps, so its slack does
+not show the unit rule of Constraints, and the unit has to be laid out again.
 
 .. csv-table:: Units of the layout build, ``make pnr``
    :header: "unit", "cells", "area", "util.", "setup WC", "hold WC", "setup BC", "hold BC", "DRC", "antenna", "release rule", "minutes", "peak GB", "RTL and SDC"
 
-   "``rsf_reset_sync``", 12, 2, "13%", "+1,565.2", "+47.4", "+1,669.9", "+33.9", 0, 0, "met", 1, 0.9, "this revision"
-   "``rsf_slot_timer``", 113, 16, "53%", "+1,497.1", "+44.4", "+1,642.1", "+36.6", 0, 0, "met", 2, 0.9, "this revision"
-   "``rsf_link_inject``", 992, 88, "20%", "+888.1", "+184.9", "+1,130.1", "+141.5", 0, 0, "met", 2, 1.1, "this revision"
-   "``rsf_fault_inject``", "1,252", 157, "46%", "+1,046.7", "+1.6", "+1,196.0", "+40.4", 0, 0, "met", 4, 1.3, "this revision"
-   "``rsf_output_arbiter``", "1,544", 193, "46%", "+617.9", "+9.0", "+958.1", "+36.6", 0, 0, "met", 3, 1.7, "this revision"
-   "``rsf_link_delay``", "3,284", 416, "57%", "+1,333.2", "+2.5", "+1,604.2", "+24.8", 0, 0, "met", 6, 1.6, "this revision"
-   "``rsf_regs``", "4,024", 436, "31%", "+1,173.0", "+7.0", "+1,490.0", "+32.8", 0, 0, "met", 8, 1.9, "this revision"
-   "``rsf_control_network``", "4,642", 559, "54%", "+38.4", "+9.3", "+204.0", "+39.7", 0, 0, "met", 5, 2.5, "this revision"
-   "``rsf_pkt_reg_area``", "5,948", 568, "8%", "+1,143.4", "+41.4", "+1,505.5", "+33.0", 0, 0, "met", 8, 5.2, "this revision"
-   "``rsf_input_arbiter``", "7,698", 922, "43%", "+202.5", "+16.8", "+730.7", "+38.8", 0, 0, "met", 9, 3.4, "this revision"
-   "``rsf_fault_manager``", "13,510", "1,743", "44%", "+273.2", "+24.6", "+596.3", "+36.3", 0, 0, "met", 22, 6.9, "this revision"
-   "``rsf_ingress_port``", "14,688", "2,084", "45%", "+762.8", "+28.1", "+853.8", "+37.9", 0, 0, "met", 76, 8.5, "this revision"
-   "``rsf_pkt_segmenter``", "17,308", "2,666", "42%", "+521.8", "+32.0", "+1,134.1", "+40.3", 0, 0, "met", 23, 6.7, "this revision"
-   "``rsf_egress_port``", "29,065", "4,504", "32%", "+444.5", "+60.1", "+1,090.0", "+35.6", 0, 0, "met", 56, 11.2, "this revision"
-   "``rsf_central_module``", "38,525", "5,158", "24%", "+76.9", "+84.5", "+994.7", "+38.3", 0, 0, "met", 52, 16.3, "this revision"
-   "``rsf_pkt_reassembly`` (18 macros)", "42,720", "6,573", "43%", "+114.9", "+70.1", "+921.6", "+20.6", 0, 0, "met", 111, 13.5, "this revision"
-   "``rsf_mcast_table`` (40 macros)", , , , "+1.6", "+39.5", , , , , "not met, detailed routing out of 14 GB", , , "earlier, before the clear flops"
-   "``rsf_output_buffer_desc`` (8 macros)", "18,320", "4,653", "44%", "+616.1", "+40.1", "+1,059.9", "+0.6", 0, 0, "met", 40, 6.9, "this revision"
+   "``rsf_reset_sync``", 16, 3, "15%", "+157.0", "+47.4", "+307.8", "+27.8", 0, 0, "met", 1, 0.9, "this revision"
+   "``rsf_slot_timer``", 144, 18, "61%", "+138.9", "+44.8", "+303.6", "+13.8", 0, 0, "met", 2, 0.9, "this revision"
+   "``rsf_link_inject``", "1,006", 93, "21%", "+3.0", "+78.7", "+100.0", "+39.1", 0, 0, "met (second run)", 4, 1.1, "this revision"
+   "``rsf_fault_inject``", "1,455", 183, "47%", "-47.4", "+29.8", "+109.1", "+11.8", 0, 0, "not met (second run)", 5, 1.3, "this revision"
+   "``rsf_output_arbiter``", "1,551", 194, "47%", "+153.1", "+33.9", "+309.5", "+13.2", 0, 0, "met", 11, 1.3, "this revision"
+   "``rsf_link_delay``", "3,581", 438, "60%", "+140.2", "+28.2", "+300.8", "+20.1", 0, 0, "met", 6, 1.6, "this revision"
+   "``rsf_regs``", "4,115", 445, "32%", "-23.3", "+23.1", "+219.4", "+30.7", 0, 0, "not met, RTL changed since (below)", 7, 1.9, "RTL before its valid flops"
+   "``rsf_control_network``", "4,886", 577, "56%", "+17.1", "+28.7", "+193.0", "+23.5", 0, 0, "met", 10, 3.7, "this revision"
+   "``rsf_pkt_reg_area``", "5,993", 575, "8%", "+36.1", "+40.1", "+239.6", "+28.0", 0, 0, "met", 13, 4.3, "this revision"
+   "``rsf_input_arbiter``", "7,694", 922, "43%", "+151.6", "+40.5", "+296.4", "+25.5", 0, 0, "met", 16, 5.7, "this revision"
+   "``rsf_fault_manager``", "13,643", "1,750", "45%", "+66.5", "+52.1", "+255.4", "+35.7", 0, 0, "met", 31, 4.3, "this revision"
+   "``rsf_ingress_port``", "14,688", "2,084", "45%", "+762.8", "+28.1", "+853.8", "+37.9", 0, 0, "met under the earlier SDC", 76, 8.5, "earlier RTL and SDC"
+   "``rsf_pkt_segmenter``", "17,308", "2,666", "42%", "+521.8", "+32.0", "+1,134.1", "+40.3", 0, 0, "met under the earlier SDC", 23, 6.7, "earlier SDC"
+   "``rsf_egress_port``", "29,065", "4,504", "32%", "+444.5", "+60.1", "+1,090.0", "+35.6", 0, 0, "met under the earlier SDC", 56, 11.2, "earlier RTL and SDC"
+   "``rsf_central_module``", "38,525", "5,158", "24%", "+76.9", "+84.5", "+994.7", "+38.3", 0, 0, "met under the earlier SDC", 52, 16.3, "earlier SDC"
+   "``rsf_pkt_reassembly`` (18 macros)", "42,720", "6,573", "43%", "+114.9", "+70.1", "+921.6", "+20.6", 0, 0, "met under the earlier SDC", 111, 13.5, "earlier RTL and SDC"
+   "``rsf_mcast_table`` (40 macros)", , , , "+1.6", "+39.5", , , , , "not met, detailed routing out of 14 GB", , , "earlier RTL and SDC"
+   "``rsf_output_buffer_desc`` (8 macros)", "18,320", "4,653", "44%", "+616.1", "+40.1", "+1,059.9", "+0.6", 0, 0, "met under the earlier SDC", 40, 6.9, "earlier SDC"
    "``rsf_pkt_hold``", , , , , , , , , , "not laid out, 87,895 cells, too large for one run", , ,
    "``rsf_input_buffer``", , , , , , , , , , "by submodule (Layout by submodule)", , ,
    "``rsf_transfer``", , , , , , , , , , "by submodule", , ,
    "``rsf_output_buffer``", , , , , , , , , , "by submodule", , ,
+
+Under the unit rule every output is now part of the setup and hold figures.
+The first runs under it showed these misses:
+
+- ``rsf_slot_timer`` held ``slot_o`` 4.3 ps short of the 100 ps at BC after
+  detailed routing, where hold repair had found no violation on the global
+  route. Hold is now repaired to 20 ps of slack (``HOLD_SLACK_MARGIN`` in
+  ``syn/config.mk``), and every unit of this revision meets hold with that.
+- ``rsf_link_inject`` had no time at all while its inputs kept 440 ps
+  (-207.9 ps). With a share of 160 ps it missed by 31.6 ps on ``silent_i``,
+  which fans out to every bit of the beat, and with 200 ps it meets with
+  +3.0 ps (specification, Port timing).
+- ``rsf_fault_inject`` drove ``link_hit_o`` and the other hits from the phase
+  input (-323.9 ps). The hits are now loaded a cycle ahead into flops. On the
+  second run ``cm_fail_o``, a flop wired straight to its port, arrives at
+  287 ps against the link controls' 240 ps (-47.4 ps), so the unit does not
+  meet the rule (Known issues in the README).
+- ``rsf_regs`` decoded each unit's request valid after the area and module
+  flops (``cm_req_o``, -23.3 ps). Each valid now leaves a flop of its own,
+  decoded when the request is taken, and the unit has not been laid out
+  again on that RTL.
 
 The control network missed on its first run under the arbitration split,
 by -12.3 ps at WC (TNS -48.7 ps), on a confirm output: its flops launch one
