@@ -701,7 +701,7 @@ not show the unit rule of Constraints, and the unit has to be laid out again.
 
    "``rsf_reset_sync``", 16, 3, "15%", "+157.0", "+47.4", "+307.8", "+27.8", 0, 0, "met", 1, 0.9, "this revision"
    "``rsf_slot_timer``", 144, 18, "61%", "+138.9", "+44.8", "+303.6", "+13.8", 0, 0, "met", 2, 0.9, "this revision"
-   "``rsf_link_inject``", "1,006", 93, "21%", "+3.0", "+78.7", "+100.0", "+39.1", 0, 0, "met (second run)", 4, 1.1, "this revision"
+   "``rsf_link_inject``", "1,006", 93, "21%", "+3.0", "+78.7", "+100.0", "+39.1", 0, 0, "met (third run)", 4, 1.1, "this revision"
    "``rsf_fault_inject``", "1,455", 183, "47%", "-47.4", "+29.8", "+109.1", "+11.8", 0, 0, "not met (second run)", 5, 1.3, "this revision"
    "``rsf_output_arbiter``", "1,551", 194, "47%", "+153.1", "+33.9", "+309.5", "+13.2", 0, 0, "met", 11, 1.3, "this revision"
    "``rsf_link_delay``", "3,581", 438, "60%", "+140.2", "+28.2", "+300.8", "+20.1", 0, 0, "met", 6, 1.6, "this revision"

@@ -154,48 +154,54 @@ of this revision.
 The full-size cell fabric sums to 25,058,762 cells and 5,608,269.6 um2 over
 the instances of each module's run, glue of the wrappers not counted.
 
-Each unit's worst output arrival is checked against the budget its receiver
-assumes for that input (Synthesis, Unit boundaries). Every output of a
-synthesized unit that feeds another unit arrives within it, the packet output
-buffer's `read_ready_o` with 13.5 ps to spare, but the logic between units
-does not yet fit (Known issues). The
-messages of the arbitration round and the fault manager's next mask have
-budgets of their own (specification, Port timing), every other boundary
-440 ps. The nineteen outputs that missed, and the input buffer's setup miss,
-were closed without moving a cycle at a functional port.
+Each unit's worst output arrival before placement is checked against the
+budget its receiver assumes for that input (Synthesis, Unit boundaries), and
+every output of a synthesized unit that feeds another unit arrives within it.
+The unit constraints now set that rule themselves: an ordinary output must
+arrive by 440 ps and hold until 100 ps after the edge, so `make synth` and
+the release rule of `make pnr` check it, after layout with the clock
+insertion of the launching flops. The messages of the arbitration round, the
+fault manager's next mask and the links into the link injection have budgets
+of their own (specification, Port timing). Outputs that leave the die keep
+the interface budget. The logic between units does not yet fit (Known
+issues).
 
 `make pnr` lays out units of the layout build one at a time. The release rule
 for a unit is every net routed, no DRC or antenna violation and no negative
-setup or hold slack at either corner at 2.2 ns.
+setup or hold slack at either corner at 2.2 ns, under the unit constraints.
+A row of the earlier constraints was laid out when an ordinary output was
+checked only by 1,760 ps and held only to 0 ps, so it does not show the rule.
 
 | unit, `make pnr` | setup WC / BC | hold WC / BC | DRC, antenna | release rule | peak memory | RTL and SDC |
 |---|---|---|---|---|---|---|
-| `rsf_reset_sync` | +1,565.2 / +1,669.9 ps | +47.4 / +33.9 ps | 0, 0 | met | 0.9 GB | this revision |
-| `rsf_slot_timer` | +1,497.1 / +1,642.1 ps | +44.4 / +36.6 ps | 0, 0 | met | 0.9 GB | this revision |
-| `rsf_link_inject` | +888.1 / +1,130.1 ps | +184.9 / +141.5 ps | 0, 0 | met | 1.1 GB | this revision |
-| `rsf_fault_inject` | +1,046.7 / +1,196.0 ps | +1.6 / +40.4 ps | 0, 0 | met | 1.3 GB | this revision |
-| `rsf_output_arbiter` | +617.9 / +958.1 ps | +9.0 / +36.6 ps | 0, 0 | met | 1.7 GB | this revision |
-| `rsf_link_delay` | +1,333.2 / +1,604.2 ps | +2.5 / +24.8 ps | 0, 0 | met | 1.6 GB | this revision |
-| `rsf_regs` | +1,173.0 / +1,490.0 ps | +7.0 / +32.8 ps | 0, 0 | met | 1.9 GB | this revision |
-| `rsf_control_network` | +38.4 / +204.0 ps | +9.3 / +39.7 ps | 0, 0 | met (second run) | 2.5 GB | this revision |
-| `rsf_pkt_reg_area` | +1,143.4 / +1,505.5 ps | +41.4 / +33.0 ps | 0, 0 | met | 5.2 GB | this revision |
-| `rsf_input_arbiter` | +202.5 / +730.7 ps | +16.8 / +38.8 ps | 0, 0 | met | 3.4 GB | this revision |
-| `rsf_pkt_segmenter` | +521.8 / +1,134.1 ps | +32.0 / +40.3 ps | 0, 0 | met | 6.7 GB | this revision |
-| `rsf_egress_port` | +444.5 / +1,090.0 ps | +60.1 / +35.6 ps | 0, 0 | met | 11.2 GB | this revision |
-| `rsf_central_module` | +76.9 / +994.7 ps | +84.5 / +38.3 ps | 0, 0 | met | 16.3 GB | this revision |
-| `rsf_pkt_reassembly` | +114.9 / +921.6 ps | +70.1 / +20.6 ps | 0, 0 | met | 13.5 GB | this revision |
-| `rsf_fault_manager` | +273.2 / +596.3 ps | +24.6 / +36.3 ps | 0, 0 | met | 6.9 GB | this revision |
-| `rsf_ingress_port` | +762.8 / +853.8 ps | +28.1 / +37.9 ps | 0, 0 | met | 8.5 GB | this revision |
-| `rsf_mcast_table` | +1.6 ps after global routing | +39.5 ps after global routing | | not met, detailed router out of 14 GB | | earlier RTL |
-| `rsf_output_buffer_desc` | +616.1 / +1,059.9 ps | +40.1 / +0.6 ps | 0, 0 | met | 6.9 GB | this revision |
+| `rsf_reset_sync` | +157.0 / +307.8 ps | +47.4 / +27.8 ps | 0, 0 | met | 0.9 GB | this revision |
+| `rsf_slot_timer` | +138.9 / +303.6 ps | +44.8 / +13.8 ps | 0, 0 | met | 0.9 GB | this revision |
+| `rsf_link_inject` | +3.0 / +100.0 ps | +78.7 / +39.1 ps | 0, 0 | met (third run) | 1.1 GB | this revision |
+| `rsf_fault_inject` | -47.4 / +109.1 ps | +29.8 / +11.8 ps | 0, 0 | not met (second run) | 1.3 GB | this revision |
+| `rsf_output_arbiter` | +153.1 / +309.5 ps | +33.9 / +13.2 ps | 0, 0 | met | 1.3 GB | this revision |
+| `rsf_link_delay` | +140.2 / +300.8 ps | +28.2 / +20.1 ps | 0, 0 | met | 1.6 GB | this revision |
+| `rsf_regs` | -23.3 / +219.4 ps | +23.1 / +30.7 ps | 0, 0 | not met, RTL changed since | 1.9 GB | RTL before its valid flops |
+| `rsf_control_network` | +17.1 / +193.0 ps | +28.7 / +23.5 ps | 0, 0 | met | 3.7 GB | this revision |
+| `rsf_pkt_reg_area` | +36.1 / +239.6 ps | +40.1 / +28.0 ps | 0, 0 | met | 4.3 GB | this revision |
+| `rsf_input_arbiter` | +151.6 / +296.4 ps | +40.5 / +25.5 ps | 0, 0 | met | 5.7 GB | this revision |
+| `rsf_fault_manager` | +66.5 / +255.4 ps | +52.1 / +35.7 ps | 0, 0 | met | 4.3 GB | this revision |
+| `rsf_pkt_segmenter` | +521.8 / +1,134.1 ps | +32.0 / +40.3 ps | 0, 0 | met under the earlier constraints | 6.7 GB | earlier SDC |
+| `rsf_egress_port` | +444.5 / +1,090.0 ps | +60.1 / +35.6 ps | 0, 0 | met under the earlier constraints | 11.2 GB | earlier RTL and SDC |
+| `rsf_central_module` | +76.9 / +994.7 ps | +84.5 / +38.3 ps | 0, 0 | met under the earlier constraints | 16.3 GB | earlier SDC |
+| `rsf_pkt_reassembly` | +114.9 / +921.6 ps | +70.1 / +20.6 ps | 0, 0 | met under the earlier constraints | 13.5 GB | earlier RTL and SDC |
+| `rsf_ingress_port` | +762.8 / +853.8 ps | +28.1 / +37.9 ps | 0, 0 | met under the earlier constraints | 8.5 GB | earlier RTL and SDC |
+| `rsf_mcast_table` | +1.6 ps after global routing | +39.5 ps after global routing | | not met, detailed router out of 14 GB | | earlier RTL and SDC |
+| `rsf_output_buffer_desc` | +616.1 / +1,059.9 ps | +40.1 / +0.6 ps | 0, 0 | met under the earlier constraints | 6.9 GB | earlier SDC |
 
-The multicast table was laid out on RTL before its clear flops. The hold
-store has not been laid out, and the buffers and the transfer stage go by
-their submodules. Ten small submodules of the output buffer and transfer
-stage meet the rule. Four pieces (the input buffer's bank logic, the output
-buffer's write rows, the packet output buffer's own logic and the hold
-store) do not fit one run (Synthesis, Layout results and Layout by
-submodule).
+Rows of this revision are laid out on ac8d096 or on RTL and constraints
+identical to it for that unit (Synthesis, Layout results). The multicast
+table was laid out on RTL before its clear flops. The hold store has not
+been laid out, and the buffers and the transfer stage go by their
+submodules. Ten small submodules of the output buffer and transfer stage
+meet the earlier constraints and have not been laid out under the unit
+rule. Four pieces (the input buffer's bank logic, the output buffer's write
+rows, the packet output buffer's own logic and the hold store) do not fit
+one run (Synthesis, Layout results and Layout by submodule).
 
 `make gate` (`scripts/gate_check units`) passes on the netlists of the 25
 units and submodules laid out on this revision (108,481 checks, 58,757 of
@@ -224,6 +230,8 @@ Each tag also carries the rest of the RTL as it stands. No release passes
 
 - The unit budgets do not yet compose through the logic between units. `scripts/glue_timing` times that logic with every unit as a black box: with each unit's measured output arrivals 887 endpoints miss, worst the link match of the error injection (-247.1 ps), the register decode to the ports (-192.5 ps) and the CM setup parity flip (-155.7 ps), and at the budget arrivals every gate between units misses, because the split leaves it no time (Synthesis, Logic between units). The input arbiter and the control network keep 97.8 and 47.5 ps of the arbitration round's split before placement (Synthesis, Unit boundaries).
 - The input buffer has -1.5 ps of hold before placement on a bank macro data pin, which is the fakeram's flat 50 ps hold time against an ideal clock, and no unit with macros has been laid out to show the repair (Synthesis, Worst paths).
+- Under the unit constraints `rsf_fault_inject` misses the release rule after two attempts: its `cm_fail_o`, a flop wired straight to the port, arrives at 287 ps at WC against the 240 ps of the link controls (-47.4 ps). `rsf_regs` missed by 23.3 ps on its request valids and has been changed, but not laid out again (Synthesis, Layout results).
+- The egress port, ingress port, segmenter, reassembly unit, central module, descriptor block, multicast table and the ten laid-out submodules were laid out under the earlier constraints, which checked an ordinary output only by 1,760 ps and held it only to 0 ps, and three of them on earlier RTL. They have not been laid out under the unit rule, and `make gate` has not run on their netlists of this revision. The central module's clock tree was measured at 217 to 298 ps at BC and about twice that at WC, so its registered `out_o` is not expected to meet the 240 ps of the links into the link injection without a smaller tree.
 - The multicast table misses the layout rule after two attempts (its detailed router ran out of 14 GB on a core large enough for its spaced macros, +1.6 ps of setup after global routing) and was laid out on RTL that has since gained its clear flops, so no release passes `make pnr` (Synthesis, Layout results).
 - The hold store is not laid out, and of the buffers and transfer stage only ten small submodules are. The input buffer's bank logic (48,421 cells), the output buffer's write rows (88,652), the packet output buffer's own logic (96,551) and the hold store (87,895) do not fit one run without a change of the RTL, the transmit FIFOs of ports 1 to 3 come to 45,397 to 47,413 cells through their wrappers, near the limit of one run, and the flow's hierarchical build is not set up (Synthesis, Layout by submodule).
 - The whole layout top ran out of 12 GB in synthesis (Synthesis, Not run).
@@ -239,6 +247,12 @@ Each tag also carries the rest of the RTL as it stands. No release passes
 - The cell suite on the full build ran with `+quick` on this revision, and the 12 target lines at full length only on adc9b01, before the output timing changes, so `make targets` has not measured this revision (Verification, Full-build suite).
 - `make gate` drives random inputs that never raise the ingress port's `lookup_valid_o` or `cell_valid_o` or the egress port's `m_axis_tvalid_o`, so the outputs read only under those are not checked at gate level (Synthesis, Gate-level check).
 - `fault_age_marker` and `age_marker` allow up to two age periods for the loss count (Verification, Fault tests).
+- An OM restart with a port held by its line card keeps the cell on the line, but the cell waiting behind it is lost in the reset and shows in no counter, because the reset clears the egress stamp contexts (specification, OM restart).
+- In the packet build, an OM restart that ends its drain on a frozen buffer may cut the beat stream into a reassembly unit inside a cell; this case has not been analysed or tested.
+- The testbench model derives seed k's random stream from seed 0's shifted by k draws, so nearby seeds give nearly the same traffic. The failover statistics were drawn with seeds far apart; the other seeded lines keep their seeds.
+- The per-window failover check leaves the full build 1.4% of margin in its lowest window (`cm_out`, 1.014 against 0.98), measured on two full-length runs only.
+- `rate_113_long` measures 50.65 Gb/s on the slowest port over 60,000 cycles, but the output queues still grow slowly at that load, so the settled rate is not known.
+- The packet tests that write `CLASS_MAP` or a group inside a packet leave 16 beats or more between the packet's first beat and the write, so they do not tell a setting taken at the first beat from one taken when the first cell reaches the ingress port (interface, Packet ports).
 - Packet build: multicast admission counts a packet from its close, so the page RAM has 664 extra pages, and the hold store of open packets is in flops (Packet ports, Complete-packet queueing in the input buffer).
 - Packet build: a cell of a packet cut by an IM restart that reached the ingress port during the drain is counted in the IM's `NO_PATH`, in cells (Packet ports, IM restart).
 - Admission is blind to class, so class 0 waits behind class 1 at the line cards while a buffer fills, and `class_priority` measures after the fill (Verification, Arbitration tests).
