@@ -705,7 +705,7 @@ not show the unit rule of Constraints, and the unit has to be laid out again.
    "``rsf_fault_inject``", "1,455", 183, "47%", "-47.4", "+29.8", "+109.1", "+11.8", 0, 0, "not met (second run)", 5, 1.3, "this revision"
    "``rsf_output_arbiter``", "1,551", 194, "47%", "+153.1", "+33.9", "+309.5", "+13.2", 0, 0, "met", 11, 1.3, "this revision"
    "``rsf_link_delay``", "3,581", 438, "60%", "+140.2", "+28.2", "+300.8", "+20.1", 0, 0, "met", 6, 1.6, "this revision"
-   "``rsf_regs``", "4,115", 445, "32%", "-23.3", "+23.1", "+219.4", "+30.7", 0, 0, "not met, RTL changed since (below)", 7, 1.9, "RTL before its valid flops"
+   "``rsf_regs``", "4,133", 445, "31%", "+22.9", "+28.7", "+246.7", "+25.5", 0, 0, "met (second run)", 9, 2.0, "this revision"
    "``rsf_control_network``", "4,886", 577, "56%", "+17.1", "+28.7", "+193.0", "+23.5", 0, 0, "met", 10, 3.7, "this revision"
    "``rsf_pkt_reg_area``", "5,993", 575, "8%", "+36.1", "+40.1", "+239.6", "+28.0", 0, 0, "met", 13, 4.3, "this revision"
    "``rsf_input_arbiter``", "7,694", 922, "43%", "+151.6", "+40.5", "+296.4", "+25.5", 0, 0, "met", 16, 5.7, "this revision"
@@ -740,8 +740,8 @@ The first runs under it showed these misses:
   meet the rule (Known issues in the README).
 - ``rsf_regs`` decoded each unit's request valid after the area and module
   flops (``cm_req_o``, -23.3 ps). Each valid now leaves a flop of its own,
-  decoded when the request is taken, and the unit has not been laid out
-  again on that RTL.
+  decoded when the request is taken, and the second run meets with
+  +22.9 ps.
 
 The control network missed on its first run under the arbitration split,
 by -12.3 ps at WC (TNS -48.7 ps), on a confirm output: its flops launch one

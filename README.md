@@ -129,13 +129,20 @@ warm-up, and are not the targets.
 | the same, trans-diagonal | 1.00000 | 1.00001 | 0.99990 | 0.99993 | within 0.5%, no drop |
 | the same, bi-diagonal | 0.99997 | 0.99997 | 0.99969 | 0.99993 | within 0.5%, no drop |
 | mean delay over the shadow switch at 0.8, slots (`delay_shadow`) | 2.10 | 1.05 | 1.40 | 0.80 | within 3 |
-| CM failed under uniform 0.9, delivered / offered (`fault_failover`) | 1.00019 | | 1.00174 | | within 2% |
-| CM masked under uniform 0.9, delivered / offered (`cm_out`) | 1.00074 | | 1.00314 | | within 2% |
+| CM failed under uniform 0.9, lowest / mean of the 64-slot windows from removal + 64, delivered over the ideal switch (`fault_failover`) | 1.019 / 1.038 | | 1.031 / 1.043 | | each window at least 0.98 |
+| CM masked under uniform 0.9, the same (`cm_out`) | 1.014 / 1.038 | | 1.037 / 1.045 | | each window at least 0.98 |
 
 No throughput run dropped a cell. In `fault_failover` the CM left service 5
-slots after its first error, and the cells lost (1 on the full build, 9 on
+slots after its first error, and the cells lost (1 on the full build, 5 on
 the layout build) were all inside the CM and counted. The delay is measured
 less the pipeline latency of 13.05 slots.
+
+The two CM removal rows were measured again at full length on the full build
+of 8332ce8 (this revision's RTL) and on the layout build of 26fec13, with
+the check of Verification, Basic tests: every window of 64 slots
+from the removal + 64 on must deliver, within 20 slots of its end, 98% of its
+own cells that an ideal output-queued switch delivers inside it, so backlog
+from before a window never counts for it.
 
 Synthesis (`make synth`) times each module alone at full size at 2.2 ns,
 setup at the slow corner and hold at the fast corner, before placement. Every
@@ -180,7 +187,7 @@ checked only by 1,760 ps and held only to 0 ps, so it does not show the rule.
 | `rsf_fault_inject` | -47.4 / +109.1 ps | +29.8 / +11.8 ps | 0, 0 | not met (second run) | 1.3 GB | this revision |
 | `rsf_output_arbiter` | +153.1 / +309.5 ps | +33.9 / +13.2 ps | 0, 0 | met | 1.3 GB | this revision |
 | `rsf_link_delay` | +140.2 / +300.8 ps | +28.2 / +20.1 ps | 0, 0 | met | 1.6 GB | this revision |
-| `rsf_regs` | -23.3 / +219.4 ps | +23.1 / +30.7 ps | 0, 0 | not met, RTL changed since | 1.9 GB | RTL before its valid flops |
+| `rsf_regs` | +22.9 / +246.7 ps | +28.7 / +25.5 ps | 0, 0 | met (second run) | 2.0 GB | this revision |
 | `rsf_control_network` | +17.1 / +193.0 ps | +28.7 / +23.5 ps | 0, 0 | met | 3.7 GB | this revision |
 | `rsf_pkt_reg_area` | +36.1 / +239.6 ps | +40.1 / +28.0 ps | 0, 0 | met | 4.3 GB | this revision |
 | `rsf_input_arbiter` | +151.6 / +296.4 ps | +40.5 / +25.5 ps | 0, 0 | met | 5.7 GB | this revision |
@@ -230,7 +237,7 @@ Each tag also carries the rest of the RTL as it stands. No release passes
 
 - The unit budgets do not yet compose through the logic between units. `scripts/glue_timing` times that logic with every unit as a black box: with each unit's measured output arrivals 887 endpoints miss, worst the link match of the error injection (-247.1 ps), the register decode to the ports (-192.5 ps) and the CM setup parity flip (-155.7 ps), and at the budget arrivals every gate between units misses, because the split leaves it no time (Synthesis, Logic between units). The input arbiter and the control network keep 97.8 and 47.5 ps of the arbitration round's split before placement (Synthesis, Unit boundaries).
 - The input buffer has -1.5 ps of hold before placement on a bank macro data pin, which is the fakeram's flat 50 ps hold time against an ideal clock, and no unit with macros has been laid out to show the repair (Synthesis, Worst paths).
-- Under the unit constraints `rsf_fault_inject` misses the release rule after two attempts: its `cm_fail_o`, a flop wired straight to the port, arrives at 287 ps at WC against the 240 ps of the link controls (-47.4 ps). `rsf_regs` missed by 23.3 ps on its request valids and has been changed, but not laid out again (Synthesis, Layout results).
+- Under the unit constraints `rsf_fault_inject` misses the release rule after two attempts: its `cm_fail_o`, a flop wired straight to the port, arrives at 287 ps at WC against the 240 ps of the link controls (-47.4 ps). (Synthesis, Layout results).
 - The egress port, ingress port, segmenter, reassembly unit, central module, descriptor block, multicast table and the ten laid-out submodules were laid out under the earlier constraints, which checked an ordinary output only by 1,760 ps and held it only to 0 ps, and three of them on earlier RTL. They have not been laid out under the unit rule, and `make gate` has not run on their netlists of this revision. The central module's clock tree was measured at 217 to 298 ps at BC and about twice that at WC, so its registered `out_o` is not expected to meet the 240 ps of the links into the link injection without a smaller tree.
 - The multicast table misses the layout rule after two attempts (its detailed router ran out of 14 GB on a core large enough for its spaced macros, +1.6 ps of setup after global routing) and was laid out on RTL that has since gained its clear flops, so no release passes `make pnr` (Synthesis, Layout results).
 - The hold store is not laid out, and of the buffers and transfer stage only ten small submodules are. The input buffer's bank logic (48,421 cells), the output buffer's write rows (88,652), the packet output buffer's own logic (96,551) and the hold store (87,895) do not fit one run without a change of the RTL, the transmit FIFOs of ports 1 to 3 come to 45,397 to 47,413 cells through their wrappers, near the limit of one run, and the flow's hierarchical build is not set up (Synthesis, Layout by submodule).
