@@ -102,24 +102,25 @@ tasks `reuse` and `packet_reuse`) to `make formal`.
 
 | what | result | revision | target |
 |---|---|---|---|
-| unit and layout-build top runs | 363 pass (209 unit, 122 cell, 32 packet), no known failure | 05bcf9b | `make test` |
-| cell top-level suite on the full build | all 122 lines of `dv/top/runs` as of 8bdbabc pass with `+quick`, the `cover_`, `LONG` and target lines among them; the two lines added since (`fault_log_clear`, `fault_rate_saturation`) pass on the full build of 370ccf2 with `+quick`; the 12 target lines at full length ran on adc9b01, before the timing changes | 8bdbabc, cell RTL as this revision | `make top` |
-| `.ci/run` in a clean clone on two cores (`taskset -c 0,1`, empty HOME) while layouts, the coverage run and simulations ran on the other six cores | passed in 5,140 s (86 min): lint of the four tops, 363 test runs, elab of both layout tops, 34 mutant rows, formal 34 tasks passing and 2 skipped | 05bcf9b | `make ci` |
-| formal, the step of `make ci` | 34 of 34 tasks pass (12 of them bounded only), 2,492 s of task time; the two input-buffer row-reuse covers run in `make formal` only | 05bcf9b | `make formal` |
-| line and branch coverage of rtl/ | 99.6% (2,427 of 2,437) and 99.4% (1,499 of 1,508), 10 points open (Verification, Coverage) | 5762653, RTL as this revision | `make coverage` |
+| unit and layout-build top runs | 377 pass (217 unit, 124 cell, 36 packet), no known failure | ac8d096 | `make test` |
+| cell top-level suite on the full build | all 126 lines of `dv/top/runs` pass with `+quick`, the `cover_`, `LONG` and target lines among them; `fault_failover` and `cm_out` also at full length (above) | 8332ce8 | `make top` |
+| `.ci/run` in a clean clone on two cores (`taskset -c 0,1`, empty HOME) while layouts, full-build suites and their compiles ran on the machine, also on those two cores | passed in 6,300 s (105 min): lint of the four tops, 377 test runs, elab of both layout tops, 34 mutant rows (31 killed, 2 waived, 1 equivalent), formal 34 tasks passing and 2 skipped. This is over the 90 minutes allowed on two cores; the earlier revision 05bcf9b took 5,140 s with the other jobs kept off those cores | ac8d096 | `make ci` |
+| formal, the step of `make ci` | 34 of 34 tasks pass (12 of them bounded only); the two input-buffer row-reuse covers run in `make formal` only | ac8d096 | `make formal` |
+| line and branch coverage of rtl/ | 99.6% (2,427 of 2,437) and 99.4% (1,499 of 1,508), 10 points open (Verification, Coverage) | 5762653, RTL before this revision's port mends | `make coverage` |
 | top-level covergroup bins | 231 of 231 reachable, the 4 lane 1 bins with one iteration ignore bins ruled out by the specification | 5762653 | `make coverage` |
-| packet suite on the full build | 29 of 29 lines pass | da6bb2e | `make top-pkt` |
+| packet suite on the full build | PKT_PENDING | 8332ce8 | `make top-pkt` |
 | Murphi exchange model | 55,240 states, 56 s | earlier, protocol unchanged | `make model` |
 | Murphi counter-pipeline model | 410,561 states, 133 s | earlier, protocol unchanged | `make model` |
 
 The fabric targets are defined on the full build (8 modules of 8 ports, 7
 CMs, 2,048-cell buffers) and measured by the 12 target lines of `make
 targets` at full length, run on the full build of adc9b01. The RTL has
-since changed for output timing, with no cycle moved at a functional port,
-and on this revision the target lines ran with `+quick` only (they pass), so
-the figures below are of adc9b01. Every figure there matched the earlier
-measurement to the digit. The layout-build figures come from an earlier
-`.ci/run` (da6bb2e) with runs shortened to 2,000 slots after 200 of
+since changed for output timing and for the port mends of this revision,
+and on this revision the target lines ran with `+quick` only (they pass),
+except the two CM removal lines, which ran at full length. The other
+figures below are therefore of adc9b01, where every figure matched the
+earlier measurement to the digit. The layout-build figures come from an
+earlier `.ci/run` (da6bb2e) with runs shortened to 2,000 slots after 200 of
 warm-up, and are not the targets.
 
 | check (test) | full, threshold 1 | full, eager 2 | layout, threshold 1 | layout, eager 2 | target |
@@ -248,7 +249,7 @@ Each tag also carries the rest of the RTL as it stands. No release passes
 - The input buffer's block harnesses for the queues and the read plan (`formal/rsf_input_buffer_queues_fv.sv`, `formal/rsf_input_buffer_plan_fv.sv`) repeat more than 100 lines of invariants and set-up of the bounded harness `rsf_input_buffer_fv`, where a shared include would serve (Verification, Input buffer by hand-off contracts).
 - The buffer proofs run at 2 ports per module, with 16 cells in the output buffer and 8 in the input buffer (Verification, Formal).
 - The two input-buffer row-reuse covers (11 and 23 minutes on one core) run in `make formal` but not in `make ci` (Verification, Formal).
-- `make coverage` ran on 5762653, whose RTL is that of this revision, and 10 line and branch points are open, among them counter saturation, a packet unit that does not answer in time and five default or else arms whose reachability the specification does not settle. Exclusions are keyed by line, so an RTL change can move one off its point (Verification, Coverage).
+- `make coverage` ran on 5762653, before the port mends and timing changes of this revision, and has not run since. 10 line and branch points are open, among them counter saturation, a packet unit that does not answer in time and five default or else arms whose reachability the specification does not settle. Exclusions are keyed by line, so an RTL change can move one off its point (Verification, Coverage).
 - Verilator 5.052 runs `assert final` early, and `dv/tests/cases/deferred_assert_run` fails while it does (Verification, Coverage).
 - The fabric targets and the full-size packet suite are not in CI, and the full-size packet suite was not run on this revision (Verification, Not run).
 - The cell suite on the full build ran with `+quick` on this revision, and the 12 target lines at full length only on adc9b01, before the output timing changes, so `make targets` has not measured this revision (Verification, Full-build suite).
