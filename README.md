@@ -236,6 +236,7 @@ Each tag also carries the rest of the RTL as it stands. No release passes
 
 ## Known issues
 
+- The last timed `.ci/run` took 6,300 s on two cores that it shared with layouts and full-build simulations, over the 90 minutes allowed there (Measured results).
 - The unit budgets do not yet compose through the logic between units. `scripts/glue_timing` times that logic with every unit as a black box: with each unit's measured output arrivals 887 endpoints miss, worst the link match of the error injection (-247.1 ps), the register decode to the ports (-192.5 ps) and the CM setup parity flip (-155.7 ps), and at the budget arrivals every gate between units misses, because the split leaves it no time (Synthesis, Logic between units). The input arbiter and the control network keep 97.8 and 47.5 ps of the arbitration round's split before placement (Synthesis, Unit boundaries).
 - The input buffer has -1.5 ps of hold before placement on a bank macro data pin, which is the fakeram's flat 50 ps hold time against an ideal clock, and no unit with macros has been laid out to show the repair (Synthesis, Worst paths).
 - Under the unit constraints `rsf_fault_inject` misses the release rule after two attempts: its `cm_fail_o`, a flop wired straight to the port, arrives at 287 ps at WC against the 240 ps of the link controls (-47.4 ps). (Synthesis, Layout results).
@@ -251,8 +252,8 @@ Each tag also carries the rest of the RTL as it stands. No release passes
 - The two input-buffer row-reuse covers (11 and 23 minutes on one core) run in `make formal` but not in `make ci` (Verification, Formal).
 - `make coverage` ran on 5762653, before the port mends and timing changes of this revision, and has not run since. 10 line and branch points are open, among them counter saturation, a packet unit that does not answer in time and five default or else arms whose reachability the specification does not settle. Exclusions are keyed by line, so an RTL change can move one off its point (Verification, Coverage).
 - Verilator 5.052 runs `assert final` early, and `dv/tests/cases/deferred_assert_run` fails while it does (Verification, Coverage).
-- The fabric targets and the full-size packet suite are not in CI, and the full-size packet suite was not run on this revision (Verification, Not run).
-- The cell suite on the full build ran with `+quick` on this revision, and the 12 target lines at full length only on adc9b01, before the output timing changes, so `make targets` has not measured this revision (Verification, Full-build suite).
+- The fabric targets and the full-size packet suite are not in CI (Verification, Not run).
+- The cell suite on the full build ran with `+quick` on this revision, and of the 12 target lines only `fault_failover` and `cm_out` ran at full length on it. The other ten ran at full length on adc9b01, before the output timing changes and the port mends, so `make targets` has not measured this revision whole (Verification, Full-build suite).
 - `make gate` drives random inputs that never raise the ingress port's `lookup_valid_o` or `cell_valid_o` or the egress port's `m_axis_tvalid_o`, so the outputs read only under those are not checked at gate level (Synthesis, Gate-level check).
 - `fault_age_marker` and `age_marker` allow up to two age periods for the loss count (Verification, Fault tests).
 - An OM restart with a port held by its line card keeps the cell on the line, but the cell waiting behind it is lost in the reset and shows in no counter, because the reset clears the egress stamp contexts (specification, OM restart).
