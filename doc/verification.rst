@@ -1218,22 +1218,22 @@ has left for 5,000 cycles.
 Results
 -------
 
-These results come from one ``.ci/run`` of 05bcf9b in a clean clone on two
-cores (``taskset -c 0,1``, empty HOME), with layouts, the coverage run and
-simulations on the other six cores. It passed in 5,140 s (86 minutes): lint
-4 minutes, tests 32, elab and mutants 28, formal 26. The top-level suites ran
-on the layout builds with ``+quick``. Later commits change documents and the
-coverage exclusions only.
+These results come from one ``.ci/run`` of ac8d096 in a clean clone on two
+cores (``taskset -c 0,1``, empty HOME). Layouts, full-build compiles and
+simulations ran on the machine at the same time, also on those two cores,
+and it passed in 6,300 s (105 minutes). The top-level suites ran on the
+layout builds with ``+quick``. Later commits add the packet line
+``rate_113`` and change documents.
 
 .. csv-table:: Test runs, ``make test`` inside ``make ci``
    :header: "part", "runs", "result"
 
-   "unit benches (19 benches)", 209, "all pass"
-   "``make top-layout``", 122, "all pass, the two ``cover_`` lines left to ``make top``"
-   "``make top-pkt-layout``", 32, "all pass"
+   "unit benches (19 benches)", 217, "all pass"
+   "``make top-layout``", 124, "all pass, the two ``cover_`` lines left to ``make top``"
+   "``make top-pkt-layout``", 36, "all pass"
    "``make elab``, both layout tops", 2, "pass"
    "``make mutants``", 34, "31 killed, 2 waived, 1 proved equivalent"
-   "``make formal``", 36, "34 pass (2,492 s of task time, 12 of them bounded only) and 2 are left to ``make formal``, see Formal"
+   "``make formal``", 36, "34 pass (12 of them bounded only) and 2 are left to ``make formal``, see Formal"
 
 The full-build results of ``make targets`` and ``make top-pkt`` are in the
 README with the revision each describes.
@@ -1241,13 +1241,11 @@ README with the revision each describes.
 Full-build suite
 ~~~~~~~~~~~~~~~~
 
-On 8bdbabc, whose cell RTL is that of this revision, every one of the 122
-lines that ``dv/top/runs`` had then passed on the full build with ``+quick``
-(``make top`` with ``SIM_ARGS=+quick``, ``SIM_JOBS=2``, ``SIM_TIMEOUT=4000``),
-in about 110 minutes on two cores after a build of 50 minutes. The two lines
-added since, ``fault_log_clear`` and ``fault_rate_saturation``, pass on the full build of
-370ccf2 with ``+quick``.
-The full-length run below is older.
+On 8332ce8, whose RTL is that of this revision, every one of the 126 lines
+of ``dv/top/runs`` passed on the full build with ``+quick`` (``make top`` with
+``SIM_ARGS=+quick``, ``SIM_JOBS=4``, ``SIM_TIMEOUT=4000``), and
+``fault_failover`` and ``cm_out`` passed at full length. The full-length run
+of the other target lines below is older.
 
 We ran every line of ``dv/top/runs`` on the full build of adc9b01, before the
 output timing changes, the 121 lines with ``+quick``
