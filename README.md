@@ -108,7 +108,7 @@ tasks `reuse` and `packet_reuse`) to `make formal`.
 | formal, the step of `make ci` | 34 of 34 tasks pass (12 of them bounded only); the two input-buffer row-reuse covers run in `make formal` only | ac8d096 | `make formal` |
 | line and branch coverage of rtl/ | 99.6% (2,427 of 2,437) and 99.4% (1,499 of 1,508), 10 points open (Verification, Coverage) | 5762653, RTL before this revision's port mends | `make coverage` |
 | top-level covergroup bins | 231 of 231 reachable, the 4 lane 1 bins with one iteration ignore bins ruled out by the specification | 5762653 | `make coverage` |
-| packet suite on the full build | all 38 lines of `dv/pkt/runs` pass with `+quick`, `rate_113_long` among them (slowest port 50.65 Gb/s, mean 50.79 Gb/s) | 8332ce8 | `make top-pkt` |
+| packet suite on the full build | all 38 lines of `dv/pkt/runs` pass with `+quick`, `rate_113_long` among them (slowest port 50.65 Gb/s, mean 50.79 Gb/s) | 9195a07 | `make top-pkt` |
 | Murphi exchange model | 55,240 states, 56 s | earlier, protocol unchanged | `make model` |
 | Murphi counter-pipeline model | 410,561 states, 133 s | earlier, protocol unchanged | `make model` |
 
