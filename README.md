@@ -211,14 +211,13 @@ rule. Four pieces (the input buffer's bank logic, the output buffer's write
 rows, the packet output buffer's own logic and the hold store) do not fit
 one run (Synthesis, Layout results and Layout by submodule).
 
-`make gate` (`scripts/gate_check units`) passes on the netlists of the 25
-units and submodules laid out on this revision (108,481 checks, 58,757 of
-them in the control network's own testbench). The central module and the
-egress port were laid out on this revision's RTL in an earlier run whose
-netlists are no longer on this machine, and passed then. `make gate-top`
-(`throughput_uniform` and `cm_out` on the cell top with eleven units as
-netlists) used the netlists of an earlier revision and was not run again
-(Synthesis, Netlist top test).
+`make gate` (`scripts/gate_check units`) passes on the netlists of the 11
+units laid out on this revision (83,619 checks, 58,757 of them in the
+control network's own testbench). The netlists of the units and submodules
+laid out under the earlier constraints passed it then and are not on this
+machine any more. `make gate-top` (`throughput_uniform` and `cm_out` on the
+cell top with eleven units as netlists) used the netlists of an earlier
+revision and was not run again (Synthesis, Netlist top test).
 
 ## Releases
 
