@@ -987,34 +987,38 @@ one register, an injection must flip exactly the next two requests, and the
 register window must read 2 and 0 (58,757 comparisons on its earlier
 layout).
 
-.. csv-table:: Gate-level check of the units and submodules laid out on this revision, ``scripts/gate_check units``
-   :header: "unit", "checks", "result"
+The table gives the last run of each netlist. The units marked with a
+revision of their own were laid out under the earlier constraints, and their
+netlists were checked then.
 
-   "``rsf_control_network``", "2,406, and 58,757 in its own testbench", "pass"
-   "``rsf_crc32``", 401, "pass"
-   "``rsf_fault_inject``", "5,614", "pass"
-   "``rsf_fault_manager``", "4,010", "pass"
-   "``rsf_ingress_port``", "2,005", "pass"
-   "``rsf_input_arbiter``", "2,406", "pass"
-   "``rsf_link_delay``", 401, "pass"
-   "``rsf_link_inject``", 401, "pass"
-   "``rsf_output_arbiter``", "1,604", "pass"
-   "``rsf_output_buffer_free_list_rows``", "1,604", "pass"
-   "``rsf_output_buffer_inject``", 802, "pass"
-   "``rsf_output_buffer_occupancy``", "3,609", "pass"
-   "``rsf_output_buffer_desc``", "1,604", "pass"
-   "``rsf_output_buffer_order``", "1,604", "pass"
-   "``rsf_output_buffer_place``", "1,203", "pass"
-   "``rsf_output_buffer_read_plan_block``", "3,208", "pass"
-   "``rsf_output_buffer_refs``", 401, "pass"
-   "``rsf_pkt_reassembly``", "4,411", "pass"
-   "``rsf_pkt_reg_area``", "2,005", "pass"
-   "``rsf_pkt_segmenter``", "2,005", "pass"
-   "``rsf_regs``", "4,812", "pass"
-   "``rsf_reset_sync``", 401, "pass"
-   "``rsf_secded_dec``", "1,203", "pass"
-   "``rsf_slot_timer``", 802, "pass"
-   "``rsf_transfer_sync``", 802, "pass"
+.. csv-table:: Gate-level check of the laid-out units and submodules, ``scripts/gate_check units``
+   :header: "unit", "checks", "result", "netlist"
+
+   "``rsf_control_network``", "2,406, and 58,757 in its own testbench", "pass", "this revision"
+   "``rsf_crc32``", 401, "pass", "earlier constraints"
+   "``rsf_fault_inject``", "5,614", "pass", "this revision"
+   "``rsf_fault_manager``", "4,010", "pass", "this revision"
+   "``rsf_ingress_port``", "2,005", "pass", "earlier constraints"
+   "``rsf_input_arbiter``", "2,406", "pass", "this revision"
+   "``rsf_link_delay``", 401, "pass", "this revision"
+   "``rsf_link_inject``", 401, "pass", "this revision"
+   "``rsf_output_arbiter``", "1,604", "pass", "this revision"
+   "``rsf_output_buffer_free_list_rows``", "1,604", "pass", "earlier constraints"
+   "``rsf_output_buffer_inject``", 802, "pass", "earlier constraints"
+   "``rsf_output_buffer_occupancy``", "3,609", "pass", "earlier constraints"
+   "``rsf_output_buffer_desc``", "1,604", "pass", "earlier constraints"
+   "``rsf_output_buffer_order``", "1,604", "pass", "earlier constraints"
+   "``rsf_output_buffer_place``", "1,203", "pass", "earlier constraints"
+   "``rsf_output_buffer_read_plan_block``", "3,208", "pass", "earlier constraints"
+   "``rsf_output_buffer_refs``", 401, "pass", "earlier constraints"
+   "``rsf_pkt_reassembly``", "4,411", "pass", "earlier constraints"
+   "``rsf_pkt_reg_area``", "2,005", "pass", "this revision"
+   "``rsf_pkt_segmenter``", "2,005", "pass", "earlier constraints"
+   "``rsf_regs``", "4,812", "pass", "this revision"
+   "``rsf_reset_sync``", 401, "pass", "this revision"
+   "``rsf_secded_dec``", "1,203", "pass", "earlier constraints"
+   "``rsf_slot_timer``", 802, "pass", "this revision"
+   "``rsf_transfer_sync``", 802, "pass", "earlier constraints"
 
 The order check and the reference counts had failed with purely random
 inputs (98 of 1,604 and 104 of 401 checks). Their outputs had no missing
