@@ -712,7 +712,7 @@ not show the unit rule of Constraints, and the unit has to be laid out again.
    "``rsf_fault_manager``", "13,643", "1,750", "45%", "+66.5", "+52.1", "+255.4", "+35.7", 0, 0, "met", 31, 4.3, "this revision"
    "``rsf_ingress_port``", "14,688", "2,084", "45%", "+762.8", "+28.1", "+853.8", "+37.9", 0, 0, "met under the earlier SDC", 76, 8.5, "earlier RTL and SDC"
    "``rsf_pkt_segmenter``", "17,308", "2,666", "42%", "+521.8", "+32.0", "+1,134.1", "+40.3", 0, 0, "met under the earlier SDC", 23, 6.7, "earlier SDC"
-   "``rsf_egress_port``", "29,065", "4,504", "32%", "+444.5", "+60.1", "+1,090.0", "+35.6", 0, 0, "met under the earlier SDC", 56, 11.2, "earlier RTL and SDC"
+   "``rsf_egress_port``", "32,470", "4,660", "34%", "-154.9", "+79.8", "+127.2", "+35.7", 0, 0, "not met (first run)", 71, 10.6, "this revision"
    "``rsf_central_module``", "38,525", "5,158", "24%", "+76.9", "+84.5", "+994.7", "+38.3", 0, 0, "met under the earlier SDC", 52, 16.3, "earlier SDC"
    "``rsf_pkt_reassembly`` (18 macros)", "42,720", "6,573", "43%", "+114.9", "+70.1", "+921.6", "+20.6", 0, 0, "met under the earlier SDC", 111, 13.5, "earlier RTL and SDC"
    "``rsf_mcast_table`` (40 macros)", , , , "+1.6", "+39.5", , , , , "not met, detailed routing out of 14 GB", , , "earlier RTL and SDC"
@@ -738,6 +738,11 @@ The first runs under it showed these misses:
   second run ``cm_fail_o``, a flop wired straight to its port, arrives at
   287 ps against the link controls' 240 ps (-47.4 ps), so the unit does not
   meet the rule (Known issues in the README).
+- ``rsf_egress_port``, with its line stage on the fabric reset, misses by
+  154.9 ps at WC on ``beat_ready_o``, which leaves ``receive_active_q``
+  through logic. After global routing the recovery check of ``keep_rst_ni``
+  had missed by 197.4 ps, because hold repair had put a chain of 13 buffers
+  on that reset for its removal check at BC. Neither is mended yet.
 - ``rsf_regs`` decoded each unit's request valid after the area and module
   flops (``cm_req_o``, -23.3 ps). Each valid now leaves a flop of its own,
   decoded when the request is taken, and the second run meets with
