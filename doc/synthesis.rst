@@ -1001,6 +1001,7 @@ netlists were checked then.
 
    "``rsf_control_network``", "2,406, and 58,757 in its own testbench", "pass", "this revision"
    "``rsf_crc32``", 401, "pass", "earlier constraints"
+   "``rsf_egress_port``", "2,406", "pass", "this revision"
    "``rsf_fault_inject``", "5,614", "pass", "this revision"
    "``rsf_fault_manager``", "4,010", "pass", "this revision"
    "``rsf_ingress_port``", "2,005", "pass", "earlier constraints"

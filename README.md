@@ -211,8 +211,8 @@ rule. Four pieces (the input buffer's bank logic, the output buffer's write
 rows, the packet output buffer's own logic and the hold store) do not fit
 one run (Synthesis, Layout results and Layout by submodule).
 
-`make gate` (`scripts/gate_check units`) passes on the netlists of the 11
-units laid out on this revision (83,619 checks, 58,757 of them in the
+`make gate` (`scripts/gate_check units`) passes on the netlists of the 12
+units laid out on this revision (86,025 checks, 58,757 of them in the
 control network's own testbench). The netlists of the units and submodules
 laid out under the earlier constraints passed it then and are not on this
 machine any more. `make gate-top` (`throughput_uniform` and `cm_out` on the
