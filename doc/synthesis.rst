@@ -711,7 +711,7 @@ not show the unit rule of Constraints, and the unit has to be laid out again.
    "``rsf_input_arbiter``", "7,694", 922, "43%", "+151.6", "+40.5", "+296.4", "+25.5", 0, 0, "met", 16, 5.7, "this revision"
    "``rsf_fault_manager``", "13,643", "1,750", "45%", "+66.5", "+52.1", "+255.4", "+35.7", 0, 0, "met", 31, 4.3, "this revision"
    "``rsf_ingress_port``", "14,688", "2,084", "45%", "+762.8", "+28.1", "+853.8", "+37.9", 0, 0, "met under the earlier SDC", 76, 8.5, "earlier RTL and SDC"
-   "``rsf_pkt_segmenter``", "17,308", "2,666", "42%", "+521.8", "+32.0", "+1,134.1", "+40.3", 0, 0, "met under the earlier SDC", 23, 6.7, "earlier SDC"
+   "``rsf_pkt_segmenter``", "17,574", "2,688", "42%", "-19.8", "+52.5", "+208.4", "+40.8", 0, 0, "not met (first run)", 43, 6.1, "this revision"
    "``rsf_egress_port``", "32,470", "4,660", "34%", "-154.9", "+79.8", "+127.2", "+35.7", 0, 0, "not met (first run)", 71, 10.6, "this revision"
    "``rsf_central_module``", "38,525", "5,158", "24%", "+76.9", "+84.5", "+994.7", "+38.3", 0, 0, "met under the earlier SDC", 52, 16.3, "earlier SDC"
    "``rsf_pkt_reassembly`` (18 macros)", "42,720", "6,573", "43%", "+114.9", "+70.1", "+921.6", "+20.6", 0, 0, "met under the earlier SDC", 111, 13.5, "earlier RTL and SDC"
@@ -743,6 +743,8 @@ The first runs under it showed these misses:
   through logic. After global routing the recovery check of ``keep_rst_ni``
   had missed by 197.4 ps, because hold repair had put a chain of 13 buffers
   on that reset for its removal check at BC. Neither is mended yet.
+- ``rsf_pkt_segmenter`` misses by 19.8 ps at WC on ``cell_tvalid_o``, which
+  leaves ``send_sel_q`` through logic. Not mended yet.
 - ``rsf_regs`` decoded each unit's request valid after the area and module
   flops (``cm_req_o``, -23.3 ps). Each valid now leaves a flop of its own,
   decoded when the request is taken, and the second run meets with

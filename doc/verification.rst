@@ -1218,19 +1218,18 @@ has left for 5,000 cycles.
 Results
 -------
 
-These results come from one ``.ci/run`` of ac8d096 in a clean clone on two
-cores (``taskset -c 0,1``, empty HOME). Layouts, full-build compiles and
-simulations ran on the machine at the same time, also on those two cores,
-and it passed in 6,300 s (105 minutes). The top-level suites ran on the
-layout builds with ``+quick``. Later commits add the packet line
-``rate_113`` and change documents.
+These results come from one ``.ci/run`` of 735ce80 in a clean clone on two
+cores (``taskset -c 0,1``, empty HOME), with a layout and simulations pinned
+to the other six cores. It passed in 4,701 s (78 minutes). The top-level
+suites ran on the layout builds with ``+quick``. Later commits change
+documents only.
 
 .. csv-table:: Test runs, ``make test`` inside ``make ci``
    :header: "part", "runs", "result"
 
    "unit benches (19 benches)", 217, "all pass"
    "``make top-layout``", 124, "all pass, the two ``cover_`` lines left to ``make top``"
-   "``make top-pkt-layout``", 36, "all pass"
+   "``make top-pkt-layout``", 37, "all pass"
    "``make elab``, both layout tops", 2, "pass"
    "``make mutants``", 34, "31 killed, 2 waived, 1 proved equivalent"
    "``make formal``", 36, "34 pass (12 of them bounded only) and 2 are left to ``make formal``, see Formal"

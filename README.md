@@ -102,10 +102,10 @@ tasks `reuse` and `packet_reuse`) to `make formal`.
 
 | what | result | revision | target |
 |---|---|---|---|
-| unit and layout-build top runs | 377 pass (217 unit, 124 cell, 36 packet), no known failure | ac8d096 | `make test` |
+| unit and layout-build top runs | 378 pass (217 unit, 124 cell, 37 packet), no known failure | 735ce80 | `make test` |
 | cell top-level suite on the full build | all 126 lines of `dv/top/runs` pass with `+quick`, the `cover_`, `LONG` and target lines among them; `fault_failover` and `cm_out` also at full length (above) | 8332ce8 | `make top` |
-| `.ci/run` in a clean clone on two cores (`taskset -c 0,1`, empty HOME) while layouts, full-build suites and their compiles ran on the machine, also on those two cores | passed in 6,300 s (105 min): lint of the four tops, 377 test runs, elab of both layout tops, 34 mutant rows (31 killed, 2 waived, 1 equivalent), formal 34 tasks passing and 2 skipped. This is over the 90 minutes allowed on two cores; the earlier revision 05bcf9b took 5,140 s with the other jobs kept off those cores | ac8d096 | `make ci` |
-| formal, the step of `make ci` | 34 of 34 tasks pass (12 of them bounded only); the two input-buffer row-reuse covers run in `make formal` only | ac8d096 | `make formal` |
+| `.ci/run` in a clean clone on two cores (`taskset -c 0,1`, empty HOME), every other job of the machine pinned to the other six cores | passed in 4,701 s (78 min): lint of the four tops, 378 test runs (217 unit, 124 cell, 37 packet), elab of both layout tops, 34 mutant rows (31 killed, 2 waived, 1 equivalent), formal 34 tasks passing and 2 skipped. An earlier run of ac8d096 that shared its two cores with layouts and simulations took 6,300 s | 735ce80 | `make ci` |
+| formal, the step of `make ci` | 34 of 34 tasks pass (12 of them bounded only); the two input-buffer row-reuse covers run in `make formal` only | 735ce80 | `make formal` |
 | line and branch coverage of rtl/ | 99.6% (2,427 of 2,437) and 99.4% (1,499 of 1,508), 10 points open (Verification, Coverage) | 5762653, RTL before this revision's port mends | `make coverage` |
 | top-level covergroup bins | 231 of 231 reachable, the 4 lane 1 bins with one iteration ignore bins ruled out by the specification | 5762653 | `make coverage` |
 | packet suite on the full build | all 38 lines of `dv/pkt/runs` pass with `+quick`, `rate_113_long` among them (slowest port 50.65 Gb/s, mean 50.79 Gb/s) | 9195a07 | `make top-pkt` |
@@ -193,7 +193,7 @@ checked only by 1,760 ps and held only to 0 ps, so it does not show the rule.
 | `rsf_pkt_reg_area` | +36.1 / +239.6 ps | +40.1 / +28.0 ps | 0, 0 | met | 4.3 GB | this revision |
 | `rsf_input_arbiter` | +151.6 / +296.4 ps | +40.5 / +25.5 ps | 0, 0 | met | 5.7 GB | this revision |
 | `rsf_fault_manager` | +66.5 / +255.4 ps | +52.1 / +35.7 ps | 0, 0 | met | 4.3 GB | this revision |
-| `rsf_pkt_segmenter` | +521.8 / +1,134.1 ps | +32.0 / +40.3 ps | 0, 0 | met under the earlier constraints | 6.7 GB | earlier SDC |
+| `rsf_pkt_segmenter` | -19.8 / +208.4 ps | +52.5 / +40.8 ps | 0, 0 | not met (first run), `cell_tvalid_o` | 6.1 GB | this revision |
 | `rsf_egress_port` | -154.9 / +127.2 ps | +79.8 / +35.7 ps | 0, 0 | not met (first run) | 10.6 GB | this revision |
 | `rsf_central_module` | +76.9 / +994.7 ps | +84.5 / +38.3 ps | 0, 0 | met under the earlier constraints | 16.3 GB | earlier SDC |
 | `rsf_pkt_reassembly` | +114.9 / +921.6 ps | +70.1 / +20.6 ps | 0, 0 | met under the earlier constraints | 13.5 GB | earlier RTL and SDC |
@@ -235,12 +235,12 @@ Each tag also carries the rest of the RTL as it stands. No release passes
 
 ## Known issues
 
-- The last timed `.ci/run` took 6,300 s on two cores that it shared with layouts and full-build simulations, over the 90 minutes allowed there (Measured results).
 - The unit budgets do not yet compose through the logic between units. `scripts/glue_timing` times that logic with every unit as a black box: with each unit's measured output arrivals 887 endpoints miss, worst the link match of the error injection (-247.1 ps), the register decode to the ports (-192.5 ps) and the CM setup parity flip (-155.7 ps), and at the budget arrivals every gate between units misses, because the split leaves it no time (Synthesis, Logic between units). The input arbiter and the control network keep 97.8 and 47.5 ps of the arbitration round's split before placement (Synthesis, Unit boundaries).
 - The input buffer has -1.5 ps of hold before placement on a bank macro data pin, which is the fakeram's flat 50 ps hold time against an ideal clock, and no unit with macros has been laid out to show the repair (Synthesis, Worst paths).
 - Under the unit constraints `rsf_fault_inject` misses the release rule after two attempts: its `cm_fail_o`, a flop wired straight to the port, arrives at 287 ps at WC against the 240 ps of the link controls (-47.4 ps). (Synthesis, Layout results).
 - The egress port misses the unit rule on its first run under it: `beat_ready_o`, to the output buffer, arrives 154.9 ps late at WC from `receive_active_q` through logic. After global routing the recovery check of `keep_rst_ni` (the fabric reset of its line stage) had also missed, by 197.4 ps, because its removal check at BC took a chain of 13 hold buffers. Neither has been mended (Synthesis, Layout results).
-- The ingress port, segmenter, reassembly unit, central module, descriptor block, multicast table and the ten laid-out submodules were laid out under the earlier constraints, which checked an ordinary output only by 1,760 ps and held it only to 0 ps, and two of them on earlier RTL. They have not been laid out under the unit rule, and `make gate` has not run on their netlists of this revision. The central module's clock tree was measured at 217 to 298 ps at BC and about twice that at WC, so its registered `out_o` is not expected to meet the 240 ps of the links into the link injection without a smaller tree.
+- The segmenter misses by 19.8 ps at WC on its first run under the unit rule, on `cell_tvalid_o` from `send_sel_q`, not mended.
+- The ingress port, reassembly unit, central module, descriptor block, multicast table and the ten laid-out submodules were laid out under the earlier constraints, which checked an ordinary output only by 1,760 ps and held it only to 0 ps, and two of them on earlier RTL. They have not been laid out under the unit rule, and `make gate` has not run on their netlists of this revision. The central module's clock tree was measured at 217 to 298 ps at BC and about twice that at WC, so its registered `out_o` is not expected to meet the 240 ps of the links into the link injection without a smaller tree.
 - The multicast table misses the layout rule after two attempts (its detailed router ran out of 14 GB on a core large enough for its spaced macros, +1.6 ps of setup after global routing) and was laid out on RTL that has since gained its clear flops, so no release passes `make pnr` (Synthesis, Layout results).
 - The hold store is not laid out, and of the buffers and transfer stage only ten small submodules are. The input buffer's bank logic (48,421 cells), the output buffer's write rows (88,652), the packet output buffer's own logic (96,551) and the hold store (87,895) do not fit one run without a change of the RTL, the transmit FIFOs of ports 1 to 3 come to 45,397 to 47,413 cells through their wrappers, near the limit of one run, and the flow's hierarchical build is not set up (Synthesis, Layout by submodule).
 - The whole layout top ran out of 12 GB in synthesis (Synthesis, Not run).
