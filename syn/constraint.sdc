@@ -54,8 +54,8 @@ set_load $port_load [all_outputs]
 # DIE PORTS
 # These outputs leave the die through the line-card and APB interfaces and have no receiver
 # on it. The ingress port's tready is not among them, because it feeds the segmenter in the
-# packet build. They keep the interface budget instead of the unit rule: valid 440 ps before the next
-# edge, and held past the edge as seen by a flop 50 ps late.
+# packet build. They keep the interface budget instead of the unit rule: valid 440 ps before the
+# next edge, and held past the edge as seen by a flop 50 ps late.
 set die_outputs {}
 switch -- [current_design] {
   rsf_pkt_segmenter {
@@ -78,6 +78,12 @@ if { [llength $die_outputs] > 0 } {
   set_output_delay -min 50 -clock clk_neighbour -add_delay $die_outputs
 }
 
+# SPLIT PORTS
+# Some ports divide the cycle with their neighbour elsewhere than at 440 ps. The sections below
+# put them in these lists with their maximum delay, and the end of the file applies them.
+set split_inputs {}
+set split_outputs {}
+
 # ARBITRATION ROUND
 # The arbiters answer each message in the cycle it arrives, and the one register of every hop
 # is in the control network. These ports split that cycle at the arrival times below instead of
@@ -87,26 +93,24 @@ if { [llength $die_outputs] > 0 } {
 set network_to_arbiter 350
 set arbiter_to_network 1600
 
-set round_inputs {}
-set round_outputs {}
 switch -- [current_design] {
   rsf_input_arbiter {
-    set round_inputs [get_ports {gnt_i* cnf_i* xoff_i*}]
-    set round_outputs [get_ports {req_o* acc_o*}]
-    set round_input_delay $network_to_arbiter
-    set round_output_delay [expr { $clk_period - $arbiter_to_network }]
+    set split_inputs [get_ports {gnt_i* cnf_i* xoff_i*}]
+    set split_outputs [get_ports {req_o* acc_o*}]
+    set split_input_delay $network_to_arbiter
+    set split_output_delay [expr { $clk_period - $arbiter_to_network }]
   }
   rsf_output_arbiter {
-    set round_inputs [get_ports {req_i* acc_i*}]
-    set round_outputs [get_ports {gnt_o* cnf_o*}]
-    set round_input_delay $network_to_arbiter
-    set round_output_delay [expr { $clk_period - $arbiter_to_network }]
+    set split_inputs [get_ports {req_i* acc_i*}]
+    set split_outputs [get_ports {gnt_o* cnf_o*}]
+    set split_input_delay $network_to_arbiter
+    set split_output_delay [expr { $clk_period - $arbiter_to_network }]
   }
   rsf_control_network {
-    set round_inputs [get_ports {im_req_i* om_gnt_i* im_acc_i* om_cnf_i*}]
-    set round_outputs [get_ports {om_req_o* im_gnt_o* om_acc_o* im_cnf_o* im_xoff_o*}]
-    set round_input_delay $arbiter_to_network
-    set round_output_delay [expr { $clk_period - $network_to_arbiter }]
+    set split_inputs [get_ports {im_req_i* om_gnt_i* im_acc_i* om_cnf_i*}]
+    set split_outputs [get_ports {om_req_o* im_gnt_o* om_acc_o* im_cnf_o* im_xoff_o*}]
+    set split_input_delay $arbiter_to_network
+    set split_output_delay [expr { $clk_period - $network_to_arbiter }]
   }
 }
 
@@ -118,12 +122,12 @@ set next_mask_arrival 1300
 
 switch -- [current_design] {
   rsf_fault_manager {
-    set round_outputs [get_ports {mask_next_o* im_active_next_o*}]
-    set round_output_delay [expr { $clk_period - $next_mask_arrival }]
+    set split_outputs [get_ports {mask_next_o* im_active_next_o*}]
+    set split_output_delay [expr { $clk_period - $next_mask_arrival }]
   }
   rsf_ingress_port {
-    set round_inputs [get_ports {mask_next_i*}]
-    set round_input_delay $next_mask_arrival
+    set split_inputs [get_ports {mask_next_i*}]
+    set split_input_delay $next_mask_arrival
   }
 }
 
@@ -136,29 +140,29 @@ set link_arrival [expr { $unit_arrival_max - $link_inject_budget }]
 
 switch -- [current_design] {
   rsf_link_inject {
-    set round_inputs $data_inputs
-    set round_input_delay $link_arrival
+    set split_inputs $data_inputs
+    set split_input_delay $link_arrival
   }
   rsf_transfer {
-    set round_outputs [get_ports {direct_o* cm_o*}]
-    set round_output_delay [expr { $clk_period - $link_arrival }]
+    set split_outputs [get_ports {direct_o* cm_o*}]
+    set split_output_delay [expr { $clk_period - $link_arrival }]
   }
   rsf_central_module {
-    set round_outputs [get_ports {out_o*}]
-    set round_output_delay [expr { $clk_period - $link_arrival }]
+    set split_outputs [get_ports {out_o*}]
+    set split_output_delay [expr { $clk_period - $link_arrival }]
   }
   rsf_fault_inject {
-    set round_outputs [get_ports {link_*_o* cm_fail_o* cm_silent_o*}]
-    set round_output_delay [expr { $clk_period - $link_arrival }]
+    set split_outputs [get_ports {link_*_o* cm_fail_o* cm_silent_o*}]
+    set split_output_delay [expr { $clk_period - $link_arrival }]
   }
 }
 
 # A delay set without -add_delay replaces every delay of the port, so the minimum is set again.
-if { [llength $round_inputs] > 0 } {
-  set_input_delay -max $round_input_delay -clock clk $round_inputs
-  set_input_delay -min $input_delay_min -clock clk_neighbour -add_delay $round_inputs
+if { [llength $split_inputs] > 0 } {
+  set_input_delay -max $split_input_delay -clock clk $split_inputs
+  set_input_delay -min $input_delay_min -clock clk_neighbour -add_delay $split_inputs
 }
-if { [llength $round_outputs] > 0 } {
-  set_output_delay -max $round_output_delay -clock clk $round_outputs
-  set_output_delay -min $output_delay_min -clock clk_neighbour -add_delay $round_outputs
+if { [llength $split_outputs] > 0 } {
+  set_output_delay -max $split_output_delay -clock clk $split_outputs
+  set_output_delay -min $output_delay_min -clock clk_neighbour -add_delay $split_outputs
 }
