@@ -55,6 +55,16 @@ module rsf_regs
   localparam logic [3:0] AREA_MC = 4'd6;
   localparam logic [3:0] AREA_INJ = 4'd7;
 
+  // Bit of each target in the request valid vector
+  localparam int unsigned TARGET_FM = 0;
+  localparam int unsigned TARGET_CN = 1;
+  localparam int unsigned TARGET_MC = 2;
+  localparam int unsigned TARGET_INJ = 3;
+  localparam int unsigned TARGET_IM = 4;
+  localparam int unsigned TARGET_OM = TARGET_IM + K;
+  localparam int unsigned TARGET_CM = TARGET_OM + K;
+  localparam int unsigned TARGETS = TARGET_CM + C;
+
   localparam logic [15:0] REG_ID = 16'h000;
   localparam logic [15:0] REG_BUILD = 16'h004;
   localparam logic [15:0] REG_CTRL = 16'h010;
@@ -108,6 +118,7 @@ module rsf_regs
   logic module_in_build;
   logic global_access;
   logic unit_access;
+  logic [TARGETS-1:0] target_decode;
 
   assign area = paddr_i[23:20];
   assign module_index = paddr_i[19:16];
@@ -125,19 +136,28 @@ module rsf_regs
   assign global_access = area == AREA_GLOBAL && module_in_build;
   assign unit_access   = area != AREA_GLOBAL && module_in_build && offset[1:0] == '0;
 
+  always_comb begin
+    target_decode = '0;
+    target_decode[TARGET_FM] = area == AREA_FM;
+    target_decode[TARGET_CN] = area == AREA_CN;
+    target_decode[TARGET_MC] = area == AREA_MC;
+    target_decode[TARGET_INJ] = area == AREA_INJ;
+    for (int unsigned index = 0; index < K; index++) begin
+      target_decode[TARGET_IM+index] = area == AREA_IM && 32'(module_index) == index;
+      target_decode[TARGET_OM+index] = area == AREA_OM && 32'(module_index) == index;
+    end
+    for (int unsigned index = 0; index < C; index++) begin
+      target_decode[TARGET_CM+index] = area == AREA_CM && 32'(module_index) == index;
+    end
+  end
+
   // ---------------------------------------------------------------- TRANSFER CONTROL
   state_e state_q;
   logic start;
   logic [3:0] area_q;
   logic [3:0] module_q;
   logic req_valid_q;
-  logic fm_valid_q;  // request valid per target, decoded a cycle ahead
-  logic cn_valid_q;
-  logic mc_valid_q;
-  logic inj_valid_q;
-  logic [K-1:0] im_valid_q;
-  logic [K-1:0] om_valid_q;
-  logic [C-1:0] cm_valid_q;
+  logic [TARGETS-1:0] target_valid_q;  // request valid per target, decoded a cycle ahead
   logic req_write_q;
   logic [15:0] req_addr_q;
   logic [31:0] req_wdata_q;
@@ -338,13 +358,6 @@ module rsf_regs
       area_q <= '0;
       module_q <= '0;
       req_valid_q <= 1'b0;
-      fm_valid_q <= 1'b0;
-      cn_valid_q <= 1'b0;
-      mc_valid_q <= 1'b0;
-      inj_valid_q <= 1'b0;
-      im_valid_q <= '0;
-      om_valid_q <= '0;
-      cm_valid_q <= '0;
       req_write_q <= 1'b0;
       req_addr_q <= '0;
       req_wdata_q <= '0;
@@ -357,13 +370,6 @@ module rsf_regs
       prdata_q <= '0;
     end else begin
       req_valid_q <= 1'b0;
-      fm_valid_q <= 1'b0;
-      cn_valid_q <= 1'b0;
-      mc_valid_q <= 1'b0;
-      inj_valid_q <= 1'b0;
-      im_valid_q <= '0;
-      om_valid_q <= '0;
-      cm_valid_q <= '0;
       pready_q <= 1'b0;
       unique case (state_q)
         StIdle: begin
@@ -376,17 +382,6 @@ module rsf_regs
             if (unit_access) begin
               state_q <= StWait;
               req_valid_q <= 1'b1;
-              fm_valid_q <= area == AREA_FM;
-              cn_valid_q <= area == AREA_CN;
-              mc_valid_q <= area == AREA_MC;
-              inj_valid_q <= area == AREA_INJ;
-              for (int unsigned index = 0; index < K; index++) begin
-                im_valid_q[index] <= area == AREA_IM && 32'(module_index) == index;
-                om_valid_q[index] <= area == AREA_OM && 32'(module_index) == index;
-              end
-              for (int unsigned index = 0; index < C; index++) begin
-                cm_valid_q[index] <= area == AREA_CM && 32'(module_index) == index;
-              end
               wait_q <= '0;
               mc_seen_q <= '0;
               mc_error_q <= 1'b0;
@@ -431,6 +426,15 @@ module rsf_regs
   // ---------------------------------------------------------------- REGISTER BUS
   reg_req_t bus_req;
 
+  // Each valid leaves its own flop, so no decode sits between the register and the port.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      target_valid_q <= '0;
+    end else begin
+      target_valid_q <= (start && unit_access) ? target_decode : '0;
+    end
+  end
+
   always_comb begin
     bus_req = '0;
     bus_req.valid = 1'b0;
@@ -439,25 +443,24 @@ module rsf_regs
     bus_req.wdata = req_wdata_q;
   end
 
-  // Each valid leaves its own flop, so no decode sits between the register and the port.
   always_comb begin
     fm_req_o = bus_req;
-    fm_req_o.valid = fm_valid_q;
+    fm_req_o.valid = target_valid_q[TARGET_FM];
     cn_req_o = bus_req;
-    cn_req_o.valid = cn_valid_q;
+    cn_req_o.valid = target_valid_q[TARGET_CN];
     mc_req_o = bus_req;
-    mc_req_o.valid = mc_valid_q;
+    mc_req_o.valid = target_valid_q[TARGET_MC];
     inj_req_o = bus_req;
-    inj_req_o.valid = inj_valid_q;
+    inj_req_o.valid = target_valid_q[TARGET_INJ];
     for (int unsigned index = 0; index < K; index++) begin
       im_req_o[index] = bus_req;
-      im_req_o[index].valid = im_valid_q[index];
+      im_req_o[index].valid = target_valid_q[TARGET_IM+index];
       om_req_o[index] = bus_req;
-      om_req_o[index].valid = om_valid_q[index];
+      om_req_o[index].valid = target_valid_q[TARGET_OM+index];
     end
     for (int unsigned index = 0; index < C; index++) begin
       cm_req_o[index] = bus_req;
-      cm_req_o[index].valid = cm_valid_q[index];
+      cm_req_o[index].valid = target_valid_q[TARGET_CM+index];
     end
   end
 
@@ -471,28 +474,31 @@ module rsf_regs
   // verilator lint_off SYNCASYNCNET
   a_fm_valid_decoded :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      fm_valid_q == (req_valid_q && area_q == AREA_FM));
+      target_valid_q[TARGET_FM] == (req_valid_q && area_q == AREA_FM));
   a_cn_valid_decoded :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      cn_valid_q == (req_valid_q && area_q == AREA_CN));
+      target_valid_q[TARGET_CN] == (req_valid_q && area_q == AREA_CN));
   a_mc_valid_decoded :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      mc_valid_q == (req_valid_q && area_q == AREA_MC));
+      target_valid_q[TARGET_MC] == (req_valid_q && area_q == AREA_MC));
   a_inj_valid_decoded :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      inj_valid_q == (req_valid_q && area_q == AREA_INJ));
+      target_valid_q[TARGET_INJ] == (req_valid_q && area_q == AREA_INJ));
   for (genvar index = 0; index < K; index++) begin : g_module_valid
     a_im_valid_decoded :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-        im_valid_q[index] == (req_valid_q && area_q == AREA_IM && 32'(module_q) == index));
+        target_valid_q[TARGET_IM+index] ==
+        (req_valid_q && area_q == AREA_IM && 32'(module_q) == index));
     a_om_valid_decoded :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-        om_valid_q[index] == (req_valid_q && area_q == AREA_OM && 32'(module_q) == index));
+        target_valid_q[TARGET_OM+index] ==
+        (req_valid_q && area_q == AREA_OM && 32'(module_q) == index));
   end
   for (genvar index = 0; index < C; index++) begin : g_cm_valid
     a_cm_valid_decoded :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-        cm_valid_q[index] == (req_valid_q && area_q == AREA_CM && 32'(module_q) == index));
+        target_valid_q[TARGET_CM+index] ==
+        (req_valid_q && area_q == AREA_CM && 32'(module_q) == index));
   end
 
   a_pready_in_access :
