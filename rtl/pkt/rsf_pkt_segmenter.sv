@@ -262,14 +262,19 @@ module rsf_pkt_segmenter
   end
 
   // ---------------------------------------------------------------- CELL BUFFERS
+  logic send_valid;
+  logic send_last;
   logic send_take;
   logic send_done;
+  logic [BUFFERS-1:0] ready_next;
   logic [BUFFER_W-1:0] send_sel_next;
   logic [1:0] send_beat_next;
   cell_meta_t fill_meta;
 
-  assign send_take = cell_tvalid_o && cell_tready_i;
-  assign send_done = send_take && (send_beat_q == 2'd3);
+  assign send_valid = ready_q[send_sel_q];
+  assign send_last = send_beat_q == 2'd3;
+  assign send_take = send_valid && cell_tready_i;
+  assign send_done = send_take && send_last;
 
   always_comb begin
     if (restart_cut) begin
@@ -278,6 +283,19 @@ module rsf_pkt_segmenter
     end else begin
       send_sel_next  = send_done ? next_buffer(send_sel_q) : send_sel_q;
       send_beat_next = send_beat_q + 2'(send_take);
+    end
+  end
+
+  always_comb begin
+    ready_next = ready_q;
+    if (complete_cell || abort_cell) begin
+      ready_next[fill_sel_q] = 1'b1;
+    end
+    if (send_done) begin
+      ready_next[send_sel_q] = 1'b0;
+    end
+    if (restart_cut) begin
+      ready_next = '0;
     end
   end
 
@@ -310,15 +328,9 @@ module rsf_pkt_segmenter
       end
     end else begin
       if (complete_cell || abort_cell) begin
-        ready_q[fill_sel_q] <= 1'b1;
-        meta_q[fill_sel_q]  <= fill_meta;
+        meta_q[fill_sel_q] <= fill_meta;
       end
-      if (send_done) begin
-        ready_q[send_sel_q] <= 1'b0;
-      end
-      if (restart_cut) begin
-        ready_q <= '0;
-      end
+      ready_q     <= ready_next;
       send_sel_q  <= send_sel_next;
       send_beat_q <= send_beat_next;
     end
@@ -335,14 +347,16 @@ module rsf_pkt_segmenter
   end
 
   // ---------------------------------------------------------------- CELL OUT
-  // The beat is selected a cycle ahead from the next buffer and beat, so cell_tdata_o leaves a
-  // flop. A cell that completes into the buffer sent next has its header and first payload beat
-  // loaded only now, so its beat 0 is built from the values being written.
+  // Every cell output is computed a cycle ahead from the next buffer and beat and leaves a flop
+  // that drives nothing else. A cell that completes into the buffer sent next has its header and
+  // first payload beat loaded only now, so its beat 0 is built from the values being written.
   cell_meta_t send_meta;
   logic fresh_cell;
   logic [PKT_BEAT_W-1:0] fresh_payload;
   logic [BEAT_W-1:0] beat_next;
   logic [BEAT_W-1:0] beat_q;  // no reset, read only with cell_tvalid_o
+  logic valid_q;
+  logic last_q;
 
   assign send_meta = meta_q[send_sel_q];
   assign fresh_cell = (complete_cell || abort_cell) && (fill_sel_q == send_sel_next);
@@ -360,9 +374,19 @@ module rsf_pkt_segmenter
     beat_q <= beat_next;
   end
 
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      valid_q <= 1'b0;
+      last_q  <= 1'b0;
+    end else begin
+      valid_q <= ready_next[send_sel_next];
+      last_q  <= send_beat_next == 2'd3;
+    end
+  end
+
   assign cell_tdata_o  = beat_q;
-  assign cell_tvalid_o = ready_q[send_sel_q];
-  assign cell_tlast_o  = send_beat_q == 2'd3;
+  assign cell_tvalid_o = valid_q;
+  assign cell_tlast_o  = last_q;
 
   // ---------------------------------------------------------------- COUNTERS
   logic [COUNTERS-1:0] counter_inc;
@@ -453,6 +477,10 @@ module rsf_pkt_segmenter
   ));
   a_fresh_cell_at_beat_zero :
   assert property (fresh_cell |-> send_beat_next == '0);
+  a_valid_matches_buffer :
+  assert property (cell_tvalid_o == send_valid);
+  a_last_matches_beat :
+  assert property (cell_tlast_o == send_last);
   // verilator lint_on SYNCASYNCNET
 `endif
 
