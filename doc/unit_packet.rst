@@ -117,11 +117,16 @@ cell taken four cycles after the previous one, tready never drops, because
 every packet of 64 bytes or more takes at least four beats per cell. A cell
 leaves at the earliest in the cycle after the beat that completes it.
 
-We select the beat on ``cell_tdata_o`` a cycle ahead and register it, so the
-port is driven from a flop and fits the output budget. The beat of a cell
-that completes into the buffer sent next is built from the header and first
-payload beat being written in that cycle. ``cell_tdata_o`` is only defined
-while ``cell_tvalid_o`` is high.
+We compute the cell outputs a cycle ahead and register them, so each port is
+driven straight from a flop that drives nothing else and fits the output
+budget. The flop of ``cell_tvalid_o`` is loaded with the next ready bit of
+the next buffer to send, and that of ``cell_tlast_o`` is set when the next
+beat is beat 3. No port changes its cycle, and assertions compare both flops
+in every cycle with the ready bit of the buffer being sent and with beat 3.
+The beat on ``cell_tdata_o`` is selected from the next buffer and beat. The
+beat of a cell that completes into the buffer sent next is built from the
+header and first payload beat being written in that cycle. ``cell_tdata_o``
+is only defined while ``cell_tvalid_o`` is high.
 
 Errors
 ~~~~~~
