@@ -108,13 +108,17 @@ module rsf_egress_port
   logic [SEQ_W-1:0] lost_gap_q;
   logic lost_gap_valid_q;
 
+  // Registered outputs
+  logic beat_ready_q;
+  logic receive_idle_q;  // no cell arriving and no verdict pending, on rst_ni
+  logic slots_empty_q;  // on keep_rst_ni
+
   // ---------------------------------------------------------------- RECEIVE
   rsf_tag_t beat_tag;
   logic beat_take;
   logic cell_start;
   logic write_slot;
   logic [1:0] write_beat;
-  logic write_allowed;
   logic dropping;
   logic [CRC_W-1:0] crc_tag;
   logic [CRC_W-1:0] crc_base;
@@ -125,11 +129,8 @@ module rsf_egress_port
   assign write_beat = receive_active_q ? receive_beat_q : 2'd0;
   assign dropping = stalled_q || (receive_active_q && receive_drop_q);
 
-  // A slot still sending its previous cell takes beat b of the next cell once beat b has left.
-  assign write_allowed = !slot_ready_q[write_slot] || (slot_sent_q[write_slot] > write_beat);
-
-  assign beat_ready_o = enable_q && (dropping || write_allowed);
-  assign beat_take = beat_valid_i && beat_ready_o;
+  assign beat_ready_o = beat_ready_q;
+  assign beat_take = beat_valid_i && beat_ready_q;
   assign cell_start = beat_take && !receive_active_q;
 
   // The tag bytes go first, so beat 0 takes the tag step and then the data step of every beat.
@@ -235,6 +236,91 @@ module rsf_egress_port
   assign stall_declare = m_axis_tvalid_o && !m_axis_tready_i && (phase_i == '0) && enable_q
       && (ctrl_i.stall_slots != '0) && (stall_timer_q >= TIMER_W'(ctrl_i.stall_slots)) && !stalled_q;
 
+  // ---------------------------------------------------------------- NEXT STATE
+  logic receive_active_d;
+  logic [1:0] receive_beat_d;
+  logic receive_slot_d;
+  logic next_slot_d;
+  logic receive_drop_d;
+  logic verdict_d;
+  logic slot_ready_d[SLOTS];
+  logic [1:0] slot_sent_d[SLOTS];
+  logic stalled_d;
+
+  // Receive
+  always_comb begin
+    receive_active_d = receive_active_q;
+    receive_beat_d = receive_beat_q;
+    receive_slot_d = receive_slot_q;
+    next_slot_d = next_slot_q;
+    receive_drop_d = receive_drop_q;
+    if (beat_take) begin
+      receive_beat_d   = receive_beat_q + 1'b1;
+      receive_active_d = 1'b1;
+      if (cell_start) begin
+        receive_slot_d = next_slot_q;
+        next_slot_d = !next_slot_q;
+        receive_drop_d = stalled_q;
+      end else if (stalled_q) begin
+        receive_drop_d = 1'b1;
+      end
+      if (receive_beat_q == 2'd3) begin
+        receive_active_d = 1'b0;
+      end
+    end
+  end
+
+  assign verdict_d = beat_take && (receive_beat_q == 2'd3);
+
+  // Line stage
+  always_comb begin
+    for (int s = 0; s < SLOTS; s++) begin
+      slot_ready_d[s] = slot_ready_q[s];
+      slot_sent_d[s]  = slot_sent_q[s];
+    end
+    if (send) begin
+      slot_sent_d[send_slot] = slot_sent_q[send_slot] + 1'b1;
+      if (send_last) begin
+        slot_ready_d[send_slot] = 1'b0;
+      end
+    end
+    if (commit) begin
+      slot_ready_d[verdict_slot_q] = 1'b1;
+      slot_sent_d[verdict_slot_q]  = '0;
+    end
+    for (int s = 0; s < SLOTS; s++) begin
+      if (!enable_q && !(m_axis_tvalid_o && (send_slot == 1'(s)))) begin
+        slot_ready_d[s] = 1'b0;
+      end
+    end
+
+    stalled_d = stalled_q;
+    if (m_axis_tready_i) begin
+      stalled_d = 1'b0;
+    end else if (stall_declare) begin
+      stalled_d = 1'b1;
+    end
+  end
+
+  // Ready
+  // beat_ready_o must leave a flop to meet the unit arrival, so the flop is loaded with the
+  // value the ready expression takes in the next cycle. Every edge that loads beat_ready_q also
+  // sets enable_q, because the two share rst_ni, so enable_q is left out.
+  logic write_slot_d;
+  logic [1:0] write_beat_d;
+  logic dropping_d;
+  logic write_allowed_d;
+  logic beat_ready_d;
+
+  assign write_slot_d = receive_active_d ? receive_slot_d : next_slot_d;
+  assign write_beat_d = receive_active_d ? receive_beat_d : 2'd0;
+  assign dropping_d = stalled_d || (receive_active_d && receive_drop_d);
+
+  // A slot still sending its previous cell takes beat b of the next cell once beat b has left.
+  assign write_allowed_d = !slot_ready_d[write_slot_d]
+      || (slot_sent_d[write_slot_d] > write_beat_d);
+  assign beat_ready_d = dropping_d || write_allowed_d;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       enable_q <= 1'b0;
@@ -244,6 +330,8 @@ module rsf_egress_port
       next_slot_q <= 1'b0;
       receive_drop_q <= 1'b0;
       receive_sync_q <= 1'b0;
+      receive_idle_q <= 1'b1;
+      beat_ready_q <= 1'b0;
       context_load_q <= 1'b0;
       context_forward_q <= 1'b0;
       verdict_q <= 1'b0;
@@ -252,29 +340,22 @@ module rsf_egress_port
       lost_gap_q <= '0;
     end else begin
       enable_q <= 1'b1;
+      beat_ready_q <= beat_ready_d;
+      receive_idle_q <= !receive_active_d && !verdict_d;
 
       // Receive
       context_load_q <= cell_start;
       context_forward_q <= cell_start && context_write && (verdict_index == read_index);
-      verdict_q <= 1'b0;
-      if (beat_take) begin
-        receive_beat_q   <= receive_beat_q + 1'b1;
-        receive_active_q <= 1'b1;
-        if (cell_start) begin
-          receive_slot_q <= next_slot_q;
-          next_slot_q <= !next_slot_q;
-          receive_drop_q <= stalled_q;
-          receive_sync_q <= 1'b0;
-        end else if (stalled_q) begin
-          receive_drop_q <= 1'b1;
-        end
-        if (receive_active_q && receive_beat_q == 2'd1) begin
-          receive_sync_q <= beat_side_i[SIDE_SYNC_BIT];
-        end
-        if (receive_beat_q == 2'd3) begin
-          receive_active_q <= 1'b0;
-          verdict_q <= 1'b1;
-        end
+      receive_active_q <= receive_active_d;
+      receive_beat_q <= receive_beat_d;
+      receive_slot_q <= receive_slot_d;
+      next_slot_q <= next_slot_d;
+      receive_drop_q <= receive_drop_d;
+      verdict_q <= verdict_d;
+      if (cell_start) begin
+        receive_sync_q <= 1'b0;
+      end else if (beat_take && receive_beat_q == 2'd1) begin
+        receive_sync_q <= beat_side_i[SIDE_SYNC_BIT];
       end
 
       // Sequence
@@ -290,7 +371,8 @@ module rsf_egress_port
   always_ff @(posedge clk_i or negedge keep_rst_ni) begin
     if (!keep_rst_ni) begin
       older_q <= 1'b0;
-      line_q  <= 1'b0;
+      line_q <= 1'b0;
+      slots_empty_q <= 1'b1;
       for (int s = 0; s < SLOTS; s++) begin
         slot_ready_q[s] <= 1'b0;
         slot_sent_q[s]  <= '0;
@@ -300,30 +382,18 @@ module rsf_egress_port
     end else begin
       // Transmit
       line_q <= m_axis_tvalid_o && !send_last;
-      if (send) begin
-        slot_sent_q[send_slot] <= slot_sent_q[send_slot] + 1'b1;
-        if (send_last) begin
-          slot_ready_q[send_slot] <= 1'b0;
-        end
+      for (int s = 0; s < SLOTS; s++) begin
+        slot_ready_q[s] <= slot_ready_d[s];
+        slot_sent_q[s]  <= slot_sent_d[s];
       end
+      slots_empty_q <= !slot_ready_d[0] && !slot_ready_d[1];
       if (commit) begin
-        slot_ready_q[verdict_slot_q] <= 1'b1;
-        slot_sent_q[verdict_slot_q] <= '0;
         older_q <= slot_ready_q[!verdict_slot_q] && !(send_last && (send_slot != verdict_slot_q))
             ? !verdict_slot_q : verdict_slot_q;
       end
-      for (int s = 0; s < SLOTS; s++) begin
-        if (!enable_q && !(m_axis_tvalid_o && (send_slot == 1'(s)))) begin
-          slot_ready_q[s] <= 1'b0;
-        end
-      end
 
       // Stall
-      if (m_axis_tready_i) begin
-        stalled_q <= 1'b0;
-      end else if (stall_declare) begin
-        stalled_q <= 1'b1;
-      end
+      stalled_q <= stalled_d;
       if (!m_axis_tvalid_o || m_axis_tready_i) begin
         stall_timer_q <= '0;
       end else if ((phase_i == '0) && (stall_timer_q != '1)) begin
@@ -368,9 +438,10 @@ module rsf_egress_port
   assign stalled_o = stalled_q;
 
   // A stalled port drops what reaches it, so only the cells in its slots can stay. An OM reset
-  // keeps the one on the line and drops the other.
-  assign idle_o = stalled_q || (!receive_active_q && !verdict_q && !slot_ready_q[0]
-      && !slot_ready_q[1]);
+  // keeps the one on the line and drops the other. The output is built from flops to meet the
+  // unit arrival. The receive half has its own flop on rst_ni, because an OM reset clears
+  // receive_active_q and verdict_q as it falls and idle_o must follow in the same cycle.
+  assign idle_o = stalled_q || (receive_idle_q && slots_empty_q);
 
   // ---------------------------------------------------------------- COUNTERS
   logic [COUNTERS-1:0] counter_inc;
@@ -460,6 +531,21 @@ module rsf_egress_port
                                            slot_sent_q[write_slot] > write_beat);
   a_stalled_drops :
   assert property (stalled_q |-> beat_ready_o || !enable_q);
+
+  // Registered outputs against their expressions
+  logic write_allowed;
+  logic beat_ready_expected;
+  logic idle_expected;
+
+  assign write_allowed = !slot_ready_q[write_slot] || (slot_sent_q[write_slot] > write_beat);
+  assign beat_ready_expected = enable_q && (dropping || write_allowed);
+  assign idle_expected = stalled_q || (!receive_active_q && !verdict_q && !slot_ready_q[0]
+      && !slot_ready_q[1]);
+
+  a_beat_ready_registered :
+  assert property (disable iff (!keep_rst_ni) beat_ready_o == beat_ready_expected);
+  a_idle_registered :
+  assert property (disable iff (!keep_rst_ni) idle_o == idle_expected);
   // verilator lint_on SYNCASYNCNET
 `endif
 
