@@ -448,6 +448,45 @@ on counting. A wait that reaches S inside the reset is declared in the first
 phase-0 cycle after it, where the declaration is counted. A cell whose last
 beat is taken while ``rst_ni`` is low is not counted in ``CELLS``.
 
+Output timing
+~~~~~~~~~~~~~
+
+The output buffer and the OM assume that the outputs of the port arrive
+within 440 ps of the clock edge. The ready rule above takes a slot select, a
+beat compare and the stall terms, which is too deep behind a flop, so we
+drive the outputs to other units from flops:
+
+- ``beat_ready_q`` is loaded with the value the ready rule takes in the next
+  cycle, computed from the next state of the receive and line-stage flops.
+  The port therefore takes exactly the beats it took with the rule evaluated
+  after the edge, through the resets, stalls and commits.
+- ``idle_o`` is one AND-OR gate after three flops. The receive half
+  (no cell arriving and no verdict pending) is a flop on ``rst_ni``, which an
+  OM reset sets at once, so ``idle_o`` follows the reset in the cycle it
+  begins. The slot half is a flop on ``keep_rst_ni`` like the slot flags.
+
+.. list-table::
+   :header-rows: 1
+
+   * - output
+     - source
+     - logic after the flops
+   * - ``beat_ready_o``
+     - ``beat_ready_q``
+     - none
+   * - ``idle_o``
+     - ``stalled_q``, ``receive_idle_q``, ``slots_empty_q``
+     - one AND-OR gate
+   * - ``stalled_o``
+     - ``stalled_q``
+     - none
+   * - ``reg_rsp_o``
+     - register window response
+     - none
+   * - ``m_axis_t*``
+     - slot flags, send counts and beats
+     - slot and beat select (die outputs, timed to the interface)
+
 Egress registers
 ~~~~~~~~~~~~~~~~
 
@@ -564,9 +603,10 @@ stability, cells held until taken, admits four cycles apart, lookups in their
 phase, at most one lookup per copy a cycle, the sweep covering the whole table,
 AXI4-Stream stability on the egress, kept through the OM's own reset, no beat
 taken and no new cell offered in reset, no beat written over
-one not yet sent, and ``beat_last`` only on beat 3. From the first cycle in
-which the ingress port takes beats, its path and usable flops must equal the
-terms computed from ``mask_i``. In the packet build, a later cell of a packet
+one not yet sent, ``beat_last`` only on beat 3, and the registered
+``beat_ready_o`` and ``idle_o`` equal to their expressions. From the first
+cycle in which the ingress port takes beats, its path and usable flops must
+equal the terms computed from ``mask_i``. In the packet build, a later cell of a packet
 must leave with the class of its packet's first cell and a map within that
 cell's map.
 
