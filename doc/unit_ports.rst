@@ -460,10 +460,12 @@ drive the outputs to other units from flops:
   cycle, computed from the next state of the receive and line-stage flops.
   The port therefore takes exactly the beats it took with the rule evaluated
   after the edge, through the resets, stalls and commits.
-- ``idle_o`` is one AND-OR gate after three flops. The receive half
-  (no cell arriving and no verdict pending) is a flop on ``rst_ni``, which an
-  OM reset sets at once, so ``idle_o`` follows the reset in the cycle it
-  begins. The slot half is a flop on ``keep_rst_ni`` like the slot flags.
+- ``idle_o`` is the AND of two flops, each loaded with the next value of
+  ``stalled_o`` or one half of the idle condition. The receive half (no cell
+  arriving and no verdict pending) is a flop on ``rst_ni``, which an OM reset
+  sets at once, so ``idle_o`` follows the reset in the cycle it begins. The
+  slot half (both slots empty) is a flop on ``keep_rst_ni`` like the slot
+  flags.
 
 .. list-table::
    :header-rows: 1
@@ -475,8 +477,8 @@ drive the outputs to other units from flops:
      - ``beat_ready_q``
      - none
    * - ``idle_o``
-     - ``stalled_q``, ``receive_idle_q``, ``slots_empty_q``
-     - one AND-OR gate
+     - ``idle_receive_q``, ``idle_slots_q``
+     - one AND gate
    * - ``stalled_o``
      - ``stalled_q``
      - none

@@ -110,8 +110,8 @@ module rsf_egress_port
 
   // Registered outputs
   logic beat_ready_q;
-  logic receive_idle_q;  // no cell arriving and no verdict pending, on rst_ni
-  logic slots_empty_q;  // on keep_rst_ni
+  logic idle_receive_q;  // stalled, or no cell arriving and no verdict pending
+  logic idle_slots_q;  // stalled, or both slots empty
 
   // ---------------------------------------------------------------- RECEIVE
   rsf_tag_t beat_tag;
@@ -330,7 +330,7 @@ module rsf_egress_port
       next_slot_q <= 1'b0;
       receive_drop_q <= 1'b0;
       receive_sync_q <= 1'b0;
-      receive_idle_q <= 1'b1;
+      idle_receive_q <= 1'b1;
       beat_ready_q <= 1'b0;
       context_load_q <= 1'b0;
       context_forward_q <= 1'b0;
@@ -341,7 +341,7 @@ module rsf_egress_port
     end else begin
       enable_q <= 1'b1;
       beat_ready_q <= beat_ready_d;
-      receive_idle_q <= !receive_active_d && !verdict_d;
+      idle_receive_q <= stalled_d || (!receive_active_d && !verdict_d);
 
       // Receive
       context_load_q <= cell_start;
@@ -372,7 +372,7 @@ module rsf_egress_port
     if (!keep_rst_ni) begin
       older_q <= 1'b0;
       line_q <= 1'b0;
-      slots_empty_q <= 1'b1;
+      idle_slots_q <= 1'b1;
       for (int s = 0; s < SLOTS; s++) begin
         slot_ready_q[s] <= 1'b0;
         slot_sent_q[s]  <= '0;
@@ -386,7 +386,7 @@ module rsf_egress_port
         slot_ready_q[s] <= slot_ready_d[s];
         slot_sent_q[s]  <= slot_sent_d[s];
       end
-      slots_empty_q <= !slot_ready_d[0] && !slot_ready_d[1];
+      idle_slots_q <= stalled_d || (!slot_ready_d[0] && !slot_ready_d[1]);
       if (commit) begin
         older_q <= slot_ready_q[!verdict_slot_q] && !(send_last && (send_slot != verdict_slot_q))
             ? !verdict_slot_q : verdict_slot_q;
@@ -438,10 +438,10 @@ module rsf_egress_port
   assign stalled_o = stalled_q;
 
   // A stalled port drops what reaches it, so only the cells in its slots can stay. An OM reset
-  // keeps the one on the line and drops the other. The output is built from flops to meet the
-  // unit arrival. The receive half has its own flop on rst_ni, because an OM reset clears
+  // keeps the one on the line and drops the other. The output is one gate after two flops to
+  // meet the unit arrival. The receive half is on rst_ni, because an OM reset clears
   // receive_active_q and verdict_q as it falls and idle_o must follow in the same cycle.
-  assign idle_o = stalled_q || (receive_idle_q && slots_empty_q);
+  assign idle_o = idle_receive_q && idle_slots_q;
 
   // ---------------------------------------------------------------- COUNTERS
   logic [COUNTERS-1:0] counter_inc;
