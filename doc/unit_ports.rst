@@ -458,14 +458,14 @@ drive the outputs to other units from flops:
 
 - ``beat_ready_q`` is loaded with the value the ready rule takes in the next
   cycle, computed from the next state of the receive and line-stage flops.
-  The port therefore takes exactly the beats it took with the rule evaluated
-  after the edge, through the resets, stalls and commits.
-- ``idle_o`` is the AND of two flops, each loaded with the next value of
-  ``stalled_o`` or one half of the idle condition. The receive half (no cell
-  arriving and no verdict pending) is a flop on ``rst_ni``, which an OM reset
-  sets at once, so ``idle_o`` follows the reset in the cycle it begins. The
-  slot half (both slots empty) is a flop on ``keep_rst_ni`` like the slot
-  flags.
+  ``beat_ready_o`` therefore equals the rule evaluated on the current flops
+  in every cycle, through the resets, stalls and commits.
+- ``idle_o`` is the AND of two flops. Each is loaded with the next value of
+  one half of the idle condition, ORed with the next value of ``stalled_o``.
+  The receive half (no cell arriving and no verdict pending) is a flop on
+  ``rst_ni``, which an OM reset sets at once, so ``idle_o`` follows the reset
+  in the cycle it begins. The slot half (both slots empty) is a flop on
+  ``keep_rst_ni`` like the slot flags.
 
 .. list-table::
    :header-rows: 1
