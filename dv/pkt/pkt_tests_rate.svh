@@ -4,7 +4,9 @@
   // output are counted over a window after a warm-up. The window is sampled at the falling
   // edge, where each handshake seen is the one the next rising edge completes.
   localparam real CLOCK_GHZ = 0.45;
-  localparam real PORT_GBPS = 50.0;  // required packet rate of a port
+  localparam real PORT_GBPS = 50.0;  // required packet rate of a port over a short window
+  localparam real FIGURE_GBPS = 50.6;  // the interface figure for 113 bytes over FIGURE_WINDOW
+  localparam int FIGURE_WINDOW = 60000;
   localparam int RATE_WARMUP = 4000;
   localparam int RATE_BACKLOG = 4;  // packets kept queued ahead of each port
 
@@ -23,9 +25,11 @@
     real mean = 0.0;
     real in_slowest;
     real in_mean = 0.0;
+    real floor_gbps;
     int slowest_port = 0;
     void'($value$plusargs("length=%d", length));
     void'($value$plusargs("window=%d", window));
+    floor_gbps = window >= FIGURE_WINDOW && length == 113 ? FIGURE_GBPS : PORT_GBPS;
     set_class_map(8'b1010_1010);
     for (int p = 0; p < P; p++) begin
       offered[p] = 0;
@@ -62,8 +66,8 @@
       if (beats < in_slowest) in_slowest = beats;
       result.check(offered[p] == longint'(window), $sformatf(
                    "port %0d had tvalid high in %0d of %0d cycles", p, offered[p], window));
-      result.check(rate >= PORT_GBPS, $sformatf("port %0d delivered %.2f Gb/s, below %.1f", p, rate,
-                                                PORT_GBPS));
+      result.check(rate >= floor_gbps, $sformatf("port %0d delivered %.2f Gb/s, below %.1f", p, rate,
+                                                 floor_gbps));
     end
     result.check(not_ready == 0, $sformatf("egress tready low in %0d port cycles", not_ready));
     $display("packets of %0d bytes, every port to the next, %0d cycles after a warm-up of %0d", length,

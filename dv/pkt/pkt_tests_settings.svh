@@ -33,23 +33,57 @@
   endtask
 
   // ---------------------------------------------------------------- STALL LIMIT LOWERED
-  // A port waits on its line card under a STALL_SLOTS above the wait, and the limit is then
-  // lowered below it. The wait must be declared a stall in the first phase 0 in which the new
-  // limit is in force, and once only. STATUS is read with its setup phase in the cycle after
-  // that phase 0, so it reads stalled_o no earlier than the cycle in which it must rise. The
-  // packet on the line had its first cells stored before the stall and loses later ones, so it
-  // ends with the error bit once the line card is back.
+  // Two waits of one port on its line card. In the first, STALL_SLOTS is lowered from above
+  // the wait to below it, with the pready_o of the write in a phase 0 cycle, so the new limit
+  // is in force only four cycles later. In the second, STALL_SLOTS goes from 0 to below the
+  // wait with pready_o in phase 3, so it is in force in the next cycle. Each wait must be
+  // declared in exactly that phase 0 and once.
+  //
+  // A STATUS read with its setup phase two cycles after a pready_o samples stalled_o in the
+  // cycle after its setup phase. After the phase 0 write that is the cycle before the limit
+  // is in force, where stalled_o must still be low, and after the phase 3 write it is the
+  // cycle after the declaration, where stalled_o must be high. A STATUS read started in the
+  // cycle after the declaration samples stalled_o before the next phase 0, so a declaration
+  // one slot late is seen too.
+
+  // Start the next write so that its pready_o falls in the given phase. A global register
+  // answers in the first cycle of the access phase, two cycles after the one chosen here.
+  task automatic align_write(int residue, int phase);
+    do @(negedge clk); while (((cycle + 2 - longint'(residue) - longint'(phase)) % 4 + 4) % 4 != 0);
+  endtask
+
+  task automatic stall_wait(test_result result, int port, int source, output int id, output longint began);
+    longint limit = cycle + 20000;
+    held_low_ports[port] = 1'b1;
+    id = pkt_send(source, port, 0, MAX_BYTES, FAULT_NONE);
+    while (!m_tvalid[port] && cycle < limit) @(negedge clk);
+    result.check(m_tvalid[port] == 1'b1, $sformatf("port %0d never offered the packet", port));
+    began = cycle;
+  endtask
+
+  task automatic stall_limit_write(test_result result, int residue, int phase, logic [31:0] limit,
+                                   output longint written, output longint in_force);
+    align_write(residue, phase);
+    write_reg(PKT_REG_STALL_SLOTS, 0, limit);
+    written = cycle - 1;  // the cycle of pready_o
+    in_force = written + 1;
+    while (in_force % 4 != longint'(residue)) in_force++;
+    result.check((written - longint'(residue)) % 4 == longint'(phase), $sformatf(
+                 "STALL_SLOTS write ended in cycle %0d, phase %0d, expected phase %0d", written,
+                 (written - longint'(residue)) % 4, phase));
+  endtask
+
   task automatic test_stall_limit_lowered(test_result result);
     int source = 1;
     int port = P - 2;
-    int first_limit = 100;  // above the wait
+    int first_limit = 100;  // above the first wait
     longint wait_slots = 60;
     int id;
+    int second_id;
     int next_id;
     int residue;
     longint in_force;
     longint began;
-    longint limit = cycle + 20000;
     longint written;
     longint value;
     logic [31:0] status;
@@ -58,13 +92,8 @@
     learn_phase(result, residue);
     write_reg(PKT_REG_STALL_SLOTS, 0, 32'(first_limit));
 
-    held_low_ports[port] = 1'b1;
-    id = pkt_send(source, port, 0, MAX_BYTES, FAULT_NONE);
-    while (!m_tvalid[port] && cycle < limit) @(posedge clk);
-    result.check(m_tvalid[port] == 1'b1, $sformatf("port %0d never offered the packet", port));
-    began = cycle;
-
-    // old limit not reached
+    // first wait under a limit above it
+    stall_wait(result, port, source, id, began);
     while (cycle < began + 4 * (wait_slots - 4)) @(posedge clk);
     read_reassembly(port, RA_STALLS, value);
     result.check(value == 0, $sformatf("STALLS reads %0d after %0d slots with STALL_SLOTS %0d", value,
@@ -73,19 +102,20 @@
     result.check(status[0] == 1'b0, $sformatf("stalled after %0d slots with STALL_SLOTS %0d",
                                               (cycle - began) / 4, first_limit));
 
-    // lowered below the running wait
+    // lowered below it, pready_o in phase 0
     while (cycle < began + 4 * wait_slots) @(posedge clk);
-    write_reg(PKT_REG_STALL_SLOTS, 0, 32'd2);
-    written = cycle - 1;  // the cycle of pready_o
-    in_force = written + 1;
-    while (in_force % 4 != longint'(residue)) in_force++;
+    stall_limit_write(result, residue, 0, 32'd2, written, in_force);
     $display("STALL_SLOTS lowered to 2 with pready_o in cycle %0d, %0d slots into the wait, in force from cycle %0d",
              written, (written - began) / 4, in_force);
+    read_reg(PKT_REG_RA_STATUS, port, status);
+    result.check(status[0] == 1'b0, $sformatf(
+                 "STATUS %08x read from cycle %0d, stalled before the lowered limit is in force in cycle %0d",
+                 status, written + 2, in_force));
     while (cycle < in_force) @(negedge clk);
     read_reg(PKT_REG_RA_STATUS, port, status);
     result.check(status[0] == 1'b1, $sformatf(
                  "STATUS %08x read from cycle %0d, not stalled in the first phase 0 under the lowered limit",
-                 status, in_force + 1));
+                 status, cycle - 4));
 
     while (cycle < written + 4 * 12) @(posedge clk);
     read_reassembly(port, RA_STALLS, value);
@@ -117,43 +147,82 @@
     read_reassembly(port, RA_ABORTED, value);
     result.check(value == 1, $sformatf("ABORTED reads %0d, expected 1", value));
     read_reassembly(port, RA_STALLS, value);
-    result.check(value == 1, $sformatf("STALLS reads %0d at the end, expected 1", value));
+    result.check(value == 1, $sformatf("STALLS reads %0d after the first wait, expected 1", value));
+
+    // second wait under no limit, then a limit below it with pready_o in phase 3
+    write_reg(PKT_REG_STALL_SLOTS, 0, 32'd0);
+    stall_wait(result, port, source, second_id, began);
+    while (cycle < began + 4 * (wait_slots / 2)) @(posedge clk);
+    read_reg(PKT_REG_RA_STATUS, port, status);
+    result.check(status[0] == 1'b0, $sformatf("stalled after %0d slots with STALL_SLOTS 0",
+                                              (cycle - began) / 4));
+    stall_limit_write(result, residue, 3, 32'd3, written, in_force);
+    $display("STALL_SLOTS set from 0 to 3 with pready_o in cycle %0d, %0d slots into the wait, in force from cycle %0d",
+             written, (written - began) / 4, in_force);
+    read_reg(PKT_REG_RA_STATUS, port, status);
+    result.check(status[0] == 1'b1, $sformatf(
+                 "STATUS %08x read from cycle %0d, not stalled in the first phase 0 under the limit set from 0",
+                 status, written + 2));
+
+    repeat (4 * 40) @(posedge clk);
+    read_reassembly(port, RA_STALLS, value);
+    result.check(value == 2, $sformatf("STALLS reads %0d 40 slots into the second stall, expected 2", value));
+
+    held_low_ports[port] = 1'b0;
+    next_id = pkt_send(source, port, 0, 300, FAULT_NONE);
+    wait_outcome(next_id, port);
+    expect_outcome(result, second_id, 64'(1) << port, 0, "packet on the line when the port stalled again");
+    expect_outcome(result, next_id, 64'(1) << port, 1, "packet after the second stall");
+    result.check(pkt_port_aborted(port) == 2, $sformatf(
+                 "%0d packets ended with the error bit at port %0d, expected 2", pkt_port_aborted(port), port));
+    read_reassembly(port, RA_STALLS, value);
+    result.check(value == 2, $sformatf("STALLS reads %0d at the end, expected 2", value));
     drain();
     finish(result, 1'b0);
   endtask
 
   // ---------------------------------------------------------------- CLASS MAP WRITES
-  // Six packets of the largest size back to back from one port, with CLASS_MAP written
-  // twice in each, a quarter and three quarters through it. Every packet starts under a map
-  // that gives its traffic class class 1, and the middle of every packet passes under one
-  // that gives class 0. The class is taken at the first beat, so all six leave whole, in
-  // order and in class 1. A packet that leaves in the other class has no flow in the
-  // scoreboard.
+  // Six packets of the largest size back to back from one port. The class is taken once per
+  // packet, when the header of its first cell reaches the ingress port, so every packet must
+  // leave whole in the class of the map in force at its first beat. CLASS_MAP is rewritten a
+  // quarter, a half and three quarters through every packet, long after that point, and the
+  // last write gives the traffic class the other class, so the packets alternate between the
+  // classes. Each packet is queued only after the writes of the packet before it, so that the
+  // scoreboard expects it in the class of that last write.
   task automatic test_class_map_write(test_result result);
     int source = 2;
     int dest = P - 1 - N;
     int tc = pkt_random(8);
     int beats = MAX_BYTES / KEEP_W;
     int ids[6];
-    logic [7:0] map = 8'(1) << tc;
+    logic [7:0] maps[2];
+    maps[0] = 8'(1) << tc;  // class 1
+    maps[1] = 8'h0;
     pkt_keep_frames(1);
-    set_class_map(map);
+    set_class_map(maps[0]);
     repeat (8) @(posedge clk);
 
-    for (int k = 0; k < 6; k++) ids[k] = pkt_send(source, dest, tc, MAX_BYTES, FAULT_NONE);
+    ids[0] = pkt_send(source, dest, tc, MAX_BYTES, FAULT_NONE);
     for (int k = 0; k < 6; k++) begin
+      logic [7:0] own = maps[k%2];
+      logic [7:0] other = maps[(k+1)%2];
       wait_source_beats(source, ids[k], beats / 4);
-      write_reg(PKT_REG_CLASS_MAP, 0, 32'h0);
+      write_reg(PKT_REG_CLASS_MAP, 0, 32'(other));
+      wait_source_beats(source, ids[k], beats / 2);
+      write_reg(PKT_REG_CLASS_MAP, 0, 32'(own));
       wait_source_beats(source, ids[k], 3 * beats / 4);
-      write_reg(PKT_REG_CLASS_MAP, 0, 32'(map));
+      set_class_map(other);
       result.check(pkt_source_frame(source) == ids[k], $sformatf(
                    "CLASS_MAP writes of packet %0d not done by its last beat", k));
+      if (k < 5) ids[k+1] = pkt_send(source, dest, tc, MAX_BYTES, FAULT_NONE);
     end
     for (int k = 0; k < 6; k++) wait_outcome(ids[k], dest);
 
-    $display("tc %0d, CLASS_MAP %02x at the first beats, 00 in the middle", tc, map);
+    $display("tc %0d, CLASS_MAP %02x and %02x in turn at the first beats, rewritten three times in every packet",
+             tc, maps[0], maps[1]);
     for (int k = 0; k < 6; k++)
-      expect_outcome(result, ids[k], 64'(1) << dest, 1, $sformatf("packet %0d of tc %0d", k, tc));
+      expect_outcome(result, ids[k], 64'(1) << dest, 1, $sformatf("packet %0d of tc %0d, class %0d", k, tc,
+                                                                   1 - k % 2));
     result.check(pkt_port_out(dest) == 6, $sformatf("port %0d sent %0d packets, expected 6", dest,
                                                     pkt_port_out(dest)));
     expect_discards(result, 64'(1) << dest, RA_MISSING, 0);
@@ -162,54 +231,72 @@
   endtask
 
   // ---------------------------------------------------------------- MULTICAST MAP WRITE
-  // A multicast packet of the largest size whose group is rewritten 32 cycles after its first
-  // beat, with ports leaving and joining the map. The group is read at the first beat, so the
-  // packet leaves whole on every port of the old map and on no other. The timeout is
-  // shortened, so that a copy held open by a missing tail would show before the counters are
-  // read.
+  // Two multicast packets of the largest size to one group, one after the other. The map is
+  // taken once per packet, when the header of its first cell reaches the ingress port, so a
+  // group rewritten 32 cycles after the first beat changes nothing for the packet on the wire
+  // and applies to the next one. Each rewrite moves ports out of the map and into it, and is
+  // made in two writes, so the map passes through a mix of both halves. The first packet must
+  // leave whole on every port of the first map and the second on every port of the second
+  // map, and no port of the third may see either. The timeout is shortened, so that a copy
+  // held open by a missing tail shows before the counters are read.
   localparam int MAP_TIMEOUT = 16;
 
-  task automatic test_mcast_map_write(test_result result);
-    int source = 4;
-    int group = 37;
-    longint unsigned old_map = P == 16 ? 64'hdf21 : 64'hdf21_3c5a_9e07_41b6;
-    longint unsigned new_map = P == 16 ? 64'h7f4f : 64'h7f4f_a5c3_1e70_c2b5;
+  task automatic mcast_rewrite_during(test_result result, int source, int group, int id,
+                                      longint unsigned map, longint unsigned new_map);
     longint first;
-    int id;
     longint limit;
-    set_class_map(8'b1010_1010);
-    pkt_keep_frames(1);
-    for (int p = 0; p < P; p++) write_reg(PKT_REG_RA_TIMEOUT, p, 32'(MAP_TIMEOUT));
-    write_group(group, old_map);
-
-    id = pkt_send_mcast(source, group, 0, MAX_BYTES);
     wait_source_beats(source, id, 1);
     first = cycle;
     while (cycle < first + 32) @(posedge clk);
     write_reg(PKT_REG_MC_LOW, group, new_map[31:0]);
     write_reg(PKT_REG_MC_HIGH, group, new_map[63:32]);
+    result.check(pkt_source_frame(source) == id, $sformatf(
+                 "group %0d rewrite not done by the last beat of frame %0d", group, id));
     limit = cycle + 20000;
     while (pkt_frame_state(id) == 0 && cycle < limit) @(posedge clk);
-    result.check(pkt_frame_state(id) == 1, "multicast packet not accepted at ingress");
+    result.check(pkt_frame_state(id) == 1, $sformatf("multicast frame %0d not accepted at ingress", id));
     pkt_mc_set_map(group, int'(new_map[31:0]), int'(new_map[63:32]));
-    $display("group %0d rewritten from %016x to %016x, first beat in cycle %0d", group, old_map, new_map,
-             first);
+    $display("group %0d rewritten from %016x to %016x, first beat of frame %0d in cycle %0d", group, map,
+             new_map, id, first);
+  endtask
 
-    for (int p = 0; p < P; p++) if (old_map[p]) wait_outcome(id, p);
+  task automatic test_mcast_map_write(test_result result);
+    int source = 4;
+    int group = 37;
+    longint unsigned maps[3];
+    int ids[2];
+    maps[0] = P == 16 ? 64'hdf21 : 64'hdf21_3c5a_9e07_41b6;
+    maps[1] = P == 16 ? 64'h7f4f : 64'h7f4f_a5c3_1e70_c2b5;
+    maps[2] = P == 16 ? 64'ha0b1 : 64'ha0b1_5a3c_e18f_3d4a;
+    set_class_map(8'b1010_1010);
+    pkt_keep_frames(1);
+    for (int p = 0; p < P; p++) write_reg(PKT_REG_RA_TIMEOUT, p, 32'(MAP_TIMEOUT));
+    write_group(group, maps[0]);
+
+    for (int k = 0; k < 2; k++) begin
+      ids[k] = pkt_send_mcast(source, group, 0, MAX_BYTES);
+      mcast_rewrite_during(result, source, group, ids[k], maps[k], maps[k+1]);
+    end
+
+    for (int k = 0; k < 2; k++) for (int p = 0; p < P; p++) if (maps[k][p]) wait_outcome(ids[k], p);
     repeat (4 * (16 * (MAP_TIMEOUT + 1) + 128)) @(posedge clk);
-    expect_outcome(result, id, old_map, 1, "multicast packet under the old map");
-    for (int p = 0; p < P; p++)
-      result.check(pkt_port_out(p) == int'(old_map[p]), $sformatf(
-                   "port %0d sent %0d packets, expected %0d (old map %0d, new map %0d)", p, pkt_port_out(p),
-                   old_map[p], old_map[p], new_map[p]));
-    expect_discards(result, old_map | new_map, RA_TIMEOUT, 0);
+    expect_outcome(result, ids[0], maps[0], 1, "multicast packet under the first map");
+    expect_outcome(result, ids[1], maps[1], 1, "multicast packet under the second map");
+    for (int p = 0; p < P; p++) begin
+      int want = int'(maps[0][p]) + int'(maps[1][p]);
+      result.check(pkt_port_out(p) == want, $sformatf(
+                   "port %0d sent %0d packets, expected %0d (maps %0d %0d %0d)", p, pkt_port_out(p), want,
+                   maps[0][p], maps[1][p], maps[2][p]));
+    end
+    expect_discards(result, maps[0] | maps[1] | maps[2], RA_TIMEOUT, 0);
     drain();
     finish(result);
   endtask
 
   // ---------------------------------------------------------------- APB READ DATA HELD
   // prdata_o holds a read's data from its pready_o cycle until the next access ends. Reads of
-  // the packet area and of the core registers alternate, with idle cycles after each. The APB
+  // the packet area and of the core registers alternate, first with idle cycles after each
+  // and then back to back, each setup phase in the cycle after the last pready_o. The APB
   // monitor checks the same rule in every test.
   task automatic hold_read(test_result result, logic [23:0] addr, logic [31:0] want, bit want_error,
                            string what);
@@ -227,15 +314,63 @@
                                          changed));
   endtask
 
+  typedef struct {
+    logic [23:0] addr;
+    logic [31:0] want;
+    bit want_error;
+    string what;
+  } apb_read_t;
+
+  function automatic apb_read_t expected_read(logic [23:0] addr, logic [31:0] want, bit want_error,
+                                              string what);
+    apb_read_t read;
+    read.addr = addr;
+    read.want = want;
+    read.want_error = want_error;
+    read.what = what;
+    return read;
+  endfunction
+
+  // Reads with no idle cycle between them, as APB allows after pready_o
+  task automatic back_to_back_reads(test_result result, apb_read_t reads[$]);
+    @(negedge clk);
+    foreach (reads[i]) begin
+      int wait_cycles = 0;
+      psel = 1'b1;
+      penable = 1'b0;
+      pwrite = 1'b0;
+      paddr = reads[i].addr;
+      @(negedge clk);
+      penable = 1'b1;
+      #0.9;
+      while (!pready && wait_cycles < 64) begin
+        @(negedge clk);
+        #0.9;
+        wait_cycles++;
+      end
+      result.check(pready && pslverr == reads[i].want_error && prdata == reads[i].want, $sformatf(
+                   "%s back to back: read %08x, pready %0d, pslverr %0d, expected %08x, pslverr %0d",
+                   reads[i].what, prdata, pready, pslverr, reads[i].want, reads[i].want_error));
+      @(negedge clk);
+    end
+    psel = 1'b0;
+    penable = 1'b0;
+  endtask
+
   task automatic test_apb_hold(test_result result);
     logic [23:0] timeout = 24'(pkt_reg(PKT_REG_RA_TIMEOUT, 1));
     logic [23:0] partial = 24'(pkt_reg(PKT_REG_RA_PARTIAL_MAX, P - 1));
     logic [31:0] partial_reset = 32'(2 * K * ((MAX_BYTES + PAYLOAD_BYTES - 1) / PAYLOAD_BYTES));
+    logic [23:0] id = 24'(pkt_reg(PKT_REG_ID, 0));
+    int group = 5;
+    longint unsigned map = P == 16 ? 64'h5a3c : 64'h5a3c_0f0f_c3a5_1e2d;
+    apb_read_t reads[$];
     set_class_map(8'b1010_1010);
     for (int p = 0; p < P; p++) void'(pkt_send(p, (p * 3 + 1) % P, p % 2, 64 + pkt_random(512), FAULT_NONE));
 
+    // idle cycles after each read
     hold_read(result, timeout, 32'h400, 1'b0, "reassembly TIMEOUT");
-    hold_read(result, 24'(pkt_reg(PKT_REG_ID, 0)), 32'h5253_4601, 1'b0, "ID");
+    hold_read(result, id, 32'h5253_4601, 1'b0, "ID");
     hold_read(result, partial, partial_reset, 1'b0, "reassembly PARTIAL_MAX");
     hold_read(result, 24'(pkt_reg(PKT_REG_CLASS_MAP, 0)), 32'haa, 1'b0, "CLASS_MAP");
     hold_read(result, 24'(pkt_segmenter_counter(0, SEG_PACKETS)), 32'h1, 1'b0, "segmenter PACKETS");
@@ -243,6 +378,24 @@
     hold_read(result, timeout, 32'h400, 1'b0, "reassembly TIMEOUT again");
     write_reg(PKT_REG_RA_TIMEOUT, 1, 32'h123);
     hold_read(result, timeout, 32'h123, 1'b0, "reassembly TIMEOUT after a write");
+
+    // both sources and every answer time, back to back
+    write_group(group, map);
+    hold_read(result, 24'(pkt_reg(PKT_REG_MC_HIGH, group)), map[63:32], 1'b0, "group high word");
+    reads.push_back(expected_read(timeout, 32'h123, 1'b0, "reassembly TIMEOUT"));
+    reads.push_back(expected_read(id, 32'h5253_4601, 1'b0, "ID"));
+    reads.push_back(expected_read(partial, partial_reset, 1'b0, "reassembly PARTIAL_MAX"));
+    reads.push_back(expected_read(24'(pkt_reg(PKT_REG_MC_LOW, group)), map[31:0], 1'b0, "group low word"));
+    reads.push_back(expected_read(timeout, 32'h123, 1'b0, "reassembly TIMEOUT"));
+    reads.push_back(expected_read(24'(pkt_reg(PKT_REG_IB_PKT_DISCARDS, 0)), 32'h0, 1'b0, "IM 0 PKT_DISCARDS"));
+    reads.push_back(expected_read(24'(pkt_reg(PKT_REG_RA_TIMEOUT, 0)), 32'h400, 1'b0, "reassembly TIMEOUT of port 0"));
+    reads.push_back(expected_read(id + 24'h1, 32'h0, 1'b1, "unaligned global address"));
+    reads.push_back(expected_read(24'(pkt_reg(PKT_REG_MC_HIGH, group)), map[63:32], 1'b0, "group high word"));
+    reads.push_back(expected_read(timeout + 24'h2, 32'h0, 1'b1, "unaligned packet address"));
+    reads.push_back(expected_read(24'h90_0000, 32'h0, 1'b1, "area 9"));
+    reads.push_back(expected_read(partial, partial_reset, 1'b0, "reassembly PARTIAL_MAX"));
+    back_to_back_reads(result, reads);
+    hold_read(result, id, 32'h5253_4601, 1'b0, "ID after the reads back to back");
 
     drain();
     finish(result);

@@ -197,7 +197,8 @@ module tb_rsf_fabric_pkt;
 
   // ---------------------------------------------------------------- APB MONITOR
   // prdata_o may change only in a cycle with pready_o high, so a read's data stays on the bus
-  // until the next access ends.
+  // until the next access ends. pready_o comes only in an access phase, and pslverr_o only
+  // with pready_o.
   logic [31:0] last_prdata;
   bit prdata_known;
 
@@ -206,6 +207,8 @@ module tb_rsf_fabric_pkt;
     else begin
       if (prdata_known && prdata != last_prdata && !pready)
         monitor_error($sformatf("prdata_o changed from %08x to %08x without pready_o", last_prdata, prdata));
+      if (pready && !(psel && penable)) monitor_error("pready_o high outside an access phase");
+      if (pslverr && !pready) monitor_error("pslverr_o high without pready_o");
       last_prdata = prdata;
       prdata_known = 1'b1;
     end
