@@ -1040,7 +1040,10 @@ The monitors check that ``s_axis_tready_o`` and ``m_axis_tvalid_o`` stay low
 in reset, that an egress beat holds until it is taken, that ``m_axis_tuser_o``
 is the same on every beat of a packet, that ``tkeep`` follows the rule of the
 interface, that the error bit comes only with ``tlast``, and that no packet
-leaves longer than the largest or shorter than 64 bytes.
+leaves longer than the largest or shorter than 64 bytes. On the APB4 port they
+check that ``prdata_o`` changes only in a cycle with ``pready_o``, that
+``pready_o`` comes only in an access phase and that ``pslverr_o`` comes only
+with ``pready_o``.
 
 ``make top-pkt-layout`` runs every line of ``dv/pkt/runs`` on the layout build
 (packets of 64 to 1,024 bytes) with ``+quick``, and it is part of
@@ -1166,6 +1169,38 @@ build, where packets go up to 9,216 bytes.
      - OM 1 frozen with ``PARITY_ERRORS`` 1 there only, its fatal event in
        ``FIRST_ERROR`` and the log, the packet lost and counted once in the
        model, traffic to other OMs and to OM 1 after its restart delivered
+   * - ``stall_limit_lowered``
+     - a largest packet to a port whose line card holds, ``STALL_SLOTS``
+       lowered from 100 to 2 after 60 slots with ``pready_o`` in phase 0,
+       then a second one with ``STALL_SLOTS`` set from 0 to 3 after 30 slots
+       with ``pready_o`` in phase 3
+     - each wait declared in the first phase 0 under the new limit, neither
+       a slot early nor a slot late, one ``STALLS`` per wait, both packets
+       end with the error bit once the line card takes beats again
+   * - ``class_map_write``
+     - six largest packets back to back from one port, ``CLASS_MAP``
+       rewritten a quarter, a half and three quarters through each, the last
+       write giving the traffic class the other class
+     - every packet leaves whole in the class in force at its first beat,
+       so the classes alternate, no discard
+   * - ``mcast_map_write``
+     - two largest multicast packets to one group, the group rewritten in
+       two writes 32 cycles after each first beat, ``TIMEOUT`` at 16 units
+     - the first packet whole on every port of the first map, the second on
+       every port of the second, no copy elsewhere, no discard
+   * - ``apb_hold``
+     - reads of the packet area, the global registers, an IM counter, the
+       group table and addresses that end with ``pslverr_o``, first with 24
+       idle cycles after each and then back to back
+     - every value and error as expected, ``prdata_o`` held through the
+       idle cycles
+   * - ``rate_113``, ``rate_113_long``
+     - 113-byte packets from every port at line rate to the next port, every
+       line card ready, a window of 20,000 cycles (60,000 in
+       ``rate_113_long``, full build only) after 4,000 cycles of warm-up
+     - ``tvalid`` high in every cycle of the window, at least 50 Gb/s of
+       packet bytes at every port, and on a window of 60,000 cycles at least
+       the interface figure of 50.6 Gb/s
 
 A cell is lost on purpose by stopping the source at the end of the cell
 before it and arming one double-bit flip of the next bank row its IM writes.
@@ -1209,6 +1244,23 @@ marks the packets on the wire at those ports as cut, so they expect no copy
 and count in ``RESTART_DISCARDS``. That offset of the segmenter window is
 read only in this line, through the one constant ``SEG_RESTART_DISCARDS``
 of the packet testbench package.
+
+``stall_limit_lowered`` learns the phase from four reads of ``SLOT`` nine
+cycles apart and places the ``pready_o`` of each ``STALL_SLOTS`` write in a
+chosen phase. A ``STATUS`` read started two cycles after that ``pready_o``
+samples ``stalled_o`` in the cycle after its setup phase. After a write in
+phase 0 this is the cycle before the new limit is in force, where the port
+must not be stalled yet, and after a write in phase 3 it is the cycle after
+the declaration. The first wait reads ``STATUS`` again at once, and that
+read samples ``stalled_o`` no later than the next phase 0, so a declaration
+one slot late fails as well.
+
+The header of a packet's first cell reaches the ingress port about 8 to 12
+cycles after its first beat. ``class_map_write`` and ``mcast_map_write``
+write well after that point, so the setting of each packet is known. A write
+between the first beat and that point may apply to the packet or not, and
+the model expects one class and one map per packet, so that case is not
+tested.
 
 The group table is written only after its clear of 1,024 cycles after
 reset, because the APB driver does not wait that long for ``pready``. A drain

@@ -42,9 +42,9 @@
   // A STATUS read with its setup phase two cycles after a pready_o samples stalled_o in the
   // cycle after its setup phase. After the phase 0 write that is the cycle before the limit
   // is in force, where stalled_o must still be low, and after the phase 3 write it is the
-  // cycle after the declaration, where stalled_o must be high. A STATUS read started in the
-  // cycle after the declaration samples stalled_o before the next phase 0, so a declaration
-  // one slot late is seen too.
+  // cycle after the declaration, where stalled_o must be high. In the first wait the next
+  // STATUS read samples stalled_o no later than the following phase 0, so a declaration one
+  // slot late is seen too.
 
   // Start the next write so that its pready_o falls in the given phase. A global register
   // answers in the first cycle of the access phase, two cycles after the one chosen here.
