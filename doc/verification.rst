@@ -304,7 +304,10 @@ These tests are dispatched from ``tb_rsf_fabric.sv``.
        window from removal + 64 on delivers its share (below)
 
 Both CM removal tests take the removal slot from ``CM_ACTIVE``, read every
-slot, and judge consecutive windows of 64 slots from removal + 64 on. A
+slot, and judge consecutive windows of 64 slots from removal + 64 on. In
+``cm_out`` the reads start in the slot after the mask write, and the CM must
+already be out there, because a mask write is in force from the first phase
+0 at or after its ``pready``. A
 window counts only the unicast cells generated in it. The model also feeds
 each of them to an ideal output-queued switch at its generation slot, and a
 window passes when the fabric delivers, by 20 slots after the window's end,
@@ -320,6 +323,52 @@ The lines ``zero_load_eager2``, ``throughput_uniform_eager2``,
 ``delay_shadow_eager2`` repeat their tests in eager mode with two iterations.
 The fabric targets are the lines ``zero_load``, ``throughput_*``,
 ``delay_shadow``, their ``_eager2`` lines, ``fault_failover`` and ``cm_out``.
+
+Port tests
+~~~~~~~~~~
+
+These tests are in ``tests_port.svh``. They hold one egress port with its
+line card, watch its AXI4-Stream rules and the cells it completes, and read
+``STATUS``, ``STALLS`` and ``STALL_DROPS`` of the port. Every one of them
+also checks the scoreboard, the link monitors and the drop counters.
+
+No port of the fabric shows ``stalled_o``, so the declaration is timed to its
+slot from ``STATUS``. A read of ``STATUS`` whose setup phase is in phase 2 of
+slot s is sampled by the port in phase 3 or in phase 0 of slot s + 1, before
+a declaration in that phase 0 can show. After a ``STALL_SLOTS`` write the
+test reads ``STATUS`` this way in every slot from the slot of the write, so
+the port must read stalled from exactly the slot of its declaration. The
+stall timer holds s - f in phase 0 of slot s of a wait, where f is the first
+slot whose phase 0 falls in the wait.
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - checks
+   * - ``stall_limit_lowered``
+     - four ports wait on tready under ``STALL_SLOTS`` 40, and after 12 slots
+       the limit goes to 2, to 0 for 50 slots and then to 2, to the timer's
+       value in the slot it takes force, and to one above that value. The
+       port is declared in the slot the new value takes force, or a slot
+       later in the last case, and ``STALLS`` is 1. On the first port the
+       limit then goes to 0 and to 1 while the port is declared, and no
+       second declaration is counted. Cells that reach the stalled port are
+       dropped and counted, the held cells leave in order when tready rises,
+       and the port then works again
+   * - ``om_restart_line_hold``
+     - an OM restarts while the line card holds a port after taking b = 0
+       to 3 beats of a cell, with the port declared, the cell behind it in
+       the port and the next one dropped. The reset slots come from
+       ``MODULE_RESET``. In four rounds the card holds tready until eight
+       slots after the reset, and the port must still be declared with
+       ``STALLS`` at 0. In four more it takes one beat in the second slot of
+       the reset. With b = 3 that beat ends the cell, which is then not
+       counted in ``CELLS``. Otherwise the card holds again under a limit of
+       40 while three later cells of the flow reach the port. In every round
+       the begun cell keeps its beat offered and leaves whole, first, the
+       cell behind it is lost, and ``CELLS`` counts the cells finished after
+       the reset
 
 Arbitration tests
 ~~~~~~~~~~~~~~~~~

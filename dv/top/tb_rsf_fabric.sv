@@ -957,21 +957,31 @@ module tb_rsf_fabric;
     int written;
     int removed;
     int left_slot;
+    logic [31:0] value;
+    logic [23:0] addrs[$];
+    logic [31:0] words[$];
+    bit errors[$];
     bit values[$];
     int value_slots[$];
     set_ctrl(1'b0, 1'b0);
     start_traffic(PATTERN_UNIFORM, 1'b0, 0.9);
     wait_slots(scaled(2000));
 
-    // removal slot from CM_ACTIVE, read in every slot after the write
+    // Removal slot from CM_ACTIVE, read in every slot from the one after the
+    // write. The mask write is in force from the first phase 0 at or after
+    // pready, so the first read must already see the CM out.
     fx_calibrate_slot(result);
+    fx_rd(fr_addr(FR_CM_ACTIVE, 0), value);
+    result.check(value[cm], $sformatf("CM_ACTIVE %02x before the removal", value[7:0]));
     fx_write_in_slot(24'(tb_reg(REG_CM_MASK, 0)), ((1 << C) - 1) & ~(1 << cm), dut_slot(cycle) + 1, written);
     cm_mask_set = ((1 << C) - 1) & ~(1 << cm);
     settings_slot = slot_now();
-    fx_read_each_slot(fr_addr(FR_CM_ACTIVE, 0), 32'h1 << cm, 4, values, value_slots);
+    for (int k = 0; k < 4; k++) addrs.push_back(fr_addr(FR_CM_ACTIVE, 0));
+    fx_read_slots(addrs, written + 1, words, errors, value_slots);
+    foreach (words[k]) values.push_back(errors[k] || words[k][cm]);
     removed = fx_first_clear(result, $sformatf("CM %0d", cm), values, value_slots);
-    result.check(removed >= 0, $sformatf("CM %0d still in service 4 slots after the write in slot %0d", cm,
-                                         written));
+    result.check(removed == ((written + 1) & 32'hffff), $sformatf(
+                 "CM %0d out of service from slot %0d after the write in slot %0d", cm, removed, written));
     left_slot = removed < 0 ? int'(slot_now()) : testbench_slot(removed);
     tb_set_recovery(recovery_start(left_slot), RECOVERY_SLOTS, windows);
     $display("RESULT name=%s figure=removal written_slot=%0d out_of_service_slot=%0d", result.name, written,

@@ -13,6 +13,8 @@
   logic line_last;
   int line_errors = 0;
   int line_ids[$];  // cell numbers from beat 0
+  longint line_ends[$];  // cycle of the last beat of each of them
+  longint line_taken[$];  // cycles in which a beat was taken
   longint apb_end_cycle;  // last cycle in which pready ended an access
 
   function automatic void line_error(string what);
@@ -31,11 +33,13 @@
                              m_tlast[line_port] != line_last))
         line_error($sformatf("changed beat %0d before tready, offered since cycle %0d", line_beat, line_held_from));
       if (m_tvalid[line_port] && m_tready[line_port]) begin
+        line_taken.push_back(cycle);
         if (line_beat == 0) line_cell = int'(m_tdata[line_port][159:128]);
         if (m_tlast[line_port] != (line_beat == 3))
           line_error($sformatf("tlast %0d on beat %0d of cell %0d", m_tlast[line_port], line_beat, line_cell));
         if (line_beat == 3) begin
           line_ids.push_back(line_cell);
+          line_ends.push_back(cycle);
           line_beat = 0;
         end else begin
           line_beat++;
@@ -54,6 +58,8 @@
     line_beat = 0;
     line_held = 1'b0;
     line_ids.delete();
+    line_ends.delete();
+    line_taken.delete();
   endfunction
 
   function automatic bit line_has(int id);
@@ -117,23 +123,111 @@
       end
   endtask
 
+  // STALL_SLOTS written in phase 0 of the slot given, then STATUS of the port
+  // read once a slot from phase 2 of that slot on. The port samples such a
+  // read in phase 3 or in the next phase 0, before a declaration made in that
+  // phase 0 shows (stalled_o rises in the cycle after it), so the read of
+  // slot s must see the port stalled exactly when it was declared in slot s
+  // or earlier.
+  task automatic stall_write_watch(test_result result, string what, int port, int limit, int first, int declared,
+                                   int reads, output int written, output int in_force);
+    longint end_cycle;
+    int waited = 0;
+    bit stalled_now;
+    bit error;
+    int slot;
+
+    fx_align(first);
+    written = dut_slot(cycle);
+    psel = 1'b1;
+    penable = 1'b0;
+    pwrite = 1'b1;
+    paddr = fx_addr(FX_STALL_SLOTS, 0);
+    pwdata = 32'(limit);
+    @(negedge clk);
+    penable = 1'b1;
+    #0.9;
+    while (!pready && waited < 16) begin
+      @(negedge clk);
+      #0.9;
+      waited++;
+    end
+    end_cycle = cycle;
+    if (!pready || pslverr) monitor_error($sformatf("APB write of STALL_SLOTS %0d failed", limit));
+    @(negedge clk);
+    psel = 1'b0;
+    penable = 1'b0;
+    pwrite = 1'b0;
+    in_force = (dut_slot(end_cycle) + 1) & 32'hffff;
+    result.check(written == (first & 32'hffff) && in_force == ((first + 1) & 32'hffff), $sformatf(
+                 "%s: STALL_SLOTS %0d written in slot %0d and in force from %0d, planned %0d and %0d", what, limit,
+                 written, in_force, first & 32'hffff, (first + 1) & 32'hffff));
+
+    for (int k = 0; k < reads; k++) begin
+      waited = 0;
+      while (dut_phase(cycle) != 2 || slot_after(written + k, dut_slot(cycle)) > 0) @(negedge clk);
+      slot = dut_slot(cycle);
+      psel = 1'b1;
+      penable = 1'b0;
+      pwrite = 1'b0;
+      paddr = eg_status_addr(port);
+      @(negedge clk);
+      penable = 1'b1;
+      #0.9;
+      while (!pready && waited < 16) begin
+        @(negedge clk);
+        #0.9;
+        waited++;
+      end
+      stalled_now = prdata[0];
+      error = pslverr || !pready;
+      @(negedge clk);
+      psel = 1'b0;
+      penable = 1'b0;
+      result.check(!error && stalled_now == (slot_after(slot, declared) >= 0) && (k > 0 || slot == written), $sformatf(
+                   "%s: STALL_SLOTS %0d in force from slot %0d, STATUS reads %0d in slot %0d (error %0d), %s %0d",
+                   what, limit, in_force, stalled_now, slot, error, "port to be declared in slot", declared & 32'hffff));
+    end
+  endtask
+
   task automatic wait_cells(int cells, int limit);
     for (int t = 0; t < limit && line_ids.size() < cells; t++) wait_slots(1);
   endtask
 
+  // First slot whose phase 0 falls in a wait that starts in the cycle given
+  function automatic int first_phase0_slot(longint from);
+    return dut_phase(from) == 0 ? dut_slot(from) : (dut_slot(from) + 1) & 32'hffff;
+  endfunction
+
+  // Cycle of phase 0 of a slot near the present one
+  function automatic longint slot_cycle(int slot);
+    return cycle - longint'(dut_phase(cycle)) + 4 * longint'(slot_after(slot, dut_slot(cycle)));
+  endfunction
+
   // ---------------------------------------------------------------- STALL LIMIT LOWERED
-  // A port waits on tready under STALL_SLOTS 40. After 12 slots of waiting
-  // the limit drops below the wait, and the port must be declared stalled in
-  // the first slot of the new limit, once. The second port goes through a
-  // spell with detection off before the limit is lowered.
-  task automatic stall_phase(test_result result, int port, bit detection_off, ref int lost);
+  localparam int LOWER_BELOW = 0;  // 40 to 2 under a wait of 12 slots
+  localparam int LOWER_FROM_ZERO = 1;  // 40 to 0, a spell with detection off, then 2
+  localparam int LOWER_TO_TIMER = 2;  // 40 to the timer's value in the slot it takes force
+  localparam int LOWER_ABOVE_TIMER = 3;  // 40 to one above it, so the wait reaches it a slot later
+
+  // A port waits on tready under STALL_SLOTS 40. After 12 slots of waiting the
+  // limit is lowered, and the port must be declared stalled in the slot the
+  // rules give, once. The timer holds s - f in phase 0 of slot s, where f is
+  // the first slot whose phase 0 falls in the wait.
+  task automatic stall_phase(test_result result, int port, int mode, ref int lost);
     int src = (port + N + 1) % P;
     int first;
     int kept[$];
     int dropped[$];
     int start;
+    int timer_from;
+    int planned;
+    int limit;
+    int declared;
     int written;
     int in_force;
+    int unused_written;
+    int unused_in_force;
     longint held;
     string what;
 
@@ -146,10 +240,11 @@
     held = cycle;
     fx_calibrate_slot(result);
     start = dut_slot(held);
+    timer_from = first_phase0_slot(held);
 
     fx_wait_slot(start + 12);
     check_stall(result, {what, " before the limit is lowered"}, port, 1'b0, 0, 0);
-    if (detection_off) begin
+    if (mode == LOWER_FROM_ZERO) begin
       write_stall_slots(0, written, in_force);
       status_slots(result, {what, " with detection off"}, port, in_force, 20, 1'b0);
       kept.push_back(tb_send_cell(src, port, 0, FAULT_NONE));
@@ -157,11 +252,27 @@
       check_stall(result, {what, " held with detection off"}, port, 1'b0, 0, 0);
     end
 
-    write_stall_slots(2, written, in_force);
-    $display("RESULT name=%s figure=stall_lowered port=%0d wait_from=%0d written=%0d in_force=%0d", result.name,
-             port, start, written, in_force);
-    status_slots(result, {what, " from the lowered limit"}, port, in_force, 9, 1'b1);
-    check_stall(result, {what, " nine slots into the lowered limit"}, port, 1'b1, 1, 0);
+    planned = (dut_slot(cycle) + 1) & 32'hffff;
+    case (mode)
+      LOWER_TO_TIMER: limit = slot_after(planned + 1, timer_from);
+      LOWER_ABOVE_TIMER: limit = slot_after(planned + 1, timer_from) + 1;
+      default: limit = 2;
+    endcase
+    declared = planned + 1 + (mode == LOWER_ABOVE_TIMER ? 1 : 0);
+    stall_write_watch(result, {what, ", limit lowered"}, port, limit, planned, declared, 6, written, in_force);
+    $display("RESULT name=%s figure=stall_lowered port=%0d mode=%0d wait_from=%0d timer_from=%0d limit=%0d %s",
+             result.name, port, mode, start, timer_from, limit,
+             $sformatf("written=%0d in_force=%0d declared=%0d", written, in_force, declared & 32'hffff));
+    check_stall(result, {what, " six slots from the lowered limit"}, port, 1'b1, 1, 0);
+
+    // the same wait is never declared again, not even by a limit set from 0
+    if (mode == LOWER_BELOW) begin
+      stall_write_watch(result, {what, ", limit 0 while declared"}, port, 0, dut_slot(cycle) + 1, declared, 3,
+                        unused_written, unused_in_force);
+      stall_write_watch(result, {what, ", limit 1 from 0 while declared"}, port, 1, dut_slot(cycle) + 1, declared,
+                        3, unused_written, unused_in_force);
+      check_stall(result, {what, " after the limit went to 0 and back"}, port, 1'b1, 1, 0);
+    end
 
     // cells that reach the stalled port are dropped
     for (int k = 0; k < 3; k++) dropped.push_back(tb_send_cell((src + (k + 1) * (N + 1)) % P, port, 0, FAULT_NONE));
@@ -194,8 +305,10 @@
     int missing;
     ready_mode = 2;
     stalled_ports = '0;
-    stall_phase(result, (K - 1) * N + 1, 1'b0, lost);
-    stall_phase(result, N + N / 2, 1'b1, lost);
+    stall_phase(result, (K - 1) * N + 1, LOWER_BELOW, lost);
+    stall_phase(result, N + N / 2, LOWER_FROM_ZERO, lost);
+    stall_phase(result, N - 1, LOWER_TO_TIMER, lost);
+    stall_phase(result, (K / 2) * N + 2, LOWER_ABOVE_TIMER, lost);
     drain();
     missing = tb_close_flows();
     result.check(missing == 0 && tb_count(COUNT_LOST) == lost, $sformatf(
@@ -206,40 +319,58 @@
   // Three cells to one port of the OM. The line card takes the first b beats
   // of the first cell and holds tready, so the port is declared stalled, the
   // second cell stays in its slot and the third is dropped. The OM is then
-  // restarted and tready rises after the restart. The begun cell must keep
-  // tvalid and its beat through the restart and then finish whole, and the
-  // second is lost in the reset.
+  // restarted. The begun cell must keep tvalid and its beat through the
+  // restart and then finish whole, and the second is lost in the reset.
+  //
+  // In the first four rounds the line card holds tready until eight slots
+  // after the reset, so the port must still be declared then, with no new
+  // declaration counted. In the last four it takes one beat in the second
+  // slot of the reset, which ends the stall. With b = 3 that beat ends the
+  // cell, which is then not counted in CELLS. Otherwise the card holds again
+  // under a limit of 40 while three later cells of the flow reach the port,
+  // and the begun cell must leave ahead of them.
   task automatic test_om_restart_line_hold(test_result result, ref int expected[DROP_REASONS]);
     int om = K / 2;
     int beats[4] = '{1, 2, 3, 0};
     int lost = 0;
     int missing;
     logic [31:0] value;
-    bit values[$];
-    int value_slots[$];
 
     ready_mode = 2;
     stalled_ports = '0;
     irq_enabled = 1'b1;
     fx_wr(fr_addr(FR_IRQ_ENABLE, 0), 32'h1 << IRQ_RESTART_DONE);
     fx_wr(fr_addr(FR_IRQ_STATUS, 0), 32'hff);
-    fx_wr(fx_addr(FX_STALL_SLOTS, 0), 2);
 
-    for (int round = 0; round < 4; round++) begin
+    for (int round = 0; round < 8; round++) begin
       int b;
+      bit in_reset_take;
       int port;
       int src;
       int ids[3];
+      int later[$];
       int written;
-      int done;
+      int reset_slot;
+      longint reset_first;
+      longint reset_last;
+      int in_reset_beats;
+      int counted;
       int sent_before[$];
+      logic [23:0] addrs[$];
+      logic [31:0] values[$];
+      bit errors[$];
+      int value_slots[$];
       string what;
 
-      b = beats[round];
+      later.delete();
+      sent_before.delete();
+      addrs.delete();
+      b = beats[round % 4];
+      in_reset_take = round >= 4;
       port = om * N + round % N;
       src = ((om + 1 + round) % K) * N + (round + 1) % N;
-      done = -1;
-      what = $sformatf("b = %0d, port %0d", b, port);
+      what = $sformatf("b = %0d, port %0d, %s", b, port, in_reset_take ? "taken in the reset" : "held past the reset");
+      fx_wr(fx_addr(FX_STALL_SLOTS, 0), 2);
       line_watch(port);
       stalled_ports[port] = b == 0;
       for (int k = 0; k < 3; k++) ids[k] = tb_send_cell(src, port, 0, FAULT_NONE);
@@ -247,31 +378,73 @@
       if (round == 0) fx_calibrate_slot(result);
       wait_slots(40);
       check_stall(result, {what, ", before the restart"}, port, 1'b1, 1, 1);
+      if (in_reset_take) fx_wr(fx_addr(FX_STALL_SLOTS, 0), STALL_SLOTS_LONG);
 
-      // restart, and tready up in the slot the restart is seen done
+      // restart, and the two slots of the reset from MODULE_RESET
       fx_write_in_slot(fr_addr(FR_RESTART_OM, 0), 32'h1 << om, dut_slot(cycle) + 1, written);
-      for (int t = 0; t < 200 && done < 0; t++) begin
-        fx_read_each_slot(fr_addr(FR_RESTART_OM, 0), 32'h1 << om, 1, values, value_slots);
-        if (!values[0]) done = value_slots[0];
+      for (int k = 0; k < 100; k++) addrs.push_back(fr_addr(FR_MODULE_RESET, 0));
+      fx_read_until(addrs, 32'h1 << (16 + om), values, errors, value_slots);
+      reset_slot = value_slots[$];
+      result.check(values.size() >= 2 && values[$][16+om] && !errors[$], $sformatf(
+                   "%s: MODULE_RESET never showed OM %0d in reset after the write in slot %0d", what, om, written));
+      // rst_ni of the OM is low from phase 0 of the first slot to phase 0 of the third
+      reset_first = slot_cycle(reset_slot);
+      reset_last = reset_first + 8;
+
+      if (in_reset_take) begin
+        if (b < 3) line_take(result, port, 1);
+        else stalled_ports[port] = 1'b0;
       end
-      stalled_ports[port] = 1'b0;
-      result.check(done >= 0, $sformatf("%s: RESTART_OM never read 0 after the write in slot %0d", what, written));
-      $display("RESULT name=%s figure=om_restart_line_hold beats=%0d port=%0d restart=%0d done=%0d", result.name, b,
-               port, written, done);
+      fx_wait_slot(reset_slot + 3);
+      $display("RESULT name=%s figure=om_restart_line_hold beats=%0d port=%0d in_reset_take=%0d restart=%0d reset=%0d",
+               result.name, b, port, in_reset_take, written, reset_slot);
       for (int l = 0; l < N; l++) out_base[om*N+l] = tb_port_out(om * N + l);
-      wait_slots(16);
       fx_restart_done(result, what, FR_RESTART_OM, FR_OM_ACTIVE, om);
 
-      // the begun cell first and whole, counted after the reset, and the two behind it lost
-      result.check(line_ids.size() == 1 && line_ids[0] == ids[0], $sformatf(
-                   "%s: %0d cells finished after the restart, the begun one %0sfirst", what, line_ids.size(),
-                   line_ids.size() > 0 && line_ids[0] == ids[0] ? "" : "not "));
+      if (!in_reset_take) begin
+        // still declared after the reset, and the wait declared once
+        fx_wait_slot(reset_slot + 10);
+        result.check(line_ids.size() == 0 && line_taken.size() == b, $sformatf(
+                     "%s: %0d beats taken and %0d cells finished while the line card held tready", what,
+                     line_taken.size(), line_ids.size()));
+        check_stall(result, {what, ", eight slots after the reset"}, port, 1'b1, 0, 0);
+        stalled_ports[port] = 1'b0;
+      end else if (b < 3) begin
+        // later cells of the flow wait behind the begun one
+        check_stall(result, {what, ", after the reset"}, port, 1'b0, 0, 0);
+        for (int k = 0; k < 3; k++) later.push_back(tb_send_cell(src, port, 0, FAULT_NONE));
+        wait_slots(24);
+        result.check(line_ids.size() == 0 && line_taken.size() == b + 1, $sformatf(
+                     "%s: %0d beats taken and %0d cells finished while the line card held tready", what,
+                     line_taken.size(), line_ids.size()));
+        check_stall(result, {what, ", later cells waiting"}, port, 1'b0, 0, 0);
+        stalled_ports[port] = 1'b0;
+      end
+      wait_cells(1 + later.size(), 40);
+
+      // the begun cell first and whole, then the later ones, and the two behind it lost
+      result.check(line_ids.size() == 1 + later.size() && line_ids[0] == ids[0], $sformatf(
+                   "%s: %0d cells finished after the restart, %0d expected, the begun one %0sfirst", what,
+                   line_ids.size(), 1 + later.size(), line_ids.size() > 0 && line_ids[0] == ids[0] ? "" : "not "));
+      foreach (later[k])
+        result.check(k + 1 < line_ids.size() && line_ids[k+1] == later[k], $sformatf(
+                     "%s: later cell %0d of %0d not sent after the begun one, in order", what, k + 1, later.size()));
       result.check(!line_has(ids[1]), $sformatf("%s: the cell waiting behind the line left after the restart", what));
       result.check(!line_has(ids[2]), $sformatf("%s: the cell dropped while stalled left", what));
       lost += 2;
+
+      // beats taken in the reset as the round planned, and CELLS without the cells finished in it
+      in_reset_beats = 0;
+      foreach (line_taken[k]) if (line_taken[k] >= reset_first && line_taken[k] <= reset_last) in_reset_beats++;
+      result.check(in_reset_beats == (in_reset_take ? 1 : 0), $sformatf(
+                   "%s: %0d beats taken in the reset, cycles %0d to %0d", what, in_reset_beats, reset_first,
+                   reset_last));
+      counted = 0;
+      foreach (line_ends[k]) if (line_ends[k] > reset_last) counted++;
       check_stall(result, {what, ", after the restart"}, port, 1'b0, 0, 0);
       fx_rd(24'(tb_reg(REG_EGRESS_CELLS, port)), value);
-      result.check(value == 1, $sformatf("%s: egress CELLS reads %0d after the restart, expected 1", what, value));
+      result.check(value == counted, $sformatf("%s: egress CELLS reads %0d after the restart, expected %0d", what,
+                                               value, counted));
 
       // every port of the OM takes cells again
       for (int l = 0; l < N; l++) begin
