@@ -184,9 +184,10 @@
       @(negedge clk);
       psel = 1'b0;
       penable = 1'b0;
-      result.check(!error && stalled_now == (slot_after(slot, declared) >= 0) && (k > 0 || slot == written), $sformatf(
-                   "%s: STALL_SLOTS %0d in force from slot %0d, STATUS reads %0d in slot %0d (error %0d), %s %0d",
-                   what, limit, in_force, stalled_now, slot, error, "port to be declared in slot", declared & 32'hffff));
+      result.check(!error && stalled_now == (slot_after(slot, declared) >= 0) && (k > 0 || slot == written),
+                   $sformatf("%s: limit %0d in force from slot %0d, STATUS %0d in slot %0d (error %0d), %s %0d", what,
+                             limit, in_force, stalled_now, slot, error, "declaration due in slot",
+                             declared & 32'hffff));
     end
   endtask
 
@@ -344,7 +345,7 @@
 
     for (int round = 0; round < 8; round++) begin
       int b;
-      bit in_reset_take;
+      bit take_in_reset;
       int port;
       int src;
       int ids[3];
@@ -366,10 +367,10 @@
       sent_before.delete();
       addrs.delete();
       b = beats[round % 4];
-      in_reset_take = round >= 4;
+      take_in_reset = round >= 4;
       port = om * N + round % N;
       src = ((om + 1 + round) % K) * N + (round + 1) % N;
-      what = $sformatf("b = %0d, port %0d, %s", b, port, in_reset_take ? "taken in the reset" : "held past the reset");
+      what = $sformatf("b = %0d, port %0d, %s", b, port, take_in_reset ? "taken in the reset" : "held past the reset");
       fx_wr(fx_addr(FX_STALL_SLOTS, 0), 2);
       line_watch(port);
       stalled_ports[port] = b == 0;
@@ -378,7 +379,7 @@
       if (round == 0) fx_calibrate_slot(result);
       wait_slots(40);
       check_stall(result, {what, ", before the restart"}, port, 1'b1, 1, 1);
-      if (in_reset_take) fx_wr(fx_addr(FX_STALL_SLOTS, 0), STALL_SLOTS_LONG);
+      if (take_in_reset) fx_wr(fx_addr(FX_STALL_SLOTS, 0), STALL_SLOTS_LONG);
 
       // restart, and the two slots of the reset from MODULE_RESET
       fx_write_in_slot(fr_addr(FR_RESTART_OM, 0), 32'h1 << om, dut_slot(cycle) + 1, written);
@@ -391,17 +392,17 @@
       reset_first = slot_cycle(reset_slot);
       reset_last = reset_first + 8;
 
-      if (in_reset_take) begin
+      if (take_in_reset) begin
         if (b < 3) line_take(result, port, 1);
         else stalled_ports[port] = 1'b0;
       end
       fx_wait_slot(reset_slot + 3);
-      $display("RESULT name=%s figure=om_restart_line_hold beats=%0d port=%0d in_reset_take=%0d restart=%0d reset=%0d",
-               result.name, b, port, in_reset_take, written, reset_slot);
+      $display("RESULT name=%s figure=om_restart_line_hold beats=%0d port=%0d take_in_reset=%0d restart=%0d reset=%0d",
+               result.name, b, port, take_in_reset, written, reset_slot);
       for (int l = 0; l < N; l++) out_base[om*N+l] = tb_port_out(om * N + l);
       fx_restart_done(result, what, FR_RESTART_OM, FR_OM_ACTIVE, om);
 
-      if (!in_reset_take) begin
+      if (!take_in_reset) begin
         // still declared after the reset, and the wait declared once
         fx_wait_slot(reset_slot + 10);
         result.check(line_ids.size() == 0 && line_taken.size() == b, $sformatf(
@@ -436,7 +437,7 @@
       // beats taken in the reset as the round planned, and CELLS without the cells finished in it
       in_reset_beats = 0;
       foreach (line_taken[k]) if (line_taken[k] >= reset_first && line_taken[k] <= reset_last) in_reset_beats++;
-      result.check(in_reset_beats == (in_reset_take ? 1 : 0), $sformatf(
+      result.check(in_reset_beats == (take_in_reset ? 1 : 0), $sformatf(
                    "%s: %0d beats taken in the reset, cycles %0d to %0d", what, in_reset_beats, reset_first,
                    reset_last));
       counted = 0;
