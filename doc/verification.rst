@@ -1166,6 +1166,22 @@ build, where packets go up to 9,216 bytes.
      - OM 1 frozen with ``PARITY_ERRORS`` 1 there only, its fatal event in
        ``FIRST_ERROR`` and the log, the packet lost and counted once in the
        model, traffic to other OMs and to OM 1 after its restart delivered
+   * - ``om_frozen_mid``, ``om_frozen_held``, ``om_frozen_free``
+     - four packets of 1 to M cells from every port to the ports of OM 2, a
+       quarter of them multicast to groups that also reach other OMs, then
+       traffic to the other OMs. A pointer flip freezes OM 2, and software
+       restarts it once ``FATAL`` shows in ``IRQ_STATUS``: at once, with one
+       port held by its line card, or 100 slots later
+     - the fatal event logged and ``PARITY_ERRORS`` 1 before the restart, the
+       restart over within 12 slots of its write, losses only at the ports of
+       OM 2 and counted at most once, a packet from every source in both
+       classes to every port of OM 2 after the restart delivered, OM 2 empty
+       with no open context at the end. Known failure, see below
+   * - ``om_drain_mid``, ``om_drain_held``, ``om_drain_free``
+     - the same traffic and timings on a drained restart, without the flip
+     - the restart over once the open contexts of OM 2 time out and the held
+       port is declared stalled, ``LOST`` at 0, the cells the IMs discarded
+       within those of the lost packets, the rest as in the frozen lines
 
 A cell is lost on purpose by stopping the source at the end of the cell
 before it and arming one double-bit flip of the next bank row its IM writes.
@@ -1209,6 +1225,36 @@ marks the packets on the wire at those ports as cut, so they expect no copy
 and count in ``RESTART_DISCARDS``. That offset of the segmenter window is
 read only in this line, through the one constant ``SEG_RESTART_DISCARDS``
 of the packet testbench package.
+
+The OM restart lines put ``TIMEOUT`` of the ports of OM 2 at ``ob_cells / 8``
+units (32 in the layout build), because a drained restart waits for every
+copy that reassembly holds. In ``om_drain_mid`` the IMs discard the tails of
+the packets partly sent to OM 2, their open contexts time out, and the
+restart ends about 660 slots after its write. Every packet must be taken at
+ingress before the flip is armed, so that the IMs hold only whole packets
+toward OM 2 and no cell meets the OM out of service at an ingress port. The
+losses at the ports of OM 2 are then bounded by the documents.
+
+- A port counts at most one discard or abort per copy it lost.
+- The cells the IMs discarded (``OM_DROPS``), with the placement drops read
+  before a frozen restart, are at most the cells of the packets lost at OM 2.
+- After a drained restart, a copy that reassembly did not count had every
+  cell discarded in the IMs, so ``OM_DROPS`` is at least the cells of the
+  lost unicast copies less M per discard.
+- After a frozen restart, ``LOST`` of a port is at most the cells of the
+  unicast copies lost there. The documents do not say whether reassembly
+  keeps its stamp contexts through an OM restart.
+
+The three frozen lines fail. In the first cycles after OM 2 leaves its
+reset, the output buffer assertion that a port reads or releases only a row
+it was handed and still holds (``a_held_before_return``, port 0) fires, and
+the run stops there. With the stop ignored (``+verilator+error+limit``) the
+line cards of OM 2 take packets joined from two (``tuser`` changing inside a
+packet, a packet of 1,040 bytes, payloads that match no packet of their
+flow), ``REORDERED`` counts and ``FREE_ROWS`` of OM 2 ends above its 256
+rows. Of the 256 copies sent to OM 2 after the restart none leaves in the
+mid and held lines, and 148 are lost in the free line. "Packet ports" lists
+an OM restart with copies held by reassembly as not built.
 
 The group table is written only after its clear of 1,024 cycles after
 reset, because the APB driver does not wait that long for ``pready``. A drain

@@ -1123,6 +1123,7 @@
       "mcast_map_write": test_mcast_map_write(result);
       "apb_hold": test_apb_hold(result);
       "rate": test_rate(result);
+      "om_restart": test_om_restart(result);
       default: $display("TEST FAILED: unknown test %s", name);
     endcase
   endtask

@@ -143,6 +143,7 @@ int pkt_reg(int which, int index);
 int pkt_segmenter_counter(int port, int which);
 int pkt_reassembly_counter(int port, int which);
 int pkt_fault_reg(int which, int index);
+int pkt_om_buffer_reg(int om, int offset);
 
 /* zlib crc32 over bytes given low byte first, and the fixed check value */
 int pkt_crc32(const svBitVecVal *bytes, int count);

@@ -132,3 +132,6 @@ int pkt_fault_reg(int which, int index) {
     default: return -1;
   }
 }
+
+/* Output buffer register of one OM by its offset in the buffer's part of the OM window */
+int pkt_om_buffer_reg(int om, int offset) { return (int)RSF_ADDR_OM((unsigned)om, RSF_OM_UNIT_OB, (unsigned)offset); }

@@ -395,6 +395,7 @@ module tb_rsf_fabric_pkt;
 `include "pkt_tests.svh"
 `include "pkt_tests_settings.svh"
 `include "pkt_tests_rate.svh"
+`include "pkt_tests_omrestart.svh"
 
   // ---------------------------------------------------------------- MAIN
   initial begin
