@@ -184,6 +184,7 @@
     longint om_drops = 0;
     longint om_discards = 0;
     int drain_bound;
+    longint drain_cycles;
 
     void'($value$plusargs("timing=%s", text));
     case (text)
@@ -192,6 +193,7 @@
       default: timing = TIMING_MID;
     endcase
     drain_bound = 16 * (RESTART_TIMEOUT + 1) + 128 + 64 + (timing == TIMING_HELD ? RESTART_HELD_STALL : 0);
+    drain_cycles = longint'(4 * drain_bound + 4 * 64);
     if (frozen) $display("OM %0d restart, frozen buffer, timing %s", om, text);
     else $display("OM %0d restart, drained buffer, timing %s", om, text);
 
@@ -302,7 +304,7 @@
       result.check(on_line_at_write, $sformatf("no packet waiting on the line at port %0d", held));
     for (int p = 0; p < P; p++) void'(restart_send(p, port_off(om), pkt_random(8), 64 + pkt_random(MAX_BYTES - 63)));
 
-    limit = written + longint'(4 * (drain_bound + 64));
+    limit = written + drain_cycles;
     while (reset_seen < 0 && cycle < limit) begin
       read_reg(PKT_REG_MODULE_RESET, 0, value);
       if (value[MODULE_RESET_OM + om]) reset_seen = cycle;
