@@ -110,6 +110,7 @@ module rsf_egress_port
 
   // Registered outputs
   logic beat_ready_q;
+  logic stalled_port_q;
   logic idle_receive_q;  // stalled, or no cell arriving and no verdict pending
   logic idle_slots_q;  // stalled, or both slots empty
 
@@ -129,8 +130,16 @@ module rsf_egress_port
   assign write_beat = receive_active_q ? receive_beat_q : 2'd0;
   assign dropping = stalled_q || (receive_active_q && receive_drop_q);
 
+  // A slot still sending its previous cell takes beat b of the next cell once beat b has left.
+  logic write_allowed;
+  logic beat_ready;
+
+  assign write_allowed = !slot_ready_q[write_slot] || (slot_sent_q[write_slot] > write_beat);
+  assign beat_ready = enable_q && (dropping || write_allowed);
+
+  // The port has a flop of its own, so the wide load of beat_take stays off the output path.
   assign beat_ready_o = beat_ready_q;
-  assign beat_take = beat_valid_i && beat_ready_q;
+  assign beat_take = beat_valid_i && beat_ready;
   assign cell_start = beat_take && !receive_active_q;
 
   // The tag bytes go first, so beat 0 takes the tag step and then the data step of every beat.
@@ -316,7 +325,6 @@ module rsf_egress_port
   assign write_beat_d = receive_active_d ? receive_beat_d : 2'd0;
   assign dropping_d = stalled_d || (receive_active_d && receive_drop_d);
 
-  // A slot still sending its previous cell takes beat b of the next cell once beat b has left.
   assign write_allowed_d = !slot_ready_d[write_slot_d]
       || (slot_sent_d[write_slot_d] > write_beat_d);
   assign beat_ready_d = dropping_d || write_allowed_d;
@@ -379,6 +387,7 @@ module rsf_egress_port
       end
       stall_timer_q <= '0;
       stalled_q <= 1'b0;
+      stalled_port_q <= 1'b0;
     end else begin
       // Transmit
       line_q <= m_axis_tvalid_o && !send_last;
@@ -394,6 +403,11 @@ module rsf_egress_port
 
       // Stall
       stalled_q <= stalled_d;
+      if (m_axis_tready_i) begin
+        stalled_port_q <= 1'b0;
+      end else if (stall_declare) begin
+        stalled_port_q <= 1'b1;
+      end
       if (!m_axis_tvalid_o || m_axis_tready_i) begin
         stall_timer_q <= '0;
       end else if ((phase_i == '0) && (stall_timer_q != '1)) begin
@@ -435,7 +449,9 @@ module rsf_egress_port
     end
   end
 
-  assign stalled_o = stalled_q;
+  // The port copy feeds back on itself, so synthesis keeps it apart from the heavily loaded
+  // stalled_q and the output leaves a flop with no other load.
+  assign stalled_o = stalled_port_q;
 
   // A stalled port drops what reaches it, so only the cells in its slots can stay. An OM reset
   // keeps the one on the line and drops the other. The output is one gate after two flops to
@@ -533,17 +549,15 @@ module rsf_egress_port
   assert property (stalled_q |-> beat_ready_o || !enable_q);
 
   // Registered outputs against their expressions
-  logic write_allowed;
-  logic beat_ready_expected;
   logic idle_expected;
 
-  assign write_allowed = !slot_ready_q[write_slot] || (slot_sent_q[write_slot] > write_beat);
-  assign beat_ready_expected = enable_q && (dropping || write_allowed);
   assign idle_expected = stalled_q || (!receive_active_q && !verdict_q && !slot_ready_q[0]
       && !slot_ready_q[1]);
 
   a_beat_ready_registered :
-  assert property (disable iff (!keep_rst_ni) beat_ready_o == beat_ready_expected);
+  assert property (disable iff (!keep_rst_ni) beat_ready_o == beat_ready);
+  a_stalled_port :
+  assert property (disable iff (!keep_rst_ni) stalled_port_q == stalled_q);
   a_idle_registered :
   assert property (disable iff (!keep_rst_ni) idle_o == idle_expected);
   // verilator lint_on SYNCASYNCNET
