@@ -459,7 +459,13 @@ drive the outputs to other units from flops:
 - ``beat_ready_q`` is loaded with the value the ready rule takes in the next
   cycle, computed from the next state of the receive and line-stage flops.
   ``beat_ready_o`` therefore equals the rule evaluated on the current flops
-  in every cycle, through the resets, stalls and commits.
+  in every cycle, through the resets, stalls and commits. The port takes
+  beats with the rule itself, so the wide load of the beat enables stays off
+  the output.
+- ``stalled_o`` leaves a copy of ``stalled_q`` that drives nothing else. The
+  copy is updated from its own output, so synthesis does not merge the two.
+  After layout the shared flop reached the port 10.9 ps late through the
+  buffers of its internal load.
 - ``idle_o`` is the AND of two flops. Each is loaded with the next value of
   one half of the idle condition, ORed with the next value of ``stalled_o``.
   The receive half (no cell arriving and no verdict pending) is a flop on
@@ -480,7 +486,7 @@ drive the outputs to other units from flops:
      - ``idle_receive_q``, ``idle_slots_q``
      - one AND gate
    * - ``stalled_o``
-     - ``stalled_q``
+     - ``stalled_port_q``
      - none
    * - ``reg_rsp_o``
      - register window response
