@@ -31,6 +31,9 @@ module rsf_input_module
     input  logic                          s_axis_tvalid_i[    N],
     input  logic                          s_axis_tlast_i [    N],
     output logic                          s_axis_tready_o[    N],
+    output logic                          tready_base_o  [    N],
+    output logic                          tready_bypass_o[    N],
+    output logic                          cell_take_o    [    N],  // input buffer takes the head
     // control network
     output rsf_req_msg_t                  req_o          [LANES][K],
     input  rsf_ack_msg_t                  gnt_i          [LANES][K],
@@ -143,6 +146,8 @@ module rsf_input_module
   rsf_ib_cell_t [N-1:0] cell_data;
 
   for (genvar port = 0; port < N; port++) begin : g_port
+    assign cell_take_o[port] = cell_ready[port];
+
     rsf_ingress_port #(
         .CFG      (CFG),
         .PACKET   (PACKET),
@@ -160,6 +165,8 @@ module rsf_input_module
         .s_axis_tvalid_i(s_axis_tvalid_i[port]),
         .s_axis_tlast_i (s_axis_tlast_i[port]),
         .s_axis_tready_o(s_axis_tready_o[port]),
+        .ready_base_o   (tready_base_o[port]),
+        .ready_bypass_o (tready_bypass_o[port]),
         .occupancy_i    (occupancy),
         .admit_o        (admit[port]),
         .lookup_valid_o (lookup_valid[port]),

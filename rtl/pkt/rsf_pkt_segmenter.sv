@@ -18,7 +18,9 @@ module rsf_pkt_segmenter
     output logic     [        BEAT_W-1:0] cell_tdata_o,
     output logic                          cell_tvalid_o,
     output logic                          cell_tlast_o,
-    input  logic                          cell_tready_i,
+    input  logic                          cell_tready_base_i,
+    input  logic                          cell_tready_bypass_i,
+    input  logic                          cell_take_i,
     input  logic                          im_reset_i,
     // A register write clears whatever its data.
     // verilator lint_off UNUSEDSIGNAL
@@ -262,6 +264,9 @@ module rsf_pkt_segmenter
   end
 
   // ---------------------------------------------------------------- CELL BUFFERS
+  // The ingress port's ready is rebuilt here from its two flopped parts and the input buffer's
+  // take, because the take arrives too late to pass through the port and reach this unit.
+  logic cell_tready;
   logic send_valid;
   logic send_last;
   logic send_take;
@@ -271,9 +276,11 @@ module rsf_pkt_segmenter
   logic [1:0] send_beat_next;
   cell_meta_t fill_meta;
 
+  assign cell_tready = cell_tready_base_i || (cell_tready_bypass_i && cell_take_i);
+
   assign send_valid = ready_q[send_sel_q];
   assign send_last = send_beat_q == 2'd3;
-  assign send_take = send_valid && cell_tready_i;
+  assign send_take = send_valid && cell_tready;
   assign send_done = send_take && send_last;
 
   always_comb begin
@@ -457,7 +464,7 @@ module rsf_pkt_segmenter
   assert property (!enable_q |-> !s_axis_tready_o);
   // The cut withdraws a held cell, which the IM in reset never sees.
   a_cell_held :
-  assert property (cell_tvalid_o && !cell_tready_i && !restart_cut |=> restart_cut
+  assert property (cell_tvalid_o && !cell_tready && !restart_cut |=> restart_cut
       || (cell_tvalid_o && $stable(
       {cell_tdata_o, cell_tlast_o}
   )));

@@ -21,6 +21,8 @@ module rsf_ingress_port
     input  logic                              s_axis_tvalid_i,
     input  logic                              s_axis_tlast_i,
     output logic                              s_axis_tready_o,
+    output logic                              ready_base_o,     // tready without the take term
+    output logic                              ready_bypass_o,   // tready if the head is taken
     input  rsf_ib_occupancy_t                 occupancy_i,
     output logic                              admit_o,
     output logic                              lookup_valid_o,
@@ -169,6 +171,12 @@ module rsf_ingress_port
   assign cell_start = beat_take && !discard_q && !intake_active_q;
   assign cell_end = beat_take && !discard_q && (s_axis_tlast_i || (beat_q == 2'd3));
   assign framing_bad = (beat_q == 2'd3) ? !s_axis_tlast_i : s_axis_tlast_i;
+
+  // Ready split for a receiver that adds the take term itself
+  assign ready_base_o = enable_q
+      && (discard_q || intake_active_q || (state_q[write_ptr_q] == BUF_FREE));
+  assign ready_bypass_o = enable_q && (state_q[read_ptr_q] == BUF_READY)
+      && (read_ptr_q == write_ptr_q);
 
   // ---------------------------------------------------------------- MULTICAST LOOKUP
   logic lookup_select;
@@ -573,6 +581,8 @@ module rsf_ingress_port
   assert property (enable_q && (intake_active_q || discard_q) |-> s_axis_tready_o);
   a_ready_low_in_reset :
   assert property (!enable_q |-> !s_axis_tready_o);
+  a_ready_split :
+  assert property (s_axis_tready_o == (ready_base_o || (ready_bypass_o && cell_ready_i)));
   a_cell_held :
   assert property (cell_valid_o && !cell_ready_i |=> cell_valid_o && $stable(cell_o));
   a_admit_spacing :

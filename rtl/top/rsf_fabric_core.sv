@@ -23,6 +23,9 @@ module rsf_fabric_core
     input logic [P-1:0] cell_tvalid_i,
     input logic [P-1:0] cell_tlast_i,
     output logic [P-1:0] cell_tready_o,
+    output logic [P-1:0] cell_tready_base_o,  // cell_tready_o without the take term
+    output logic [P-1:0] cell_tready_bypass_o,  // cell_tready_o if the head is taken
+    output logic [P-1:0] cell_take_o,  // input buffer takes the head cell
     // Cells out
     output logic [P-1:0][BEAT_W-1:0] m_axis_tdata_o,
     output logic [P-1:0] m_axis_tvalid_o,
@@ -350,6 +353,9 @@ module rsf_fabric_core
     logic tvalid[N];
     logic tlast[N];
     logic tready[N];
+    logic tready_base[N];
+    logic tready_bypass[N];
+    logic take[N];
     logic im_rst_n;
     rsf_mask_t im_mask;
     rsf_mask_t im_mask_next;
@@ -395,6 +401,9 @@ module rsf_fabric_core
       assign tvalid[port] = cell_tvalid_i[im*N+port] && !hold_q;
       assign tlast[port] = cell_tlast_i[im*N+port];
       assign cell_tready_o[im*N+port] = tready[port] && !hold_q;
+      assign cell_tready_base_o[im*N+port] = tready_base[port] && !hold_q;
+      assign cell_tready_bypass_o[im*N+port] = tready_bypass[port] && !hold_q;
+      assign cell_take_o[im*N+port] = take[port];
     end
 
     rsf_input_module #(
@@ -418,6 +427,9 @@ module rsf_fabric_core
         .s_axis_tvalid_i(tvalid),
         .s_axis_tlast_i (tlast),
         .s_axis_tready_o(tready),
+        .tready_base_o  (tready_base),
+        .tready_bypass_o(tready_bypass),
+        .cell_take_o    (take),
         .req_o          (im_req_msg[im]),
         .gnt_i          (im_gnt_msg[im]),
         .acc_o          (im_acc_msg[im]),

@@ -108,7 +108,10 @@ module rsf_fabric_pkt
   logic [P-1:0][BEAT_W-1:0] cell_tdata;
   logic [P-1:0] cell_tvalid;
   logic [P-1:0] cell_tlast;
-  logic [P-1:0] cell_tready;
+  logic [P-1:0] cell_tready;  // read by the assertions only
+  logic [P-1:0] cell_tready_base;
+  logic [P-1:0] cell_tready_bypass;
+  logic [P-1:0] cell_take;
 
   for (genvar port = 0; port < P; port++) begin : g_in
     rsf_pkt_segmenter #(
@@ -116,22 +119,24 @@ module rsf_fabric_pkt
         .reg_req_t(reg_req_t),
         .reg_rsp_t(reg_rsp_t)
     ) u_segmenter (
-        .clk_i          (clk_i),
-        .rst_ni         (rst_n),
-        .s_axis_tdata_i (s_axis_tdata_i[port]),
-        .s_axis_tkeep_i (s_axis_tkeep_i[port]),
-        .s_axis_tvalid_i(s_axis_tvalid_i[port]),
-        .s_axis_tlast_i (s_axis_tlast_i[port]),
-        .s_axis_tdest_i (s_axis_tdest_i[port]),
-        .s_axis_tuser_i (s_axis_tuser_i[port]),
-        .s_axis_tready_o(s_axis_tready_o[port]),
-        .cell_tdata_o   (cell_tdata[port]),
-        .cell_tvalid_o  (cell_tvalid[port]),
-        .cell_tlast_o   (cell_tlast[port]),
-        .cell_tready_i  (cell_tready[port]),
-        .im_reset_i     (im_reset[port/N]),
-        .reg_req_i      (seg_req[port]),
-        .reg_rsp_o      (seg_rsp[port])
+        .clk_i               (clk_i),
+        .rst_ni              (rst_n),
+        .s_axis_tdata_i      (s_axis_tdata_i[port]),
+        .s_axis_tkeep_i      (s_axis_tkeep_i[port]),
+        .s_axis_tvalid_i     (s_axis_tvalid_i[port]),
+        .s_axis_tlast_i      (s_axis_tlast_i[port]),
+        .s_axis_tdest_i      (s_axis_tdest_i[port]),
+        .s_axis_tuser_i      (s_axis_tuser_i[port]),
+        .s_axis_tready_o     (s_axis_tready_o[port]),
+        .cell_tdata_o        (cell_tdata[port]),
+        .cell_tvalid_o       (cell_tvalid[port]),
+        .cell_tlast_o        (cell_tlast[port]),
+        .cell_tready_base_i  (cell_tready_base[port]),
+        .cell_tready_bypass_i(cell_tready_bypass[port]),
+        .cell_take_i         (cell_take[port]),
+        .im_reset_i          (im_reset[port/N]),
+        .reg_req_i           (seg_req[port]),
+        .reg_rsp_o           (seg_rsp[port])
     );
   end
 
@@ -161,46 +166,49 @@ module rsf_fabric_pkt
       .reg_rsp_t(reg_rsp_t),
       .PACKET   (1'b1)
   ) u_core (
-      .clk_i          (clk_i),
-      .rst_ni         (rst_ni),
-      .rst_no         (rst_n),
-      .phase_o        (phase),
-      .ctrl_o         (ctrl),
-      .im_reset_o     (im_reset),
-      .cell_tdata_i   (cell_tdata),
-      .cell_tvalid_i  (cell_tvalid),
-      .cell_tlast_i   (cell_tlast),
-      .cell_tready_o  (cell_tready),
-      .m_axis_tdata_o (unused_tdata),
-      .m_axis_tvalid_o(unused_tvalid),
-      .m_axis_tlast_o (unused_tlast),
-      .m_axis_tuser_o (unused_tuser),
-      .m_axis_tready_i('0),
-      .desc_valid_o   (desc_valid),
-      .desc_ready_i   (desc_ready),
-      .desc_o         (desc),
-      .read_valid_i   (read_valid),
-      .read_ready_o   (read_ready),
-      .read_addr_i    (read_addr),
-      .release_valid_i(release_valid),
-      .release_ready_o(release_ready),
-      .release_addr_i (release_addr),
-      .beat_valid_o   (beat_valid),
-      .beat_ready_i   (beat_ready),
-      .beat_data_o    (beat_data),
-      .beat_side_o    (beat_side),
-      .beat_last_o    (beat_last),
-      .psel_i         (psel_i && !packet_area),
-      .penable_i      (penable_i),
-      .pwrite_i       (pwrite_i),
-      .paddr_i        (paddr_i),
-      .pwdata_i       (pwdata_i),
-      .pstrb_i        (pstrb_i),
-      .pprot_i        (pprot_i),
-      .prdata_o       (regs_prdata),
-      .pready_o       (regs_pready),
-      .pslverr_o      (regs_pslverr),
-      .irq_o          (irq_o)
+      .clk_i               (clk_i),
+      .rst_ni              (rst_ni),
+      .rst_no              (rst_n),
+      .phase_o             (phase),
+      .ctrl_o              (ctrl),
+      .im_reset_o          (im_reset),
+      .cell_tdata_i        (cell_tdata),
+      .cell_tvalid_i       (cell_tvalid),
+      .cell_tlast_i        (cell_tlast),
+      .cell_tready_o       (cell_tready),
+      .cell_tready_base_o  (cell_tready_base),
+      .cell_tready_bypass_o(cell_tready_bypass),
+      .cell_take_o         (cell_take),
+      .m_axis_tdata_o      (unused_tdata),
+      .m_axis_tvalid_o     (unused_tvalid),
+      .m_axis_tlast_o      (unused_tlast),
+      .m_axis_tuser_o      (unused_tuser),
+      .m_axis_tready_i     ('0),
+      .desc_valid_o        (desc_valid),
+      .desc_ready_i        (desc_ready),
+      .desc_o              (desc),
+      .read_valid_i        (read_valid),
+      .read_ready_o        (read_ready),
+      .read_addr_i         (read_addr),
+      .release_valid_i     (release_valid),
+      .release_ready_o     (release_ready),
+      .release_addr_i      (release_addr),
+      .beat_valid_o        (beat_valid),
+      .beat_ready_i        (beat_ready),
+      .beat_data_o         (beat_data),
+      .beat_side_o         (beat_side),
+      .beat_last_o         (beat_last),
+      .psel_i              (psel_i && !packet_area),
+      .penable_i           (penable_i),
+      .pwrite_i            (pwrite_i),
+      .paddr_i             (paddr_i),
+      .pwdata_i            (pwdata_i),
+      .pstrb_i             (pstrb_i),
+      .pprot_i             (pprot_i),
+      .prdata_o            (regs_prdata),
+      .pready_o            (regs_pready),
+      .pslverr_o           (regs_pslverr),
+      .irq_o               (irq_o)
   );
 
   // ---------------------------------------------------------------- REASSEMBLY
@@ -276,6 +284,13 @@ module rsf_fabric_pkt
   assert property (@(posedge clk_i)
       checks_on && !rst_n |-> s_axis_tready_o == '0 && m_axis_tvalid_o == '0 && !pready_o);
   // verilator lint_on SYNCASYNCNET
+
+  // The segmenters rebuild the ready of their ingress ports from its parts
+  for (genvar port = 0; port < P; port++) begin : g_ready_check
+    a_segmenter_ready :
+    assert property (@(posedge clk_i) checks_on |-> g_in[port].u_segmenter.cell_tready
+        == cell_tready[port]);
+  end
 
   a_one_response :
   assert property (@(posedge clk_i) disable iff (!rst_n) !(packet_pready && regs_pready));

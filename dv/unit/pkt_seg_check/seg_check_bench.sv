@@ -32,32 +32,39 @@ module seg_check_bench
   logic [BEAT_W-1:0] cell_tdata;
   logic cell_tvalid;
   logic cell_tlast;
-  logic cell_tready = 1'b0;
+  logic cell_tready;  // as the segmenter rebuilds it from the three below
+  logic cell_tready_base = 1'b0;
+  logic cell_tready_bypass = 1'b0;
+  logic cell_take = 1'b0;
   rsf_reg_req_t reg_req = '0;
   rsf_reg_rsp_t reg_rsp;
 
   rsf_pkt_segmenter #(
       .CFG(CFG)
   ) u_segmenter (
-      .clk_i          (clk),
-      .rst_ni         (rst_n),
-      .s_axis_tdata_i (s_tdata),
-      .s_axis_tkeep_i (s_tkeep),
-      .s_axis_tvalid_i(s_tvalid),
-      .s_axis_tlast_i (s_tlast),
-      .s_axis_tdest_i (s_tdest),
-      .s_axis_tuser_i (s_tuser),
-      .s_axis_tready_o(s_tready),
-      .cell_tdata_o   (cell_tdata),
-      .cell_tvalid_o  (cell_tvalid),
-      .cell_tlast_o   (cell_tlast),
-      .cell_tready_i  (cell_tready),
-      .im_reset_i     (im_reset),
-      .reg_req_i      (reg_req),
-      .reg_rsp_o      (reg_rsp)
+      .clk_i               (clk),
+      .rst_ni              (rst_n),
+      .s_axis_tdata_i      (s_tdata),
+      .s_axis_tkeep_i      (s_tkeep),
+      .s_axis_tvalid_i     (s_tvalid),
+      .s_axis_tlast_i      (s_tlast),
+      .s_axis_tdest_i      (s_tdest),
+      .s_axis_tuser_i      (s_tuser),
+      .s_axis_tready_o     (s_tready),
+      .cell_tdata_o        (cell_tdata),
+      .cell_tvalid_o       (cell_tvalid),
+      .cell_tlast_o        (cell_tlast),
+      .cell_tready_base_i  (cell_tready_base),
+      .cell_tready_bypass_i(cell_tready_bypass),
+      .cell_take_i         (cell_take),
+      .im_reset_i          (im_reset),
+      .reg_req_i           (reg_req),
+      .reg_rsp_o           (reg_rsp)
   );
 
 `include "pkt_check_common.svh"
+
+  assign cell_tready = cell_tready_base || (cell_tready_bypass && cell_take);
 
   // ---------------------------------------------------------------- LINE CARD
   // The unit sees the synchronized reset, so it may take a beat at the first edge after
@@ -173,6 +180,9 @@ module seg_check_bench
 
   always @(posedge clk) begin
     if (active) begin
+      bit ready;
+      int split;
+
       if (!rst_n && cell_tvalid) fail("cell_tvalid high in reset");
 
       // Cells held full: made from the beats taken, less those whose last beat has left. A
@@ -194,7 +204,13 @@ module seg_check_bench
           check_cell();
         end
       end
-      cell_tready <= ready_percent >= 100 || pkt_random(100) < ready_percent;
+      // Ready drawn as before, then split into the ingress port's parts in one of the ways
+      // that give it
+      ready = ready_percent >= 100 || pkt_random(100) < ready_percent;
+      split = $urandom_range(3, 0);
+      cell_tready_base <= ready && split != 0;
+      cell_tready_bypass <= ready ? (split == 0 || 1'($urandom())) : split == 1;
+      cell_take <= ready ? (split == 0 || 1'($urandom())) : split == 2;
     end
   end
 

@@ -42,7 +42,10 @@ module pkt_segmenter_bench #(
   logic [255:0] c_tdata;
   logic c_tvalid;
   logic c_tlast;
-  logic c_tready = 1'b0;
+  logic c_tready;  // as the segmenter rebuilds it from the three below
+  logic c_tready_base = 1'b0;
+  logic c_tready_bypass = 1'b0;
+  logic c_take = 1'b0;
   logic im_reset = 1'b0;
   rsf_reg_req_t reg_req = '0;
   rsf_reg_rsp_t reg_rsp;
@@ -50,23 +53,27 @@ module pkt_segmenter_bench #(
   rsf_pkt_segmenter #(
       .CFG(CFG)
   ) u_dut (
-      .clk_i          (clk),
-      .rst_ni         (rst_n),
-      .s_axis_tdata_i (s_tdata),
-      .s_axis_tkeep_i (s_tkeep),
-      .s_axis_tvalid_i(s_tvalid),
-      .s_axis_tlast_i (s_tlast),
-      .s_axis_tdest_i (s_tdest),
-      .s_axis_tuser_i (s_tuser),
-      .s_axis_tready_o(s_tready),
-      .cell_tdata_o   (c_tdata),
-      .cell_tvalid_o  (c_tvalid),
-      .cell_tlast_o   (c_tlast),
-      .cell_tready_i  (c_tready),
-      .im_reset_i     (im_reset),
-      .reg_req_i      (reg_req),
-      .reg_rsp_o      (reg_rsp)
+      .clk_i               (clk),
+      .rst_ni              (rst_n),
+      .s_axis_tdata_i      (s_tdata),
+      .s_axis_tkeep_i      (s_tkeep),
+      .s_axis_tvalid_i     (s_tvalid),
+      .s_axis_tlast_i      (s_tlast),
+      .s_axis_tdest_i      (s_tdest),
+      .s_axis_tuser_i      (s_tuser),
+      .s_axis_tready_o     (s_tready),
+      .cell_tdata_o        (c_tdata),
+      .cell_tvalid_o       (c_tvalid),
+      .cell_tlast_o        (c_tlast),
+      .cell_tready_base_i  (c_tready_base),
+      .cell_tready_bypass_i(c_tready_bypass),
+      .cell_take_i         (c_take),
+      .im_reset_i          (im_reset),
+      .reg_req_i           (reg_req),
+      .reg_rsp_o           (reg_rsp)
   );
+
+  assign c_tready = c_tready_base || (c_tready_bypass && c_take);
 
   always #1 clk = active ? ~clk : 1'b0;
 
@@ -269,7 +276,17 @@ module pkt_segmenter_bench #(
     end
   end
 
-  always @(negedge clk) c_tready <= !hold_cells && $urandom_range(99, 0) < ready_percent;
+  // Each ready value is split into base, bypass and take in one of the ways that give it, so a
+  // segmenter that drops a term takes a beat the checker does not, or the other way round.
+  always @(negedge clk) begin
+    bit ready;
+    int split;
+    ready = !hold_cells && $urandom_range(99, 0) < ready_percent;
+    split = $urandom_range(3, 0);
+    c_tready_base <= ready && split != 0;
+    c_tready_bypass <= ready ? (split == 0 || 1'($urandom)) : split == 1;
+    c_take <= ready ? (split == 0 || 1'($urandom)) : split == 2;
+  end
 
   // Line-rate check: with every beat offered and every cell taken, tready never drops.
   int stall_cycles;
