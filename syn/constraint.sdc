@@ -53,11 +53,14 @@ set_load $port_load [all_outputs]
 
 # DIE PORTS
 # These outputs leave the die through the line-card and APB interfaces and have no receiver
-# on it. The ingress port's tready is not among them, because it feeds the segmenter in the
-# packet build. They keep the interface budget instead of the unit rule: valid 440 ps before the
-# next edge, and held past the edge as seen by a flop 50 ps late.
+# on it. They keep the interface budget instead of the unit rule: valid 440 ps before the next
+# edge, and held past the edge as seen by a flop 50 ps late. The ingress port's tready is among
+# them because the laid-out build is the cell build. In the packet build the segmenter does not
+# take that tready, but forms its own from ready_base_o and ready_bypass_o with the input
+# buffer's take.
 set die_outputs {}
 switch -- [current_design] {
+  rsf_ingress_port -
   rsf_pkt_segmenter {
     set die_outputs [get_ports -quiet {s_axis_tready_o*}]
   }
