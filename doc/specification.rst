@@ -400,6 +400,11 @@ layout, against the launching flops' real clock. Outputs that leave the die
 (the cell and packet ports, APB and interrupt) have no receiver on the die and
 are timed to the interface instead: valid 440 ps before the next edge.
 
+The ingress port's tready follows the input buffer's take in the same cycle
+and is timed as a die output, which it is in the cell build. In the packet
+build the segmenter takes two flopped parts of that ready and the take
+instead, and forms the ready in its own input cone.
+
 The messages of the arbitration round are split differently. An arbiter
 works out its request, grant, accept or confirm in the cycle the message it
 answers arrives, and the one register of each hop is in the control network.

@@ -53,10 +53,20 @@ Ports
      - 256
      - out
      - cell beat toward ``rsf_ingress_port`` (its ``s_axis_tdata_i``)
-   * - ``cell_tvalid_o``, ``cell_tlast_o``, ``cell_tready_i``
+   * - ``cell_tvalid_o``, ``cell_tlast_o``
      - 1 each
-     - out, out, in
+     - out
      - cell handshake, ``cell_tlast_o`` on beat 3
+   * - ``cell_tready_base_i``, ``cell_tready_bypass_i``
+     - 1 each
+     - in
+     - the ingress port's ``ready_base_o`` and ``ready_bypass_o``, after the
+       core's port hold
+   * - ``cell_take_i``
+     - 1
+     - in
+     - the input buffer takes the port's head cell (``cell_ready_i`` of the
+       ingress port)
    * - ``im_reset_i``
      - 1
      - in
@@ -128,6 +138,19 @@ beat of a cell that completes into the buffer sent next is built from the
 header and first payload beat being written in that cycle. ``cell_tdata_o``
 is only defined while ``cell_tvalid_o`` is high.
 
+A cell beat is taken when ``cell_tvalid_o`` is high together with the cell
+ready, which the segmenter forms from its three inputs::
+
+    cell_tready = cell_tready_base_i || (cell_tready_bypass_i && cell_take_i)
+
+The cell ready equals the ingress port's ``s_axis_tready_o`` after the port
+hold. That tready depends on the take in the same cycle, which reaches the
+port late, and passed on through the port it would miss the input budget of
+the segmenter. The two parts leave flops in the port, and the take leaves a
+flop in the input buffer. ``rsf_fabric_pkt`` asserts in every cycle that the
+cell ready of each segmenter equals the core's ``cell_tready_o`` of that
+port.
+
 Errors
 ~~~~~~
 
@@ -186,7 +209,7 @@ is held in its own reset).
 In the first cycle of ``im_reset_i`` the segmenter cuts every packet that is
 not wholly handed to the IM. A packet is cut when at least one of its beats
 was taken from the line and its last cell (or abort cell) was not yet taken
-by the ingress port (``cell_tvalid_o`` and ``cell_tready_i`` on beat 3). For
+by the ingress port (``cell_tvalid_o`` and the cell ready on beat 3). For
 every cut packet:
 
 - the cells of it that the segmenter holds are discarded, and no abort cell
@@ -1017,14 +1040,15 @@ of the two units. Each builds its expected results from this section on its
 own, without the RTL's structs.
 
 - The segmenter bench sends random packets with random gaps on both sides and
-  injects every error kind. It builds the expected cells byte by byte from
-  the cell layout above, compares every cell, reads every counter, clears
-  one, and checks that tready never drops at line rate with packets of 64 to
-  128 bytes. One run resets the unit in mid-packet and reads a counter in
-  the first cycle after the reset. One run drives random ``tdest`` and
-  ``tuser`` on every beat after the first, and the cells must still carry
-  the values of the first beat. The restart runs hold the cell port, fill
-  the store with one whole packet and the start of another, raise
+  injects every error kind. It drives each value of the cell ready as one of
+  the mixes of base, bypass and take that give it. It builds the expected
+  cells byte by byte from the cell layout above, compares every cell, reads
+  every counter, clears one, and checks that tready never drops at line rate
+  with packets of 64 to 128 bytes. One run resets the unit in mid-packet and
+  reads a counter in the first cycle after the reset. One run drives random
+  ``tdest`` and ``tuser`` on every beat after the first, and the cells must
+  still carry the values of the first beat. The restart runs hold the cell
+  port, fill the store with one whole packet and the start of another, raise
   ``im_reset_i`` and expect no cell of either, the rest of the second taken
   from the line and ``RESTART_DISCARDS`` at 2.
 - The reassembly bench stands in for the output buffer with a row store that

@@ -142,7 +142,10 @@ Hand-off and latency
 held until ``cell_ready_i``. When that cell is taken, the next admitted cell is
 presented in the next cycle. A port holds at most two admitted cells that the
 input buffer has not taken. ``s_axis_tready_o`` depends on ``cell_ready_i``
-through the same-cycle buffer reuse above.
+through the same-cycle buffer reuse above. The port also gives the two parts
+of it, ``ready_base_o`` and ``ready_bypass_o``, for a receiver that adds the
+take itself, so that ``s_axis_tready_o`` equals ``ready_base_o`` ||
+(``ready_bypass_o`` && ``cell_ready_i``) in every cycle.
 
 For a unicast cell with its admission rule holding, ``admit_o`` pulses in the
 cycle after beat 3 and ``cell_valid_o`` rises one cycle later. A multicast cell
