@@ -24,6 +24,25 @@ free or is handed to the input buffer in that same cycle. So tready can only
 go low before a beat 0, never inside a cell. It is low in reset and in the
 first cycle after reset. A dropped cell still takes all its beats.
 
+The port also gives tready in two halves, both straight from flops, so that a
+receiver can form it without waiting for the port:
+
+.. list-table::
+   :header-rows: 1
+
+   * - output
+     - high when
+   * - ``ready_base_o``
+     - the port is out of reset and is inside a cell, discards beats, or has
+       the next buffer in ring order free
+   * - ``ready_bypass_o``
+     - the port is out of reset and the next buffer in ring order is the
+       oldest one and is admitted
+
+In every cycle ``s_axis_tready_o`` equals ``ready_base_o`` or'ed with
+``ready_bypass_o`` and ``cell_ready_i``. In the packet build the segmenter
+forms its own ready from the two halves and the take of the input buffer.
+
 We check beat 0 in the cycle it is taken and keep the result with the buffer.
 The checks and the outcome of each error are below. A cell is counted once,
 under the first reason in the table that applies.
@@ -157,32 +176,43 @@ up with the port's lookup phase.
 Output timing
 ~~~~~~~~~~~~~
 
-The input buffer and the multicast table assume that the outputs of the port
-arrive within 440 ps of the clock edge. We therefore keep the selects in front
-of the outputs short, without a change at the ports:
+The input buffer, the multicast table and the segmenter assume that the
+outputs of the port arrive within 440 ps of the clock edge. A flop wired
+straight to an output arrives near 380 ps after layout at the slow corner, so
+every output to another unit leaves a flop. Each flop is loaded with the value
+that the output's expression will have in the next cycle, computed from the
+next state of the buffers, so no output moves by a cycle. Assertions compare
+every registered output with its expression in every cycle out of reset.
 
-- ``cell_o`` is cut into 64 slices, and each slice is selected by its own copy
-  of the read pointer. A single pointer needed a chain of five buffers to reach
-  all 1,112 bits.
-- The lookup select and the admission candidate use one more copy each. Every
-  copy toggles with the read pointer, and assertions check that they agree.
-- Each buffer keeps a flag for an empty port map and a one-hot ``dest_om``,
-  written together with the meta. The path check is made for both buffers,
-  and the candidate's result is selected last.
-- The admission rule and the four-cycle spacing are merged one cycle ahead
-  into a single flop.
+.. list-table::
+   :header-rows: 1
 
-- The path check and the usable OMs of the multicast map are kept in flops
-  (one bit per OM each). They are loaded in every cycle from ``mask_next_i``,
-  the mask that ``mask_i`` will carry in the next cycle, so they always hold
-  the terms of ``mask_i`` of the same cycle. ``admit_o`` then starts at flops
-  only, and ``mask_i`` is read by the assertions alone.
+   * - output
+     - source
+   * - ``ready_base_o``, ``ready_bypass_o``, ``cell_valid_o``, ``admit_o``,
+       ``lookup_valid_o``
+     - one flop each
+   * - ``lookup_group_o``
+     - 10 flops without reset, loaded in reset as well
+   * - ``s_axis_tready_o``
+     - the two ready flops and ``cell_ready_i`` through an AND-OR gate
+   * - ``cell_o``
+     - the cell buffers through a select by the read pointer, cut into 64
+       slices with a copy of the pointer each
 
-The flops reset to the terms of the mask with every built link in service,
-which is the mask after a fabric reset. After an IM restart the IM leaves its
-reset while its mask is still all zero, so the flops differ from ``mask_i`` for
-the first cycle. That is harmless because both buffers are free in that cycle
-and the port takes no beat.
+``lookup_valid_o`` is loaded with the compare of ``phase_i`` plus one, so the
+port relies on the slot phase stepping by one in every cycle (asserted).
+``admit_o`` is loaded from the path and usable terms of ``mask_next_i`` and
+from the multicast limit of ``occupancy_i``, the same terms its flops used to
+take one cycle later.
+
+The path check and the usable OMs of the multicast map are also kept in flops
+(one bit per OM each), loaded in every cycle from ``mask_next_i``. They reset
+to the terms of the mask with every built link in service, which is the mask
+after a fabric reset. After an IM restart the IM leaves its reset while its
+mask is still all zero, so these flops differ from ``mask_i`` for the first
+cycle. That is harmless because both buffers are free in that cycle and the
+port takes no beat.
 
 Ingress registers
 ~~~~~~~~~~~~~~~~~

@@ -21,6 +21,8 @@ module rsf_ingress_port
     input  logic                              s_axis_tvalid_i,
     input  logic                              s_axis_tlast_i,
     output logic                              s_axis_tready_o,
+    output logic                              ready_base_o,     // tready without a take
+    output logic                              ready_bypass_o,   // tready if the head is taken
     input  rsf_ib_occupancy_t                 occupancy_i,
     output logic                              admit_o,
     output logic                              lookup_valid_o,
@@ -88,8 +90,6 @@ module rsf_ingress_port
   logic write_ptr_q;
   logic read_ptr_q;
   logic head_copy_q[HEAD_COPIES];  // read_ptr_q for the cell_o select
-  logic lookup_head_q;  // read_ptr_q for the lookup select
-  logic admit_head_q;  // read_ptr_q for the candidate select
 
   buffer_state_e state_q[BUFFERS];
   drop_reason_e drop_q[BUFFERS];
@@ -111,8 +111,13 @@ module rsf_ingress_port
   logic follow_q[BUFFERS];  // later cell waiting for packet_map_q
 
   logic [1:0] guard_q;  // cycles left before this port may admit again
-  logic admit_open_q;  // rule met in the previous cycle and guard_q at zero
-  logic mcast_ok_q;
+
+  logic ready_base_q;
+  logic ready_bypass_q;
+  logic lookup_valid_q;
+  logic [GROUP_W-1:0] lookup_group_q;
+  logic admit_q;
+  logic cell_valid_q;
   logic signed [POOL_W-1:0] pool_limit_q;
   logic [OCC_W-1:0] reserve_q;
   logic [3:0] shift_q;
@@ -151,20 +156,21 @@ module rsf_ingress_port
   end
 
   // ---------------------------------------------------------------- INTAKE
-  logic write_buffer_free;
   logic take;
+  logic leave;
   logic beat_take;
   logic cell_start;
   logic cell_end;
   logic framing_bad;
 
-  assign take = (state_q[read_ptr_q] == BUF_READY) && cell_ready_i;
-  // The buffer handed to the input buffer in this cycle can take the next beat 0 at once,
+  // The ready is split so that no gate sits between cell_ready_i and a flop here. The bypass
+  // half lets the buffer handed to the input buffer in this cycle take the next beat 0 at once,
   // which keeps line rate when the input buffer takes a cell late in its slot.
-  assign write_buffer_free = (state_q[write_ptr_q] == BUF_FREE)
-      || (take && (read_ptr_q == write_ptr_q));
+  assign take = cell_valid_q && cell_ready_i;
+  assign s_axis_tready_o = ready_base_q || (ready_bypass_q && cell_ready_i);
+  assign ready_base_o = ready_base_q;
+  assign ready_bypass_o = ready_bypass_q;
 
-  assign s_axis_tready_o = enable_q && (discard_q || intake_active_q || write_buffer_free);
   assign beat_take = s_axis_tvalid_i && s_axis_tready_o;
   assign cell_start = beat_take && !discard_q && !intake_active_q;
   assign cell_end = beat_take && !discard_q && (s_axis_tlast_i || (beat_q == 2'd3));
@@ -176,16 +182,10 @@ module rsf_ingress_port
   logic [MAX_MODULES-1:0] om_usable;
   logic [MAX_PORTS-1:0] port_usable;
 
-  always_comb begin
-    lookup_select = lookup_head_q;
-    if (!lookup_pending_q[lookup_head_q]) begin
-      lookup_select = !lookup_head_q;
-    end
-  end
-
-  assign lookup_issue   = enable_q && (phase_i == lookup_phase) && lookup_pending_q[lookup_select];
-  assign lookup_valid_o = lookup_issue;
-  assign lookup_group_o = meta_q[lookup_select].group;
+  assign lookup_select = lookup_pending_q[read_ptr_q] ? read_ptr_q : !read_ptr_q;
+  assign lookup_issue = lookup_valid_q;
+  assign lookup_valid_o = lookup_valid_q;
+  assign lookup_group_o = lookup_group_q;
 
   always_comb begin
     port_usable = '0;
@@ -226,7 +226,6 @@ module rsf_ingress_port
   logic [MAX_MODULES-1:0] om_path;
   logic buffer_resolved[BUFFERS];
   logic buffer_path[BUFFERS];
-  logic buffer_admissible[BUFFERS];
 
   function automatic logic no_path(logic [MOD_W-1:0] om, rsf_mask_t mask);
     return !mask.om[om] || (!mask.direct[im_index][om] && ((mask.cm & CM_BUILT) == '0));
@@ -266,17 +265,11 @@ module rsf_ingress_port
   assign om_path   = om_path_q;
   assign om_usable = om_usable_q;
 
-  // Path terms are formed per buffer from the one-hot destination and selected last, to keep the
-  // port map compare and the destination decode off the path to admit_o. A multicast buffer has
-  // no destination bit set. The admission term repeats the path expression because reusing
-  // buffer_path gave a later admit_o after synthesis.
+  // A multicast buffer has no destination bit set
   always_comb begin
     for (int b = 0; b < BUFFERS; b++) begin
       buffer_resolved[b] = (drop_q[b] == DROP_NONE) && (!meta_q[b].mcast || map_valid_q[b]);
       buffer_path[b] = ((dest_onehot_q[b] & om_path) != '0) || (meta_q[b].mcast && !map_empty_q[b]);
-      buffer_admissible[b] = (state_q[b] == BUF_WAIT) && buffer_resolved[b]
-          && (((dest_onehot_q[b] & om_path) != '0)
-          || (meta_q[b].mcast && !map_empty_q[b] && mcast_ok_q));
     end
   end
 
@@ -285,10 +278,11 @@ module rsf_ingress_port
   assign head_inflight = lookup_wait_q && (lookup_buffer_q == head);
   assign head_reason_drop = head_wait && (drop_q[head] != DROP_NONE) && !head_inflight;
   assign head_drop = head_reason_drop || (head_wait && buffer_resolved[head] && !buffer_path[head]);
+  assign leave = take || head_drop;
 
-  assign candidate = (state_q[admit_head_q] == BUF_READY) ? !admit_head_q : admit_head_q;
-  assign cell_admit = buffer_admissible[candidate] && admit_open_q;
-  assign admit_o = cell_admit;
+  assign candidate = (state_q[read_ptr_q] == BUF_READY) ? !read_ptr_q : read_ptr_q;
+  assign cell_admit = admit_q;
+  assign admit_o = admit_q;
 
   // Rule terms from the occupancy of the previous cycle
   logic [OCC_W-1:0] own_cells;
@@ -302,6 +296,7 @@ module rsf_ingress_port
   logic [POOL_W-1:0] reserved_total;
   logic signed [POOL_W-1:0] pool_limit;
   logic admit_ok;
+  logic admit_open_next;  // rule met and guard_q at zero in the next cycle
 
   assign reserved_total = POOL_W'(ctrl_i.ib_reserve) << LPORT_BITS;
   assign pool_limit = $signed(POOL_W'(CFG.ib_cells) - reserved_total - POOL_W'(N));
@@ -314,6 +309,7 @@ module rsf_ingress_port
   assign shared_ok = (shared_free > 0) && ($signed(POOL_W'(own_shared)) < shared_limit);
   assign reserve_group_ok = 32'(occupancy_i.min_group_free) > 2 * N;
   assign admit_ok = below_reserve ? reserve_group_ok : (shared_ok && shared_group_ok);
+  assign admit_open_next = admit_ok && !cell_admit && (guard_q <= 2'd1);
 
   // Multicast cells are held to the limit that sizes the page RAM for their markers. The margin
   // covers two admitted cells per port and the cells taken while the count lags.
@@ -329,15 +325,11 @@ module rsf_ingress_port
       reserve_q <= '0;
       shift_q <= '0;
       pool_limit_q <= '0;
-      admit_open_q <= 1'b0;
-      mcast_ok_q <= 1'b0;
       guard_q <= '0;
     end else begin
       reserve_q <= ctrl_i.ib_reserve;
       shift_q <= ctrl_i.ib_shift;
       pool_limit_q <= pool_limit;
-      admit_open_q <= admit_ok && !cell_admit && (guard_q <= 2'd1);
-      mcast_ok_q <= mcast_ok;
       if (cell_admit) begin
         guard_q <= 2'd3;
       end else if (guard_q != '0) begin
@@ -347,6 +339,111 @@ module rsf_ingress_port
   end
 
   // ---------------------------------------------------------------- BUFFER CONTROL
+  logic intake_active_next;
+  logic [1:0] beat_next;
+  logic discard_next;
+  logic write_ptr_next;
+  logic read_ptr_next;
+  logic lookup_wait_next;
+  logic lookup_buffer_next;
+  logic packet_cls_next;
+  logic [MAX_PORTS-1:0] packet_map_next;
+  logic packet_map_wait_next;
+  logic packet_buffer_next;
+  buffer_state_e state_next[BUFFERS];
+  drop_reason_e drop_next[BUFFERS];
+  logic lookup_pending_next[BUFFERS];
+  logic map_valid_next[BUFFERS];
+  logic follow_next[BUFFERS];
+
+  always_comb begin
+    intake_active_next = intake_active_q;
+    beat_next = beat_q;
+    discard_next = discard_q;
+    write_ptr_next = write_ptr_q;
+    read_ptr_next = read_ptr_q;
+    lookup_buffer_next = lookup_buffer_q;
+    packet_cls_next = packet_cls_q;
+    packet_map_next = packet_map_q;
+    packet_map_wait_next = packet_map_wait_q;
+    packet_buffer_next = packet_buffer_q;
+    state_next = state_q;
+    drop_next = drop_q;
+    lookup_pending_next = lookup_pending_q;
+    map_valid_next = map_valid_q;
+    follow_next = follow_q;
+
+    // Head leaves
+    if (leave) begin
+      state_next[head] = BUF_FREE;
+      lookup_pending_next[head] = 1'b0;
+      follow_next[head] = 1'b0;
+      if (head == packet_buffer_q) begin
+        packet_map_wait_next = 1'b0;
+      end
+      read_ptr_next = !read_ptr_q;
+    end
+    if (cell_admit) begin
+      state_next[candidate] = BUF_READY;
+    end
+
+    // Lookup
+    lookup_wait_next = lookup_issue;
+    if (lookup_issue) begin
+      lookup_buffer_next = lookup_select;
+      lookup_pending_next[lookup_select] = 1'b0;
+    end
+    if (lookup_wait_q) begin
+      map_valid_next[lookup_buffer_q] = 1'b1;
+    end
+
+    // Packet map
+    if (first_map_back) begin
+      packet_map_wait_next = 1'b0;
+      packet_map_next = lookup_map_i & port_usable;
+    end
+    for (int b = 0; b < BUFFERS; b++) begin
+      if (follow_load[b]) begin
+        follow_next[b] = 1'b0;
+        map_valid_next[b] = 1'b1;
+      end
+    end
+
+    // Beats
+    if (beat_take && discard_q) begin
+      discard_next = !s_axis_tlast_i;
+    end
+    if (cell_start) begin
+      state_next[write_ptr_q] = BUF_FILL;
+      drop_next[write_ptr_q] = header_bad ? DROP_HEADER : dest_bad ? DROP_DEST : DROP_NONE;
+      lookup_pending_next[write_ptr_q] = header.mcast && !header_bad && first_cell;
+      follow_next[write_ptr_q] = header.mcast && !header_bad && !first_cell;
+      map_valid_next[write_ptr_q] = 1'b0;
+      if (first_cell) begin
+        packet_cls_next = header_meta.cls;
+        packet_map_next = '0;
+        packet_map_wait_next = header.mcast && !header_bad;
+        packet_buffer_next = write_ptr_q;
+      end
+    end
+    if (beat_take && !discard_q) begin
+      beat_next = beat_q + 1'b1;
+      intake_active_next = 1'b1;
+    end
+    if (cell_end) begin
+      state_next[write_ptr_q] = BUF_WAIT;
+      beat_next = '0;
+      intake_active_next = 1'b0;
+      write_ptr_next = !write_ptr_q;
+      if (framing_bad) begin
+        drop_next[write_ptr_q] = DROP_FRAMING;
+        lookup_pending_next[write_ptr_q] = 1'b0;
+        follow_next[write_ptr_q] = 1'b0;
+        discard_next = !s_axis_tlast_i;
+      end
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       enable_q <= 1'b0;
@@ -357,11 +454,6 @@ module rsf_ingress_port
       read_ptr_q <= 1'b0;
       lookup_wait_q <= 1'b0;
       lookup_buffer_q <= 1'b0;
-      lookup_head_q <= 1'b0;
-      admit_head_q <= 1'b0;
-      for (int c = 0; c < HEAD_COPIES; c++) begin
-        head_copy_q[c] <= 1'b0;
-      end
       packet_cls_q <= 1'b0;
       packet_map_q <= '0;
       packet_map_wait_q <= 1'b0;
@@ -375,81 +467,22 @@ module rsf_ingress_port
       end
     end else begin
       enable_q <= 1'b1;
-
-      // Head leaves
-      if (take || head_drop) begin
-        state_q[head] <= BUF_FREE;
-        lookup_pending_q[head] <= 1'b0;
-        follow_q[head] <= 1'b0;
-        if (head == packet_buffer_q) begin
-          packet_map_wait_q <= 1'b0;
-        end
-        read_ptr_q <= !read_ptr_q;
-        lookup_head_q <= !lookup_head_q;
-        admit_head_q <= !admit_head_q;
-        for (int c = 0; c < HEAD_COPIES; c++) begin
-          head_copy_q[c] <= !head_copy_q[c];
-        end
-      end
-      if (cell_admit) begin
-        state_q[candidate] <= BUF_READY;
-      end
-
-      // Lookup
-      lookup_wait_q <= lookup_issue;
-      if (lookup_issue) begin
-        lookup_buffer_q <= lookup_select;
-        lookup_pending_q[lookup_select] <= 1'b0;
-      end
-      if (lookup_wait_q) begin
-        map_valid_q[lookup_buffer_q] <= 1'b1;
-      end
-
-      // Packet map
-      if (first_map_back) begin
-        packet_map_wait_q <= 1'b0;
-        packet_map_q <= lookup_map_i & port_usable;
-      end
-      for (int b = 0; b < BUFFERS; b++) begin
-        if (follow_load[b]) begin
-          follow_q[b] <= 1'b0;
-          map_valid_q[b] <= 1'b1;
-        end
-      end
-
-      // Beats
-      if (beat_take && discard_q) begin
-        discard_q <= !s_axis_tlast_i;
-      end
-      if (cell_start) begin
-        state_q[write_ptr_q] <= BUF_FILL;
-        drop_q[write_ptr_q] <= header_bad ? DROP_HEADER : dest_bad ? DROP_DEST : DROP_NONE;
-        lookup_pending_q[write_ptr_q] <= header.mcast && !header_bad && first_cell;
-        follow_q[write_ptr_q] <= header.mcast && !header_bad && !first_cell;
-        map_valid_q[write_ptr_q] <= 1'b0;
-        if (first_cell) begin
-          packet_cls_q <= header_meta.cls;
-          packet_map_q <= '0;
-          packet_map_wait_q <= header.mcast && !header_bad;
-          packet_buffer_q <= write_ptr_q;
-        end
-      end
-      if (beat_take && !discard_q) begin
-        beat_q <= beat_q + 1'b1;
-        intake_active_q <= 1'b1;
-      end
-      if (cell_end) begin
-        state_q[write_ptr_q] <= BUF_WAIT;
-        beat_q <= '0;
-        intake_active_q <= 1'b0;
-        write_ptr_q <= !write_ptr_q;
-        if (framing_bad) begin
-          drop_q[write_ptr_q] <= DROP_FRAMING;
-          lookup_pending_q[write_ptr_q] <= 1'b0;
-          follow_q[write_ptr_q] <= 1'b0;
-          discard_q <= !s_axis_tlast_i;
-        end
-      end
+      intake_active_q <= intake_active_next;
+      beat_q <= beat_next;
+      discard_q <= discard_next;
+      write_ptr_q <= write_ptr_next;
+      read_ptr_q <= read_ptr_next;
+      lookup_wait_q <= lookup_wait_next;
+      lookup_buffer_q <= lookup_buffer_next;
+      packet_cls_q <= packet_cls_next;
+      packet_map_q <= packet_map_next;
+      packet_map_wait_q <= packet_map_wait_next;
+      packet_buffer_q <= packet_buffer_next;
+      state_q <= state_next;
+      drop_q <= drop_next;
+      lookup_pending_q <= lookup_pending_next;
+      map_valid_q <= map_valid_next;
+      follow_q <= follow_next;
     end
   end
 
@@ -471,19 +504,78 @@ module rsf_ingress_port
     end
   end
 
-  always_ff @(posedge clk_i) begin
-    if (cell_start) begin
-      map_empty_q[write_ptr_q]   <= 1'b1;
-      dest_onehot_q[write_ptr_q] <= header.mcast ? '0 : MAX_MODULES'(1) << header_meta.dest_om;
-    end
-    if (lookup_wait_q) begin
-      map_empty_q[lookup_buffer_q] <= (lookup_map_i & port_usable) == '0;
-    end
+  // Decision terms of the next cycle
+  logic map_empty_next[BUFFERS];
+  logic [MAX_MODULES-1:0] dest_onehot_next[BUFFERS];
+  logic mcast_next[BUFFERS];
+  logic [GROUP_W-1:0] group_next[BUFFERS];
+
+  always_comb begin
     for (int b = 0; b < BUFFERS; b++) begin
+      map_empty_next[b] = map_empty_q[b];
+      dest_onehot_next[b] = dest_onehot_q[b];
+      mcast_next[b] = meta_q[b].mcast;
+      group_next[b] = meta_q[b].group;
+      if (cell_start && (write_ptr_q == 1'(b))) begin
+        map_empty_next[b] = 1'b1;
+        dest_onehot_next[b] = header.mcast ? '0 : MAX_MODULES'(1) << header_meta.dest_om;
+        mcast_next[b] = header_meta.mcast;
+        group_next[b] = header_meta.group;
+      end
+      if (lookup_wait_q && (lookup_buffer_q == 1'(b))) begin
+        map_empty_next[b] = (lookup_map_i & port_usable) == '0;
+      end
       if (follow_load[b]) begin
-        map_empty_q[b] <= carried_map == '0;
+        map_empty_next[b] = carried_map == '0;
       end
     end
+  end
+
+  always_ff @(posedge clk_i) begin
+    map_empty_q   <= map_empty_next;
+    dest_onehot_q <= dest_onehot_next;
+  end
+
+  // ---------------------------------------------------------------- OUTPUT REGISTERS
+  // Every output to another unit leaves a flop that is loaded with the value its expression
+  // will have in the next cycle. The lookup phase assumes that phase_i steps by one each cycle.
+  logic lookup_select_next;
+  logic candidate_next;
+  logic admissible_next[BUFFERS];
+
+  assign lookup_select_next = lookup_pending_next[read_ptr_next] ? read_ptr_next : !read_ptr_next;
+  assign candidate_next = (state_next[read_ptr_next] == BUF_READY) ? !read_ptr_next : read_ptr_next;
+
+  always_comb begin
+    for (int b = 0; b < BUFFERS; b++) begin
+      admissible_next[b] = (state_next[b] == BUF_WAIT) && (drop_next[b] == DROP_NONE)
+          && (!mcast_next[b] || map_valid_next[b])
+          && (((dest_onehot_next[b] & om_path_next) != '0)
+          || (mcast_next[b] && !map_empty_next[b] && mcast_ok));
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ready_base_q <= 1'b0;
+      ready_bypass_q <= 1'b0;
+      lookup_valid_q <= 1'b0;
+      admit_q <= 1'b0;
+      cell_valid_q <= 1'b0;
+    end else begin
+      ready_base_q <= discard_next || intake_active_next || (state_next[write_ptr_next] == BUF_FREE);
+      ready_bypass_q <= (state_next[read_ptr_next] == BUF_READY) && (read_ptr_next == write_ptr_next);
+      lookup_valid_q <= (2'(phase_i + 2'd1) == lookup_phase)
+          && (lookup_pending_next[0] || lookup_pending_next[1]);
+      admit_q <= admissible_next[candidate_next] && admit_open_next;
+      cell_valid_q <= state_next[read_ptr_next] == BUF_READY;
+    end
+  end
+
+  // No reset, like the meta it is copied from. In reset the next state is the reset state, so
+  // the group is right from the first cycle after.
+  always_ff @(posedge clk_i) begin
+    lookup_group_q <= group_next[lookup_select_next];
   end
 
   // ---------------------------------------------------------------- HEAD SELECT
@@ -492,6 +584,18 @@ module rsf_ingress_port
   // does not merge them.
   rsf_ib_cell_t buffer_cell[BUFFERS];
   rsf_ib_cell_t head_cell;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int c = 0; c < HEAD_COPIES; c++) begin
+        head_copy_q[c] <= 1'b0;
+      end
+    end else if (leave) begin
+      for (int c = 0; c < HEAD_COPIES; c++) begin
+        head_copy_q[c] <= !head_copy_q[c];
+      end
+    end
+  end
 
   always_comb begin
     for (int b = 0; b < BUFFERS; b++) begin
@@ -503,7 +607,7 @@ module rsf_ingress_port
     end
   end
 
-  assign cell_valid_o = state_q[head] == BUF_READY;
+  assign cell_valid_o = cell_valid_q;
   assign cell_o = head_cell;
 
   // ---------------------------------------------------------------- COUNTERS
@@ -591,12 +695,8 @@ module rsf_ingress_port
   assert property (s_axis_tvalid_i && !s_axis_tready_o && enable_q |=> $stable(
       {s_axis_tdata_i, s_axis_tlast_i}
   ));
-  a_admit_open :
-  assert property (admit_open_q == ($past(admit_ok) && (guard_q == '0)));
-  a_lookup_head :
-  assert property (lookup_head_q == read_ptr_q);
-  a_admit_head :
-  assert property (admit_head_q == read_ptr_q);
+  a_phase_steps :
+  assert property (enable_q |-> phase_i == 2'($past(phase_i) + 1'b1));
   for (genvar c = 0; c < HEAD_COPIES; c++) begin : g_head_copy_check
     a_head_copy :
     assert property (head_copy_q[c] == read_ptr_q);
@@ -626,6 +726,73 @@ module rsf_ingress_port
     a_follow_in_time :
     assert property (state_q[b] == BUF_WAIT |-> !follow_q[b]);
   end
+
+  // Registered outputs against their expressions
+  logic admit_open_q;  // rule met in the previous cycle and guard_q at zero
+  logic mcast_ok_q;
+  logic take_expected;
+  logic write_buffer_free;
+  logic tready_expected;
+  logic ready_base_expected;
+  logic ready_bypass_expected;
+  logic lookup_valid_expected;
+  logic [GROUP_W-1:0] lookup_group_expected;
+  logic buffer_admissible[BUFFERS];
+  logic admit_expected;
+  logic cell_valid_expected;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      admit_open_q <= 1'b0;
+      mcast_ok_q <= 1'b0;
+    end else begin
+      admit_open_q <= admit_ok && !cell_admit && (guard_q <= 2'd1);
+      mcast_ok_q <= mcast_ok;
+    end
+  end
+
+  always_comb begin
+    for (int b = 0; b < BUFFERS; b++) begin
+      buffer_admissible[b] = (state_q[b] == BUF_WAIT) && buffer_resolved[b]
+          && (((dest_onehot_q[b] & om_path) != '0)
+          || (meta_q[b].mcast && !map_empty_q[b] && mcast_ok_q));
+    end
+  end
+
+  assign take_expected = (state_q[read_ptr_q] == BUF_READY) && cell_ready_i;
+  assign write_buffer_free = (state_q[write_ptr_q] == BUF_FREE)
+      || (take_expected && (read_ptr_q == write_ptr_q));
+  assign tready_expected = enable_q && (discard_q || intake_active_q || write_buffer_free);
+  assign ready_base_expected = enable_q
+      && (discard_q || intake_active_q || (state_q[write_ptr_q] == BUF_FREE));
+  assign ready_bypass_expected = enable_q && (state_q[read_ptr_q] == BUF_READY)
+      && (read_ptr_q == write_ptr_q);
+  assign lookup_valid_expected = enable_q && (phase_i == lookup_phase)
+      && lookup_pending_q[lookup_select];
+  assign lookup_group_expected = meta_q[lookup_select].group;
+  assign admit_expected = buffer_admissible[candidate] && admit_open_q;
+  assign cell_valid_expected = state_q[read_ptr_q] == BUF_READY;
+
+  a_admit_open :
+  assert property (admit_open_q == ($past(admit_ok) && (guard_q == '0)));
+  a_tready_registered :
+  assert property (s_axis_tready_o == tready_expected);
+  a_tready_split :
+  assert property (s_axis_tready_o == (ready_base_o || (ready_bypass_o && cell_ready_i)));
+  a_ready_base_registered :
+  assert property (ready_base_o == ready_base_expected);
+  a_ready_bypass_registered :
+  assert property (ready_bypass_o == ready_bypass_expected);
+  a_take_registered :
+  assert property (take == take_expected);
+  a_lookup_valid_registered :
+  assert property (lookup_valid_o == lookup_valid_expected);
+  a_lookup_group_registered :
+  assert property (lookup_group_o == lookup_group_expected);
+  a_admit_registered :
+  assert property (admit_o == admit_expected);
+  a_cell_valid_registered :
+  assert property (cell_valid_o == cell_valid_expected);
 
   // Class and map of the last first cell handed on, matched to later cells by packet number
   // verilator lint_off UNUSEDSIGNAL

@@ -40,6 +40,8 @@ module ingress_bench
   logic tvalid[N];
   logic tlast[N];
   logic tready[N];
+  logic ready_base[N];
+  logic ready_bypass[N];
   rsf_ib_occupancy_t occupancy;
   logic admit[N];
   logic lookup_valid[N];
@@ -71,6 +73,8 @@ module ingress_bench
         .s_axis_tvalid_i(tvalid[l]),
         .s_axis_tlast_i (tlast[l]),
         .s_axis_tready_o(tready[l]),
+        .ready_base_o   (ready_base[l]),
+        .ready_bypass_o (ready_bypass[l]),
         .occupancy_i    (occupancy),
         .admit_o        (admit[l]),
         .lookup_valid_o (lookup_valid[l]),
@@ -396,6 +400,10 @@ module ingress_bench
 
       // Beats and the port view
       for (int l = 0; l < N; l++) begin
+        if (tready[l] != (ready_base[l] || (ready_bypass[l] && cell_ready[l])))
+          fail($sformatf("port %0d tready differs from its two halves", l));
+        if (ready_bypass[l] && !cell_valid[l])
+          fail($sformatf("port %0d ready bypass without a cell to take", l));
         if (tvalid[l] && !tready[l]) begin
           stall_expected[l]++;
           if (parse_count[l] != 0 || parse_discard[l]) begin
