@@ -197,14 +197,29 @@ every registered output with its expression in every cycle out of reset.
    * - ``s_axis_tready_o``
      - the two ready flops and ``cell_ready_i`` through an AND-OR gate
    * - ``cell_o``
-     - the cell buffers through a select by the read pointer, cut into 64
-       slices with a copy of the pointer each
+     - the flops of the head store, with no select after them
 
 ``lookup_valid_o`` is loaded with the compare of ``phase_i`` plus one, so the
 port relies on the slot phase stepping by one in every cycle (asserted).
 ``admit_o`` is loaded from the path and usable terms of ``mask_next_i`` and
 from the multicast limit of ``occupancy_i``, the same terms its flops used to
 take one cycle later.
+
+The control of the buffers works in ring order as above, but the beats and
+meta are not stored by buffer. The oldest cell is always kept in store 0 and
+the other buffer in store 1, so ``cell_o`` is wired to store 0. When the head
+leaves, store 1 moves to store 0, and every write goes to the store that its
+buffer will occupy in the next cycle. The select thus sits on the write side,
+where it has the whole cycle, and no second copy of the cell is needed. The
+group field also moves from store 0 to store 1, because ``lookup_group_o``
+names the free buffer while no lookup is pending. Control that reads the meta
+of a buffer (the multicast flag and the group) selects the store with the
+read pointer.
+
+The registered ``lookup_group_o`` matches its old value whenever
+``lookup_valid_o`` is high, and at other times once the buffer it names has
+been written since reset. Before that the group is a stale value from the
+cell stores, which have no reset.
 
 The path check and the usable OMs of the multicast map are also kept in flops
 (one bit per OM each), loaded in every cycle from ``mask_next_i``. They reset
@@ -636,7 +651,11 @@ phase, at most one lookup per copy a cycle, the sweep covering the whole table,
 AXI4-Stream stability on the egress, kept through the OM's own reset, no beat
 taken and no new cell offered in reset, no beat written over
 one not yet sent, ``beat_last`` only on beat 3, and the registered
-``beat_ready_o`` and ``idle_o`` equal to their expressions. From the first
+``beat_ready_o`` and ``idle_o`` equal to their expressions. On the ingress the
+registered outputs must equal their expressions, ``s_axis_tready_o`` must
+equal the two ready halves combined with ``cell_ready_i``, and ``cell_o`` and
+every decided buffer must match a reference copy of the buffers indexed by
+buffer. From the first
 cycle in which the ingress port takes beats, its path and usable flops must
 equal the terms computed from ``mask_i``. In the packet build, a later cell of a packet
 must leave with the class of its packet's first cell and a map within that

@@ -46,9 +46,6 @@ module rsf_ingress_port
   localparam logic [MAX_CMS-1:0] CM_BUILT = MAX_CMS'((1 << CFG.cms) - 1);
   localparam int unsigned COUNTER_W = 32;
   localparam int unsigned COUNTERS = 6;
-  localparam int unsigned CELL_BITS = $bits(rsf_ib_cell_t);
-  localparam int unsigned HEAD_COPIES = 64;
-  localparam int unsigned HEAD_SLICE = (CELL_BITS + HEAD_COPIES - 1) / HEAD_COPIES;
 
   // Port position, fixed for the instance
   logic [MOD_W-1:0] im_index;
@@ -89,7 +86,6 @@ module rsf_ingress_port
   logic discard_q;  // dropping beats up to the next tlast
   logic write_ptr_q;
   logic read_ptr_q;
-  logic head_copy_q[HEAD_COPIES];  // read_ptr_q for the cell_o select
 
   buffer_state_e state_q[BUFFERS];
   drop_reason_e drop_q[BUFFERS];
@@ -97,7 +93,7 @@ module rsf_ingress_port
   logic map_valid_q[BUFFERS];
   logic map_empty_q[BUFFERS];  // port_map of the buffer is zero
   logic [MAX_MODULES-1:0] dest_onehot_q[BUFFERS];  // dest_om of a unicast buffer
-  rsf_cell_meta_t meta_q[BUFFERS];
+  rsf_cell_meta_t meta_q[BUFFERS];  // index 0 holds the cell at read_ptr_q
   logic [BEATS-1:0][BEAT_W-1:0] beats_q[BUFFERS];
 
   logic lookup_wait_q;
@@ -268,8 +264,8 @@ module rsf_ingress_port
   // A multicast buffer has no destination bit set
   always_comb begin
     for (int b = 0; b < BUFFERS; b++) begin
-      buffer_resolved[b] = (drop_q[b] == DROP_NONE) && (!meta_q[b].mcast || map_valid_q[b]);
-      buffer_path[b] = ((dest_onehot_q[b] & om_path) != '0) || (meta_q[b].mcast && !map_empty_q[b]);
+      buffer_resolved[b] = (drop_q[b] == DROP_NONE) && (!buffer_mcast[b] || map_valid_q[b]);
+      buffer_path[b] = ((dest_onehot_q[b] & om_path) != '0) || (buffer_mcast[b] && !map_empty_q[b]);
     end
   end
 
@@ -487,19 +483,40 @@ module rsf_ingress_port
   end
 
   // ---------------------------------------------------------------- BUFFER DATA
+  // The data of buffer b is kept at index b ^ read_ptr_q, so the head cell always sits at
+  // index 0 and cell_o needs no select. When the head leaves, index 1 moves down, and a write
+  // goes to the index its buffer will have after the move. The group moves up as well, so the
+  // lookup group of a free buffer stays what it was.
+  logic [BUFFERS-1:0] buffer_index;  // index of each buffer in the next cycle
+  logic buffer_mcast[BUFFERS];
+  logic [GROUP_W-1:0] buffer_group[BUFFERS];
+
+  always_comb begin
+    for (int b = 0; b < BUFFERS; b++) begin
+      buffer_index[b] = 1'(b) ^ read_ptr_next;
+      buffer_mcast[b] = meta_q[1'(b) ^ read_ptr_q].mcast;
+      buffer_group[b] = meta_q[1'(b) ^ read_ptr_q].group;
+    end
+  end
+
   always_ff @(posedge clk_i) begin
+    if (leave) begin
+      meta_q[0] <= meta_q[1];
+      beats_q[0] <= beats_q[1];
+      meta_q[1].group <= meta_q[0].group;
+    end
     if (beat_take && !discard_q) begin
-      beats_q[write_ptr_q][beat_q] <= s_axis_tdata_i;
+      beats_q[buffer_index[write_ptr_q]][beat_q] <= s_axis_tdata_i;
     end
     if (cell_start) begin
-      meta_q[write_ptr_q] <= header_meta;
+      meta_q[buffer_index[write_ptr_q]] <= header_meta;
     end
     if (lookup_wait_q) begin
-      meta_q[lookup_buffer_q].port_map <= lookup_map_i & port_usable;
+      meta_q[buffer_index[lookup_buffer_q]].port_map <= lookup_map_i & port_usable;
     end
     for (int b = 0; b < BUFFERS; b++) begin
       if (follow_load[b]) begin
-        meta_q[b].port_map <= carried_map;
+        meta_q[buffer_index[b]].port_map <= carried_map;
       end
     end
   end
@@ -514,8 +531,8 @@ module rsf_ingress_port
     for (int b = 0; b < BUFFERS; b++) begin
       map_empty_next[b] = map_empty_q[b];
       dest_onehot_next[b] = dest_onehot_q[b];
-      mcast_next[b] = meta_q[b].mcast;
-      group_next[b] = meta_q[b].group;
+      mcast_next[b] = buffer_mcast[b];
+      group_next[b] = buffer_group[b];
       if (cell_start && (write_ptr_q == 1'(b))) begin
         map_empty_next[b] = 1'b1;
         dest_onehot_next[b] = header.mcast ? '0 : MAX_MODULES'(1) << header_meta.dest_om;
@@ -578,37 +595,10 @@ module rsf_ingress_port
     lookup_group_q <= group_next[lookup_select_next];
   end
 
-  // ---------------------------------------------------------------- HEAD SELECT
-  // Each slice of cell_o is selected by its own copy of read_ptr_q, because the single pointer
-  // needed a chain of buffers to reach all of its bits. Every copy toggles itself, so synthesis
-  // does not merge them.
-  rsf_ib_cell_t buffer_cell[BUFFERS];
-  rsf_ib_cell_t head_cell;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      for (int c = 0; c < HEAD_COPIES; c++) begin
-        head_copy_q[c] <= 1'b0;
-      end
-    end else if (leave) begin
-      for (int c = 0; c < HEAD_COPIES; c++) begin
-        head_copy_q[c] <= !head_copy_q[c];
-      end
-    end
-  end
-
-  always_comb begin
-    for (int b = 0; b < BUFFERS; b++) begin
-      buffer_cell[b].meta  = meta_q[b];
-      buffer_cell[b].beats = beats_q[b];
-    end
-    for (int i = 0; i < CELL_BITS; i++) begin
-      head_cell[i] = head_copy_q[i/HEAD_SLICE] ? buffer_cell[1][i] : buffer_cell[0][i];
-    end
-  end
-
+  // ---------------------------------------------------------------- HEAD CELL
   assign cell_valid_o = cell_valid_q;
-  assign cell_o = head_cell;
+  assign cell_o.meta = meta_q[0];
+  assign cell_o.beats = beats_q[0];
 
   // ---------------------------------------------------------------- COUNTERS
   logic [COUNTERS-1:0] counter_inc;
@@ -673,6 +663,64 @@ module rsf_ingress_port
     $error("rsf_ingress_port needs a power-of-two ports_per_module");
   end
 
+  // Reference buffers, indexed by buffer
+  rsf_cell_meta_t model_meta_q[BUFFERS];
+  logic [BEATS-1:0][BEAT_W-1:0] model_beats_q[BUFFERS];
+  logic model_written_q[BUFFERS];  // meta written since reset
+  rsf_ib_cell_t model_head;
+  rsf_ib_cell_t stored_cell[BUFFERS];
+  rsf_ib_cell_t model_cell[BUFFERS];
+
+  always_ff @(posedge clk_i) begin
+    if (beat_take && !discard_q) begin
+      model_beats_q[write_ptr_q][beat_q] <= s_axis_tdata_i;
+    end
+    if (cell_start) begin
+      model_meta_q[write_ptr_q] <= header_meta;
+    end
+    if (lookup_wait_q) begin
+      model_meta_q[lookup_buffer_q].port_map <= lookup_map_i & port_usable;
+    end
+    for (int b = 0; b < BUFFERS; b++) begin
+      if (follow_load[b]) begin
+        model_meta_q[b].port_map <= carried_map;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int b = 0; b < BUFFERS; b++) begin
+        model_written_q[b] <= 1'b0;
+      end
+    end else if (cell_start) begin
+      model_written_q[write_ptr_q] <= 1'b1;
+    end
+  end
+
+  always_comb begin
+    for (int b = 0; b < BUFFERS; b++) begin
+      stored_cell[b].meta = meta_q[1'(b) ^ read_ptr_q];
+      stored_cell[b].beats = beats_q[1'(b) ^ read_ptr_q];
+      model_cell[b].meta = model_meta_q[b];
+      model_cell[b].beats = model_beats_q[b];
+    end
+  end
+
+  assign model_head = model_cell[read_ptr_q];
+
+  a_cell_from_head :
+  assert property (cell_valid_o |-> cell_o == model_head);
+  for (genvar b = 0; b < BUFFERS; b++) begin : g_buffer_check
+    a_buffer_data :
+    assert property (((state_q[b] == BUF_WAIT) || (state_q[b] == BUF_READY))
+        && (drop_q[b] != DROP_FRAMING) |-> stored_cell[b] == model_cell[b]);
+    a_buffer_mcast :
+    assert property (state_q[b] != BUF_FREE |-> buffer_mcast[b] == model_meta_q[b].mcast);
+    a_buffer_group :
+    assert property (model_written_q[b] |-> buffer_group[b] == model_meta_q[b].group);
+  end
+
   a_ready_inside_cell :
   assert property (enable_q && (intake_active_q || discard_q) |-> s_axis_tready_o);
   a_ready_low_in_reset :
@@ -697,16 +745,13 @@ module rsf_ingress_port
   ));
   a_phase_steps :
   assert property (enable_q |-> phase_i == 2'($past(phase_i) + 1'b1));
-  for (genvar c = 0; c < HEAD_COPIES; c++) begin : g_head_copy_check
-    a_head_copy :
-    assert property (head_copy_q[c] == read_ptr_q);
-  end
   for (genvar b = 0; b < BUFFERS; b++) begin : g_map_empty_check
     a_map_empty :
-    assert property (state_q[b] != BUF_FREE |-> map_empty_q[b] == (meta_q[b].port_map == '0));
+    assert property (state_q[b] != BUF_FREE
+        |-> map_empty_q[b] == (model_meta_q[b].port_map == '0));
     a_dest_onehot :
-    assert property (state_q[b] != BUF_FREE && !meta_q[b].mcast
-        |-> dest_onehot_q[b] == MAX_MODULES'(1) << meta_q[b].dest_om);
+    assert property (state_q[b] != BUF_FREE && !model_meta_q[b].mcast
+        |-> dest_onehot_q[b] == MAX_MODULES'(1) << model_meta_q[b].dest_om);
   end
   for (genvar om = 0; om < MAX_MODULES; om++) begin : g_mask_terms_check
     a_om_path :
@@ -717,7 +762,8 @@ module rsf_ingress_port
     ));
   end
   a_admitted_unicast_dest :
-  assert property (cell_admit && !meta_q[candidate].mcast |-> 32'(meta_q[candidate].dest_om) < K);
+  assert property (cell_admit && !model_meta_q[candidate].mcast
+      |-> 32'(model_meta_q[candidate].dest_om) < K);
   for (genvar b = 0; b < BUFFERS; b++) begin : g_follow_check
     a_cell_build_no_follow :
     assert property (!PACKET |-> !follow_q[b]);
@@ -737,6 +783,7 @@ module rsf_ingress_port
   logic ready_bypass_expected;
   logic lookup_valid_expected;
   logic [GROUP_W-1:0] lookup_group_expected;
+  logic model_resolved[BUFFERS];
   logic buffer_admissible[BUFFERS];
   logic admit_expected;
   logic cell_valid_expected;
@@ -753,9 +800,10 @@ module rsf_ingress_port
 
   always_comb begin
     for (int b = 0; b < BUFFERS; b++) begin
-      buffer_admissible[b] = (state_q[b] == BUF_WAIT) && buffer_resolved[b]
+      model_resolved[b] = (drop_q[b] == DROP_NONE) && (!model_meta_q[b].mcast || map_valid_q[b]);
+      buffer_admissible[b] = (state_q[b] == BUF_WAIT) && model_resolved[b]
           && (((dest_onehot_q[b] & om_path) != '0)
-          || (meta_q[b].mcast && !map_empty_q[b] && mcast_ok_q));
+          || (model_meta_q[b].mcast && !map_empty_q[b] && mcast_ok_q));
     end
   end
 
@@ -769,7 +817,7 @@ module rsf_ingress_port
       && (read_ptr_q == write_ptr_q);
   assign lookup_valid_expected = enable_q && (phase_i == lookup_phase)
       && lookup_pending_q[lookup_select];
-  assign lookup_group_expected = meta_q[lookup_select].group;
+  assign lookup_group_expected = model_meta_q[lookup_select].group;
   assign admit_expected = buffer_admissible[candidate] && admit_open_q;
   assign cell_valid_expected = state_q[read_ptr_q] == BUF_READY;
 
@@ -788,7 +836,10 @@ module rsf_ingress_port
   a_lookup_valid_registered :
   assert property (lookup_valid_o == lookup_valid_expected);
   a_lookup_group_registered :
-  assert property (lookup_group_o == lookup_group_expected);
+  assert property (lookup_group_o == buffer_group[lookup_select]);
+  a_lookup_group_model :
+  assert property (lookup_valid_o || model_written_q[lookup_select]
+      |-> lookup_group_o == lookup_group_expected);
   a_admit_registered :
   assert property (admit_o == admit_expected);
   a_cell_valid_registered :
