@@ -216,10 +216,11 @@ names the free buffer while no lookup is pending. Control that reads the meta
 of a buffer (the multicast flag and the group) selects the store with the
 read pointer.
 
-The registered ``lookup_group_o`` matches its old value whenever
-``lookup_valid_o`` is high, and at other times once the buffer it names has
-been written since reset. Before that the group is a stale value from the
-cell stores, which have no reset.
+``lookup_group_o`` is the group of the buffer that the lookup select names,
+in every cycle. While that buffer has not been written since reset, its group
+is a stale value from the cell stores, which have no reset, and it can differ
+from the group that buffer held before the reset. The table reads the group
+only with ``lookup_valid_o``, whose buffer is always written.
 
 The path check and the usable OMs of the multicast map are also kept in flops
 (one bit per OM each), loaded in every cycle from ``mask_next_i``. They reset

@@ -220,6 +220,8 @@ module rsf_ingress_port
   logic candidate;
   logic cell_admit;
   logic [MAX_MODULES-1:0] om_path;
+  logic buffer_mcast[BUFFERS];
+  logic [GROUP_W-1:0] buffer_group[BUFFERS];
   logic buffer_resolved[BUFFERS];
   logic buffer_path[BUFFERS];
 
@@ -264,6 +266,8 @@ module rsf_ingress_port
   // A multicast buffer has no destination bit set
   always_comb begin
     for (int b = 0; b < BUFFERS; b++) begin
+      buffer_mcast[b] = meta_q[1'(b) ^ read_ptr_q].mcast;
+      buffer_group[b] = meta_q[1'(b) ^ read_ptr_q].group;
       buffer_resolved[b] = (drop_q[b] == DROP_NONE) && (!buffer_mcast[b] || map_valid_q[b]);
       buffer_path[b] = ((dest_onehot_q[b] & om_path) != '0) || (buffer_mcast[b] && !map_empty_q[b]);
     end
@@ -488,14 +492,10 @@ module rsf_ingress_port
   // goes to the index its buffer will have after the move. The group moves up as well, so the
   // lookup group of a free buffer stays what it was.
   logic [BUFFERS-1:0] buffer_index;  // index of each buffer in the next cycle
-  logic buffer_mcast[BUFFERS];
-  logic [GROUP_W-1:0] buffer_group[BUFFERS];
 
   always_comb begin
     for (int b = 0; b < BUFFERS; b++) begin
       buffer_index[b] = 1'(b) ^ read_ptr_next;
-      buffer_mcast[b] = meta_q[1'(b) ^ read_ptr_q].mcast;
-      buffer_group[b] = meta_q[1'(b) ^ read_ptr_q].group;
     end
   end
 
