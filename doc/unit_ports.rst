@@ -202,8 +202,11 @@ every registered output with its expression in every cycle out of reset.
 ``lookup_valid_o`` is loaded with the compare of ``phase_i`` plus one, so the
 port relies on the slot phase stepping by one in every cycle (asserted).
 ``admit_o`` is loaded from the path and usable terms of ``mask_next_i`` and
-from the multicast limit of ``occupancy_i``, the same terms its flops used to
-take one cycle later.
+from the multicast limit of ``occupancy_i`` of the current cycle.
+
+``s_axis_tready_o`` still follows ``cell_ready_i`` in the same cycle, so it
+cannot meet the unit rule. It is meant for the line card in the cell build,
+and a receiver on the die uses the two halves instead.
 
 The control of the buffers works in ring order as above, but the beats and
 meta are not stored by buffer. The oldest cell is always kept in store 0 and
@@ -618,7 +621,8 @@ random initial state with assertions on.
        admission limits of one port against the rule, group gates of both
        paths, a late port getting its reservation after the pool is taken,
        occupancy lag of one and two cycles, line rate with late takes, reset
-       in mid-cell with the line cards carrying on, counters and clear. In the
+       in mid-cell with the line cards carrying on, counters and clear, tready
+       against its two halves in every cycle. In the
        packet build, packets of one to six cells while ``CLASS_MAP`` and one
        group are rewritten every 8 to 40 cycles, every later cell with the
        class and map of its first cell
