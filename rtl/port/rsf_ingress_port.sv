@@ -21,7 +21,7 @@ module rsf_ingress_port
     input  logic                              s_axis_tvalid_i,
     input  logic                              s_axis_tlast_i,
     output logic                              s_axis_tready_o,
-    output logic                              ready_base_o,     // tready without the take term
+    output logic                              ready_base_o,     // tready without a take
     output logic                              ready_bypass_o,   // tready if the head is taken
     input  rsf_ib_occupancy_t                 occupancy_i,
     output logic                              admit_o,
@@ -46,9 +46,6 @@ module rsf_ingress_port
   localparam logic [MAX_CMS-1:0] CM_BUILT = MAX_CMS'((1 << CFG.cms) - 1);
   localparam int unsigned COUNTER_W = 32;
   localparam int unsigned COUNTERS = 6;
-  localparam int unsigned CELL_BITS = $bits(rsf_ib_cell_t);
-  localparam int unsigned HEAD_COPIES = 64;
-  localparam int unsigned HEAD_SLICE = (CELL_BITS + HEAD_COPIES - 1) / HEAD_COPIES;
 
   // Port position, fixed for the instance
   logic [MOD_W-1:0] im_index;
@@ -89,9 +86,6 @@ module rsf_ingress_port
   logic discard_q;  // dropping beats up to the next tlast
   logic write_ptr_q;
   logic read_ptr_q;
-  logic head_copy_q[HEAD_COPIES];  // read_ptr_q for the cell_o select
-  logic lookup_head_q;  // read_ptr_q for the lookup select
-  logic admit_head_q;  // read_ptr_q for the candidate select
 
   buffer_state_e state_q[BUFFERS];
   drop_reason_e drop_q[BUFFERS];
@@ -99,7 +93,7 @@ module rsf_ingress_port
   logic map_valid_q[BUFFERS];
   logic map_empty_q[BUFFERS];  // port_map of the buffer is zero
   logic [MAX_MODULES-1:0] dest_onehot_q[BUFFERS];  // dest_om of a unicast buffer
-  rsf_cell_meta_t meta_q[BUFFERS];
+  rsf_cell_meta_t meta_q[BUFFERS];  // index 0 holds the cell at read_ptr_q
   logic [BEATS-1:0][BEAT_W-1:0] beats_q[BUFFERS];
 
   logic lookup_wait_q;
@@ -113,8 +107,13 @@ module rsf_ingress_port
   logic follow_q[BUFFERS];  // later cell waiting for packet_map_q
 
   logic [1:0] guard_q;  // cycles left before this port may admit again
-  logic admit_open_q;  // rule met in the previous cycle and guard_q at zero
-  logic mcast_ok_q;
+
+  logic ready_base_q;
+  logic ready_bypass_q;
+  logic lookup_valid_q;
+  logic [GROUP_W-1:0] lookup_group_q;
+  logic admit_q;
+  logic cell_valid_q;
   logic signed [POOL_W-1:0] pool_limit_q;
   logic [OCC_W-1:0] reserve_q;
   logic [3:0] shift_q;
@@ -153,30 +152,25 @@ module rsf_ingress_port
   end
 
   // ---------------------------------------------------------------- INTAKE
-  logic write_buffer_free;
   logic take;
+  logic leave;
   logic beat_take;
   logic cell_start;
   logic cell_end;
   logic framing_bad;
 
-  assign take = (state_q[read_ptr_q] == BUF_READY) && cell_ready_i;
-  // The buffer handed to the input buffer in this cycle can take the next beat 0 at once,
+  // The ready is split so that no gate sits between cell_ready_i and a flop here. The bypass
+  // half lets the buffer handed to the input buffer in this cycle take the next beat 0 at once,
   // which keeps line rate when the input buffer takes a cell late in its slot.
-  assign write_buffer_free = (state_q[write_ptr_q] == BUF_FREE)
-      || (take && (read_ptr_q == write_ptr_q));
+  assign take = cell_valid_q && cell_ready_i;
+  assign s_axis_tready_o = ready_base_q || (ready_bypass_q && cell_ready_i);
+  assign ready_base_o = ready_base_q;
+  assign ready_bypass_o = ready_bypass_q;
 
-  assign s_axis_tready_o = enable_q && (discard_q || intake_active_q || write_buffer_free);
   assign beat_take = s_axis_tvalid_i && s_axis_tready_o;
   assign cell_start = beat_take && !discard_q && !intake_active_q;
   assign cell_end = beat_take && !discard_q && (s_axis_tlast_i || (beat_q == 2'd3));
   assign framing_bad = (beat_q == 2'd3) ? !s_axis_tlast_i : s_axis_tlast_i;
-
-  // Ready split for a receiver that adds the take term itself
-  assign ready_base_o = enable_q
-      && (discard_q || intake_active_q || (state_q[write_ptr_q] == BUF_FREE));
-  assign ready_bypass_o = enable_q && (state_q[read_ptr_q] == BUF_READY)
-      && (read_ptr_q == write_ptr_q);
 
   // ---------------------------------------------------------------- MULTICAST LOOKUP
   logic lookup_select;
@@ -184,16 +178,10 @@ module rsf_ingress_port
   logic [MAX_MODULES-1:0] om_usable;
   logic [MAX_PORTS-1:0] port_usable;
 
-  always_comb begin
-    lookup_select = lookup_head_q;
-    if (!lookup_pending_q[lookup_head_q]) begin
-      lookup_select = !lookup_head_q;
-    end
-  end
-
-  assign lookup_issue   = enable_q && (phase_i == lookup_phase) && lookup_pending_q[lookup_select];
-  assign lookup_valid_o = lookup_issue;
-  assign lookup_group_o = meta_q[lookup_select].group;
+  assign lookup_select = lookup_pending_q[read_ptr_q] ? read_ptr_q : !read_ptr_q;
+  assign lookup_issue = lookup_valid_q;
+  assign lookup_valid_o = lookup_valid_q;
+  assign lookup_group_o = lookup_group_q;
 
   always_comb begin
     port_usable = '0;
@@ -232,9 +220,10 @@ module rsf_ingress_port
   logic candidate;
   logic cell_admit;
   logic [MAX_MODULES-1:0] om_path;
+  logic buffer_mcast[BUFFERS];
+  logic [GROUP_W-1:0] buffer_group[BUFFERS];
   logic buffer_resolved[BUFFERS];
   logic buffer_path[BUFFERS];
-  logic buffer_admissible[BUFFERS];
 
   function automatic logic no_path(logic [MOD_W-1:0] om, rsf_mask_t mask);
     return !mask.om[om] || (!mask.direct[im_index][om] && ((mask.cm & CM_BUILT) == '0));
@@ -274,17 +263,13 @@ module rsf_ingress_port
   assign om_path   = om_path_q;
   assign om_usable = om_usable_q;
 
-  // Path terms are formed per buffer from the one-hot destination and selected last, to keep the
-  // port map compare and the destination decode off the path to admit_o. A multicast buffer has
-  // no destination bit set. The admission term repeats the path expression because reusing
-  // buffer_path gave a later admit_o after synthesis.
+  // A multicast buffer has no destination bit set
   always_comb begin
     for (int b = 0; b < BUFFERS; b++) begin
-      buffer_resolved[b] = (drop_q[b] == DROP_NONE) && (!meta_q[b].mcast || map_valid_q[b]);
-      buffer_path[b] = ((dest_onehot_q[b] & om_path) != '0) || (meta_q[b].mcast && !map_empty_q[b]);
-      buffer_admissible[b] = (state_q[b] == BUF_WAIT) && buffer_resolved[b]
-          && (((dest_onehot_q[b] & om_path) != '0)
-          || (meta_q[b].mcast && !map_empty_q[b] && mcast_ok_q));
+      buffer_mcast[b] = meta_q[1'(b) ^ read_ptr_q].mcast;
+      buffer_group[b] = meta_q[1'(b) ^ read_ptr_q].group;
+      buffer_resolved[b] = (drop_q[b] == DROP_NONE) && (!buffer_mcast[b] || map_valid_q[b]);
+      buffer_path[b] = ((dest_onehot_q[b] & om_path) != '0) || (buffer_mcast[b] && !map_empty_q[b]);
     end
   end
 
@@ -293,10 +278,11 @@ module rsf_ingress_port
   assign head_inflight = lookup_wait_q && (lookup_buffer_q == head);
   assign head_reason_drop = head_wait && (drop_q[head] != DROP_NONE) && !head_inflight;
   assign head_drop = head_reason_drop || (head_wait && buffer_resolved[head] && !buffer_path[head]);
+  assign leave = take || head_drop;
 
-  assign candidate = (state_q[admit_head_q] == BUF_READY) ? !admit_head_q : admit_head_q;
-  assign cell_admit = buffer_admissible[candidate] && admit_open_q;
-  assign admit_o = cell_admit;
+  assign candidate = (state_q[read_ptr_q] == BUF_READY) ? !read_ptr_q : read_ptr_q;
+  assign cell_admit = admit_q;
+  assign admit_o = admit_q;
 
   // Rule terms from the occupancy of the previous cycle
   logic [OCC_W-1:0] own_cells;
@@ -310,6 +296,7 @@ module rsf_ingress_port
   logic [POOL_W-1:0] reserved_total;
   logic signed [POOL_W-1:0] pool_limit;
   logic admit_ok;
+  logic admit_open_next;  // rule met and guard_q at zero in the next cycle
 
   assign reserved_total = POOL_W'(ctrl_i.ib_reserve) << LPORT_BITS;
   assign pool_limit = $signed(POOL_W'(CFG.ib_cells) - reserved_total - POOL_W'(N));
@@ -322,6 +309,7 @@ module rsf_ingress_port
   assign shared_ok = (shared_free > 0) && ($signed(POOL_W'(own_shared)) < shared_limit);
   assign reserve_group_ok = 32'(occupancy_i.min_group_free) > 2 * N;
   assign admit_ok = below_reserve ? reserve_group_ok : (shared_ok && shared_group_ok);
+  assign admit_open_next = admit_ok && !cell_admit && (guard_q <= 2'd1);
 
   // Multicast cells are held to the limit that sizes the page RAM for their markers. The margin
   // covers two admitted cells per port and the cells taken while the count lags.
@@ -337,15 +325,11 @@ module rsf_ingress_port
       reserve_q <= '0;
       shift_q <= '0;
       pool_limit_q <= '0;
-      admit_open_q <= 1'b0;
-      mcast_ok_q <= 1'b0;
       guard_q <= '0;
     end else begin
       reserve_q <= ctrl_i.ib_reserve;
       shift_q <= ctrl_i.ib_shift;
       pool_limit_q <= pool_limit;
-      admit_open_q <= admit_ok && !cell_admit && (guard_q <= 2'd1);
-      mcast_ok_q <= mcast_ok;
       if (cell_admit) begin
         guard_q <= 2'd3;
       end else if (guard_q != '0) begin
@@ -355,6 +339,111 @@ module rsf_ingress_port
   end
 
   // ---------------------------------------------------------------- BUFFER CONTROL
+  logic intake_active_next;
+  logic [1:0] beat_next;
+  logic discard_next;
+  logic write_ptr_next;
+  logic read_ptr_next;
+  logic lookup_wait_next;
+  logic lookup_buffer_next;
+  logic packet_cls_next;
+  logic [MAX_PORTS-1:0] packet_map_next;
+  logic packet_map_wait_next;
+  logic packet_buffer_next;
+  buffer_state_e state_next[BUFFERS];
+  drop_reason_e drop_next[BUFFERS];
+  logic lookup_pending_next[BUFFERS];
+  logic map_valid_next[BUFFERS];
+  logic follow_next[BUFFERS];
+
+  always_comb begin
+    intake_active_next = intake_active_q;
+    beat_next = beat_q;
+    discard_next = discard_q;
+    write_ptr_next = write_ptr_q;
+    read_ptr_next = read_ptr_q;
+    lookup_buffer_next = lookup_buffer_q;
+    packet_cls_next = packet_cls_q;
+    packet_map_next = packet_map_q;
+    packet_map_wait_next = packet_map_wait_q;
+    packet_buffer_next = packet_buffer_q;
+    state_next = state_q;
+    drop_next = drop_q;
+    lookup_pending_next = lookup_pending_q;
+    map_valid_next = map_valid_q;
+    follow_next = follow_q;
+
+    // Head leaves
+    if (leave) begin
+      state_next[head] = BUF_FREE;
+      lookup_pending_next[head] = 1'b0;
+      follow_next[head] = 1'b0;
+      if (head == packet_buffer_q) begin
+        packet_map_wait_next = 1'b0;
+      end
+      read_ptr_next = !read_ptr_q;
+    end
+    if (cell_admit) begin
+      state_next[candidate] = BUF_READY;
+    end
+
+    // Lookup
+    lookup_wait_next = lookup_issue;
+    if (lookup_issue) begin
+      lookup_buffer_next = lookup_select;
+      lookup_pending_next[lookup_select] = 1'b0;
+    end
+    if (lookup_wait_q) begin
+      map_valid_next[lookup_buffer_q] = 1'b1;
+    end
+
+    // Packet map
+    if (first_map_back) begin
+      packet_map_wait_next = 1'b0;
+      packet_map_next = lookup_map_i & port_usable;
+    end
+    for (int b = 0; b < BUFFERS; b++) begin
+      if (follow_load[b]) begin
+        follow_next[b] = 1'b0;
+        map_valid_next[b] = 1'b1;
+      end
+    end
+
+    // Beats
+    if (beat_take && discard_q) begin
+      discard_next = !s_axis_tlast_i;
+    end
+    if (cell_start) begin
+      state_next[write_ptr_q] = BUF_FILL;
+      drop_next[write_ptr_q] = header_bad ? DROP_HEADER : dest_bad ? DROP_DEST : DROP_NONE;
+      lookup_pending_next[write_ptr_q] = header.mcast && !header_bad && first_cell;
+      follow_next[write_ptr_q] = header.mcast && !header_bad && !first_cell;
+      map_valid_next[write_ptr_q] = 1'b0;
+      if (first_cell) begin
+        packet_cls_next = header_meta.cls;
+        packet_map_next = '0;
+        packet_map_wait_next = header.mcast && !header_bad;
+        packet_buffer_next = write_ptr_q;
+      end
+    end
+    if (beat_take && !discard_q) begin
+      beat_next = beat_q + 1'b1;
+      intake_active_next = 1'b1;
+    end
+    if (cell_end) begin
+      state_next[write_ptr_q] = BUF_WAIT;
+      beat_next = '0;
+      intake_active_next = 1'b0;
+      write_ptr_next = !write_ptr_q;
+      if (framing_bad) begin
+        drop_next[write_ptr_q] = DROP_FRAMING;
+        lookup_pending_next[write_ptr_q] = 1'b0;
+        follow_next[write_ptr_q] = 1'b0;
+        discard_next = !s_axis_tlast_i;
+      end
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       enable_q <= 1'b0;
@@ -365,11 +454,6 @@ module rsf_ingress_port
       read_ptr_q <= 1'b0;
       lookup_wait_q <= 1'b0;
       lookup_buffer_q <= 1'b0;
-      lookup_head_q <= 1'b0;
-      admit_head_q <= 1'b0;
-      for (int c = 0; c < HEAD_COPIES; c++) begin
-        head_copy_q[c] <= 1'b0;
-      end
       packet_cls_q <= 1'b0;
       packet_map_q <= '0;
       packet_map_wait_q <= 1'b0;
@@ -383,136 +467,138 @@ module rsf_ingress_port
       end
     end else begin
       enable_q <= 1'b1;
-
-      // Head leaves
-      if (take || head_drop) begin
-        state_q[head] <= BUF_FREE;
-        lookup_pending_q[head] <= 1'b0;
-        follow_q[head] <= 1'b0;
-        if (head == packet_buffer_q) begin
-          packet_map_wait_q <= 1'b0;
-        end
-        read_ptr_q <= !read_ptr_q;
-        lookup_head_q <= !lookup_head_q;
-        admit_head_q <= !admit_head_q;
-        for (int c = 0; c < HEAD_COPIES; c++) begin
-          head_copy_q[c] <= !head_copy_q[c];
-        end
-      end
-      if (cell_admit) begin
-        state_q[candidate] <= BUF_READY;
-      end
-
-      // Lookup
-      lookup_wait_q <= lookup_issue;
-      if (lookup_issue) begin
-        lookup_buffer_q <= lookup_select;
-        lookup_pending_q[lookup_select] <= 1'b0;
-      end
-      if (lookup_wait_q) begin
-        map_valid_q[lookup_buffer_q] <= 1'b1;
-      end
-
-      // Packet map
-      if (first_map_back) begin
-        packet_map_wait_q <= 1'b0;
-        packet_map_q <= lookup_map_i & port_usable;
-      end
-      for (int b = 0; b < BUFFERS; b++) begin
-        if (follow_load[b]) begin
-          follow_q[b] <= 1'b0;
-          map_valid_q[b] <= 1'b1;
-        end
-      end
-
-      // Beats
-      if (beat_take && discard_q) begin
-        discard_q <= !s_axis_tlast_i;
-      end
-      if (cell_start) begin
-        state_q[write_ptr_q] <= BUF_FILL;
-        drop_q[write_ptr_q] <= header_bad ? DROP_HEADER : dest_bad ? DROP_DEST : DROP_NONE;
-        lookup_pending_q[write_ptr_q] <= header.mcast && !header_bad && first_cell;
-        follow_q[write_ptr_q] <= header.mcast && !header_bad && !first_cell;
-        map_valid_q[write_ptr_q] <= 1'b0;
-        if (first_cell) begin
-          packet_cls_q <= header_meta.cls;
-          packet_map_q <= '0;
-          packet_map_wait_q <= header.mcast && !header_bad;
-          packet_buffer_q <= write_ptr_q;
-        end
-      end
-      if (beat_take && !discard_q) begin
-        beat_q <= beat_q + 1'b1;
-        intake_active_q <= 1'b1;
-      end
-      if (cell_end) begin
-        state_q[write_ptr_q] <= BUF_WAIT;
-        beat_q <= '0;
-        intake_active_q <= 1'b0;
-        write_ptr_q <= !write_ptr_q;
-        if (framing_bad) begin
-          drop_q[write_ptr_q] <= DROP_FRAMING;
-          lookup_pending_q[write_ptr_q] <= 1'b0;
-          follow_q[write_ptr_q] <= 1'b0;
-          discard_q <= !s_axis_tlast_i;
-        end
-      end
+      intake_active_q <= intake_active_next;
+      beat_q <= beat_next;
+      discard_q <= discard_next;
+      write_ptr_q <= write_ptr_next;
+      read_ptr_q <= read_ptr_next;
+      lookup_wait_q <= lookup_wait_next;
+      lookup_buffer_q <= lookup_buffer_next;
+      packet_cls_q <= packet_cls_next;
+      packet_map_q <= packet_map_next;
+      packet_map_wait_q <= packet_map_wait_next;
+      packet_buffer_q <= packet_buffer_next;
+      state_q <= state_next;
+      drop_q <= drop_next;
+      lookup_pending_q <= lookup_pending_next;
+      map_valid_q <= map_valid_next;
+      follow_q <= follow_next;
     end
   end
 
   // ---------------------------------------------------------------- BUFFER DATA
-  always_ff @(posedge clk_i) begin
-    if (beat_take && !discard_q) begin
-      beats_q[write_ptr_q][beat_q] <= s_axis_tdata_i;
-    end
-    if (cell_start) begin
-      meta_q[write_ptr_q] <= header_meta;
-    end
-    if (lookup_wait_q) begin
-      meta_q[lookup_buffer_q].port_map <= lookup_map_i & port_usable;
-    end
-    for (int b = 0; b < BUFFERS; b++) begin
-      if (follow_load[b]) begin
-        meta_q[b].port_map <= carried_map;
-      end
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (cell_start) begin
-      map_empty_q[write_ptr_q]   <= 1'b1;
-      dest_onehot_q[write_ptr_q] <= header.mcast ? '0 : MAX_MODULES'(1) << header_meta.dest_om;
-    end
-    if (lookup_wait_q) begin
-      map_empty_q[lookup_buffer_q] <= (lookup_map_i & port_usable) == '0;
-    end
-    for (int b = 0; b < BUFFERS; b++) begin
-      if (follow_load[b]) begin
-        map_empty_q[b] <= carried_map == '0;
-      end
-    end
-  end
-
-  // ---------------------------------------------------------------- HEAD SELECT
-  // Each slice of cell_o is selected by its own copy of read_ptr_q, because the single pointer
-  // needed a chain of buffers to reach all of its bits. Every copy toggles itself, so synthesis
-  // does not merge them.
-  rsf_ib_cell_t buffer_cell[BUFFERS];
-  rsf_ib_cell_t head_cell;
+  // The data of buffer b is kept at index b ^ read_ptr_q, so the head cell always sits at
+  // index 0 and cell_o needs no select. When the head leaves, index 1 moves down, and a write
+  // goes to the index its buffer will have after the move. The group moves up as well, so the
+  // lookup group of a free buffer stays what it was.
+  logic [BUFFERS-1:0] buffer_index;  // index of each buffer in the next cycle
 
   always_comb begin
     for (int b = 0; b < BUFFERS; b++) begin
-      buffer_cell[b].meta  = meta_q[b];
-      buffer_cell[b].beats = beats_q[b];
-    end
-    for (int i = 0; i < CELL_BITS; i++) begin
-      head_cell[i] = head_copy_q[i/HEAD_SLICE] ? buffer_cell[1][i] : buffer_cell[0][i];
+      buffer_index[b] = 1'(b) ^ read_ptr_next;
     end
   end
 
-  assign cell_valid_o = state_q[head] == BUF_READY;
-  assign cell_o = head_cell;
+  always_ff @(posedge clk_i) begin
+    if (leave) begin
+      meta_q[0] <= meta_q[1];
+      beats_q[0] <= beats_q[1];
+      meta_q[1].group <= meta_q[0].group;
+    end
+    if (beat_take && !discard_q) begin
+      beats_q[buffer_index[write_ptr_q]][beat_q] <= s_axis_tdata_i;
+    end
+    if (cell_start) begin
+      meta_q[buffer_index[write_ptr_q]] <= header_meta;
+    end
+    if (lookup_wait_q) begin
+      meta_q[buffer_index[lookup_buffer_q]].port_map <= lookup_map_i & port_usable;
+    end
+    for (int b = 0; b < BUFFERS; b++) begin
+      if (follow_load[b]) begin
+        meta_q[buffer_index[b]].port_map <= carried_map;
+      end
+    end
+  end
+
+  // Decision terms of the next cycle
+  logic map_empty_next[BUFFERS];
+  logic [MAX_MODULES-1:0] dest_onehot_next[BUFFERS];
+  logic mcast_next[BUFFERS];
+  logic [GROUP_W-1:0] group_next[BUFFERS];
+
+  always_comb begin
+    for (int b = 0; b < BUFFERS; b++) begin
+      map_empty_next[b] = map_empty_q[b];
+      dest_onehot_next[b] = dest_onehot_q[b];
+      mcast_next[b] = buffer_mcast[b];
+      group_next[b] = buffer_group[b];
+      if (cell_start && (write_ptr_q == 1'(b))) begin
+        map_empty_next[b] = 1'b1;
+        dest_onehot_next[b] = header.mcast ? '0 : MAX_MODULES'(1) << header_meta.dest_om;
+        mcast_next[b] = header_meta.mcast;
+        group_next[b] = header_meta.group;
+      end
+      if (lookup_wait_q && (lookup_buffer_q == 1'(b))) begin
+        map_empty_next[b] = (lookup_map_i & port_usable) == '0;
+      end
+      if (follow_load[b]) begin
+        map_empty_next[b] = carried_map == '0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    map_empty_q   <= map_empty_next;
+    dest_onehot_q <= dest_onehot_next;
+  end
+
+  // ---------------------------------------------------------------- OUTPUT REGISTERS
+  // Every output to another unit leaves a flop that is loaded with the value its expression
+  // will have in the next cycle. The lookup phase assumes that phase_i steps by one each cycle.
+  logic lookup_select_next;
+  logic candidate_next;
+  logic admissible_next[BUFFERS];
+
+  assign lookup_select_next = lookup_pending_next[read_ptr_next] ? read_ptr_next : !read_ptr_next;
+  assign candidate_next = (state_next[read_ptr_next] == BUF_READY) ? !read_ptr_next : read_ptr_next;
+
+  always_comb begin
+    for (int b = 0; b < BUFFERS; b++) begin
+      admissible_next[b] = (state_next[b] == BUF_WAIT) && (drop_next[b] == DROP_NONE)
+          && (!mcast_next[b] || map_valid_next[b])
+          && (((dest_onehot_next[b] & om_path_next) != '0)
+          || (mcast_next[b] && !map_empty_next[b] && mcast_ok));
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ready_base_q <= 1'b0;
+      ready_bypass_q <= 1'b0;
+      lookup_valid_q <= 1'b0;
+      admit_q <= 1'b0;
+      cell_valid_q <= 1'b0;
+    end else begin
+      ready_base_q <= discard_next || intake_active_next || (state_next[write_ptr_next] == BUF_FREE);
+      ready_bypass_q <= (state_next[read_ptr_next] == BUF_READY) && (read_ptr_next == write_ptr_next);
+      lookup_valid_q <= (2'(phase_i + 2'd1) == lookup_phase)
+          && (lookup_pending_next[0] || lookup_pending_next[1]);
+      admit_q <= admissible_next[candidate_next] && admit_open_next;
+      cell_valid_q <= state_next[read_ptr_next] == BUF_READY;
+    end
+  end
+
+  // No reset, like the meta it is copied from. In reset the next state is the reset state, so
+  // the group is right from the first cycle after.
+  always_ff @(posedge clk_i) begin
+    lookup_group_q <= group_next[lookup_select_next];
+  end
+
+  // ---------------------------------------------------------------- HEAD CELL
+  assign cell_valid_o = cell_valid_q;
+  assign cell_o.meta = meta_q[0];
+  assign cell_o.beats = beats_q[0];
 
   // ---------------------------------------------------------------- COUNTERS
   logic [COUNTERS-1:0] counter_inc;
@@ -577,12 +663,68 @@ module rsf_ingress_port
     $error("rsf_ingress_port needs a power-of-two ports_per_module");
   end
 
+  // Reference buffers, indexed by buffer
+  rsf_cell_meta_t model_meta_q[BUFFERS];
+  logic [BEATS-1:0][BEAT_W-1:0] model_beats_q[BUFFERS];
+  logic model_written_q[BUFFERS];  // meta written since reset
+  rsf_ib_cell_t model_head;
+  rsf_ib_cell_t stored_cell[BUFFERS];
+  rsf_ib_cell_t model_cell[BUFFERS];
+
+  always_ff @(posedge clk_i) begin
+    if (beat_take && !discard_q) begin
+      model_beats_q[write_ptr_q][beat_q] <= s_axis_tdata_i;
+    end
+    if (cell_start) begin
+      model_meta_q[write_ptr_q] <= header_meta;
+    end
+    if (lookup_wait_q) begin
+      model_meta_q[lookup_buffer_q].port_map <= lookup_map_i & port_usable;
+    end
+    for (int b = 0; b < BUFFERS; b++) begin
+      if (follow_load[b]) begin
+        model_meta_q[b].port_map <= carried_map;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int b = 0; b < BUFFERS; b++) begin
+        model_written_q[b] <= 1'b0;
+      end
+    end else if (cell_start) begin
+      model_written_q[write_ptr_q] <= 1'b1;
+    end
+  end
+
+  always_comb begin
+    for (int b = 0; b < BUFFERS; b++) begin
+      stored_cell[b].meta = meta_q[1'(b) ^ read_ptr_q];
+      stored_cell[b].beats = beats_q[1'(b) ^ read_ptr_q];
+      model_cell[b].meta = model_meta_q[b];
+      model_cell[b].beats = model_beats_q[b];
+    end
+  end
+
+  assign model_head = model_cell[read_ptr_q];
+
+  a_cell_from_head :
+  assert property (cell_valid_o |-> cell_o == model_head);
+  for (genvar b = 0; b < BUFFERS; b++) begin : g_buffer_check
+    a_buffer_data :
+    assert property (((state_q[b] == BUF_WAIT) || (state_q[b] == BUF_READY))
+        && (drop_q[b] != DROP_FRAMING) |-> stored_cell[b] == model_cell[b]);
+    a_buffer_mcast :
+    assert property (state_q[b] != BUF_FREE |-> buffer_mcast[b] == model_meta_q[b].mcast);
+    a_buffer_group :
+    assert property (model_written_q[b] |-> buffer_group[b] == model_meta_q[b].group);
+  end
+
   a_ready_inside_cell :
   assert property (enable_q && (intake_active_q || discard_q) |-> s_axis_tready_o);
   a_ready_low_in_reset :
   assert property (!enable_q |-> !s_axis_tready_o);
-  a_ready_split :
-  assert property (s_axis_tready_o == (ready_base_o || (ready_bypass_o && cell_ready_i)));
   a_cell_held :
   assert property (cell_valid_o && !cell_ready_i |=> cell_valid_o && $stable(cell_o));
   a_admit_spacing :
@@ -601,22 +743,15 @@ module rsf_ingress_port
   assert property (s_axis_tvalid_i && !s_axis_tready_o && enable_q |=> $stable(
       {s_axis_tdata_i, s_axis_tlast_i}
   ));
-  a_admit_open :
-  assert property (admit_open_q == ($past(admit_ok) && (guard_q == '0)));
-  a_lookup_head :
-  assert property (lookup_head_q == read_ptr_q);
-  a_admit_head :
-  assert property (admit_head_q == read_ptr_q);
-  for (genvar c = 0; c < HEAD_COPIES; c++) begin : g_head_copy_check
-    a_head_copy :
-    assert property (head_copy_q[c] == read_ptr_q);
-  end
+  a_phase_steps :
+  assert property (enable_q |-> phase_i == 2'($past(phase_i) + 1'b1));
   for (genvar b = 0; b < BUFFERS; b++) begin : g_map_empty_check
     a_map_empty :
-    assert property (state_q[b] != BUF_FREE |-> map_empty_q[b] == (meta_q[b].port_map == '0));
+    assert property (state_q[b] != BUF_FREE
+        |-> map_empty_q[b] == (model_meta_q[b].port_map == '0));
     a_dest_onehot :
-    assert property (state_q[b] != BUF_FREE && !meta_q[b].mcast
-        |-> dest_onehot_q[b] == MAX_MODULES'(1) << meta_q[b].dest_om);
+    assert property (state_q[b] != BUF_FREE && !model_meta_q[b].mcast
+        |-> dest_onehot_q[b] == MAX_MODULES'(1) << model_meta_q[b].dest_om);
   end
   for (genvar om = 0; om < MAX_MODULES; om++) begin : g_mask_terms_check
     a_om_path :
@@ -627,7 +762,8 @@ module rsf_ingress_port
     ));
   end
   a_admitted_unicast_dest :
-  assert property (cell_admit && !meta_q[candidate].mcast |-> 32'(meta_q[candidate].dest_om) < K);
+  assert property (cell_admit && !model_meta_q[candidate].mcast
+      |-> 32'(model_meta_q[candidate].dest_om) < K);
   for (genvar b = 0; b < BUFFERS; b++) begin : g_follow_check
     a_cell_build_no_follow :
     assert property (!PACKET |-> !follow_q[b]);
@@ -636,6 +772,78 @@ module rsf_ingress_port
     a_follow_in_time :
     assert property (state_q[b] == BUF_WAIT |-> !follow_q[b]);
   end
+
+  // Registered outputs against their expressions
+  logic admit_open_q;  // rule met in the previous cycle and guard_q at zero
+  logic mcast_ok_q;
+  logic take_expected;
+  logic write_buffer_free;
+  logic tready_expected;
+  logic ready_base_expected;
+  logic ready_bypass_expected;
+  logic lookup_valid_expected;
+  logic [GROUP_W-1:0] lookup_group_expected;
+  logic model_resolved[BUFFERS];
+  logic buffer_admissible[BUFFERS];
+  logic admit_expected;
+  logic cell_valid_expected;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      admit_open_q <= 1'b0;
+      mcast_ok_q <= 1'b0;
+    end else begin
+      admit_open_q <= admit_ok && !cell_admit && (guard_q <= 2'd1);
+      mcast_ok_q <= mcast_ok;
+    end
+  end
+
+  always_comb begin
+    for (int b = 0; b < BUFFERS; b++) begin
+      model_resolved[b] = (drop_q[b] == DROP_NONE) && (!model_meta_q[b].mcast || map_valid_q[b]);
+      buffer_admissible[b] = (state_q[b] == BUF_WAIT) && model_resolved[b]
+          && (((dest_onehot_q[b] & om_path) != '0)
+          || (model_meta_q[b].mcast && !map_empty_q[b] && mcast_ok_q));
+    end
+  end
+
+  assign take_expected = (state_q[read_ptr_q] == BUF_READY) && cell_ready_i;
+  assign write_buffer_free = (state_q[write_ptr_q] == BUF_FREE)
+      || (take_expected && (read_ptr_q == write_ptr_q));
+  assign tready_expected = enable_q && (discard_q || intake_active_q || write_buffer_free);
+  assign ready_base_expected = enable_q
+      && (discard_q || intake_active_q || (state_q[write_ptr_q] == BUF_FREE));
+  assign ready_bypass_expected = enable_q && (state_q[read_ptr_q] == BUF_READY)
+      && (read_ptr_q == write_ptr_q);
+  assign lookup_valid_expected = enable_q && (phase_i == lookup_phase)
+      && lookup_pending_q[lookup_select];
+  assign lookup_group_expected = model_meta_q[lookup_select].group;
+  assign admit_expected = buffer_admissible[candidate] && admit_open_q;
+  assign cell_valid_expected = state_q[read_ptr_q] == BUF_READY;
+
+  a_admit_open :
+  assert property (admit_open_q == ($past(admit_ok) && (guard_q == '0)));
+  a_tready_registered :
+  assert property (s_axis_tready_o == tready_expected);
+  a_tready_split :
+  assert property (s_axis_tready_o == (ready_base_o || (ready_bypass_o && cell_ready_i)));
+  a_ready_base_registered :
+  assert property (ready_base_o == ready_base_expected);
+  a_ready_bypass_registered :
+  assert property (ready_bypass_o == ready_bypass_expected);
+  a_take_registered :
+  assert property (take == take_expected);
+  a_lookup_valid_registered :
+  assert property (lookup_valid_o == lookup_valid_expected);
+  a_lookup_group_registered :
+  assert property (lookup_group_o == buffer_group[lookup_select]);
+  a_lookup_group_model :
+  assert property (lookup_valid_o || model_written_q[lookup_select]
+      |-> lookup_group_o == lookup_group_expected);
+  a_admit_registered :
+  assert property (admit_o == admit_expected);
+  a_cell_valid_registered :
+  assert property (cell_valid_o == cell_valid_expected);
 
   // Class and map of the last first cell handed on, matched to later cells by packet number
   // verilator lint_off UNUSEDSIGNAL
