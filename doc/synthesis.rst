@@ -153,8 +153,8 @@ Constraints
      - 50 ps on the virtual clock ``clk_neighbour``
    * - minimum output delay
      - -50 ps on ``clk_neighbour`` (held until 100 ps), except the die ports
-   * - die ports (egress and reassembly ``m_axis_*``, segmenter
-       ``s_axis_tready_o``, APB outputs and ``irq_o`` of the register block
+   * - die ports (egress and reassembly ``m_axis_*``, segmenter and ingress
+       port ``s_axis_tready_o``, APB outputs and ``irq_o`` of the register block
        and packet register area)
      - 440 ps maximum on ``clk``, 50 ps minimum on ``clk_neighbour``
    * - link injection inputs, and the link outputs that feed them
@@ -487,7 +487,7 @@ the later arrival.
    "``rsf_ingress_port``", "``lookup_group_o``", 305.1, "multicast table", 440, "yes"
    "``rsf_ingress_port``", "``lookup_valid_o``", 246.2, "multicast table", 440, "yes"
    "``rsf_ingress_port``", "``reg_rsp_o``", 118.1, "register block through the response select", 440, "yes"
-   "``rsf_ingress_port``", "``s_axis_tready_o``", 329.9, "top ``cell_tready_o`` or segmenter, through the port hold gate", 440, "yes"
+   "``rsf_ingress_port``", "``s_axis_tready_o``", 329.9, "top ``cell_tready_o`` through the port hold gate (the segmenter takes the ready halves)", "top port", "n/a"
    "``rsf_mcast_table``", "``lookup_map_o``", 411.2, "ingress ports", 440, "yes"
    "``rsf_mcast_table``", "``reg_rsp_o``", 370.8, "register block", 440, "yes"
    "``rsf_input_buffer``", "every output", 321.4, "ingress ports, input arbiter, transfer stage, fault manager through ``err_o``, register block through the response select", 440, "yes"
@@ -526,6 +526,14 @@ the later arrival.
 The arbiters' message outputs are given from their message inputs at the
 350 ps of the split, and the input arbiter's ``acc_o`` with the phase
 feedthrough.
+
+These arrivals are taken before placement, from an ideal clock. After layout
+every flop launches later by its clock insertion (129 to 233 ps at WC in the
+units laid out so far), so an output more than a gate or two behind a flop
+misses 440 ps there even when it fits here. The release rule of ``make pnr``
+checks the arrivals after layout (Layout results). The rows of the ingress
+port, egress port and segmenter are of their RTL before their outputs were
+moved onto flops.
 
 The packet output buffer's ``read_ready_o`` and ``release_ready_o`` leave a
 flop now. The group pick of the descriptor read plan runs in phase 0 on the
@@ -738,13 +746,33 @@ The first runs under it showed these misses:
   second run ``cm_fail_o``, a flop wired straight to its port, arrives at
   287 ps against the link controls' 240 ps (-47.4 ps), so the unit does not
   meet the rule (Known issues in the README).
-- ``rsf_egress_port``, with its line stage on the fabric reset, misses by
-  154.9 ps at WC on ``beat_ready_o``, which leaves ``receive_active_q``
-  through logic. After global routing the recovery check of ``keep_rst_ni``
-  had missed by 197.4 ps, because hold repair had put a chain of 13 buffers
-  on that reset for its removal check at BC. Neither is mended yet.
-- ``rsf_pkt_segmenter`` misses by 19.8 ps at WC on ``cell_tvalid_o``, which
-  leaves ``send_sel_q`` through logic. Not mended yet.
+- ``rsf_egress_port``, with its line stage on the fabric reset, missed by
+  154.9 ps at WC on ``beat_ready_o`` (flop, then four gates), by 111.7 ps on
+  ``idle_o`` and by 10.9 ps on ``stalled_o``, a flop whose internal load put
+  two buffers in front of the port. ``beat_ready_o`` and ``stalled_o`` now
+  leave flops that drive nothing else, loaded with the next value, and
+  ``idle_o`` is one AND of two such flops (Ingress ports, multicast table
+  and egress ports). The second run meets with +48.9 ps. The removal check
+  of ``keep_rst_ni`` took 13 hold buffers at BC, and its recovery check is
+  met with over 1,300 ps.
+- ``rsf_ingress_port`` missed by 226.5 ps at WC on its first run. Seven
+  outputs were late: ``s_axis_tready_o`` (666.5 ps, through the take of
+  ``cell_ready_i``), ``lookup_valid_o`` (632.0), ``admit_o`` (546.1),
+  ``lookup_group_o`` (up to 492.7), ``cell_valid_o`` (476.1) and 386 bits of
+  ``cell_o`` (452 to 468 ps, a select by the head pointer). Each now leaves a
+  flop loaded with its next value, and the head cell always sits in store 0,
+  so ``cell_o`` has no select. ``s_axis_tready_o`` leaves the die in the cell
+  build, and in the packet build the segmenter forms its ready from the two
+  registered halves and the input buffer's take. The second run meets with
+  +59.8 ps.
+- ``rsf_pkt_segmenter`` missed by 19.8 ps at WC on ``cell_tvalid_o``, a
+  select by ``send_sel_q``. It and ``cell_tlast_o`` now leave flops loaded a
+  cycle ahead.
+- ``rsf_pkt_reassembly`` misses by 155.0 ps at WC on its first run under the
+  rule. Seven outputs to the packet output buffer and the register area are
+  late: ``desc_ready_o`` (from ``phase_i``, -155.0 ps), ``beat_ready_o``
+  (-136.8), ``stalled_o`` (-47.1), ``reg_rsp_o`` (-28.7), ``read_valid_o``
+  (-5.7), ``release_addr_o`` (-5.2) and ``read_addr_o`` (-3.6). Not mended.
 - ``rsf_regs`` decoded each unit's request valid after the area and module
   flops (``cm_req_o``, -23.3 ps). Each valid now leaves a flop of its own,
   decoded when the request is taken, and the second run meets with

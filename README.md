@@ -238,8 +238,7 @@ Each tag also carries the rest of the RTL as it stands. No release passes
 - The unit budgets do not yet compose through the logic between units. `scripts/glue_timing` times that logic with every unit as a black box: with each unit's measured output arrivals 887 endpoints miss, worst the link match of the error injection (-247.1 ps), the register decode to the ports (-192.5 ps) and the CM setup parity flip (-155.7 ps), and at the budget arrivals every gate between units misses, because the split leaves it no time (Synthesis, Logic between units). The input arbiter and the control network keep 97.8 and 47.5 ps of the arbitration round's split before placement (Synthesis, Unit boundaries).
 - The input buffer has -1.5 ps of hold before placement on a bank macro data pin, which is the fakeram's flat 50 ps hold time against an ideal clock, and no unit with macros has been laid out to show the repair (Synthesis, Worst paths).
 - Under the unit constraints `rsf_fault_inject` misses the release rule after two attempts: its `cm_fail_o`, a flop wired straight to the port, arrives at 287 ps at WC against the 240 ps of the link controls (-47.4 ps). (Synthesis, Layout results).
-- The egress port misses the unit rule on its first run under it: `beat_ready_o`, to the output buffer, arrives 154.9 ps late at WC from `receive_active_q` through logic. After global routing the recovery check of `keep_rst_ni` (the fabric reset of its line stage) had also missed, by 197.4 ps, because its removal check at BC took a chain of 13 hold buffers. Neither has been mended (Synthesis, Layout results).
-- The segmenter misses by 19.8 ps at WC on its first run under the unit rule, on `cell_tvalid_o` from `send_sel_q`, not mended.
+- The packet reassembly unit misses the unit rule by 155.0 ps at WC on its first run under it: `desc_ready_o` follows `phase_i` through logic, and `beat_ready_o` (-136.8 ps), `stalled_o` (-47.1), `reg_rsp_o` (-28.7), `read_valid_o`, `release_addr_o` and `read_addr_o` (-3.6 to -5.7) are late too. Not mended (Synthesis, Layout results).
 - The ingress port, reassembly unit, central module, descriptor block, multicast table and the ten laid-out submodules were laid out under the earlier constraints, which checked an ordinary output only by 1,760 ps and held it only to 0 ps, and two of them on earlier RTL. They have not been laid out under the unit rule, and `make gate` has not run on their netlists of this revision. The central module's clock tree was measured at 217 to 298 ps at BC and about twice that at WC, so its registered `out_o` is not expected to meet the 240 ps of the links into the link injection without a smaller tree.
 - The multicast table misses the layout rule after two attempts (its detailed router ran out of 14 GB on a core large enough for its spaced macros, +1.6 ps of setup after global routing) and was laid out on RTL that has since gained its clear flops, so no release passes `make pnr` (Synthesis, Layout results).
 - The hold store is not laid out, and of the buffers and transfer stage only ten small submodules are. The input buffer's bank logic (48,421 cells), the output buffer's write rows (88,652), the packet output buffer's own logic (96,551) and the hold store (87,895) do not fit one run without a change of the RTL, the transmit FIFOs of ports 1 to 3 come to 45,397 to 47,413 cells through their wrappers, near the limit of one run, and the flow's hierarchical build is not set up (Synthesis, Layout by submodule).
@@ -257,7 +256,7 @@ Each tag also carries the rest of the RTL as it stands. No release passes
 - `make gate` drives random inputs that never raise the ingress port's `lookup_valid_o` or `cell_valid_o` or the egress port's `m_axis_tvalid_o`, so the outputs read only under those are not checked at gate level (Synthesis, Gate-level check).
 - `fault_age_marker` and `age_marker` allow up to two age periods for the loss count (Verification, Fault tests).
 - An OM restart with a port held by its line card keeps the cell on the line, but the cell waiting behind it is lost in the reset and shows in no counter, because the reset clears the egress stamp contexts (specification, OM restart).
-- In the packet build, an OM restart that ends its drain on a frozen buffer may cut the beat stream into a reassembly unit inside a cell; this case has not been analysed or tested.
+- Packet build: an OM restart of a frozen buffer fails (`om_frozen_mid`, `om_frozen_held`, `om_frozen_free` in `dv/pkt/runs`, marked `KNOWN`). Reassembly keeps the addresses it holds through the reset of its OM, and the output buffer's assertion that a port reads or releases only a row it holds fires as the OM leaves its reset. With that stop ignored, line cards take packets joined from two, rows of the buffer are counted twice and copies sent after the restart are lost. An OM restart with copies held by reassembly is not built (Packet ports, Top level). The drained restarts of the same lines pass (Verification, Packet top-level suite).
 - The testbench model derives seed k's random stream from seed 0's shifted by k draws, so nearby seeds give nearly the same traffic. The failover statistics were drawn with seeds far apart; the other seeded lines keep their seeds.
 - The per-window failover check leaves the full build 1.4% of margin in its lowest window (`cm_out`, 1.014 against 0.98), measured on two full-length runs only.
 - `rate_113_long` measures 50.65 Gb/s on the slowest port over 60,000 cycles, but the output queues still grow slowly at that load, so the settled rate is not known.
