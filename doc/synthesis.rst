@@ -697,9 +697,10 @@ from the global route. Cells exclude fill and tap cells, and area is that of
 the placed cells in square microns. Every row comes from
 ``make pnr PNR_UNITS=MODULE`` (``scripts/pnr BUILD MODULE``). Peak is the
 largest resident memory of any flow step. The last column says whether the
-unit's RTL and constraints are those of this revision. Every unit was laid
-out from a copy of main with no other layout beside it, but the rows of this
-revision shared the machine with simulations, so their minutes are long. A
+revision the unit was laid out on. The RTL of every such unit and the values
+of its constraints are unchanged from that revision to 48ec1e4. Every unit was laid
+out from a copy of main with no other layout beside it, but the rows of ac8d096
+and later shared the machine with simulations, so their minutes are long. A
 row marked "earlier SDC" was laid out under constraints that required an
 ordinary output only by 1,760 ps and held it only to 0 ps, so its slack does
 not show the unit rule of Constraints, and the unit has to be laid out again.
@@ -707,22 +708,22 @@ not show the unit rule of Constraints, and the unit has to be laid out again.
 .. csv-table:: Units of the layout build, ``make pnr``
    :header: "unit", "cells", "area", "util.", "setup WC", "hold WC", "setup BC", "hold BC", "DRC", "antenna", "release rule", "minutes", "peak GB", "RTL and SDC"
 
-   "``rsf_reset_sync``", 16, 3, "15%", "+157.0", "+47.4", "+307.8", "+27.8", 0, 0, "met", 1, 0.9, "this revision"
-   "``rsf_slot_timer``", 144, 18, "61%", "+138.9", "+44.8", "+303.6", "+13.8", 0, 0, "met", 2, 0.9, "this revision"
-   "``rsf_link_inject``", "1,006", 93, "21%", "+3.0", "+78.7", "+100.0", "+39.1", 0, 0, "met (third run)", 4, 1.1, "this revision"
-   "``rsf_fault_inject``", "1,455", 183, "47%", "-47.4", "+29.8", "+109.1", "+11.8", 0, 0, "not met (second run)", 5, 1.3, "this revision"
-   "``rsf_output_arbiter``", "1,551", 194, "47%", "+153.1", "+33.9", "+309.5", "+13.2", 0, 0, "met", 11, 1.3, "this revision"
-   "``rsf_link_delay``", "3,581", 438, "60%", "+140.2", "+28.2", "+300.8", "+20.1", 0, 0, "met", 6, 1.6, "this revision"
-   "``rsf_regs``", "4,133", 445, "31%", "+22.9", "+28.7", "+246.7", "+25.5", 0, 0, "met (second run)", 9, 2.0, "this revision"
-   "``rsf_control_network``", "4,886", 577, "56%", "+17.1", "+28.7", "+193.0", "+23.5", 0, 0, "met", 10, 3.7, "this revision"
-   "``rsf_pkt_reg_area``", "5,993", 575, "8%", "+36.1", "+40.1", "+239.6", "+28.0", 0, 0, "met", 13, 4.3, "this revision"
-   "``rsf_input_arbiter``", "7,694", 922, "43%", "+151.6", "+40.5", "+296.4", "+25.5", 0, 0, "met", 16, 5.7, "this revision"
-   "``rsf_fault_manager``", "13,643", "1,750", "45%", "+66.5", "+52.1", "+255.4", "+35.7", 0, 0, "met", 31, 4.3, "this revision"
-   "``rsf_ingress_port``", "14,688", "2,084", "45%", "+762.8", "+28.1", "+853.8", "+37.9", 0, 0, "met under the earlier SDC", 76, 8.5, "earlier RTL and SDC"
-   "``rsf_pkt_segmenter``", "17,574", "2,688", "42%", "-19.8", "+52.5", "+208.4", "+40.8", 0, 0, "not met (first run)", 43, 6.1, "this revision"
-   "``rsf_egress_port``", "32,470", "4,660", "34%", "-154.9", "+79.8", "+127.2", "+35.7", 0, 0, "not met (first run)", 71, 10.6, "this revision"
+   "``rsf_reset_sync``", 16, 3, "15%", "+157.0", "+47.4", "+307.8", "+27.8", 0, 0, "met", 1, 0.9, "ac8d096"
+   "``rsf_slot_timer``", 144, 18, "61%", "+138.9", "+44.8", "+303.6", "+13.8", 0, 0, "met", 2, 0.9, "ac8d096"
+   "``rsf_link_inject``", "1,006", 93, "21%", "+3.0", "+78.7", "+100.0", "+39.1", 0, 0, "met (third run)", 4, 1.1, "ac8d096"
+   "``rsf_fault_inject``", "1,455", 183, "47%", "-47.4", "+29.8", "+109.1", "+11.8", 0, 0, "not met (second run)", 5, 1.3, "ac8d096"
+   "``rsf_output_arbiter``", "1,551", 194, "47%", "+153.1", "+33.9", "+309.5", "+13.2", 0, 0, "met", 11, 1.3, "ac8d096"
+   "``rsf_link_delay``", "3,581", 438, "60%", "+140.2", "+28.2", "+300.8", "+20.1", 0, 0, "met", 6, 1.6, "ac8d096"
+   "``rsf_regs``", "4,089", 448, "32%", "+15.9", "+23.4", "+237.2", "+27.4", 0, 0, "met (third run)", 10, 2.4, "9e1dff0"
+   "``rsf_control_network``", "4,886", 577, "56%", "+17.1", "+28.7", "+193.0", "+23.5", 0, 0, "met", 10, 3.7, "ac8d096"
+   "``rsf_pkt_reg_area``", "5,993", 575, "8%", "+36.1", "+40.1", "+239.6", "+28.0", 0, 0, "met", 13, 4.3, "ac8d096"
+   "``rsf_input_arbiter``", "7,694", 922, "43%", "+151.6", "+40.5", "+296.4", "+25.5", 0, 0, "met", 16, 5.7, "ac8d096"
+   "``rsf_fault_manager``", "13,643", "1,750", "45%", "+66.5", "+52.1", "+255.4", "+35.7", 0, 0, "met", 31, 4.3, "ac8d096"
+   "``rsf_ingress_port``", "15,037", "2,103", "44%", "+59.8", "+40.6", "+253.0", "+37.2", 0, 0, "met (second run)", 21, 5.3, "48ec1e4"
+   "``rsf_pkt_segmenter``", "17,574", "2,688", "42%", "-19.8", "+52.5", "+208.4", "+40.8", 0, 0, "not met (first run)", 43, 6.1, "ac8d096"
+   "``rsf_egress_port``", "33,748", "4,751", "34%", "+48.9", "+80.4", "+229.6", "+35.8", 0, 0, "met (second run)", 53, 11.0, "fd31152"
    "``rsf_central_module``", "38,525", "5,158", "24%", "+76.9", "+84.5", "+994.7", "+38.3", 0, 0, "met under the earlier SDC", 52, 16.3, "earlier SDC"
-   "``rsf_pkt_reassembly`` (18 macros)", "42,720", "6,573", "43%", "+114.9", "+70.1", "+921.6", "+20.6", 0, 0, "met under the earlier SDC", 111, 13.5, "earlier RTL and SDC"
+   "``rsf_pkt_reassembly`` (18 macros)", "43,164", "6,631", "44%", "-155.0", "+68.1", "-74.1", "+16.8", 0, 0, "not met (first run)", 77, 12.8, "9e1dff0"
    "``rsf_mcast_table`` (40 macros)", , , , "+1.6", "+39.5", , , , , "not met, detailed routing out of 14 GB", , , "earlier RTL and SDC"
    "``rsf_output_buffer_desc`` (8 macros)", "18,320", "4,653", "44%", "+616.1", "+40.1", "+1,059.9", "+0.6", 0, 0, "met under the earlier SDC", 40, 6.9, "earlier SDC"
    "``rsf_pkt_hold``", , , , , , , , , , "not laid out, 87,895 cells, too large for one run", , ,
@@ -1029,16 +1030,16 @@ netlists were checked then.
 .. csv-table:: Gate-level check of the laid-out units and submodules, ``scripts/gate_check units``
    :header: "unit", "checks", "result", "netlist"
 
-   "``rsf_control_network``", "2,406, and 58,757 in its own testbench", "pass", "this revision"
+   "``rsf_control_network``", "2,406, and 58,757 in its own testbench", "pass", "ac8d096"
    "``rsf_crc32``", 401, "pass", "earlier constraints"
-   "``rsf_egress_port``", "2,406", "pass", "this revision"
-   "``rsf_fault_inject``", "5,614", "pass", "this revision"
-   "``rsf_fault_manager``", "4,010", "pass", "this revision"
-   "``rsf_ingress_port``", "2,005", "pass", "earlier constraints"
-   "``rsf_input_arbiter``", "2,406", "pass", "this revision"
-   "``rsf_link_delay``", 401, "pass", "this revision"
-   "``rsf_link_inject``", 401, "pass", "this revision"
-   "``rsf_output_arbiter``", "1,604", "pass", "this revision"
+   "``rsf_egress_port``", "33,748", "4,751", "34%", "+48.9", "+80.4", "+229.6", "+35.8", 0, 0, "met (second run)", 53, 11.0, "fd31152"
+   "``rsf_fault_inject``", "5,614", "pass", "ac8d096"
+   "``rsf_fault_manager``", "4,010", "pass", "ac8d096"
+   "``rsf_ingress_port``", "15,037", "2,103", "44%", "+59.8", "+40.6", "+253.0", "+37.2", 0, 0, "met (second run)", 21, 5.3, "48ec1e4"
+   "``rsf_input_arbiter``", "2,406", "pass", "ac8d096"
+   "``rsf_link_delay``", 401, "pass", "ac8d096"
+   "``rsf_link_inject``", 401, "pass", "ac8d096"
+   "``rsf_output_arbiter``", "1,604", "pass", "ac8d096"
    "``rsf_output_buffer_free_list_rows``", "1,604", "pass", "earlier constraints"
    "``rsf_output_buffer_inject``", 802, "pass", "earlier constraints"
    "``rsf_output_buffer_occupancy``", "3,609", "pass", "earlier constraints"
@@ -1047,13 +1048,13 @@ netlists were checked then.
    "``rsf_output_buffer_place``", "1,203", "pass", "earlier constraints"
    "``rsf_output_buffer_read_plan_block``", "3,208", "pass", "earlier constraints"
    "``rsf_output_buffer_refs``", 401, "pass", "earlier constraints"
-   "``rsf_pkt_reassembly``", "4,411", "pass", "earlier constraints"
-   "``rsf_pkt_reg_area``", "2,005", "pass", "this revision"
+   "``rsf_pkt_reassembly`` (18 macros)", "43,164", "6,631", "44%", "-155.0", "+68.1", "-74.1", "+16.8", 0, 0, "not met (first run)", 77, 12.8, "9e1dff0"
+   "``rsf_pkt_reg_area``", "2,005", "pass", "ac8d096"
    "``rsf_pkt_segmenter``", "2,005", "pass", "earlier constraints"
-   "``rsf_regs``", "4,812", "pass", "this revision"
-   "``rsf_reset_sync``", 401, "pass", "this revision"
+   "``rsf_regs``", "4,089", 448, "32%", "+15.9", "+23.4", "+237.2", "+27.4", 0, 0, "met (third run)", 10, 2.4, "9e1dff0"
+   "``rsf_reset_sync``", 401, "pass", "ac8d096"
    "``rsf_secded_dec``", "1,203", "pass", "earlier constraints"
-   "``rsf_slot_timer``", 802, "pass", "this revision"
+   "``rsf_slot_timer``", 802, "pass", "ac8d096"
    "``rsf_transfer_sync``", 802, "pass", "earlier constraints"
 
 The order check and the reference counts had failed with purely random

@@ -182,27 +182,28 @@ checked only by 1,760 ps and held only to 0 ps, so it does not show the rule.
 
 | unit, `make pnr` | setup WC / BC | hold WC / BC | DRC, antenna | release rule | peak memory | RTL and SDC |
 |---|---|---|---|---|---|---|
-| `rsf_reset_sync` | +157.0 / +307.8 ps | +47.4 / +27.8 ps | 0, 0 | met | 0.9 GB | this revision |
-| `rsf_slot_timer` | +138.9 / +303.6 ps | +44.8 / +13.8 ps | 0, 0 | met | 0.9 GB | this revision |
-| `rsf_link_inject` | +3.0 / +100.0 ps | +78.7 / +39.1 ps | 0, 0 | met (third run) | 1.1 GB | this revision |
-| `rsf_fault_inject` | -47.4 / +109.1 ps | +29.8 / +11.8 ps | 0, 0 | not met (second run) | 1.3 GB | this revision |
-| `rsf_output_arbiter` | +153.1 / +309.5 ps | +33.9 / +13.2 ps | 0, 0 | met | 1.3 GB | this revision |
-| `rsf_link_delay` | +140.2 / +300.8 ps | +28.2 / +20.1 ps | 0, 0 | met | 1.6 GB | this revision |
-| `rsf_regs` | +22.9 / +246.7 ps | +28.7 / +25.5 ps | 0, 0 | met (second run) | 2.0 GB | this revision |
-| `rsf_control_network` | +17.1 / +193.0 ps | +28.7 / +23.5 ps | 0, 0 | met | 3.7 GB | this revision |
-| `rsf_pkt_reg_area` | +36.1 / +239.6 ps | +40.1 / +28.0 ps | 0, 0 | met | 4.3 GB | this revision |
-| `rsf_input_arbiter` | +151.6 / +296.4 ps | +40.5 / +25.5 ps | 0, 0 | met | 5.7 GB | this revision |
-| `rsf_fault_manager` | +66.5 / +255.4 ps | +52.1 / +35.7 ps | 0, 0 | met | 4.3 GB | this revision |
-| `rsf_pkt_segmenter` | -19.8 / +208.4 ps | +52.5 / +40.8 ps | 0, 0 | not met (first run), `cell_tvalid_o` | 6.1 GB | this revision |
-| `rsf_egress_port` | -154.9 / +127.2 ps | +79.8 / +35.7 ps | 0, 0 | not met (first run) | 10.6 GB | this revision |
+| `rsf_reset_sync` | +157.0 / +307.8 ps | +47.4 / +27.8 ps | 0, 0 | met | 0.9 GB | ac8d096 |
+| `rsf_slot_timer` | +138.9 / +303.6 ps | +44.8 / +13.8 ps | 0, 0 | met | 0.9 GB | ac8d096 |
+| `rsf_link_inject` | +3.0 / +100.0 ps | +78.7 / +39.1 ps | 0, 0 | met (third run) | 1.1 GB | ac8d096 |
+| `rsf_fault_inject` | -47.4 / +109.1 ps | +29.8 / +11.8 ps | 0, 0 | not met (second run) | 1.3 GB | ac8d096 |
+| `rsf_output_arbiter` | +153.1 / +309.5 ps | +33.9 / +13.2 ps | 0, 0 | met | 1.3 GB | ac8d096 |
+| `rsf_link_delay` | +140.2 / +300.8 ps | +28.2 / +20.1 ps | 0, 0 | met | 1.6 GB | ac8d096 |
+| `rsf_regs` | +15.9 / +237.2 ps | +23.4 / +27.4 ps | 0, 0 | met (third run) | 2.4 GB | 9e1dff0 |
+| `rsf_control_network` | +17.1 / +193.0 ps | +28.7 / +23.5 ps | 0, 0 | met | 3.7 GB | ac8d096 |
+| `rsf_pkt_reg_area` | +36.1 / +239.6 ps | +40.1 / +28.0 ps | 0, 0 | met | 4.3 GB | ac8d096 |
+| `rsf_input_arbiter` | +151.6 / +296.4 ps | +40.5 / +25.5 ps | 0, 0 | met | 5.7 GB | ac8d096 |
+| `rsf_fault_manager` | +66.5 / +255.4 ps | +52.1 / +35.7 ps | 0, 0 | met | 4.3 GB | ac8d096 |
+| `rsf_ingress_port` | +59.8 / +253.0 ps | +40.6 / +37.2 ps | 0, 0 | met (second run) | 5.3 GB | 48ec1e4 |
+| `rsf_pkt_segmenter` | -19.8 / +208.4 ps | +52.5 / +40.8 ps | 0, 0 | not met (first run), `cell_tvalid_o` | 6.1 GB | ac8d096 |
+| `rsf_egress_port` | +48.9 / +229.6 ps | +80.4 / +35.8 ps | 0, 0 | met (second run) | 11.0 GB | fd31152 |
 | `rsf_central_module` | +76.9 / +994.7 ps | +84.5 / +38.3 ps | 0, 0 | met under the earlier constraints | 16.3 GB | earlier SDC |
-| `rsf_pkt_reassembly` | +114.9 / +921.6 ps | +70.1 / +20.6 ps | 0, 0 | met under the earlier constraints | 13.5 GB | earlier RTL and SDC |
-| `rsf_ingress_port` | +762.8 / +853.8 ps | +28.1 / +37.9 ps | 0, 0 | met under the earlier constraints | 8.5 GB | earlier RTL and SDC |
+| `rsf_pkt_reassembly` | -155.0 / -74.1 ps | +68.1 / +16.8 ps | 0, 0 | not met (first run), `desc_ready_o` | 12.8 GB | 9e1dff0 |
 | `rsf_mcast_table` | +1.6 ps after global routing | +39.5 ps after global routing | | not met, detailed router out of 14 GB | | earlier RTL and SDC |
 | `rsf_output_buffer_desc` | +616.1 / +1,059.9 ps | +40.1 / +0.6 ps | 0, 0 | met under the earlier constraints | 6.9 GB | earlier SDC |
 
-Rows of this revision are laid out on ac8d096 or on RTL and constraints
-identical to it for that unit (Synthesis, Layout results). The multicast
+The last column is the revision a unit was laid out on. The unit's RTL and
+the values of its constraints are the same on 48ec1e4 (Synthesis, Layout
+results). The multicast
 table was laid out on RTL before its clear flops. The hold store has not
 been laid out, and the buffers and the transfer stage go by their
 submodules. Ten small submodules of the output buffer and transfer stage
