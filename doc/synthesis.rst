@@ -786,11 +786,10 @@ output left at 312.3 ps against a first split at 300 ps. The network's side
 of the split is now 350 ps, and the second run met, with its worst path
 again an output (``im_xoff_o``, +38.4 ps).
 
-The packet reassembly unit took 5,433 repair buffers, and its detailed router
-grew to 13.5 GB and needed 111 minutes. The fault manager and the ingress port
-were laid out again on this revision's RTL (the fault manager with its
-next-mask outputs, the ingress port with its registered selects and path
-sets) and meet the rule. The fault manager's setup margin fell from +896.0 to
+Under the earlier constraints the packet reassembly unit took 5,433 repair
+buffers, and its detailed router grew to 13.5 GB and needed 111 minutes.
+Under the unit rule it took 6,310 and 77 minutes on three cores. The fault
+manager was laid out again with its next-mask outputs and meets the rule. The fault manager's setup margin fell from +896.0 to
 +273.2 ps at WC with the next-mask outputs and their split; we have not
 traced its worst path, which the flow's corner report does not give. The descriptor block meets the rule on its first
 run, with 5,263 repair buffers and +0.6 ps of hold at BC.
