@@ -720,7 +720,7 @@ not show the unit rule of Constraints, and the unit has to be laid out again.
    "``rsf_input_arbiter``", "7,694", 922, "43%", "+151.6", "+40.5", "+296.4", "+25.5", 0, 0, "met", 16, 5.7, "ac8d096"
    "``rsf_fault_manager``", "13,643", "1,750", "45%", "+66.5", "+52.1", "+255.4", "+35.7", 0, 0, "met", 31, 4.3, "ac8d096"
    "``rsf_ingress_port``", "15,037", "2,103", "44%", "+59.8", "+40.6", "+253.0", "+37.2", 0, 0, "met (second run)", 21, 5.3, "48ec1e4"
-   "``rsf_pkt_segmenter``", "17,574", "2,688", "42%", "-19.8", "+52.5", "+208.4", "+40.8", 0, 0, "not met (first run)", 43, 6.1, "ac8d096"
+   "``rsf_pkt_segmenter``", "17,601", "2,681", "42%", "+97.4", "+52.2", "+258.3", "+41.0", 0, 0, "met (second run)", 46, 7.3, "48ec1e4"
    "``rsf_egress_port``", "33,748", "4,751", "34%", "+48.9", "+80.4", "+229.6", "+35.8", 0, 0, "met (second run)", 53, 11.0, "fd31152"
    "``rsf_central_module``", "38,525", "5,158", "24%", "+76.9", "+84.5", "+994.7", "+38.3", 0, 0, "met under the earlier SDC", 52, 16.3, "earlier SDC"
    "``rsf_pkt_reassembly`` (18 macros)", "43,164", "6,631", "44%", "-155.0", "+68.1", "-74.1", "+16.8", 0, 0, "not met (first run)", 77, 12.8, "9e1dff0"
@@ -768,7 +768,7 @@ The first runs under it showed these misses:
   +59.8 ps.
 - ``rsf_pkt_segmenter`` missed by 19.8 ps at WC on ``cell_tvalid_o``, a
   select by ``send_sel_q``. It and ``cell_tlast_o`` now leave flops loaded a
-  cycle ahead.
+  cycle ahead, and the second run meets with +97.4 ps.
 - ``rsf_pkt_reassembly`` misses by 155.0 ps at WC on its first run under the
   rule. Seven outputs to the packet output buffer and the register area are
   late: ``desc_ready_o`` (from ``phase_i``, -155.0 ps), ``beat_ready_o``

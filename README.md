@@ -194,7 +194,7 @@ checked only by 1,760 ps and held only to 0 ps, so it does not show the rule.
 | `rsf_input_arbiter` | +151.6 / +296.4 ps | +40.5 / +25.5 ps | 0, 0 | met | 5.7 GB | ac8d096 |
 | `rsf_fault_manager` | +66.5 / +255.4 ps | +52.1 / +35.7 ps | 0, 0 | met | 4.3 GB | ac8d096 |
 | `rsf_ingress_port` | +59.8 / +253.0 ps | +40.6 / +37.2 ps | 0, 0 | met (second run) | 5.3 GB | 48ec1e4 |
-| `rsf_pkt_segmenter` | -19.8 / +208.4 ps | +52.5 / +40.8 ps | 0, 0 | not met (first run), `cell_tvalid_o` | 6.1 GB | ac8d096 |
+| `rsf_pkt_segmenter` | +97.4 / +258.3 ps | +52.2 / +41.0 ps | 0, 0 | met (second run) | 7.3 GB | 48ec1e4 |
 | `rsf_egress_port` | +48.9 / +229.6 ps | +80.4 / +35.8 ps | 0, 0 | met (second run) | 11.0 GB | fd31152 |
 | `rsf_central_module` | +76.9 / +994.7 ps | +84.5 / +38.3 ps | 0, 0 | met under the earlier constraints | 16.3 GB | earlier SDC |
 | `rsf_pkt_reassembly` | -155.0 / -74.1 ps | +68.1 / +16.8 ps | 0, 0 | not met (first run), `desc_ready_o` | 12.8 GB | 9e1dff0 |
