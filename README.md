@@ -237,7 +237,7 @@ Each tag also carries the rest of the RTL as it stands. No release passes
 ## Known issues
 
 - On the full build of 48ec1e4 the new packet lines `om_drain_mid` and `om_drain_free` fail (`make top-pkt`, 39 pass, 2 fail, 3 known); they pass on the layout build. Not analysed.
-- Under the unit rule the descriptor block misses by 535.7 ps at WC and the central module by 218.8 ps (first runs on 48ec1e4), not analysed or mended. The ten small submodules were laid out again on 48ec1e4 and every one met; `make gate` ran on the 15 units of this change's runs and passed, not on the submodules or the descriptor block.
+- Under the unit rule the descriptor block misses by 535.7 ps at WC and the central module by 218.8 ps (first runs on 48ec1e4), not analysed or mended. Of the ten small submodules laid out again on 48ec1e4 only the order check, sync block and write placement meet the rule, the other seven miss (first runs, figures in the run records only); `make gate` ran on the 15 units of this change's runs and passed, not on the submodules or the descriptor block.
 - The unit budgets do not yet compose through the logic between units. `scripts/glue_timing` times that logic with every unit as a black box: with each unit's measured output arrivals 887 endpoints miss, worst the link match of the error injection (-247.1 ps), the register decode to the ports (-192.5 ps) and the CM setup parity flip (-155.7 ps), and at the budget arrivals every gate between units misses, because the split leaves it no time (Synthesis, Logic between units). The input arbiter and the control network keep 97.8 and 47.5 ps of the arbitration round's split before placement (Synthesis, Unit boundaries).
 - The input buffer has -1.5 ps of hold before placement on a bank macro data pin, which is the fakeram's flat 50 ps hold time against an ideal clock, and no unit with macros has been laid out to show the repair (Synthesis, Worst paths).
 - Under the unit constraints `rsf_fault_inject` misses the release rule after two attempts: its `cm_fail_o`, a flop wired straight to the port, arrives at 287 ps at WC against the 240 ps of the link controls (-47.4 ps). (Synthesis, Layout results).
