@@ -722,10 +722,10 @@ not show the unit rule of Constraints, and the unit has to be laid out again.
    "``rsf_ingress_port``", "15,037", "2,103", "44%", "+59.8", "+40.6", "+253.0", "+37.2", 0, 0, "met (second run)", 21, 5.3, "48ec1e4"
    "``rsf_pkt_segmenter``", "17,601", "2,681", "42%", "+97.4", "+52.2", "+258.3", "+41.0", 0, 0, "met (second run)", 46, 7.3, "48ec1e4"
    "``rsf_egress_port``", "33,748", "4,751", "34%", "+48.9", "+80.4", "+229.6", "+35.8", 0, 0, "met (second run)", 53, 11.0, "fd31152"
-   "``rsf_central_module``", "38,525", "5,158", "24%", "+76.9", "+84.5", "+994.7", "+38.3", 0, 0, "met under the earlier SDC", 52, 16.3, "earlier SDC"
+   "``rsf_central_module``", "39,460", "5,304", "24%", "-218.8", "+83.8", "-7.9", "+38.2", 0, 0, "not met (first run), ``out_o``", 67, 17.7, "48ec1e4"
    "``rsf_pkt_reassembly`` (18 macros)", "43,164", "6,631", "44%", "-155.0", "+68.1", "-74.1", "+16.8", 0, 0, "not met (first run)", 77, 12.8, "9e1dff0"
    "``rsf_mcast_table`` (40 macros)", , , , "+1.6", "+39.5", , , , , "not met, detailed routing out of 14 GB", , , "earlier RTL and SDC"
-   "``rsf_output_buffer_desc`` (8 macros)", "18,320", "4,653", "44%", "+616.1", "+40.1", "+1,059.9", "+0.6", 0, 0, "met under the earlier SDC", 40, 6.9, "earlier SDC"
+   "``rsf_output_buffer_desc`` (8 macros)", "20,098", "4,807", "46%", "-535.7", "+32.8", "-99.9", "+19.9", 0, 0, "not met (first run), ``held_o``", 59, 8.3, "48ec1e4"
    "``rsf_pkt_hold``", , , , , , , , , , "not laid out, 87,895 cells, too large for one run", , ,
    "``rsf_input_buffer``", , , , , , , , , , "by submodule (Layout by submodule)", , ,
    "``rsf_transfer``", , , , , , , , , , "by submodule", , ,
@@ -756,7 +756,7 @@ The first runs under it showed these misses:
   and egress ports). The second run meets with +48.9 ps. The removal check
   of ``keep_rst_ni`` took 13 hold buffers at BC, and its recovery check is
   met with over 1,300 ps.
-- ``rsf_ingress_port`` missed by 226.5 ps at WC on its first run. Seven
+- ``rsf_ingress_port`` missed by 226.5 ps at WC on its first run. Six
   outputs were late: ``s_axis_tready_o`` (666.5 ps, through the take of
   ``cell_ready_i``), ``lookup_valid_o`` (632.0), ``admit_o`` (546.1),
   ``lookup_group_o`` (up to 492.7), ``cell_valid_o`` (476.1) and 386 bits of
@@ -791,8 +791,10 @@ buffers, and its detailed router grew to 13.5 GB and needed 111 minutes.
 Under the unit rule it took 6,310 and 77 minutes on three cores. The fault
 manager was laid out again with its next-mask outputs and meets the rule. The fault manager's setup margin fell from +896.0 to
 +273.2 ps at WC with the next-mask outputs and their split; we have not
-traced its worst path, which the flow's corner report does not give. The descriptor block meets the rule on its first
-run, with 5,263 repair buffers and +0.6 ps of hold at BC.
+traced its worst path, which the flow's corner report does not give. Under the earlier constraints the descriptor block
+met the rule on its first run, with 5,263 repair buffers and +0.6 ps of hold
+at BC. Under the unit rule it misses on ``held_o`` (-535.7 ps), which only
+the packet output buffer around it reads.
 
 The seven smallest units gave the same figures to the digit as their layout
 on abece1f, and six of them (all but the output arbiter) gave them again when
@@ -910,8 +912,10 @@ in which the parents' own logic would be laid out around the hardened
 submodules, needs a block configuration per parent and is not set up.
 
 We laid out the smallest submodules one at a time with ``scripts/pnr``, each
-from a copy of this revision's RTL. Every one that ran through meets the
-release rule.
+from a copy of the RTL of its time. Under the earlier constraints every one
+that ran through met the release rule, with the figures below. Laid out again
+on 48ec1e4 under the unit rule, only the order check, the sync block and the
+write placement meet it.
 
 .. csv-table:: Submodules laid out, ``scripts/pnr BUILD SUBMODULE``
    :header: "submodule", "cells", "area", "setup WC / BC", "hold WC / BC", "DRC, antenna", "minutes", "peak GB"

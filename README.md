@@ -196,10 +196,10 @@ checked only by 1,760 ps and held only to 0 ps, so it does not show the rule.
 | `rsf_ingress_port` | +59.8 / +253.0 ps | +40.6 / +37.2 ps | 0, 0 | met (second run) | 5.3 GB | 48ec1e4 |
 | `rsf_pkt_segmenter` | +97.4 / +258.3 ps | +52.2 / +41.0 ps | 0, 0 | met (second run) | 7.3 GB | 48ec1e4 |
 | `rsf_egress_port` | +48.9 / +229.6 ps | +80.4 / +35.8 ps | 0, 0 | met (second run) | 11.0 GB | fd31152 |
-| `rsf_central_module` | +76.9 / +994.7 ps | +84.5 / +38.3 ps | 0, 0 | met under the earlier constraints | 16.3 GB | earlier SDC |
+| `rsf_central_module` | -218.8 / -7.9 ps | +83.8 / +38.2 ps | 0, 0 | not met (first run), `out_o` | 17.7 GB | 48ec1e4 |
 | `rsf_pkt_reassembly` | -155.0 / -74.1 ps | +68.1 / +16.8 ps | 0, 0 | not met (first run), `desc_ready_o` | 12.8 GB | 9e1dff0 |
 | `rsf_mcast_table` | +1.6 ps after global routing | +39.5 ps after global routing | | not met, detailed router out of 14 GB | | earlier RTL and SDC |
-| `rsf_output_buffer_desc` | +616.1 / +1,059.9 ps | +40.1 / +0.6 ps | 0, 0 | met under the earlier constraints | 6.9 GB | earlier SDC |
+| `rsf_output_buffer_desc` | -535.7 / -99.9 ps | +32.8 / +19.9 ps | 0, 0 | not met (first run), `held_o` | 8.3 GB | 48ec1e4 |
 
 The last column is the revision a unit was laid out on. The unit's RTL and
 the values of its constraints are the same on 48ec1e4 (Synthesis, Layout
@@ -207,8 +207,8 @@ results). The multicast
 table was laid out on RTL before its clear flops. The hold store has not
 been laid out, and the buffers and the transfer stage go by their
 submodules. Ten small submodules of the output buffer and transfer stage
-meet the earlier constraints and have not been laid out under the unit
-rule. Four pieces (the input buffer's bank logic, the output buffer's write
+were laid out again under the unit rule, and three of them meet it (Known
+issues). Four pieces (the input buffer's bank logic, the output buffer's write
 rows, the packet output buffer's own logic and the hold store) do not fit
 one run (Synthesis, Layout results and Layout by submodule).
 
@@ -237,12 +237,12 @@ Each tag also carries the rest of the RTL as it stands. No release passes
 ## Known issues
 
 - On the full build of 48ec1e4 the new packet lines `om_drain_mid` and `om_drain_free` fail (`make top-pkt`, 39 pass, 2 fail, 3 known); they pass on the layout build. Not analysed.
-- Under the unit rule the descriptor block misses by 535.7 ps at WC and the central module by 218.8 ps (first runs on 48ec1e4), not analysed or mended. Of the ten small submodules laid out again on 48ec1e4 only the order check, sync block and write placement meet the rule, the other seven miss (first runs, figures in the run records only); `make gate` ran on the 15 units of this change's runs and passed, not on the submodules or the descriptor block.
+- Under the unit rule the central module misses by 218.8 ps at WC on `out_o`, flops wired to the port that must arrive by the 240 ps of the links into the link injection behind a clock tree of a 39,460-cell unit, and the descriptor block by 535.7 ps on `held_o`, an output read only inside the packet output buffer (first runs on 48ec1e4, not mended). Of the ten small submodules laid out again on 48ec1e4 only the order check, sync block and write placement meet the rule, the other seven miss (first runs, figures in the run records only); `make gate` ran on the 15 units of this change's runs and passed, not on the submodules or the descriptor block.
 - The unit budgets do not yet compose through the logic between units. `scripts/glue_timing` times that logic with every unit as a black box: with each unit's measured output arrivals 887 endpoints miss, worst the link match of the error injection (-247.1 ps), the register decode to the ports (-192.5 ps) and the CM setup parity flip (-155.7 ps), and at the budget arrivals every gate between units misses, because the split leaves it no time (Synthesis, Logic between units). The input arbiter and the control network keep 97.8 and 47.5 ps of the arbitration round's split before placement (Synthesis, Unit boundaries).
 - The input buffer has -1.5 ps of hold before placement on a bank macro data pin, which is the fakeram's flat 50 ps hold time against an ideal clock, and no unit with macros has been laid out to show the repair (Synthesis, Worst paths).
 - Under the unit constraints `rsf_fault_inject` misses the release rule after two attempts: its `cm_fail_o`, a flop wired straight to the port, arrives at 287 ps at WC against the 240 ps of the link controls (-47.4 ps). (Synthesis, Layout results).
 - The packet reassembly unit misses the unit rule by 155.0 ps at WC on its first run under it: `desc_ready_o` follows `phase_i` through logic, and `beat_ready_o` (-136.8 ps), `stalled_o` (-47.1), `reg_rsp_o` (-28.7), `read_valid_o`, `release_addr_o` and `read_addr_o` (-3.6 to -5.7) are late too. Not mended (Synthesis, Layout results).
-- The ingress port, reassembly unit, central module, descriptor block, multicast table and the ten laid-out submodules were laid out under the earlier constraints, which checked an ordinary output only by 1,760 ps and held it only to 0 ps, and two of them on earlier RTL. They have not been laid out under the unit rule, and `make gate` has not run on their netlists of this revision. The central module's clock tree was measured at 217 to 298 ps at BC and about twice that at WC, so its registered `out_o` is not expected to meet the 240 ps of the links into the link injection without a smaller tree.
+- The multicast table was laid out only under the earlier constraints, which checked an ordinary output only by 1,760 ps and held it only to 0 ps, and on earlier RTL. It has not been laid out under the unit rule.
 - The multicast table misses the layout rule after two attempts (its detailed router ran out of 14 GB on a core large enough for its spaced macros, +1.6 ps of setup after global routing) and was laid out on RTL that has since gained its clear flops, so no release passes `make pnr` (Synthesis, Layout results).
 - The hold store is not laid out, and of the buffers and transfer stage only ten small submodules are. The input buffer's bank logic (48,421 cells), the output buffer's write rows (88,652), the packet output buffer's own logic (96,551) and the hold store (87,895) do not fit one run without a change of the RTL, the transmit FIFOs of ports 1 to 3 come to 45,397 to 47,413 cells through their wrappers, near the limit of one run, and the flow's hierarchical build is not set up (Synthesis, Layout by submodule).
 - The whole layout top ran out of 12 GB in synthesis (Synthesis, Not run).
@@ -259,7 +259,7 @@ Each tag also carries the rest of the RTL as it stands. No release passes
 - `make gate` drives random inputs that never raise the ingress port's `lookup_valid_o` or `cell_valid_o` or the egress port's `m_axis_tvalid_o`, so the outputs read only under those are not checked at gate level (Synthesis, Gate-level check).
 - `fault_age_marker` and `age_marker` allow up to two age periods for the loss count (Verification, Fault tests).
 - An OM restart with a port held by its line card keeps the cell on the line, but the cell waiting behind it is lost in the reset and shows in no counter, because the reset clears the egress stamp contexts (specification, OM restart).
-- Packet build: an OM restart of a frozen buffer fails (`om_frozen_mid`, `om_frozen_held`, `om_frozen_free` in `dv/pkt/runs`, marked `KNOWN`). Reassembly keeps the addresses it holds through the reset of its OM, and the output buffer's assertion that a port reads or releases only a row it holds fires as the OM leaves its reset. With that stop ignored, line cards take packets joined from two, rows of the buffer are counted twice and copies sent after the restart are lost. An OM restart with copies held by reassembly is not built (Packet ports, Top level). The drained restarts of the same lines pass (Verification, Packet top-level suite).
+- Packet build: an OM restart of a frozen buffer fails (`om_frozen_mid`, `om_frozen_held`, `om_frozen_free` in `dv/pkt/runs`, marked `KNOWN`). Reassembly keeps the addresses it holds through the reset of its OM, and the output buffer's assertion that a port reads or releases only a row it holds fires as the OM leaves its reset. With that stop ignored, line cards take packets joined from two, rows of the buffer are counted twice and copies sent after the restart are lost. An OM restart with copies held by reassembly is not built (Packet ports, Top level). The drained restarts of the same lines pass on the layout build, and two of them fail on the full build (above) (Verification, Packet top-level suite).
 - The testbench model derives seed k's random stream from seed 0's shifted by k draws, so nearby seeds give nearly the same traffic. The failover statistics were drawn with seeds far apart; the other seeded lines keep their seeds.
 - The per-window failover check leaves the full build 1.4% of margin in its lowest window (`cm_out`, 1.014 against 0.98), measured on two full-length runs only.
 - `rate_113_long` measures 50.65 Gb/s on the slowest port over 60,000 cycles, but the output queues still grow slowly at that load, so the settled rate is not known.
