@@ -675,7 +675,8 @@ Each unit of the layout build (``rsf_fabric_layout``, 4 modules of 4 ports,
 - ``syn/final_corners.tcl`` runs after the flow's final report and writes the
   worst slack and total negative slack of setup and hold at each corner,
   whether every net is routed, and the worst setup path at WC and hold path
-  at BC to ``6_corners.rpt``. The flow's own report gives only the worse
+  at BC to ``6_corners.rpt``, and every endpoint that misses setup at WC
+  to ``6_endpoints_WC.rpt``. The flow's own report gives only the worse
   corner.
 - ``scripts/pnr_report`` prints these figures with the area, utilization,
   cell count without fill and tap cells, and the DRC and antenna counts of

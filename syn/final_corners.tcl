@@ -15,3 +15,7 @@ report_checks -path_delay max -corner WC -format full_clock_expanded -digits 1 \
   > $::env(REPORTS_DIR)/6_setup_WC.rpt
 report_checks -path_delay min -corner BC -format full_clock_expanded -digits 1 \
   > $::env(REPORTS_DIR)/6_hold_BC.rpt
+
+# Every endpoint that misses setup at WC, one line each, for tracing a miss to its ports.
+report_checks -path_delay max -corner WC -group_path_count 1000 -endpoint_path_count 1 \
+  -slack_max 0 -format end -digits 1 > $::env(REPORTS_DIR)/6_endpoints_WC.rpt
