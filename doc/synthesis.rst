@@ -159,6 +159,8 @@ Constraints
      - 440 ps maximum on ``clk``, 50 ps minimum on ``clk_neighbour``
    * - link injection inputs, and the link outputs that feed them
      - arrival by 240 ps (specification, Port timing)
+   * - outputs of a submodule laid out alone (Layout by submodule)
+     - 440 ps maximum on ``clk`` (arrival by 1,760 ps), minimum as above
    * - ``clk_neighbour``
      - 2,200 ps, source latency 50 ps
    * - input drive
@@ -911,6 +913,15 @@ buffer's own logic (mostly AND2, AO21 and buffers, a wide select whose
 source we have not traced) and the hold store. The flow's hierarchical build,
 in which the parents' own logic would be laid out around the hardened
 submodules, needs a block configuration per parent and is not set up.
+
+A submodule's ports stay inside its unit, and several submodules have paths
+from an input to an output with no register (the SECDED decoder, the CRC, the
+reference and occupancy sums), which the unit arrival would leave no time.
+The SDC therefore gives a submodule's outputs the budget the parent's logic
+behind them needs: they must arrive 440 ps before the next edge, so the
+parent keeps 440 ps behind the submodule as it has in front of it. The unit
+rule applies where the parent's ports are, and a parent's own logic around
+its submodules is not timed until the hierarchical build is set up.
 
 We laid out the smallest submodules one at a time with ``scripts/pnr``, each
 from a copy of the RTL of its time. Under the earlier constraints every one

@@ -81,6 +81,26 @@ if { [llength $die_outputs] > 0 } {
   set_output_delay -min 50 -clock clk_neighbour -add_delay $die_outputs
 }
 
+# SUBMODULES
+# The buffers and the transfer stage are laid out by their submodules. Their ports stay inside
+# the unit, and some paths run from an input to an output with no register (the SECDED decoder,
+# the CRC, the reference and occupancy sums), which the unit arrival would leave no time. Their
+# outputs are due 440 ps before the next edge instead, so that the parent's logic behind them
+# keeps the 440 ps that its logic in front of them has.
+switch -glob -- [current_design] {
+  rsf_output_buffer_desc -
+  rsf_output_buffer_pkt {
+  }
+  rsf_input_buffer_* -
+  rsf_transfer_* -
+  rsf_output_buffer_* -
+  rsf_secded_* -
+  rsf_crc32 {
+    set_output_delay -max 440 -clock clk [all_outputs]
+    set_output_delay -min $output_delay_min -clock clk_neighbour -add_delay [all_outputs]
+  }
+}
+
 # SPLIT PORTS
 # Some ports divide the cycle with their neighbour elsewhere than at 440 ps. The sections below
 # put them in these lists with their maximum delay, and the end of the file applies them.
