@@ -461,8 +461,8 @@ registers and fault manager".
   its reset starts once it is empty. During the reset its ports offer no new
   cell. A cell already on the line (``m_axis_tvalid_o`` high, from beat 0 on)
   keeps its beat offered until the line card takes it, in the reset or after
-  it, and leaves whole before any later cell. A port that its line card holds
-  until it is declared stalled loses the cell waiting behind that one.
+  it, and leaves whole. A cell waiting behind it in the port is kept, offered
+  after the reset and sent next. Both leave before any later cell.
 - ``MODULE_RESET`` shows which modules are held in reset, and
   ``RESTART_DONE`` in ``IRQ_STATUS`` is raised at the end of every
   restart.

@@ -789,8 +789,9 @@ no gap.
 OM restart
 ~~~~~~~~~~
 
-An OM restart loses no cell unless its buffer is frozen or a line card holds
-one of its egress ports. The OM sends everything it holds before its reset.
+An OM restart loses no cell unless its buffer is frozen. The OM sends
+everything it holds before its reset, and its egress ports keep the cells in
+their slots through it.
 
 - From the first slot boundary ``mask_o.om`` of the OM is 0, whatever
   software writes. The IMs then discard the cells queued toward it (counted
@@ -804,19 +805,20 @@ one of its egress ports. The OM sends everything it holds before its reset.
   holds no row and no read, and its transmit FIFOs and egress ports hold no
   cell. An egress port stalled by its line card drops its cells after
   ``STALL_SLOTS``, as in normal operation, and counts as empty once declared
-  stalled. Of the cells it still holds for the line (at most two), the one on
-  the line is kept through the reset and the other is lost in it.
-  With ``STALL_SLOTS`` at 0 and a port held by its line card, the drain does
-  not end. A slot in which the
-  buffer is frozen by a pointer parity error also ends the drain, and the
-  cells still in the OM, but those on the line, are then lost.
+  stalled. The cells it still holds for the line (at most two) are kept
+  through the reset. With ``STALL_SLOTS`` at 0 and a port held by its line
+  card, the drain does not end. A slot in which the buffer is frozen by a
+  pointer parity error also ends the drain, and the cells still in the OM,
+  but those in the slots of its egress ports, are then lost.
 - The OM is held in its own reset for two slots. Its egress ports offer no
   new cell in it. A cell on the line when the reset starts (its beat offered
   with ``m_axis_tvalid_o`` high, from beat 0 on) stays there: its beat is held
   until the line card takes it, in the reset or after it, and the cell leaves
-  whole before any cell that reaches the port after the reset. A port
-  declared stalled stays declared until ``m_axis_tready_i`` is seen high, and
-  the wait it is in counts as one wait through the reset.
+  whole. The cell waiting behind it in the port is offered after the reset
+  and leaves next, and both leave before any cell that reaches the port after
+  the reset. A port declared stalled stays declared until
+  ``m_axis_tready_i`` is seen high, and the wait it is in counts as one wait
+  through the reset.
 - It is released, and it is back in service at the slot boundary after the
   release.
 
@@ -969,8 +971,8 @@ Error outcomes
    * - OM restarted by software
      - the IMs discard and count the cells queued toward it, and the OM sends
        everything it holds before its reset, so nothing already in it is lost.
-       An egress port its line card holds keeps the cell on the line and loses
-       the one behind it (see "OM restart")
+       An egress port its line card holds keeps its cells through the reset
+       and sends them in order (see "OM restart")
    * - direct link taken out of service while its OM still gets bulk unloads
      - the pair requests with any backlog and its cells go over the CMs.
        Cells already bound to the link are sent

@@ -492,10 +492,11 @@ stage (slot flags, send order, stall timer and ``stalled_o``) runs on
 While ``rst_ni`` is low, and in the first cycle after it, the port takes no
 beat and offers no new cell. The cell on the line, whose beat was offered in
 the cycle before and is not its last one taken, stays offered with that beat
-held, goes on as the line card takes its beats, and leaves before any cell
-received after the reset. The other slot is cleared, so a cell waiting behind
-the one on the line is lost. A port declared stalled stays declared through
-the reset until ``m_axis_tready_i`` is seen high, and the timer of a wait goes
+held and goes on as the line card takes its beats. The other slot is kept as
+well, and its cell is offered once the one on the line has left and the port
+is out of the reset. Both leave before any cell received after the reset. A
+port declared stalled stays declared through the reset until
+``m_axis_tready_i`` is seen high, and the timer of a wait goes
 on counting. A wait that reaches S inside the reset is declared in the first
 phase-0 cycle after it, where the declaration is counted. A cell whose last
 beat is taken while ``rst_ni`` is low is not counted in ``CELLS``.

@@ -8,7 +8,7 @@ module rsf_egress_port
 ) (
     input  logic                   clk_i,
     input  logic                   rst_ni,
-    // The fabric reset, under which the line stage keeps the cell on the line through rst_ni
+    // The fabric reset, on which the line stage keeps its cells through rst_ni
     input  logic                   keep_rst_ni,
     input  logic      [PORT_W-1:0] port_index_i,
     input  logic      [       1:0] phase_i,
@@ -214,8 +214,9 @@ module rsf_egress_port
   );
 
   // ---------------------------------------------------------------- TRANSMIT
-  // The line stage (slots, order, stall) runs on the fabric reset. Through an OM reset it keeps
-  // the cell on the line until its last beat is taken, offers no other and drops the rest.
+  // The line stage (slots, order, stall) runs on the fabric reset and keeps both slots through
+  // an OM reset. The cell on the line goes on as its beats are taken, and no other cell is
+  // offered until the reset ends.
   logic send_slot;
   logic send;
   logic send_last;
@@ -297,11 +298,6 @@ module rsf_egress_port
       slot_ready_d[verdict_slot_q] = 1'b1;
       slot_sent_d[verdict_slot_q]  = '0;
     end
-    for (int s = 0; s < SLOTS; s++) begin
-      if (!enable_q && !(m_axis_tvalid_o && (send_slot == 1'(s)))) begin
-        slot_ready_d[s] = 1'b0;
-      end
-    end
 
     stalled_d = stalled_q;
     if (m_axis_tready_i) begin
@@ -375,7 +371,7 @@ module rsf_egress_port
     end
   end
 
-  // The line stage. In an OM reset (enable_q low) every slot but the one on the line is cleared.
+  // Line stage
   always_ff @(posedge clk_i or negedge keep_rst_ni) begin
     if (!keep_rst_ni) begin
       older_q <= 1'b0;
@@ -453,10 +449,10 @@ module rsf_egress_port
   // stalled_q and the output leaves a flop with no other load.
   assign stalled_o = stalled_port_q;
 
-  // A stalled port drops what reaches it, so only the cells in its slots can stay. An OM reset
-  // keeps the one on the line and drops the other. The output is one gate after two flops to
-  // meet the unit arrival. The receive half is on rst_ni, because an OM reset clears
-  // receive_active_q and verdict_q as it falls and idle_o must follow in the same cycle.
+  // A stalled port drops what reaches it, so only the cells in its slots can stay. The output is
+  // one gate after two flops to meet the unit arrival. The receive half is on rst_ni, because an
+  // OM reset clears receive_active_q and verdict_q as it falls and idle_o must follow in the
+  // same cycle.
   assign idle_o = idle_receive_q && idle_slots_q;
 
   // ---------------------------------------------------------------- COUNTERS
@@ -542,11 +538,20 @@ module rsf_egress_port
   assert property (beat_take |-> beat_last_i == (write_beat == 2'd3));
   a_commit_slot_idle :
   assert property (commit |-> !slot_ready_q[verdict_slot_q]);
+  a_no_commit_in_reset :
+  assert property (disable iff (!keep_rst_ni) !enable_q |-> !commit);
   a_no_overwrite_unsent :
   assert property (beat_take && !dropping && slot_ready_q[write_slot] |->
                                            slot_sent_q[write_slot] > write_beat);
   a_stalled_drops :
   assert property (stalled_q |-> beat_ready_o || !enable_q);
+
+  // In an OM reset a slot is freed only by its last beat leaving
+  for (genvar s = 0; s < SLOTS; s++) begin : g_slot_kept
+    a_slot_kept_in_reset :
+    assert property (disable iff (!keep_rst_ni)
+        !enable_q && slot_ready_q[s] && !(send_last && (send_slot == 1'(s))) |=> slot_ready_q[s]);
+  end
 
   // Registered outputs against their expressions
   logic idle_expected;

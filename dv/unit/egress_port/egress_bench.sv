@@ -312,11 +312,13 @@ module egress_bench
   bit last_wait;
   int take_budget = -1;  // beats the line card takes before it holds, -1 without limit
   bit enabled_before = 1'b0;  // the OM reset was off at the previous edge
+  bit line_before = 1'b0;  // a beat was offered at the previous edge and not the last one taken
 
   always @(posedge clk) begin
     if (!keep_rst_n) begin
       tready <= 1'b0;
       enabled_before = 1'b0;
+      line_before = 1'b0;
     end else begin
       // The port works in a cycle that started and ended out of the OM reset. Its counters count
       // in every cycle that ends out of it. The line stage runs through it.
@@ -335,6 +337,10 @@ module egress_bench
       end
       if (!tvalid || tready) stall_timer = 0;
       else if (phase == 2'd0) stall_timer++;
+
+      // Only the cell on the line may be offered while the port is not enabled
+      if (tvalid && !enabled && !line_before) fail("new cell offered in the OM reset");
+      line_before = tvalid && !(tready && tlast);
 
       // AXI4-Stream stability
       if (last_wait && (!tvalid || tdata != last_tdata || tlast != last_tlast || tuser != last_tuser))
@@ -400,13 +406,9 @@ module egress_bench
       // Line card
       tready <= !hold_low && below(100) < ready_percent && take_budget != 0;
 
-      // The OM reset began in this cycle. The port keeps the cell on the line, the one whose
-      // beat is offered and not the last one taken, and loses every other cell, its contexts
-      // and its counts.
+      // The OM reset began in this cycle. The port keeps the cells in its slots, which leave in
+      // order, and loses its contexts and counts.
       if (enabled_before && !rst_n) begin
-        automatic int keep = (tvalid && !(tready && tlast)) ? 1 : 0;
-        while (expected.size() > keep) void'(expected.pop_back());
-        if (keep == 0) expect_beat = 0;
         for (int c = 0; c < 128; c++) context_valid[c] = 1'b0;
         for (int c = 0; c < 7; c++) want_count[c] = 0;
       end
@@ -700,9 +702,10 @@ module egress_bench
 
   // The OM's own reset with the port's line held: the line card takes b beats (0 to 3) of the
   // first of three cells and holds tready low, with the stall limit at 2 (the drain then ends)
-  // or 0. The cell on the line must stay through the reset with its beat held and leave whole,
-  // nothing else may be offered in the reset, and the other cells are lost. In half the rounds
-  // the line card takes beats again inside the reset. After the reset three new cells follow.
+  // or 0. The cell on the line must stay through the reset with its beat held and leave whole.
+  // The second cell waits in the other slot, is not offered in the reset and leaves next. The
+  // third is dropped as stalled or cut by the reset. In half the rounds the line card takes
+  // beats again inside the reset. After the reset three new cells follow the kept ones.
   task automatic section_om_reset(int rounds);
     $display("section om reset");
     ready_percent = 100;
@@ -717,6 +720,8 @@ module egress_bench
       if (limit != 0) while (!stalled) @(posedge clk);
       repeat (20 + below(40)) @(posedge clk);
       @(negedge clk);
+      if (expected.size() != 2)
+        fail($sformatf("%0d cells held at the OM reset, expected 2", expected.size()));
       rst_n = 1'b0;
       // The output buffer is reset with the port and starts again at a cell boundary.
       current = null;
