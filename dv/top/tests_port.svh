@@ -15,6 +15,8 @@
   int line_ids[$];  // cell numbers from beat 0
   longint line_ends[$];  // cycle of the last beat of each of them
   longint line_taken[$];  // cycles in which a beat was taken
+  int line_offer_ids[$];  // cell numbers as beat 0 is first offered
+  longint line_offers[$];  // cycle of that offer
   longint apb_end_cycle;  // last cycle in which pready ended an access
 
   function automatic void line_error(string what);
@@ -32,6 +34,10 @@
       else if (line_held && (m_tdata[line_port] != line_data || m_tuser[line_port] != line_user ||
                              m_tlast[line_port] != line_last))
         line_error($sformatf("changed beat %0d before tready, offered since cycle %0d", line_beat, line_held_from));
+      if (m_tvalid[line_port] && line_beat == 0 && !line_held) begin
+        line_offer_ids.push_back(int'(m_tdata[line_port][159:128]));
+        line_offers.push_back(cycle);
+      end
       if (m_tvalid[line_port] && m_tready[line_port]) begin
         line_taken.push_back(cycle);
         if (line_beat == 0) line_cell = int'(m_tdata[line_port][159:128]);
@@ -60,6 +66,14 @@
     line_ids.delete();
     line_ends.delete();
     line_taken.delete();
+    line_offer_ids.delete();
+    line_offers.delete();
+  endfunction
+
+  // Cycle in which beat 0 of the cell was first offered, or -1
+  function automatic longint line_offered(int id);
+    foreach (line_offer_ids[k]) if (line_offer_ids[k] == id) return line_offers[k];
+    return -1;
   endfunction
 
   function automatic bit line_has(int id);
@@ -319,9 +333,10 @@
   // ---------------------------------------------------------------- OM RESTART WITH A CELL ON THE LINE
   // Three cells to one port of the OM. The line card takes the first b beats
   // of the first cell and holds tready, so the port is declared stalled, the
-  // second cell stays in its slot and the third is dropped. The OM is then
-  // restarted. The begun cell must keep tvalid and its beat through the
-  // restart and then finish whole, and the second is lost in the reset.
+  // second cell waits in the port's other slot and the third is dropped. The
+  // OM is then restarted. The begun cell must keep tvalid and its beat through
+  // the restart and then finish whole. The second must not be offered in the
+  // reset and must leave whole right after the first.
   //
   // In the first four rounds the line card holds tready until eight slots
   // after the reset, so the port must still be declared then, with no new
@@ -329,7 +344,7 @@
   // slot of the reset, which ends the stall. With b = 3 that beat ends the
   // cell, which is then not counted in CELLS. Otherwise the card holds again
   // under a limit of 40 while three later cells of the flow reach the port,
-  // and the begun cell must leave ahead of them.
+  // and both held cells must leave ahead of them.
   task automatic test_om_restart_line_hold(test_result result, ref int expected[DROP_REASONS]);
     int om = K / 2;
     int beats[4] = '{1, 2, 3, 0};
@@ -356,6 +371,8 @@
       longint reset_last;
       int in_reset_beats;
       int counted;
+      int cells;
+      longint second_offered;
       int sent_before[$];
       logic [23:0] addrs[$];
       logic [31:0] values[$];
@@ -421,18 +438,25 @@
         check_stall(result, {what, ", later cells waiting"}, port, 1'b0, 0, 0);
         stalled_ports[port] = 1'b0;
       end
-      wait_cells(1 + later.size(), 40);
+      wait_cells(2 + later.size(), 40);
 
-      // the begun cell first and whole, then the later ones, and the two behind it lost
-      result.check(line_ids.size() == 1 + later.size() && line_ids[0] == ids[0], $sformatf(
+      // the begun cell whole, then the one behind it, then the later ones
+      result.check(line_ids.size() == 2 + later.size() && line_ids[0] == ids[0], $sformatf(
                    "%s: %0d cells finished after the restart, %0d expected, the begun one %0sfirst", what,
-                   line_ids.size(), 1 + later.size(), line_ids.size() > 0 && line_ids[0] == ids[0] ? "" : "not "));
+                   line_ids.size(), 2 + later.size(), line_ids.size() > 0 && line_ids[0] == ids[0] ? "" : "not "));
+      result.check(line_ids.size() > 1 && line_ids[1] == ids[1], $sformatf(
+                   "%s: the cell waiting behind the begun one %0s", what,
+                   line_has(ids[1]) ? "left out of order" : "never left"));
       foreach (later[k])
-        result.check(k + 1 < line_ids.size() && line_ids[k+1] == later[k], $sformatf(
-                     "%s: later cell %0d of %0d not sent after the begun one, in order", what, k + 1, later.size()));
-      result.check(!line_has(ids[1]), $sformatf("%s: the cell waiting behind the line left after the restart", what));
+        result.check(k + 2 < line_ids.size() && line_ids[k+2] == later[k], $sformatf(
+                     "%s: later cell %0d of %0d not sent after the two held ones, in order", what, k + 1,
+                     later.size()));
+      second_offered = line_offered(ids[1]);
+      result.check(second_offered > reset_last, $sformatf(
+                   "%s: the cell behind the begun one first offered in cycle %0d, reset cycles %0d to %0d", what,
+                   second_offered, reset_first, reset_last));
       result.check(!line_has(ids[2]), $sformatf("%s: the cell dropped while stalled left", what));
-      lost += 2;
+      lost++;
 
       // beats taken in the reset as the round planned, and CELLS without the cells finished in it
       in_reset_beats = 0;
@@ -440,12 +464,14 @@
       result.check(in_reset_beats == (take_in_reset ? 1 : 0), $sformatf(
                    "%s: %0d beats taken in the reset, cycles %0d to %0d", what, in_reset_beats, reset_first,
                    reset_last));
+      cells = (take_in_reset && b == 3 ? 0 : 1) + 1 + later.size();
       counted = 0;
       foreach (line_ends[k]) if (line_ends[k] > reset_last) counted++;
       check_stall(result, {what, ", after the restart"}, port, 1'b0, 0, 0);
       fx_rd(24'(tb_reg(REG_EGRESS_CELLS, port)), value);
-      result.check(value == counted, $sformatf("%s: egress CELLS reads %0d after the restart, expected %0d", what,
-                                               value, counted));
+      result.check(value == cells && counted == cells, $sformatf(
+                   "%s: egress CELLS reads %0d after the restart, %0d cells finished after the reset, expected %0d",
+                   what, value, counted, cells));
 
       // every port of the OM takes cells again
       for (int l = 0; l < N; l++) begin
@@ -477,7 +503,7 @@
     drain();
     missing = tb_close_flows();
     result.check(missing == 0 && tb_count(COUNT_LOST) == lost, $sformatf(
-                 "%0d cells lost and %0d never left, %0d lost by stalls and restarts", tb_count(COUNT_LOST), missing,
+                 "%0d cells lost and %0d never left, %0d dropped at stalled ports", tb_count(COUNT_LOST), missing,
                  lost));
     // the stall drops were counted before the resets cleared them
     expected[DROP_LOST] = -lost;
