@@ -717,8 +717,8 @@ it, every CM, IM and OM has its own reset, which the fault manager holds
 during a restart of that module. A module's own reset clears everything in
 it, including its counters. The multicast table copy and the stamp counters
 of an IM are kept through the IM's own reset, and so is the IM's epoch, which
-the fault manager holds. An egress port keeps the cell on the line through
-its OM's own reset (see "OM restart"). Each restart takes the module out of
+the fault manager holds. An egress port keeps the cells in its two slots
+through its OM's own reset (see "OM restart"). Each restart takes the module out of
 service at a slot boundary, lets what is committed to it pass, drains or
 discards what it holds with counting, holds it in reset for two slots,
 releases it and puts it back in service at the next slot boundary. The slot tables are in the fault

@@ -484,8 +484,9 @@ counts as empty) and in every cycle in which its buffer is frozen. The fault man
      - the OM is held in its own reset (``om_rst_no[j]`` low). b is the first
        slot boundary at or after s + 8 that ends a slot in which
        ``drained_o`` was high in every cycle. Its egress ports, whose line
-       stage runs on the fabric reset (``keep_rst_ni``), offer no new cell,
-       and a cell already on the line stays until its last beat is taken
+       stage runs on the fabric reset (``keep_rst_ni``), offer no new cell
+       and keep the cells in their slots. A cell already on the line stays
+       until its last beat is taken, and the other leaves after the reset
    * - b + 2
      - ``om_rst_no[j]`` is high again and the OM leaves its reset in the
        second cycle of the slot. Bit j of ``OM_MASK`` is set, ``RESTART_OM``

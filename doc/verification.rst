@@ -367,8 +367,8 @@ slot whose phase 0 falls in the wait.
        counted in ``CELLS``. Otherwise the card holds again under a limit of
        40 while three later cells of the flow reach the port. In every round
        the begun cell keeps its beat offered and leaves whole, first, the
-       cell behind it is lost, and ``CELLS`` counts the cells finished after
-       the reset
+       cell behind it is not offered in the reset and leaves whole right
+       after it, and ``CELLS`` counts the cells finished after the reset
 
 Arbitration tests
 ~~~~~~~~~~~~~~~~~

@@ -56,8 +56,8 @@ A cell is 128 bytes (16-byte header, 112 bytes of payload) carried as four
 - Fault manager with service masks applied at slot boundaries, per-link error
   thresholds, event counts, interrupts, first-error capture, an error log and
   restart of any IM, OM or CM through its own reset (an IM restart advances
-  its epoch, and an OM restart keeps the cell on each egress line until the
-  line card takes it).
+  its epoch, and an OM restart keeps the cells its egress ports hold for the
+  line, which leave whole once the line card takes them).
 - Error injection from the registers on every link, every control message
   kind and both buffer RAMs, one-shot, counted or repeating.
 
@@ -258,7 +258,6 @@ Each tag also carries the rest of the RTL as it stands. No release passes
 - The cell suite on the full build ran with `+quick` on this revision, and of the 12 target lines only `fault_failover` and `cm_out` ran at full length on it. The other ten ran at full length on adc9b01, before the output timing changes and the port mends, so `make targets` has not measured this revision whole (Verification, Full-build suite).
 - `make gate` drives random inputs that never raise the ingress port's `lookup_valid_o` or `cell_valid_o` or the egress port's `m_axis_tvalid_o`, so the outputs read only under those are not checked at gate level (Synthesis, Gate-level check).
 - `fault_age_marker` and `age_marker` allow up to two age periods for the loss count (Verification, Fault tests).
-- An OM restart with a port held by its line card keeps the cell on the line, but the cell waiting behind it is lost in the reset and shows in no counter, because the reset clears the egress stamp contexts (specification, OM restart).
 - Packet build: an OM restart of a frozen buffer fails (`om_frozen_mid`, `om_frozen_held`, `om_frozen_free` in `dv/pkt/runs`, marked `KNOWN`). Reassembly keeps the addresses it holds through the reset of its OM, and the output buffer's assertion that a port reads or releases only a row it holds fires as the OM leaves its reset. With that stop ignored, line cards take packets joined from two, rows of the buffer are counted twice and copies sent after the restart are lost. An OM restart with copies held by reassembly is not built (Packet ports, Top level). The drained restarts of the same lines pass on the layout build, and two of them fail on the full build (above) (Verification, Packet top-level suite).
 - The testbench model derives seed k's random stream from seed 0's shifted by k draws, so nearby seeds give nearly the same traffic. The failover statistics were drawn with seeds far apart; the other seeded lines keep their seeds.
 - The per-window failover check leaves the full build 1.4% of margin in its lowest window (`cm_out`, 1.014 against 0.98), measured on two full-length runs only.
