@@ -68,9 +68,11 @@ module rsf_pkt_reasm_desc
   rsf_pkt_desc_t desc_data_q;
   logic [CONTEXT_INDEX_W-1:0] desc_context;
   logic [CONTEXT_INDEX_W-1:0] desc_context_q;
+  logic desc_ready;
+  logic desc_ready_q;
 
-  assign desc_ready_o = enable_i && (phase_i == 2'd0);
-  assign desc_take = desc_valid_i && desc_ready_o;
+  assign desc_ready = enable_i && (phase_i == 2'd0);
+  assign desc_take = desc_valid_i && desc_ready;
   assign desc_context = {desc_i.tag.cls, desc_i.tag.src_port};
 
   function automatic logic is_marker(logic error, logic [SEG_FIELDS_W-1:0] fields);
@@ -260,6 +262,7 @@ module rsf_pkt_reasm_desc
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
+      desc_ready_q <= 1'b0;
       desc_q <= 1'b0;
       desc_marker_q <= 1'b0;
       desc_data_q <= '0;
@@ -278,6 +281,7 @@ module rsf_pkt_reasm_desc
       step_partial_count_q <= '0;
       step_sequence_q <= 1'b0;
     end else begin
+      desc_ready_q <= (phase_i == 2'd3) && !desc_ready_q;
       desc_q <= desc_take;
       if (desc_take) begin
         desc_marker_q <= is_marker(desc_i.error, desc_i.seg[SEG_FIELDS_W-1:0]);
@@ -306,6 +310,10 @@ module rsf_pkt_reasm_desc
     end
   end
 
+  // The phase input is too late to pass through logic to an output, so the ready leaves a flop
+  // set in phase 3. The enable is left out because every edge that loads the flop also sets it.
+  // The flop's own term never changes its value and keeps it apart from the sweep's phase flop.
+  assign desc_ready_o = desc_ready_q;
 
   assign desc_take_o = desc_take;
   assign desc_context_o = desc_context;
@@ -342,6 +350,8 @@ module rsf_pkt_reasm_desc
   assert property (desc_take |-> phase_i == 2'd0);
   a_decide_in_phase_1 :
   assert property (desc_q |-> phase_i == 2'd1);
+  a_desc_ready_registered :
+  assert property (desc_ready_o == desc_ready);
   a_open_within_limit :
   assert property (step_q && phase_i == 2'd2 && step_valid_q && step_context_q.state == CONTEXT_OPEN
       |-> 32'(step_context_q.count) < MAX_CELLS_PER_PACKET);

@@ -293,6 +293,7 @@ module rsf_pkt_reassembly
   logic error_discard;
   logic stall_discard;
   logic stall_declared;
+  logic stalled;
 
   rsf_pkt_send #(
       .CFG(CFG)
@@ -318,6 +319,7 @@ module rsf_pkt_reassembly
       .m_axis_tuser_o  (m_axis_tuser_o),
       .m_axis_tready_i (m_axis_tready_i),
       .stalled_o       (stalled_o),
+      .stalled_status_o(stalled),
       .packet_sent_o   (packet_sent),
       .packet_aborted_o(packet_aborted),
       .error_discard_o (error_discard),
@@ -355,7 +357,7 @@ module rsf_pkt_reassembly
       .step_i       (counter_step),
       .lost_i       (event_lost),
       .reordered_i  (event_reordered),
-      .stalled_i    (stalled_o),
+      .stalled_i    (stalled),
       .partial_i    (partial),
       .timeout_o    (timeout_q),
       .partial_max_o(partial_max_q),

@@ -28,6 +28,7 @@ module rsf_pkt_send
     output logic      [PKT_TUSER_OUT_W-1:0] m_axis_tuser_o,
     input  logic                            m_axis_tready_i,
     output logic                            stalled_o,
+    output logic                            stalled_status_o,  // for the status word
     output logic                            packet_sent_o,
     output logic                            packet_aborted_o,
     output logic                            error_discard_o,
@@ -132,6 +133,11 @@ module rsf_pkt_send
   logic [USER_W-1:0] receive_user_q;
   logic stalled_q;
 
+  // Port flops
+  logic beat_ready_q;
+  logic stalled_port_q;
+
+  logic beat_ready;
   logic beat_take;
   logic cell_start;
   logic keep_now;
@@ -149,8 +155,8 @@ module rsf_pkt_send
   assign beat_tag = rsf_tag_t'(beat_side_i);
   assign start_keep = !stalled_q && !drop_rest_q;
   assign keep_now = receive_active_q ? receive_keep_q : start_keep;
-  assign beat_ready_o = enable_q && (!keep_now || !full_q[receive_sel_q]);
-  assign beat_take = beat_valid_i && beat_ready_o;
+  assign beat_ready = enable_q && (!keep_now || !full_q[receive_sel_q]);
+  assign beat_take = beat_valid_i && beat_ready;
   assign cell_start = beat_take && !receive_active_q;
   assign cell_end = beat_take && beat_last_i;
   assign store_end = cell_end && keep_now;
@@ -257,6 +263,47 @@ module rsf_pkt_send
       && (ctrl_i.stall_slots != '0) && (stall_timer_q >= TIMER_W'(ctrl_i.stall_slots))
       && !stalled_q;
 
+  // Next state of the receive side
+  logic receive_active_d;
+  logic receive_keep_d;
+  logic drop_rest_d;
+  logic [BUFFER_W-1:0] receive_sel_d;
+  logic [BUFFERS-1:0] full_d;
+  logic stalled_d;
+
+  always_comb begin
+    receive_active_d = beat_take ? !beat_last_i : receive_active_q;
+    receive_keep_d = cell_start ? start_keep : receive_keep_q;
+    drop_rest_d = drop_rest_q;
+    if (cell_start && (drop_rest_q || stalled_q)) begin
+      drop_rest_d = !incoming.last;
+    end
+    receive_sel_d = store_end ? next_buffer(receive_sel_q) : receive_sel_q;
+
+    full_d = full_q;
+    if (store_end) begin
+      full_d[receive_sel_q] = 1'b1;
+    end
+    if (head_drop || send_final) begin
+      full_d[send_sel_q] = 1'b0;
+    end
+
+    stalled_d = stalled_q;
+    if (m_axis_tready_i) begin
+      stalled_d = 1'b0;
+    end else if (stall_declare) begin
+      stalled_d = 1'b1;
+    end
+  end
+
+  // The port takes the ready from a flop loaded with its next value, so the beat inputs and the
+  // buffer select stay off the output path. enable_q is set on every edge that loads the flop.
+  logic keep_d;
+  logic beat_ready_d;
+
+  assign keep_d = receive_active_d ? receive_keep_d : (!stalled_d && !drop_rest_d);
+  assign beat_ready_d = !keep_d || !full_d[receive_sel_d];
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       receive_active_q <= 1'b0;
@@ -284,31 +331,32 @@ module rsf_pkt_send
       out_beat_q <= '0;
       stalled_q <= 1'b0;
       stall_timer_q <= '0;
+      beat_ready_q <= 1'b0;
+      stalled_port_q <= 1'b0;
     end else begin
       // Receive
+      receive_active_q <= receive_active_d;
+      receive_keep_q <= receive_keep_d;
+      drop_rest_q <= drop_rest_d;
+      receive_sel_q <= receive_sel_d;
+      full_q <= full_d;
+      beat_ready_q <= beat_ready_d;
       if (beat_take) begin
-        receive_active_q <= !beat_last_i;
         receive_beat_q <= beat_last_i ? 2'd0 : (receive_active_q ? receive_beat_q : 2'd0) + 1'b1;
         receive_crc_q <= crc_step;
       end
       if (cell_start) begin
-        receive_keep_q  <= start_keep;
         receive_route_q <= (beat_tag.dest_om == om_index) && beat_tag.dest_ports[local_port];
         receive_user_q  <= {beat_tag.mcast, beat_tag.cls, beat_tag.src_port};
-        if (drop_rest_q) begin
-          drop_rest_q <= !incoming.last;
-        end else if (stalled_q) begin
-          drop_rest_q <= !incoming.last;
-          if (!incoming.first) begin
-            cut_q[receive_tag_q] <= 1'b1;
-          end
-        end else if (incoming.first) begin
+        if (!drop_rest_q && stalled_q && !incoming.first) begin
+          cut_q[receive_tag_q] <= 1'b1;
+        end
+        if (!drop_rest_q && !stalled_q && incoming.first) begin
           receive_tag_q <= start_tag;
           cut_q[start_tag] <= 1'b0;
         end
       end
       if (store_end) begin
-        full_q[receive_sel_q] <= 1'b1;
         first_q[receive_sel_q] <= incoming.first;
         last_q[receive_sel_q] <= incoming.last;
         route_ok_q[receive_sel_q] <= receive_route_q;
@@ -316,19 +364,16 @@ module rsf_pkt_send
         crc_q[receive_sel_q] <= crc_step;
         expected_q[receive_sel_q] <= beat_side_i[CRC_W-1:0];
         user_q[receive_sel_q] <= receive_user_q;
-        receive_sel_q <= next_buffer(receive_sel_q);
       end
 
       // Send
       if (head_drop) begin
-        full_q[send_sel_q] <= 1'b0;
         send_sel_q <= next_buffer(send_sel_q);
         mode_q <= head_last ? SEND_IDLE : SEND_DROP;
       end else if (send) begin
         out_beat_q <= send_final ? '0 : out_beat_q + 1'b1;
         mode_q <= SEND_ON;
         if (send_final) begin
-          full_q[send_sel_q] <= 1'b0;
           send_sel_q <= next_buffer(send_sel_q);
           if (head_last) begin
             mode_q <= SEND_IDLE;
@@ -340,10 +385,11 @@ module rsf_pkt_send
       end
 
       // Stall
+      stalled_q <= stalled_d;
       if (m_axis_tready_i) begin
-        stalled_q <= 1'b0;
+        stalled_port_q <= 1'b0;
       end else if (stall_declare) begin
-        stalled_q <= 1'b1;
+        stalled_port_q <= 1'b1;
       end
       if (!m_axis_tvalid_o || m_axis_tready_i) begin
         stall_timer_q <= '0;
@@ -353,7 +399,12 @@ module rsf_pkt_send
     end
   end
 
-  assign stalled_o = stalled_q;
+  assign beat_ready_o = beat_ready_q;
+
+  // The port copy feeds back on itself, so synthesis keeps it apart from stalled_q and its
+  // internal load.
+  assign stalled_o = stalled_port_q;
+  assign stalled_status_o = stalled_q;
   assign packet_sent_o = send && m_axis_tlast_o && !m_axis_tuser_o[PKT_TUSER_OUT_W-1];
   assign packet_aborted_o = send && m_axis_tlast_o && m_axis_tuser_o[PKT_TUSER_OUT_W-1];
   assign error_discard_o = head_drop && head_first;
@@ -379,6 +430,12 @@ module rsf_pkt_send
   assert property (!enable_q |-> !m_axis_tvalid_o && !beat_ready_o);
   a_last_bytes_known :
   assert property (m_axis_tvalid_o && head_last |-> (last_bytes != '0) && (last_bytes <= 7'd112));
+
+  // Port flops against their expressions
+  a_beat_ready_registered :
+  assert property (beat_ready_o == beat_ready);
+  a_stalled_port :
+  assert property (stalled_o == stalled_q);
   // verilator lint_on SYNCASYNCNET
 `endif
 
