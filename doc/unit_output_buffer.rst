@@ -443,6 +443,9 @@ started yet. So free rows plus queued copies plus pending reads, less the
 copies beyond the first of every row in use, equal ``CFG.ob_cells``.
 ``ROWS_ACCOUNTED`` shows that sum as it was one cycle before, because the sum
 is registered to keep the free-row counts off a path to the register block.
+In the packet build the copies held with descriptors are added too. The
+descriptor block registers their total, so it lines up with the registered
+sum and leaves the block from a flop.
 Assertions check every cycle that the sum
 is the capacity, that free rows plus the rows in use per class are the
 capacity, that a count is never zero at a read, and, on a shadow bit per

@@ -111,9 +111,12 @@ module rsf_output_buffer_conservation_sva
 
   // ---------------------------------------------------------------- CONSERVATION
   // Free rows, queued copies, copies with descriptors and reads in flight, less the copies
-  // beyond the first of each row, equal the capacity.
+  // beyond the first of each row, equal the capacity. The copies with descriptors are counted
+  // from a register, so the other owners are summed a cycle earlier to match.
   sum_t free_rows;
   sum_t queued_copies;
+  sum_t others_q;
+  logic counted_q;
 
   always_comb begin
     free_rows = '0;
@@ -124,10 +127,19 @@ module rsf_output_buffer_conservation_sva
     end
   end
 
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      others_q  <= '0;
+      counted_q <= 1'b0;
+    end else begin
+      others_q  <= free_rows + queued_copies + sum_t'(reads_pending_i) - extra_q;
+      counted_q <= !frozen_i;
+    end
+  end
+
   a_conservation :
-  assert property (@(posedge clk_i) disable iff (!rst_ni || frozen_i)
-      sum_t'(free_rows + queued_copies + sum_t'(reads_pending_i) + sum_t'(given_i) - extra_q)
-      == sum_t'(CAPACITY));
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      !counted_q || sum_t'(others_q + sum_t'(given_i)) == sum_t'(CAPACITY));
 
 endmodule
 

@@ -30,6 +30,9 @@ module rsf_output_buffer_desc_contract
   logic [CELL_COUNT_W+2:0] next_held_q;
   logic [CELL_COUNT_W+2:0] handed;
   logic [CELL_COUNT_W+2:0] taken;
+  logic [CELL_COUNT_W+2:0] handed_q;
+  logic [CELL_COUNT_W+2:0] taken_q;
+  logic [31:0] owned_q;
 
   always_comb begin
     handed = '0;
@@ -47,6 +50,9 @@ module rsf_output_buffer_desc_contract
       kept_addr_q <= '0;
       stepping_q  <= 1'b0;
       next_held_q <= '0;
+      handed_q    <= '0;
+      taken_q     <= '0;
+      owned_q     <= '0;
     end else begin
       for (int p = 0; p < N; p++) begin
         if (read_taken_i[p]) given_q[read_addr_i[p]][p] <= 1'b0;
@@ -58,7 +64,10 @@ module rsf_output_buffer_desc_contract
       kept_q      <= head_ready_i & ~dequeue_i;
       kept_addr_q <= head_addr_i;
       stepping_q  <= 1'b1;
-      next_held_q <= held_i + handed - taken;
+      next_held_q <= held_i + handed_q - taken_q;
+      handed_q    <= handed;
+      taken_q     <= taken;
+      owned_q     <= $countones(given_q);
     end
   end
 
@@ -91,12 +100,13 @@ module rsf_output_buffer_desc_contract
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       head_parity_error_i == ((dequeue_i & ~head_parity_ok_i) != '0));
 
+  // The held count leaves a register, so it counts the copies of the cycle before.
   a_gives_held :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       held_i == (stepping_q ? next_held_q : '0));
 
   a_gives_held_owned :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) 32'(held_i) == $countones(given_q));
+  assert property (@(posedge clk_i) disable iff (!rst_ni) 32'(held_i) == owned_q);
 
   for (genvar p = 0; p < N; p++) begin : g_port_gives
     a_gives_dequeue_ready :

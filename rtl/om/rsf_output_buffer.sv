@@ -541,8 +541,7 @@ module rsf_output_buffer
   logic [N-1:0][NUM_CLASSES-1:0] desc_dequeue;
   logic desc_parity_error;
   logic [G-1:0] start_cls;  // class of the row at a start by address
-  logic [CELL_COUNT_W+2:0] held_copies;
-  logic [CELL_COUNT_W+2:0] held_copies_q;  // lines up with the registered rows-accounted sum
+  logic [CELL_COUNT_W+2:0] held_copies;  // registered, in step with the rows-accounted sum
 
   if (PACKET) begin : g_packet_desc
     rsf_output_buffer_desc #(
@@ -591,14 +590,6 @@ module rsf_output_buffer
     assign desc_parity_error = 1'b0;
     assign start_cls         = '0;
     assign held_copies       = '0;
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      held_copies_q <= '0;
-    end else begin
-      held_copies_q <= held_copies;
-    end
   end
 
   assign dequeue = PACKET ? desc_dequeue : plan_dequeue;
@@ -653,7 +644,7 @@ module rsf_output_buffer
   // width of that sum and the result wraps back to the capacity.
   logic [CELL_COUNT_W+3:0] accounted;
 
-  assign accounted = rows_accounted + (CELL_COUNT_W + 4)'(held_copies_q);
+  assign accounted = rows_accounted + (CELL_COUNT_W + 4)'(held_copies);
 
   // ---------------------------------------------------------------- FATAL ERRORS
   logic parity_error;
@@ -711,13 +702,15 @@ module rsf_output_buffer
 
   // Every row is free or in use, and a row in use has as many copies as its reference count.
   // A pointer parity error dequeues a copy without its read, so the checks stop at the freeze.
+  // held_copies counts the copies held in the cycle before, so the copy check takes the other
+  // counts from that cycle.
   a_conservation :
   assert property (!frozen_q |-> 32'(accounted) == CAPACITY);
   a_rows_in_use :
   assert property (32'(free_rows) + 32'(rows_in_use) == CAPACITY);
   a_copies :
-  assert property (!frozen_q |-> 32'(queued_cells) + 32'(reads_pending_q) + 32'(held_copies)
-      == 32'(rows_in_use) + 32'(extra_copies));
+  assert property ($past(rst_ni && !frozen_q) |-> $past(32'(queued_cells) + 32'(reads_pending_q))
+      + 32'(held_copies) == $past(32'(rows_in_use) + 32'(extra_copies)));
 
   // The local phase steps with phase_i.
   a_phase_copy :

@@ -94,6 +94,10 @@ module rsf_output_buffer_desc
   // Phase 0 takes each port's head, class 0 first, when the port has room for one more
   // descriptor. Phase 1 gives every group at most four reads, in port order from a rotating
   // start, and dequeues.
+  logic [N-1:0] next_request;
+  logic [N-1:0] next_cls;
+  logic [N-1:0][ADDR_W-1:0] next_addr;
+  logic [N-1:0] next_parity_ok;
   logic [N-1:0] request_q;
   logic [N-1:0] request_cls_q;
   logic [N-1:0][ADDR_W-1:0] request_addr_q;
@@ -106,28 +110,48 @@ module rsf_output_buffer_desc
     assign taken[p] = desc_valid_o[p] && desc_ready_i[p];
   end
 
+  always_comb begin
+    for (int p = 0; p < N; p++) begin
+      next_request[p] = !frozen_i && (head_ready_i[p][0] || head_ready_i[p][1])
+          && 32'(fifo_count_q[p]) + 32'(in_flight_q[p]) - 32'(taken[p]) < FIFO_DEPTH;
+      next_cls[p] = !head_ready_i[p][0];
+      next_addr[p] = head_ready_i[p][0] ? head_addr_i[p][0] : head_addr_i[p][1];
+      next_parity_ok[p] = head_parity_ok_i[p][next_cls[p]];
+    end
+  end
+
+  // request_q and request_cls_q are read only by the checks.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       request_q      <= '0;
       request_cls_q  <= '0;
       request_addr_q <= '0;
     end else if (phase_i == 2'd0) begin
-      for (int p = 0; p < N; p++) begin
-        request_q[p] <= !frozen_i && (head_ready_i[p][0] || head_ready_i[p][1])
-            && 32'(fifo_count_q[p]) + 32'(in_flight_q[p]) - 32'(taken[p]) < FIFO_DEPTH;
-        request_cls_q[p] <= !head_ready_i[p][0];
-        request_addr_q[p] <= head_ready_i[p][0] ? head_addr_i[p][0] : head_addr_i[p][1];
-      end
+      request_q      <= next_request;
+      request_cls_q  <= next_cls;
+      request_addr_q <= next_addr;
     end
   end
 
+  // ---------------------------------------------------------------- GROUP LIMIT
+  // The phase 1 dequeues are picked in phase 0 from the heads being latched and registered with
+  // their parity, so dequeue_o and head_parity_error_o leave flops. This gives the pick of
+  // phase 1 because rotate_q only moves at the end of phase 1 and a head that is not dequeued
+  // keeps its address and parity. phase_i must step by one.
+  logic [N-1:0][GROUP_IW-1:0] next_group;
+  logic [N-1:0] pick;
+  logic [N-1:0][1:0] pick_phase;
+  logic [N-1:0][NUM_CLASSES-1:0] dequeue_q;  // high in phase 1 only
+  logic [N-1:0][1:0] read_phase_q;
+  logic [N-1:0] parity_ok_q;
+  logic parity_error_q;
   logic [N-1:0] accept;
   logic [N-1:0] planned;
-  logic [N-1:0][1:0] read_phase;
   logic [N-1:0][GROUP_IW-1:0] request_group;
 
   always_comb begin
     for (int p = 0; p < N; p++) begin
+      next_group[p] = next_addr[p][ADDR_W-1-:GROUP_IW];
       request_group[p] = request_addr_q[p][ADDR_W-1-:GROUP_IW];
     end
     for (int p = 0; p < N; p++) begin
@@ -136,26 +160,45 @@ module rsf_output_buffer_desc
       ahead   = 0;
       my_turn = PORT_IW'(p) - rotate_q;
       for (int o = 0; o < N; o++) begin
-        if (request_q[o] && request_group[o] == request_group[p]
+        if (next_request[o] && next_group[o] == next_group[p]
             && PORT_IW'(o) - rotate_q < my_turn) begin
           ahead++;
         end
       end
-      accept[p]     = phase_i == 2'd1 && request_q[p] && ahead < READS_PER_GROUP;
-      read_phase[p] = 2'(ahead);
+      pick[p]       = next_request[p] && ahead < READS_PER_GROUP;
+      pick_phase[p] = 2'(ahead);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      dequeue_q      <= '0;
+      read_phase_q   <= '0;
+      parity_ok_q    <= '0;
+      parity_error_q <= 1'b0;
+    end else begin
+      for (int p = 0; p < N; p++) begin
+        dequeue_q[p][0] <= phase_i == 2'd0 && pick[p] && !next_cls[p];
+        dequeue_q[p][1] <= phase_i == 2'd0 && pick[p] && next_cls[p];
+      end
+      parity_error_q <= phase_i == 2'd0 && (pick & ~next_parity_ok) != '0;
+      if (phase_i == 2'd0) begin
+        read_phase_q <= pick_phase;
+        parity_ok_q  <= next_parity_ok;
+      end
     end
   end
 
   // A head whose address fails parity is dequeued without a descriptor, and the buffer freezes.
   always_comb begin
-    head_parity_error_o = 1'b0;
     for (int p = 0; p < N; p++) begin
-      dequeue_o[p][0] = accept[p] && !request_cls_q[p];
-      dequeue_o[p][1] = accept[p] && request_cls_q[p];
-      planned[p] = accept[p] && head_parity_ok_i[p][request_cls_q[p]];
-      if (accept[p] && !head_parity_ok_i[p][request_cls_q[p]]) head_parity_error_o = 1'b1;
+      accept[p]  = dequeue_q[p] != '0;
+      planned[p] = accept[p] && parity_ok_q[p];
     end
   end
+
+  assign dequeue_o = dequeue_q;
+  assign head_parity_error_o = parity_error_q;
 
   // ---------------------------------------------------------------- READ SCHEDULE
   // Read j of a group runs in the cycle j + 1 after the plan, so reads of one slot end before
@@ -179,7 +222,7 @@ module rsf_output_buffer_desc
       schedule_q <= '0;
       for (int p = 0; p < N; p++) begin
         if (planned[p]) begin
-          schedule_q[request_group[p]][read_phase[p]] <= '{
+          schedule_q[request_group[p]][read_phase_q[p]] <= '{
               valid: 1'b1,
               port: PORT_IW'(p),
               row: request_addr_q[p][ROW_ADDR_W-1:0]
@@ -315,10 +358,25 @@ module rsf_output_buffer_desc
     end
   end
 
+  // The total is registered, so held_o trails held_q by one cycle, in step with the registered
+  // row counts it is added to.
+  logic [CELL_COUNT_W+2:0] held_total;
+  logic [CELL_COUNT_W+2:0] held_total_q;
+
   always_comb begin
-    held_o = '0;
-    for (int p = 0; p < N; p++) held_o += (CELL_COUNT_W + 3)'(held_q[p]);
+    held_total = '0;
+    for (int p = 0; p < N; p++) held_total += (CELL_COUNT_W + 3)'(held_q[p]);
   end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      held_total_q <= '0;
+    end else begin
+      held_total_q <= held_total;
+    end
+  end
+
+  assign held_o = held_total_q;
 
   // ---------------------------------------------------------------- ASSERTIONS
 `ifndef SYNTHESIS
@@ -348,6 +406,47 @@ module rsf_output_buffer_desc
 
   a_accept_in_phase1 :
   assert property (accept != '0 |-> phase_i == 2'd1);
+
+  // Reference pick in phase 1
+  logic [N-1:0] reference_accept;
+  logic [N-1:0][1:0] reference_phase;
+  logic [N-1:0][NUM_CLASSES-1:0] reference_dequeue;
+  logic reference_parity_error;
+
+  always_comb begin
+    reference_parity_error = 1'b0;
+    for (int p = 0; p < N; p++) begin
+      int unsigned ahead;
+      logic [PORT_IW-1:0] my_turn;
+      ahead   = 0;
+      my_turn = PORT_IW'(p) - rotate_q;
+      for (int o = 0; o < N; o++) begin
+        if (request_q[o] && request_group[o] == request_group[p]
+            && PORT_IW'(o) - rotate_q < my_turn) begin
+          ahead++;
+        end
+      end
+      reference_accept[p] = phase_i == 2'd1 && request_q[p] && ahead < READS_PER_GROUP;
+      reference_phase[p] = 2'(ahead);
+      reference_dequeue[p][0] = reference_accept[p] && !request_cls_q[p];
+      reference_dequeue[p][1] = reference_accept[p] && request_cls_q[p];
+      if (reference_accept[p] && !head_parity_ok_i[p][request_cls_q[p]]) begin
+        reference_parity_error = 1'b1;
+      end
+    end
+  end
+
+  a_dequeue_ahead :
+  assert property (dequeue_o == reference_dequeue);
+  a_parity_error_ahead :
+  assert property (head_parity_error_o == reference_parity_error);
+
+  for (genvar p = 0; p < N; p++) begin : g_pick_checks
+    a_read_phase_ahead :
+    assert property (reference_accept[p] |-> read_phase_q[p] == reference_phase[p]);
+    a_parity_kept :
+    assert property (accept[p] |-> parity_ok_q[p] == head_parity_ok_i[p][request_cls_q[p]]);
+  end
 
   // A port reads or releases only rows it was handed and still holds.
   logic [CFG.ob_cells-1:0] held_rows_q[N];
