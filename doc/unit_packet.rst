@@ -513,7 +513,9 @@ the cell at its read. A single flip is corrected silently.
 Descriptors follow the read plan of the cell build. In phase 0 every port
 with room takes the head of its class 0 queue, else class 1. In phase 1 each
 group grants at most four heads, in port order from a start that rotates
-every slot, and the heads are dequeued. The granted words are read in the
+every slot, and the heads are dequeued. The grants and the head parity
+verdict are picked in phase 0 and registered, so the dequeues and the parity
+error leave flops, as the read plan's grants below do. The granted words are read in the
 next four cycles (phases 2, 3, 0 and 1), decoded and put into a FIFO of two
 descriptors per port. A port asks for a new head only when its FIFO plus the
 words in flight leave room, so with ``desc_ready_i`` high in phase 0 a port
@@ -542,8 +544,8 @@ a one-bit RAM written at the write start and read in the look-ahead cycle of
 the reference count. Class occupancy is decremented with that class.
 
 A copy is held from its dequeue for a descriptor until its read or release
-is granted. The held copies are counted per port and added to
-``ROWS_ACCOUNTED``, so that register still reads the capacity. Pending reads
+is granted. The held copies are counted per port, the descriptor
+block registers their total, and it is added to ``ROWS_ACCOUNTED``, so that register still reads the capacity. Pending reads
 include pending releases. A held row is not free, so the OM does not report
 itself drained while reassembly holds a copy.
 

@@ -1840,8 +1840,8 @@ the block checker and the contract agree on ownership.
    * - descriptors (packet build)
      - the head stays, a dequeued copy is not already given, reassembly reads
        or releases only copies it was given
-     - the held count equals the copies given, a dequeue takes only a ready
-       head, a parity error exactly on a bad head
+     - the held count equals the copies given in the cycle before, a dequeue
+       takes only a ready head, a parity error exactly on a bad head
      - copies with descriptors
    * - write placement
      - the free-list and read-plan gives
