@@ -1331,11 +1331,23 @@ tested.
 The OM restart lines put ``TIMEOUT`` of the ports of OM 2 at ``ob_cells / 8``
 units (32 in the layout build), because a drained restart waits for every
 copy that reassembly holds. In ``om_drain_mid`` the IMs discard the tails of
-the packets partly sent to OM 2, their open contexts time out, and the
-restart ends about 660 slots after its write. Every packet must be taken at
-ingress before the flip is armed, so that the IMs hold only whole packets
-toward OM 2 and no cell meets the OM out of service at an ingress port. The
-losses at the ports of OM 2 are then bounded by the documents.
+the packets partly sent to OM 2. The ports first take the descriptors
+still queued in OM 2, one a slot, and the open contexts time out within
+16 x (``TIMEOUT`` + 1) + 128 slots of the last of them. Each port then
+releases the cells of its open contexts, at most 2k(M - 1), one a slot.
+The drained lines therefore count their bound from the last descriptor
+taken at the ports of OM 2, seen on the descriptor handshakes in the top,
+and expect the restart over within that sum plus 64 slots (792 slots in
+the layout build, 5,616 in the full build), with ``STALL_SLOTS`` added in
+``om_drain_held``. The last descriptor comes about 30 slots after the
+write in the layout build and up to about 530 slots after it in the full
+build, where ``om_drain_mid`` ends its restart about 4,900 slots after the
+write.
+
+Every packet must be taken at ingress before the flip is armed, so that the
+IMs hold only whole packets toward OM 2 and no cell meets the OM out of
+service at an ingress port. The losses at the ports of OM 2 are then
+bounded by the documents.
 
 - A port counts at most one discard or abort per copy it lost.
 - The cells the IMs discarded (``OM_DROPS``), with the placement drops read

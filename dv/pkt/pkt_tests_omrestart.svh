@@ -34,6 +34,17 @@
   restart_frame_t restart_frames[$];
   longint unsigned restart_group_map[int];
 
+  // Cycle of the last descriptor taken by a port of the restarted OM. Its ports take what is
+  // queued at one descriptor a slot after the write, and a timeout runs from the last of them.
+  int described_om = -1;
+  longint described;
+
+  always @(posedge clk)
+    if (described_om >= 0)
+      for (int l = 0; l < N; l++)
+        if (dut.desc_valid[described_om * N + l] && dut.desc_ready[described_om * N + l])
+          described = cycle;
+
   task automatic om_buffer_read(int om, int offset, output logic [31:0] value);
     apb_read(24'(pkt_om_buffer_reg(om, offset)), value);
   endtask
@@ -192,8 +203,10 @@
       "free": timing = TIMING_FREE;
       default: timing = TIMING_MID;
     endcase
-    drain_bound = 16 * (RESTART_TIMEOUT + 1) + 128 + 64 + (timing == TIMING_HELD ? RESTART_HELD_STALL : 0);
-    drain_cycles = longint'(4 * drain_bound + 4 * 64);
+    // timeout and sweep, then up to 2k(M - 1) open cells of a port released at one a slot
+    drain_bound = 16 * (RESTART_TIMEOUT + 1) + 128 + 2 * K * (CELLS_MAX - 1) + 64 +
+                  (timing == TIMING_HELD ? RESTART_HELD_STALL : 0);
+    drain_cycles = longint'(4 * drain_bound);
     if (frozen) $display("OM %0d restart, frozen buffer, timing %s", om, text);
     else $display("OM %0d restart, drained buffer, timing %s", om, text);
 
@@ -300,24 +313,31 @@
     apb_write(24'(pkt_fault_reg(FR_IRQ_STATUS, 0)), value);
     apb_write(24'(pkt_fault_reg(FR_RESTART_OM, 0)), 32'(1) << om);
     written = cycle;
+    described = written;
+    described_om = om;
     if (timing == TIMING_HELD)
       result.check(on_line_at_write, $sformatf("no packet waiting on the line at port %0d", held));
     for (int p = 0; p < P; p++) void'(restart_send(p, port_off(om), pkt_random(8), 64 + pkt_random(MAX_BYTES - 63)));
 
-    limit = written + drain_cycles;
-    while (reset_seen < 0 && cycle < limit) begin
+    // A port queue holds at most ob_cells copies, so the last descriptor comes by then.
+    limit = written + longint'(4 * CFG.ob_cells) + drain_cycles;
+    while (reset_seen < 0 && cycle < limit && cycle < described + drain_cycles) begin
       read_reg(PKT_REG_MODULE_RESET, 0, value);
       if (value[MODULE_RESET_OM + om]) reset_seen = cycle;
     end
-    while (done < 0 && cycle < limit) begin
+    while (done < 0 && cycle < limit && cycle < described + drain_cycles) begin
       fault_read(FR_RESTART_OM, 0, value);
       if (!value[om]) done = cycle;
     end
+    described_om = -1;
     $display("restart written at cycle %0d, OM in reset by cycle %0d, restart over by cycle %0d", written,
              reset_seen, done);
+    $display("last descriptor at the ports of OM %0d in cycle %0d, %0d slots after the write", om,
+             described, (described - written) / 4);
     result.check(reset_seen >= 0, $sformatf("OM %0d never seen in its own reset", om));
-    result.check(done >= 0, $sformatf("restart of OM %0d still running %0d slots after the write", om,
-                                      drain_bound + 64));
+    result.check(done >= 0, $sformatf(
+                 "restart of OM %0d still running %0d slots after the last descriptor at its ports", om,
+                 drain_bound));
     // Out of service in slot w + 1, reset at w + 9 at the earliest, over in the second cycle of w + 11
     if (frozen)
       result.check(done >= 0 && done - written <= 4 * 12 + 12, $sformatf(
