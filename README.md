@@ -236,7 +236,6 @@ Each tag also carries the rest of the RTL as it stands. No release passes
 
 ## Known issues
 
-- On the full build of 48ec1e4 the new packet lines `om_drain_mid` and `om_drain_free` fail (`make top-pkt`, 39 pass, 2 fail, 3 known); they pass on the layout build. Not analysed.
 - Under the unit rule the central module misses by 218.8 ps at WC on `out_o`, flops wired to the port that must arrive by the 240 ps of the links into the link injection behind a clock tree of a 39,460-cell unit, and the descriptor block by 535.7 ps on `held_o`, an output read only inside the packet output buffer (first runs on 48ec1e4, not mended). Of the ten small submodules laid out again on 48ec1e4 only the order check, sync block and write placement meet the rule, the other seven miss (first runs, figures in the run records only); `make gate` ran on the 15 units of this change's runs and passed, not on the submodules or the descriptor block.
 - The unit budgets do not yet compose through the logic between units. `scripts/glue_timing` times that logic with every unit as a black box: with each unit's measured output arrivals 887 endpoints miss, worst the link match of the error injection (-247.1 ps), the register decode to the ports (-192.5 ps) and the CM setup parity flip (-155.7 ps), and at the budget arrivals every gate between units misses, because the split leaves it no time (Synthesis, Logic between units). The input arbiter and the control network keep 97.8 and 47.5 ps of the arbitration round's split before placement (Synthesis, Unit boundaries).
 - The input buffer has -1.5 ps of hold before placement on a bank macro data pin, which is the fakeram's flat 50 ps hold time against an ideal clock, and no unit with macros has been laid out to show the repair (Synthesis, Worst paths).
@@ -258,7 +257,7 @@ Each tag also carries the rest of the RTL as it stands. No release passes
 - The cell suite on the full build ran with `+quick` on this revision, and of the 12 target lines only `fault_failover` and `cm_out` ran at full length on it. The other ten ran at full length on adc9b01, before the output timing changes and the port mends, so `make targets` has not measured this revision whole (Verification, Full-build suite).
 - `make gate` drives random inputs that never raise the ingress port's `lookup_valid_o` or `cell_valid_o` or the egress port's `m_axis_tvalid_o`, so the outputs read only under those are not checked at gate level (Synthesis, Gate-level check).
 - `fault_age_marker` and `age_marker` allow up to two age periods for the loss count (Verification, Fault tests).
-- Packet build: an OM restart of a frozen buffer fails (`om_frozen_mid`, `om_frozen_held`, `om_frozen_free` in `dv/pkt/runs`, marked `KNOWN`). Reassembly keeps the addresses it holds through the reset of its OM, and the output buffer's assertion that a port reads or releases only a row it holds fires as the OM leaves its reset. With that stop ignored, line cards take packets joined from two, rows of the buffer are counted twice and copies sent after the restart are lost. An OM restart with copies held by reassembly is not built (Packet ports, Top level). The drained restarts of the same lines pass on the layout build, and two of them fail on the full build (above) (Verification, Packet top-level suite).
+- Packet build: an OM restart of a frozen buffer fails (`om_frozen_mid`, `om_frozen_held`, `om_frozen_free` in `dv/pkt/runs`, marked `KNOWN`). Reassembly keeps the addresses it holds through the reset of its OM, and the output buffer's assertion that a port reads or releases only a row it holds fires as the OM leaves its reset. With that stop ignored, line cards take packets joined from two, rows of the buffer are counted twice and copies sent after the restart are lost. An OM restart with copies held by reassembly is not built (Packet ports, Top level). The drained restarts of the same lines pass (Verification, Packet top-level suite).
 - The testbench model derives seed k's random stream from seed 0's shifted by k draws, so nearby seeds give nearly the same traffic. The failover statistics were drawn with seeds far apart; the other seeded lines keep their seeds.
 - The per-window failover check leaves the full build 1.4% of margin in its lowest window (`cm_out`, 1.014 against 0.98), measured on two full-length runs only.
 - `rate_113_long` measures 50.65 Gb/s on the slowest port over 60,000 cycles, but the output queues still grow slowly at that load, so the settled rate is not known.
