@@ -914,14 +914,18 @@ source we have not traced) and the hold store. The flow's hierarchical build,
 in which the parents' own logic would be laid out around the hardened
 submodules, needs a block configuration per parent and is not set up.
 
-A submodule's ports stay inside its unit, and several submodules have paths
-from an input to an output with no register (the SECDED decoder, the CRC, the
-reference and occupancy sums), which the unit arrival would leave no time.
-The SDC therefore gives a submodule's outputs the budget the parent's logic
-behind them needs: they must arrive 440 ps before the next edge, so the
-parent keeps 440 ps behind the submodule as it has in front of it. The unit
-rule applies where the parent's ports are, and a parent's own logic around
-its submodules is not timed until the hierarchical build is set up.
+Most of a submodule's ports stay inside its unit, and several submodules
+have paths from an input to an output with no register (the SECDED decoder,
+the CRC, the reference and occupancy sums), which the unit arrival would
+leave no time. The SDC therefore gives a submodule's outputs the budget the
+parent's logic behind them needs: they must arrive 440 ps before the next
+edge, so the parent keeps 440 ps behind the submodule as it has in front of
+it. The unit rule applies where the parent's ports are. A few submodule
+outputs are also unit outputs (the transmit FIFOs' beats, the write block's
+ready, the occupancy block's xoff and drained), and these are timed under
+the unit rule only in the parent's synthesis run (Unit boundaries), not
+after layout. A parent's own logic around its submodules is not timed after
+layout until the hierarchical build is set up.
 
 We laid out the smallest submodules one at a time with ``scripts/pnr``, each
 from a copy of the RTL of its time. Under the earlier constraints every one

@@ -656,17 +656,17 @@ Addresses are ``CELL_ADDR_W`` bits wide and the unit uses the low log2(C).
 descriptor a slot. It reads the context in phase 0, decides in phase 1 and
 writes the context and the links in phases 2 and 3.
 
-Every output but the ``m_axis_*`` stream leaves a flop that nothing else in
-the unit reads, apart from the flop's own hold term, so it fits the output
-budget. The flop of ``desc_ready_o`` is loaded on the edge that ends phase 3,
-because the phase input cannot pass through logic to an output, and that of
-``beat_ready_o`` with the value its expression takes in the next cycle. ``stalled_o``,
-``read_valid_o`` and ``release_valid_o`` are copies of flops that the unit
-also reads, and each copy holds through its own feedback so that synthesis
-does not merge it with the original. The addresses and ``reg_rsp_o`` come
-from flops that only the ports read. No port changes its cycle, and
-assertions compare each port flop in every cycle with the expression or flop
-it stands for.
+Every output but the ``m_axis_*`` stream leaves a flop. The flop of
+``desc_ready_o`` is loaded on the edge that ends phase 3, because the phase
+input cannot pass through logic to an output, and that of ``beat_ready_o``
+with the value its expression takes in the next cycle. ``stalled_o`` is a
+copy of the stall flop that holds through its own feedback, so synthesis
+keeps it apart from the original and nothing else reads it. ``reg_rsp_o``
+comes from flops that only the port reads. The read and release valids and
+addresses leave flops that the list pops also read. A copy of a valid would be
+loaded exactly as the original is, and synthesis merges the two, so the
+valids keep that load. No port changes its cycle, and assertions compare each port flop in
+every cycle with the expression or flop it stands for.
 
 Contexts
 ~~~~~~~~

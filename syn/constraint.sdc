@@ -82,11 +82,12 @@ if { [llength $die_outputs] > 0 } {
 }
 
 # SUBMODULES
-# The buffers and the transfer stage are laid out by their submodules. Their ports stay inside
-# the unit, and some paths run from an input to an output with no register (the SECDED decoder,
-# the CRC, the reference and occupancy sums), which the unit arrival would leave no time. Their
-# outputs are due 440 ps before the next edge instead, so that the parent's logic behind them
-# keeps the 440 ps that its logic in front of them has.
+# The buffers and the transfer stage are laid out by their submodules. Most of their ports stay
+# inside the unit, and some paths run from an input to an output with no register (the SECDED
+# decoder, the CRC, the reference and occupancy sums), which the unit arrival would leave no time.
+# Their outputs are due 440 ps before the next edge instead, so that the parent's logic behind
+# them keeps the 440 ps that its logic in front of them has. The few that leave the unit are
+# timed under the unit rule in the parent's own synthesis run.
 switch -glob -- [current_design] {
   rsf_output_buffer_desc -
   rsf_output_buffer_pkt {

@@ -144,8 +144,6 @@ module rsf_pkt_reasm_lists
   logic [ADDR_W-1:0] read_addr_q;
   logic release_valid_q;
   logic [ADDR_W-1:0] release_addr_q;
-  logic read_valid_port_q;
-  logic release_valid_port_q;
   logic walk_pop;
   logic walk_end;
   logic request_room;
@@ -164,8 +162,6 @@ module rsf_pkt_reasm_lists
       read_addr_q <= '0;
       release_valid_q <= 1'b0;
       release_addr_q <= '0;
-      read_valid_port_q <= 1'b0;
-      release_valid_port_q <= 1'b0;
       walk_class_q <= 1'b0;
       walk_active_q <= 1'b0;
       for (int l = 0; l < LISTS; l++) begin
@@ -177,11 +173,9 @@ module rsf_pkt_reasm_lists
     end else begin
       if (read_ready_i) begin
         read_valid_q <= 1'b0;
-        read_valid_port_q <= 1'b0;
       end
       if (release_ready_i) begin
         release_valid_q <= 1'b0;
-        release_valid_port_q <= 1'b0;
       end
       if (walk_read_phase) begin
         walk_class_q <= walk_class;
@@ -189,7 +183,6 @@ module rsf_pkt_reasm_lists
 
       if (release_pop) begin
         release_valid_q <= 1'b1;
-        release_valid_port_q <= 1'b1;
         release_addr_q <= list_q[LIST_RELEASE].head;
         list_q[LIST_RELEASE].count <= list_q[LIST_RELEASE].count - 1'b1;
         list_q[LIST_RELEASE].head <= link_rdata.addr;
@@ -197,7 +190,6 @@ module rsf_pkt_reasm_lists
 
       if (walk_pop) begin
         read_valid_q <= 1'b1;
-        read_valid_port_q <= 1'b1;
         read_addr_q <= list_q[32'(walk_class_q)].head;
         list_q[32'(walk_class_q)].count <= list_q[32'(walk_class_q)].count - 1'b1;
         list_q[32'(walk_class_q)].head <= link_rdata.addr;
@@ -230,11 +222,9 @@ module rsf_pkt_reasm_lists
     end
   end
 
-  // The valid ports have copies that feed back on themselves, so synthesis does not merge them
-  // with the flops that the pops read.
-  assign read_valid_o = read_valid_port_q;
+  assign read_valid_o = read_valid_q;
   assign read_addr_o = CELL_ADDR_W'(read_addr_q);
-  assign release_valid_o = release_valid_port_q;
+  assign release_valid_o = release_valid_q;
   assign release_addr_o = CELL_ADDR_W'(release_addr_q);
 
   assign walk_pop_o = walk_pop;
@@ -260,10 +250,6 @@ module rsf_pkt_reasm_lists
       partial_q >= PARTIAL_W'(step_partial_count_i));
   a_list_within_buffer :
   assert property (32'(list_q[LIST_RELEASE].count) <= CFG.ob_cells);
-  a_read_valid_port :
-  assert property (read_valid_o == read_valid_q);
-  a_release_valid_port :
-  assert property (release_valid_o == release_valid_q);
   // verilator lint_on SYNCASYNCNET
 `endif
 

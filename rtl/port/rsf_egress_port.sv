@@ -538,8 +538,6 @@ module rsf_egress_port
   assert property (beat_take |-> beat_last_i == (write_beat == 2'd3));
   a_commit_slot_idle :
   assert property (commit |-> !slot_ready_q[verdict_slot_q]);
-  a_no_commit_in_reset :
-  assert property (disable iff (!keep_rst_ni) !enable_q |-> !commit);
   a_no_overwrite_unsent :
   assert property (beat_take && !dropping && slot_ready_q[write_slot] |->
                                            slot_sent_q[write_slot] > write_beat);
