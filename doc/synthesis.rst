@@ -928,30 +928,36 @@ after layout. A parent's own logic around its submodules is not timed after
 layout until the hierarchical build is set up.
 
 We laid out the smallest submodules one at a time with ``scripts/pnr``, each
-from a copy of the RTL of its time. Under the earlier constraints every one
-that ran through met the release rule, with the figures below. Laid out again
-on 48ec1e4 under the unit rule, only the order check, the sync block and the
-write placement meet it.
+from a copy of the RTL of its time. The rows of ee5141e are under the
+submodule budget above, and they meet the release rule. Under the unit rule
+two of them had missed on a path from an input to an output, the reference
+counts by 106.9 ps (``read_i`` to ``last_o``) and the occupancy block by
+759.2 ps (``queue_count_i`` to ``queued_cells_o``), on d104b90. The rows
+marked "earlier" were laid out under the earlier constraints, which checked
+an output only by 1,760 ps and held it only to 0 ps, and met the release
+rule then. The order check, the sync block and the write placement also met
+the unit rule on 48ec1e4, whose figures were not kept.
 
 .. csv-table:: Submodules laid out, ``scripts/pnr BUILD SUBMODULE``
-   :header: "submodule", "cells", "area", "setup WC / BC", "hold WC / BC", "DRC, antenna", "minutes", "peak GB"
+   :header: "submodule", "cells", "area", "setup WC / BC", "hold WC / BC", "DRC, antenna", "minutes", "peak GB", "revision"
 
-   "``rsf_output_buffer_order``", "1,180", 181, "+1,211.7 / +1,518.5", "+14.5 / +36.4", "0, 0", 3, 1.7
-   "``rsf_output_buffer_refs``", "1,463", 215, "+1,094.6 / +1,217.6", "+17.7 / +51.5", "0, 0", 3, 1.8
-   "``rsf_output_buffer_occupancy``", "1,751", 211, "+429.8 / +905.6", "+50.0 / +58.9", "0, 0", 3, 1.7
-   "``rsf_secded_dec``", "2,106", 280, "+378.0 / +898.4", "+182.1 / +138.5", "0, 0", 3, 1.4
-   "``rsf_crc32``", "2,258", 352, "+758.1 / +1,059.8", "+273.6 / +181.0", "0, 0", 4, 1.5
-   "``rsf_output_buffer_free_list_rows``", "2,650", 398, "+1,205.1 / +1,508.3", "+20.5 / +47.8", "0, 0", 5, 2.2
-   "``rsf_output_buffer_read_plan_block`` (the read plan)", "3,872", 466, "+973.2 / +1,164.5", "+6.6 / +37.1", "0, 0", 6, 2.5
-   "``rsf_output_buffer_inject``", "1,470", 84, "+1,069.2 / +1,204.0", "+54.0 / +52.4", "0, 0", 2, 1.7
-   "``rsf_transfer_sync``", "4,010", 478, "+1,223.4 / +1,499.1", "+4.5 / +38.2", "0, 0", 8, 2.2
-   "``rsf_output_buffer_place``", "5,139", 624, "+645.6 / +1,262.4", "+13.1 / +35.6", "0, 0", 9, 3.7
+   "``rsf_output_buffer_order``", "1,180", 181, "+1,211.7 / +1,518.5", "+14.5 / +36.4", "0, 0", 3, 1.7, "earlier"
+   "``rsf_output_buffer_refs``", "1,464", 215, "+1,095.5 / +1,217.8", "+39.6 / +51.5", "0, 0", 9, 1.8, "ee5141e"
+   "``rsf_output_buffer_occupancy``", "1,786", 213, "+429.6 / +906.0", "+49.8 / +14.9", "0, 0", 5, 1.6, "ee5141e"
+   "``rsf_secded_dec``", "2,106", 280, "+378.0 / +898.4", "+82.1 / +38.5", "0, 0", 8, 1.3, "ee5141e"
+   "``rsf_crc32``", "2,258", 352, "+758.1 / +1,059.8", "+173.6 / +81.0", "0, 0", 6, 1.4, "ee5141e"
+   "``rsf_output_buffer_free_list_rows``", "2,652", 398, "+1,204.7 / +1,508.2", "+35.0 / +31.7", "0, 0", 17, 2.1, "ee5141e"
+   "``rsf_output_buffer_read_plan_block`` (the read plan)", "3,872", 466, "+973.2 / +1,164.5", "+6.6 / +37.1", "0, 0", 6, 2.5, "earlier"
+   "``rsf_output_buffer_inject``", "1,470", 84, "+1,069.2 / +1,204.0", "+54.0 / +52.4", "0, 0", 2, 1.7, "earlier"
+   "``rsf_transfer_sync``", "4,010", 478, "+1,223.4 / +1,499.1", "+4.5 / +38.2", "0, 0", 8, 2.2, "earlier"
+   "``rsf_output_buffer_place``", "5,139", 624, "+645.6 / +1,262.4", "+13.1 / +35.6", "0, 0", 9, 3.7, "earlier"
 
 The injection block failed its first run in pin placement (1,381 pins for
 1,364 places on the die of a 10% core) and met on a 5% core.
 
 ``scripts/gate_check units`` passes every one of these netlists (Gate-level
-check).
+check), those of ee5141e on this revision and the others when they were laid
+out.
 
 Every other submodule of the table above and the own logic of every parent
 is not laid out: in the input buffer all of it (293,258 cells), in the
@@ -1042,37 +1048,39 @@ one register, an injection must flip exactly the next two requests, and the
 register window must read 2 and 0 (58,757 comparisons on its earlier
 layout).
 
-The table gives the last run of each netlist. The units marked with a
-revision of their own were laid out under the earlier constraints, and their
-netlists were checked then.
+The table gives the last run of each netlist and the revision it was laid
+out on. Rows marked "earlier constraints" were checked when they were laid
+out under the earlier constraints. A count marked "not kept" belongs to a
+netlist that passed in a run over every unit of its revision whose count per
+unit was not recorded.
 
 .. csv-table:: Gate-level check of the laid-out units and submodules, ``scripts/gate_check units``
    :header: "unit", "checks", "result", "netlist"
 
    "``rsf_control_network``", "2,406, and 58,757 in its own testbench", "pass", "ac8d096"
-   "``rsf_crc32``", 401, "pass", "earlier constraints"
-   "``rsf_egress_port``", "33,748", "4,751", "34%", "+48.9", "+80.4", "+229.6", "+35.8", 0, 0, "met (second run)", 53, 11.0, "fd31152"
+   "``rsf_crc32``", 401, "pass", "ee5141e"
+   "``rsf_egress_port``", "2,406", "pass", "fac96d0"
    "``rsf_fault_inject``", "5,614", "pass", "ac8d096"
    "``rsf_fault_manager``", "4,010", "pass", "ac8d096"
-   "``rsf_ingress_port``", "15,037", "2,103", "44%", "+59.8", "+40.6", "+253.0", "+37.2", 0, 0, "met (second run)", 21, 5.3, "48ec1e4"
+   "``rsf_ingress_port``", "not kept", "pass", "48ec1e4"
    "``rsf_input_arbiter``", "2,406", "pass", "ac8d096"
    "``rsf_link_delay``", 401, "pass", "ac8d096"
    "``rsf_link_inject``", 401, "pass", "ac8d096"
    "``rsf_output_arbiter``", "1,604", "pass", "ac8d096"
-   "``rsf_output_buffer_free_list_rows``", "1,604", "pass", "earlier constraints"
+   "``rsf_output_buffer_free_list_rows``", "1,604", "pass", "ee5141e"
    "``rsf_output_buffer_inject``", 802, "pass", "earlier constraints"
-   "``rsf_output_buffer_occupancy``", "3,609", "pass", "earlier constraints"
+   "``rsf_output_buffer_occupancy``", "3,609", "pass", "ee5141e"
    "``rsf_output_buffer_desc``", "1,604", "pass", "earlier constraints"
    "``rsf_output_buffer_order``", "1,604", "pass", "earlier constraints"
    "``rsf_output_buffer_place``", "1,203", "pass", "earlier constraints"
    "``rsf_output_buffer_read_plan_block``", "3,208", "pass", "earlier constraints"
-   "``rsf_output_buffer_refs``", 401, "pass", "earlier constraints"
-   "``rsf_pkt_reassembly`` (18 macros)", "43,164", "6,631", "44%", "-155.0", "+68.1", "-74.1", "+16.8", 0, 0, "not met (first run)", 77, 12.8, "9e1dff0"
+   "``rsf_output_buffer_refs``", 401, "pass", "ee5141e"
+   "``rsf_pkt_reassembly``", "not kept", "pass", "9e1dff0"
    "``rsf_pkt_reg_area``", "2,005", "pass", "ac8d096"
    "``rsf_pkt_segmenter``", "2,005", "pass", "earlier constraints"
-   "``rsf_regs``", "4,089", 448, "32%", "+15.9", "+23.4", "+237.2", "+27.4", 0, 0, "met (third run)", 10, 2.4, "9e1dff0"
+   "``rsf_regs``", "not kept", "pass", "9e1dff0"
    "``rsf_reset_sync``", 401, "pass", "ac8d096"
-   "``rsf_secded_dec``", "1,203", "pass", "earlier constraints"
+   "``rsf_secded_dec``", "1,203", "pass", "ee5141e"
    "``rsf_slot_timer``", 802, "pass", "ac8d096"
    "``rsf_transfer_sync``", 802, "pass", "earlier constraints"
 
