@@ -699,9 +699,10 @@ Slack is in picoseconds after detailed routing, with parasitics estimated
 from the global route. Cells exclude fill and tap cells, and area is that of
 the placed cells in square microns. Every row comes from
 ``make pnr PNR_UNITS=MODULE`` (``scripts/pnr BUILD MODULE``). Peak is the
-largest resident memory of any flow step. The last column says whether the
-revision the unit was laid out on. The RTL of every such unit and the values
-of its constraints are unchanged from that revision to 48ec1e4. Every unit was laid
+largest resident memory of any flow step. The last column gives the
+revision the unit was laid out on. The synthesized RTL of every such unit
+and the values of its constraints are the same on 704e728, where the egress
+port has one assertion less. Every unit was laid
 out from a copy of main with no other layout beside it, but the rows of ac8d096
 and later shared the machine with simulations, so their minutes are long. A
 row marked "earlier SDC" was laid out under constraints that required an
@@ -724,7 +725,7 @@ not show the unit rule of Constraints, and the unit has to be laid out again.
    "``rsf_fault_manager``", "13,643", "1,750", "45%", "+66.5", "+52.1", "+255.4", "+35.7", 0, 0, "met", 31, 4.3, "ac8d096"
    "``rsf_ingress_port``", "15,037", "2,103", "44%", "+59.8", "+40.6", "+253.0", "+37.2", 0, 0, "met (second run)", 21, 5.3, "48ec1e4"
    "``rsf_pkt_segmenter``", "17,601", "2,681", "42%", "+97.4", "+52.2", "+258.3", "+41.0", 0, 0, "met (second run)", 46, 7.3, "48ec1e4"
-   "``rsf_egress_port``", "33,748", "4,751", "34%", "+48.9", "+80.4", "+229.6", "+35.8", 0, 0, "met (second run)", 53, 11.0, "fd31152"
+   "``rsf_egress_port``", "31,129", "4,653", "34%", "+55.6", "+80.3", "+232.3", "+35.8", 0, 0, "met", 130, 11.2, "fac96d0"
    "``rsf_central_module``", "39,460", "5,304", "24%", "-218.8", "+83.8", "-7.9", "+38.2", 0, 0, "not met (first run), ``out_o``", 67, 17.7, "48ec1e4"
    "``rsf_pkt_reassembly`` (18 macros)", "43,164", "6,631", "44%", "-155.0", "+68.1", "-74.1", "+16.8", 0, 0, "not met (first run)", 77, 12.8, "9e1dff0"
    "``rsf_mcast_table`` (40 macros)", , , , "+1.6", "+39.5", , , , , "not met, detailed routing out of 14 GB", , , "earlier RTL and SDC"
@@ -756,7 +757,8 @@ The first runs under it showed these misses:
   two buffers in front of the port. ``beat_ready_o`` and ``stalled_o`` now
   leave flops that drive nothing else, loaded with the next value, and
   ``idle_o`` is one AND of two such flops (Ingress ports, multicast table
-  and egress ports). The second run meets with +48.9 ps. The removal check
+  and egress ports). The second run met with +48.9 ps, and the run of the port that keeps
+  both slots through its OM's reset meets with +55.6 ps. The removal check
   of ``keep_rst_ni`` took 13 hold buffers at BC, and its recovery check is
   met with over 1,300 ps.
 - ``rsf_ingress_port`` missed by 226.5 ps at WC on its first run. Six

@@ -195,15 +195,15 @@ checked only by 1,760 ps and held only to 0 ps, so it does not show the rule.
 | `rsf_fault_manager` | +66.5 / +255.4 ps | +52.1 / +35.7 ps | 0, 0 | met | 4.3 GB | ac8d096 |
 | `rsf_ingress_port` | +59.8 / +253.0 ps | +40.6 / +37.2 ps | 0, 0 | met (second run) | 5.3 GB | 48ec1e4 |
 | `rsf_pkt_segmenter` | +97.4 / +258.3 ps | +52.2 / +41.0 ps | 0, 0 | met (second run) | 7.3 GB | 48ec1e4 |
-| `rsf_egress_port` | +48.9 / +229.6 ps | +80.4 / +35.8 ps | 0, 0 | met (second run) | 11.0 GB | fd31152 |
+| `rsf_egress_port` | +55.6 / +232.3 ps | +80.3 / +35.8 ps | 0, 0 | met | 11.2 GB | fac96d0 |
 | `rsf_central_module` | -218.8 / -7.9 ps | +83.8 / +38.2 ps | 0, 0 | not met (first run), `out_o` | 17.7 GB | 48ec1e4 |
 | `rsf_pkt_reassembly` | -155.0 / -74.1 ps | +68.1 / +16.8 ps | 0, 0 | not met (first run), `desc_ready_o` | 12.8 GB | 9e1dff0 |
 | `rsf_mcast_table` | +1.6 ps after global routing | +39.5 ps after global routing | | not met, detailed router out of 14 GB | | earlier RTL and SDC |
 | `rsf_output_buffer_desc` | -535.7 / -99.9 ps | +32.8 / +19.9 ps | 0, 0 | not met (first run), `held_o` | 8.3 GB | 48ec1e4 |
 
-The last column is the revision a unit was laid out on. The unit's RTL and
-the values of its constraints are the same on 48ec1e4 (Synthesis, Layout
-results). The multicast
+The last column is the revision a unit was laid out on. The unit's
+synthesized RTL and the values of its constraints are the same on 704e728
+(Synthesis, Layout results). The multicast
 table was laid out on RTL before its clear flops. The hold store has not
 been laid out, and the buffers and the transfer stage go by their
 submodules. Ten small submodules of the output buffer and transfer stage
