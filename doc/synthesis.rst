@@ -938,7 +938,9 @@ counts by 106.9 ps (``read_i`` to ``last_o``) and the occupancy block by
 marked "earlier" were laid out under the earlier constraints, which checked
 an output only by 1,760 ps and held it only to 0 ps, and met the release
 rule then. The order check, the sync block and the write placement also met
-the unit rule on 48ec1e4, whose figures were not kept.
+the unit rule on 48ec1e4, whose figures were not kept. The read plan and the
+injection block missed the unit rule on 48ec1e4 and have not been laid out
+under the submodule budget.
 
 .. csv-table:: Submodules laid out, ``scripts/pnr BUILD SUBMODULE``
    :header: "submodule", "cells", "area", "setup WC / BC", "hold WC / BC", "DRC, antenna", "minutes", "peak GB", "revision"
