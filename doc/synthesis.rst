@@ -702,7 +702,9 @@ the placed cells in square microns. Every row comes from
 largest resident memory of any flow step. The last column gives the
 revision the unit was laid out on. The synthesized RTL of every such unit
 and the values of its constraints are the same on 704e728, where the egress
-port has one assertion less. Every unit was laid
+port has one assertion less, except for the descriptor block, whose held
+total, dequeues and parity verdict now leave flops and which has not been
+laid out again. Every unit was laid
 out from a copy of main with no other layout beside it, but the rows of ac8d096
 and later shared the machine with simulations, so their minutes are long. A
 row marked "earlier SDC" was laid out under constraints that required an
@@ -798,8 +800,10 @@ manager was laid out again with its next-mask outputs and meets the rule. The fa
 +273.2 ps at WC with the next-mask outputs and their split; we have not
 traced its worst path, which the flow's corner report does not give. Under the earlier constraints the descriptor block
 met the rule on its first run, with 5,263 repair buffers and +0.6 ps of hold
-at BC. Under the unit rule it misses on ``held_o`` (-535.7 ps), which only
-the packet output buffer around it reads.
+at BC. Under the unit rule it missed on ``held_o`` (-535.7 ps on 48ec1e4),
+the sum of the held counts of its ports. The sum is now registered in the
+block, and the dequeues and the head parity verdict are picked a cycle
+ahead and leave flops too, but the block has not been laid out again.
 
 The seven smallest units gave the same figures to the digit as their layout
 on abece1f, and six of them (all but the output arbiter) gave them again when

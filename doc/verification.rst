@@ -1400,11 +1400,11 @@ README with the revision each describes.
 Full-build suite
 ~~~~~~~~~~~~~~~~
 
-On 8332ce8, whose RTL is that of this revision, every one of the 126 lines
-of ``dv/top/runs`` passed on the full build with ``+quick`` (``make top`` with
-``SIM_ARGS=+quick``, ``SIM_JOBS=4``, ``SIM_TIMEOUT=4000``), and
-``fault_failover`` and ``cm_out`` passed at full length. The full-length run
-of the other target lines below is older.
+On fac96d0, whose cell RTL differs from this revision's only in the packet
+build's held count and in assertions, every one of the 126 lines of
+``dv/top/runs`` passed on the full build with ``+quick`` (``make top`` with
+``SIM_ARGS=+quick``, ``SIM_JOBS=2``, ``SIM_TIMEOUT=4000``), and so did the
+12 target lines at full length (``make targets``).
 
 We ran every line of ``dv/top/runs`` on the full build of adc9b01, before the
 output timing changes, the 121 lines with ``+quick``
