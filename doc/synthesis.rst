@@ -729,7 +729,7 @@ not show the unit rule of Constraints, and the unit has to be laid out again.
    "``rsf_pkt_segmenter``", "17,601", "2,681", "42%", "+97.4", "+52.2", "+258.3", "+41.0", 0, 0, "met (second run)", 46, 7.3, "48ec1e4"
    "``rsf_egress_port``", "31,129", "4,653", "34%", "+55.6", "+80.3", "+232.3", "+35.8", 0, 0, "met", 130, 11.2, "fac96d0"
    "``rsf_central_module``", "39,460", "5,304", "24%", "-218.8", "+83.8", "-7.9", "+38.2", 0, 0, "not met (first run), ``out_o``", 67, 17.7, "48ec1e4"
-   "``rsf_pkt_reassembly`` (18 macros)", "43,164", "6,631", "44%", "-155.0", "+68.1", "-74.1", "+16.8", 0, 0, "not met (first run)", 77, 12.8, "9e1dff0"
+   "``rsf_pkt_reassembly`` (18 macros)", "43,019", "6,584", "44%", "-24.9", "+80.1", "+192.1", "+22.3", 0, 0, "not met (second run), ``reg_rsp_o``", 166, 13.0, "91784cf"
    "``rsf_mcast_table`` (40 macros)", , , , "+1.6", "+39.5", , , , , "not met, detailed routing out of 14 GB", , , "earlier RTL and SDC"
    "``rsf_output_buffer_desc`` (8 macros)", "20,098", "4,807", "46%", "-535.7", "+32.8", "-99.9", "+19.9", 0, 0, "not met (first run), ``held_o``", 59, 8.3, "48ec1e4"
    "``rsf_pkt_hold``", , , , , , , , , , "not laid out, 87,895 cells, too large for one run", , ,
@@ -776,11 +776,19 @@ The first runs under it showed these misses:
 - ``rsf_pkt_segmenter`` missed by 19.8 ps at WC on ``cell_tvalid_o``, a
   select by ``send_sel_q``. It and ``cell_tlast_o`` now leave flops loaded a
   cycle ahead, and the second run meets with +97.4 ps.
-- ``rsf_pkt_reassembly`` misses by 155.0 ps at WC on its first run under the
-  rule. Seven outputs to the packet output buffer and the register area are
+- ``rsf_pkt_reassembly`` missed by 155.0 ps at WC on its first run under the
+  rule. Seven outputs to the packet output buffer and the register area were
   late: ``desc_ready_o`` (from ``phase_i``, -155.0 ps), ``beat_ready_o``
   (-136.8), ``stalled_o`` (-47.1), ``reg_rsp_o`` (-28.7), ``read_valid_o``
-  (-5.7), ``release_addr_o`` (-5.2) and ``read_addr_o`` (-3.6). Not mended.
+  (-5.7), ``release_addr_o`` (-5.2) and ``read_addr_o`` (-3.6). The ready
+  outputs and ``stalled_o`` now leave flops loaded with the next value, and
+  the second run misses by 24.9 ps, only on outputs wired straight from
+  flops: 20 bits of ``reg_rsp_o`` (-1.1 to -24.9), ``desc_ready_o`` (-3.7)
+  and ``release_valid_o`` (-0.3). The clock reaches the response flops
+  through six levels of ``BUFx24`` at 319 ps at WC, and the flop takes
+  97 ps more, so the port has about 24 ps for its wire (``6_endpoints_WC.rpt``,
+  and the path re-timed on the routed layout). The unit is listed
+  (Known issues in the README).
 - ``rsf_regs`` decoded each unit's request valid after the area and module
   flops (``cm_req_o``, -23.3 ps). Each valid now leaves a flop of its own,
   decoded when the request is taken, and the second run meets with
@@ -1083,7 +1091,7 @@ unit was not recorded.
    "``rsf_output_buffer_place``", "1,203", "pass", "earlier constraints"
    "``rsf_output_buffer_read_plan_block``", "3,208", "pass", "earlier constraints"
    "``rsf_output_buffer_refs``", 401, "pass", "ee5141e"
-   "``rsf_pkt_reassembly``", "not kept", "pass", "9e1dff0"
+   "``rsf_pkt_reassembly``", "4,411", "pass", "91784cf"
    "``rsf_pkt_reg_area``", "2,005", "pass", "ac8d096"
    "``rsf_pkt_segmenter``", "2,005", "pass", "earlier constraints"
    "``rsf_regs``", "not kept", "pass", "9e1dff0"

@@ -103,23 +103,22 @@ tasks `reuse` and `packet_reuse`) to `make formal`.
 | what | result | revision | target |
 |---|---|---|---|
 | unit and layout-build top runs | 378 pass (217 unit, 124 cell, 37 packet), no known failure | 735ce80 | `make test` |
-| cell top-level suite on the full build | all 126 lines of `dv/top/runs` pass with `+quick`, the `cover_`, `LONG` and target lines among them; `fault_failover` and `cm_out` also at full length (above) | 8332ce8 | `make top` |
+| cell top-level suite on the full build | all 126 lines of `dv/top/runs` pass with `+quick`, the `cover_`, `LONG` and target lines among them | fac96d0 | `make top` |
 | `.ci/run` in a clean clone on two cores (`taskset -c 0,1`, empty HOME), every other job of the machine pinned to the other six cores | passed in 4,701 s (78 min): lint of the four tops, 378 test runs (217 unit, 124 cell, 37 packet), elab of both layout tops, 34 mutant rows (31 killed, 2 waived, 1 equivalent), formal 34 tasks passing and 2 skipped. An earlier run of ac8d096 that shared its two cores with layouts and simulations took 6,300 s | 735ce80 | `make ci` |
 | formal, the step of `make ci` | 34 of 34 tasks pass (12 of them bounded only); the two input-buffer row-reuse covers run in `make formal` only | 735ce80 | `make formal` |
 | line and branch coverage of rtl/ | 99.6% (2,427 of 2,437) and 99.4% (1,499 of 1,508), 10 points open (Verification, Coverage) | 5762653, RTL before this revision's port mends | `make coverage` |
 | top-level covergroup bins | 231 of 231 reachable, the 4 lane 1 bins with one iteration ignore bins ruled out by the specification | 5762653 | `make coverage` |
-| packet suite on the full build | all 38 lines of `dv/pkt/runs` pass with `+quick`, `rate_113_long` among them (slowest port 50.65 Gb/s, mean 50.79 Gb/s) | 9195a07 | `make top-pkt` |
+| packet suite on the full build | 41 of the 44 lines of `dv/pkt/runs` pass with `+quick`, `rate_113_long` among them (slowest port 50.65 Gb/s, mean 50.79 Gb/s), and the 3 `KNOWN` lines of the frozen OM restart fail as listed | 771838d | `make top-pkt` |
 | Murphi exchange model | 55,240 states, 56 s | earlier, protocol unchanged | `make model` |
 | Murphi counter-pipeline model | 410,561 states, 133 s | earlier, protocol unchanged | `make model` |
 
 The fabric targets are defined on the full build (8 modules of 8 ports, 7
 CMs, 2,048-cell buffers) and measured by the 12 target lines of `make
-targets` at full length, run on the full build of adc9b01. The RTL has
-since changed for output timing and for the port mends of this revision,
-and on this revision the target lines ran with `+quick` only (they pass),
-except the two CM removal lines, which ran at full length. The other
-figures below are therefore of adc9b01, where every figure matched the
-earlier measurement to the digit. The layout-build figures come from an
+targets` at full length. All 12 pass on the full build of fac96d0, whose
+cell RTL differs from this revision's only in the packet build's held count
+and assertions. Every figure there matched the earlier measurement of
+adc9b01 to the digit, but for `cm_out`, whose lowest window fell from 1.014
+to 1.009. The layout-build figures come from an
 earlier `.ci/run` (da6bb2e) with runs shortened to 2,000 slots after 200 of
 warm-up, and are not the targets.
 
@@ -131,16 +130,15 @@ warm-up, and are not the targets.
 | the same, bi-diagonal | 0.99997 | 0.99997 | 0.99969 | 0.99993 | within 0.5%, no drop |
 | mean delay over the shadow switch at 0.8, slots (`delay_shadow`) | 2.10 | 1.05 | 1.40 | 0.80 | within 3 |
 | CM failed under uniform 0.9, lowest / mean of the 64-slot windows from removal + 64, delivered over the ideal switch (`fault_failover`) | 1.019 / 1.038 | | 1.031 / 1.043 | | each window at least 0.98 |
-| CM masked under uniform 0.9, the same (`cm_out`) | 1.014 / 1.038 | | 1.037 / 1.045 | | each window at least 0.98 |
+| CM masked under uniform 0.9, the same (`cm_out`) | 1.009 / 1.037 | | 1.037 / 1.045 | | each window at least 0.98 |
 
 No throughput run dropped a cell. In `fault_failover` the CM left service 5
 slots after its first error, and the cells lost (1 on the full build, 5 on
 the layout build) were all inside the CM and counted. The delay is measured
 less the pipeline latency of 13.05 slots.
 
-The two CM removal rows were measured again at full length on the full build
-of 8332ce8 (this revision's RTL) and on the layout build of 26fec13, with
-the check of Verification, Basic tests: every window of 64 slots
+The two CM removal rows on the layout build come from 26fec13. Both builds
+use the check of Verification, Basic tests: every window of 64 slots
 from the removal + 64 on must deliver, within 20 slots of its end, 98% of its
 own cells that an ideal output-queued switch delivers inside it, so backlog
 from before a window never counts for it.
@@ -197,26 +195,28 @@ checked only by 1,760 ps and held only to 0 ps, so it does not show the rule.
 | `rsf_pkt_segmenter` | +97.4 / +258.3 ps | +52.2 / +41.0 ps | 0, 0 | met (second run) | 7.3 GB | 48ec1e4 |
 | `rsf_egress_port` | +55.6 / +232.3 ps | +80.3 / +35.8 ps | 0, 0 | met | 11.2 GB | fac96d0 |
 | `rsf_central_module` | -218.8 / -7.9 ps | +83.8 / +38.2 ps | 0, 0 | not met (first run), `out_o` | 17.7 GB | 48ec1e4 |
-| `rsf_pkt_reassembly` | -155.0 / -74.1 ps | +68.1 / +16.8 ps | 0, 0 | not met (first run), `desc_ready_o` | 12.8 GB | 9e1dff0 |
+| `rsf_pkt_reassembly` | -24.9 / +192.1 ps | +80.1 / +22.3 ps | 0, 0 | not met (second run), `reg_rsp_o` | 13.0 GB | 91784cf |
 | `rsf_mcast_table` | +1.6 ps after global routing | +39.5 ps after global routing | | not met, detailed router out of 14 GB | | earlier RTL and SDC |
 | `rsf_output_buffer_desc` | -535.7 / -99.9 ps | +32.8 / +19.9 ps | 0, 0 | not met (first run), `held_o` | 8.3 GB | 48ec1e4 |
 
 The last column is the revision a unit was laid out on. The unit's
-synthesized RTL and the values of its constraints are the same on 704e728
-(Synthesis, Layout results). The multicast
+synthesized RTL and the values of its constraints are the same on 704e728,
+except for the descriptor block, whose outputs now leave flops and which has
+not been laid out again (Synthesis, Layout results). The multicast
 table was laid out on RTL before its clear flops. The hold store has not
 been laid out, and the buffers and the transfer stage go by their
-submodules. Ten small submodules of the output buffer and transfer stage
-were laid out again under the unit rule, and three of them meet it (Known
-issues). Four pieces (the input buffer's bank logic, the output buffer's write
+submodules, which have an output budget of their own because most of
+their ports stay inside the unit (Synthesis, Layout by submodule). Five of
+them meet the release rule under it on ee5141e, three met the unit rule on
+48ec1e4, and the read plan and injection block are not laid out under it. Four pieces (the input buffer's bank logic, the output buffer's write
 rows, the packet output buffer's own logic and the hold store) do not fit
 one run (Synthesis, Layout results and Layout by submodule).
 
-`make gate` (`scripts/gate_check units`) passes on the netlists of the 12
-units laid out on this revision (86,025 checks, 58,757 of them in the
-control network's own testbench). The netlists of the units and submodules
-laid out under the earlier constraints passed it then and are not on this
-machine any more. `make gate-top` (`throughput_uniform` and `cm_out` on the
+`make gate` (`scripts/gate_check units`) passes on the netlists laid out
+for this revision: the egress port (2,406 checks), the packet reassembly
+(4,411) and the five submodules of ee5141e (7,218). The other netlists
+passed it when they were laid out and are not on this machine any more (Synthesis, Gate-level
+check). `make gate-top` (`throughput_uniform` and `cm_out` on the
 cell top with eleven units as netlists) used the netlists of an earlier
 revision and was not run again (Synthesis, Netlist top test).
 
@@ -236,11 +236,11 @@ Each tag also carries the rest of the RTL as it stands. No release passes
 
 ## Known issues
 
-- Under the unit rule the central module misses by 218.8 ps at WC on `out_o`, flops wired to the port that must arrive by the 240 ps of the links into the link injection behind a clock tree of a 39,460-cell unit, and the descriptor block by 535.7 ps on `held_o`, an output read only inside the packet output buffer (first runs on 48ec1e4, not mended). Of the ten small submodules laid out again on 48ec1e4 only the order check, sync block and write placement meet the rule, the other seven miss (first runs, figures in the run records only); `make gate` ran on the 15 units of this change's runs and passed, not on the submodules or the descriptor block.
+- Under the unit rule the central module misses by 218.8 ps at WC on `out_o` (one run, on 48ec1e4). Its flops are wired straight to the port, which must arrive by the 240 ps of the links into the link injection, and the clock tree of the 39,460-cell unit alone takes 217 to 298 ps at BC. No second run was made. The descriptor block missed by 535.7 ps on `held_o` on 48ec1e4. Its held total, dequeues and head parity verdict now leave flops, but it has not been laid out again. The read plan and the injection block of the output buffer missed the unit rule on 48ec1e4 and have not been laid out under the submodule budget (Synthesis, Layout by submodule).
 - The unit budgets do not yet compose through the logic between units. `scripts/glue_timing` times that logic with every unit as a black box: with each unit's measured output arrivals 887 endpoints miss, worst the link match of the error injection (-247.1 ps), the register decode to the ports (-192.5 ps) and the CM setup parity flip (-155.7 ps), and at the budget arrivals every gate between units misses, because the split leaves it no time (Synthesis, Logic between units). The input arbiter and the control network keep 97.8 and 47.5 ps of the arbitration round's split before placement (Synthesis, Unit boundaries).
 - The input buffer has -1.5 ps of hold before placement on a bank macro data pin, which is the fakeram's flat 50 ps hold time against an ideal clock, and no unit with macros has been laid out to show the repair (Synthesis, Worst paths).
 - Under the unit constraints `rsf_fault_inject` misses the release rule after two attempts: its `cm_fail_o`, a flop wired straight to the port, arrives at 287 ps at WC against the 240 ps of the link controls (-47.4 ps). (Synthesis, Layout results).
-- The packet reassembly unit misses the unit rule by 155.0 ps at WC on its first run under it: `desc_ready_o` follows `phase_i` through logic, and `beat_ready_o` (-136.8 ps), `stalled_o` (-47.1), `reg_rsp_o` (-28.7), `read_valid_o`, `release_addr_o` and `read_addr_o` (-3.6 to -5.7) are late too. Not mended (Synthesis, Layout results).
+- The packet reassembly unit misses the unit rule by 24.9 ps at WC after two runs (91784cf), only on outputs wired straight from flops: 20 bits of `reg_rsp_o`, `desc_ready_o` (-3.7 ps) and `release_valid_o` (-0.3 ps). Its clock tree takes 319 ps at WC and the flop 97 ps more, which leaves the port about 24 ps of the 440 ps. No RTL change can take a flop-to-port path below that; the unit needs a shallower clock tree or a budget that credits the receiver's own clock insertion (Synthesis, Layout results).
 - The multicast table was laid out only under the earlier constraints, which checked an ordinary output only by 1,760 ps and held it only to 0 ps, and on earlier RTL. It has not been laid out under the unit rule.
 - The multicast table misses the layout rule after two attempts (its detailed router ran out of 14 GB on a core large enough for its spaced macros, +1.6 ps of setup after global routing) and was laid out on RTL that has since gained its clear flops, so no release passes `make pnr` (Synthesis, Layout results).
 - The hold store is not laid out, and of the buffers and transfer stage only ten small submodules are. The input buffer's bank logic (48,421 cells), the output buffer's write rows (88,652), the packet output buffer's own logic (96,551) and the hold store (87,895) do not fit one run without a change of the RTL, the transmit FIFOs of ports 1 to 3 come to 45,397 to 47,413 cells through their wrappers, near the limit of one run, and the flow's hierarchical build is not set up (Synthesis, Layout by submodule).
@@ -254,12 +254,11 @@ Each tag also carries the rest of the RTL as it stands. No release passes
 - `make coverage` ran on 5762653, before the port mends and timing changes of this revision, and has not run since. 10 line and branch points are open, among them counter saturation, a packet unit that does not answer in time and five default or else arms whose reachability the specification does not settle. Exclusions are keyed by line, so an RTL change can move one off its point (Verification, Coverage).
 - Verilator 5.052 runs `assert final` early, and `dv/tests/cases/deferred_assert_run` fails while it does (Verification, Coverage).
 - The fabric targets and the full-size packet suite are not in CI (Verification, Not run).
-- The cell suite on the full build ran with `+quick` on this revision, and of the 12 target lines only `fault_failover` and `cm_out` ran at full length on it. The other ten ran at full length on adc9b01, before the output timing changes and the port mends, so `make targets` has not measured this revision whole (Verification, Full-build suite).
 - `make gate` drives random inputs that never raise the ingress port's `lookup_valid_o` or `cell_valid_o` or the egress port's `m_axis_tvalid_o`, so the outputs read only under those are not checked at gate level (Synthesis, Gate-level check).
 - `fault_age_marker` and `age_marker` allow up to two age periods for the loss count (Verification, Fault tests).
 - Packet build: an OM restart of a frozen buffer fails (`om_frozen_mid`, `om_frozen_held`, `om_frozen_free` in `dv/pkt/runs`, marked `KNOWN`). Reassembly keeps the addresses it holds through the reset of its OM, and the output buffer's assertion that a port reads or releases only a row it holds fires as the OM leaves its reset. With that stop ignored, line cards take packets joined from two, rows of the buffer are counted twice and copies sent after the restart are lost. An OM restart with copies held by reassembly is not built (Packet ports, Top level). The drained restarts of the same lines pass (Verification, Packet top-level suite).
 - The testbench model derives seed k's random stream from seed 0's shifted by k draws, so nearby seeds give nearly the same traffic. The failover statistics were drawn with seeds far apart; the other seeded lines keep their seeds.
-- The per-window failover check leaves the full build 1.4% of margin in its lowest window (`cm_out`, 1.014 against 0.98), measured on two full-length runs only.
+- The per-window failover check leaves the full build 2.9 points of margin in its lowest window (`cm_out`, 1.009 against 0.98 on fac96d0), measured on full-length runs of single seeds only.
 - `rate_113_long` measures 50.65 Gb/s on the slowest port over 60,000 cycles, but the output queues still grow slowly at that load, so the settled rate is not known.
 - The packet tests that write `CLASS_MAP` or a group inside a packet leave 16 beats or more between the packet's first beat and the write, so they do not tell a setting taken at the first beat from one taken when the first cell reaches the ingress port (interface, Packet ports).
 - Packet build: multicast admission counts a packet from its close, so the page RAM has 664 extra pages, and the hold store of open packets is in flops (Packet ports, Complete-packet queueing in the input buffer).
