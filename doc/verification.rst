@@ -1378,18 +1378,21 @@ has left for 5,000 cycles.
 Results
 -------
 
-These results come from one ``.ci/run`` of 735ce80 in a clean clone on two
-cores (``taskset -c 0,1``, empty HOME), with a layout and simulations pinned
-to the other six cores. It passed in 4,701 s (78 minutes). The top-level
-suites ran on the layout builds with ``+quick``. Later commits change
-documents only.
+The rows up to the mutants come from one ``.ci/run`` of 771838d in a clean
+clone on two cores (``taskset -c 0,1``, empty HOME), with a layout and
+simulations pinned to the other six cores. Lint, test, elab and mutants
+passed in 133 minutes, about twice the time the same steps took on 735ce80,
+and the run was stopped in its formal step. The top-level suites ran on the
+layout builds with ``+quick``. Later commits drop two port copies that
+synthesis merges and an assertion, and change documents. The formal row is
+of 735ce80.
 
 .. csv-table:: Test runs, ``make test`` inside ``make ci``
    :header: "part", "runs", "result"
 
    "unit benches (19 benches)", 217, "all pass"
    "``make top-layout``", 124, "all pass, the two ``cover_`` lines left to ``make top``"
-   "``make top-pkt-layout``", 37, "all pass"
+   "``make top-pkt-layout``", 44, "40 pass, the 3 ``KNOWN`` lines of the frozen OM restart fail as listed, ``rate_113_long`` left to ``make top-pkt``"
    "``make elab``, both layout tops", 2, "pass"
    "``make mutants``", 34, "31 killed, 2 waived, 1 proved equivalent"
    "``make formal``", 36, "34 pass (12 of them bounded only) and 2 are left to ``make formal``, see Formal"
