@@ -235,10 +235,11 @@ Results
 Slack is in picoseconds, setup at WC and hold at BC, and area in square
 microns with the macros included. Every row comes from
 ``scripts/synth BUILD MODULE`` with the settings shown (``make synth`` uses
-the defaults). The revision is the commit the run was made on, and the RTL
-and constraints of every module are the same at the head of this branch as
-on the revision of its row. Rows on f635961 and 172fdbd are of modules that
-did not change since.
+the defaults). The revision is the commit the run was made on, and a row
+gives the RTL and constraints of its revision. The rows of e997c01 run under
+the unit constraints, whose output budget is part of their setup slack.
+Several older rows are of modules whose RTL or constraints have changed
+since and were not run again.
 
 .. csv-table:: Full-size modules, ``make synth``
    :header: "module", "instances", "cells", "area", "setup", "hold", "revision", "settings"
@@ -247,7 +248,7 @@ did not change since.
    "``rsf_input_buffer`` (148 macros)", 8, "731,588", "212,489.4", "+24.7", "-1.5", "e4bd66a", "``SYNTH_TIMEOUT=7200 SYNTH_MEMORY_LIMIT_GB=4``"
    "``rsf_transfer``", 8, "643,399", "86,956.9", "+172.7", "+36.6", "71647bc", "``SYNTH_TIMEOUT=7200 SYNTH_MEMORY_LIMIT_GB=6``"
    "``rsf_central_module``", 7, "74,672", "9,906.9", "+238.9", "+35.8", "172fdbd", "``SYNTH_MEMORY_LIMIT_GB=4``"
-   "``rsf_egress_port``", 64, "30,417", "4,315.3", "+876.0", "+35.2", "f635961", "``SYNTH_JOBS=2 SYNTH_MEMORY_LIMIT_GB=6``"
+   "``rsf_egress_port``", 64, "31,577", "4,399.4", "+304.1", "+35.2", "e997c01", "``SYNTH_JOBS=2 SYNTH_MEMORY_LIMIT_GB=6``"
    "``rsf_fault_manager``", 1, "25,270", "3,480.5", "+349.0", "+36.6", "6573715", "``SYNTH_JOBS=2 SYNTH_MEMORY_LIMIT_GB=3``"
    "``rsf_input_arbiter``", 8, "13,917", "1,651.2", "+97.8", "+36.2", "e1a200a", "as above"
    "``rsf_ingress_port``", 64, "12,656", "1,859.5", "+672.2", "+36.9", "6573715", "as above"
@@ -282,8 +283,8 @@ place of the output buffer in the packet top.
    :header: "module", "cells", "area", "setup", "hold", "revision", "settings"
 
    "``rsf_output_buffer_pkt`` (256 macros)", "1,515,278", "355,496.5", "+191.3", "+1.1", "d7d06a0", "``SYNTH_MEMORY_LIMIT_GB=7``"
-   "``rsf_output_buffer_desc`` (32 macros)", "51,814", "15,535.0", "+816.8", "+1.1", "f635961", "``SYNTH_JOBS=2 SYNTH_MEMORY_LIMIT_GB=6``"
-   "``rsf_pkt_reassembly`` (18 macros)", "26,619", "8,780.2", "+350.3", "+5.2", "f635961", "as above"
+   "``rsf_output_buffer_desc`` (32 macros)", "52,289", "15,612.7", "+142.4", "+1.1", "e997c01", "``SYNTH_JOBS=2 SYNTH_MEMORY_LIMIT_GB=6``"
+   "``rsf_pkt_reassembly`` (18 macros)", "26,845", "8,809.3", "+292.0", "+9.3", "e997c01", "as above"
    "``rsf_pkt_segmenter``", "17,322", "2,553.7", "+1,013.0", "+40.2", "6573715", "``SYNTH_JOBS=2 SYNTH_MEMORY_LIMIT_GB=3``"
    "``rsf_pkt_reg_area``", "15,499", "1,450.0", "+1,272.6", "+32.9", "6573715", "as above"
 
@@ -423,9 +424,9 @@ was on an earlier revision.
    "``rsf_input_buffer`` (e4bd66a, 148 macros)", "731,588", "+24.7", "-1.5", 321.4, "``credit_o[59]``", "214.4 (``phase_i``)", "1,119", "2,423"
    "``rsf_transfer`` (71647bc)", "643,399", "+172.7", "+36.6", 302.8, "``ecc_corrected_o``", "none", "1,634", "1,956"
    "``rsf_central_module``", "74,298", "+250.9", "+35.8", 118.1, "``err_o[0]``", "none", 400, 346
-   "``rsf_output_buffer_desc`` (32 macros)", "51,814", "+816.8", "+1.1", 943.2, "``held_o[13]``", "378.0 (``phase_i``)", 332, 395
-   "``rsf_egress_port``", "30,417", "+876.0", "+35.2", 539.4, "``m_axis_tdata_o[0]``", "none", 168, 215
-   "``rsf_pkt_reassembly`` (18 macros)", "26,619", "+350.3", "+5.2", 841.1, "``m_axis_tkeep_o[5]``", "147.2 (``phase_i``)", 150, 238
+   "``rsf_output_buffer_desc`` (e997c01, 32 macros)", "52,289", "+142.4", "+1.1", 297.6, "``desc_valid_o[1]``", "none", 321, 408
+   "``rsf_egress_port`` (e997c01)", "31,577", "+304.1", "+35.2", 557.2, "``m_axis_tdata_o[150]``", "none", 144, 218
+   "``rsf_pkt_reassembly`` (e997c01, 18 macros)", "26,845", "+292.0", "+9.3", 844.5, "``m_axis_tkeep_o[1]``", "none", 158, 232
    "``rsf_fault_manager`` (6573715)", "25,270", "+349.0", "+36.6", 227.0, "``mask_next_o[1]``", "511.0 (``reg_req_i`` to ``mask_next_o``)", 75, 248
    "``rsf_output_buffer_pkt`` (d7d06a0, 256 macros)", "1,515,278", "+191.3", "+1.1", 426.5, "``read_ready_o[5]``", "none", "1,475", "3,886"
    "``rsf_pkt_segmenter`` (6573715)", "17,322", "+1,013.0", "+40.2", 313.8, "``s_axis_tready_o``", "191.9 (``im_reset_i``)", 53, 187
