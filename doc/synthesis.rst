@@ -524,7 +524,7 @@ the later arrival.
    "``rsf_output_buffer_pkt``", "``release_ready_o``", 204.2, "reassembly units", 440, "yes"
    "``rsf_output_buffer_pkt``", "``desc_valid_o``, ``desc_o``", 279.8, "reassembly units", 440, "yes"
    "``rsf_output_buffer_pkt``", "beat, xoff, error and register outputs", 292.7, "as for the output buffer", 440, "yes"
-   "``rsf_output_buffer_desc``", "``dequeue_o``, ``start_cls_o``, ``held_o``, ``head_parity_error_o``", 943.2, "inside the packet output buffer", "its own run", "n/a"
+   "``rsf_output_buffer_desc`` (e997c01)", "``dequeue_o``, ``start_cls_o``, ``held_o``, ``head_parity_error_o``", "297.6 or less", "inside the packet output buffer", 440, "yes"
 
 The arbiters' message outputs are given from their message inputs at the
 350 ps of the split, and the input arbiter's ``acc_o`` with the phase
@@ -595,9 +595,9 @@ Some outputs over 440 ps have no unit receiver. The egress port's
 through the beat select) and the reassembly unit's ``m_axis_*`` (841.1 ps,
 from ``u_send.send_sel_q`` through the send select) are top-level ports, and
 their budget is set by whatever sits outside the die. The descriptor block's
-``held_o`` (943.2 ps from ``held_q``), ``head_parity_error_o`` (747.7 ps) and
-``dequeue_o`` (655.1 ps, both from ``request_addr_q``) end inside the packet
-output buffer, whose own run times them.
+``held_o``, ``head_parity_error_o`` and ``dequeue_o`` arrived at 943.2, 747.7
+and 655.1 ps before they were registered in the block, and now leave flops
+(e997c01, worst output of the block 297.6 ps).
 
 Logic between units
 ^^^^^^^^^^^^^^^^^^^
