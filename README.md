@@ -104,7 +104,7 @@ tasks `reuse` and `packet_reuse`) to `make formal`.
 |---|---|---|---|
 | unit and layout-build top runs | 381 pass (217 unit, 124 cell, 40 packet), and the 3 `KNOWN` lines of the frozen packet OM restart fail as listed | 771838d | `make test` |
 | cell top-level suite on the full build | all 126 lines of `dv/top/runs` pass with `+quick`, the `cover_`, `LONG` and target lines among them | fac96d0 | `make top` |
-| `.ci/run` in a clean clone on two cores (`taskset -c 0,1`, empty HOME), every other job of the machine pinned to the other six cores | lint of the four tops, the 381 test runs, elab of both layout tops and 34 mutant rows (31 killed, 2 waived, 1 equivalent) passed in 133 min, about twice the time of the same steps on 735ce80, and the run was stopped in its formal step. A second timed run of this revision had not finished at the time of writing. The last complete run, of 735ce80, passed in 4,701 s (78 min) with formal | 771838d | `make ci` |
+| `.ci/run` in a clean clone on two cores (`taskset -c 0,1`, empty HOME), every other job of the machine pinned to the other six cores | lint of the four tops, the 381 test runs, elab of both layout tops and 34 mutant rows (31 killed, 2 waived, 1 equivalent) passed in 133 min, about twice the time of the same steps on 735ce80, and the run was stopped in its formal step. The last complete run, of 735ce80, passed in 4,701 s (78 min) with formal | 771838d | `make ci` |
 | formal, the step of `make ci` | 34 of 34 tasks pass (12 of them bounded only); the two input-buffer row-reuse covers run in `make formal` only | 735ce80 | `make formal` |
 | line and branch coverage of rtl/ | 99.6% (2,427 of 2,437) and 99.4% (1,499 of 1,508), 10 points open (Verification, Coverage) | 5762653, RTL before this revision's port mends | `make coverage` |
 | top-level covergroup bins | 231 of 231 reachable, the 4 lane 1 bins with one iteration ignore bins ruled out by the specification | 5762653 | `make coverage` |
