@@ -253,6 +253,7 @@ Each tag also carries the rest of the RTL as it stands. No release passes
 - The two input-buffer row-reuse covers (11 and 23 minutes on one core) run in `make formal` but not in `make ci` (Verification, Formal).
 - `make coverage` ran on 5762653, before the port mends and timing changes of this revision, and has not run since. 10 line and branch points are open, among them counter saturation, a packet unit that does not answer in time and five default or else arms whose reachability the specification does not settle. Exclusions are keyed by line, so an RTL change can move one off its point (Verification, Coverage).
 - Verilator 5.052 runs `assert final` early, and `dv/tests/cases/deferred_assert_run` fails while it does (Verification, Coverage).
+- The timed `.ci/run` of 771838d took 133 min on two cores for lint, test, elab and mutants alone, above the 90 min that CI allows itself, while the complete run of 735ce80 took 78 min with formal. This change adds no long run, and the same steps ran about twice as slowly as on 735ce80, so the load on the machine is the likely cause, but no run on an idle machine has shown it.
 - The fabric targets and the full-size packet suite are not in CI (Verification, Not run).
 - `make gate` drives random inputs that never raise the ingress port's `lookup_valid_o` or `cell_valid_o` or the egress port's `m_axis_tvalid_o`, so the outputs read only under those are not checked at gate level (Synthesis, Gate-level check).
 - `fault_age_marker` and `age_marker` allow up to two age periods for the loss count (Verification, Fault tests).
