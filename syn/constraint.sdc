@@ -81,6 +81,12 @@ if { [llength $die_outputs] > 0 } {
   set_output_delay -min 50 -clock clk_neighbour -add_delay $die_outputs
 }
 
+# SPLIT PORTS
+# Some ports divide the cycle with their neighbour elsewhere than at 440 ps. The sections below
+# put them in these lists with their maximum delay, and the end of the file applies them.
+set split_inputs {}
+set split_outputs {}
+
 # SUBMODULES
 # The buffers and the transfer stage are laid out by their submodules. Most of their ports stay
 # inside the unit, and some paths run from an input to an output with no register (the SECDED
@@ -97,16 +103,10 @@ switch -glob -- [current_design] {
   rsf_output_buffer_* -
   rsf_secded_* -
   rsf_crc32 {
-    set_output_delay -max 440 -clock clk [all_outputs]
-    set_output_delay -min $output_delay_min -clock clk_neighbour -add_delay [all_outputs]
+    set split_outputs [all_outputs]
+    set split_output_delay 440
   }
 }
-
-# SPLIT PORTS
-# Some ports divide the cycle with their neighbour elsewhere than at 440 ps. The sections below
-# put them in these lists with their maximum delay, and the end of the file applies them.
-set split_inputs {}
-set split_outputs {}
 
 # ARBITRATION ROUND
 # The arbiters answer each message in the cycle it arrives, and the one register of every hop
