@@ -729,7 +729,7 @@ not show the unit rule of Constraints, and the unit has to be laid out again.
    "``rsf_ingress_port``", "15,037", "2,103", "44%", "+59.8", "+40.6", "+253.0", "+37.2", 0, 0, "met (second run)", 21, 5.3, "48ec1e4"
    "``rsf_pkt_segmenter``", "17,601", "2,681", "42%", "+97.4", "+52.2", "+258.3", "+41.0", 0, 0, "met (second run)", 46, 7.3, "48ec1e4"
    "``rsf_egress_port``", "31,129", "4,653", "34%", "+55.6", "+80.3", "+232.3", "+35.8", 0, 0, "met", 130, 11.2, "fac96d0"
-   "``rsf_central_module``", "39,460", "5,304", "24%", "-218.8", "+83.8", "-7.9", "+38.2", 0, 0, "not met (first run), ``out_o``", 67, 17.7, "48ec1e4"
+   "``rsf_central_module``", "39,460", "5,304", "24%", "-218.8", "+83.8", "-7.9", "+38.2", 0, 0, "not met (first run, then four clock tree settings), ``out_o``", 67, 17.7, "48ec1e4"
    "``rsf_pkt_reassembly`` (18 macros)", "43,019", "6,584", "44%", "-24.9", "+80.1", "+192.1", "+22.3", 0, 0, "not met (second run), ``reg_rsp_o``", 166, 13.0, "91784cf"
    "``rsf_mcast_table`` (40 macros)", , , , "+1.6", "+39.5", , , , , "not met, detailed routing out of 14 GB", , , "earlier RTL and SDC"
    "``rsf_output_buffer_desc`` (8 macros)", "20,098", "4,807", "46%", "-535.7", "+32.8", "-99.9", "+19.9", 0, 0, "not met (first run), ``held_o``", 59, 8.3, "48ec1e4"
@@ -789,6 +789,19 @@ The first runs under it showed these misses:
   through six levels of ``BUFx24`` at 319 ps at WC, and the flop takes
   97 ps more, so the port has about 24 ps for its wire (``6_endpoints_WC.rpt``,
   and the path re-timed on the routed layout). The unit is listed
+  (Known issues in the README).
+- ``rsf_central_module`` missed by 218.8 ps at WC on ``out_o`` on its first
+  run (48ec1e4). Every bit of ``out_o`` is a flop wired to its port, due by
+  the 240 ps of the links. With the flow's defaults the clock reaches the
+  worst of those flops through a root buffer and four levels of ``BUFx24``
+  in 370 ps at WC, and the flop takes 127 ps more. We ran the flow's clock tree step again on the
+  unit's placement (454d52f, ``SKIP_CTS_REPAIR_TIMING=1``) with four other
+  tree settings and timed ``out_o`` with placement parasitics. The defaults
+  gave -331.5 ps at WC, clusters of at most 50 sinks within 100 um gave
+  -326.4 ps, 80 sinks within 150 um -333.1 ps, 30 sinks within 60 um
+  -365.8 ps and a buffer every 100 um -491.8 ps. The clock at the worst
+  flop took 348 to 518 ps. No tree setting brings the clock inside the
+  budget, so the unit was not laid out again and is listed
   (Known issues in the README).
 - ``rsf_regs`` decoded each unit's request valid after the area and module
   flops (``cm_req_o``, -23.3 ps). Each valid now leaves a flop of its own,

@@ -194,7 +194,7 @@ checked only by 1,760 ps and held only to 0 ps, so it does not show the rule.
 | `rsf_ingress_port` | +59.8 / +253.0 ps | +40.6 / +37.2 ps | 0, 0 | met (second run) | 5.3 GB | 48ec1e4 |
 | `rsf_pkt_segmenter` | +97.4 / +258.3 ps | +52.2 / +41.0 ps | 0, 0 | met (second run) | 7.3 GB | 48ec1e4 |
 | `rsf_egress_port` | +55.6 / +232.3 ps | +80.3 / +35.8 ps | 0, 0 | met | 11.2 GB | fac96d0 |
-| `rsf_central_module` | -218.8 / -7.9 ps | +83.8 / +38.2 ps | 0, 0 | not met (first run), `out_o` | 17.7 GB | 48ec1e4 |
+| `rsf_central_module` | -218.8 / -7.9 ps | +83.8 / +38.2 ps | 0, 0 | not met (first run, then four clock tree settings), `out_o` | 17.7 GB | 48ec1e4 |
 | `rsf_pkt_reassembly` | -24.9 / +192.1 ps | +80.1 / +22.3 ps | 0, 0 | not met (second run), `reg_rsp_o` | 13.0 GB | 91784cf |
 | `rsf_mcast_table` | +1.6 ps after global routing | +39.5 ps after global routing | | not met, detailed router out of 14 GB | | earlier RTL and SDC |
 | `rsf_output_buffer_desc` | -535.7 / -99.9 ps | +32.8 / +19.9 ps | 0, 0 | not met (first run), `held_o` | 8.3 GB | 48ec1e4 |
@@ -236,7 +236,7 @@ Each tag also carries the rest of the RTL as it stands. No release passes
 
 ## Known issues
 
-- Under the unit rule the central module misses by 218.8 ps at WC on `out_o` (one run, on 48ec1e4). Its flops are wired straight to the port, which must arrive by the 240 ps of the links into the link injection, and the clock tree of the 39,460-cell unit alone takes 217 to 298 ps at BC. No second run was made. The descriptor block missed by 535.7 ps on `held_o` on 48ec1e4. Its held total, dequeues and head parity verdict now leave flops, but it has not been laid out again. The read plan and the injection block of the output buffer missed the unit rule on 48ec1e4 and have not been laid out under the submodule budget (Synthesis, Layout by submodule).
+- Under the unit rule the central module misses by 218.8 ps at WC on `out_o` (one run, on 48ec1e4). Its flops are wired straight to the port, which must arrive by the 240 ps of the links into the link injection, and the clock tree of the 39,460-cell unit alone takes 217 to 298 ps at BC. A second attempt ran the flow's clock tree step on the unit's placement with four other settings (454d52f): before repair the worst `out_o` came to -326.4 ps at WC at best, against -331.5 ps with the defaults, with the clock at 348 ps or more. No tree setting fits the budget, so the unit was not laid out again, and -218.8 ps stays its best figure (Synthesis, Layout results). The descriptor block missed by 535.7 ps on `held_o` on 48ec1e4. Its held total, dequeues and head parity verdict now leave flops, but it has not been laid out again. The read plan and the injection block of the output buffer missed the unit rule on 48ec1e4 and have not been laid out under the submodule budget (Synthesis, Layout by submodule).
 - The unit budgets do not yet compose through the logic between units. `scripts/glue_timing` times that logic with every unit as a black box: with each unit's measured output arrivals 887 endpoints miss, worst the link match of the error injection (-247.1 ps), the register decode to the ports (-192.5 ps) and the CM setup parity flip (-155.7 ps), and at the budget arrivals every gate between units misses, because the split leaves it no time (Synthesis, Logic between units). The input arbiter and the control network keep 97.8 and 47.5 ps of the arbitration round's split before placement (Synthesis, Unit boundaries).
 - The input buffer has -1.5 ps of hold before placement on a bank macro data pin, which is the fakeram's flat 50 ps hold time against an ideal clock, and no unit with macros has been laid out to show the repair (Synthesis, Worst paths).
 - Under the unit constraints `rsf_fault_inject` misses the release rule after two attempts: its `cm_fail_o`, a flop wired straight to the port, arrives at 287 ps at WC against the 240 ps of the link controls (-47.4 ps). (Synthesis, Layout results).
