@@ -1025,39 +1025,130 @@ transfer stage give 867,092 cells and 170,607.2 square microns.
 Gate-level check
 ~~~~~~~~~~~~~~~~
 
-``make gate`` (also the last step of ``make pnr``) checks the synthesized
-netlist (``1_2_yosys.v``) of every unit under ``BUILD/pnr`` with a finished
-layout. Icarus Verilog compiles each netlist with the ASAP7 cell models of
-the platform (``*RVT*.v`` and ``empty.v``), whose flops start at X, and with
-our own models of the fakeram macros. ``scripts/gate_check`` reads the port
-list of the netlist and writes a testbench into ``BUILD/gate``. The testbench
-holds reset for four cycles with every other input at zero, then drives new
-values on every input at each falling edge for 400 cycles. Every output bit
-must be 0 or 1 at the last cycle of reset and 0.5 ns after each change of
-the inputs, before the rising edge that takes them, so that a combinational
-output is seen with the inputs it answers.
+``make gate`` (also the last step of ``make pnr``) checks every unit under
+``BUILD/pnr`` with a finished layout. A unit has two netlists, the final
+netlist of the layout (``6_final.v``) and the synthesized one
+(``1_2_yosys.v``), and fails when either is missing. Icarus Verilog compiles
+each netlist with the ASAP7 cell models of the platform (``*RVT*.v`` and
+``empty.v``), whose flops start at X, and with our own models of the fakeram
+macros. ``scripts/gate_check`` reads the port list of the netlist and writes a
+testbench into ``BUILD/gate``. The testbench holds reset for four cycles with
+every other input at zero, then drives new values on every input at each
+falling edge for 400 cycles. Every output bit must be 0 or 1 at the last cycle
+of reset and 0.5 ns after each change of the inputs, before the rising edge
+that takes them, so that a combinational output is seen with the inputs it
+answers.
+
+Final netlist
+^^^^^^^^^^^^^
+
+The final netlist is the one that is built. It adds the clock tree, the
+repair and hold buffers and the resized cells to the synthesized netlist. The
+layout writes it without its tap, fill and decap cells. A netlist that holds
+them compiles as well, because ``empty.v`` models them as empty modules, and
+we checked this on the netlists of the CRC block and the reference counts
+written again from their databases with all 4,029 and 2,541 of these cells.
+
+The final netlist needs two things that the synthesized one does not:
+
+- The clock reaches the flops through buffers. With cells of zero delay, a
+  flop behind more buffers than another would take that flop's new value on
+  the same edge. The script therefore delays the output of every flop and
+  latch by 10 ps, in a copy of the sequential models under ``BUILD/gate``.
+  The trees of the present netlists put every sink at the same depth (five
+  buffers in the egress port, seven in the reassembly), so the delay changes
+  no output there. On a copy of the egress port's netlist with half the
+  sinks of every leaf net six buffers deeper, the models without the delay
+  let no cell reach the line, and the delayed ones match the synthesized
+  netlist in every check.
+- The layout writes the ports in another order. Inputs are drawn and
+  outputs compared in the order of their names, so both netlists see the
+  same words.
+
+The synthesized netlist runs with the same testbench and models, and its
+outputs must equal those of the final netlist at every check, X included.
+
+Protocol drivers
+^^^^^^^^^^^^^^^^
 
 Inputs are random, except where random words would read RAM words that the
-parent never reads before writing them. For these units the script has a
-driver that keeps the inputs within the unit's own assertions. The order
-check's tag changes only at the start of phase 0, where the output buffer
-loads it, so it is held from the context read to the check. The reference
-counts are read only for rows in use, one cycle after the look-ahead of the
-same row and never in a cycle with a write, and a write takes 1 to 4 copies.
-A driver names its inputs, so a renamed port fails the check.
+parent never reads before writing them, or would never form a cell. For these
+units a driver in ``dv/gate/drivers`` keeps the named inputs within the unit's
+own assertions, and the other inputs stay random.
+
+- The order check's tag changes only at the start of phase 0, where the
+  output buffer loads it, so it is held from the context read to the check.
+- The reference counts are read only for rows in use, one cycle after the
+  look-ahead of the same row and never in a cycle with a write, and a write
+  takes 1 to 4 copies.
+- The egress port receives cells of four beats with ``beat_last`` on beat 3,
+  each beat held until it is taken. The tag names the port (below 4, so in
+  OM 0 in both builds) and the driver computes the CRC in beat 3. One cell in
+  8 keeps a random route, one in 8 has a bad CRC and one in 16 is a sync
+  marker.
+- The ingress port receives cells of four beats from the line card, each
+  beat held until it is taken, with version 1, zero reserved fields and the
+  right check byte. Half are multicast and the unicast ports are below 16.
+  One cell in 16 ends early and one in 16 has a bad check byte. Every link is
+  in service and the occupancy is empty with the fullest group free.
+- Both ports see the slot phase step by one in every cycle.
+
+Icarus cannot read ``rsf_pkg``, so the drivers hold the bit positions of the
+tag, the cell header and the occupancy. A driver names its inputs, so a
+renamed port fails the check. A valid that the driver must raise
+(``m_axis_tvalid_o`` of the egress port, ``lookup_valid_o`` and
+``cell_valid_o`` of the ingress port) fails the check if it stays low for all
+400 cycles, so a changed structure that stops the traffic is found too. The
+script prints the number of cycles in which each of them is high.
+
+The ingress port has no layout on this machine now, so its driver has not
+run on a netlist. Icarus compiles its testbench against the port list of the
+netlist format, and on the RTL at the layout size in Verilator with
+assertions on (five seeds) no assertion fires, ``lookup_valid_o`` is high in
+28 to 38 and ``cell_valid_o`` in 114 to 150 of the 400 cycles. The egress
+driver passes the same RTL run with ``m_axis_tvalid_o`` high in 319 to 332
+cycles (three seeds).
 
 A few outputs carry storage that has no reset. They are listed in
 ``dv/gate/x_outputs`` with a reason each, and such an output is read only
 while its valid output is high, or never when it carries RAM read data.
 
-A unit fails when it has a layout but no netlist, when the netlist does not
-compile or a port is not parsed, when it has flops but no reset input or its
-reset input drives nothing, or when any checked output bit is X. We checked
-that the script fails on copies of a netlist with the reset tied off, with
-flops fed from a constant reset, with an unknown cell and with a folder
-without a netlist. With the reset of the order check's valid flags tied off
-it fails 196 of 1,604 checks, and with the forwarding flop of the reference
-counts fed from a constant 25 of 401.
+Failures
+^^^^^^^^
+
+A unit fails when a netlist is missing, does not compile or a port is not
+parsed, when it has flops but no reset input or its reset input drives
+nothing, when any checked output bit is X, when a driven valid never rises,
+or when its two netlists differ. We checked that the script fails on copies
+of final netlists and on a broken driver:
+
+.. list-table::
+   :header-rows: 1
+
+   * - case
+     - result
+   * - reference counts, reset input tied high at its buffer
+     - reset input drives nothing
+   * - egress port, reset tied high behind its buffer, ``rst_ni`` kept on a
+       dangling buffer
+     - fails 1,597 of 2,406 checks
+   * - reference counts, one ``NAND2x1`` renamed to a cell the library does
+       not have
+     - does not compile
+   * - reference counts, folder without ``6_final.v``
+     - no final netlist
+   * - egress port, one beat flop of the slots fed from its own output
+     - fails 41 of 3,112 checks on ``m_axis_tdata_o``, and passes without
+       the driver, where ``m_axis_tdata_o`` is never read
+   * - egress port with its driver's CRC left uninverted
+     - ``m_axis_tvalid_o`` never high
+
+A reset tied off behind the port is found only where a flop is not loaded
+from the inputs in reset. The reference counts pass with it, because their
+one reset flop takes a known value from the zero inputs in the first cycle of
+reset. With the reset of the order check's valid flags tied off in its
+synthesized netlist the script fails 196 of 1,604 checks, and with the
+forwarding flop of the reference counts fed from a constant 25 of 401.
 
 The control network also keeps its own testbench,
 ``syn/tb_gate_control_network.sv``. After a reset from X every hop must be
@@ -1065,18 +1156,23 @@ one register, an injection must flip exactly the next two requests, and the
 register window must read 2 and 0 (58,757 comparisons on its earlier
 layout).
 
+Results
+^^^^^^^
+
 The table gives the last run of each netlist and the revision it was laid
-out on. Rows marked "earlier constraints" were checked when they were laid
-out under the earlier constraints. A count marked "not kept" belongs to a
-netlist that passed in a run over every unit of its revision whose count per
-unit was not recorded.
+out on. The rows of ee5141e, fac96d0 and 91784cf were checked on both
+netlists with equal outputs, and the others on the synthesized netlist when
+they were laid out. Rows marked "earlier constraints" were laid out under the
+earlier constraints. A count marked "not kept" belongs to a netlist that
+passed in a run over every unit of its revision whose count per unit was not
+recorded.
 
 .. csv-table:: Gate-level check of the laid-out units and submodules, ``scripts/gate_check units``
    :header: "unit", "checks", "result", "netlist"
 
    "``rsf_control_network``", "2,406, and 58,757 in its own testbench", "pass", "ac8d096"
    "``rsf_crc32``", 401, "pass", "ee5141e"
-   "``rsf_egress_port``", "2,406", "pass", "fac96d0"
+   "``rsf_egress_port``", "3,112, ``m_axis_tvalid_o`` high in 353 cycles", "pass", "fac96d0"
    "``rsf_fault_inject``", "5,614", "pass", "ac8d096"
    "``rsf_fault_manager``", "4,010", "pass", "ac8d096"
    "``rsf_ingress_port``", "not kept", "pass", "48ec1e4"
@@ -1101,23 +1197,18 @@ unit was not recorded.
    "``rsf_slot_timer``", 802, "pass", "ac8d096"
    "``rsf_transfer_sync``", 802, "pass", "earlier constraints"
 
-The order check and the reference counts had failed with purely random
-inputs (98 of 1,604 and 104 of 401 checks). Their outputs had no missing
-reset: the random tag changed between the context read and its check, and
-the random reads took counts of rows never written, without the look-ahead
-and beside a write, which the parent never does and the units' assertions
-forbid. Checking at the falling edge also paired a combinational output with
-the state after the edge that had taken its inputs. The other units gave the
-same counts under the new timing of the checks. The central module and the
-egress port, laid out earlier on this revision's RTL, have no netlist on
-this machine now and were not checked again (their earlier checks passed).
-The descriptor block's ``desc_o`` and ``start_cls_o`` are RAM read data
-listed in ``dv/gate/x_outputs`` and are not checked.
-The reassembly unit's ``m_axis_tdata_o`` was never read, because the random
-inputs never raise its ``m_axis_tvalid_o``, and its ``release_addr_o`` is
-listed in ``dv/gate/x_outputs``. The random inputs never raise the ingress
-port's ``lookup_valid_o`` or ``cell_valid_o``, so its ``lookup_group_o`` and
-``cell_o``, which are read only while those are high, were not checked.
+The egress port's 3,112 checks include ``m_axis_tdata_o`` and
+``m_axis_tuser_o`` in each of the 353 cycles with ``m_axis_tvalid_o`` high.
+Its earlier 2,406 checks on random inputs never read them. The ingress port
+was checked before its driver existed, so its ``lookup_group_o`` and
+``cell_o`` have not been read on a netlist. The central module, laid out
+earlier on this revision's RTL, has no finished layout on this machine now
+and was not checked again (its earlier check passed). The descriptor block's
+``desc_o`` and ``start_cls_o`` are RAM read data listed in
+``dv/gate/x_outputs`` and are not checked. The reassembly unit's
+``m_axis_tdata_o`` is never read, because the random inputs never raise its
+``m_axis_tvalid_o``, and its ``release_addr_o`` is listed in
+``dv/gate/x_outputs``.
 
 Netlist top test
 ~~~~~~~~~~~~~~~~

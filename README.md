@@ -255,7 +255,7 @@ Each tag also carries the rest of the RTL as it stands. No release passes
 - Verilator 5.052 runs `assert final` early, and `dv/tests/cases/deferred_assert_run` fails while it does (Verification, Coverage).
 - The timed `.ci/run` of 771838d took 133 min on two cores for lint, test, elab and mutants alone, above the 90 min that CI allows itself, while the complete run of 735ce80 took 78 min with formal. This change adds no long run, and the same steps ran about twice as slowly as on 735ce80, so the load on the machine is the likely cause, but no run on an idle machine has shown it.
 - The fabric targets and the full-size packet suite are not in CI (Verification, Not run).
-- `make gate` drives random inputs that never raise the ingress port's `lookup_valid_o` or `cell_valid_o` or the egress port's `m_axis_tvalid_o`, so the outputs read only under those are not checked at gate level (Synthesis, Gate-level check).
+- `make gate` has run the ingress port's driver only on the RTL, because no ingress layout is on this machine, so its `lookup_group_o` and `cell_o` are not yet checked at gate level. The random inputs never raise the reassembly unit's `m_axis_tvalid_o`, so its `m_axis_tdata_o` is not checked either (Synthesis, Gate-level check).
 - `fault_age_marker` and `age_marker` allow up to two age periods for the loss count (Verification, Fault tests).
 - Packet build: an OM restart of a frozen buffer fails (`om_frozen_mid`, `om_frozen_held`, `om_frozen_free` in `dv/pkt/runs`, marked `KNOWN`). Reassembly keeps the addresses it holds through the reset of its OM, and the output buffer's assertion that a port reads or releases only a row it holds fires as the OM leaves its reset. With that stop ignored, line cards take packets joined from two, rows of the buffer are counted twice and copies sent after the restart are lost. An OM restart with copies held by reassembly is not built (Packet ports, Top level). The drained restarts of the same lines pass (Verification, Packet top-level suite).
 - The testbench model derives seed k's random stream from seed 0's shifted by k draws, so nearby seeds give nearly the same traffic. The failover statistics were drawn with seeds far apart; the other seeded lines keep their seeds.
