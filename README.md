@@ -86,7 +86,7 @@ OpenROAD-flow-scripts with ASAP7 in `FLOW_HOME`.
 | `make model` | the Murphi protocol models |
 | `make synth` | synthesis and timing of each module at full size on ASAP7, one at a time |
 | `make pnr` | layout of units of the layout build one at a time (`PNR_UNITS`), checked against the release rule, then `make gate` |
-| `make gate` | the netlist of every laid-out unit simulated from X in Icarus with the ASAP7 cell models, every output known from reset on |
+| `make gate` | the final and the synthesized netlist of every laid-out unit simulated from X in Icarus with the ASAP7 cell models, every output known from reset on and equal in both |
 | `make gate-top` | the cell top-level testbench at the layout size with every laid-out unit replaced by its netlist (`dv/gate/runs`) |
 | `scripts/glue_timing BUILD` | the logic between units of the full-size cell fabric, with every unit a black box, timed against the port budgets (`GLUE_ARRIVALS=measured` for the measured unit outputs) |
 | `make ci` | lint, test, elab and mutants, then formal |
