@@ -1238,6 +1238,22 @@ build, where packets go up to 9,216 bytes.
        two writes 32 cycles after each first beat, ``TIMEOUT`` at 16 units
      - the first packet whole on every port of the first map, the second on
        every port of the second, no copy elsewhere, no discard
+   * - ``class_map_beat``, ``class_map_beat_ahead``
+     - one packet of five cells at a time from one port, each with a
+       ``CLASS_MAP`` write that moves its traffic class to the other class and
+       is in force 1 to 12 cycles after its first beat, or in
+       ``class_map_beat_ahead`` 3 to 0 cycles before it
+     - every packet leaves whole in the class of the map in force at its
+       first beat, seen in ``m_axis_tuser_o`` and by the model. Known
+       failure: a write in force up to 7 cycles after the first beat applies
+       to the packet
+   * - ``mcast_map_beat``, ``mcast_map_beat_ahead``
+     - the same with one multicast group switched between two maps that share
+       some ports, the write in force for lookups 1 to 12 cycles after the
+       first beat, or 3 to 0 cycles before it
+     - every packet leaves whole on every port of the map in force at its
+       first beat and on no other port. Known failure: in this line a write
+       in force up to 9 cycles after the first beat applies to the packet
    * - ``apb_hold``
      - reads of the packet area, the global registers, an IM counter, the
        group table and addresses that end with ``pslverr_o``, first with 24

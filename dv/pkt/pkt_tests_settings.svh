@@ -293,6 +293,175 @@
     finish(result);
   endtask
 
+  // ---------------------------------------------------------------- SETTINGS AT THE FIRST BEAT
+  // One packet at a time, each with one CLASS_MAP or group write placed so that it is in force
+  // a given number of cycles after the packet's first beat: 1 to 12, or -3 to 0 with +ahead.
+  // The class and the map are read on the first beat, so a packet must leave whole under the
+  // old setting when the write is in force after that beat and under the new one otherwise.
+  // CLASS_MAP is in force from the first phase 0 after its pready_o. A group write is seen by
+  // lookups from the cycle after the table takes it, which is the cycle before pready_o.
+  localparam int SWEEP_BYTES = 4 * PAYLOAD_BYTES + 1;  // five cells, the last of one byte
+
+  // Takes the queued frame's first beat in cycle `first` and ends one register write with
+  // pready_o in cycle `ready`. The access starts `answer` cycles before its pready_o.
+  task automatic beat_and_write(test_result result, int source, longint first, reg_e which,
+                                int index, logic [31:0] value, longint ready, int answer);
+    longint taken = -1;
+    longint written = -1;
+    fork
+      begin
+        while (cycle < first - 1) @(negedge clk);
+        sources_on = 1'b1;
+        @(negedge clk);
+        if (s_tvalid[source] && s_tready[source]) taken = cycle;
+      end
+      begin
+        while (cycle < ready - longint'(answer)) @(negedge clk);
+        write_reg(which, index, value);
+        written = cycle - 1;
+      end
+    join
+    result.check(taken == first, $sformatf("port %0d did not take a first beat in cycle %0d", source,
+                                           first));
+    result.check(written == ready, $sformatf("write ended in cycle %0d, planned for cycle %0d", written,
+                                             ready));
+  endtask
+
+  // Packets leaving every port until the one sent has left whole on every port of either map,
+  // and 400 cycles more. Gives the ports where it left whole, the ports that sent anything
+  // else and the class bit of the first beat at each port.
+  task automatic watch_egress(int id, longint unsigned map, longint unsigned other_map,
+                              output longint unsigned whole, output longint unsigned other,
+                              output logic [P-1:0] classes);
+    int beats[P];
+    bit ours[P];
+    longint done = -1;
+    longint limit = cycle + 20000;
+    whole = 0;
+    other = 0;
+    classes = '0;
+    for (int p = 0; p < P; p++) beats[p] = 0;
+    while (cycle < limit && (done < 0 || cycle < done + 400)) begin
+      @(negedge clk);
+      for (int p = 0; p < P; p++)
+        if (m_tvalid[p] && m_tready[p]) begin
+          if (beats[p] == 0) begin
+            ours[p] = int'(m_tdata[p][15:0]) == (id & 'hffff);  // bytes 0 and 1 carry the id
+            classes[p] = m_tuser[p][6];
+          end
+          beats[p]++;
+          if (m_tlast[p]) begin
+            if (ours[p] && beats[p] == (SWEEP_BYTES + KEEP_W - 1) / KEEP_W && !m_tuser[p][8])
+              whole[p] = 1'b1;
+            else other[p] = 1'b1;
+            beats[p] = 0;
+          end
+        end
+      if (done < 0 && ((map & ~whole) == 0 || (other_map & ~whole) == 0)) done = cycle;
+    end
+  endtask
+
+  task automatic test_class_map_beat(test_result result);
+    bit ahead = $test$plusargs("ahead");
+    int source = pkt_random(P);
+    int dest = (source + 1 + pkt_random(P - 1)) % P;
+    int tc = pkt_random(8);
+    longint unsigned port = 64'(1) << dest;
+    logic [7:0] map = 8'b1010_1010;
+    logic [7:0] next_map;
+    logic [7:0] want_map;
+    longint first;
+    longint unsigned whole;
+    longint unsigned other;
+    logic [P-1:0] classes;
+    int residue;
+    int id;
+    set_class_map(map);
+    pkt_keep_frames(1);
+    learn_phase(result, residue);
+
+    for (int offset = ahead ? -3 : 1; offset <= (ahead ? 0 : 12); offset++) begin
+      next_map = map ^ (8'(1) << tc);
+      want_map = offset > 0 ? map : next_map;
+      first = cycle + 16;
+      while ((first + longint'(offset) - longint'(residue)) % 4 != 0) first++;
+
+      sources_on = 1'b0;
+      pkt_set_class_map(int'(want_map));
+      id = pkt_send(source, dest, tc, SWEEP_BYTES, FAULT_NONE);
+      beat_and_write(result, source, first, PKT_REG_CLASS_MAP, 0, 32'(next_map),
+                     first + longint'(offset) - 1, 2);
+      watch_egress(id, port, port, whole, other, classes);
+
+      $display("CLASS_MAP %02x to %02x in force from cycle %0d, first beat in cycle %0d, class %0d",
+               map, next_map, first + longint'(offset), first, classes[dest]);
+      result.check(whole == port && other == 0 && classes[dest] == want_map[tc], $sformatf(
+                   "CLASS_MAP %02x to %02x in force %0d cycles after the first beat in cycle %0d: port %0d sent the packet of tc %0d %0s in class %0d, expected whole in class %0d",
+                   map, next_map, offset, first, dest, tc, whole == port ? "whole" : "not whole",
+                   classes[dest], want_map[tc]));
+      expect_outcome(result, id, port, 1, $sformatf("CLASS_MAP in force %0d cycles after the first beat",
+                                                     offset));
+      map = next_map;
+    end
+
+    pkt_set_class_map(int'(map));
+    drain();
+    finish(result);
+  endtask
+
+  task automatic test_mcast_map_beat(test_result result);
+    bit ahead = $test$plusargs("ahead");
+    int source = pkt_random(P);
+    int group = pkt_random(1024);
+    int tc = pkt_random(8);
+    logic [7:0] class_map = 8'b1010_1010;
+    longint unsigned maps[2];
+    longint unsigned want;
+    longint unsigned other_map;
+    longint first;
+    longint unsigned whole;
+    longint unsigned other;
+    logic [P-1:0] classes;
+    int current = 0;
+    int id;
+    maps[0] = P == 16 ? 64'hdf21 : 64'h3c5a_a5c3_9e07_df21;  // high words equal, so one write
+    maps[1] = P == 16 ? 64'h7f4f : 64'h3c5a_a5c3_41b6_7f4f;
+    set_class_map(class_map);
+    pkt_keep_frames(1);
+    write_group(group, maps[0]);
+
+    for (int offset = ahead ? -3 : 1; offset <= (ahead ? 0 : 12); offset++) begin
+      want = offset > 0 ? maps[current] : maps[1-current];
+      other_map = offset > 0 ? maps[1-current] : maps[current];
+      first = cycle + 16 + longint'(pkt_random(4));
+
+      sources_on = 1'b0;
+      pkt_mc_set_map(group, int'(want[31:0]), int'(want[63:32]));
+      id = pkt_send_mcast(source, group, tc, SWEEP_BYTES);
+      beat_and_write(result, source, first, PKT_REG_MC_LOW, group, maps[1-current][31:0],
+                     first + longint'(offset) + 1, 4);
+      watch_egress(id, want, other_map, whole, other, classes);
+
+      $display("group %0d from %016x to %016x in force from cycle %0d, first beat in cycle %0d, whole on %016x",
+               group, maps[current], maps[1-current], first + longint'(offset), first, whole);
+      result.check(whole == want && other == 0, $sformatf(
+                   "group %0d from %016x to %016x in force %0d cycles after the first beat in cycle %0d: packet whole on %016x, other packets on %016x, expected whole on %016x only",
+                   group, maps[current], maps[1-current], offset, first, whole, other, want));
+      for (int p = 0; p < P; p++)
+        if (whole[p])
+          result.check(classes[p] == class_map[tc], $sformatf(
+                       "port %0d sent the packet of tc %0d in class %0d, expected %0d", p, tc, classes[p],
+                       class_map[tc]));
+      expect_outcome(result, id, want, 1, $sformatf("group in force %0d cycles after the first beat",
+                                                    offset));
+      current = 1 - current;
+    end
+
+    pkt_mc_set_map(group, int'(maps[current][31:0]), int'(maps[current][63:32]));
+    drain();
+    finish(result);
+  endtask
+
   // ---------------------------------------------------------------- APB READ DATA HELD
   // prdata_o holds a read's data from its pready_o cycle until the next access ends. Reads of
   // the packet area and of the core registers alternate, first with idle cycles after each

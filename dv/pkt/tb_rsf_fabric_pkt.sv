@@ -425,7 +425,11 @@ module tb_rsf_fabric_pkt;
     end
     @(posedge clk);
     apply_reset(10);
-    run_test(name, result);
+    case (name)
+      "class_map_beat": test_class_map_beat(result);
+      "mcast_map_beat": test_mcast_map_beat(result);
+      default: run_test(name, result);
+    endcase
     $display("simulated %0d cycles", cycle);
     $finish;
   end
