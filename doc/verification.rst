@@ -1339,10 +1339,11 @@ one slot late fails as well.
 
 The header of a packet's first cell reaches the ingress port about 8 to 12
 cycles after its first beat. ``class_map_write`` and ``mcast_map_write``
-write well after that point, so the setting of each packet is known. A write
-between the first beat and that point may apply to the packet or not, and
-the model expects one class and one map per packet, so that case is not
-tested.
+write well after that point, so the setting of each packet is known.
+``class_map_beat`` and ``mcast_map_beat`` put the write inside that window
+and expect the setting in force at the first beat, which is stricter than
+the interface (Packet ports). They are marked ``KNOWN``: a write in force up
+to 7 cycles (class) or 9 cycles (group) after the first beat still applies.
 
 The OM restart lines put ``TIMEOUT`` of the ports of OM 2 at ``ob_cells / 8``
 units (32 in the layout build), because a drained restart waits for every

@@ -1120,6 +1120,8 @@
       "desc_head_parity": test_desc_head_parity(result);
       "stall_limit_lowered": test_stall_limit_lowered(result);
       "class_map_write": test_class_map_write(result);
+      "class_map_beat": test_class_map_beat(result);
+      "mcast_map_beat": test_mcast_map_beat(result);
       "mcast_map_write": test_mcast_map_write(result);
       "apb_hold": test_apb_hold(result);
       "rate": test_rate(result);

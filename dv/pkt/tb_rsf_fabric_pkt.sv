@@ -425,11 +425,7 @@ module tb_rsf_fabric_pkt;
     end
     @(posedge clk);
     apply_reset(10);
-    case (name)
-      "class_map_beat": test_class_map_beat(result);
-      "mcast_map_beat": test_mcast_map_beat(result);
-      default: run_test(name, result);
-    endcase
+    run_test(name, result);
     $display("simulated %0d cycles", cycle);
     $finish;
   end
