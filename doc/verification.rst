@@ -1884,8 +1884,12 @@ the capacity).
      - the reference-count contract on its block alone
      - k-induction, depth 6
    * - ``plan``
-     - the read-plan contract on the read plan and descriptor blocks
+     - the read-plan contract on the read plan of the cell build
      - k-induction, depth 4
+   * - ``desc``
+     - the descriptor contract on the descriptor block and the read-plan
+       contract on the packet plan, the two blocks wired as in the buffer
+     - k-induction, depth 2
    * - ``queue``
      - the queue contract on one port queue with its page free list, with
        the invariant that every owned address sits in the entry it was
@@ -1908,21 +1912,78 @@ the capacity).
 
 Ownership of every row and copy and the capacity sum are therefore proved by
 induction in both builds, on the condition that each block keeps its
-contract. The contracts of the free list, reference counts, read plan, port
-queue and write placement are proved on their blocks (placement in the cell
-build only). The descriptor block has no proof of its own, and the packet
-build's bound of 4n pending reads is proved on no block, so the packet
-proofs rest on those as assumptions, checked in the packet testbenches. The
-earlier sum task stopped at a bounded depth of 12 because its induction step
-started from a state in which the pending-read count wrapped. The read plan
-now gives the bound that the buffer already asserts (``a_pending_bound``),
-proved on the plan block with invariants on its windows, and the sum closes
-at depth 4. We checked that the proofs can fail: with the bound at 2n - 1
-the plan task fails, and without the bound the sum's induction fails. Run
-one at a time with ``sby`` on a loaded machine, the nine tasks took 8.4
-minutes of wall time in all, the longest ``queue`` (121 s), ``sum`` (102 s)
-and ``sum_packet`` (276 s). The
-contracts are bound as assertions into both output-buffer testbenches and
+contract. Every block contract is proved on its block (placement in the
+cell build only). The sum needs the read plan's bound on pending reads
+(``a_pending_bound``, which the buffer also asserts), or its induction step
+starts from a state in which the pending-read count wraps. The bound is
+proved on both plan blocks with invariants on their windows.
+
+The ``desc`` harness (``rsf_output_buffer_desc_contract_fv``) feeds the
+grants of the packet plan to the descriptor block as the buffer does, so the
+reassembly takes of the descriptor contract are proved rather than assumed.
+Reassembly requests only copies it was given and still holds, never reads and
+releases one copy at once, and holds valid and address until the grant. The
+queue heads are free apart from the descriptor takes and the last two takes
+below. The copies of each port are also counted in parts of four addresses,
+because with one count over all addresses yices had not closed the step
+after 15 minutes.
+
+The descriptor block keeps its contract only under three takes that the
+contract does not state, and the harness assumes them:
+
+- The phase steps by one from the second cycle after reset. This is the
+  read-plan take, on the same local phase.
+- No queue head is ready in the first cycle after reset. This follows from
+  the queue gives, because a queue owns nothing then.
+- A head left in place keeps its parity verdict as well as its address,
+  because the block registers the verdict in phase 0 and dequeues in
+  phase 1. No queue give states this. The queue keeps the parity bit in the
+  entry with the address, but the take is checked only in simulation, by
+  ``a_parity_kept`` of the block.
+
+With any one of them left out, a bounded run of the harness breaks a
+descriptor give (steps as ``sby`` reports them).
+
+.. list-table::
+   :header-rows: 1
+
+   * - take left out
+     - step
+     - check
+     - expected
+     - seen
+   * - kept parity verdict
+     - 4
+     - ``a_gives_parity_error``
+     - a parity error, because the head picked in phase 0 with a good
+       verdict is dequeued in phase 1 with a bad one
+     - no parity error, and the copy is counted as held
+   * - phase steps by one
+     - 5
+     - ``a_gives_dequeue_ready``
+     - a dequeue only of a ready head
+     - phase 0 twice, so the class 1 head of port 0 is picked again and
+       dequeued once more after it has gone
+   * - no head in the first cycle
+     - 4
+     - ``a_gives_dequeue_ready``
+     - a dequeue only of a ready head
+     - heads ready in the first cycle and phase 0 in the first two cycles,
+       so the class 1 head of port 1 is dequeued twice
+
+We checked that the proofs can fail. With the bound at 2n - 1 the ``plan``
+task fails, and without the bound the sum's induction fails. In scratch
+copies of the RTL, which are not committed, a descriptor block that counts a
+head with a bad verdict as held fails the ``desc`` induction, and a bounded
+run breaks ``a_gives_held`` and ``a_gives_held_owned`` at step 6. A packet
+plan that leaves the releases out of its pending count fails
+``a_gives_pending_count`` at step 9.
+
+Run one at a time with ``sby`` on a shared machine, the ten tasks took 9.1
+minutes of wall time in all, ``desc`` 19 s and the longest ``queue``
+(128 s), ``sum`` (66 s) and ``sum_packet`` (224 s).
+
+The contracts are bound as assertions into both output-buffer testbenches and
 both top-level testbenches, so every OM of a top-level run checks them. The
 cell top also reads the two descriptor blocks of the packet build, which it
 never instantiates, because the conservation checker names their contracts
@@ -2054,10 +2115,10 @@ in 844 s added up, which adds about 7 minutes to the step.
        ``output_buffer reuse``
      - bounded, depth 16 and depth 14, and cover, depth 22
      - 392 s, 246 s, 112 s
-   * - ``output_buffer_contracts`` ``free``, ``refs``, ``plan``, ``owners``,
-       ``owners_packet``
-     - k-induction, depth 4, 6, 4, 3 and 3
-     - 57 s, 1 s, 5 s, 26 s, 28 s
+   * - ``output_buffer_contracts`` ``free``, ``refs``, ``plan``, ``desc``,
+       ``owners``, ``owners_packet``
+     - k-induction, depth 4, 6, 4, 2, 3 and 3
+     - 57 s, 1 s, 5 s, 19 s, 26 s, 28 s
    * - ``output_buffer_contracts`` ``queue``, ``place``, ``sum``,
        ``sum_packet``
      - bounded, depth 6, 20, 12 and 12
