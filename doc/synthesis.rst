@@ -753,7 +753,10 @@ The first runs under it showed these misses:
   input (-323.9 ps). The hits are now loaded a cycle ahead into flops. On the
   second run ``cm_fail_o``, a flop wired straight to its port, arrives at
   287 ps against the link controls' 240 ps (-47.4 ps), so the unit does not
-  meet the rule (Known issues in the README).
+  meet the rule (Known issues in the README). A third run with its ports left
+  unbuffered (``DONT_BUFFER_PORTS=1``, RTL and SDC of 454d52f) missed by
+  51.9 ps, on ``link_a_o`` and with more outputs late, because each flop then
+  drives its port wire itself, so the setting was not kept.
 - ``rsf_egress_port``, with its line stage on the fabric reset, missed by
   154.9 ps at WC on ``beat_ready_o`` (flop, then four gates), by 111.7 ps on
   ``idle_o`` and by 10.9 ps on ``stalled_o``, a flop whose internal load put
