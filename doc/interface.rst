@@ -625,11 +625,15 @@ reordered packet leaves the fabric. Packets from one source port to one
 output port in one class leave in the order they entered, unicast and
 multicast together, and a multicast packet leaves whole on every port of its
 group's map that is in service when its first cell is looked up at ingress.
-The class and the multicast map are taken once per packet, when the header
-of its first cell reaches the ingress port after the segmenter, so a write to
-``CLASS_MAP`` or to the group after that applies from the next packet on. A
-write between the first beat and that cycle can still apply to the packet,
-which then takes the new setting whole.
+The class and the multicast map are taken once per packet, from its first
+cell after the segmenter. The class is mapped by the ``CLASS_MAP`` in force
+when the ingress port takes the header beat of that cell. The map is the one
+the table holds for the group when the ingress port looks that cell up, in
+the first cycle of the port's lookup phase after the header beat, one to four
+cycles later (Multicast lookup in "Ingress ports, multicast table and egress
+ports"). A write in force by then applies to the whole packet, even when it
+came after the packet's first beat, and a later write applies from the next
+packet on.
 
 A packet leaves with the error bit only when the rest of it is lost after it
 went on the line. That happens when a cell turns bad inside the output

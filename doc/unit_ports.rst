@@ -102,10 +102,11 @@ which it is loaded (one or two cycles after its beat 0). A later cell thus
 goes to the ports of its first cell's map, less the OMs that lost their path
 since, in the same way as a queued multicast cell loses OMs in the input
 buffer. An empty result is a no-path drop, so every cell of a packet whose
-first cell had no path is dropped too. A write to the group or to
-``CLASS_MAP`` while a packet enters applies from the next packet on. The kept
-map is empty after a reset and after a first cell with a bad header, and the
-kept class is 0 after a reset.
+first cell had no path is dropped too. A packet takes a ``CLASS_MAP`` write
+that is in force at beat 0 of its first cell, and a group write that is in the
+table at that cell's lookup. A later write applies from the next packet on.
+The kept map is empty after a reset and after a first cell with a bad header,
+and the kept class is 0 after a reset.
 
 The map of a first cell is back at least two cycles before the next cell of
 the port is complete, so a later cell never waits for it.
