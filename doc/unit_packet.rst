@@ -868,16 +868,11 @@ the second.
 Stall
 ~~~~~
 
-The stall timer counts the phase 0 cycles of one unbroken wait
-(``m_axis_tvalid_o`` high and ``m_axis_tready_i`` low) and stops at its
-largest value, 2^17 - 1. With S = ``ctrl.stall_slots`` not zero, the port is
-declared stalled in the first phase 0 cycle of the wait in which the timer
-holds S or more. With S unchanged that is the (S + 1)th such cycle. A write
-that lowers S to the timer or below, or sets it from 0, during a wait
-declares the port in the first phase 0 cycle in which the new S is in force.
-A wait is declared once, and ``stalled_o`` is high from the cycle after the
-declaration. ``stalled_o`` clears in the cycle after ``m_axis_tready_i`` is
-seen high.
+The stall timer, the declaration and ``stalled_o`` of the send stage follow
+the egress port of the cell variant (Transmit and stall in "Ingress ports,
+multicast table and egress ports"), on the packet beats of the line. The send
+stage runs on the top reset, so an OM restart neither clears the timer nor
+defers a declaration.
 
 While stalled, the port still asks for reads and takes every cell that comes
 back, so the output buffer drains, and it drops the cells that start in that
