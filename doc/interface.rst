@@ -459,10 +459,9 @@ registers and fault manager".
   its ports are dropped at ingress as no path and the IMs discard the cells
   queued toward it. The OM sends the cells it already holds on its ports, and
   its reset starts once it is empty. During the reset its ports offer no new
-  cell. A cell already on the line (``m_axis_tvalid_o`` high, from beat 0 on)
-  keeps its beat offered until the line card takes it, in the reset or after
-  it, and leaves whole. A cell waiting behind it in the port is kept, offered
-  after the reset and sent next. Both leave before any later cell.
+  cell, and a cell already on the line (``m_axis_tvalid_o`` high) keeps its
+  beat offered until the line card takes it and leaves whole, ahead of any
+  later cell (OM restart under Resets in the specification).
 - ``MODULE_RESET`` shows which modules are held in reset, and
   ``RESTART_DONE`` in ``IRQ_STATUS`` is raised at the end of every
   restart.

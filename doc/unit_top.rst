@@ -483,10 +483,9 @@ counts as empty) and in every cycle in which its buffer is frozen. The fault man
    * - b, b + 1
      - the OM is held in its own reset (``om_rst_no[j]`` low). b is the first
        slot boundary at or after s + 8 that ends a slot in which
-       ``drained_o`` was high in every cycle. Its egress ports, whose line
-       stage runs on the fabric reset (``keep_rst_ni``), offer no new cell
-       and keep the cells in their slots. A cell already on the line stays
-       until its last beat is taken, and the other leaves after the reset
+       ``drained_o`` was high in every cycle. Its egress ports offer no new
+       cell and keep the cells in their slots (Transmit and stall in
+       "Ingress ports, multicast table and egress ports")
    * - b + 2
      - ``om_rst_no[j]`` is high again and the OM leaves its reset in the
        second cycle of the slot. Bit j of ``OM_MASK`` is set, ``RESTART_OM``
@@ -542,8 +541,9 @@ boundary in service is three cycles later in both cases. Synthesis and layout
 see each derived reset as the output of one named instance, which is where a
 reset buffer tree starts.
 
-The multicast table and the stamp counters of an IM stay on the fabric reset
-(``keep_rst_ni``). ``epoch_i`` of IM i is its epoch in the fault manager.
+The multicast table and the stamp counters of an IM, and the line stage of
+every egress port, stay on the fabric reset (``keep_rst_ni``). ``epoch_i`` of
+IM i is its epoch in the fault manager.
 
 The core holds the cell source of every ingress port of an IM out of service
 (the line card, or the segmenter in the packet variant). It follows the

@@ -55,9 +55,9 @@ A cell is 128 bytes (16-byte header, 112 bytes of payload) carried as four
   middle beats included, against its own link.
 - Fault manager with service masks applied at slot boundaries, per-link error
   thresholds, event counts, interrupts, first-error capture, an error log and
-  restart of any IM, OM or CM through its own reset (an IM restart advances
-  its epoch, and an OM restart keeps the cells its egress ports hold for the
-  line, which leave whole once the line card takes them).
+  restart of any IM, OM or CM through its own reset. An IM restart advances
+  its epoch, and an OM restart keeps the cells in the slots of its egress
+  ports (specification, OM restart).
 - Error injection from the registers on every link, every control message
   kind and both buffer RAMs, one-shot, counted or repeating.
 
