@@ -926,8 +926,8 @@ Error outcomes
      - the buffer freezes, raises a fatal error and counts it. Recovery is a
        restart of that module (see "Resets"). An IM restart discards and
        counts what the IM holds. A frozen OM cannot drain, so its restart
-       resets it without waiting, and the cells still in it, but those on the
-       line at its egress ports, are lost without a count of their own (the
+       resets it without waiting, and the cells still in it, but those in the
+       slots of its egress ports, are lost without a count of their own (the
        fatal event stands for them)
    * - control message with bad parity
      - discarded and counted by the receiving arbiter, and reported to the
