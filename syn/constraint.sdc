@@ -5,10 +5,11 @@ set input_delay_max 440
 set input_delay_min 50
 set port_load 4
 
-# An output that feeds another unit must arrive by 440 ps after the edge, so its maximum delay
-# is the rest of the cycle. Every receiver's hold repair assumes that its inputs change no
-# earlier than 100 ps after the edge (the minimum input delay on clk_neighbour below), so an
-# output is held that long: on clk_neighbour the minimum delay is the insertion less 100 ps.
+# Every receiver times its inputs from 440 ps after the edge (input_delay_max), so an output
+# that feeds another unit must arrive by then, and its maximum delay is the rest of the cycle.
+# Every receiver's hold repair assumes that its inputs change no earlier than 100 ps after the
+# edge (the minimum input delay on clk_neighbour below), so an output is held that long: on
+# clk_neighbour the minimum delay is the insertion less 100 ps.
 set unit_arrival_max 440
 set unit_arrival_min 100
 set output_delay_max [expr { $clk_period - $unit_arrival_max }]
@@ -54,10 +55,10 @@ set_load $port_load [all_outputs]
 # DIE PORTS
 # These outputs leave the die through the line-card and APB interfaces and have no receiver
 # on it. They keep the interface budget instead of the unit rule: valid 440 ps before the next
-# edge, and held past the edge as seen by a flop 50 ps late. The ingress port's tready is among
-# them because the laid-out build is the cell build. In the packet build the segmenter does not
-# take that tready, but forms its own from ready_base_o and ready_bypass_o with the input
-# buffer's take.
+# edge, and held only until the ideal edge (the 50 ps minimum delay on clk_neighbour cancels its
+# latency). The ingress port's tready is among them because the laid-out build is the cell
+# build. In the packet build the segmenter does not take that tready, but forms its own from
+# ready_base_o and ready_bypass_o with the input buffer's take.
 set die_outputs {}
 switch -- [current_design] {
   rsf_ingress_port -
