@@ -187,13 +187,12 @@ therefore carry the budgets of the specification (Port timing): the
 network's message outputs must arrive by 350 ps, and the arbiters' message
 outputs by 1,600 ps. The network's side leaves room for its clock insertion,
 because after clock tree synthesis its flops launch late (a confirm output
-left at 312.3 ps at WC in the layout build, against a first split at 300 ps). In each unit's own run the sender gets the output delay
-2,200 ps less its arrival and the receiver the arrival as its input delay, so
-every unit's own setup check also checks its side of these boundaries.
-``syn/constraint.sdc`` picks the ports by the name of the design and sets
-their minimum delays again, because a maximum set without ``-add_delay``
-replaces them. The SDC of every other unit is unchanged (``rsf_slot_timer``
-gives the same figures and the same ``write_sdc`` output before and after).
+of the layout build leaves at 312.3 ps at WC). In each unit's own run the
+sender gets the output delay 2,200 ps less its arrival and the receiver the
+arrival as its input delay, so every unit's own setup check also checks its
+side of these boundaries. ``syn/constraint.sdc`` picks the ports by the name
+of the design and sets their minimum delays again, because a maximum set
+without ``-add_delay`` replaces them.
 
 The minimum port delays are referenced to ``clk_neighbour``, whose source
 latency stands for the clock insertion delay of the neighbouring unit. The
@@ -207,9 +206,7 @@ check optimistic. The trees measured after clock tree synthesis range from
 59 to 68 ps (output arbiter) to 217 to 298 ps (central module) at BC, and
 about twice that at WC. A virtual clock cannot be propagated, so its source
 latency still applies after clock tree synthesis. The maximum budgets stay
-on the ideal edge of ``clk``, and synthesis timing is unchanged (the output
-arbiter's synthesized netlist gives the same worst setup path, +699.9 ps,
-under the old and new SDC).
+on the ideal edge of ``clk``, so the latency acts on hold checks only.
 
 One latency serves both corners, so a unit with a deep tree still starts
 short of hold at WC on its port-fed flops. The central module's 1,288
@@ -702,15 +699,14 @@ the placed cells in square microns. Every row comes from
 ``make pnr PNR_UNITS=MODULE`` (``scripts/pnr BUILD MODULE``). Peak is the
 largest resident memory of any flow step. The last column gives the
 revision the unit was laid out on. The synthesized RTL of every such unit
-and the values of its constraints are the same on 704e728, where the egress
-port has one assertion less, except for the descriptor block, whose held
-total, dequeues and parity verdict now leave flops and which has not been
-laid out again. Every unit was laid
-out from a copy of main with no other layout beside it, but the rows of ac8d096
-and later shared the machine with simulations, so their minutes are long. A
-row marked "earlier SDC" was laid out under constraints that required an
-ordinary output only by 1,760 ps and held it only to 0 ps, so its slack does
-not show the unit rule of Constraints, and the unit has to be laid out again.
+and the values of its constraints are unchanged since the revision in its
+row, except for the descriptor block, which has not been laid out since its
+held total, dequeues and parity verdict were moved to flops. Every unit was
+laid out from a copy of main with no other layout beside it, but the rows of
+ac8d096 and later shared the machine with simulations, so their minutes are
+long. Rows marked "earlier constraints" were laid out under constraints that
+did not check the unit rule of Constraints, so their slack does not show that
+rule and the unit has to be laid out again.
 
 .. csv-table:: Units of the layout build, ``make pnr``
    :header: "unit", "cells", "area", "util.", "setup WC", "hold WC", "setup BC", "hold BC", "DRC", "antenna", "release rule", "minutes", "peak GB", "RTL and SDC"
@@ -738,7 +734,7 @@ not show the unit rule of Constraints, and the unit has to be laid out again.
    "``rsf_transfer``", , , , , , , , , , "by submodule", , ,
    "``rsf_output_buffer``", , , , , , , , , , "by submodule", , ,
 
-Under the unit rule every output is now part of the setup and hold figures.
+Under the unit rule every output is part of the setup and hold figures.
 The first runs under it showed these misses:
 
 - ``rsf_slot_timer`` held ``slot_o`` 4.3 ps short of the 100 ps at BC after
@@ -811,9 +807,9 @@ The first runs under it showed these misses:
 The control network missed on its first run under the arbitration split,
 by -12.3 ps at WC (TNS -48.7 ps), on a confirm output: its flops launch one
 clock insertion late after clock tree synthesis (142.3 ps at WC), and the
-output left at 312.3 ps against a first split at 300 ps. The network's side
-of the split is now 350 ps, and the second run met, with its worst path
-again an output (``im_xoff_o``, +38.4 ps).
+output left at 312.3 ps against a split of 300 ps. With the network's side of
+the split at 350 ps the second run met, with its worst path again an output
+(``im_xoff_o``, +38.4 ps).
 
 Under the earlier constraints the packet reassembly unit took 5,433 repair
 buffers, and its detailed router grew to 13.5 GB and needed 111 minutes.

@@ -163,10 +163,10 @@ the instances of each module's run, glue of the wrappers not counted.
 Each unit's worst output arrival before placement is checked against the
 budget its receiver assumes for that input (Synthesis, Unit boundaries), and
 every output of a synthesized unit that feeds another unit arrives within it.
-The unit constraints now set that rule themselves: an ordinary output must
-arrive by 440 ps and hold until 100 ps after the edge, so `make synth` and
-the release rule of `make pnr` check it, after layout with the clock
-insertion of the launching flops. The messages of the arbitration round, the
+The unit constraints set that rule: an ordinary output must arrive by 440 ps
+and hold until 100 ps after the edge, so `make synth` and the release rule of
+`make pnr` check it, after layout with the clock insertion of the launching
+flops. The messages of the arbitration round, the
 fault manager's next mask and the links into the link injection have budgets
 of their own (specification, Port timing). Outputs that leave the die keep
 the interface budget. The logic between units does not yet fit (Known
@@ -175,8 +175,6 @@ issues).
 `make pnr` lays out units of the layout build one at a time. The release rule
 for a unit is every net routed, no DRC or antenna violation and no negative
 setup or hold slack at either corner at 2.2 ns, under the unit constraints.
-A row of the earlier constraints was laid out when an ordinary output was
-checked only by 1,760 ps and held only to 0 ps, so it does not show the rule.
 
 | unit, `make pnr` | setup WC / BC | hold WC / BC | DRC, antenna | release rule | peak memory | RTL and SDC |
 |---|---|---|---|---|---|---|
@@ -200,12 +198,12 @@ checked only by 1,760 ps and held only to 0 ps, so it does not show the rule.
 | `rsf_output_buffer_desc` | -535.7 / -99.9 ps | +32.8 / +19.9 ps | 0, 0 | not met (first run), `held_o` | 8.3 GB | 48ec1e4 |
 
 The last column is the revision a unit was laid out on. The unit's
-synthesized RTL and the values of its constraints are the same on 704e728,
-except for the descriptor block, whose outputs now leave flops and which has
-not been laid out again (Synthesis, Layout results). The multicast
-table was laid out on RTL before its clear flops. The hold store has not
-been laid out, and the buffers and the transfer stage go by their
-submodules, which have an output budget of their own because most of
+synthesized RTL and the values of its constraints are unchanged since that
+revision, except for the descriptor block, which has not been laid out since
+its outputs were moved to flops. The multicast table was laid out under the
+earlier constraints, on RTL before its clear flops (Synthesis, Layout
+results). The hold store has not been laid out, and the buffers and the
+transfer stage go by their submodules, which have an output budget of their own because most of
 their ports stay inside the unit (Synthesis, Layout by submodule). Five of
 them meet the release rule under it on ee5141e, three met the unit rule on
 48ec1e4, and the read plan and injection block are not laid out under it. Four pieces (the input buffer's bank logic, the output buffer's write
@@ -241,7 +239,7 @@ Each tag also carries the rest of the RTL as it stands. No release passes
 - The input buffer has -1.5 ps of hold before placement on a bank macro data pin, which is the fakeram's flat 50 ps hold time against an ideal clock, and no unit with macros has been laid out to show the repair (Synthesis, Worst paths).
 - Under the unit constraints `rsf_fault_inject` misses the release rule after two attempts: its `cm_fail_o`, a flop wired straight to the port, arrives at 287 ps at WC against the 240 ps of the link controls (-47.4 ps). (Synthesis, Layout results).
 - The packet reassembly unit misses the unit rule by 24.9 ps at WC after two runs (91784cf), only on outputs wired straight from flops: 20 bits of `reg_rsp_o`, `desc_ready_o` (-3.7 ps) and `release_valid_o` (-0.3 ps). Its clock tree takes 319 ps at WC and the flop 97 ps more, which leaves the port about 24 ps of the 440 ps. No RTL change can take a flop-to-port path below that; the unit needs a shallower clock tree or a budget that credits the receiver's own clock insertion (Synthesis, Layout results).
-- The multicast table was laid out only under the earlier constraints, which checked an ordinary output only by 1,760 ps and held it only to 0 ps, and on earlier RTL. It has not been laid out under the unit rule.
+- The multicast table was laid out only under the earlier constraints and on earlier RTL. It has not been laid out under the unit rule.
 - The multicast table misses the layout rule after two attempts (its detailed router ran out of 14 GB on a core large enough for its spaced macros, +1.6 ps of setup after global routing) and was laid out on RTL that has since gained its clear flops, so no release passes `make pnr` (Synthesis, Layout results).
 - The hold store is not laid out, and of the buffers and transfer stage only ten small submodules are. The input buffer's bank logic (48,421 cells), the output buffer's write rows (88,652), the packet output buffer's own logic (96,551) and the hold store (87,895) do not fit one run without a change of the RTL, the transmit FIFOs of ports 1 to 3 come to 45,397 to 47,413 cells through their wrappers, near the limit of one run, and the flow's hierarchical build is not set up (Synthesis, Layout by submodule).
 - The whole layout top ran out of 12 GB in synthesis (Synthesis, Not run).
