@@ -801,8 +801,8 @@ The first runs under it showed these misses:
   (Known issues in the README).
 - ``rsf_regs`` decoded each unit's request valid after the area and module
   flops (``cm_req_o``, -23.3 ps). Each valid now leaves a flop of its own,
-  decoded when the request is taken, and the second run meets with
-  +22.9 ps.
+  decoded when the request is taken, and the third run, on 9e1dff0, meets
+  with +15.9 ps.
 
 The control network missed on its first run under the arbitration split,
 by -12.3 ps at WC (TNS -48.7 ps), on a confirm output: its flops launch one
@@ -838,7 +838,9 @@ all four sides.
 The control network, packet register area and central module had run out of
 memory when they shared the machine with other layouts (4 GB, 2 GB and
 11 GB), and the egress port's run had been stopped in detailed routing.
-Alone, with a limit of 18 to 21 GB, all four meet the rule. The egress
+Alone, with a limit of 18 to 21 GB, the control network, packet register
+area and egress port meet the rule, and the central module routes with no
+violation but misses setup on ``out_o`` (above). The egress
 port's detailed router reached 11.2 GB and went from 7,543 violations after
 its first iteration to none after its seventh. The
 central module took 8,974 repair buffers, 4,248 of them ``HB4xp67`` hold
