@@ -1156,6 +1156,9 @@ of final netlists and on a broken driver:
        the driver, where ``m_axis_tdata_o`` is never read
    * - egress port with its driver's CRC left uninverted
      - ``m_axis_tvalid_o`` never high
+   * - egress port, the buffer of one ``m_axis_tdata_o`` bit made an
+       inverter in the final netlist only
+     - the two netlists differ at check 3
 
 A reset tied off behind the port is found only where a flop is not loaded
 from the inputs in reset. The reference counts pass with it, because their

@@ -1,7 +1,4 @@
-  // Cells of four beats as the output buffer sends them, with beat_last on beat 3 and each beat
-  // held until it is taken. The tag and the CRC in beat 3 side are built to pass the checks, so
-  // that cells reach the line, except for a few misrouted cells, bad CRCs and sync markers that
-  // exercise the drop paths. The line card is random.
+  // Legal cells from the output buffer, with a few misrouted, bad-CRC and sync cells
   localparam logic [31:0] CRC_POLYNOMIAL = 32'hEDB88320;
 
   logic [$bits(beat_data_i)-1:0] cell_data[4];

@@ -1,7 +1,6 @@
-  // Cells of four beats as a line card sends them, each beat held until it is taken. A few
-  // cells end early or carry a bad header check to exercise the drops. Every link is in service
-  // and the occupancy is empty with the fullest group free, so a cell is admitted whenever the
-  // random reserve is not zero. The slot phase steps by one each cycle, as the port asserts.
+  // Line-card cells, a few short or with a bad check byte
+  // Every link is in service and the buffer is empty, so a cell is admitted whenever the random
+  // reserve is not zero.
   logic [$bits(s_axis_tdata_i)-1:0] line_beats[4];
   int line_length;
   int line_beat;

@@ -1,7 +1,5 @@
-  // Counts are read only for rows in use, one cycle after the look-ahead of the same row, and
-  // never in a cycle with a write. A row announced for its last copy is free again once its read
-  // has started. Writes take 1 to 4 copies, the ports of a module at the layout size. A
-  // look-ahead of the row written in the same cycle exercises the forwarding.
+  // Reads only of rows in use, after their look-ahead and never beside a write, as the parent
+  // does. Writes take 1 to 4 copies.
   int copies_left[1 << $bits(write_row_i)];  // unannounced copies of each row
   int row;
 
