@@ -862,7 +862,11 @@ The multicast table does not meet the rule:
   pass, with +1.6 ps of setup and +39.5 ps of hold and no overflow after
   global routing over 625 mm of wire, but the detailed router ran out of
   its 14 GB within four minutes. A first try at 40% stopped in macro
-  placement.
+  placement. Both runs were under the earlier constraints. Under the unit
+  rule its ``lookup_map_o`` arrives at 411.2 ps before placement, which
+  leaves 28.8 ps for the clock tree and the macros' clock pins against
+  trees of 270 ps and more at WC in the units with macros, so the table
+  was not laid out again.
 
 Layout by submodule
 ~~~~~~~~~~~~~~~~~~~

@@ -239,7 +239,7 @@ Each tag also carries the rest of the RTL as it stands. No release passes
 - The input buffer has -1.5 ps of hold before placement on a bank macro data pin, which is the fakeram's flat 50 ps hold time against an ideal clock, and no unit with macros has been laid out to show the repair (Synthesis, Worst paths).
 - Under the unit constraints `rsf_fault_inject` misses the release rule after two attempts: its `cm_fail_o`, a flop wired straight to the port, arrives at 287 ps at WC against the 240 ps of the link controls (-47.4 ps). (Synthesis, Layout results).
 - The packet reassembly unit misses the unit rule by 24.9 ps at WC after two runs (91784cf), only on outputs wired straight from flops: 20 bits of `reg_rsp_o`, `desc_ready_o` (-3.7 ps) and `release_valid_o` (-0.3 ps). Its clock tree takes 319 ps at WC and the flop 97 ps more, which leaves the port about 24 ps of the 440 ps. No RTL change can take a flop-to-port path below that; the unit needs a shallower clock tree or a budget that credits the receiver's own clock insertion (Synthesis, Layout results).
-- The multicast table misses the release rule after two attempts, because its detailed router ran out of 14 GB on a core large enough for its spaced macros (+1.6 ps of setup after global routing). Both were under the earlier constraints and on RTL that has since gained its clear flops, so the table has not been laid out under the unit rule and no release passes `make pnr` (Synthesis, Layout results).
+- The multicast table misses the release rule after two attempts, because its detailed router ran out of 14 GB on a core large enough for its spaced macros (+1.6 ps of setup after global routing). Both were under the earlier constraints and on RTL that has since gained its clear flops, so the table has not been laid out under the unit rule and no release passes `make pnr`. Before placement its `lookup_map_o` already arrives at 411.2 ps of the 440, which leaves 28.8 ps for the clock tree and the macro's clock pin, so it would miss the rule after layout as the other macro units do, and it was not laid out again (Synthesis, Layout results).
 - The hold store is not laid out, and of the buffers and transfer stage only ten small submodules are. The input buffer's bank logic (48,421 cells), the output buffer's write rows (88,652), the packet output buffer's own logic (96,551) and the hold store (87,895) do not fit one run without a change of the RTL, the transmit FIFOs of ports 1 to 3 come to 45,397 to 47,413 cells through their wrappers, near the limit of one run, and the flow's hierarchical build is not set up (Synthesis, Layout by submodule).
 - The whole layout top ran out of 12 GB in synthesis (Synthesis, Not run).
 - The netlist top test takes netlists only of units that meet the release rule, and the packet top is not run on netlists (Synthesis, Netlist top test).
