@@ -10,6 +10,7 @@ module rsf_output_buffer_desc_contract
 ) (
     input logic                                      clk_i,
     input logic                                      rst_ni,
+    input logic [   1:0]                                phase_i,
     input logic [   N-1:0][NUM_CLASSES-1:0]             head_ready_i,
     input logic [   N-1:0][NUM_CLASSES-1:0][ADDR_W-1:0] head_addr_i,
     input logic [   N-1:0][NUM_CLASSES-1:0]             head_parity_ok_i,
@@ -26,7 +27,10 @@ module rsf_output_buffer_desc_contract
   logic [CELLS-1:0][N-1:0] given_q;
   logic [N-1:0][NUM_CLASSES-1:0] kept_q;
   logic [N-1:0][NUM_CLASSES-1:0][ADDR_W-1:0] kept_addr_q;
-  logic stepping_q;
+  logic [N-1:0][NUM_CLASSES-1:0] kept_parity_q;
+  logic started_q;  // past the first cycle after reset
+  logic stepping_q;  // phase steps by one from here on
+  logic [1:0] phase_q;
   logic [CELL_COUNT_W+2:0] next_held_q;
   logic [CELL_COUNT_W+2:0] handed;
   logic [CELL_COUNT_W+2:0] taken;
@@ -48,7 +52,10 @@ module rsf_output_buffer_desc_contract
       given_q     <= '0;
       kept_q      <= '0;
       kept_addr_q <= '0;
+      kept_parity_q <= '0;
+      started_q   <= 1'b0;
       stepping_q  <= 1'b0;
+      phase_q     <= '0;
       next_held_q <= '0;
       handed_q    <= '0;
       taken_q     <= '0;
@@ -63,7 +70,10 @@ module rsf_output_buffer_desc_contract
       end
       kept_q      <= head_ready_i & ~dequeue_i;
       kept_addr_q <= head_addr_i;
-      stepping_q  <= 1'b1;
+      kept_parity_q <= head_parity_ok_i;
+      started_q   <= 1'b1;
+      stepping_q  <= started_q;
+      phase_q     <= phase_i;
       next_held_q <= held_i + handed_q - taken_q;
       handed_q    <= handed;
       taken_q     <= taken;
@@ -72,11 +82,25 @@ module rsf_output_buffer_desc_contract
   end
 
   // ---------------------------------------------------------------- TAKES
+  // A head is picked with its verdict in phase 0 and dequeued in phase 1, so the phase must step
+  // and a kept head keep its verdict. The phase may jump once after the first cycle, in which no
+  // queue owns a copy.
+  a_takes_phase :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      !stepping_q || phase_i == phase_q + 2'd1);
+
+  a_takes_first_cycle :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) started_q || head_ready_i == '0);
+
   for (genvar p = 0; p < N; p++) begin : g_port
     for (genvar c = 0; c < NUM_CLASSES; c++) begin : g_class
       a_takes_head_kept :
       assert property (@(posedge clk_i) disable iff (!rst_ni)
           !kept_q[p][c] || head_ready_i[p][c] && head_addr_i[p][c] == kept_addr_q[p][c]);
+
+      a_takes_kept_parity :
+      assert property (@(posedge clk_i) disable iff (!rst_ni)
+          !kept_q[p][c] || head_parity_ok_i[p][c] == kept_parity_q[p][c]);
 
       a_takes_fresh_copy :
       assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -103,7 +127,7 @@ module rsf_output_buffer_desc_contract
   // The held count leaves a register, so it counts the copies of the cycle before.
   a_gives_held :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      held_i == (stepping_q ? next_held_q : '0));
+      held_i == (started_q ? next_held_q : '0));
 
   a_gives_held_owned :
   assert property (@(posedge clk_i) disable iff (!rst_ni) 32'(held_i) == owned_q);
@@ -122,6 +146,7 @@ bind rsf_output_buffer_desc rsf_output_buffer_desc_contract #(
 ) u_desc_contract (
     .clk_i              (clk_i),
     .rst_ni             (rst_ni),
+    .phase_i            (phase_i),
     .head_ready_i       (head_ready_i),
     .head_addr_i        (head_addr_i),
     .head_parity_ok_i   (head_parity_ok_i),

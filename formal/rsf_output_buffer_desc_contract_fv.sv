@@ -135,27 +135,6 @@ module rsf_output_buffer_desc_contract_fv
       .held_o             (held)
   );
 
-  // ---------------------------------------------------------------- QUEUE HEADS
-  // The queues own nothing in the first cycle after reset, so no head is ready. The descriptor
-  // block registers the parity verdict of the head it picks in phase 0, so a head left in place
-  // must keep its verdict as well as its address, which no queue give states.
-  logic [PORTS-1:0][NUM_CLASSES-1:0] kept_parity_q;
-
-  always_ff @(posedge clk_i) kept_parity_q <= head_parity_ok_i;
-
-  always_comb begin
-    if (rst_ni) begin
-      if (!u_desc.u_desc_contract.stepping_q) assume (head_ready_i == '0);
-      for (int p = 0; p < PORTS; p++) begin
-        for (int c = 0; c < NUM_CLASSES; c++) begin
-          if (u_desc.u_desc_contract.kept_q[p][c]) begin
-            assume (head_parity_ok_i[p][c] == kept_parity_q[p][c]);
-          end
-        end
-      end
-    end
-  end
-
   // ---------------------------------------------------------------- REASSEMBLY
   // Reassembly reads or releases only a copy it was given and still holds, never both at once,
   // and holds valid and address until the grant.
@@ -188,8 +167,7 @@ module rsf_output_buffer_desc_contract_fv
   end
 
   // ---------------------------------------------------------------- START
-  // The phase take of the plan contract is assumed, and it binds the descriptor block as well,
-  // which runs on the same phase.
+  // Both contracts take the phase, which the two blocks share here.
   logic stepping;
   logic [1:0] last_phase;
 
@@ -199,7 +177,8 @@ module rsf_output_buffer_desc_contract_fv
   a_contract_start :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       (!stepping || u_plan.u_plan_contract.started_q)
-      && u_desc.u_desc_contract.stepping_q == u_plan.u_plan_contract.started_q);
+      && u_desc.u_desc_contract.started_q == u_plan.u_plan_contract.started_q
+      && u_desc.u_desc_contract.stepping_q == stepping);
 
   a_reset_state :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -307,7 +286,8 @@ module rsf_output_buffer_desc_contract_fv
         || u_desc.u_desc_contract.kept_q[p][u_desc.request_cls_q[p]]
         && u_desc.u_desc_contract.kept_addr_q[p][u_desc.request_cls_q[p]]
         == u_desc.request_addr_q[p]
-        && kept_parity_q[p][u_desc.request_cls_q[p]] == u_desc.parity_ok_q[p]);
+        && u_desc.u_desc_contract.kept_parity_q[p][u_desc.request_cls_q[p]]
+        == u_desc.parity_ok_q[p]);
 
     a_dequeue_requested :
     assert property (@(posedge clk_i) disable iff (!rst_ni)

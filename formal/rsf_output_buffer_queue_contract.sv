@@ -22,6 +22,7 @@ module rsf_output_buffer_queue_contract #(
   logic [CELLS-1:0] owned_q;
   logic kept_q;  // a ready head was left in place
   logic [ADDR_W-1:0] kept_addr_q;
+  logic kept_parity_q;
   logic tainted_q;  // an entry was stored with its parity flipped
   logic stepping_q;
   logic [CELL_COUNT_W-1:0] next_count_q;  // count after the last cycle's appends and dequeue
@@ -31,6 +32,7 @@ module rsf_output_buffer_queue_contract #(
       owned_q     <= '0;
       kept_q      <= 1'b0;
       kept_addr_q <= '0;
+      kept_parity_q <= 1'b0;
       tainted_q   <= 1'b0;
       stepping_q  <= 1'b0;
       next_count_q <= '0;
@@ -41,6 +43,7 @@ module rsf_output_buffer_queue_contract #(
       end
       kept_q      <= head_ready_i && !dequeue_i;
       kept_addr_q <= head_addr_i;
+      kept_parity_q <= head_parity_ok_i;
       if ((append_i & append_flip_i) != '0) tainted_q <= 1'b1;
       stepping_q <= 1'b1;
       next_count_q <= count_i + CELL_COUNT_W'($countones(append_i)) - CELL_COUNT_W'(dequeue_i);
@@ -79,6 +82,12 @@ module rsf_output_buffer_queue_contract #(
   a_gives_head_kept :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       !kept_q || head_ready_i && head_addr_i == kept_addr_q);
+
+  // The parity bit is stored with the address, so a kept head keeps its verdict even after a
+  // flip was injected.
+  a_gives_kept_parity :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      !kept_q || head_parity_ok_i == kept_parity_q);
 
   a_gives_head_parity :
   assert property (@(posedge clk_i) disable iff (!rst_ni || tainted_q)

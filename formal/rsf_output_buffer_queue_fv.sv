@@ -11,6 +11,7 @@ module rsf_output_buffer_queue_fv
     input logic                         rst_ni,
     input logic [PORTS-1:0]             append_i,
     input logic [PORTS-1:0][ADDR_W-1:0] append_addr_i,
+    input logic [PORTS-1:0]             append_flip_i,  // free only against the contract
     input logic                         dequeue_i
 );
 
@@ -42,7 +43,7 @@ module rsf_output_buffer_queue_fv
       .rst_ni          (rst_ni),
       .append_i        (append_i),
       .append_addr_i   (append_addr_i),
-      .append_flip_i   ('0),
+      .append_flip_i   (CONTRACT ? append_flip_i : '0),
       .dequeue_i       (dequeue_i),
       .head_ready_o    (head_ready),
       .head_addr_o     (head_addr),
