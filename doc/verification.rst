@@ -1854,7 +1854,8 @@ the block checker and the contract agree on ownership.
      - an appended address is not owned, appends of one cycle are distinct, a
        dequeue only of a ready head
      - the count equals the copies owned, a ready head is owned and stays
-       until dequeued, parity is good unless a flip was injected
+       until dequeued with its parity verdict, parity is good unless a flip
+       was injected
      - copies appended and not dequeued
    * - reference counts
      - one start a cycle, a write only to a row with no copy left and with 1
@@ -1870,8 +1871,10 @@ the block checker and the contract agree on ownership.
        and 3. In the cell build a dequeue takes only a ready head
      - copies planned and not started
    * - descriptors (packet build)
-     - the head stays, a dequeued copy is not already given, reassembly reads
-       or releases only copies it was given
+     - the phase steps by one (one jump after reset), no head is ready in the
+       first cycle after reset, the head stays with its parity verdict, a
+       dequeued copy is not already given, reassembly reads or releases only
+       copies it was given
      - the held count equals the copies given in the cycle before, a dequeue
        takes only a ready head, a parity error exactly on a bad head
      - copies with descriptors
@@ -1908,9 +1911,9 @@ the capacity).
        contract on the packet plan, the two blocks wired as in the buffer
      - k-induction, depth 2
    * - ``queue``
-     - the queue contract on one port queue with its page free list, with
-       the invariant that every owned address sits in the entry it was
-       appended to
+     - the queue contract on one port queue with its page free list and
+       free injected flips, with the invariant that every owned address sits
+       in the entry it was appended to
      - k-induction, depth 2
    * - ``place``
      - the write-placement contract on the buffer with the other blocks cut,
@@ -1940,26 +1943,31 @@ grants of the packet plan to the descriptor block as the buffer does, so the
 reassembly takes of the descriptor contract are proved rather than assumed.
 Reassembly requests only copies it was given and still holds, never reads and
 releases one copy at once, and holds valid and address until the grant. The
-queue heads are free apart from the descriptor takes and the last two takes
-below. The copies of each port are also counted in parts of four addresses,
-because with one count over all addresses yices had not closed the step
-after 15 minutes.
+queue heads are free apart from the descriptor takes. The copies of each port
+are also counted in parts of four addresses, because with one count over all
+addresses yices had not closed the step after 15 minutes.
 
-The descriptor block keeps its contract only under three takes that the
-contract does not state, and the harness assumes them:
+Three of the descriptor takes exist because the block picks a head with its
+parity verdict in phase 0 and dequeues it in phase 1:
 
-- The phase steps by one from the second cycle after reset. This is the
-  read-plan take, on the same local phase.
-- No queue head is ready in the first cycle after reset. This follows from
-  the queue gives, because a queue owns nothing then.
-- A head left in place keeps its parity verdict as well as its address,
-  because the block registers the verdict in phase 0 and dequeues in
-  phase 1. No queue give states this. The queue keeps the parity bit in the
-  entry with the address, but the take is checked only in simulation, by
-  ``a_parity_kept`` of the block.
+- The phase steps by one from the second cycle after reset. The read-plan
+  contract takes the same of its own phase. In the composition the buffer's
+  local copy of the phase gives it, because the slot timer counts by one.
+- No queue head is ready in the first cycle after reset. The queue gives
+  this, because a ready head is owned and a queue owns nothing then.
+- A head left in place keeps its parity verdict as well as its address. The
+  queue gives this as ``a_gives_kept_parity``, because it stores the parity
+  bit in the entry with the address. The ``queue`` task injects flips
+  freely, since with good parity on every ready head the give would follow
+  from ``a_gives_head_parity``.
 
-With any one of them left out, a bounded run of the harness breaks a
-descriptor give (steps as ``sby`` reports them).
+The composed packet tasks assert all three takes. Their harness ties
+injection off, so there the kept verdict already follows from the good
+parity of every ready head, and ``a_gives_kept_parity`` is needed only on
+the block. With any one of the takes left out and only the contract gives
+checked, a bounded run of the ``desc`` harness breaks a descriptor give
+(steps as ``sby`` reports them). The phase row leaves out both phase takes,
+because the two blocks of the harness run on one phase.
 
 .. list-table::
    :header-rows: 1
@@ -1977,16 +1985,20 @@ descriptor give (steps as ``sby`` reports them).
      - no parity error, and the copy is counted as held
    * - phase steps by one
      - 5
-     - ``a_gives_dequeue_ready``
-     - a dequeue only of a ready head
-     - phase 0 twice, so the class 1 head of port 0 is picked again and
-       dequeued once more after it has gone
+     - ``a_gives_parity_error``
+     - a parity error, because the class 0 head of port 0 that is dequeued
+       has a bad verdict
+     - no parity error. Phase 0 lasts three cycles, so the head is picked
+       again in the cycle of its dequeue, and the second dequeue takes the
+       next head with the verdict of the first
    * - no head in the first cycle
      - 4
-     - ``a_gives_dequeue_ready``
-     - a dequeue only of a ready head
-     - heads ready in the first cycle and phase 0 in the first two cycles,
-       so the class 1 head of port 1 is dequeued twice
+     - ``a_gives_parity_error``
+     - a parity error, because the class 0 head of port 0 that is dequeued
+       has a bad verdict
+     - no parity error. The head is ready in the first cycle and phase 0
+       lasts two cycles, so it is picked twice, and the second dequeue takes
+       the next head with the verdict of the first
 
 We checked that the proofs can fail. With the bound at 2n - 1 the ``plan``
 task fails, and without the bound the sum's induction fails. In scratch
@@ -1996,9 +2008,22 @@ run breaks ``a_gives_held`` and ``a_gives_held_owned`` at step 6. A packet
 plan that leaves the releases out of its pending count fails
 ``a_gives_pending_count`` at step 9.
 
-Run one at a time with ``sby`` on a shared machine, the ten tasks took 9.1
-minutes of wall time in all, ``desc`` 19 s and the longest ``queue``
-(128 s), ``sum`` (66 s) and ``sum_packet`` (224 s).
+A queue that flips the parity bit of the head entry when it loads the head
+page from a completed tail page fails the ``queue`` induction on
+``a_gives_kept_parity`` and ``a_head_page``, and a bounded run breaks
+``a_head_page`` at step 6. A queue that recomputes the parity of the entries
+held in its tail page every cycle turns a flipped head good while it is
+kept. It breaks only ``a_gives_kept_parity``, in the induction and at step 4
+of a bounded run, where the head appended with a flip shows a bad verdict and
+then a good one. In the composition, a descriptor block fed the local phase
+with its low bit inverted fails the ``owners_packet`` induction on
+``a_takes_phase``, and one shown every head ready in the first cycle breaks
+``a_takes_first_cycle`` and the queues' ``a_takes_dequeue_ready`` at step 2.
+
+Run one at a time with ``sby`` on a heavily loaded shared machine, the ten
+tasks took 13.5 minutes of wall time in all (9.5 minutes of CPU time),
+``desc`` 25 s (16 s) and the longest ``queue`` 163 s (139 s), ``sum``
+123 s (77 s) and ``sum_packet`` 353 s (234 s).
 
 The contracts are bound as assertions into both output-buffer testbenches and
 both top-level testbenches, so every OM of a top-level run checks them. The

@@ -243,7 +243,7 @@ Each tag also carries the rest of the RTL as it stands. No release passes
 - The hold store is not laid out, and of the buffers and transfer stage only ten small submodules are. The input buffer's bank logic (48,421 cells), the output buffer's write rows (88,652), the packet output buffer's own logic (96,551) and the hold store (87,895) do not fit one run without a change of the RTL, the transmit FIFOs of ports 1 to 3 come to 45,397 to 47,413 cells through their wrappers, near the limit of one run, and the flow's hierarchical build is not set up (Synthesis, Layout by submodule).
 - The whole layout top ran out of 12 GB in synthesis (Synthesis, Not run).
 - The netlist top test takes netlists only of units that meet the release rule, and the packet top is not run on netlists (Synthesis, Netlist top test).
-- Output buffer: ownership of every row and copy and the capacity sum are proved by induction on the composition of its hand-off contracts, and every block contract on its block, but the descriptor block keeps its contract only under three takes that the contract does not state. One of them, that a queue head left in place keeps its parity verdict, is given by no queue proof and is checked only in simulation (Verification, Output buffer by hand-off contracts).
+- Output buffer: ownership of every row and copy and the capacity sum are proved by induction on the composition of its hand-off contracts, and every block contract on its block, but the composition ties fault injection off, so it never sees a queue head with a bad parity verdict (Verification, Output buffer by hand-off contracts).
 - Input buffer: ownership of every row is proved by induction on the composition of the write, queue and read-plan contracts in both builds, but only the write contract is proved on its block, the queues and read-plan contracts are bounded on their blocks (4 and 5 cycles, with facts assumed that their neighbours' contracts do not yet give), the capacity sum is bounded at 5 cycles on the composition and at 10 in the block harness, short of a row's return at step 11, and pages have no contract (Verification, Input buffer by hand-off contracts).
 - The input buffer's block harnesses for the queues and the read plan (`formal/rsf_input_buffer_queues_fv.sv`, `formal/rsf_input_buffer_plan_fv.sv`) repeat more than 100 lines of invariants and set-up of the bounded harness `rsf_input_buffer_fv`, where a shared include would serve (Verification, Input buffer by hand-off contracts).
 - The buffer proofs run at 2 ports per module, with 16 cells in the output buffer and 8 in the input buffer (Verification, Formal).
