@@ -1243,17 +1243,17 @@ build, where packets go up to 9,216 bytes.
        ``CLASS_MAP`` write that moves its traffic class to the other class and
        is in force 1 to 12 cycles after its first beat, or in
        ``class_map_beat_ahead`` 3 to 0 cycles before it
-     - every packet leaves whole in the class of the map in force at its
-       first beat, seen in ``m_axis_tuser_o`` and by the model. Known
-       failure: a write in force up to 7 cycles after the first beat applies
-       to the packet
+     - every packet leaves whole in one class, seen in ``m_axis_tuser_o`` and
+       by the model. A write in force by the first beat applies. A later
+       write may apply or not, but never again once an earlier offset kept
+       the old class, and never at 12 cycles
    * - ``mcast_map_beat``, ``mcast_map_beat_ahead``
      - the same with one multicast group switched between two maps that share
        some ports, the write in force for lookups 1 to 12 cycles after the
-       first beat, or 3 to 0 cycles before it
-     - every packet leaves whole on every port of the map in force at its
-       first beat and on no other port. Known failure: in this line a write
-       in force up to 9 cycles after the first beat applies to the packet
+       first beat, or 3 to 0 cycles before it, every first beat of a run in
+       one slot phase
+     - every packet leaves whole on every port of one of the two maps and on
+       no other port, under the same rules as ``class_map_beat``
    * - ``apb_hold``
      - reads of the packet area, the global registers, an IM counter, the
        group table and addresses that end with ``pslverr_o``, first with 24
@@ -1337,13 +1337,23 @@ the declaration. The first wait reads ``STATUS`` again at once, and that
 read samples ``stalled_o`` no later than the next phase 0, so a declaration
 one slot late fails as well.
 
-The header of a packet's first cell reaches the ingress port about 8 to 12
-cycles after its first beat. ``class_map_write`` and ``mcast_map_write``
-write well after that point, so the setting of each packet is known.
-``class_map_beat`` and ``mcast_map_beat`` put the write inside that window
-and expect the setting in force at the first beat, which is stricter than
-the interface (Packet ports). They are marked ``KNOWN``: a write in force up
-to 7 cycles (class) or 9 cycles (group) after the first beat still applies.
+In an idle fabric the segmenter offers a packet's first cell in the cycle
+after its seventh beat, and the ingress port takes the header beat at once.
+The class is mapped in that cycle, and the group is looked up one to four
+cycles later in the port's lookup phase (Packet ports). ``class_map_write``
+and ``mcast_map_write`` write well after that point, so the setting of each
+packet is known.
+
+``class_map_beat`` and ``mcast_map_beat`` put the write inside that window.
+The model is given both settings for a packet written after its first beat,
+and the first copy out fixes the one that every copy must follow. Because
+the setting is taken at one moment, once a packet keeps the old setting every
+later offset must keep it too. A write in force 12 cycles after the first
+beat comes after the header beat and the lookup, so it must never apply.
+Both lines print the last offset at which the new setting applied. On this
+build it is 7 cycles for ``CLASS_MAP`` and 9 cycles for the group. The group
+cut-off depends on the slot phase of the first beats, which
+``mcast_map_beat`` keeps fixed for a run.
 
 The OM restart lines put ``TIMEOUT`` of the ports of OM 2 at ``ob_cells / 8``
 units (32 in the layout build), because a drained restart waits for every

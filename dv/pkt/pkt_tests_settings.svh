@@ -293,14 +293,13 @@
     finish(result);
   endtask
 
-  // ---------------------------------------------------------------- SETTINGS AT THE FIRST BEAT
-  // One packet at a time, each with one CLASS_MAP or group write placed so that it is in force
-  // a given number of cycles after the packet's first beat: 1 to 12, or -3 to 0 with +ahead.
-  // The class and the map are read on the first beat, so a packet must leave whole under the
-  // old setting when the write is in force after that beat and under the new one otherwise.
-  // CLASS_MAP is in force from the first phase 0 after its pready_o. A group write is seen by
-  // lookups from the cycle after the table takes it, which is the cycle before pready_o.
+  // ---------------------------------------------------------------- SETTINGS NEAR THE FIRST BEAT
+  // CLASS_MAP is in force from the first phase 0 after its pready_o, and a group write for
+  // lookups from the cycle before its pready_o.
   localparam int SWEEP_BYTES = 4 * PAYLOAD_BYTES + 1;  // five cells, the last of one byte
+  localparam int SWEEP_LAST = 12;  // first cell looked up by then in an idle fabric
+
+  import "DPI-C" function void pkt_frame_either(int id, int class_map, int low, int high);
 
   // Takes the queued frame's first beat in cycle `first` and ends one register write with
   // pready_o in cycle `ready`. The access starts `answer` cycles before its pready_o.
@@ -369,41 +368,57 @@
     longint unsigned port = 64'(1) << dest;
     logic [7:0] map = 8'b1010_1010;
     logic [7:0] next_map;
-    logic [7:0] want_map;
     longint first;
     longint unsigned whole;
     longint unsigned other;
     logic [P-1:0] classes;
+    bit took_new;
+    bit kept_old = 1'b0;
+    int cut_off = 0;  // last offset that took the new map
     int residue;
     int id;
     set_class_map(map);
     pkt_keep_frames(1);
     learn_phase(result, residue);
 
-    for (int offset = ahead ? -3 : 1; offset <= (ahead ? 0 : 12); offset++) begin
+    for (int offset = ahead ? -3 : 1; offset <= (ahead ? 0 : SWEEP_LAST); offset++) begin
       next_map = map ^ (8'(1) << tc);
-      want_map = offset > 0 ? map : next_map;
       first = cycle + 16;
       while ((first + longint'(offset) - longint'(residue)) % 4 != 0) first++;
 
       sources_on = 1'b0;
-      pkt_set_class_map(int'(want_map));
+      if (offset > 0) pkt_set_class_map(int'(map));
+      else pkt_set_class_map(int'(next_map));
       id = pkt_send(source, dest, tc, SWEEP_BYTES, FAULT_NONE);
+      if (offset > 0) pkt_frame_either(id, int'(next_map), 0, 0);
       beat_and_write(result, source, first, PKT_REG_CLASS_MAP, 0, 32'(next_map),
                      first + longint'(offset) - 1, 2);
       watch_egress(id, port, port, whole, other, classes);
+      took_new = classes[dest] == next_map[tc];
 
-      $display("CLASS_MAP %02x to %02x in force from cycle %0d, first beat in cycle %0d, class %0d",
-               map, next_map, first + longint'(offset), first, classes[dest]);
-      result.check(whole == port && other == 0 && classes[dest] == want_map[tc], $sformatf(
-                   "CLASS_MAP %02x to %02x in force %0d cycles after the first beat in cycle %0d: port %0d sent the packet of tc %0d %0s in class %0d, expected whole in class %0d",
-                   map, next_map, offset, first, dest, tc, whole == port ? "whole" : "not whole",
-                   classes[dest], want_map[tc]));
+      $display("CLASS_MAP %02x to %02x in force from cycle %0d, first beat in cycle %0d, class %0d (%0s map)",
+               map, next_map, first + longint'(offset), first, classes[dest], took_new ? "new" : "old");
+      result.check(whole == port && other == 0, $sformatf(
+                   "CLASS_MAP %02x to %02x in force %0d cycles after the first beat in cycle %0d: port %0d sent the packet of tc %0d %0s, other packets on %016x",
+                   map, next_map, offset, first, dest, tc, whole == port ? "whole" : "not whole", other));
+      if (offset <= 0)
+        result.check(took_new, $sformatf(
+                     "CLASS_MAP in force %0d cycles before the first beat: class %0d, expected %0d of the new map",
+                     -offset, classes[dest], next_map[tc]));
+      else if (took_new)
+        result.check(!kept_old && offset < SWEEP_LAST, $sformatf(
+                     "CLASS_MAP in force %0d cycles after the first beat applied (class %0d) %0s",
+                     offset, classes[dest], kept_old ? "after an earlier offset kept the old map" :
+                     "although the first cell is taken by then"));
+      if (took_new) cut_off = offset;
+      else kept_old = 1'b1;
       expect_outcome(result, id, port, 1, $sformatf("CLASS_MAP in force %0d cycles after the first beat",
                                                      offset));
       map = next_map;
     end
 
+    if (!ahead) $display("CLASS_MAP cut-off: a write in force up to %0d cycles after the first beat applied",
+                         cut_off);
     pkt_set_class_map(int'(map));
     drain();
     finish(result);
@@ -416,47 +431,70 @@
     int tc = pkt_random(8);
     logic [7:0] class_map = 8'b1010_1010;
     longint unsigned maps[2];
-    longint unsigned want;
-    longint unsigned other_map;
+    longint unsigned old_map;
+    longint unsigned new_map;
     longint first;
     longint unsigned whole;
     longint unsigned other;
     logic [P-1:0] classes;
+    bit took_new;
+    bit kept_old = 1'b0;
+    int cut_off = 0;  // last offset that took the new map
     int current = 0;
     int id;
+    int phase = pkt_random(4);
     maps[0] = P == 16 ? 64'hdf21 : 64'h3c5a_a5c3_9e07_df21;  // high words equal, so one write
     maps[1] = P == 16 ? 64'h7f4f : 64'h3c5a_a5c3_41b6_7f4f;
     set_class_map(class_map);
     pkt_keep_frames(1);
     write_group(group, maps[0]);
 
-    for (int offset = ahead ? -3 : 1; offset <= (ahead ? 0 : 12); offset++) begin
-      want = offset > 0 ? maps[current] : maps[1-current];
-      other_map = offset > 0 ? maps[1-current] : maps[current];
-      first = cycle + 16 + longint'(pkt_random(4));
+    // Every first beat falls in one slot phase, so the lookup follows it by a fixed number of
+    // cycles and the new map stops applying from one offset on.
+    for (int offset = ahead ? -3 : 1; offset <= (ahead ? 0 : SWEEP_LAST); offset++) begin
+      old_map = maps[current];
+      new_map = maps[1-current];
+      first = cycle + 16;
+      while (first % 4 != longint'(phase)) first++;
 
       sources_on = 1'b0;
-      pkt_mc_set_map(group, int'(want[31:0]), int'(want[63:32]));
+      if (offset > 0) pkt_mc_set_map(group, int'(old_map[31:0]), int'(old_map[63:32]));
+      else pkt_mc_set_map(group, int'(new_map[31:0]), int'(new_map[63:32]));
       id = pkt_send_mcast(source, group, tc, SWEEP_BYTES);
-      beat_and_write(result, source, first, PKT_REG_MC_LOW, group, maps[1-current][31:0],
+      if (offset > 0) pkt_frame_either(id, int'(class_map), int'(new_map[31:0]), int'(new_map[63:32]));
+      beat_and_write(result, source, first, PKT_REG_MC_LOW, group, new_map[31:0],
                      first + longint'(offset) + 1, 4);
-      watch_egress(id, want, other_map, whole, other, classes);
+      watch_egress(id, old_map, new_map, whole, other, classes);
+      took_new = whole == new_map;
 
-      $display("group %0d from %016x to %016x in force from cycle %0d, first beat in cycle %0d, whole on %016x",
-               group, maps[current], maps[1-current], first + longint'(offset), first, whole);
-      result.check(whole == want && other == 0, $sformatf(
-                   "group %0d from %016x to %016x in force %0d cycles after the first beat in cycle %0d: packet whole on %016x, other packets on %016x, expected whole on %016x only",
-                   group, maps[current], maps[1-current], offset, first, whole, other, want));
+      $display("group %0d from %016x to %016x in force from cycle %0d, first beat in cycle %0d, whole on %016x (%0s map)",
+               group, old_map, new_map, first + longint'(offset), first, whole, took_new ? "new" : "old");
+      result.check((took_new || whole == old_map) && other == 0, $sformatf(
+                   "group %0d from %016x to %016x in force %0d cycles after the first beat in cycle %0d: packet whole on %016x, other packets on %016x, expected whole on one map only",
+                   group, old_map, new_map, offset, first, whole, other));
+      if (offset <= 0)
+        result.check(took_new, $sformatf(
+                     "group in force %0d cycles before the first beat: packet whole on %016x, expected %016x",
+                     -offset, whole, new_map));
+      else if (took_new)
+        result.check(!kept_old && offset < SWEEP_LAST, $sformatf(
+                     "group in force %0d cycles after the first beat applied %0s", offset,
+                     kept_old ? "after an earlier offset kept the old map" :
+                     "although the first cell is looked up by then"));
+      if (took_new) cut_off = offset;
+      else kept_old = 1'b1;
       for (int p = 0; p < P; p++)
         if (whole[p])
           result.check(classes[p] == class_map[tc], $sformatf(
                        "port %0d sent the packet of tc %0d in class %0d, expected %0d", p, tc, classes[p],
                        class_map[tc]));
-      expect_outcome(result, id, want, 1, $sformatf("group in force %0d cycles after the first beat",
-                                                    offset));
+      expect_outcome(result, id, took_new ? new_map : old_map, 1, $sformatf(
+                     "group in force %0d cycles after the first beat", offset));
       current = 1 - current;
     end
 
+    if (!ahead) $display("group cut-off: a write in force up to %0d cycles after the first beat applied, first beats in cycles %0d mod 4",
+                         cut_off, phase);
     pkt_mc_set_map(group, int'(maps[current][31:0]), int'(maps[current][63:32]));
     drain();
     finish(result);

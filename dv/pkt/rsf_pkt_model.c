@@ -39,6 +39,9 @@ typedef struct {
   uint64_t map;                /* ports expected to deliver */
   uint64_t pending;            /* ports not yet delivered or written off */
   uint64_t delivered;          /* ports that delivered it whole */
+  int either;                  /* the class and map below are allowed too */
+  int other_cls;
+  uint64_t other_map;
   int64_t accept_cycle;
 } frame_t;
 
@@ -231,6 +234,26 @@ void pkt_mc_set_map(int group, int low, int high) {
   pm.group_map[group & (GROUPS - 1)] = rsf_group_map(low, high);
 }
 
+#ifdef __cplusplus
+extern "C" void pkt_frame_either(int id, int class_map, int low, int high);
+#endif
+
+/* A queued frame may also leave in the class that class_map gives its traffic class and, when
+ * multicast, on the ports of the map low, high. Its first copy out that only one of the two
+ * settings explains decides, and every copy must then follow that setting. */
+void pkt_frame_either(int id, int class_map, int low, int high) {
+  frame_t *f = frame(id);
+  int class_of_tc[8];
+  if (f->state != FRAME_QUEUED && f->state != FRAME_SENDING) {
+    pkt_error("second setting for a frame past ingress (frame, state)", id, f->state, 0);
+    return;
+  }
+  rsf_class_map(class_of_tc, class_map);
+  f->either = 1;
+  f->other_cls = class_of_tc[f->tc];
+  f->other_map = rsf_group_map(low, high);
+}
+
 /* TRAFFIC */
 
 static int draw_dest(int src) { return rsf_draw_dest(&pm.rng, pm.pattern, src, pm.ports); }
@@ -399,6 +422,17 @@ static void accept_frame(int id, int64_t cycle) {
       rsf_fifo_push(&pm.flow[f->src][p][f->cls], id);
       pm.count[PKT_COPIES_EXPECTED]++;
     }
+
+  /* Copies of the other setting that the first one does not expect */
+  if (f->either) {
+    f->other_map = f->mcast ? f->other_map & mask : f->map;
+    f->pending |= f->other_map;
+    for (int p = 0; p < pm.ports; p++)
+      if ((f->other_map >> p) & 1 && (f->other_cls != f->cls || !((f->map >> p) & 1))) {
+        rsf_fifo_push(&pm.flow[f->src][p][f->other_cls], id);
+        pm.count[PKT_COPIES_EXPECTED]++;
+      }
+  }
   if (!f->pending && !pm.keep_frames) pkt_frame_release(id);
 }
 
@@ -461,6 +495,39 @@ static void write_off(int id, int port) {
   if (!f->pending && !pm.keep_frames) pkt_frame_release(id);
 }
 
+static void flow_remove(rsf_fifo_t *flow, int id) {
+  int count = rsf_fifo_count(flow);
+  for (int i = 0; i < count; i++) {
+    int next = (int)rsf_fifo_pop(flow);
+    if (next != id) rsf_fifo_push(flow, (uint32_t)next);
+  }
+}
+
+/* A copy out in class cls at port fixes the setting of a frame allowed two, unless both
+ * settings expect that copy. The copies that only the setting not taken expects are removed. */
+static void settle(int id, int port, int cls) {
+  frame_t *f = frame(id);
+  int own = cls == f->cls && (f->map >> port) & 1;
+  int other = cls == f->other_cls && (f->other_map >> port) & 1;
+  if (own && other) return;
+
+  if (other) {
+    int kept_cls = f->cls;
+    uint64_t kept_map = f->map;
+    f->cls = f->other_cls;
+    f->map = f->other_map;
+    f->other_cls = kept_cls;
+    f->other_map = kept_map;
+  }
+  for (int p = 0; p < pm.ports; p++)
+    if ((f->other_map >> p) & 1 && (f->other_cls != f->cls || !((f->map >> p) & 1))) {
+      flow_remove(&pm.flow[f->src][p][f->other_cls], id);
+      pm.count[PKT_COPIES_EXPECTED]--;
+    }
+  f->pending &= f->map;
+  f->either = 0;
+}
+
 static int same_bytes(const frame_t *f, const sink_t *s) {
   return f->length == s->bytes && memcmp(f->bytes, s->data, (size_t)s->bytes) == 0;
 }
@@ -500,6 +567,7 @@ static void deliver(int port, int src, int cls, int mcast) {
     if (latency > pm.latency_max) pm.latency_max = latency;
     pm.latency_packets++;
     f->delivered |= 1ull << port;
+    if (f->either) settle(id, port, cls);
     write_off(id, port);
   }
 }

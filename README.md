@@ -258,7 +258,7 @@ Each tag also carries the rest of the RTL as it stands. No release passes
 - The testbench model derives seed k's random stream from seed 0's shifted by k draws, so nearby seeds give nearly the same traffic. The failover statistics were drawn with seeds far apart; the other seeded lines keep their seeds.
 - The per-window failover check leaves the full build 2.9 points of margin in its lowest window (`cm_out`, 1.009 against 0.98 on fac96d0), measured on full-length runs of single seeds only.
 - `rate_113_long` measures 50.65 Gb/s on the slowest port over 60,000 cycles, but the output queues still grow slowly at that load, so the settled rate is not known.
-- Packet build: the class and the multicast map are taken from a packet's first cell at the ingress port, the class when the port takes its header beat and the map at its lookup, as the interface states (Packet ports), not at the first beat that the port table names for `tdest` and `tuser`. A write in force up to 7 cycles (`CLASS_MAP`) or 9 cycles (a group, on one source port's lookup phase) after the first beat still applies to the packet, which leaves whole in the new setting. `class_map_beat` and `mcast_map_beat` in `dv/pkt/runs` check the stricter reading and are marked `KNOWN`. Taking both at the first beat needs the segmenter to map the class and look up the group itself, which is not built.
+- Packet build: the class and the multicast map are taken from a packet's first cell at the ingress port, the class when the port takes its header beat and the map at its lookup, as the interface states (Packet ports), not at the first beat that the port table names for `tdest` and `tuser`. A write that comes shortly after the first beat therefore still applies to the packet, which leaves whole in the new setting, up to the cut-offs that `class_map_beat` and `mcast_map_beat` measure (Verification, Packet top-level suite). Taking both at the first beat needs the segmenter to map the class and look up the group itself, which is not built.
 - Packet build: multicast admission counts a packet from its close, so the page RAM has 664 extra pages, and the hold store of open packets is in flops (Packet ports, Complete-packet queueing in the input buffer).
 - Packet build: a cell of a packet cut by an IM restart that reached the ingress port during the drain is counted in the IM's `NO_PATH`, in cells (Packet ports, IM restart).
 - Admission is blind to class, so class 0 waits behind class 1 at the line cards while a buffer fills, and `class_priority` measures after the fill (Verification, Arbitration tests).
