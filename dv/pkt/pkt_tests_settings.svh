@@ -299,8 +299,6 @@
   localparam int SWEEP_BYTES = 4 * PAYLOAD_BYTES + 1;  // five cells, the last of one byte
   localparam int SWEEP_LAST = 12;  // first cell looked up by then in an idle fabric
 
-  import "DPI-C" function void pkt_frame_either(int id, int class_map, int low, int high);
-
   // Takes the queued frame's first beat in cycle `first` and ends one register write with
   // pready_o in cycle `ready`. The access starts `answer` cycles before its pready_o.
   task automatic beat_and_write(test_result result, int source, longint first, reg_e which,

@@ -234,10 +234,6 @@ void pkt_mc_set_map(int group, int low, int high) {
   pm.group_map[group & (GROUPS - 1)] = rsf_group_map(low, high);
 }
 
-#ifdef __cplusplus
-extern "C" void pkt_frame_either(int id, int class_map, int low, int high);
-#endif
-
 /* A queued frame may also leave in the class that class_map gives its traffic class and, when
  * multicast, on the ports of the map low, high. Its first copy out that only one of the two
  * settings explains decides, and every copy must then follow that setting. */

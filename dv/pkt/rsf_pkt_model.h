@@ -70,6 +70,7 @@ void pkt_set_traffic(int pattern, int bursty, double load, int tc_mask, int size
 void pkt_set_class_map(int class_map);
 void pkt_mc_set_traffic(double fraction, int group_first, int group_count);
 void pkt_mc_set_map(int group, int low, int high);
+void pkt_frame_either(int id, int class_map, int low, int high);
 int pkt_random(int n);
 
 void pkt_generate(long long cycle);

@@ -105,6 +105,7 @@ package rsf_pkt_tb_pkg;
   import "DPI-C" function void pkt_set_class_map(int class_map);
   import "DPI-C" function void pkt_mc_set_traffic(real fraction, int group_first, int group_count);
   import "DPI-C" function void pkt_mc_set_map(int group, int low, int high);
+  import "DPI-C" function void pkt_frame_either(int id, int class_map, int low, int high);
   import "DPI-C" function int pkt_random(int n);
 
   import "DPI-C" function void pkt_generate(longint cycle);
