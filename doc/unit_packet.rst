@@ -517,9 +517,10 @@ every slot, and the heads are dequeued. The grants and the head parity
 verdict are picked in phase 0 and registered, so the dequeues and the parity
 error leave flops, as the read plan's grants below do. The granted words are read in the
 next four cycles (phases 2, 3, 0 and 1), decoded and put into a FIFO of two
-descriptors per port. A port asks for a new head only when its FIFO plus the
-words in flight leave room, so with ``desc_ready_i`` high in phase 0 a port
-still gets one descriptor a slot.
+descriptors per port. The FIFO's valid is a flop of its own, loaded with
+the next count's test for empty. A port asks for a new head only when its
+FIFO plus the words in flight leave room, so with ``desc_ready_i`` high in
+phase 0 a port still gets one descriptor a slot.
 
 Reads and releases share one plan of 2n requesters (the reads of the n ports,
 then their releases). A request is latched in phase 0, a read only when the

@@ -104,6 +104,7 @@ module rsf_output_buffer_desc
   logic [PORT_IW-1:0] rotate_q;
   logic [N-1:0][FIFO_W-1:0] fifo_count_q;
   logic [N-1:0][FIFO_W-1:0] in_flight_q;  // planned, not yet in the FIFO
+  logic [N-1:0] not_empty_q;  // fifo_count_q != 0, for a flopped desc_valid_o
   logic [N-1:0] taken;
 
   for (genvar p = 0; p < N; p++) begin : g_taken
@@ -317,10 +318,12 @@ module rsf_output_buffer_desc
     if (!rst_ni) begin
       fifo_count_q <= '0;
       in_flight_q  <= '0;
+      not_empty_q  <= '0;
     end else begin
       for (int p = 0; p < N; p++) begin
         fifo_count_q[p] <= fifo_count_q[p] + FIFO_W'(arrive[p]) - FIFO_W'(taken[p]);
         in_flight_q[p]  <= in_flight_q[p] + FIFO_W'(planned[p]) - FIFO_W'(arrive[p]);
+        not_empty_q[p]  <= arrive[p] || fifo_count_q[p] > FIFO_W'(taken[p]);
       end
     end
   end
@@ -339,7 +342,7 @@ module rsf_output_buffer_desc
   end
 
   for (genvar p = 0; p < N; p++) begin : g_port
-    assign desc_valid_o[p] = fifo_count_q[p] != '0;
+    assign desc_valid_o[p] = not_empty_q[p];
     assign desc_o[p] = fifo_q[p][0];
   end
 
@@ -402,6 +405,8 @@ module rsf_output_buffer_desc
     assert property (32'(read_taken_i[p]) + 32'(release_taken_i[p]) <= 32'(held_q[p]));
     a_desc_stable :
     assert property (waiting_q |-> desc_valid_o[p] && desc_o[p] == shown_q);
+    a_valid_flop :
+    assert property (desc_valid_o[p] == (fifo_count_q[p] != '0));
   end
 
   a_accept_in_phase1 :
