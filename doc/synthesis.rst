@@ -965,27 +965,27 @@ from a copy of the RTL of its time. The rows of ee5141e are under the
 submodule budget above, and they meet the release rule. Under the unit rule
 two of them had missed on a path from an input to an output, the reference
 counts by 106.9 ps (``read_i`` to ``last_o``) and the occupancy block by
-759.2 ps (``queue_count_i`` to ``queued_cells_o``), on d104b90. The rows
-marked "earlier" were laid out under the earlier constraints, which checked
-an output only by 1,760 ps and held it only to 0 ps, and met the release
-rule then. The order check, the sync block and the write placement also met
-the unit rule on 48ec1e4, whose figures were not kept. The read plan and the
-injection block missed the unit rule on 48ec1e4 and have not been laid out
-under the submodule budget.
+759.2 ps (``queue_count_i`` to ``queued_cells_o``), on d104b90. The read
+plan and the injection block, which had missed the unit rule on 48ec1e4,
+meet the release rule under the submodule budget on 454d52f, on a machine
+shared with simulations, so their minutes are long. The rows marked
+"earlier constraints" met the release rule under those constraints (Layout
+results). The order check, the sync block and the write placement also met
+the unit rule on 48ec1e4, whose figures were not kept.
 
 .. csv-table:: Submodules laid out, ``scripts/pnr BUILD SUBMODULE``
    :header: "submodule", "cells", "area", "setup WC / BC", "hold WC / BC", "DRC, antenna", "minutes", "peak GB", "revision"
 
-   "``rsf_output_buffer_order``", "1,180", 181, "+1,211.7 / +1,518.5", "+14.5 / +36.4", "0, 0", 3, 1.7, "earlier"
+   "``rsf_output_buffer_order``", "1,180", 181, "+1,211.7 / +1,518.5", "+14.5 / +36.4", "0, 0", 3, 1.7, "earlier constraints"
    "``rsf_output_buffer_refs``", "1,464", 215, "+1,095.5 / +1,217.8", "+39.6 / +51.5", "0, 0", 9, 1.8, "ee5141e"
    "``rsf_output_buffer_occupancy``", "1,786", 213, "+429.6 / +906.0", "+49.8 / +14.9", "0, 0", 5, 1.6, "ee5141e"
    "``rsf_secded_dec``", "2,106", 280, "+378.0 / +898.4", "+82.1 / +38.5", "0, 0", 8, 1.3, "ee5141e"
    "``rsf_crc32``", "2,258", 352, "+758.1 / +1,059.8", "+173.6 / +81.0", "0, 0", 6, 1.4, "ee5141e"
    "``rsf_output_buffer_free_list_rows``", "2,652", 398, "+1,204.7 / +1,508.2", "+35.0 / +31.7", "0, 0", 17, 2.1, "ee5141e"
-   "``rsf_output_buffer_read_plan_block`` (the read plan)", "3,872", 466, "+973.2 / +1,164.5", "+6.6 / +37.1", "0, 0", 6, 2.5, "earlier"
-   "``rsf_output_buffer_inject``", "1,470", 84, "+1,069.2 / +1,204.0", "+54.0 / +52.4", "0, 0", 2, 1.7, "earlier"
-   "``rsf_transfer_sync``", "4,010", 478, "+1,223.4 / +1,499.1", "+4.5 / +38.2", "0, 0", 8, 2.2, "earlier"
-   "``rsf_output_buffer_place``", "5,139", 624, "+645.6 / +1,262.4", "+13.1 / +35.6", "0, 0", 9, 3.7, "earlier"
+   "``rsf_output_buffer_read_plan_block`` (the read plan)", "3,928", 470, "+970.0 / +1,162.5", "+22.1 / +29.8", "0, 0", 48, 2.0, "454d52f"
+   "``rsf_output_buffer_inject``", "1,477", 84, "+1,068.5 / +1,203.6", "+53.2 / +15.8", "0, 0", 7, 1.6, "454d52f"
+   "``rsf_transfer_sync``", "4,010", 478, "+1,223.4 / +1,499.1", "+4.5 / +38.2", "0, 0", 8, 2.2, "earlier constraints"
+   "``rsf_output_buffer_place``", "5,139", 624, "+645.6 / +1,262.4", "+13.1 / +35.6", "0, 0", 9, 3.7, "earlier constraints"
 
 The injection block failed its first run in pin placement (1,381 pins for
 1,364 places on the die of a 10% core) and met on a 5% core.

@@ -204,9 +204,9 @@ its outputs were moved to flops. The multicast table was laid out under the
 earlier constraints, on RTL before its clear flops (Synthesis, Layout
 results). The hold store has not been laid out, and the buffers and the
 transfer stage go by their submodules, which have an output budget of their own because most of
-their ports stay inside the unit (Synthesis, Layout by submodule). Five of
-them meet the release rule under it on ee5141e, three met the unit rule on
-48ec1e4, and the read plan and injection block are not laid out under it. Four pieces (the input buffer's bank logic, the output buffer's write
+their ports stay inside the unit (Synthesis, Layout by submodule). Seven of
+them meet the release rule under it, five on ee5141e and the read plan and
+injection block on 454d52f, and three met the unit rule on 48ec1e4. Four pieces (the input buffer's bank logic, the output buffer's write
 rows, the packet output buffer's own logic and the hold store) do not fit
 one run (Synthesis, Layout results and Layout by submodule).
 
@@ -234,7 +234,7 @@ Each tag also carries the rest of the RTL as it stands. No release passes
 
 ## Known issues
 
-- Under the unit rule the central module misses by 218.8 ps at WC on `out_o` (one run, on 48ec1e4). Its flops are wired straight to the port, which must arrive by the 240 ps of the links into the link injection, and the clock tree of the 39,460-cell unit alone takes 217 to 298 ps at BC. A second attempt ran the flow's clock tree step on the unit's placement with four other settings (454d52f): before repair the worst `out_o` came to -326.4 ps at WC at best, against -331.5 ps with the defaults, with the clock at 348 ps or more. No tree setting fits the budget, so the unit was not laid out again, and -218.8 ps stays its best figure (Synthesis, Layout results). The descriptor block missed by 535.7 ps on `held_o` on 48ec1e4. Its held total, dequeues and head parity verdict now leave flops, but it has not been laid out again. The read plan and the injection block of the output buffer missed the unit rule on 48ec1e4 and have not been laid out under the submodule budget (Synthesis, Layout by submodule).
+- Under the unit rule the central module misses by 218.8 ps at WC on `out_o` (one run, on 48ec1e4). Its flops are wired straight to the port, which must arrive by the 240 ps of the links into the link injection, and the clock tree of the 39,460-cell unit alone takes 217 to 298 ps at BC. A second attempt ran the flow's clock tree step on the unit's placement with four other settings (454d52f): before repair the worst `out_o` came to -326.4 ps at WC at best, against -331.5 ps with the defaults, with the clock at 348 ps or more. No tree setting fits the budget, so the unit was not laid out again, and -218.8 ps stays its best figure (Synthesis, Layout results). The descriptor block missed by 535.7 ps on `held_o` on 48ec1e4. Its held total, dequeues and head parity verdict now leave flops, but it has not been laid out again.
 - The unit budgets do not yet compose through the logic between units. `scripts/glue_timing` times that logic with every unit as a black box: with each unit's measured output arrivals 887 endpoints miss, worst the link match of the error injection (-247.1 ps), the register decode to the ports (-192.5 ps) and the CM setup parity flip (-155.7 ps), and at the budget arrivals every gate between units misses, because the split leaves it no time (Synthesis, Logic between units). The input arbiter and the control network keep 97.8 and 47.5 ps of the arbitration round's split before placement (Synthesis, Unit boundaries).
 - The input buffer has -1.5 ps of hold before placement on a bank macro data pin, which is the fakeram's flat 50 ps hold time against an ideal clock, and no unit with macros has been laid out to show the repair (Synthesis, Worst paths).
 - Under the unit constraints `rsf_fault_inject` misses the release rule after two attempts: its `cm_fail_o`, a flop wired straight to the port, arrives at 287 ps at WC against the 240 ps of the link controls (-47.4 ps). (Synthesis, Layout results).
