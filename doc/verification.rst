@@ -1514,12 +1514,12 @@ data file beside it, on any data line it cannot read, and when a build whose
 generated model holds a covergroup wrote no bin of it in any run.
 ``make coverage`` removes the run logs of an earlier pass first.
 
-.. csv-table:: Coverage of 5762653, ``make coverage``
+.. csv-table:: Coverage of 454d52f, ``make coverage``
    :header: "measure", "result"
 
-   "runs", "336 unit and layout runs passing and ``output_buffer`` ``pointer_seeded`` failing as it was then listed, and the 2 ``cover_`` lines passing"
-   "lines of ``rtl/``", "2,427 of 2,437 (99.6%)"
-   "branches of ``rtl/``", "1,499 of 1,508 (99.4%)"
+   "runs", "381 unit and layout runs passing, the 3 ``KNOWN`` lines of the frozen packet OM restart failing as listed, and the 2 ``cover_`` lines passing"
+   "lines of ``rtl/``", "2,554 of 2,564 (99.6%)"
+   "branches of ``rtl/``", "1,577 of 1,586 (99.4%)"
    "``cg_top_arb``", "144 of 144"
    "``cg_top_corner``", "8 of 8"
    "``cg_top_inject``", "31 of 31"
@@ -1527,32 +1527,36 @@ generated model holds a covergroup wrote no bin of it in any run.
    "``cg_top_restart``", "11 of 11"
    "``cg_top_xoff``", "4 of 4"
    "``cg_top_message``", "25 of 25 reachable, the 4 ignore bins not hit"
+   "verdict", "failed, 3 runs without a data file"
 
-The RTL of 5762653 is that of this revision; the benches of the output buffer
-changed after it (Unit benches), and the new seeded lines are not in these
-figures. The run first reported two exclusions that matched no point: the
-fault manager's event encoder default and the input buffer's padding leaves
-had moved with the timing changes, and the fault manager's constant function
-had moved by two lines, so three points were counted as open. The exclusions
-now name the lines these points are on, and the figures above are the same
-data scored again with them. Exclusions are keyed by line, so each RTL change
-needs its exclusions checked.
+Both figures are above the limit and every reachable bin is hit, but the
+target fails on this revision. The three ``KNOWN`` lines ``om_frozen_mid``,
+``om_frozen_held`` and ``om_frozen_free`` stop at the output buffer's
+``a_held_before_return`` assertion, so they write no coverage data and the
+script counts their logs as lost runs. Every exclusion still matches its
+point. Exclusions are keyed by line, so each RTL change needs its exclusions
+checked.
 
-The new lines ``fault_log_clear``, ``seg_first_beat`` and
-``desc_head_parity`` close the log clear in the cycle of an event, the
-segmenter's first-beat cases and the descriptor-head parity error. These
-points stay open, each reachable by the specification unless noted:
+Ten line points and nine branch points are open. Each is reachable by the
+specification unless noted:
 
-- saturation of ``rsf_counter``, the input buffer's written count and the
-  fault manager's log count, which takes about 2^32 events; the 8-bit rate
-  counter of the fault manager saturates in ``fault_rate_saturation``
-- a packet unit that does not answer the packet register area in time, which
-  no top-level port or register can cause, so it needs a unit bench of the
-  register area
-- the default arm of the control network's message kind (line 87), the input
-  buffer's plan accept (line 540), the transfer stage (line 151), the output
-  queue (line 262) and the egress port (line 341), whose reachability the
+- saturation of ``rsf_counter``, of the input buffer's written count
+  (line 584) and of the fault manager's log count (line 514), which takes
+  about 2^32 events. The 8-bit rate counter of the fault manager saturates in
+  ``fault_rate_saturation``.
+- a packet unit that does not answer the packet register area in time
+  (line 106), which no top-level port or register can cause, so it needs a
+  unit bench of the register area
+- the default arm of the control network's message kind (line 87) and the
+  else arms of the input buffer's plan accept (line 540), the transfer stage
+  (line 151) and the output queue (line 262), whose reachability the
   specification does not settle
+- the context-load arm of the egress port's verdict (line 440). The context
+  is loaded in the cycle after a cell's first beat and the verdict is taken
+  at its fourth beat, so no cell reaches this arm. Its forward case is open.
+  The outer arm is counted once in each full-build run, but that count comes
+  from the random initial state of ``+verilator+seed+1`` and not from a cell
+  (a full-build run with ``+verilator+seed+7`` leaves it at 0).
 - the multicast arm of a small function of the input buffer's write stage
   (line 79), which multicast tests pass through, so the count looks like a
   miss of the tool
