@@ -1537,7 +1537,8 @@ The covergroups of the testbenches are read from the same data, because
 Verilator's ``get_coverage()`` returns 0. The script counts the reachable
 bins only and lists the ignore bins with their hits. It fails when a
 reachable bin is not hit, when an illegal bin is hit, when a run log has no
-data file beside it, on any data line it cannot read, and when a build whose
+data file beside it and the run is not a listed known failure of its build's
+results file, on any data line it cannot read, and when a build whose
 generated model holds a covergroup wrote no bin of it in any run.
 ``make coverage`` removes the run logs of an earlier pass first.
 
@@ -1554,13 +1555,14 @@ generated model holds a covergroup wrote no bin of it in any run.
    "``cg_top_restart``", "11 of 11"
    "``cg_top_xoff``", "4 of 4"
    "``cg_top_message``", "25 of 25 reachable, the 4 ignore bins not hit"
-   "verdict", "failed, 3 runs without a data file"
+   "verdict", "pass, with the 3 ``KNOWN`` runs named and left out"
 
-Both figures are above the limit and every reachable bin is hit, but the
-target fails on this revision. The three ``KNOWN`` lines ``om_frozen_mid``,
-``om_frozen_held`` and ``om_frozen_free`` stop at the output buffer's
-``a_held_before_return`` assertion, so they write no coverage data and the
-script counts their logs as lost runs. Every exclusion still matches its
+Both figures are above the limit and every reachable bin is hit. The three
+``KNOWN`` lines ``om_frozen_mid``, ``om_frozen_held`` and ``om_frozen_free``
+stop at the output buffer's ``a_held_before_return`` assertion and write no
+coverage data. The script names them and leaves them out, so their cycles
+count toward no point. The verdict was taken by running the script of
+3635a3c over the data of the 454d52f run. Every exclusion still matches its
 point. Exclusions are keyed by line, so each RTL change needs its exclusions
 checked.
 

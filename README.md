@@ -106,7 +106,7 @@ tasks `reuse` and `packet_reuse`) to `make formal`.
 | cell top-level suite on the full build | all 126 lines of `dv/top/runs` pass with `+quick`, the `cover_`, `LONG` and target lines among them | fac96d0 | `make top` |
 | `.ci/run` in a clean clone on two cores (`taskset -c 0,1`, empty HOME), every other job of the machine pinned to the other six cores | lint of the four tops, the 381 test runs, elab of both layout tops and 34 mutant rows (31 killed, 2 waived, 1 equivalent) passed in 133 min, about twice the time of the same steps on 735ce80, and the run was stopped in its formal step. The last complete run, of 735ce80, passed in 4,701 s (78 min) with formal | 771838d | `make ci` |
 | formal, the step of `make ci` | 34 of 34 tasks pass (12 of them bounded only); the two input-buffer row-reuse covers run in `make formal` only | 735ce80 | `make formal` |
-| line and branch coverage of rtl/ | 99.6% (2,554 of 2,564) and 99.4% (1,577 of 1,586), 10 line and 9 branch points open (Verification, Coverage). The target fails because the 3 `KNOWN` lines of the frozen packet OM restart leave no data file | 454d52f | `make coverage` |
+| line and branch coverage of rtl/ | 99.6% (2,554 of 2,564) and 99.4% (1,577 of 1,586), 10 line and 9 branch points open (Verification, Coverage). The 3 `KNOWN` lines of the frozen packet OM restart write no data and are named and left out | 454d52f | `make coverage` |
 | top-level covergroup bins | 231 of 231 reachable, the 4 lane 1 bins with one iteration ignore bins ruled out by the specification | 454d52f | `make coverage` |
 | packet suite on the full build | 41 of the 44 lines of `dv/pkt/runs` pass with `+quick`, `rate_113_long` among them (slowest port 50.65 Gb/s, mean 50.79 Gb/s), and the 3 `KNOWN` lines of the frozen OM restart fail as listed | 771838d | `make top-pkt` |
 | Murphi exchange model | 55,240 states, 56 s | earlier, protocol unchanged | `make model` |
@@ -248,7 +248,7 @@ Each tag also carries the rest of the RTL as it stands. No release passes
 - The input buffer's block harnesses for the queues and the read plan (`formal/rsf_input_buffer_queues_fv.sv`, `formal/rsf_input_buffer_plan_fv.sv`) repeat more than 100 lines of invariants and set-up of the bounded harness `rsf_input_buffer_fv`, where a shared include would serve (Verification, Input buffer by hand-off contracts).
 - The buffer proofs run at 2 ports per module, with 16 cells in the output buffer and 8 in the input buffer (Verification, Formal).
 - The two input-buffer row-reuse covers (11 and 23 minutes on one core) run in `make formal` but not in `make ci` (Verification, Formal).
-- `make coverage` on 454d52f fails only because the 3 `KNOWN` lines of the frozen packet OM restart stop on an assertion and write no coverage data. 10 line and 9 branch points are open, among them counter saturation, a packet unit that does not answer in time, four default or else arms whose reachability the specification does not settle and an egress port arm that no cell reaches. Exclusions are keyed by line, so an RTL change can move one off its point (Verification, Coverage).
+- `make coverage` on 454d52f leaves out the 3 `KNOWN` lines of the frozen packet OM restart, which stop on an assertion and write no coverage data. 10 line and 9 branch points are open, among them counter saturation, a packet unit that does not answer in time, four default or else arms whose reachability the specification does not settle and an egress port arm that no cell reaches. Exclusions are keyed by line, so an RTL change can move one off its point (Verification, Coverage).
 - Verilator 5.052 runs `assert final` early, and `dv/tests/cases/deferred_assert_run` fails while it does (Verification, Coverage).
 - The timed `.ci/run` of 771838d took 133 min on two cores for lint, test, elab and mutants alone, above the 90 min that CI allows itself, while the complete run of 735ce80 took 78 min with formal. This change adds no long run, and the same steps ran about twice as slowly as on 735ce80, so the load on the machine is the likely cause, but no run on an idle machine has shown it.
 - The fabric targets and the full-size packet suite are not in CI (Verification, Not run).
