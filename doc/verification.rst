@@ -1562,7 +1562,7 @@ Both figures are above the limit and every reachable bin is hit. The three
 stop at the output buffer's ``a_held_before_return`` assertion and write no
 coverage data. The script names them and leaves them out, so their cycles
 count toward no point. The verdict was taken by running the script of
-3635a3c over the data of the 454d52f run. Every exclusion still matches its
+8fb9e34 over the data of the 454d52f run. Every exclusion still matches its
 point. Exclusions are keyed by line, so each RTL change needs its exclusions
 checked.
 
