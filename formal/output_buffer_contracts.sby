@@ -47,7 +47,7 @@ refs: chformal -assert2assume */c:u_dut.u_refs_contract.*a_takes_*
 plan: read_slang -D SYNTHESIS rsf_pkg.sv rsf_ram_1r1w.sv rsf_secded_enc.sv rsf_secded_dec.sv rsf_output_buffer_desc.sv rsf_output_buffer_desc_plan.sv rsf_output_buffer_read_plan.sv rsf_output_buffer_request_sva.sv rsf_output_buffer_plan_contract.sv rsf_output_buffer_plan_contract_fv.sv --top rsf_output_buffer_plan_contract_fv
 plan: chformal -assert2assume */c:u_dut.u_plan_contract.*a_takes_*
 desc: read_slang -D SYNTHESIS rsf_pkg.sv rsf_ram_1r1w.sv rsf_secded_enc.sv rsf_secded_dec.sv rsf_output_buffer_read_plan.sv rsf_output_buffer_desc.sv rsf_output_buffer_desc_plan.sv rsf_output_buffer_request_sva.sv rsf_output_buffer_plan_contract.sv rsf_output_buffer_desc_contract.sv rsf_output_buffer_desc_contract_fv.sv --top rsf_output_buffer_desc_contract_fv
-desc: chformal -assert2assume */c:*a_takes_head_kept */c:*a_takes_kept_parity */c:*a_takes_fresh_copy */c:*a_takes_phase */c:*a_takes_first_cycle
+desc: chformal -assert2assume */c:*a_takes_head_kept */c:*a_takes_kept_parity */c:u_desc.u_desc_contract.*a_takes_fresh_copy */c:*a_takes_phase */c:*a_takes_first_cycle
 cell_build: read_slang -D SYNTHESIS rsf_pkg.sv rsf_ram_1r1w.sv rsf_counter.sv rsf_reg_window.sv rsf_ram_sp.sv rsf_output_buffer_link.sv rsf_output_buffer_free_list.sv rsf_output_buffer_queue.sv rsf_output_buffer_place.sv rsf_output_buffer_read_plan.sv rsf_output_buffer_occupancy.sv rsf_output_buffer_refs.sv rsf_output_buffer_order.sv rsf_secded_enc.sv rsf_secded_dec.sv rsf_output_buffer_desc.sv rsf_output_buffer_desc_plan.sv rsf_ram_inject.sv rsf_output_buffer_inject.sv rsf_output_buffer_regs.sv rsf_output_buffer_tx.sv rsf_output_buffer_input.sv rsf_output_buffer_events.sv rsf_output_buffer_write_rows.sv rsf_output_buffer.sv rsf_slot_timer.sv rsf_output_buffer_free_contract.sv rsf_output_buffer_queue_contract.sv rsf_output_buffer_refs_contract.sv rsf_output_buffer_plan_contract.sv rsf_output_buffer_desc_contract.sv rsf_output_buffer_write_contract.sv rsf_output_buffer_conservation_sva.sv rsf_output_buffer_fv.sv -G CONTRACT=1 --top rsf_output_buffer_fv
 packet: read_slang -D SYNTHESIS rsf_pkg.sv rsf_ram_1r1w.sv rsf_counter.sv rsf_reg_window.sv rsf_ram_sp.sv rsf_output_buffer_link.sv rsf_output_buffer_free_list.sv rsf_output_buffer_queue.sv rsf_output_buffer_place.sv rsf_output_buffer_read_plan.sv rsf_output_buffer_occupancy.sv rsf_output_buffer_refs.sv rsf_output_buffer_order.sv rsf_secded_enc.sv rsf_secded_dec.sv rsf_output_buffer_desc.sv rsf_output_buffer_desc_plan.sv rsf_ram_inject.sv rsf_output_buffer_inject.sv rsf_output_buffer_regs.sv rsf_output_buffer_tx.sv rsf_output_buffer_input.sv rsf_output_buffer_events.sv rsf_output_buffer_write_rows.sv rsf_output_buffer.sv rsf_slot_timer.sv rsf_output_buffer_free_contract.sv rsf_output_buffer_queue_contract.sv rsf_output_buffer_refs_contract.sv rsf_output_buffer_plan_contract.sv rsf_output_buffer_desc_contract.sv rsf_output_buffer_write_contract.sv rsf_output_buffer_conservation_sva.sv rsf_output_buffer_fv.sv -G PACKET=1 -G CONTRACT=1 --top rsf_output_buffer_fv
 place: chformal -assert2assume */c:*a_gives_* */c:u_dut.u_write_contract.* %d

@@ -33,6 +33,7 @@ module rsf_output_buffer_desc_contract_fv
   };
   localparam int unsigned ROWS = CELLS / G;
   localparam int unsigned ROW_ADDR_W = $clog2(ROWS);
+  localparam int unsigned GROUP_IW = $clog2(G);
   localparam int unsigned PORT_IW = $clog2(PORTS);
   localparam int unsigned CELL_COUNT_W = ADDR_W + 1;
 
@@ -212,6 +213,8 @@ module rsf_output_buffer_desc_contract_fv
   end
 
   logic [G-1:0][SLOTS-1:0] window_busy;
+  logic [G-1:0][SLOTS-1:0][ADDR_W-1:0] window_addr;
+  logic [G-1:0][SLOTS-1:0][PORT_IW-1:0] window_port;
   int unsigned window_reads;
 
   always_comb begin
@@ -236,15 +239,17 @@ module rsf_output_buffer_desc_contract_fv
     always_comb begin
       for (int k = 0; k < SLOT_CYCLES; k++) begin
         busy[k] = active_busy[g][k] && k >= 32'(phase_i);
-        addr[k] = {1'(g), active_read[g][k].row};
+        addr[k] = {GROUP_IW'(g), active_read[g][k].row};
         port[k] = active_read[g][k].port;
         busy[SLOT_CYCLES+k] = plan_busy[g][k] && phase_i >= 2'd2;
-        addr[SLOT_CYCLES+k] = {1'(g), plan_read[g][k].row};
+        addr[SLOT_CYCLES+k] = {GROUP_IW'(g), plan_read[g][k].row};
         port[SLOT_CYCLES+k] = plan_read[g][k].port;
       end
     end
 
     assign window_busy[g] = busy;
+    assign window_addr[g] = addr;
+    assign window_port[g] = port;
 
     for (genvar k = 0; k < SLOTS; k++) begin : g_slot
       a_window_pending :
@@ -258,6 +263,38 @@ module rsf_output_buffer_desc_contract_fv
       end
     end
   end
+
+  // ---------------------------------------------------------------- PENDING AND GIVEN
+  // Every pending copy is listed in a window. A copy can be given again while its start is
+  // pending, because it is dequeued in phase 1 and its start may come in phase 2 or 3. Such a
+  // copy must be in the active window at or after the phase, so its next grant finds it started.
+  logic [CELLS-1:0][PORTS-1:0] listed;
+  logic [CELLS-1:0][PORTS-1:0] starts_late;
+  logic [CELLS-1:0][PORTS-1:0] pending;
+
+  assign pending = u_plan.u_plan_contract.pending_q;
+
+  always_comb begin
+    listed      = '0;
+    starts_late = '0;
+    for (int g = 0; g < G; g++) begin
+      for (int k = 0; k < SLOTS; k++) begin
+        if (window_busy[g][k]) begin
+          listed[window_addr[g][k]][window_port[g][k]] = 1'b1;
+          if (k < SLOT_CYCLES && phase_i >= 2'd2) begin
+            starts_late[window_addr[g][k]][window_port[g][k]] = 1'b1;
+          end
+        end
+      end
+    end
+  end
+
+  a_pending_listed :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (pending & ~listed) == '0);
+
+  a_given_pending :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (given & pending & ~starts_late) == '0);
 
   // ---------------------------------------------------------------- GRANTS AND DEQUEUES
   localparam int unsigned PARTS = CELLS / 4;
