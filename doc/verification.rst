@@ -1960,8 +1960,26 @@ reassembly takes of the descriptor contract are proved rather than assumed.
 Reassembly requests only copies it was given and still holds, never reads and
 releases one copy at once, and holds valid and address until the grant. The
 queue heads are free apart from the descriptor takes. The copies of each port
-are also counted in parts of four addresses, because with one count over all
-addresses yices had not closed the step after 15 minutes.
+are also counted in parts of four addresses, so that the induction step
+relates small counts rather than one count over every address.
+
+The packet plan's take that a copy taken is not already pending is proved
+in this harness as well. Of the two fresh-copy takes, only the descriptor
+contract's is assumed. The plan's take does not follow from the given copies
+alone, because a copy read or released in one slot can be dequeued again in
+phase 1 of the next slot while its start is still pending for phase 2 or 3.
+The harness therefore asserts two invariants:
+
+- ``a_pending_listed`` states that every pending copy is listed in the plan
+  window or the active window.
+- ``a_given_pending`` states that a copy both given and pending is in the
+  active window at or after the current phase, and that the phase is 2 or 3.
+  Its start then comes before the next grant in phase 1.
+
+The harness has two ports, and each group starts up to four reads or
+releases a slot. A group therefore never sees more requests than it can
+start, so neither block refuses one, and a latched request that is not
+granted is not explored by this proof.
 
 Three of the descriptor takes exist because the block picks a head with its
 parity verdict in phase 0 and dequeues it in phase 1:
@@ -2022,7 +2040,12 @@ copies of the RTL, which are not committed, a descriptor block that counts a
 head with a bad verdict as held fails the ``desc`` induction, and a bounded
 run breaks ``a_gives_held`` and ``a_gives_held_owned`` at step 6. A packet
 plan that leaves the releases out of its pending count fails
-``a_gives_pending_count`` at step 9.
+``a_gives_pending_count`` at step 9. One that leaves the releases out of its
+plan window breaks ``a_pending_listed`` and ``a_pending_in_windows`` at
+step 9, and a descriptor contract that keeps a released copy as given breaks
+``a_given_pending`` and ``a_part_given`` at step 9. Without
+``a_given_pending`` the ``desc`` induction fails on the plan's
+``a_takes_fresh_copy``.
 
 A queue that flips the parity bit of the head entry when it loads the head
 page from a completed tail page fails the ``queue`` induction on
@@ -2036,10 +2059,10 @@ with its low bit inverted fails the ``owners_packet`` induction on
 ``a_takes_phase``, and one shown every head ready in the first cycle breaks
 ``a_takes_first_cycle`` and the queues' ``a_takes_dequeue_ready`` at step 2.
 
-Run one at a time with ``sby`` on a heavily loaded shared machine, the ten
-tasks took 13.5 minutes of wall time in all (9.5 minutes of CPU time),
-``desc`` 25 s (16 s) and the longest ``queue`` 163 s (139 s), ``sum``
-123 s (77 s) and ``sum_packet`` 353 s (234 s).
+Run one at a time with ``sby`` on a heavily loaded shared machine, each on
+one core, the ten tasks took 16 minutes of wall time in all (10 minutes of
+CPU time), ``desc`` 35 s (35 s) and the longest ``sum_packet`` 432 s
+(239 s), ``queue`` 253 s (140 s) and ``sum`` 87 s (89 s).
 
 The contracts are bound as assertions into both output-buffer testbenches and
 both top-level testbenches, so every OM of a top-level run checks them. The
@@ -2146,7 +2169,9 @@ failed, and 2 were reported as skipped. The tasks took 1,937 s of wall time
 added up, so the step takes about 16 minutes at two at a time. The four
 ``_rows`` and ``_counts`` tasks of the input buffer were added later and
 timed on their own with ``scripts/formal``, two at a time. All four passed
-in 844 s added up, which adds about 7 minutes to the step.
+in 844 s added up, which adds about 7 minutes to the step. The rows of
+``output_buffer_contracts`` give the times of its tasks run on their own,
+one at a time with ``sby`` (Output buffer by hand-off contracts).
 
 .. list-table::
    :header-rows: 1
@@ -2176,11 +2201,11 @@ in 844 s added up, which adds about 7 minutes to the step.
    * - ``output_buffer_contracts`` ``free``, ``refs``, ``plan``, ``desc``,
        ``owners``, ``owners_packet``
      - k-induction, depth 4, 6, 4, 2, 3 and 3
-     - 57 s, 1 s, 5 s, 19 s, 26 s, 28 s
+     - 34 s, 1 s, 2 s, 35 s, 33 s, 57 s
    * - ``output_buffer_contracts`` ``queue``, ``place``, ``sum``,
        ``sum_packet``
-     - bounded, depth 6, 20, 12 and 12
-     - 36 s, 43 s, 34 s, 45 s
+     - k-induction, depth 2, 8, 4 and 4
+     - 253 s, 25 s, 87 s, 432 s
    * - ``input_buffer cells``, ``input_buffer packet``
      - bounded, depth 7 each
      - 257 s, 246 s
