@@ -56,4 +56,5 @@ cut/rsf_ram_sp.sv
 ../rtl/top/rsf_slot_timer.sv
 ../rtl/pkt/rsf_pkt_hold.sv
 rsf_input_buffer_sva.sv
+rsf_input_buffer_fv.svh
 rsf_input_buffer_fv.sv

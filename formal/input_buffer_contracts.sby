@@ -74,6 +74,8 @@ queues_block: rsf_input_buffer_queues_contract.sv
 composed: rsf_input_buffer_plan_contract.sv
 plan_block: rsf_input_buffer_plan_contract.sv
 composed: rsf_input_buffer_owners_contract.sv
+queues_block: rsf_input_buffer_fv.svh
+plan_block: rsf_input_buffer_fv.svh
 write: rsf_input_buffer_write_fv.sv
 queues_block: rsf_input_buffer_queues_fv.sv
 plan_block: rsf_input_buffer_plan_fv.sv

@@ -7,7 +7,9 @@ module rsf_input_buffer_plan_fv
     parameter  int unsigned CELLS   = 8,
     parameter  bit          PACKET  = 1'b0,
     localparam int unsigned QUEUES  = 4 * NUM_CLASSES + NUM_CLASSES,
-    localparam int unsigned FRONT_W = $clog2(FRONT_CELLS + 1)
+    localparam int unsigned ROW_AW  = $clog2(CELLS / PORTS),
+    localparam int unsigned FRONT_W = $clog2(FRONT_CELLS + 1),
+    localparam int unsigned DEQ_W   = $clog2(PAGE_CELLS + 1)
 ) (
     input logic                                                clk_i,
     input logic                                                rst_ni,
@@ -19,34 +21,16 @@ module rsf_input_buffer_plan_fv
     input logic             [QUEUES-1:0][   FRONT_W-1:0]       front_count_i
 );
 
-  localparam rsf_cfg_t CFG = '{
-      modules: 4,
-      ports_per_module: PORTS,
-      cms: 3,
-      ib_cells: CELLS,
-      ob_cells: 8 * PORTS
-  };
-  localparam int unsigned K = CFG.modules;
-  localparam int unsigned DEQ_W = $clog2(PAGE_CELLS + 1);
+  // ---------------------------------------------------------------- FRONTS
+  rsf_queue_entry_t [QUEUES-1:0][PAGE_CELLS-1:0] front;
+  logic [QUEUES-1:0][FRONT_W-1:0] front_count;
 
-  // ---------------------------------------------------------------- RESET
-  logic started_q = 1'b0;
+  assign front = front_i;
+  assign front_count = front_count_i;
 
-  always_ff @(posedge clk_i) started_q <= 1'b1;
-  always_comb if (!started_q) assume (!rst_ni);
-
-  // ---------------------------------------------------------------- PHASE
-  logic [1:0] phase;
-  logic [SLOT_W-1:0] unused_slot;
-
-  rsf_slot_timer #(
-      .CFG(CFG)
-  ) u_timer (
-      .clk_i  (clk_i),
-      .rst_ni (rst_ni),
-      .phase_o(phase),
-      .slot_o (unused_slot)
-  );
+`define RSF_IB_PLAN u_dut
+`define RSF_IB_WINDOW u_dut.u_plan_contract.window_q
+`include "rsf_input_buffer_fv.svh"
 
   // ---------------------------------------------------------------- ENVIRONMENT
   // The input arbiter hands over its plan in phase 1 and names only OMs that exist, and a frozen
@@ -115,45 +99,27 @@ module rsf_input_buffer_plan_fv
       .om_drops_o    (om_drops)
   );
 
-  // ---------------------------------------------------------------- STRUCTURE
+  // ---------------------------------------------------------------- READS
   // The release starts of a plan name exactly the cells it dequeues, and those still to come
   // are the cells the contract holds as pending.
-  localparam int unsigned ROWS = CELLS / PORTS;
-  localparam int unsigned ROW_AW = $clog2(ROWS);
-  localparam int unsigned COUNT_W = CELL_ADDR_W + 2;
-
   logic [CELLS-1:0] pending;
   logic [CELLS-1:0] dequeued;
-  logic [BANKS_PER_GROUP-1:0] window;
+  logic addresses_good;
 
   assign pending  = u_dut.u_plan_contract.pending_q;
   assign dequeued = u_dut.u_plan_contract.dequeued;
-  assign window   = u_dut.u_plan_contract.window_q;
-
-  // READS PLANNED
-  // Slot k of the window starts in phase k - 1, so in phase 3 all four starts are still to
-  // come and in phase p those after slot p are.
-  logic [CELLS-1:0] start_cells;
-  logic [COUNT_W-1:0] start_count;
-  logic starts_good;
 
   always_comb begin
     rsf_read_start_t start;
-    start_cells = '0;
-    start_count = '0;
-    starts_good = 1'b1;
+    addresses_good = 1'b1;
     for (int unsigned group = 0; group < PORTS; group++) begin
       for (int unsigned slot = 0; slot < BANKS_PER_GROUP; slot++) begin
         start = u_dut.u_accept.starts_q[group][slot];
-        if (start.valid) starts_good &= 32'(start.addr) < CELLS && 32'(start.addr) / ROWS == group;
-        if ((phase == 2'd3 || slot > 32'(phase)) && start.valid && start.release_row) begin
-          start_count += 1'b1;
-          start_cells |= CELLS'(1) << (group * ROWS + 32'(start.addr[ROW_AW-1:0]));
+        if (start.valid) begin
+          addresses_good &= 32'(start.addr) < CELLS && 32'(start.addr) / ROWS == group;
         end
       end
     end
-    starts_good &= window == BANKS_PER_GROUP'(1) << WINDOW_W'(phase + 2'd1)
-        || (window == '0 && u_dut.u_accept.starts_q == '0);
   end
 
   // DEQUEUES
@@ -169,97 +135,9 @@ module rsf_input_buffer_plan_fv
     end
   end
 
-  // PLAN STAGE
-  // In phase 2 the items registered in phase 1 still name the fronts they were taken from,
-  // because nothing leaves a front before phase 3.
-  function automatic logic same_entry(rsf_plan_item_t item, rsf_queue_entry_t entry);
-    return item.addr == entry.addr && item.marker == entry.marker && entry_ok(entry);
-  endfunction
-
-  logic plan_good;
-
-  always_comb begin
-    rsf_plan_item_t [PAGE_CELLS-1:0] bulk;
-    rsf_plan_item_t [MAX_MODULES-1:0] single;
-    logic [PAGE_CELLS-1:0] bulk_class;
-    logic [MOD_W-1:0] bulk_om;
-    rsf_plan_pairs_t pairs;
-    logic [3:0] position;
-    logic [QUEUE_W-1:0] queue;
-    logic bulk_taken;
-    rsf_queue_entry_t [NUM_CLASSES-1:0] head;
-
-    bulk = u_dut.u_items.stage_q.bulk_item;
-    single = '0;
-    single[K-1:0] = u_dut.u_items.stage_q.single_item;
-    bulk_class = u_dut.u_items.stage_q.bulk_class;
-    bulk_om = u_dut.u_items.stage_q.bulk_om;
-    head = u_dut.u_items.stage_q.head_entry;
-    pairs = plan_pairs(CFG, bulk, single);
-    plan_good = 1'b1;
-
-    if (u_dut.u_items.stage_q.valid) begin
-      plan_good &= phase == 2'd2
-          && u_dut.u_items.stage_q.bulk_pair == pairs.bulk_pair
-          && u_dut.u_items.stage_q.bulk_single_pair == pairs.bulk_single_pair[K-1:0]
-          && u_dut.u_items.stage_q.single_start == pairs.single_start[K-1:0]
-          && u_dut.u_items.stage_q.bulk_cell == pairs.bulk_cell[K-1:0]
-          && u_dut.u_items.stage_q.mc_slot[0] == '0
-          && 32'(u_dut.u_items.stage_q.mc_slot[1])
-             == 32'(u_dut.u_items.stage_q.mc_read[0]
-                    && group_of(CFG, head[0].addr) == group_of(CFG, head[1].addr));
-      for (int unsigned om = 0; om < K; om++) begin
-        plan_good &= u_dut.u_items.stage_q.single_pair[om] == pairs.single_pair[om][K-1:0]
-            && u_dut.u_items.stage_q.same_cell[om] == pairs.same_cell[om][K-1:0];
-      end
-
-      bulk_taken = 1'b0;
-      for (int unsigned item = 0; item < PAGE_CELLS; item++) begin
-        position = '0;
-        for (int unsigned earlier = 0; earlier < item; earlier++) begin
-          position += 4'(bulk_class[earlier] == bulk_class[item]);
-        end
-        queue = QUEUE_W'(2 * 32'(bulk_om) + 32'(bulk_class[item]));
-        if (bulk[item].ok) begin
-          bulk_taken = 1'b1;
-          plan_good &= 32'(bulk_om) < K && bulk[item].queue_index == queue;
-          for (int unsigned q = 0; q < 2 * K; q++) begin
-            if (32'(queue) == q) begin
-              plan_good &= FRONT_W'(position) < front_count_i[q]
-                  && same_entry(bulk[item], front_i[q][position[2:0]]);
-            end
-          end
-        end
-      end
-
-      for (int unsigned om = 0; om < K; om++) begin
-        queue = single[om].queue_index;
-        if (single[om].ok) begin
-          plan_good &= 32'(queue >> 1) == om && !(bulk_taken && 32'(bulk_om) == om);
-          for (int unsigned cls = 0; cls < NUM_CLASSES; cls++) begin
-            if (32'(queue) == 2 * om + cls) begin
-              plan_good &= front_count_i[2*om+cls] != '0
-                  && same_entry(single[om], front_i[2*om+cls][0]);
-            end
-          end
-        end
-      end
-
-      for (int unsigned cls = 0; cls < NUM_CLASSES; cls++) begin
-        if (u_dut.u_items.stage_q.mc_leave[cls]) begin
-          plan_good &= u_dut.u_items.stage_q.mc_read[cls];
-        end
-        if (u_dut.u_items.stage_q.mc_read[cls]) begin
-          plan_good &= front_count_i[mq_place(CFG, cls)] != '0
-              && head[cls] == front_i[mq_place(CFG, cls)][0];
-        end
-      end
-    end
-  end
-
   // ---------------------------------------------------------------- PROPERTIES
   a_starts :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) starts_good);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) starts_good && addresses_good);
 
   a_dequeues :
   assert property (@(posedge clk_i) disable iff (!rst_ni) dequeue_good);
@@ -272,8 +150,5 @@ module rsf_input_buffer_plan_fv
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       pending == (phase == 2'd3 ? '0 : start_cells)
       && 32'($countones(start_cells)) == 32'(start_count));
-
-  a_plan_items :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) plan_good);
 
 endmodule
