@@ -288,6 +288,7 @@
             == (32'(`RSF_IB_QUEUES.u_page_free.count_q) != PAGES)
             || (`RSF_IB_QUEUES.u_page_free.count_q == '0 && page_live_q == '0))
         && `RSF_IB_QUEUES.freed_valid_q == `RSF_IB_QUEUES.refill_return_q
+        && (!`RSF_IB_QUEUES.refill_return_q || 32'(`RSF_IB_QUEUES.refill_queue_q) < QUEUES)
         && (!`RSF_IB_QUEUES.refill_return_q
             || `RSF_IB_QUEUES.u_page_ram.g_flops.rdata_q == page_word[freed_target]);
     page_covered = page_live_q;
