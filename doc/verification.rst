@@ -2154,9 +2154,14 @@ view has a bad parity.
 
 The proofs run at 4 modules with 2 ports per module and 8 cells, as the
 bounded input-buffer proof does. The composed tasks use the cut blocks of
-``formal/cut`` with the real top of the buffer and its banks. The five tasks
-took 273 s added up when run one or two at a time with ``sby``, which adds
-about 2.5 minutes to the formal step of ``make ci``.
+``formal/cut`` with the real top of the buffer and its banks. The block
+harnesses of the queues and the read plan take their set-up and invariants
+from ``formal/rsf_input_buffer_fv.svh``, which the bounded harness
+``rsf_input_buffer_fv`` includes as well. A harness names the blocks it
+holds in macros before the include, and only the invariants of those blocks
+are compiled, so an invariant added for one proof is checked in every
+harness that holds its block. The times below are the process time of one
+run of each task on one core, 15 minutes for the seven tasks added up.
 
 .. list-table::
    :header-rows: 1
@@ -2170,29 +2175,29 @@ about 2.5 minutes to the formal step of ``make ci``.
        The harness also asserts that every row is exactly one of held, in
        the free FIFO once or not yet handed out by the counter
      - k-induction, depth 3
-     - 5 s
+     - 3 s
    * - ``owners``, ``owners_packet``
      - ``a_one_owner`` and every take of the three contracts, on the
        composition, in the cell and packet builds
      - k-induction, depth 3
-     - 56 s, 67 s
+     - 39 s, 36 s
    * - ``sum``, ``sum_packet``
      - ``a_pending_count`` and ``a_conservation`` on the composition, with
        ``a_one_owner`` and the takes assumed from ``owners``
      - bounded, depth 5
-     - 79 s, 66 s
+     - 65 s, 67 s
    * - ``queues``
      - the queues contract on ``rsf_input_buffer_queues`` alone, with its
        takes and the facts below assumed, and invariants on the queue
        fronts, tails, page chains, page owners and open packets
      - bounded, depth 4 (cell build)
-     - 354 s
+     - 578 s
    * - ``plan``
      - the read-plan contract on ``rsf_input_buffer_plan`` alone, with its
        takes and the facts below assumed, and invariants on the start
        addresses, windows and pending starts
      - bounded, depth 5 (cell build)
-     - 84 s
+     - 112 s
 
 Ownership of every row is therefore proved by induction in both builds, on
 the condition that each block keeps its contract. The write contract is
@@ -2216,11 +2221,28 @@ facts belong among the gives of the write and queues contracts, which would
 change checkers bound into every testbench, and they have not been moved
 there.
 
-We tried induction on each block twice. The queues step at depth 3 was
-undecided after 6 minutes. The plan step at depth 4 returned a
-counterexample from an unreachable state four times, each closed with an
-invariant, and at depth 8 it was undecided after 400 s with its base case at
-step 5.
+Neither block contract is proved by induction on its block. On the queues
+block the induction step at depth 2 with bitwuzla returned a counterexample
+from an unreachable state, a page read returning to a queue number past the
+last queue, and the page-owner invariant now bounds that number. With it the
+step at depth 2 was undecided after 27 minutes with bitwuzla, and with the
+harness invariants assumed the contract's gives alone were undecided after
+15 minutes. Without it the step at depth 2 with yices was undecided after
+15 minutes and the step at depth 3 with bitwuzla after 23 minutes. On the
+plan block the step at depth 2, 3 and 4 was undecided after 15 to 21 minutes
+with yices and with bitwuzla, and ``abc pdr`` proved one of its properties
+in 20 minutes. With the harness invariants assumed, the plan contract's
+gives follow by induction at depth 2 in 3 minutes, and so does
+``a_plan_items`` with the other invariants assumed. The step that is missing
+is an inductive form of ``a_dequeued_read`` and ``a_pending_reads``, which
+tie the release starts that stage 2 registers in phase 2 to the cells
+dequeued in phase 3. Neither was decided in 15 minutes with the others
+assumed.
+
+A bounded run one cycle deeper does not fit the formal step either. Step 4
+of the queues task was undecided after 20 minutes with bitwuzla, which takes
+3 minutes for step 3, and step 5 of the plan task after 10 minutes, so the
+file keeps depths 4 and 5.
 
 The capacity sum is bounded at 5 cycles, short of the row return at
 step 11 that the row-reuse cover reaches. With ``a_one_owner`` assumed, its
@@ -2236,12 +2258,13 @@ on step 5 after 15 minutes. We expect the step to need the distinctness of
 the front entries stated pair by pair, or a map from cell to place in the
 checker, which the checkers do not have yet.
 
-The figures above are from the RTL before the input buffer's timing changes
-(Synthesis, Unit boundaries), which register the pointer parity checks and
-move the marker updates of the plan's item stage to phase 3. After those
-changes the write cut gained the drop flag as a port of its own, and all five
-tasks passed again, as did the 31 runs of the two input-buffer benches with
-the contracts bound.
+The task times and the induction attempts on the blocks are from the
+current RTL. The figures of the capacity sum are from the RTL before the
+input buffer's timing changes (Synthesis, Unit boundaries), which register
+the pointer parity checks and move the marker updates of the plan's item
+stage to phase 3. After those changes the write cut gained the drop flag as
+a port of its own, and every task passed again, as did the 31 runs of the
+two input-buffer benches with the contracts bound.
 
 The contracts are bound as assertions into ``dv/unit/input_buffer``,
 ``dv/unit/input_buffer_pkt`` and both top-level testbenches (through

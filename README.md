@@ -247,8 +247,7 @@ Each tag also carries the rest of the RTL as it stands. No release passes
 - The whole layout top ran out of 12 GB in synthesis (Synthesis, Not run).
 - The netlist top test takes netlists only of units that meet the release rule, and the packet top is not run on netlists (Synthesis, Netlist top test).
 - Output buffer: ownership of every row and copy and the capacity sum are proved by induction on the composition of its hand-off contracts, and the free-list, reference-count, read-plan, queue and placement contracts on their blocks, but the descriptor block and the packet build's bound on pending reads have no block proof and are assumptions of the packet proofs, checked in simulation (Verification, Output buffer by hand-off contracts).
-- Input buffer: ownership of every row is proved by induction on the composition of the write, queue and read-plan contracts in both builds, but only the write contract is proved on its block, the queues and read-plan contracts are bounded on their blocks (4 and 5 cycles, with facts assumed that their neighbours' contracts do not yet give), the capacity sum is bounded at 5 cycles on the composition and at 10 in the block harness, short of a row's return at step 11, and pages have no contract (Verification, Input buffer by hand-off contracts).
-- The input buffer's block harnesses for the queues and the read plan (`formal/rsf_input_buffer_queues_fv.sv`, `formal/rsf_input_buffer_plan_fv.sv`) repeat more than 100 lines of invariants and set-up of the bounded harness `rsf_input_buffer_fv`, where a shared include would serve (Verification, Input buffer by hand-off contracts).
+- Input buffer: ownership of every row is proved by induction on the composition of the write, queue and read-plan contracts in both builds, but only the write contract is proved on its block, the queues and read-plan contracts are bounded on their blocks (4 and 5 cycles, with facts assumed that their neighbours' contracts do not yet give, and their induction steps undecided after 15 to 27 minutes), the capacity sum is bounded at 5 cycles on the composition and at 10 in the block harness, short of a row's return at step 11, and pages have no contract (Verification, Input buffer by hand-off contracts).
 - The buffer proofs run at 2 ports per module, with 16 cells in the output buffer and 8 in the input buffer (Verification, Formal).
 - The two input-buffer row-reuse covers (11 and 23 minutes on one core) run in `make formal` but not in `make ci` (Verification, Formal).
 - `make coverage` ran on 5762653, before the port mends and timing changes of this revision, and has not run since. 10 line and branch points are open, among them counter saturation, a packet unit that does not answer in time and five default or else arms whose reachability the specification does not settle. Exclusions are keyed by line, so an RTL change can move one off its point (Verification, Coverage).
