@@ -700,8 +700,7 @@ the placed cells in square microns. Every row comes from
 largest resident memory of any flow step. The last column gives the
 revision the unit was laid out on. The synthesized RTL of every such unit
 and the values of its constraints are unchanged since the revision in its
-row, except for the descriptor block, which has not been laid out since its
-held total, dequeues and parity verdict were moved to flops. Every unit was
+row. Every unit was
 laid out from a copy of main with no other layout beside it, but the rows of
 ac8d096 and later shared the machine with simulations, so their minutes are
 long. Rows marked "earlier constraints" were laid out under constraints that
@@ -728,7 +727,7 @@ rule and the unit has to be laid out again.
    "``rsf_central_module``", "39,460", "5,304", "24%", "-218.8", "+83.8", "-7.9", "+38.2", 0, 0, "not met (first run, then four clock tree settings), ``out_o``", 67, 17.7, "48ec1e4"
    "``rsf_pkt_reassembly`` (18 macros)", "43,019", "6,584", "44%", "-24.9", "+80.1", "+192.1", "+22.3", 0, 0, "not met (second run), ``reg_rsp_o``", 166, 13.0, "91784cf"
    "``rsf_mcast_table`` (40 macros)", , , , "+1.6", "+39.5", , , , , "not met, detailed routing out of 14 GB", , , "earlier RTL and SDC"
-   "``rsf_output_buffer_desc`` (8 macros)", "20,098", "4,807", "46%", "-535.7", "+32.8", "-99.9", "+19.9", 0, 0, "not met (first run), ``held_o``", 59, 8.3, "48ec1e4"
+   "``rsf_output_buffer_desc`` (8 macros)", "20,888", "4,922", "47%", "+4.9", "+83.0", "+204.9", "+24.2", 0, 0, "met (second run)", 146, 7.4, "c30bab9"
    "``rsf_pkt_hold``", , , , , , , , , , "not laid out, 87,895 cells, too large for one run", , ,
    "``rsf_input_buffer``", , , , , , , , , , "by submodule (Layout by submodule)", , ,
    "``rsf_transfer``", , , , , , , , , , "by submodule", , ,
@@ -823,8 +822,12 @@ traced its worst path, which the flow's corner report does not give. Under the e
 met the rule on its first run, with 5,263 repair buffers and +0.6 ps of hold
 at BC. Under the unit rule it missed on ``held_o`` (-535.7 ps on 48ec1e4),
 the sum of the held counts of its ports. The sum is now registered in the
-block, and the dequeues and the head parity verdict are picked a cycle
-ahead and leave flops too, but the block has not been laid out again.
+block, the dequeues and the head parity verdict are picked a cycle ahead,
+and ``desc_valid_o`` (-51.4 ps after global routing on 6d9d59f, an OR
+of the FIFO count) leaves a flop loaded with the next count's test for
+empty. The second run meets the rule with +4.9 ps at WC on c30bab9, whose
+block RTL is that of main, with 8,160 repair buffers in 146 minutes on a
+machine shared with simulations.
 
 The seven smallest units gave the same figures to the digit as their layout
 on abece1f, and six of them (all but the output arbiter) gave them again when

@@ -195,12 +195,11 @@ setup or hold slack at either corner at 2.2 ns, under the unit constraints.
 | `rsf_central_module` | -218.8 / -7.9 ps | +83.8 / +38.2 ps | 0, 0 | not met (first run, then four clock tree settings), `out_o` | 17.7 GB | 48ec1e4 |
 | `rsf_pkt_reassembly` | -24.9 / +192.1 ps | +80.1 / +22.3 ps | 0, 0 | not met (second run), `reg_rsp_o` | 13.0 GB | 91784cf |
 | `rsf_mcast_table` | +1.6 ps after global routing | +39.5 ps after global routing | | not met, detailed router out of 14 GB | | earlier RTL and SDC |
-| `rsf_output_buffer_desc` | -535.7 / -99.9 ps | +32.8 / +19.9 ps | 0, 0 | not met (first run), `held_o` | 8.3 GB | 48ec1e4 |
+| `rsf_output_buffer_desc` | +4.9 / +204.9 ps | +83.0 / +24.2 ps | 0, 0 | met (second run) | 7.4 GB | c30bab9 |
 
 The last column is the revision a unit was laid out on. The unit's
 synthesized RTL and the values of its constraints are unchanged since that
-revision, except for the descriptor block, which has not been laid out since
-its outputs were moved to flops. The multicast table was laid out under the
+revision. The multicast table was laid out under the
 earlier constraints, on RTL before its clear flops (Synthesis, Layout
 results). The hold store has not been laid out, and the buffers and the
 transfer stage go by their submodules, which have an output budget of their own because most of
@@ -234,7 +233,7 @@ Each tag also carries the rest of the RTL as it stands. No release passes
 
 ## Known issues
 
-- Under the unit rule the central module misses by 218.8 ps at WC on `out_o` (one run, on 48ec1e4). Its flops are wired straight to the port, which must arrive by the 240 ps of the links into the link injection, and the clock tree of the 39,460-cell unit alone takes 217 to 298 ps at BC. A second attempt ran the flow's clock tree step on the unit's placement with four other settings (454d52f): before repair the worst `out_o` came to -326.4 ps at WC at best, against -331.5 ps with the defaults, with the clock at 348 ps or more. No tree setting fits the budget, so the unit was not laid out again, and -218.8 ps stays its best figure (Synthesis, Layout results). The descriptor block missed by 535.7 ps on `held_o` on 48ec1e4. Its held total, dequeues and head parity verdict now leave flops, but it has not been laid out again.
+- Under the unit rule the central module misses by 218.8 ps at WC on `out_o` (one run, on 48ec1e4). Its flops are wired straight to the port, which must arrive by the 240 ps of the links into the link injection, and the clock tree of the 39,460-cell unit alone takes 217 to 298 ps at BC. A second attempt ran the flow's clock tree step on the unit's placement with four other settings (454d52f): before repair the worst `out_o` came to -326.4 ps at WC at best, against -331.5 ps with the defaults, with the clock at 348 ps or more. No tree setting fits the budget, so the unit was not laid out again, and -218.8 ps stays its best figure (Synthesis, Layout results).
 - The unit budgets do not yet compose through the logic between units. `scripts/glue_timing` times that logic with every unit as a black box: with each unit's measured output arrivals 887 endpoints miss, worst the link match of the error injection (-247.1 ps), the register decode to the ports (-192.5 ps) and the CM setup parity flip (-155.7 ps), and at the budget arrivals every gate between units misses, because the split leaves it no time (Synthesis, Logic between units). The input arbiter and the control network keep 97.8 and 47.5 ps of the arbitration round's split before placement (Synthesis, Unit boundaries).
 - The input buffer has -1.5 ps of hold before placement on a bank macro data pin, which is the fakeram's flat 50 ps hold time against an ideal clock, and no unit with macros has been laid out to show the repair (Synthesis, Worst paths).
 - Under the unit constraints `rsf_fault_inject` misses the release rule after two attempts: its `cm_fail_o`, a flop wired straight to the port, arrives at 287 ps at WC against the 240 ps of the link controls (-47.4 ps). (Synthesis, Layout results).
