@@ -1205,12 +1205,12 @@ recorded.
    "``rsf_link_inject``", 401, "pass", "ac8d096"
    "``rsf_output_arbiter``", "1,604", "pass", "ac8d096"
    "``rsf_output_buffer_free_list_rows``", "1,604", "pass", "ee5141e"
-   "``rsf_output_buffer_inject``", 802, "pass", "earlier constraints"
+   "``rsf_output_buffer_inject``", 802, "pass", "454d52f"
    "``rsf_output_buffer_occupancy``", "3,609", "pass", "ee5141e"
-   "``rsf_output_buffer_desc``", "1,604", "pass", "earlier constraints"
+   "``rsf_output_buffer_desc``", "1,604", "pass", "c30bab9"
    "``rsf_output_buffer_order``", "1,604", "pass", "earlier constraints"
    "``rsf_output_buffer_place``", "1,203", "pass", "earlier constraints"
-   "``rsf_output_buffer_read_plan_block``", "3,208", "pass", "earlier constraints"
+   "``rsf_output_buffer_read_plan_block``", "3,208", "pass", "454d52f"
    "``rsf_output_buffer_refs``", 401, "pass", "ee5141e"
    "``rsf_pkt_reassembly``", "4,411", "pass", "91784cf"
    "``rsf_pkt_reg_area``", "2,005", "pass", "ac8d096"
@@ -1221,13 +1221,14 @@ recorded.
    "``rsf_slot_timer``", 802, "pass", "ac8d096"
    "``rsf_transfer_sync``", 802, "pass", "earlier constraints"
 
-The egress port's 3,112 checks include ``m_axis_tdata_o`` and
-``m_axis_tuser_o`` in each of the 353 cycles with ``m_axis_tvalid_o`` high.
-Its earlier 2,406 checks on random inputs never read them. The ingress port
-was checked before its driver existed, so its ``lookup_group_o`` and
-``cell_o`` have not been read on a netlist. The central module, laid out
-earlier on this revision's RTL, has no finished layout on this machine now
-and was not checked again (its earlier check passed). The descriptor block's
+The ten netlists of fac96d0 and later were checked together with
+``scripts/gate_check units`` on 9f1c3af, final and synthesized netlist
+alike (20,355 checks each). The egress port's 3,112 checks include
+``m_axis_tdata_o`` and ``m_axis_tuser_o`` in each of the 353 cycles with
+``m_axis_tvalid_o`` high. The other rows were checked on their synthesized
+netlist when they were laid out, before the port drivers, so the ingress
+port's ``lookup_group_o`` and ``cell_o`` have not been read on a netlist.
+The central module has no finished layout of this revision and no row. The descriptor block's
 ``desc_o`` and ``start_cls_o`` are RAM read data listed in
 ``dv/gate/x_outputs`` and are not checked. The reassembly unit's
 ``m_axis_tdata_o`` is never read, because the random inputs never raise its

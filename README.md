@@ -209,11 +209,13 @@ injection block on 454d52f, and three met the unit rule on 48ec1e4. Four pieces 
 rows, the packet output buffer's own logic and the hold store) do not fit
 one run (Synthesis, Layout results and Layout by submodule).
 
-`make gate` (`scripts/gate_check units`) passes on the netlists laid out
-for this revision: the egress port (2,406 checks), the packet reassembly
-(4,411) and the five submodules of ee5141e (7,218). The other netlists
-passed it when they were laid out and are not on this machine any more (Synthesis, Gate-level
-check). `make gate-top` (`throughput_uniform` and `cm_out` on the
+`make gate` (`scripts/gate_check units`) passes on the ten netlists laid out
+for this revision, final and synthesized alike (9f1c3af, 20,355 checks each):
+the egress port (3,112 checks), the packet reassembly (4,411), the
+descriptor block (1,604), and the seven submodules of ee5141e and 454d52f.
+The other netlists passed the earlier check of the synthesized netlist when
+they were laid out and are not on this machine any more (Synthesis,
+Gate-level check). `make gate-top` (`throughput_uniform` and `cm_out` on the
 cell top with eleven units as netlists) used the netlists of an earlier
 revision and was not run again (Synthesis, Netlist top test).
 
