@@ -102,13 +102,13 @@ tasks `reuse` and `packet_reuse`) to `make formal`.
 
 | what | result | revision | target |
 |---|---|---|---|
-| unit and layout-build top runs | 381 pass (217 unit, 124 cell, 40 packet), and the 3 `KNOWN` lines of the frozen packet OM restart fail as listed | 771838d | `make test` |
+| unit and layout-build top runs | 385 pass (217 unit, 124 cell, 44 packet), and the 3 `KNOWN` lines of the frozen packet OM restart fail as listed | 2d03038 | `make test` |
 | cell top-level suite on the full build | all 126 lines of `dv/top/runs` pass with `+quick`, the `cover_`, `LONG` and target lines among them | fac96d0 | `make top` |
 | `.ci/run` in a clean clone on two cores (`taskset -c 0,1`, empty HOME), every other job of the machine pinned to the other six cores | lint of the four tops, the 381 test runs, elab of both layout tops and 34 mutant rows (31 killed, 2 waived, 1 equivalent) passed in 133 min, about twice the time of the same steps on 735ce80, and the run was stopped in its formal step. The last complete run, of 735ce80, passed in 4,701 s (78 min) with formal | 771838d | `make ci` |
 | formal, the step of `make ci` | 34 of 34 tasks pass (12 of them bounded only); the two input-buffer row-reuse covers run in `make formal` only | 735ce80 | `make formal` |
 | line and branch coverage of rtl/ | 99.6% (2,554 of 2,564) and 99.4% (1,577 of 1,586), 10 line and 9 branch points open (Verification, Coverage). The 3 `KNOWN` lines of the frozen packet OM restart write no data and are named and left out | 454d52f | `make coverage` |
 | top-level covergroup bins | 231 of 231 reachable, the 4 lane 1 bins with one iteration ignore bins ruled out by the specification | 454d52f | `make coverage` |
-| packet suite on the full build | 41 of the 44 lines of `dv/pkt/runs` pass with `+quick`, `rate_113_long` among them (slowest port 50.65 Gb/s, mean 50.79 Gb/s), and the 3 `KNOWN` lines of the frozen OM restart fail as listed | 771838d | `make top-pkt` |
+| packet suite on the full build | 41 of the 44 lines `dv/pkt/runs` then had pass with `+quick`, `rate_113_long` among them (slowest port 50.65 Gb/s, mean 50.79 Gb/s), and the 3 `KNOWN` lines of the frozen OM restart fail as listed. The four first-beat sweeps and the descriptor block's valid flop came later and have run on the layout build only | 771838d | `make top-pkt` |
 | Murphi exchange model | 55,240 states, 56 s | earlier, protocol unchanged | `make model` |
 | Murphi counter-pipeline model | 410,561 states, 133 s | earlier, protocol unchanged | `make model` |
 
