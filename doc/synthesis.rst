@@ -204,8 +204,8 @@ buffers. The latency is 50 ps, below the smallest insertion we measured
 parasitics), because a larger value would make that unit's own input hold
 check optimistic. The trees measured after clock tree synthesis range from
 59 to 68 ps (output arbiter) to 217 to 298 ps (central module) at BC, and
-about twice that at WC. A virtual clock cannot be propagated, so its source
-latency still applies after clock tree synthesis. The maximum budgets stay
+are longer at WC (Unit boundaries). A virtual clock cannot be propagated, so
+its source latency still applies after clock tree synthesis. The maximum budgets stay
 on the ideal edge of ``clk``, so the latency acts on hold checks only.
 
 One latency serves both corners, so a unit with a deep tree still starts
@@ -357,9 +357,10 @@ block, a ``DFFHQx4``). The input buffer's ``stage2_q`` drives the data pin of
 bank 2 in the same way and is 1.5 ps faster. We leave the SDC as it is,
 because the hold time is the macro's own requirement and a margin for it
 would hide real hold paths as well. Layout repairs such a bit with a hold
-buffer once the clock tree is built, as it does for the port-fed flops. No
-unit with macros has met the release rule yet, so this repair is not yet
-shown on a macro pin.
+buffer once the clock tree is built, as it does for the port-fed flops. The
+descriptor block (8 macros) meets the release rule, but no unit with a
+negative macro-pin hold before placement (the input buffer) has been laid
+out, so that repair is not shown.
 
 Timing structures
 ~~~~~~~~~~~~~~~~~
@@ -528,8 +529,9 @@ The arbiters' message outputs are given from their message inputs at the
 feedthrough.
 
 These arrivals are taken before placement, from an ideal clock. After layout
-every flop launches later by its clock insertion (129 to 233 ps at WC in the
-units laid out so far), so an output more than a gate or two behind a flop
+every flop launches later by its clock insertion, at WC 142.3 ps in the
+control network, 319 ps in the packet reassembly and 370 ps in the central
+module, so an output more than a gate or two behind a flop
 misses 440 ps there even when it fits here. The release rule of ``make pnr``
 checks the arrivals after layout (Layout results). The rows of the ingress
 port, egress port and segmenter are of their RTL before their outputs were
@@ -582,10 +584,6 @@ free-list pointer, which no input and no injection can cause, now freezes the
 buffer one cycle later (Input buffer, Pointer parity and freeze). The
 segmenter's ``cell_tdata_o`` is defined only while ``cell_tvalid_o`` is high,
 as AXI4-Stream allows.
-
-The input buffer has -1.5 ps of hold before placement, on a bank macro's data
-pin fed straight from ``stage2_q`` (Worst paths). No unit with macros has met
-the layout rule yet, so the repair of such a pin is not yet shown.
 
 Some outputs over 440 ps have no unit receiver. The egress port's
 ``m_axis_tdata_o`` and ``m_axis_tlast_o`` (539.4 ps, from ``slot_ready_q``
@@ -698,11 +696,13 @@ from the global route. Cells exclude fill and tap cells, and area is that of
 the placed cells in square microns. Every row comes from
 ``make pnr PNR_UNITS=MODULE`` (``scripts/pnr BUILD MODULE``). Peak is the
 largest resident memory of any flow step. The last column gives the
-revision the unit was laid out on. The synthesized RTL of every such unit
-and the values of its constraints are unchanged since the revision in its
-row. Every unit was
-laid out from a copy of main with no other layout beside it, but the rows of
-ac8d096 and later shared the machine with simulations, so their minutes are
+revision the unit was laid out on. The values of each unit's constraints are
+unchanged since the revision in its row, and so is its RTL, except for two
+changes in 704e728 that leave the synthesized logic the same. The
+reassembly lists lost two port copies of their valids, which synthesis had
+merged with the original flops, and the egress port lost one assertion.
+Every unit was laid out from a copy of main with no other layout beside it,
+but the rows of ac8d096 and later shared the machine with simulations, so their minutes are
 long. Rows marked "earlier constraints" were laid out under constraints that
 did not check the unit rule of Constraints, so their slack does not show that
 rule and the unit has to be laid out again.
@@ -748,10 +748,10 @@ The first runs under it showed these misses:
   input (-323.9 ps). The hits are now loaded a cycle ahead into flops. On the
   second run ``cm_fail_o``, a flop wired straight to its port, arrives at
   287 ps against the link controls' 240 ps (-47.4 ps), so the unit does not
-  meet the rule (Known issues in the README). A third run with its ports left
-  unbuffered (``DONT_BUFFER_PORTS=1``, RTL and SDC of 454d52f) missed by
-  51.9 ps, on ``link_a_o`` and with more outputs late, because each flop then
-  drives its port wire itself, so the setting was not kept.
+  meet the rule (Known issues in the README). With its ports left unbuffered
+  (``DONT_BUFFER_PORTS=1``, RTL and SDC of 454d52f) each flop drives its port
+  wire itself, and the unit misses by 51.9 ps on ``link_a_o`` with more
+  outputs late, so the flow keeps its port buffers.
 - ``rsf_egress_port``, with its line stage on the fabric reset, missed by
   154.9 ps at WC on ``beat_ready_o`` (flop, then four gates), by 111.7 ps on
   ``idle_o`` and by 10.9 ps on ``stalled_o``, a flop whose internal load put
@@ -818,21 +818,23 @@ buffers, and its detailed router grew to 13.5 GB and needed 111 minutes.
 Under the unit rule it took 6,310 and 77 minutes on three cores. The fault
 manager was laid out again with its next-mask outputs and meets the rule. The fault manager's setup margin fell from +896.0 to
 +273.2 ps at WC with the next-mask outputs and their split; we have not
-traced its worst path, which the flow's corner report does not give. Under the earlier constraints the descriptor block
-met the rule on its first run, with 5,263 repair buffers and +0.6 ps of hold
-at BC. Under the unit rule it missed on ``held_o`` (-535.7 ps on 48ec1e4),
-the sum of the held counts of its ports. The sum is now registered in the
-block, the dequeues and the head parity verdict are picked a cycle ahead,
-and ``desc_valid_o`` (-51.4 ps after global routing on 6d9d59f, an OR
-of the FIFO count) leaves a flop loaded with the next count's test for
-empty. The second run meets the rule with +4.9 ps at WC on c30bab9, whose
-block RTL is that of main, with 8,160 repair buffers in 146 minutes on a
-machine shared with simulations.
+traced its worst path, which the flow's corner report does not give.
+
+The descriptor block registers ``held_o``, the sum of the held counts of its
+ports, picks the dequeues and the head parity verdict a cycle ahead, and
+loads the flop of ``desc_valid_o`` with the next count's test for empty.
+Computed behind logic, the two outputs miss the unit rule, ``held_o`` by
+535.7 ps (48ec1e4) and ``desc_valid_o``, an OR of the FIFO count, by 51.4 ps
+after global routing (6d9d59f). With its outputs on flops the block meets the rule on
+c30bab9 with +4.9 ps at WC, 8,160 repair buffers and 146 minutes on a
+machine shared with simulations. Under the earlier constraints it met the
+rule with 5,263 repair buffers and +0.6 ps of hold at BC.
 
 The seven smallest units gave the same figures to the digit as their layout
 on abece1f, and six of them (all but the output arbiter) gave them again when
-they were laid out once more on this revision for their netlists. Their thinnest margins are hold at WC in the fault injection
-(+1.6 ps), link delay (+2.5 ps) and register block (+7.0 ps). Some units get
+they were laid out once more on this revision for their netlists. Their
+thinnest hold margins are at BC, in the fault injection (+11.8 ps), output
+arbiter (+13.2 ps) and slot timer (+13.8 ps). Some units get
 their own floorplan in ``scripts/pnr``: a larger core for the reset
 synchronizer (5%), so that a flop fits in a row, and for the units with many
 pins (link injection 10%, register block 25%, packet register area 6%). The
@@ -994,8 +996,8 @@ The injection block failed its first run in pin placement (1,381 pins for
 1,364 places on the die of a 10% core) and met on a 5% core.
 
 ``scripts/gate_check units`` passes every one of these netlists (Gate-level
-check), those of ee5141e on this revision and the others when they were laid
-out.
+check). Those of ee5141e and 454d52f pass on both netlists on 9f1c3af, and
+the others passed on their synthesized netlist when they were laid out.
 
 Every other submodule of the table above and the own logic of every parent
 is not laid out: in the input buffer all of it (293,258 cells), in the
@@ -1122,8 +1124,8 @@ renamed port fails the check. A valid that the driver must raise
 400 cycles, so a changed structure that stops the traffic is found too. The
 script prints the number of cycles in which each of them is high.
 
-The ingress port has no layout on this machine now, so its driver has not
-run on a netlist. Icarus compiles its testbench against the port list of the
+No layout of the ingress port has been kept, so its driver has run only on
+the RTL. Icarus compiles its testbench against the port list of the
 netlist format, and on the RTL at the layout size in Verilator with
 assertions on (five seeds) no assertion fires, ``lookup_valid_o`` is high in
 28 to 38 and ``cell_valid_o`` in 114 to 150 of the 400 cycles. The egress
@@ -1152,7 +1154,7 @@ of final netlists and on a broken driver:
      - reset input drives nothing
    * - egress port, reset tied high behind its buffer, ``rst_ni`` kept on a
        dangling buffer
-     - fails 1,597 of 2,406 checks
+     - fails 1,597 of 2,406 checks, counted before the port drivers
    * - reference counts, one ``NAND2x1`` renamed to a cell the library does
        not have
      - does not compile
@@ -1184,10 +1186,10 @@ Results
 ^^^^^^^
 
 The table gives the last run of each netlist and the revision it was laid
-out on. The rows of ee5141e, fac96d0 and 91784cf were checked on both
-netlists with equal outputs, and the others on the synthesized netlist when
-they were laid out. Rows marked "earlier constraints" were laid out under the
-earlier constraints. A count marked "not kept" belongs to a netlist that
+out on. The rows of ee5141e, 454d52f, fac96d0, 91784cf and c30bab9 were
+checked on both netlists with equal outputs, and the others on the
+synthesized netlist when they were laid out. Rows marked "earlier
+constraints" were laid out under the earlier constraints. A count marked "not kept" belongs to a netlist that
 passed in a run over every unit of its revision whose count per unit was not
 recorded.
 
@@ -1221,10 +1223,10 @@ recorded.
    "``rsf_slot_timer``", 802, "pass", "ac8d096"
    "``rsf_transfer_sync``", 802, "pass", "earlier constraints"
 
-The ten netlists of fac96d0 and later were checked together with
-``scripts/gate_check units`` on 9f1c3af, final and synthesized netlist
-alike (20,355 checks each). The egress port's 3,112 checks include
-``m_axis_tdata_o`` and ``m_axis_tuser_o`` in each of the 353 cycles with
+The ten netlists of ee5141e, 454d52f, fac96d0, 91784cf and c30bab9 were
+checked together with ``scripts/gate_check units`` on 9f1c3af, final and
+synthesized netlist alike (20,355 checks each). The egress port's 3,112
+checks include ``m_axis_tdata_o`` and ``m_axis_tuser_o`` in each of the 353 cycles with
 ``m_axis_tvalid_o`` high. The other rows were checked on their synthesized
 netlist when they were laid out, before the port drivers, so the ingress
 port's ``lookup_group_o`` and ``cell_o`` have not been read on a netlist.
@@ -1244,9 +1246,8 @@ laid-out unit replaced by its netlist. A wrapper written by
 takes the netlist where the instance has the synthesized parameters and
 port widths. Elsewhere it keeps the renamed RTL, which applies to the
 one-stage reset synchronizers of the module reset gates (the netlist is
-synthesized with two stages). Every unit without a layout is RTL: the
-central modules, control network, egress and ingress ports, input arbiters,
-multicast tables, fault manager and both buffers and transfer stages.
+synthesized with two stages). Every unit without a netlist on the run stays
+RTL.
 
 Verilator accepts the library cell models, but it elaborates them in every
 instance and runs out of memory on the whole top. We therefore simulate with
@@ -1284,8 +1285,7 @@ Not run
 
 - Timing across module boundaries beyond the output arrivals of "Unit
   boundaries". Each module is timed against the port budgets, not against
-  its neighbours, and each laid-out unit is routed alone. The input buffer
-  and the packet output buffer have no output figures yet.
+  its neighbours, and each laid-out unit is routed alone.
 - Synthesis of the whole layout top. With the kept hierarchy, the large ABC
   script and 12 GB (``SYNTH_LARGE_TIMEOUT=14400
   SYNTH_LARGE_MEMORY_LIMIT_GB=12 scripts/synth BUILD rsf_fabric_layout``)
