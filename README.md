@@ -146,8 +146,10 @@ from before a window never counts for it.
 Synthesis (`make synth`) times each module alone at full size at 2.2 ns,
 setup at the slow corner and hold at the fast corner, before placement. Every
 module meets setup. The largest modules are below, and Synthesis, Results
-gives every module with its command and revision. Every row describes the RTL
-of this revision.
+gives every module with its command and revision. Every row but that of
+`rsf_output_buffer_pkt` describes the RTL of this revision. That row is of
+d7d06a0, earlier RTL without the descriptor block's output flops of 65a664e
+and c30bab9.
 
 | module | cells | setup slack | hold slack | revision |
 |---|---|---|---|---|
@@ -197,27 +199,31 @@ setup or hold slack at either corner at 2.2 ns, under the unit constraints.
 | `rsf_mcast_table` | +1.6 ps after global routing | +39.5 ps after global routing | | not met, detailed router out of 14 GB | | earlier RTL and SDC |
 | `rsf_output_buffer_desc` | +4.9 / +204.9 ps | +83.0 / +24.2 ps | 0, 0 | met (second run) | 7.4 GB | c30bab9 |
 
-The last column is the revision a unit was laid out on. The unit's
-synthesized RTL and the values of its constraints are unchanged since that
-revision. The multicast table was laid out under the
-earlier constraints, on RTL before its clear flops (Synthesis, Layout
-results). The hold store has not been laid out, and the buffers and the
-transfer stage go by their submodules, which have an output budget of their own because most of
-their ports stay inside the unit (Synthesis, Layout by submodule). Seven of
-them meet the release rule under it, five on ee5141e and the read plan and
-injection block on 454d52f, and three met the unit rule on 48ec1e4. Four pieces (the input buffer's bank logic, the output buffer's write
-rows, the packet output buffer's own logic and the hold store) do not fit
-one run (Synthesis, Layout results and Layout by submodule).
+The last column is the revision a unit was laid out on. The values of its
+constraints are unchanged since that revision, and so is its RTL, except for
+two changes in 704e728 that leave the synthesized logic the same. The
+reassembly lists lost two port copies of their valids, which synthesis had
+merged with the original flops, and the egress port lost one assertion. The
+multicast table was laid out under the earlier constraints, on RTL before its
+clear flops (Synthesis, Layout results). The hold store has not been laid out,
+and the buffers and the transfer stage go by their submodules, which have an
+output budget of their own because most of their ports stay inside the unit
+(Synthesis, Layout by submodule). Seven of them meet the release rule under
+it, five on ee5141e and the read plan and injection block on 454d52f, and
+three met the unit rule on 48ec1e4. Four pieces (the input buffer's bank
+logic, the output buffer's write rows, the packet output buffer's own logic
+and the hold store) do not fit one run (Synthesis, Layout results and Layout
+by submodule).
 
 `make gate` (`scripts/gate_check units`) passes on the ten netlists laid out
 for this revision, final and synthesized alike (9f1c3af, 20,355 checks each):
-the egress port (3,112 checks), the packet reassembly (4,411), the
-descriptor block (1,604), and the seven submodules of ee5141e and 454d52f.
-The other netlists passed the earlier check of the synthesized netlist when
-they were laid out and are not on this machine any more (Synthesis,
-Gate-level check). `make gate-top` (`throughput_uniform` and `cm_out` on the
-cell top with eleven units as netlists) used the netlists of an earlier
-revision and was not run again (Synthesis, Netlist top test).
+the egress port (3,112 checks), the packet reassembly (4,411), the descriptor
+block (1,604), and the seven submodules of ee5141e and 454d52f. The other
+netlists passed the earlier check of the synthesized netlist when they were
+laid out and have not been kept (Synthesis, Gate-level check). `make gate-top`
+(`throughput_uniform` and `cm_out` on the cell top with eleven units as
+netlists) used the netlists of an earlier revision and was not run again
+(Synthesis, Netlist top test).
 
 ## Releases
 
@@ -235,12 +241,12 @@ Each tag also carries the rest of the RTL as it stands. No release passes
 
 ## Known issues
 
-- Under the unit rule the central module misses by 218.8 ps at WC on `out_o` (one run, on 48ec1e4). Its flops are wired straight to the port, which must arrive by the 240 ps of the links into the link injection, and the clock tree of the 39,460-cell unit alone takes 217 to 298 ps at BC. A second attempt ran the flow's clock tree step on the unit's placement with four other settings (454d52f): before repair the worst `out_o` came to -326.4 ps at WC at best, against -331.5 ps with the defaults, with the clock at 348 ps or more. No tree setting fits the budget, so the unit was not laid out again, and -218.8 ps stays its best figure (Synthesis, Layout results).
+- Under the unit rule the central module misses by 218.8 ps at WC on `out_o` (one run, on 48ec1e4). Its flops are wired straight to the port, which must arrive by the 240 ps of the links into the link injection, and the clock tree of the 39,460-cell unit alone takes 217 to 298 ps at BC. With four other settings of the flow's clock tree step on the unit's placement (454d52f), the worst `out_o` before repair is -326.4 ps at WC at best, against -331.5 ps with the defaults, with the clock at 348 ps or more. No tree setting fits the budget, so -218.8 ps is the unit's best figure (Synthesis, Layout results).
 - The unit budgets do not yet compose through the logic between units. `scripts/glue_timing` times that logic with every unit as a black box: with each unit's measured output arrivals 887 endpoints miss, worst the link match of the error injection (-247.1 ps), the register decode to the ports (-192.5 ps) and the CM setup parity flip (-155.7 ps), and at the budget arrivals every gate between units misses, because the split leaves it no time (Synthesis, Logic between units). The input arbiter and the control network keep 97.8 and 47.5 ps of the arbitration round's split before placement (Synthesis, Unit boundaries).
-- The input buffer has -1.5 ps of hold before placement on a bank macro data pin, which is the fakeram's flat 50 ps hold time against an ideal clock, and no unit with macros has been laid out to show the repair (Synthesis, Worst paths).
+- The input buffer has -1.5 ps of hold before placement on a bank macro data pin, which is the fakeram's flat 50 ps hold time against an ideal clock. The descriptor block (8 macros) meets the release rule, but no unit with a negative macro-pin hold before placement has been laid out, so that repair is not shown (Synthesis, Worst paths).
 - Under the unit constraints `rsf_fault_inject` misses the release rule after two attempts: its `cm_fail_o`, a flop wired straight to the port, arrives at 287 ps at WC against the 240 ps of the link controls (-47.4 ps). (Synthesis, Layout results).
 - The packet reassembly unit misses the unit rule by 24.9 ps at WC after two runs (91784cf), only on outputs wired straight from flops: 20 bits of `reg_rsp_o`, `desc_ready_o` (-3.7 ps) and `release_valid_o` (-0.3 ps). Its clock tree takes 319 ps at WC and the flop 97 ps more, which leaves the port about 24 ps of the 440 ps. No RTL change can take a flop-to-port path below that; the unit needs a shallower clock tree or a budget that credits the receiver's own clock insertion (Synthesis, Layout results).
-- The multicast table misses the release rule after two attempts, because its detailed router ran out of 14 GB on a core large enough for its spaced macros (+1.6 ps of setup after global routing). Both were under the earlier constraints and on RTL that has since gained its clear flops, so the table has not been laid out under the unit rule and no release passes `make pnr`. Before placement its `lookup_map_o` already arrives at 411.2 ps of the 440, which leaves 28.8 ps for the clock tree and the macro's clock pin, so it would miss the rule after layout as the other macro units do, and it was not laid out again (Synthesis, Layout results).
+- The multicast table misses the release rule after two attempts, because its detailed router ran out of 14 GB on a core large enough for its spaced macros (+1.6 ps of setup after global routing). Both were under the earlier constraints and on RTL that has since gained its clear flops, so the table has not been laid out under the unit rule and no release passes `make pnr`. Before placement its `lookup_map_o` already arrives at 411.2 ps of the 440, which leaves 28.8 ps for the clock tree and the macro's clock pin, so it would miss the rule after layout as the reassembly unit does, and it was not laid out again (Synthesis, Layout results).
 - The hold store is not laid out, and of the buffers and transfer stage only ten small submodules are. The input buffer's bank logic (48,421 cells), the output buffer's write rows (88,652), the packet output buffer's own logic (96,551) and the hold store (87,895) do not fit one run without a change of the RTL, the transmit FIFOs of ports 1 to 3 come to 45,397 to 47,413 cells through their wrappers, near the limit of one run, and the flow's hierarchical build is not set up (Synthesis, Layout by submodule).
 - The whole layout top ran out of 12 GB in synthesis (Synthesis, Not run).
 - The netlist top test takes netlists only of units that meet the release rule, and the packet top is not run on netlists (Synthesis, Netlist top test).
@@ -250,9 +256,9 @@ Each tag also carries the rest of the RTL as it stands. No release passes
 - The two input-buffer row-reuse covers (11 and 23 minutes on one core) run in `make formal` but not in `make ci` (Verification, Formal).
 - `make coverage` on 454d52f leaves out the 3 `KNOWN` lines of the frozen packet OM restart, which stop on an assertion and write no coverage data. 10 line and 9 branch points are open, among them counter saturation, a packet unit that does not answer in time, four default or else arms whose reachability the specification does not settle and an egress port arm that no cell reaches. Exclusions are keyed by line, so an RTL change can move one off its point (Verification, Coverage).
 - Verilator 5.052 runs `assert final` early, and `dv/tests/cases/deferred_assert_run` fails while it does (Verification, Coverage).
-- The timed `.ci/run` of 771838d took 133 min on two cores for lint, test, elab and mutants alone, above the 90 min that CI allows itself, while the complete run of 735ce80 took 78 min with formal. This change adds no long run, and the same steps ran about twice as slowly as on 735ce80, so the load on the machine is the likely cause, but no run on an idle machine has shown it.
+- The timed `.ci/run` of 771838d took 133 min on two cores for lint, test, elab and mutants alone, above the 90 min that CI allows itself, while the complete run of 735ce80 took 78 min with formal. The same steps ran about twice as slowly as on 735ce80. The load on the machine is the likely cause, but no run on an idle machine has shown it.
 - The fabric targets and the full-size packet suite are not in CI (Verification, Not run).
-- `make gate` has run the ingress port's driver only on the RTL, because no ingress layout is on this machine, so its `lookup_group_o` and `cell_o` are not yet checked at gate level. The random inputs never raise the reassembly unit's `m_axis_tvalid_o`, so its `m_axis_tdata_o` is not checked either (Synthesis, Gate-level check).
+- `make gate` has run the ingress port's driver only on the RTL, because no ingress layout has been kept, so its `lookup_group_o` and `cell_o` are not yet checked at gate level. The random inputs never raise the reassembly unit's `m_axis_tvalid_o`, so its `m_axis_tdata_o` is not checked either (Synthesis, Gate-level check).
 - `fault_age_marker` and `age_marker` allow up to two age periods for the loss count (Verification, Fault tests).
 - Packet build: an OM restart of a frozen buffer fails (`om_frozen_mid`, `om_frozen_held`, `om_frozen_free` in `dv/pkt/runs`, marked `KNOWN`). Reassembly keeps the addresses it holds through the reset of its OM, and the output buffer's assertion that a port reads or releases only a row it holds fires as the OM leaves its reset. With that stop ignored, line cards take packets joined from two, rows of the buffer are counted twice and copies sent after the restart are lost. An OM restart with copies held by reassembly is not built (Packet ports, Top level). The drained restarts of the same lines pass (Verification, Packet top-level suite).
 - The testbench model derives seed k's random stream from seed 0's shifted by k draws, so nearby seeds give nearly the same traffic. The failover statistics were drawn with seeds far apart; the other seeded lines keep their seeds.
