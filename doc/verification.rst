@@ -1410,9 +1410,19 @@ clone on two cores (``taskset -c 0,1``, empty HOME), with a layout and
 simulations pinned to the other six cores. Lint, test, elab and mutants
 passed in 133 minutes, about twice the time the same steps took on 735ce80,
 and the run was stopped in its formal step. The top-level suites ran on the
-layout builds with ``+quick``. Later commits drop two port copies that
-synthesis merges and an assertion, and change documents. The formal row is
-of 735ce80.
+layout builds with ``+quick``. The formal row is of 735ce80. The tree
+differs from 771838d in RTL, tests and checks, and these rows have not been
+run on it:
+
+- The RTL of the reassembly lists, without the two port copies of their
+  valids, and of the egress port, without one assertion (704e728), and the
+  descriptor block with ``desc_valid_o`` on a flop (c30bab9).
+- The four first-beat lines of ``dv/pkt/runs`` (``class_map_beat``,
+  ``mcast_map_beat`` and their ``_ahead`` forms).
+- The output-buffer contracts bound into the testbenches, the formal
+  harnesses and the ``desc`` task of ``formal/output_buffer_contracts.sby``.
+- The gate-level drivers and comparison of ``scripts/gate_check`` and the
+  unit SDC.
 
 .. csv-table:: Test runs, ``make test`` inside ``make ci``
    :header: "part", "runs", "result"
@@ -2059,10 +2069,12 @@ with its low bit inverted fails the ``owners_packet`` induction on
 ``a_takes_phase``, and one shown every head ready in the first cycle breaks
 ``a_takes_first_cycle`` and the queues' ``a_takes_dequeue_ready`` at step 2.
 
-Run one at a time with ``sby`` on a heavily loaded shared machine, each on
-one core, the ten tasks took 16 minutes of wall time in all (10 minutes of
-CPU time), ``desc`` 35 s (35 s) and the longest ``sum_packet`` 432 s
-(239 s), ``queue`` 253 s (140 s) and ``sum`` 87 s (89 s).
+Run one at a time with ``sby`` on a heavily loaded shared machine, the ten
+tasks took 16 minutes of wall time in all (10 minutes of CPU time),
+``desc`` 35 s (35 s) and the longest ``sum_packet`` 432 s (239 s),
+``queue`` 253 s (140 s) and ``sum`` 87 s (89 s). The CPU time is the process
+time that ``sby`` reports, which adds up the base case and the induction
+step, and these run side by side, so it can exceed the wall time.
 
 The contracts are bound as assertions into both output-buffer testbenches and
 both top-level testbenches, so every OM of a top-level run checks them. The
@@ -2072,9 +2084,9 @@ in a branch that the cell build does not elaborate. All 14 runs of
 ``dv/unit/output_buffer``, all 8 of ``dv/unit/output_buffer_pkt``, the 119
 of ``make top-layout`` and the 29 of ``make top-pkt-layout`` pass with them
 in the CI run of 269900b, and so do the 121 lines and 14 full-length lines
-of the full cell build (Full-build suite). No contract fired. The full packet
-build (``make top-pkt``) reads the same file list but has not been run with
-the contracts.
+of the full cell build (Full-build suite). No contract fired. The full
+packet build reads the same file list, and ``make top-pkt`` passes with the
+contracts on 771838d but for the 3 ``KNOWN`` lines of the frozen OM restart.
 
 The contracts add about a sixth to the generated C++ of each layout top and
 leave its build time within the noise of a shared machine. The cell build
@@ -2368,7 +2380,7 @@ there.
 Neither block contract is proved by induction on its block. On the queues
 block the induction step at depth 2 with bitwuzla returned a counterexample
 from an unreachable state, a page read returning to a queue number past the
-last queue, and the page-owner invariant now bounds that number. With it the
+last queue, which the page-owner invariant rules out. With that invariant the
 step at depth 2 was undecided after 27 minutes with bitwuzla, and with the
 harness invariants assumed the contract's gives alone were undecided after
 15 minutes. Without it the step at depth 2 with yices was undecided after
@@ -2402,13 +2414,12 @@ on step 5 after 15 minutes. We expect the step to need the distinctness of
 the front entries stated pair by pair, or a map from cell to place in the
 checker, which the checkers do not have yet.
 
-The task times and the induction attempts on the blocks are from the
-current RTL. The figures of the capacity sum are from the RTL before the
-input buffer's timing changes (Synthesis, Unit boundaries), which register
-the pointer parity checks and move the marker updates of the plan's item
-stage to phase 3. After those changes the write cut gained the drop flag as
-a port of its own, and every task passed again, as did the 31 runs of the
-two input-buffer benches with the contracts bound.
+The figures of the capacity sum were taken on RTL that did not yet register
+the pointer parity checks or update the markers of the plan's item stage in
+phase 3 (Synthesis, Unit boundaries). The task times and the induction
+attempts on the blocks are of RTL with both changes, in which the write cut
+has the drop flag as a port of its own. On it every task passes, and so do
+the 31 runs of the two input-buffer benches with the contracts bound.
 
 The contracts are bound as assertions into ``dv/unit/input_buffer``,
 ``dv/unit/input_buffer_pkt`` and both top-level testbenches (through
@@ -2416,9 +2427,10 @@ The contracts are bound as assertions into ``dv/unit/input_buffer``,
 checks them. All 18 runs of ``dv/unit/input_buffer`` and all 13 of
 ``dv/unit/input_buffer_pkt`` pass with them, the parity and pointer-injection
 runs included, and so do the 119 runs of ``make top-layout`` and the 29 of
-``make top-pkt-layout``. No contract fired. The full builds (``make top`` and
-``make top-pkt``) read the same file lists but have not been run with these
-contracts.
+``make top-pkt-layout``. No contract fired. The full builds read the same
+file lists, and with these contracts ``make top`` passes on fac96d0 and
+``make top-pkt`` on 771838d, but for the 3 ``KNOWN`` lines of the frozen OM
+restart.
 
 Not run
 -------
