@@ -660,9 +660,11 @@ writes the context and the links in phases 2 and 3.
 Every output but the ``m_axis_*`` stream leaves a flop. The flop of
 ``desc_ready_o`` is loaded on the edge that ends phase 3, because the phase
 input cannot pass through logic to an output, and that of ``beat_ready_o``
-with the value its expression takes in the next cycle. ``stalled_o`` is a
-copy of the stall flop that holds through its own feedback, so synthesis
-keeps it apart from the original and nothing else reads it. ``reg_rsp_o``
+with the value its expression takes in the next cycle. ``stalled_o`` leaves
+a copy of the stall flop that nothing else reads. The copy is set and
+cleared under an enable of its own while the stall flop takes its next value
+in every cycle, which keeps the two flops apart in synthesis, as in the
+egress port. ``reg_rsp_o``
 comes from flops that only the port reads. The read and release valids and
 addresses leave flops that the list pops also read. A copy of a valid would be
 loaded exactly as the original is, and synthesis merges the two, so the

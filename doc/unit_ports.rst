@@ -102,11 +102,12 @@ which it is loaded (one or two cycles after its beat 0). A later cell thus
 goes to the ports of its first cell's map, less the OMs that lost their path
 since, in the same way as a queued multicast cell loses OMs in the input
 buffer. An empty result is a no-path drop, so every cell of a packet whose
-first cell had no path is dropped too. A packet takes a ``CLASS_MAP`` write
-that is in force at beat 0 of its first cell, and a group write that is in the
-table at that cell's lookup. A later write applies from the next packet on.
-The kept map is empty after a reset and after a first cell with a bad header,
-and the kept class is 0 after a reset.
+first cell had no path is dropped too. A packet's class is mapped by the
+``CLASS_MAP`` in force when the port takes the header beat of its first cell,
+and its map is the one the table holds for the group at that cell's lookup,
+one to four cycles later. A later write applies from the next packet on. The
+kept map is empty after a reset and after a first cell with a bad header, and
+the kept class is 0 after a reset.
 
 The map of a first cell is back at least two cycles before the next cell of
 the port is complete, so a later cell never waits for it.
@@ -516,10 +517,15 @@ drive the outputs to other units from flops:
   in every cycle, through the resets, stalls and commits. The port takes
   beats with the rule itself, so the wide load of the beat enables stays off
   the output.
-- ``stalled_o`` leaves a copy of ``stalled_q`` that drives nothing else. The
-  copy is updated from its own output, so synthesis does not merge the two.
-  After layout the shared flop reached the port 10.9 ps late through the
-  buffers of its internal load.
+- ``stalled_o`` leaves ``stalled_port_q``, a copy of ``stalled_q`` that
+  drives nothing else, so the port is not behind the buffers of the internal
+  load of ``stalled_q`` (Synthesis, Layout results). Synthesis merges a copy
+  that is loaded by the same statements as its original, as it did with the
+  valid copies of the reassembly lists, and feeding the copy from its own
+  output does not prevent this. The copy is therefore set and cleared under
+  an enable of its own while ``stalled_q`` takes ``stalled_d`` in every
+  cycle, and the synthesized and final netlists of fac96d0 keep the two
+  flops apart.
 - ``idle_o`` is the AND of two flops. Each is loaded with the next value of
   one half of the idle condition, ORed with the next value of ``stalled_o``.
   The receive half (no cell arriving and no verdict pending) is a flop on

@@ -231,13 +231,13 @@
   endtask
 
   // ---------------------------------------------------------------- MULTICAST MAP WRITE
-  // Two multicast packets of the largest size to one group, one after the other. The map is
-  // taken once per packet, when the header of its first cell reaches the ingress port, so a
-  // group rewritten 32 cycles after the first beat changes nothing for the packet on the wire
-  // and applies to the next one. Each rewrite moves ports out of the map and into it, and is
-  // made in two writes, so the map passes through a mix of both halves. The first packet must
-  // leave whole on every port of the first map and the second on every port of the second
-  // map, and no port of the third may see either. The timeout is shortened, so that a copy
+  // Two multicast packets of the largest size to one group, one after the other. The map is taken
+  // once per packet, at the ingress port's lookup of its first cell, one to four cycles after the
+  // header beat, so a group rewritten 32 cycles after the first beat changes nothing for the
+  // packet on the wire and applies to the next one. Each rewrite moves ports out of the map and
+  // into it, and is made in two writes, so the map passes through a mix of both halves. The first
+  // packet must leave whole on every port of the first map and the second on every port of the
+  // second map, and no port of the third may see either. The timeout is shortened, so that a copy
   // held open by a missing tail shows before the counters are read.
   localparam int MAP_TIMEOUT = 16;
 
