@@ -401,8 +401,8 @@ module rsf_pkt_send
 
   assign beat_ready_o = beat_ready_q;
 
-  // The port copy feeds back on itself, so synthesis keeps it apart from stalled_q and its
-  // internal load.
+  // The port copy is loaded by its own set and clear terms, so synthesis keeps it apart from
+  // stalled_q and its internal load.
   assign stalled_o = stalled_port_q;
   assign stalled_status_o = stalled_q;
   assign packet_sent_o = send && m_axis_tlast_o && !m_axis_tuser_o[PKT_TUSER_OUT_W-1];

@@ -445,8 +445,8 @@ module rsf_egress_port
     end
   end
 
-  // The port copy feeds back on itself, so synthesis keeps it apart from the heavily loaded
-  // stalled_q and the output leaves a flop with no other load.
+  // The port copy is loaded by its own set and clear terms, not from stalled_d, so synthesis
+  // keeps it apart from the heavily loaded stalled_q and the output leaves a flop alone.
   assign stalled_o = stalled_port_q;
 
   // A stalled port drops what reaches it, so only the cells in its slots can stay. The output is
