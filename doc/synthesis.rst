@@ -726,7 +726,7 @@ rule and the unit has to be laid out again.
    "``rsf_egress_port``", "31,129", "4,653", "34%", "+55.6", "+80.3", "+232.3", "+35.8", 0, 0, "met", 130, 11.2, "fac96d0"
    "``rsf_central_module``", "39,460", "5,304", "24%", "-218.8", "+83.8", "-7.9", "+38.2", 0, 0, "not met (first run, then four clock tree settings), ``out_o``", 67, 17.7, "48ec1e4"
    "``rsf_pkt_reassembly`` (18 macros)", "43,019", "6,584", "44%", "-24.9", "+80.1", "+192.1", "+22.3", 0, 0, "not met (second run), ``reg_rsp_o``", 166, 13.0, "91784cf"
-   "``rsf_mcast_table`` (40 macros)", , , , "+1.6", "+39.5", , , , , "not met, detailed routing out of 14 GB", , , "earlier RTL and SDC"
+   "``rsf_mcast_table`` (40 macros)", , , , "-1,281.5 after global routing", "+80.9", "-714.5", "+38.9", , , "not met, ``lookup_map_o``, not routed in detail", 25, , "9f1c3af"
    "``rsf_output_buffer_desc`` (8 macros)", "20,888", "4,922", "47%", "+4.9", "+83.0", "+204.9", "+24.2", 0, 0, "met (second run)", 146, 7.4, "c30bab9"
    "``rsf_pkt_hold``", , , , , , , , , , "not laid out, 87,895 cells, too large for one run", , ,
    "``rsf_input_buffer``", , , , , , , , , , "by submodule (Layout by submodule)", , ,
@@ -868,10 +868,12 @@ The multicast table does not meet the rule:
   global routing over 625 mm of wire, but the detailed router ran out of
   its 14 GB within four minutes. A first try at 40% stopped in macro
   placement. Both runs were under the earlier constraints. Under the unit
-  rule its ``lookup_map_o`` arrives at 411.2 ps before placement, which
-  leaves 28.8 ps for the clock tree and the macros' clock pins against
-  trees of 270 ps and more at WC in the units with macros, so the table
-  was not laid out again.
+  rule a run to global routing (``PNR_TARGET=grt``, 9f1c3af, 25 minutes)
+  gives -1,281.5 ps at WC and -714.5 ps at BC, +80.9 and +38.9 ps of hold,
+  all on ``lookup_map_o``. Its read data leaves the spaced macros and
+  arrives at 1,721.5 ps at WC against 411.2 ps before placement, so the
+  table needs its outputs registered away from the macros before it can
+  meet the rule. Detailed routing was not run.
 
 Layout by submodule
 ~~~~~~~~~~~~~~~~~~~

@@ -196,7 +196,7 @@ setup or hold slack at either corner at 2.2 ns, under the unit constraints.
 | `rsf_egress_port` | +55.6 / +232.3 ps | +80.3 / +35.8 ps | 0, 0 | met | 11.2 GB | fac96d0 |
 | `rsf_central_module` | -218.8 / -7.9 ps | +83.8 / +38.2 ps | 0, 0 | not met (first run, then four clock tree settings), `out_o` | 17.7 GB | 48ec1e4 |
 | `rsf_pkt_reassembly` | -24.9 / +192.1 ps | +80.1 / +22.3 ps | 0, 0 | not met (second run), `reg_rsp_o` | 13.0 GB | 91784cf |
-| `rsf_mcast_table` | +1.6 ps after global routing | +39.5 ps after global routing | | not met, detailed router out of 14 GB | | earlier RTL and SDC |
+| `rsf_mcast_table` | -1,281.5 / -714.5 ps after global routing | +80.9 / +38.9 ps after global routing | | not met, `lookup_map_o`, not routed in detail | | 9f1c3af |
 | `rsf_output_buffer_desc` | +4.9 / +204.9 ps | +83.0 / +24.2 ps | 0, 0 | met (second run) | 7.4 GB | c30bab9 |
 
 The last column is the revision a unit was laid out on. The values of its
@@ -205,7 +205,8 @@ two changes in 704e728 that leave the synthesized logic the same. The
 reassembly lists lost two port copies of their valids, which synthesis had
 merged with the original flops, and the egress port lost one assertion. The
 multicast table was laid out under the earlier constraints, on RTL before its
-clear flops (Synthesis, Layout results). The hold store has not been laid out,
+clear flops, and under the unit rule only to global routing (Synthesis,
+Layout results). The hold store has not been laid out,
 and the buffers and the transfer stage go by their submodules, which have an
 output budget of their own because most of their ports stay inside the unit
 (Synthesis, Layout by submodule). Seven of them meet the release rule under
@@ -246,7 +247,7 @@ Each tag also carries the rest of the RTL as it stands. No release passes
 - The input buffer has -1.5 ps of hold before placement on a bank macro data pin, which is the fakeram's flat 50 ps hold time against an ideal clock. The descriptor block (8 macros) meets the release rule, but no unit with a negative macro-pin hold before placement has been laid out, so that repair is not shown (Synthesis, Worst paths).
 - Under the unit constraints `rsf_fault_inject` misses the release rule after two attempts: its `cm_fail_o`, a flop wired straight to the port, arrives at 287 ps at WC against the 240 ps of the link controls (-47.4 ps). (Synthesis, Layout results).
 - The packet reassembly unit misses the unit rule by 24.9 ps at WC after two runs (91784cf), only on outputs wired straight from flops: 20 bits of `reg_rsp_o`, `desc_ready_o` (-3.7 ps) and `release_valid_o` (-0.3 ps). Its clock tree takes 319 ps at WC and the flop 97 ps more, which leaves the port about 24 ps of the 440 ps. No RTL change can take a flop-to-port path below that; the unit needs a shallower clock tree or a budget that credits the receiver's own clock insertion (Synthesis, Layout results).
-- The multicast table misses the release rule after two attempts, because its detailed router ran out of 14 GB on a core large enough for its spaced macros (+1.6 ps of setup after global routing). Both were under the earlier constraints and on RTL that has since gained its clear flops, so the table has not been laid out under the unit rule and no release passes `make pnr`. Before placement its `lookup_map_o` already arrives at 411.2 ps of the 440, which leaves 28.8 ps for the clock tree and the macro's clock pin, so it would miss the rule after layout as the reassembly unit does, and it was not laid out again (Synthesis, Layout results).
+- The multicast table misses the release rule after two attempts, because its detailed router ran out of 14 GB on a core large enough for its spaced macros (+1.6 ps of setup after global routing). Both were under the earlier constraints and on RTL that has since gained its clear flops, so no release passes `make pnr`. Under the unit rule a run to global routing (9f1c3af) misses by 1,281.5 ps at WC on `lookup_map_o`, whose read data crosses the core of spaced macros, and detailed routing was not run (Synthesis, Layout results).
 - The hold store is not laid out, and of the buffers and transfer stage only ten small submodules are. The input buffer's bank logic (48,421 cells), the output buffer's write rows (88,652), the packet output buffer's own logic (96,551) and the hold store (87,895) do not fit one run without a change of the RTL, the transmit FIFOs of ports 1 to 3 come to 45,397 to 47,413 cells through their wrappers, near the limit of one run, and the flow's hierarchical build is not set up (Synthesis, Layout by submodule).
 - The whole layout top ran out of 12 GB in synthesis (Synthesis, Not run).
 - The netlist top test takes netlists only of units that meet the release rule, and the packet top is not run on netlists (Synthesis, Netlist top test).
