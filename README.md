@@ -247,7 +247,7 @@ Each tag also carries the rest of the RTL as it stands. No release passes
 - The input buffer has -1.5 ps of hold before placement on a bank macro data pin, which is the fakeram's flat 50 ps hold time against an ideal clock. The descriptor block (8 macros) meets the release rule, but no unit with a negative macro-pin hold before placement has been laid out, so that repair is not shown (Synthesis, Worst paths).
 - Under the unit constraints `rsf_fault_inject` misses the release rule after two attempts: its `cm_fail_o`, a flop wired straight to the port, arrives at 287 ps at WC against the 240 ps of the link controls (-47.4 ps). (Synthesis, Layout results).
 - The packet reassembly unit misses the unit rule by 24.9 ps at WC after two runs (91784cf), only on outputs wired straight from flops: 20 bits of `reg_rsp_o`, `desc_ready_o` (-3.7 ps) and `release_valid_o` (-0.3 ps). Its clock tree takes 319 ps at WC and the flop 97 ps more, which leaves the port about 24 ps of the 440 ps. No RTL change can take a flop-to-port path below that; the unit needs a shallower clock tree or a budget that credits the receiver's own clock insertion (Synthesis, Layout results).
-- The multicast table misses the release rule after two attempts, because its detailed router ran out of 14 GB on a core large enough for its spaced macros (+1.6 ps of setup after global routing). Both were under the earlier constraints and on RTL that has since gained its clear flops, so no release passes `make pnr`. Under the unit rule a run to global routing (9f1c3af) misses by 1,281.5 ps at WC on `lookup_map_o`, whose read data crosses the core of spaced macros, and detailed routing was not run (Synthesis, Layout results).
+- The multicast table does not meet the release rule, so no release passes `make pnr`. Under the unit rule a run to global routing (9f1c3af) misses by 1,281.5 ps at WC on `lookup_map_o`, whose read data crosses a core sized for the spaced macros, so its outputs need registers away from the macros. Detailed routing was not run. Its two earlier runs, under the earlier constraints, ran out of 14 GB in the detailed router (Synthesis, Layout results).
 - The hold store is not laid out, and of the buffers and transfer stage only ten small submodules are. The input buffer's bank logic (48,421 cells), the output buffer's write rows (88,652), the packet output buffer's own logic (96,551) and the hold store (87,895) do not fit one run without a change of the RTL, the transmit FIFOs of ports 1 to 3 come to 45,397 to 47,413 cells through their wrappers, near the limit of one run, and the flow's hierarchical build is not set up (Synthesis, Layout by submodule).
 - The whole layout top ran out of 12 GB in synthesis (Synthesis, Not run).
 - The netlist top test takes netlists only of units that meet the release rule, and the packet top is not run on netlists (Synthesis, Netlist top test).
