@@ -1405,34 +1405,25 @@ has left for 5,000 cycles.
 Results
 -------
 
-The rows up to the mutants come from one ``.ci/run`` of 771838d in a clean
-clone on two cores (``taskset -c 0,1``, empty HOME), with a layout and
-simulations pinned to the other six cores. Lint, test, elab and mutants
-passed in 133 minutes, about twice the time the same steps took on 735ce80,
-and the run was stopped in its formal step. The top-level suites ran on the
-layout builds with ``+quick``. The formal row is of 735ce80. The tree
-differs from 771838d in RTL, tests and checks, and these rows have not been
-run on it:
-
-- The RTL of the reassembly lists, without the two port copies of their
-  valids, and of the egress port, without one assertion (704e728), and the
-  descriptor block with ``desc_valid_o`` on a flop (c30bab9).
-- The four first-beat lines of ``dv/pkt/runs`` (``class_map_beat``,
-  ``mcast_map_beat`` and their ``_ahead`` forms).
-- The output-buffer contracts bound into the testbenches, the formal
-  harnesses and the ``desc`` task of ``formal/output_buffer_contracts.sby``.
-- The gate-level drivers and comparison of ``scripts/gate_check`` and the
-  unit SDC.
+The rows come from one ``.ci/run`` of fedc951 in a clean clone on two
+cores (``taskset -c 0,1``, empty HOME), whose RTL, tests and checks are
+those of this revision (later commits change documents and comments). The
+top-level suites ran on the layout builds with ``+quick``. The run took
+155 minutes (9,311 s): lint 4, test 63, elab and mutants 55 and formal 33.
+The full packet top compiled on two other cores during the first 40 minutes
+of the test step, and its suite ran there for 20 minutes at the end of the
+test step and for the last 50 minutes of the run. The other cores were idle
+otherwise.
 
 .. csv-table:: Test runs, ``make test`` inside ``make ci``
    :header: "part", "runs", "result"
 
    "unit benches (19 benches)", 217, "all pass"
    "``make top-layout``", 124, "all pass, the two ``cover_`` lines left to ``make top``"
-   "``make top-pkt-layout``", 44, "40 pass, the 3 ``KNOWN`` lines of the frozen OM restart fail as listed, ``rate_113_long`` left to ``make top-pkt``"
+   "``make top-pkt-layout``", 47, "44 pass, the 3 ``KNOWN`` lines of the frozen OM restart fail as listed, ``rate_113_long`` left to ``make top-pkt``"
    "``make elab``, both layout tops", 2, "pass"
    "``make mutants``", 34, "31 killed, 2 waived, 1 proved equivalent"
-   "``make formal``", 36, "34 pass (12 of them bounded only) and 2 are left to ``make formal``, see Formal"
+   "``make formal``", 37, "35 pass (12 of them bounded only) and 2 are left to ``make formal``, see Formal"
 
 The full-build results of ``make targets`` and ``make top-pkt`` are in the
 README with the revision each describes.
@@ -2086,7 +2077,7 @@ of ``make top-layout`` and the 29 of ``make top-pkt-layout`` pass with them
 in the CI run of 269900b, and so do the 121 lines and 14 full-length lines
 of the full cell build (Full-build suite). No contract fired. The full
 packet build reads the same file list, and ``make top-pkt`` passes with the
-contracts on 771838d but for the 3 ``KNOWN`` lines of the frozen OM restart.
+contracts on 002a7e2 but for the 3 ``KNOWN`` lines of the frozen OM restart.
 
 The contracts add about a sixth to the generated C++ of each layout top and
 leave its build time within the noise of a shared machine. The cell build
@@ -2429,7 +2420,7 @@ checks them. All 18 runs of ``dv/unit/input_buffer`` and all 13 of
 runs included, and so do the 119 runs of ``make top-layout`` and the 29 of
 ``make top-pkt-layout``. No contract fired. The full builds read the same
 file lists, and with these contracts ``make top`` passes on fac96d0 and
-``make top-pkt`` on 771838d, but for the 3 ``KNOWN`` lines of the frozen OM
+``make top-pkt`` on 002a7e2, but for the 3 ``KNOWN`` lines of the frozen OM
 restart.
 
 Not run

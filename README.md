@@ -104,11 +104,11 @@ tasks `reuse` and `packet_reuse`) to `make formal`.
 |---|---|---|---|
 | unit and layout-build top runs | 385 pass (217 unit, 124 cell, 44 packet), and the 3 `KNOWN` lines of the frozen packet OM restart fail as listed | 2d03038 | `make test` |
 | cell top-level suite on the full build | all 126 lines of `dv/top/runs` pass with `+quick`, the `cover_`, `LONG` and target lines among them | fac96d0 | `make top` |
-| `.ci/run` in a clean clone on two cores (`taskset -c 0,1`, empty HOME), every other job of the machine pinned to the other six cores | lint of the four tops, the 381 test runs, elab of both layout tops and 34 mutant rows (31 killed, 2 waived, 1 equivalent) passed in 133 min, about twice the time of the same steps on 735ce80, and the run was stopped in its formal step. The last complete run, of 735ce80, passed in 4,701 s (78 min) with formal | 771838d | `make ci` |
-| formal, the step of `make ci` | 34 of 34 tasks pass (12 of them bounded only); the two input-buffer row-reuse covers run in `make formal` only | 735ce80 | `make formal` |
+| `.ci/run` in a clean clone on two cores (`taskset -c 0,1`, empty HOME) | lint clean, 385 test runs pass and the 3 `KNOWN` lines fail as listed, elab clean, 34 mutant rows (31 killed, 2 waived, 1 equivalent), 35 formal tasks pass (12 bounded only), in 155 min (lint 4, test 63, elab and mutants 55, formal 33), above the 90 min that CI allows itself. The full packet top compiled on two other cores during the first 40 min of the test step and ran its suite there for about 70 min, mostly during mutants and formal | fedc951 | `make ci` |
+| formal, the step of `make ci` | 35 of 35 tasks pass (12 of them bounded only); the two input-buffer row-reuse covers run in `make formal` only | fedc951 | `make formal` |
 | line and branch coverage of rtl/ | 99.6% (2,554 of 2,564) and 99.4% (1,577 of 1,586), 10 line and 9 branch points open (Verification, Coverage). The 3 `KNOWN` lines of the frozen packet OM restart write no data and are named and left out | 454d52f | `make coverage` |
 | top-level covergroup bins | 231 of 231 reachable, the 4 lane 1 bins with one iteration ignore bins ruled out by the specification | 454d52f | `make coverage` |
-| packet suite on the full build | 41 of the 44 lines `dv/pkt/runs` then had pass with `+quick`, `rate_113_long` among them (slowest port 50.65 Gb/s, mean 50.79 Gb/s), and the 3 `KNOWN` lines of the frozen OM restart fail as listed. The four first-beat sweeps and the descriptor block's valid flop came later and have run on the layout build only | 771838d | `make top-pkt` |
+| packet suite on the full build | 45 of the 48 lines of `dv/pkt/runs` pass with `+quick`, `rate_113_long` among them (slowest port 50.65 Gb/s, mean 50.79 Gb/s), and the 3 `KNOWN` lines of the frozen OM restart fail as listed | 002a7e2 | `make top-pkt` |
 | Murphi exchange model | 55,240 states, 56 s | earlier, protocol unchanged | `make model` |
 | Murphi counter-pipeline model | 410,561 states, 133 s | earlier, protocol unchanged | `make model` |
 
@@ -257,7 +257,7 @@ Each tag also carries the rest of the RTL as it stands. No release passes
 - The two input-buffer row-reuse covers (11 and 23 minutes on one core) run in `make formal` but not in `make ci` (Verification, Formal).
 - `make coverage` on 454d52f leaves out the 3 `KNOWN` lines of the frozen packet OM restart, which stop on an assertion and write no coverage data. 10 line and 9 branch points are open, among them counter saturation, a packet unit that does not answer in time, four default or else arms whose reachability the specification does not settle and an egress port arm that no cell reaches. Exclusions are keyed by line, so an RTL change can move one off its point (Verification, Coverage).
 - Verilator 5.052 runs `assert final` early, and `dv/tests/cases/deferred_assert_run` fails while it does (Verification, Coverage).
-- The timed `.ci/run` of 771838d took 133 min on two cores for lint, test, elab and mutants alone, above the 90 min that CI allows itself, while the complete run of 735ce80 took 78 min with formal. The same steps ran about twice as slowly as on 735ce80. The load on the machine is the likely cause, but no run on an idle machine has shown it.
+- `.ci/run` takes 155 min on two cores of this machine (fedc951, `taskset -c 0,1`), above its 90 min: 63 min of it is the test step, mostly compiling the two layout tops and 19 benches from a cold cache, 55 min elab and the 34 mutants, and 33 min formal. The full packet top ran on two other cores for part of it. The landing run of the previous revision took 75 min on the CI machine, but a two-core machine as slow as this one would be stopped at the 120 min cut, and no step has been moved out of CI yet.
 - The fabric targets and the full-size packet suite are not in CI (Verification, Not run).
 - `make gate` has run the ingress port's driver only on the RTL, because no ingress layout has been kept, so its `lookup_group_o` and `cell_o` are not yet checked at gate level. The random inputs never raise the reassembly unit's `m_axis_tvalid_o`, so its `m_axis_tdata_o` is not checked either (Synthesis, Gate-level check).
 - `fault_age_marker` and `age_marker` allow up to two age periods for the loss count (Verification, Fault tests).
