@@ -253,6 +253,7 @@ Each tag also carries the rest of the RTL as it stands. No release passes
 - The netlist top test takes netlists only of units that meet the release rule, and the packet top is not run on netlists (Synthesis, Netlist top test).
 - Output buffer: ownership of every row and copy and the capacity sum are proved by induction on the composition of its hand-off contracts, and every block contract on its block, but the composition ties fault injection off, so it never sees a queue head with a bad parity verdict (Verification, Output buffer by hand-off contracts).
 - Input buffer: ownership of every row is proved by induction on the composition of the write, queue and read-plan contracts in both builds, but only the write contract is proved on its block, the queues and read-plan contracts are bounded on their blocks (4 and 5 cycles, with facts assumed that their neighbours' contracts do not yet give, and their induction steps undecided after 15 to 27 minutes), the capacity sum is bounded at 5 cycles on the composition and at 10 in the block harness, short of a row's return at step 11, and pages have no contract (Verification, Input buffer by hand-off contracts).
+- The descriptor block's harness (`formal/rsf_output_buffer_desc_contract_fv.sv`) repeats the parameters and set-up of the plan contract's harness (18 lines and seven shorter runs) and 14 lines of `formal/rsf_output_buffer_fv.sv`, where a shared include would serve, as it now does for the input buffer (Verification, Output buffer by hand-off contracts).
 - The buffer proofs run at 2 ports per module, with 16 cells in the output buffer and 8 in the input buffer (Verification, Formal).
 - The two input-buffer row-reuse covers (11 and 23 minutes on one core) run in `make formal` but not in `make ci` (Verification, Formal).
 - `make coverage` on 454d52f leaves out the 3 `KNOWN` lines of the frozen packet OM restart, which stop on an assertion and write no coverage data. 10 line and 9 branch points are open, among them counter saturation, a packet unit that does not answer in time, four default or else arms whose reachability the specification does not settle and an egress port arm that no cell reaches. Exclusions are keyed by line, so an RTL change can move one off its point (Verification, Coverage).
