@@ -299,6 +299,22 @@
   localparam int SWEEP_BYTES = 4 * PAYLOAD_BYTES + 1;  // five cells, the last of one byte
   localparam int SWEEP_LAST = 12;  // first cell looked up by then in an idle fabric
 
+  // One offset of a sweep: the new setting when in force by the first beat, and after it the old
+  // one from the first offset that kept it on and at SWEEP_LAST
+  task automatic sweep_verdict(test_result result, string what, int offset, bit took_new,
+                               inout bit kept_old, inout int cut_off);
+    if (offset <= 0)
+      result.check(took_new, $sformatf("%0s in force %0d cycles before the first beat: the old setting applied",
+                                       what, -offset));
+    else if (took_new)
+      result.check(!kept_old && offset < SWEEP_LAST, $sformatf(
+                   "%0s in force %0d cycles after the first beat applied %0s", what, offset,
+                   kept_old ? "after an earlier offset kept the old setting" :
+                   "although the first cell is looked up by then"));
+    if (took_new) cut_off = offset;
+    else kept_old = 1'b1;
+  endtask
+
   // Takes the queued frame's first beat in cycle `first` and ends one register write with
   // pready_o in cycle `ready`. The access starts `answer` cycles before its pready_o.
   task automatic beat_and_write(test_result result, int source, longint first, reg_e which,
@@ -399,17 +415,8 @@
       result.check(whole == port && other == 0, $sformatf(
                    "CLASS_MAP %02x to %02x in force %0d cycles after the first beat in cycle %0d: port %0d sent the packet of tc %0d %0s, other packets on %016x",
                    map, next_map, offset, first, dest, tc, whole == port ? "whole" : "not whole", other));
-      if (offset <= 0)
-        result.check(took_new, $sformatf(
-                     "CLASS_MAP in force %0d cycles before the first beat: class %0d, expected %0d of the new map",
-                     -offset, classes[dest], next_map[tc]));
-      else if (took_new)
-        result.check(!kept_old && offset < SWEEP_LAST, $sformatf(
-                     "CLASS_MAP in force %0d cycles after the first beat applied (class %0d) %0s",
-                     offset, classes[dest], kept_old ? "after an earlier offset kept the old map" :
-                     "although the first cell is taken by then"));
-      if (took_new) cut_off = offset;
-      else kept_old = 1'b1;
+      sweep_verdict(result, $sformatf("CLASS_MAP (class %0d, new map gives %0d)", classes[dest],
+                                      next_map[tc]), offset, took_new, kept_old, cut_off);
       expect_outcome(result, id, port, 1, $sformatf("CLASS_MAP in force %0d cycles after the first beat",
                                                      offset));
       map = next_map;
@@ -470,17 +477,8 @@
       result.check((took_new || whole == old_map) && other == 0, $sformatf(
                    "group %0d from %016x to %016x in force %0d cycles after the first beat in cycle %0d: packet whole on %016x, other packets on %016x, expected whole on one map only",
                    group, old_map, new_map, offset, first, whole, other));
-      if (offset <= 0)
-        result.check(took_new, $sformatf(
-                     "group in force %0d cycles before the first beat: packet whole on %016x, expected %016x",
-                     -offset, whole, new_map));
-      else if (took_new)
-        result.check(!kept_old && offset < SWEEP_LAST, $sformatf(
-                     "group in force %0d cycles after the first beat applied %0s", offset,
-                     kept_old ? "after an earlier offset kept the old map" :
-                     "although the first cell is looked up by then"));
-      if (took_new) cut_off = offset;
-      else kept_old = 1'b1;
+      sweep_verdict(result, $sformatf("group (whole on %016x, new map %016x)", whole, new_map),
+                    offset, took_new, kept_old, cut_off);
       for (int p = 0; p < P; p++)
         if (whole[p])
           result.check(classes[p] == class_map[tc], $sformatf(

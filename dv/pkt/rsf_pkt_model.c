@@ -234,6 +234,11 @@ void pkt_mc_set_map(int group, int low, int high) {
   pm.group_map[group & (GROUPS - 1)] = rsf_group_map(low, high);
 }
 
+/* A copy at port p that only the second setting of the frame expects */
+static int other_only(const frame_t *f, int p) {
+  return (f->other_map >> p) & 1 && (f->other_cls != f->cls || !((f->map >> p) & 1));
+}
+
 /* A queued frame may also leave in the class that class_map gives its traffic class and, when
  * multicast, on the ports of the map low, high. Its first copy out that only one of the two
  * settings explains decides, and every copy must then follow that setting. */
@@ -424,7 +429,7 @@ static void accept_frame(int id, int64_t cycle) {
     f->other_map = f->mcast ? f->other_map & mask : f->map;
     f->pending |= f->other_map;
     for (int p = 0; p < pm.ports; p++)
-      if ((f->other_map >> p) & 1 && (f->other_cls != f->cls || !((f->map >> p) & 1))) {
+      if (other_only(f, p)) {
         rsf_fifo_push(&pm.flow[f->src][p][f->other_cls], id);
         pm.count[PKT_COPIES_EXPECTED]++;
       }
@@ -516,7 +521,7 @@ static void settle(int id, int port, int cls) {
     f->other_map = kept_map;
   }
   for (int p = 0; p < pm.ports; p++)
-    if ((f->other_map >> p) & 1 && (f->other_cls != f->cls || !((f->map >> p) & 1))) {
+    if (other_only(f, p)) {
       flow_remove(&pm.flow[f->src][p][f->other_cls], id);
       pm.count[PKT_COPIES_EXPECTED]--;
     }
